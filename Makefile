@@ -1,0 +1,74 @@
+# Vyborg-OFDM build and check targets
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+PYTHON ?= python3
+
+VFLAGS_SIM := --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style --top-module
+SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# NumPy checks are dv/py/test_<name>.py, run as py_<name>.
+# Unit testbenches live in dv/unit/<name>/ with tb.f and a module tb_<name>.
+# Top-level tests live in dv/top/ and are listed in dv/top/tests.mk.
+UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+PY_TESTS := $(sort $(patsubst dv/py/test_%.py,py_%,$(wildcard dv/py/test_*.py)))
+TOP_TESTS :=
+-include dv/top/tests.mk
+KNOWN_FAIL :=
+-include dv/known_fail.mk
+
+TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint elab test test-list synth pnr formal model mutants coverage sqnr clean
+all: lint test elab
+
+lint:
+	@bash scripts/lint.sh $(BUILD)/lint
+
+elab:
+	@bash scripts/elab.sh $(BUILD)/elab
+
+test:
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/results/,$(TESTS)) || true
+	@bash scripts/summary.sh $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
+
+test-list:
+	@echo $(TESTS)
+
+# One test: build, optional vector generator, run, optional checker
+$(BUILD)/results/%:
+	@bash scripts/run_test.sh $* $(BUILD)/tests/$* $(SEED) > $(BUILD)/results/$*.log 2>&1; \
+	  echo $$? > $@; \
+	  if [ "$$(cat $@)" = 0 ]; then echo "PASS $*"; else echo "FAIL $* (log $(BUILD)/results/$*.log)"; fi
+
+test-%:
+	@mkdir -p $(BUILD)/results
+	@bash scripts/run_test.sh $* $(BUILD)/tests/$* $(SEED)
+
+formal:
+	@bash scripts/formal.sh $(BUILD)/formal
+
+sqnr:
+	@bash scripts/run_test.sh fft_sqnr $(BUILD)/tests/fft_sqnr $(SEED)
+
+synth:
+	@bash syn/run.sh synth $(BUILD)/syn
+
+pnr:
+	@bash syn/run.sh pnr $(BUILD)/pnr
+
+mutants:
+	@bash scripts/mutants.sh run $(BUILD)/mutants
+
+model:
+	@echo "No protocol model: no cache coherence or link protocol is a main job of this block."
+
+clean:
+	rm -rf $(BUILD)

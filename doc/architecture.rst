@@ -1,0 +1,218 @@
+Vyborg-OFDM architecture
+========================
+
+Vyborg-OFDM demodulates DVB-T 2K and 8K symbols from one or two antenna
+branches. Everything runs on one 533 MHz clock. At 10 Msps a branch delivers a
+sample every 53.3 cycles, so an 8K symbol with a 1/32 guard (8,448 samples)
+lasts about 450,000 cycles. We spend that time by running one transform
+engine per branch many times per symbol instead of building parallel
+datapaths, and a sequencer (``vb_seq``) runs a fixed job list for every
+symbol on all branches in lockstep.
+
+Block diagram
+-------------
+
+::
+
+   per branch b                                                     shared
+   s_axis[b] -> vb_ingress --+--> vb_gisync (branches summed) ---> vb_loops
+                Farrow, NCO  |                                     |  ^
+                             v                                     |  |
+                vb_fft[b]: sample buffer -> transform memory       |  |
+                               |   ^  client port                  |  |
+                               v   |                               |  |
+                vb_pilot[b]: measurement, extraction ---------------+--+
+                               |   |
+                        pilots v   v data
+                vb_tint[b]: pilot store, three-symbol data delay
+                               |
+                vb_fint[b]: cubic interpolation into the transform memory
+                vb_tapest[b], vb_dd[b]: tap search, decision-directed pass
+                vb_eq: reciprocal, combining, noise, MER, reliability -> m_axis
+   vb_seq: job list, ownership, drops.   vb_regs: APB, tables, status, irq.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Job
+   * - ``vb_ingress``
+     - per branch
+     - Cubic Farrow resampler driven by the sampling loop and NCO derotator
+       driven by the carrier loop
+   * - ``vb_gisync``
+     - one
+     - Guard-interval autocorrelation at lags 2,048 and 8,192 summed over
+       branches: mode, guard, coarse timing, fractional carrier offset
+   * - ``vb_fft``
+     - per branch
+     - Sample buffer with window capture, transform memory, radix-2^2 engine
+       for 2K and 8K, forward and inverse, 18-bit block floating point, and a
+       client port that reads or writes four natural-order indices a cycle
+   * - ``vb_pilot``
+     - per branch
+     - Measurement pass (pilot phase, integer carrier offset, common phase
+       error, sampling-offset slope, TPS metric) and extraction pass (CPE
+       derotation, LS at pilots, data to the delay line)
+   * - ``vb_cmap``
+     - inside units
+     - Carrier map walker: kind of every carrier from the pilot phase and the
+       firmware tables, walked by pointer
+   * - ``vb_tint``
+     - per branch
+     - Pilot store on the third-carrier grid, linear time interpolation,
+       window-offset rotation, epochs, three-symbol data delay
+   * - ``vb_fint``
+     - per branch
+     - Cubic frequency interpolation centred on a delay, band-edge sets,
+       pass-through at own pilots, guard nulling
+   * - ``vb_tapest``
+     - per branch
+     - Tap search, LS per tap, LSE stop, time-domain subtraction and
+       re-estimation (not built yet)
+   * - ``vb_dd``
+     - per branch
+     - Pseudo-pilots from first decisions (not built yet)
+   * - ``vb_eq``
+     - one
+     - Reciprocal, equalization, maximum-ratio combining, noise variance,
+       MER, reliability and the output stream
+   * - ``vb_loops``
+     - one
+     - Acquisition and tracking, PI loops, window placement, lock, slips,
+       TPS and frame sync
+   * - ``vb_seq``
+     - one
+     - Job list, sample-buffer halves, ownership of the transform memories,
+       drops, occupancy, shadow registers, enable and stop
+   * - ``vb_regs``
+     - one
+     - APB4 slave, registers, tables, snapshots, statistics, interrupt
+
+Symbol processing
+-----------------
+
+``vb_loops`` places every FFT window. When a window starts, ``vb_seq`` grants
+it a free half of each branch's sample buffer, and the half stays owned until
+the symbol's second transform has read it. A window that finds no free half
+at its start is dropped whole. Once the window is captured, ``vb_seq`` runs
+the job list below. The output symbol is the oldest symbol in the data delay,
+which in steady state is the one captured three windows earlier (n-3). This
+holds in both estimation modes, so the latency does not change with the
+mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Job
+     - Transform memory holds
+   * - 1
+     - FFT of symbol n from the sample buffer
+     - spectrum n
+   * - 2
+     - Measurement pass, then extraction of n's pilots into the pilot store
+     - spectrum n
+   * - 3
+     - Pseudo-pilots of n-3 on the third-carrier grid, frequency interpolation
+     - H_interp(n-3)
+   * - 4 to 7
+     - IFFT, tap search, tap values, tap-model FFT
+     - H1(n-3)
+   * - 8 to 11
+     - First equalization and decision-directed LS, IFFT, full-density
+       search, FFT
+     - H2(n-3)
+   * - 12
+     - Final equalization and output of n-3
+     - final estimate
+   * - 13
+     - FFT of symbol n again and extraction of its data into the slot that
+       n-3 left
+     - spectrum n
+
+With the tap cap at 0, steps 4 to 11 are skipped and H_interp is used
+directly. Without a decision-directed pass, steps 8 to 11 are skipped. A
+search that commits no tap keeps the estimate it would have replaced. That
+estimate has already been overwritten by the IFFT passes, so it is rebuilt in
+the time of the skipped FFT: frequency interpolation runs again for H_interp,
+and the first search's tap list, kept until step 12, is transformed again for
+H1.
+
+Every symbol is transformed twice. The first transform gives its pilots, which
+the estimate of n-3 needs, and the second, after n-3 has left, gives its data.
+This keeps the data delay at three symbol slots instead of four, because the
+engine is idle most of the period anyway.
+
+Estimation
+----------
+
+In two-dimensional mode every third carrier gets a value. When a scattered
+pilot arrives at grid position g in symbol m, the pilot store interpolates
+linearly between it and the previous pilot at g (symbol m-4) for symbols m-3
+to m-1. A continual pilot on the grid is used directly for its own symbol. In
+one-dimensional mode only the output symbol's own pilots are used. Frequency
+interpolation then fills every active carrier with a four-tap filter whose
+real coefficients depend on the carrier's phase between grid points, and it
+passes the LS value through unchanged at every pilot of the symbol.
+
+A real interpolator on a grid of spacing G passes delays within ±N/(2G) of
+zero, so we centre it on a delay τc chosen by the loops. With our FFT
+convention a path at delay τ gives e^(-j2πkτ/N) on bin k, so grid values are
+rotated by e^(+j2πkτc/N) before the filter and outputs by e^(-j2πkτc/N) after
+it. For example, in 8K with τc = 1,024, an echo at 2,000 samples reaches the
+filter at 976, well inside the ±1,365 samples that the third-carrier grid
+passes.
+
+Stored pilots and data keep the timing of their own window. A window move of
+d samples rotates carrier bin k by 2πkd/N, and only the pilot store corrects
+for it, when it rotates each stored pilot into the timing of the symbol it is
+used for. The measurement pass subtracts the known ramp before it forms its
+metrics, so a window move is never read as a sampling offset.
+
+An epoch ends at acquisition, at a slip, at a dropped window and at lock loss.
+Pilots of different epochs are never interpolated together, and a position
+without a partner in its epoch holds its nearest pilot. This covers the first
+three symbols after lock in two-dimensional mode.
+
+Memories
+--------
+
+Arrays over 4,096 bits sit in ASAP7 ``fakeram7`` macros behind
+``vb_ram_sp`` and ``vb_ram_1r1w``. The wrappers hold a plain array model in
+simulation and tile the macros in depth and width for synthesis (define
+``VB_MACROS``). Smaller arrays stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory (per branch)
+     - Organization
+   * - Sample buffer
+     - 2 halves × 4 banks × 2,048 × 24 bits
+   * - Transform memory
+     - 2 sets × 4 banks × 2,048 × 36 bits, each pass reading one set and
+       writing the other; bank is the base-4 digit sum modulo 4
+   * - Data delay
+     - 3 slots × 6,817 × 36 bits
+   * - Pilot store
+     - 2,273 grid positions, four newest symbols and the latest scattered
+       pilot
+   * - Previous-symbol pilots
+     - Continual-pilot and TPS carriers of the previous symbol
+
+Verification
+------------
+
+One transaction-level reference model covers the datapath from corrected
+samples to output carriers and is written from ``interface.rst`` and the unit
+chapters by verifiers who do not read the RTL. The testbench is class-based
+SystemVerilog under Verilator: a transmitter and channel, a down-converter
+model that honours ``tready`` pacing, an APB driver, an output monitor with
+random backpressure and a scoreboard. NumPy checks the transmitter and the FFT.
+SymbiYosys proves at 64 and 128 points that the FFT bank addressing never
+conflicts.

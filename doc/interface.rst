@@ -1,0 +1,570 @@
+Vyborg-OFDM interface specification
+===================================
+
+Vyborg-OFDM takes complex baseband samples of one or two antenna branches,
+demodulates DVB-T 2K or 8K symbols and delivers the equalized data carriers of
+every symbol, in carrier order, with an 8-bit reliability each. Firmware
+configures it and loads its tables over APB, and reads status, TPS bits, the
+channel snapshot and statistics there. This document defines everything that
+can be seen at the ports and registers. The exact arithmetic of each unit is
+given in the unit chapters (``fft.rst``, ``front.rst``, ``pilot.rst``,
+``tint.rst``, ``fint.rst``, ``eq.rst``, ``seq.rst``, ``loops.rst``), which are
+part of this specification.
+
+The whole block runs on one clock ``i_clk`` (533 MHz in the reference flow)
+with one synchronous active-low reset ``i_rst_n``. There is exactly one clock
+domain, so a reset of the block is a reset of the whole domain.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``NUM_BRANCHES``
+     - 1, 2
+     - Antenna branches. The two shipped builds are ``vb_top`` with 1 and 2.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``i_s_axis_tvalid[b]``
+     - in
+     - 1 per branch
+     - Input sample valid, branch ``b``
+   * - ``o_s_axis_tready[b]``
+     - out
+     - 1 per branch
+     - Input sample accepted
+   * - ``i_s_axis_tdata[b]``
+     - in
+     - 32 per branch
+     - Bits 11:0 I, bits 27:16 Q, both two's complement; other bits ignored
+   * - ``o_m_axis_tvalid``
+     - out
+     - 1
+     - Output carrier valid
+   * - ``i_m_axis_tready``
+     - in
+     - 1
+     - Output carrier accepted
+   * - ``o_m_axis_tdata``
+     - out
+     - 32
+     - Bits 11:0 I, bits 23:12 Q (two's complement), bits 31:24 reliability
+   * - ``o_m_axis_tuser``
+     - out
+     - 32
+     - Bits 15:0 symbol tag, bit 16 frame-sync flag, bits 23:17 symbol index
+       in frame, bits 31:24 frame counter
+   * - ``o_m_axis_tlast``
+     - out
+     - 1
+     - Last data carrier of a symbol
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored (every access is allowed)
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``o_lock``
+     - out
+     - 1
+     - Receiver locked (same as ``STATUS.LOCK``)
+   * - ``o_mode``
+     - out
+     - 1
+     - Active mode, 0 for 2K and 1 for 8K (same as ``STATUS.MODE``)
+   * - ``o_guard``
+     - out
+     - 2
+     - Active guard interval, 0 to 3 for 1/32, 1/16, 1/8, 1/4
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Input stream
+~~~~~~~~~~~~
+
+The k-th sample of every branch belongs to the same instant, so all branches
+are accepted together. A transfer happens in a cycle where every branch has
+``tvalid`` high and the front-end slot is open. The slot opens once every four
+cycles, so ``o_s_axis_tready`` is high for at most one cycle in four, and it is
+high in an open slot whenever every branch has ``tvalid`` high (``tready``
+depends on ``tvalid`` of all branches, which AXI4-Stream allows). At 10 Msps
+and 533 MHz a sample arrives every 53.3 cycles, so the pacing never holds the
+upstream for longer than one slot. Samples are accepted and discarded while
+the receiver is stopped, so the upstream is never stalled by a stop.
+``o_s_axis_tready`` is low while ``i_rst_n`` is low.
+
+Output stream
+~~~~~~~~~~~~~
+
+Every symbol that is output delivers all its data carriers (6,048 in 8K, 1,512
+in 2K) in ascending carrier index, with ``tlast`` on the last one and the same
+``tuser`` on all of them. Data carriers are the active carriers that are not a
+scattered pilot, continual pilot or TPS carrier of that symbol. ``tvalid``
+stays high until the transfer, and ``tdata``, ``tuser`` and ``tlast`` are
+stable meanwhile. Backpressure is unlimited. A symbol that has started on the
+output always finishes, and a partial symbol is never sent. ``tvalid`` is low
+while ``i_rst_n`` is low.
+
+The symbol tag counts received symbols from the end of acquisition. It
+advances by one per received symbol and jumps forward only at a detected slip
+or a dropped window, by the number of symbols missed. It never moves
+backwards. The frame-sync flag is set while frame sync is established; the
+symbol index in frame (0 to 67) and the frame counter (modulo 256) are valid
+only while it is set and read zero otherwise.
+
+APB4 access rules
+-----------------
+
+Every access is a 32-bit word access at an address with ``paddr[1:0] = 0``.
+An access with ``paddr[1:0] != 0`` completes with ``pslverr`` and changes
+nothing. ``o_pready`` may be held low for up to two cycles of the access phase
+(table reads wait one cycle), so a master must not assume zero wait states.
+A completed access has these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Outcome
+   * - Read or write of an unmapped address
+     - ``pslverr``, read data 0, nothing changes
+   * - Write of a read-only register
+     - ``pslverr``, nothing changes
+   * - Write of a read-write register
+     - Only the bytes whose ``pstrb`` bit is set are written
+   * - Read of a write-only register
+     - Read data 0, no error
+   * - Table read or write while ``STATUS.STOPPED`` is 0
+     - ``pslverr``, read data 0, nothing changes
+   * - Table write with ``pstrb`` other than ``4'b1111``
+     - ``pslverr``, nothing changes
+   * - Continual-pilot table write with an entry not on the third-carrier grid
+       (carrier index not a multiple of 3)
+     - ``pslverr``, nothing changes
+   * - Snapshot read
+     - Always allowed, reads the frozen snapshot
+   * - Snapshot write
+     - ``pslverr``, nothing changes
+
+``o_pready`` is low while ``i_rst_n`` is low. An access whose setup phase falls
+in the first cycle after reset is served normally.
+
+Register map
+------------
+
+Addresses are byte offsets. Access types: RO read-only, RW read-write, W1C
+write one to clear, WO write-only. Fields not listed read zero and ignore
+writes. Registers marked *shadowed* are copied into the receiver at the
+point described under `Mode changes`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x5642_4F46
+     - Block identifier
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - 3:0 ``NUM_BRANCHES``, 15:8 tap cap limit (32), 23:16 iteration cap
+       limit (48)
+   * - 0x0010
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``, 1 ``FORCE_MODE``, 2 ``MODE`` (0 2K, 1 8K), 3
+       ``FORCE_GUARD``, 5:4 ``GUARD``, 8 ``EST_MODE`` (0 two-dimensional, 1
+       one-dimensional, *shadowed*), 9 ``DD_ENABLE`` (*shadowed*), 11:10
+       ``CONSTELLATION`` (0 QPSK, 1 16-QAM, 2 64-QAM, 3 reserved and treated
+       as 64-QAM, *shadowed*)
+   * - 0x0014
+     - ``STATUS``
+     - RO
+     - 0x0000_0001
+     - 0 ``STOPPED``, 1 ``LOCK``, 2 ``MODE``, 4:3 ``GUARD``, 5
+       ``MODE_VALID``, 6 ``FRAME_SYNC``, 7 ``EST_MODE`` (active), 8
+       ``DD_ACTIVE``, 11:9 ``ACQ_STATE``, 13:12 ``BRANCH_OK`` (branch quality
+       above the lock threshold, one bit per branch)
+   * - 0x0018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``LOCK_LOSS``, 1 ``SYM_DROP``, 2 ``TPS_READY``
+   * - 0x001C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x0020
+     - ``EST_CTRL``
+     - RW, *shadowed*
+     - 0x0030_0000
+     - 5:0 ``TAP_CAP`` (0 to 32), 13:8 ``ITER_CAP`` (0 to 48), 29:16
+       ``SEARCH_WIN`` (samples, 0 to 8,192). A written value above its limit
+       is stored as the limit.
+   * - 0x0024
+     - ``TAP_THRESH``
+     - RW, *shadowed*
+     - 0
+     - 15:0 ``START`` (first search threshold on the CIR magnitude), 31:16
+       ``FALL`` (threshold factor per iteration, unsigned Q0.16)
+   * - 0x0028
+     - ``LSE_THRESH``
+     - RW, *shadowed*
+     - 0
+     - 31:0 residual-energy stop threshold
+   * - 0x002C
+     - ``DD_CTRL``
+     - RW, *shadowed*
+     - 0x0000_0100
+     - 7:0 ``REL_MIN`` (reliability below which a decision is not used as a
+       pseudo-pilot), 11:8 ``SWEEPS`` (single-tap LS sweeps in
+       one-dimensional mode, 1 to 15; 0 is stored as 1)
+   * - 0x0030
+     - ``ACQ_CTRL``
+     - RW
+     - 0x0000_0408
+     - 3:0 ``CFO_RANGE`` (integer carrier-offset search range, 0 to 8
+       carriers, larger values stored as 8), 15:8 ``MEAS_SYMBOLS``
+       (measurement-only symbols before tracking)
+   * - 0x0034
+     - ``LOCK_CTRL``
+     - RW
+     - 0x0804_0000
+     - 15:0 ``THRESH`` (pilot quality for lock), 23:16 ``LOCK_SYMBOLS``,
+       31:24 ``LOSS_SYMBOLS``
+   * - 0x0038
+     - ``CFO_LOOP``
+     - RW
+     - 0x0000_0804
+     - 4:0 ``KP_SHIFT``, 12:8 ``KI_SHIFT`` (PI gains as powers of two)
+   * - 0x003C
+     - ``SFO_LOOP``
+     - RW
+     - 0x0000_0A06
+     - 4:0 ``KP_SHIFT``, 12:8 ``KI_SHIFT``
+   * - 0x0040
+     - ``WIN_CTRL``
+     - RW
+     - 0x0010_0010
+     - 11:0 ``MARGIN`` (samples between window start and the earliest tap),
+       27:16 ``BACKOFF`` (samples into the guard while no tap list exists)
+   * - 0x0044
+     - ``SCALE``
+     - RW
+     - 0
+     - 5:0 ``REF_SCALE``, signed shift from FFT block floating point to the
+       carrier scale
+   * - 0x0048
+     - ``TPS_SYNC``
+     - RW
+     - 0x0000_35EE
+     - 15:0 TPS sync word (bits s1 to s16 of the frame, s1 in bit 15). The
+       inverted word matches too.
+   * - 0x004C
+     - ``TABLE_SIZE``
+     - RW
+     - 0
+     - 7:0 ``CP_COUNT`` (0 to 177), 22:16 ``TPS_COUNT`` (0 to 68); larger
+       values are stored as the limit
+   * - 0x0050
+     - ``NOISE_CTRL``
+     - RW
+     - 0x0000_0004
+     - 3:0 ``AVG_SHIFT`` (noise estimate smoothing)
+   * - 0x0060 to 0x0068
+     - ``TPS_BITS0`` to ``TPS_BITS2``
+     - RO
+     - 0
+     - Latched TPS bits of the last complete frame. Bit ``s`` of the frame
+       (``s`` = symbol index in frame, 0 to 67) is bit ``s mod 32`` of word
+       ``s / 32``.
+   * - 0x006C to 0x0074
+     - ``TPS_MASK0`` to ``TPS_MASK2``
+     - RO
+     - 0
+     - Valid mask of the latched bits, same layout
+   * - 0x0078
+     - ``FRAME``
+     - RO
+     - 0
+     - 6:0 symbol index in frame, 15:8 frame counter, 16 frame sync
+   * - 0x0080
+     - ``MER``
+     - RO
+     - 0
+     - 15:0 MER of the last output symbol (1/16 dB), 31:16 bits 15:0 of its
+       symbol tag
+   * - 0x0084
+     - ``OCC_LAST``
+     - RO
+     - 0
+     - 23:0 cycles of the last symbol's job list
+   * - 0x0088
+     - ``OCC_PEAK``
+     - RO
+     - 0
+     - 23:0 largest ``OCC_LAST`` since reset or counter clear
+   * - 0x0090
+     - ``CNT_SYMBOLS``
+     - RO
+     - 0
+     - Output symbols
+   * - 0x0094
+     - ``CNT_DROP``
+     - RO
+     - 0
+     - Dropped windows
+   * - 0x0098
+     - ``CNT_SLIP``
+     - RO
+     - 0
+     - Detected pilot-phase slips
+   * - 0x009C
+     - ``CNT_SAT``
+     - RO
+     - 0
+     - Carrier normalization saturations
+   * - 0x00A0
+     - ``CNT_LOSS``
+     - RO
+     - 0
+     - Lock losses
+   * - 0x00A4
+     - ``CNT_CLEAR``
+     - WO
+     - 0
+     - Writing bit 0 as 1 clears every counter and ``OCC_PEAK``
+   * - 0x00B0
+     - ``CFO``
+     - RO
+     - 0
+     - Carrier-offset NCO increment, signed, 2π/2^24 per sample
+   * - 0x00B4
+     - ``SFO``
+     - RO
+     - 0
+     - Sampling-rate offset, signed, 2^-30 per sample
+   * - 0x00B8
+     - ``WINDOW``
+     - RO
+     - 0
+     - 12:0 accumulated window offset (samples modulo N)
+   * - 0x00BC
+     - ``TAU_C``
+     - RO
+     - 0
+     - 13:0 interpolation centre delay, signed samples
+   * - 0x00C0
+     - ``SNAP_CTRL``
+     - RW
+     - 0
+     - 0 ``REQ`` (write 1 to request; reads 1 while pending), 1 ``READY``
+       (read-only, set when the snapshot is captured, cleared by a new
+       request)
+   * - 0x00C4, 0x00C8
+     - ``SNAP_INFO0``, ``SNAP_INFO1``
+     - RO
+     - 0
+     - Branch 0 and 1: 5:0 tap count, 31:16 symbol tag of the snapshot
+
+Counters are 32 bits and saturate at their maximum.
+
+Tables
+~~~~~~
+
+Tables are RAMs inside the block. Their contents are not changed by reset, so
+firmware loads them after power-up. They are read and written only while
+``STATUS.STOPPED`` is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Words
+     - Contents
+   * - 0x1000
+     - 214
+     - Reference signs. Bit ``j`` of word ``i`` is ``w_k`` of carrier
+       ``k = 32 i + j`` (1 means the pilot is sent as -4/3).
+   * - 0x1400
+     - 177
+     - Continual-pilot carrier indices of 8K mode, ascending, bits 12:0. 2K
+       mode uses the entries below 1,705. Every entry is a multiple of 3.
+   * - 0x1800
+     - 68
+     - TPS carrier indices of 8K mode, ascending, bits 12:0. 2K mode uses the
+       entries below 1,705.
+   * - 0x1C00
+     - 256
+     - Frequency-interpolation coefficients, bits 15:0 signed Q2.14, in the
+       layout of ``fint.rst``
+   * - 0x2000
+     - 33
+     - Subtraction kernel, bits 17:0 signed, centre at word 16
+   * - 0x3000, 0x3100
+     - 64 each
+     - Snapshot of branch 0 and 1 (read-only). Word ``2i`` holds tap ``i``'s
+       delay (12:0), word ``2i+1`` its value (15:0 I, 31:16 Q, the 18-bit
+       estimate rounded half up to 16 bits and saturated).
+
+Interrupts
+----------
+
+Each ``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it. If
+an event and a clearing write of the same bit fall in the same cycle, the bit
+stays set. ``o_irq`` is the OR of the status bits that are enabled. The events
+are lock loss, a dropped window and a latched TPS frame.
+
+Enable and stop
+---------------
+
+After reset ``STATUS.STOPPED`` is 1 and the receiver discards its input.
+Writing ``CTRL.ENABLE`` as 1 starts acquisition, and ``STOPPED`` falls in the
+next cycle. Writing ``ENABLE`` as 0 stops the receiver:
+
+- If a symbol is on the output, the receiver finishes that symbol, then
+  discards the pipeline and sets ``STOPPED``.
+- Otherwise it stops at once. Any open window is abandoned, so the stop never
+  waits for samples or a symbol boundary. This covers an empty channel and a
+  down-converter switched off in mid-window.
+
+Registers and tables keep their contents through a stop. A table access
+before ``STOPPED`` is set completes with ``pslverr``.
+
+Reset
+-----
+
+Reset returns every register and all control state to the reset values above,
+ends any symbol on the output without completing it, and leaves table
+contents unchanged. While ``i_rst_n`` is low, ``o_s_axis_tready``,
+``o_m_axis_tvalid`` and ``o_pready`` are low. An APB access whose setup phase
+is in the first cycle after reset is served normally.
+
+Mode changes
+------------
+
+Shadowed fields (``CTRL.EST_MODE``, ``CTRL.DD_ENABLE``,
+``CTRL.CONSTELLATION``, ``EST_CTRL``, ``TAP_THRESH``, ``LSE_THRESH``,
+``DD_CTRL``) may be written at any time. The receiver copies them when it
+starts to estimate an output symbol that is the first symbol of a frame
+(symbol index 0), or, while frame sync is not established, the next output
+symbol. ``STATUS.EST_MODE`` and ``STATUS.DD_ACTIVE`` show the copied values.
+The decision-directed pass runs only if ``TAP_CAP`` is above 0.
+
+Drops and slips
+---------------
+
+A window that finds no free sample-buffer half at its start is dropped whole.
+``CNT_DROP`` counts it, ``IRQ_STATUS.SYM_DROP`` is set, and the pilot store
+starts a new epoch, so no pilot of the dropped symbol's neighbours is
+interpolated across the gap. The symbol tag jumps by the number of symbols
+missed.
+
+A pilot-phase mismatch found in a symbol's measurement pass is a slip (a
+symbol dropped or inserted upstream). The receiver resynchronizes the pilot
+phase before anything of that symbol is extracted, starts a new epoch, counts
+the slip and moves the symbol tag forward by the phase step (1 to 3). An
+inserted symbol therefore moves the tag forward by 3. A slip also clears the
+frame-sync flag until the sync word is found again, so later TPS bits are not
+written to wrong positions as valid.
+
+TPS bits
+--------
+
+Each symbol's TPS bit is the sign of the sum over TPS carriers and branches of
+``Re(y_l · conj(y_(l-1)))``, where ``y_(l-1)`` is the previous received
+symbol: a negative sum gives 1. It is written at the symbol's index in frame
+with its mask bit set. The first bit after any gap (drop or slip) is not
+valid, because its differential reference is missing. When the symbol with
+index 67 has been processed, the 68 bits and the mask are latched into
+``TPS_BITS`` and ``TPS_MASK`` and ``IRQ_STATUS.TPS_READY`` is set. Frame sync
+is found when bits 1 to 16 of a frame match ``TPS_SYNC`` or its inverse.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Input sample
+     - 12-bit signed I and Q
+   * - FFT data
+     - 18-bit signed mantissas with one signed block exponent per transform
+   * - Carrier scale
+     - 18-bit signed. A carrier of unit transmitted amplitude through a unit
+       channel reads 2^13 (8,192)
+   * - Channel estimate
+     - Carrier scale, so H = 1 reads 8,192
+   * - Pilot LS value
+     - ``(3 · y · s + 2) >>> 2`` saturated to 18 bits, ``s = 1 - 2 w_k``
+   * - Output I and Q
+     - 12-bit signed, a unit-amplitude point reads 512, saturated to ±2,047
+   * - Reliability
+     - 8-bit unsigned, 2 LSB per dB of channel power over noise estimate,
+       0 to 255
+   * - MER
+     - 16-bit unsigned, 1/16 dB per LSB
+
+Rounding is round half up (add half an LSB, then shift right arithmetically)
+unless a unit chapter says otherwise. Saturation is symmetric, to
+±(2^(w-1) - 1) for a w-bit result.

@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Build and run one testbench: run_test.sh NAME BUILD_DIR SEED
+set -euo pipefail
+name=$1
+out=$2
+seed=${3:-1}
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+# NumPy checks: dv/py/test_<name>.py, run as py_<name>
+if [[ "$name" == py_* ]]; then
+  mkdir -p "$out"
+  cd "$out"
+  set +e
+  timeout "${VB_TEST_TIMEOUT:-900}" python3 "$root/dv/py/test_${name#py_}.py" > "$out/py.log" 2>&1
+  status=$?
+  set -e
+  tail -40 "$out/py.log"
+  if [ "$status" -ne 0 ] || ! grep -q "^TEST PASSED" "$out/py.log"; then
+    echo "FAILED: $name (exit $status)"
+    exit 1
+  fi
+  exit 0
+fi
+
+dir=$root/dv/unit/$name
+top=tb_$name
+if [ ! -f "$dir/tb.f" ]; then
+  dir=$root/dv/top
+  top=tb_top
+fi
+mkdir -p "$out"
+cd "$root"
+
+# Vectors from NumPy, when the testbench has a generator
+if [ -f "$dir/gen.py" ]; then
+  python3 "$dir/gen.py" "$out" "$seed" || exit 2
+fi
+
+extra=()
+if [ "$dir" = "$root/dv/top" ]; then
+  extra=(+test=$name)
+fi
+
+verilator --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -O2 \
+  --Mdir "$out/obj" -o sim --top-module "$top" -f "$dir/tb.f" > "$out/build.log" 2>&1 || {
+  tail -50 "$out/build.log"
+  echo "BUILD FAILED: $name"
+  exit 2
+}
+
+# Exit 1 is a failed check, 2 a failed build, 3 a wall-clock time-out
+cd "$out"
+set +e
+timeout "${VB_TEST_TIMEOUT:-900}" "$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +seed="$seed" +out="$out" "${extra[@]}" > "$out/sim.log" 2>&1
+status=$?
+set -e
+tail -40 "$out/sim.log"
+if [ "$status" -eq 124 ]; then
+  echo "TIMED OUT: $name"
+  exit 3
+fi
+if [ "$status" -ne 0 ]; then
+  echo "SIM FAILED: $name (exit $status)"
+  exit 1
+fi
+if ! grep -q "^TEST PASSED" "$out/sim.log"; then
+  echo "NO PASS LINE: $name"
+  exit 1
+fi
+
+if [ -f "$dir/check.py" ]; then
+  python3 "$dir/check.py" "$out" "$seed" || exit 1
+fi
