@@ -1,0 +1,2 @@
+-f rtl/fft.f
+dv/unit/fft/tb_fft.sv
