@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+"""OFDM-like test signals for the vb_gisync testbench: gen.py OUTDIR SEED."""
+import os
+import sys
+
+import numpy as np
+
+USEFUL = {0: 2048, 1: 8192}
+CARRIERS = {0: 1705, 1: 6817}
+GUARD_DIV = [32, 16, 8, 4]
+SNR_DB = 10.0
+RMS_PER_COMPONENT = 400.0
+SYMBOLS = 10
+NOISE_ONLY_SAMPLES = 40000
+
+# Forcing per scenario: 0 none, 1 mode and guard, 2 mode only, 3 guard only
+FORCE_NONE, FORCE_BOTH, FORCE_MODE, FORCE_GUARD = range(4)
+
+
+def ofdm(rng, mode, guard, symbols):
+    """Random QPSK on the active carriers, carrier k in bin (k - (K-1)/2) mod N, cyclic prefix."""
+    size = USEFUL[mode]
+    count = CARRIERS[mode]
+    guard_len = size // GUARD_DIV[guard]
+    bins = (np.arange(count) - (count - 1) // 2) % size
+    out = []
+    for _ in range(symbols):
+        spectrum = np.zeros(size, dtype=complex)
+        spectrum[bins] = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+        body = np.fft.ifft(spectrum) * size / np.sqrt(count)
+        out.append(np.concatenate([body[-guard_len:], body]))
+    return np.concatenate(out)
+
+
+def scenario_list(rng, gains, delays):
+    """gains: echo amplitude range; delays: echo delay range as fractions of the guard."""
+    cases = []
+    for force_pass in range(2):
+        for mode in (0, 1):
+            for guard in range(4):
+                force = FORCE_NONE if force_pass == 0 else [FORCE_BOTH, FORCE_MODE, FORCE_GUARD, FORCE_BOTH][guard]
+                guard_len = USEFUL[mode] // GUARD_DIV[guard]
+                low = max(1, int(guard_len * delays[0]))
+                delay = int(rng.integers(low, max(low + 1, int(guard_len * delays[1])) + 1))
+                gain = float(rng.uniform(*gains))
+                cfo = float(rng.integers(-8, 9) + rng.uniform(-0.45, 0.45))
+                cases.append(dict(mode=mode, guard=guard, force=force, delay=delay, gain=gain, cfo=cfo))
+    return cases
+
+
+def build(rng, case, branches, snr_db):
+    """Each branch has its own echo phase and noise; the direct path and the offset are common."""
+    mode, guard = case["mode"], case["guard"]
+    size = USEFUL[mode]
+    guard_len = size // GUARD_DIV[guard]
+    period = size + guard_len
+    tx = ofdm(rng, mode, guard, SYMBOLS + 1)
+    delay = case["delay"]
+    offset = int(rng.integers(0, period))
+    n = np.arange(len(tx))
+    out = []
+    for _ in range(branches):
+        echo = case["gain"] * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        rx = tx.copy()
+        rx[delay:] += echo * tx[:-delay]
+        rx *= np.exp(2j * np.pi * case["cfo"] * n / size)
+
+        # Drop part of the first symbol so the stream starts at a random point
+        rx = rx[offset : offset + SYMBOLS * period]
+        power = np.mean(np.abs(rx) ** 2)
+        noise = np.sqrt(power / 10 ** (snr_db / 10) / 2) * (
+            rng.standard_normal(len(rx)) + 1j * rng.standard_normal(len(rx))
+        )
+        out.append((rx + noise) * RMS_PER_COMPONENT / np.sqrt(np.mean(np.abs(rx + noise) ** 2) / 2))
+    first_useful = (guard_len - offset) % period
+    return out, first_useful, period
+
+
+def quantize(values):
+    re = np.clip(np.round(values.real), -2048, 2047).astype(int)
+    im = np.clip(np.round(values.imag), -2048, 2047).astype(int)
+    return re, im
+
+
+def write_samples(stim, branches):
+    parts = []
+    for rx in branches:
+        re, im = quantize(rx)
+        parts += [re, im]
+    stim.write("".join(" ".join(str(v) for v in row) + "\n" for row in zip(*[p.tolist() for p in parts])))
+
+
+def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
+    outdir, seed = sys.argv[1], int(sys.argv[2])
+    rng = np.random.default_rng(seed)
+    cases = scenario_list(rng, gains, delays)
+    with open(os.path.join(outdir, "gisync_stim.txt"), "w") as stim:
+        stim.write(f"{len(cases) + 2} {branches}\n")
+        for case in cases:
+            rx, first_useful, period = build(rng, case, branches, snr_db)
+            frac = case["cfo"] - np.round(case["cfo"])
+            frac_units = int(np.round(frac * 65536))
+            force_mode = case["force"] in (FORCE_BOTH, FORCE_MODE)
+            force_guard = case["force"] in (FORCE_BOTH, FORCE_GUARD)
+            # Header: samples, expect detection, mode, guard, force mode, force guard, forced mode,
+            # forced guard, first useful sample, period, echo delay, cfo
+            stim.write(
+                f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
+                f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
+            )
+            write_samples(stim, rx)
+            print(
+                f"gen: mode {'8K' if case['mode'] else '2K'} guard 1/{GUARD_DIV[case['guard']]} "
+                f"force {case['force']} echo {case['delay']} gain {case['gain']:.2f} cfo {case['cfo']:+.3f} "
+                f"samples {len(rx[0])} first useful {first_useful}"
+            )
+
+        # A signal forced to the wrong guard must not be detected
+        case = dict(mode=0, guard=2, force=FORCE_BOTH, delay=4, gain=0.5, cfo=0.2)
+        rx, first_useful, period = build(rng, case, branches, snr_db)
+        stim.write(f"{len(rx[0])} 0 0 2 1 1 0 1 {first_useful} {period} 4 0\n")
+        write_samples(stim, rx)
+        print(f"gen: 2K 1/8 forced to 2K 1/16, samples {len(rx[0])}")
+
+        # Noise alone must never be taken for a signal
+        noise = [
+            RMS_PER_COMPONENT * (rng.standard_normal(NOISE_ONLY_SAMPLES) + 1j * rng.standard_normal(NOISE_ONLY_SAMPLES))
+            for _ in range(branches)
+        ]
+        stim.write(f"{NOISE_ONLY_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
+        write_samples(stim, noise)
+        print(f"gen: noise only, samples {NOISE_ONLY_SAMPLES}")
+
+
+if __name__ == "__main__":
+    main()

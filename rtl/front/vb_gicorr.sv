@@ -1,0 +1,476 @@
+// Guard-interval correlator for one lag, running the four guard hypotheses of that lag in turn.
+// Each new lag product is written to a product delay line and, over the four cycles of a slot,
+// updates the moving sum and energy of every guard length. Each hypothesis looks for the largest
+// magnitude in blocks of one symbol period, and after a good peak the next block is centred on the
+// expected peak, with the half period after the old peak blanked so that its flank cannot win.
+// At every block end it reports the peak and how many good peaks in a row had the right spacing.
+module vb_gicorr #(
+    parameter int LAG_LOG2 = 13,
+    parameter int GUARD_MIN_LOG2 = 8,
+    parameter int CORR_W = 18,
+    parameter int ENERGY_W = 17,
+    parameter int SUM_W = 30,
+    parameter int TAG_W = 16
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_restart,
+    input  logic                       i_valid,
+    input  logic signed [  CORR_W-1:0] i_corr_re,
+    input  logic signed [  CORR_W-1:0] i_corr_im,
+    input  logic        [ENERGY_W-1:0] i_energy,
+    input  logic        [   TAG_W-1:0] i_tag,
+    output logic                       o_eval_valid,
+    output logic        [         1:0] o_eval_guard,
+    output logic        [         1:0] o_eval_run,
+    output logic        [   TAG_W-1:0] o_eval_tag,
+    output logic signed [   SUM_W-1:0] o_eval_re,
+    output logic signed [   SUM_W-1:0] o_eval_im,
+    output logic        [   SUM_W-1:0] o_eval_energy,
+    output logic        [   SUM_W-1:0] o_eval_mag
+);
+
+  localparam int GUARDS = 4;
+  localparam int DEPTH = 1 << (GUARD_MIN_LOG2 + GUARDS - 1);
+  localparam int ADDR_W = GUARD_MIN_LOG2 + GUARDS - 1;
+  localparam int WORD_W = 2 * CORR_W + ENERGY_W;
+  localparam int DIFF_W = CORR_W + 1;
+  localparam int REM_W = TAG_W;
+  localparam logic [1:0] RUN_MAX = 2'd3;
+  localparam logic [ADDR_W:0] FILL_FULL = (ADDR_W + 1)'(DEPTH);
+
+  typedef logic [1:0] guard_index_t;
+
+  function automatic logic [ADDR_W:0] guard_length(input guard_index_t guard);
+    return (ADDR_W + 1)'(1'b1) << (GUARD_MIN_LOG2 + int'(guard));
+  endfunction
+
+  // A quarter guard: an echo can spread the peak over up to a guard, while a wrong guard of the
+  // same mode misses the spacing by at least half its own length
+  function automatic logic signed [TAG_W:0] spacing_tol(input guard_index_t guard);
+    return $signed((TAG_W + 1)'(guard_length(guard) >> 2));
+  endfunction
+
+  function automatic logic [REM_W-1:0] period(input guard_index_t guard);
+    return REM_W'(unsigned'((1 << LAG_LOG2) + (1 << (GUARD_MIN_LOG2 + int'(guard)))));
+  endfunction
+
+  // Slot pass over the four hypotheses, longest guard first
+  logic pass_active_r;
+  logic [1:0] pass_count_r;
+  logic signed [CORR_W-1:0] cur_re_r;
+  logic signed [CORR_W-1:0] cur_im_r;
+  logic [ENERGY_W-1:0] cur_energy_r;
+  logic [TAG_W-1:0] cur_tag_r;
+  logic [ADDR_W-1:0] write_ptr_r;
+  logic [ADDR_W:0] fill_r;
+  guard_index_t pass_guard;
+
+  assign pass_guard = guard_index_t'(2'd3 - pass_count_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_active_r <= 1'b0;
+      pass_count_r  <= '0;
+      write_ptr_r   <= '0;
+      fill_r        <= '0;
+    end else begin
+      if (i_valid) begin
+        pass_active_r <= 1'b1;
+        pass_count_r  <= '0;
+      end else if (pass_active_r) begin
+        pass_count_r <= pass_count_r + 2'd1;
+        if (pass_count_r == 2'd3) begin
+          pass_active_r <= 1'b0;
+        end
+      end
+      if (pass_active_r && pass_count_r == 2'd3) begin
+        write_ptr_r <= write_ptr_r + ADDR_W'(1'b1);
+        if (fill_r != FILL_FULL) begin
+          fill_r <= fill_r + (ADDR_W + 1)'(1'b1);
+        end
+      end
+      if (i_restart) begin
+        fill_r <= '0;
+        pass_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      cur_re_r     <= i_corr_re;
+      cur_im_r     <= i_corr_im;
+      cur_energy_r <= i_energy;
+      cur_tag_r    <= i_tag;
+    end
+  end
+
+  // Product delay line
+  logic [WORD_W-1:0] old_word;
+  logic [ADDR_W-1:0] read_addr;
+
+  assign read_addr = write_ptr_r - ADDR_W'(guard_length(pass_guard));
+
+  vb_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
+  ) u_products (
+      .i_clk    (i_clk),
+      .i_wr_en  (pass_active_r && pass_count_r == 2'd3),
+      .i_wr_addr(write_ptr_r),
+      .i_wr_data({cur_re_r, cur_im_r, cur_energy_r}),
+      .i_rd_en  (pass_active_r),
+      .i_rd_addr(read_addr),
+      .o_rd_data(old_word)
+  );
+
+  // Pipeline valid and hypothesis index per stage
+  localparam int STAGES = 6;
+  logic [STAGES-1:0] stage_valid_r;
+  guard_index_t stage_guard_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[STAGES-2:0], pass_active_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_guard_r[0] <= pass_guard;
+    for (int stage = 1; stage < STAGES; stage++) begin
+      stage_guard_r[stage] <= stage_guard_r[stage-1];
+    end
+  end
+
+  // Stage 0: carry the new product while the old one is read
+  logic signed [CORR_W-1:0] s0_re_r;
+  logic signed [CORR_W-1:0] s0_im_r;
+  logic [ENERGY_W-1:0] s0_energy_r;
+  logic [TAG_W-1:0] s0_tag_r;
+  logic s0_old_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    s0_re_r        <= cur_re_r;
+    s0_im_r        <= cur_im_r;
+    s0_energy_r    <= cur_energy_r;
+    s0_tag_r       <= cur_tag_r;
+    s0_old_valid_r <= fill_r >= guard_length(pass_guard);
+  end
+
+  // Stage 1: new minus old, the old product is zero until the line holds a whole guard
+  logic signed [CORR_W-1:0] old_re;
+  logic signed [CORR_W-1:0] old_im;
+  logic [ENERGY_W-1:0] old_energy;
+  logic signed [DIFF_W-1:0] s1_re_r;
+  logic signed [DIFF_W-1:0] s1_im_r;
+  logic signed [ENERGY_W:0] s1_energy_r;
+  logic [TAG_W-1:0] s1_tag_r;
+
+  assign old_re = $signed(s0_old_valid_r ? old_word[WORD_W-1-:CORR_W] : '0);
+  assign old_im = $signed(s0_old_valid_r ? old_word[ENERGY_W+:CORR_W] : '0);
+  assign old_energy = s0_old_valid_r ? old_word[ENERGY_W-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    s1_re_r     <= DIFF_W'(s0_re_r) - DIFF_W'(old_re);
+    s1_im_r     <= DIFF_W'(s0_im_r) - DIFF_W'(old_im);
+    s1_energy_r <= $signed({1'b0, s0_energy_r}) - $signed({1'b0, old_energy});
+    s1_tag_r    <= s0_tag_r;
+  end
+
+  // Stage 2: moving sums
+  logic signed [SUM_W-1:0] sum_re_r[GUARDS];
+  logic signed [SUM_W-1:0] sum_im_r[GUARDS];
+  logic signed [SUM_W-1:0] sum_energy_r[GUARDS];
+  logic signed [SUM_W-1:0] s2_re_r;
+  logic signed [SUM_W-1:0] s2_im_r;
+  logic signed [SUM_W-1:0] s2_energy_r;
+  logic [TAG_W-1:0] s2_tag_r;
+  logic signed [SUM_W-1:0] next_re;
+  logic signed [SUM_W-1:0] next_im;
+  logic signed [SUM_W-1:0] next_energy;
+
+  assign next_re = sum_re_r[stage_guard_r[1]] + SUM_W'(s1_re_r);
+  assign next_im = sum_im_r[stage_guard_r[1]] + SUM_W'(s1_im_r);
+  assign next_energy = sum_energy_r[stage_guard_r[1]] + SUM_W'(s1_energy_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      for (int guard = 0; guard < GUARDS; guard++) begin
+        sum_re_r[guard]     <= '0;
+        sum_im_r[guard]     <= '0;
+        sum_energy_r[guard] <= '0;
+      end
+    end else if (stage_valid_r[1]) begin
+      sum_re_r[stage_guard_r[1]]     <= next_re;
+      sum_im_r[stage_guard_r[1]]     <= next_im;
+      sum_energy_r[stage_guard_r[1]] <= next_energy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_re_r     <= next_re;
+    s2_im_r     <= next_im;
+    s2_energy_r <= next_energy;
+    s2_tag_r    <= s1_tag_r;
+  end
+
+  // Stages 3 to 5: magnitude as max + 3/8 min
+  logic [SUM_W-1:0] s3_abs_re_r;
+  logic [SUM_W-1:0] s3_abs_im_r;
+  logic [SUM_W-1:0] s4_max_r;
+  logic [SUM_W-1:0] s4_min_r;
+  logic [SUM_W-1:0] s5_mag_r;
+  logic signed [SUM_W-1:0] s3_re_r;
+  logic signed [SUM_W-1:0] s3_im_r;
+  logic signed [SUM_W-1:0] s4_re_r;
+  logic signed [SUM_W-1:0] s4_im_r;
+  logic signed [SUM_W-1:0] s5_re_r;
+  logic signed [SUM_W-1:0] s5_im_r;
+  logic [SUM_W-1:0] s3_energy_r;
+  logic [SUM_W-1:0] s4_energy_r;
+  logic [SUM_W-1:0] s5_energy_r;
+  logic [TAG_W-1:0] s3_tag_r;
+  logic [TAG_W-1:0] s4_tag_r;
+  logic [TAG_W-1:0] s5_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    s3_abs_re_r <= (s2_re_r < 0) ? $unsigned(-s2_re_r) : $unsigned(s2_re_r);
+    s3_abs_im_r <= (s2_im_r < 0) ? $unsigned(-s2_im_r) : $unsigned(s2_im_r);
+    s3_re_r     <= s2_re_r;
+    s3_im_r     <= s2_im_r;
+    s3_energy_r <= $unsigned(s2_energy_r);
+    s3_tag_r    <= s2_tag_r;
+
+    s4_max_r    <= (s3_abs_re_r > s3_abs_im_r) ? s3_abs_re_r : s3_abs_im_r;
+    s4_min_r    <= (s3_abs_re_r > s3_abs_im_r) ? s3_abs_im_r : s3_abs_re_r;
+    s4_re_r     <= s3_re_r;
+    s4_im_r     <= s3_im_r;
+    s4_energy_r <= s3_energy_r;
+    s4_tag_r    <= s3_tag_r;
+
+    s5_mag_r    <= s4_max_r + (s4_min_r >> 2) + (s4_min_r >> 3);
+    s5_re_r     <= s4_re_r;
+    s5_im_r     <= s4_im_r;
+    s5_energy_r <= s4_energy_r;
+    s5_tag_r    <= s4_tag_r;
+  end
+
+  // Stage 6: block peak per hypothesis
+  logic [SUM_W-1:0] peak_mag_r[GUARDS];
+  logic [TAG_W-1:0] peak_tag_r[GUARDS];
+  logic signed [SUM_W-1:0] peak_re_r[GUARDS];
+  logic signed [SUM_W-1:0] peak_im_r[GUARDS];
+  logic [SUM_W-1:0] peak_energy_r[GUARDS];
+  logic [REM_W-1:0] remain_r[GUARDS];
+  logic [TAG_W-1:0] prev_tag_r[GUARDS];
+  logic prev_good_r[GUARDS];
+  logic [1:0] run_r[GUARDS];
+
+  guard_index_t guard6;
+  logic [TAG_W-1:0] since_prev;
+  logic blanked;
+  logic better;
+  logic block_end;
+
+  assign guard6 = stage_guard_r[5];
+  assign since_prev = s5_tag_r - prev_tag_r[guard6];
+  assign blanked = prev_good_r[guard6] && (since_prev < (period(guard6) >> 1));
+  assign better = !blanked && (s5_mag_r > peak_mag_r[guard6]);
+  assign block_end = remain_r[guard6] == REM_W'(1'b1);
+
+  logic s7_valid_r;
+  guard_index_t s7_guard_r;
+  logic [SUM_W-1:0] s7_mag_r;
+  logic [TAG_W-1:0] s7_tag_r;
+  logic [TAG_W-1:0] s7_end_tag_r;
+  logic signed [SUM_W-1:0] s7_re_r;
+  logic signed [SUM_W-1:0] s7_im_r;
+  logic [SUM_W-1:0] s7_energy_r;
+
+  always_ff @(posedge i_clk) begin
+    s7_mag_r     <= better ? s5_mag_r : peak_mag_r[guard6];
+    s7_tag_r     <= better ? s5_tag_r : peak_tag_r[guard6];
+    s7_re_r      <= better ? s5_re_r : peak_re_r[guard6];
+    s7_im_r      <= better ? s5_im_r : peak_im_r[guard6];
+    s7_energy_r  <= better ? s5_energy_r : peak_energy_r[guard6];
+    s7_end_tag_r <= s5_tag_r;
+    s7_guard_r   <= guard6;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      s7_valid_r <= 1'b0;
+    end else begin
+      s7_valid_r <= stage_valid_r[5] && block_end;
+    end
+  end
+
+  // Stage 7: spacing from the previous peak, offset of the peak from the block end
+  logic s8_valid_r;
+  guard_index_t s8_guard_r;
+  logic signed [TAG_W:0] s8_spacing_err_r;
+  logic signed [TAG_W-1:0] s8_lead_r;
+  logic [SUM_W+3:0] s8_mag_scaled_r;
+  logic [SUM_W+1:0] s8_energy_scaled_r;
+  logic [TAG_W-1:0] s8_tag_r;
+  logic [SUM_W-1:0] s8_mag_r;
+  logic signed [SUM_W-1:0] s8_re_r;
+  logic signed [SUM_W-1:0] s8_im_r;
+  logic [SUM_W-1:0] s8_energy_r;
+  logic [TAG_W-1:0] spacing;
+
+  assign spacing = s7_tag_r - prev_tag_r[s7_guard_r];
+
+  always_ff @(posedge i_clk) begin
+    s8_spacing_err_r   <= $signed({1'b0, spacing}) - $signed({1'b0, period(s7_guard_r)});
+    s8_lead_r          <= $signed(s7_tag_r - s7_end_tag_r);
+    s8_mag_scaled_r    <= {s7_mag_r, 4'b0};
+    s8_energy_scaled_r <= (SUM_W + 2)'(s7_energy_r) + (SUM_W + 2)'({s7_energy_r, 1'b0});
+    s8_guard_r         <= s7_guard_r;
+    s8_tag_r           <= s7_tag_r;
+    s8_mag_r           <= s7_mag_r;
+    s8_re_r            <= s7_re_r;
+    s8_im_r            <= s7_im_r;
+    s8_energy_r        <= s7_energy_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      s8_valid_r <= 1'b0;
+    end else begin
+      s8_valid_r <= s7_valid_r;
+    end
+  end
+
+  // Stage 8: quality test and the realigned block length
+  logic s9_valid_r;
+  guard_index_t s9_guard_r;
+  logic s9_good_r;
+  logic s9_consistent_r;
+  logic [REM_W-1:0] s9_remain_r;
+  logic [TAG_W-1:0] s9_tag_r;
+  logic [SUM_W-1:0] s9_mag_r;
+  logic signed [SUM_W-1:0] s9_re_r;
+  logic signed [SUM_W-1:0] s9_im_r;
+  logic [SUM_W-1:0] s9_energy_r;
+
+  logic signed [TAG_W:0] tol8;
+
+  assign tol8 = spacing_tol(s8_guard_r);
+
+  always_ff @(posedge i_clk) begin
+    s9_good_r <= (s8_mag_scaled_r >= (SUM_W + 4)'(s8_energy_scaled_r)) && (s8_energy_r != '0);
+    s9_consistent_r <= (s8_spacing_err_r >= -tol8) && (s8_spacing_err_r <= tol8);
+    s9_remain_r <= $unsigned(s8_lead_r) + period(s8_guard_r) + (period(s8_guard_r) >> 1);
+    s9_guard_r <= s8_guard_r;
+    s9_tag_r <= s8_tag_r;
+    s9_mag_r <= s8_mag_r;
+    s9_re_r <= s8_re_r;
+    s9_im_r <= s8_im_r;
+    s9_energy_r <= s8_energy_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      s9_valid_r <= 1'b0;
+    end else begin
+      s9_valid_r <= s8_valid_r;
+    end
+  end
+
+  // Stage 9: run of good, correctly spaced peaks
+  logic [1:0] run_nxt;
+
+  always_comb begin
+    if (!s9_good_r) begin
+      run_nxt = '0;
+    end else if (prev_good_r[s9_guard_r] && s9_consistent_r) begin
+      run_nxt = (run_r[s9_guard_r] == RUN_MAX) ? RUN_MAX : run_r[s9_guard_r] + 2'd1;
+    end else begin
+      run_nxt = 2'd1;
+    end
+  end
+
+  // Hypothesis state: block peak at stage 6, run and realignment at stage 9
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      for (int guard = 0; guard < GUARDS; guard++) begin
+        peak_mag_r[guard]  <= '0;
+        remain_r[guard]    <= period(guard_index_t'(guard));
+        prev_good_r[guard] <= 1'b0;
+        run_r[guard]       <= '0;
+      end
+    end else begin
+      if (stage_valid_r[5]) begin
+        if (block_end) begin
+          peak_mag_r[guard6] <= '0;
+          remain_r[guard6]   <= period(guard6);
+        end else begin
+          remain_r[guard6] <= remain_r[guard6] - REM_W'(1'b1);
+          if (better) begin
+            peak_mag_r[guard6] <= s5_mag_r;
+          end
+        end
+      end
+      if (s9_valid_r) begin
+        prev_good_r[s9_guard_r] <= s9_good_r;
+        run_r[s9_guard_r] <= run_nxt;
+        if (s9_good_r) begin
+          remain_r[s9_guard_r] <= s9_remain_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[5] && !block_end && better) begin
+      peak_tag_r[guard6]    <= s5_tag_r;
+      peak_re_r[guard6]     <= s5_re_r;
+      peak_im_r[guard6]     <= s5_im_r;
+      peak_energy_r[guard6] <= s5_energy_r;
+    end
+    if (s9_valid_r) begin
+      prev_tag_r[s9_guard_r] <= s9_tag_r;
+    end
+  end
+
+  // Report
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      o_eval_valid <= 1'b0;
+    end else begin
+      o_eval_valid <= s9_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_eval_guard  <= s9_guard_r;
+    o_eval_run    <= run_nxt;
+    o_eval_tag    <= s9_tag_r;
+    o_eval_re     <= s9_re_r;
+    o_eval_im     <= s9_im_r;
+    o_eval_energy <= s9_energy_r;
+    o_eval_mag    <= s9_mag_r;
+  end
+
+`ifndef SYNTHESIS
+  ap_slot_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !pass_active_r || pass_count_r == 2'd3)
+  else $error("vb_gicorr: new product before the previous pass ended");
+
+  // Stage 9 writes back three cycles after stage 6, so the two never meet on one hypothesis
+  ap_writeback_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s9_valid_r && stage_valid_r[5] |-> s9_guard_r != guard6)
+  else $error("vb_gicorr: stage 6 and stage 9 update one hypothesis");
+
+  ap_remain_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[guard6] != '0)
+  else $error("vb_gicorr: empty block");
+`endif
+
+endmodule
