@@ -166,21 +166,27 @@ APB4 access rules
 
 Every access is a 32-bit word access at an address with ``paddr[1:0] = 0``.
 An access with ``paddr[1:0] != 0`` completes with ``pslverr`` and changes
-nothing. ``o_pready`` may be held low for up to two cycles of the access phase
-(table reads wait one cycle), so a master must not assume zero wait states.
-A completed access has these outcomes:
+nothing. Every access has exactly one wait state: ``o_pready`` is low in the
+first cycle of the access phase and high in the second. A completed access has
+these outcomes:
 
 .. list-table::
    :header-rows: 1
 
    * - Access
      - Outcome
-   * - Read or write of an unmapped address
+   * - Read or write of an unmapped address, including an address inside a
+       table window past the table's last word and, in a one-branch build,
+       the snapshot window of branch 1
      - ``pslverr``, read data 0, nothing changes
-   * - Write of a read-only register
+   * - Write of a read-only register, whatever ``pstrb`` is
      - ``pslverr``, nothing changes
    * - Write of a read-write register
-     - Only the bytes whose ``pstrb`` bit is set are written
+     - Only the bytes whose ``pstrb`` bit is set are written. A field with a
+       limit is clamped after the bytes are merged.
+   * - Write of a W1C register
+     - A bit is cleared where the written bit is 1 and its byte's ``pstrb``
+       bit is set
    * - Read of a write-only register
      - Read data 0, no error
    * - Table read or write while ``STATUS.STOPPED`` is 0
@@ -190,13 +196,16 @@ A completed access has these outcomes:
    * - Continual-pilot table write with an entry not on the third-carrier grid
        (carrier index not a multiple of 3)
      - ``pslverr``, nothing changes
+   * - Continual-pilot or TPS table write with an entry above 6,816
+     - ``pslverr``, nothing changes
    * - Snapshot read
      - Always allowed, reads the frozen snapshot
    * - Snapshot write
      - ``pslverr``, nothing changes
 
-``o_pready`` is low while ``i_rst_n`` is low. An access whose setup phase falls
-in the first cycle after reset is served normally.
+Table words keep only their entry's bits, and the other bits read zero.
+``o_pready`` is low in every cycle in which ``i_rst_n`` is low. An access whose
+setup phase falls in the first cycle after reset is served normally.
 
 Register map
 ------------
@@ -416,7 +425,8 @@ point described under `Mode changes`_.
      - ``SNAP_CTRL``
      - RW
      - 0
-     - 0 ``REQ`` (write 1 to request; reads 1 while pending), 1 ``READY``
+     - 0 ``REQ`` (write 1 to request; reads 1 while pending, also while the
+       receiver is stopped, until a snapshot is captured), 1 ``READY``
        (read-only, set when the snapshot is captured, cleared by a new
        request)
    * - 0x00C4, 0x00C8
@@ -454,8 +464,9 @@ firmware loads them after power-up. They are read and written only while
        entries below 1,705.
    * - 0x1C00
      - 256
-     - Frequency-interpolation coefficients, bits 15:0 signed Q2.14, in the
-       layout of ``fint.rst``
+     - Frequency-interpolation coefficients, bits 15:0 signed Q2.14. Word
+       ``4r + t`` holds tap ``t`` of row ``r``, and ``fint.rst`` lists the
+       rows.
    * - 0x2000
      - 33
      - Subtraction kernel, bits 17:0 signed, centre at word 16

@@ -1,3 +1,3 @@
 `verilator_config
-// Shared package constants are used by some builds only
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/vb_pkg.sv"
+// The shared package serves every unit, so each build leaves some constants unused
+lint_off -rule UNUSEDPARAM -file "*rtl/common/vb_pkg.sv"

@@ -12,23 +12,31 @@ for branches in 1 2; do
   yosys -q -l "$log" -p "
     read_slang -D SYNTHESIS -G NUM_BRANCHES=$branches --top vb_top -f rtl/vb_top.f
     hierarchy -check -top vb_top
+    write_rtlil $out/elab_${branches}b_front.il
     proc
     check -nolatches -assert
-    write_rtlil $out/elab_${branches}b.il
   " > /dev/null 2>&1
   status=$?
 
-  # The slang frontend ties an undriven net to x, so look for such ties
-  if [ $status -eq 0 ] && grep -nE "^\s*connect .*[0-9]+'x+" "$out/elab_${branches}b.il" > "$out/undriven_${branches}b.txt"; then
-    echo "undriven nets:" >> "$log"
-    cat "$out/undriven_${branches}b.txt" >> "$log"
-    status=1
+  # The slang frontend ties an undriven net to x through a buffer, which
+  # check cannot see, so look for such buffers driving named nets
+  if [ $status -eq 0 ]; then
+    awk '/cell \$buf/ { inbuf = 1; a = ""; y = ""; next }
+         inbuf && /connect \\A/ { a = $3 }
+         inbuf && /connect \\Y/ { y = $3 " " $4 }
+         inbuf && /^[[:space:]]*end/ { if (a ~ /^[0-9]+.x+$/ && y ~ /^\\/) print y; inbuf = 0 }' \
+      "$out/elab_${branches}b_front.il" > "$out/undriven_${branches}b.txt"
+    if [ -s "$out/undriven_${branches}b.txt" ]; then
+      echo "undriven nets:" >> "$log"
+      cat "$out/undriven_${branches}b.txt" >> "$log"
+      status=1
+    fi
   fi
   if [ $status -eq 0 ]; then
     echo "PASS elab ${branches}b"
   else
     echo "FAIL elab ${branches}b (log $log)"
-    grep -iE "error|warning|assert|undriven|connect" "$log" | head -20
+    grep -iE "error|problem|latch|undriven|\\\\" "$log" | head -20
     fail=1
   fi
 done

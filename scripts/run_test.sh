@@ -41,10 +41,24 @@ if [ "$dir" = "$root/dv/top" ]; then
   extra=(+test=$name)
 fi
 
-verilator --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -O2 \
-  --Mdir "$out/obj" -o sim --top-module "$top" -f "$dir/tb.f" > "$out/build.log" 2>&1 || {
-  tail -50 "$out/build.log"
+# Top-level tests share one build, made by whichever test gets the lock first
+obj=$out/obj
+if [ "$dir" = "$root/dv/top" ]; then
+  obj=$(dirname "$out")/tb_top_build
+fi
+mkdir -p "$obj"
+(
+  flock 9
+  if [ -f "$obj/stamp" ] && [ -z "$(find "$root/rtl" "$dir" "$root/dv/env" -newer "$obj/stamp" -type f | head -1)" ]; then
+    exit 0
+  fi
+  rm -f "$obj/stamp"
+  verilator --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -O2 \
+    --Mdir "$obj" -o sim --top-module "$top" -f "$dir/tb.f" > "$obj/build.log" 2>&1 || exit 2
+  touch "$obj/stamp"
+) 9> "$obj.lock" || {
+  tail -50 "$obj/build.log"
   echo "BUILD FAILED: $name"
   exit 2
 }
@@ -52,7 +66,7 @@ verilator --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
 # Exit 1 is a failed check, 2 a failed build, 3 a wall-clock time-out
 cd "$out"
 set +e
-timeout "${VB_TEST_TIMEOUT:-900}" "$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+timeout "${VB_TEST_TIMEOUT:-900}" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +seed="$seed" +out="$out" "${extra[@]}" > "$out/sim.log" 2>&1
 status=$?
 set -e
