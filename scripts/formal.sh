@@ -14,7 +14,7 @@ if [ ${#jobs[@]} -eq 0 ]; then
   exit 1
 fi
 for sby_file in "${jobs[@]}"; do
-  name=$(basename "$(dirname "$sby_file")")_$(basename "$sby_file" .sby)
+  name=$(basename "$sby_file" .sby)
   work=$out/$name
   rm -rf "$work" "$work.log"
   if (cd "$(dirname "$sby_file")" && sby -f -d "$work" "$(basename "$sby_file")" > "$work.log" 2>&1) \
