@@ -1,0 +1,20 @@
+# Planted faults
+
+Every row of `table.tsv` is a deliberate test bug: a one-line change to the
+RTL that a test must catch. `scripts/mutants.sh draw` picks the lines with
+`shuf` (half on control lines) and the fault from a fixed list of operators,
+and appends the rows. Rows are added before any run and leave the table only
+if they no longer build or their line is gone. `make mutants` applies each row
+to a copy of the tree, never to the product, and runs the row's test there. A
+failing check or the testbench's cycle watchdog kills a mutant. A build error
+or a wall-clock time-out does not.
+
+| Unit | Share of the 30 rows |
+|---|---|
+| vb_fft | 3 |
+| vb_ingress, vb_gisync | 2 each |
+| vb_pilot, vb_tint, vb_eq, vb_loops, vb_seq | 3 each |
+| vb_fint, vb_regs, vb_tapest, vb_dd | 2 each |
+
+A unit's rows join the table in the landing where its own tests first pass.
+The rows of `vb_tapest` and `vb_dd` wait for those units.
