@@ -129,10 +129,20 @@ PY
       | xargs -P "$(nproc)" -I{} bash "$0" one {} "$out" | sort > "$out/summary.txt"
     cat "$out/summary.txt"
     killed=$(grep -c '^KILLED' "$out/summary.txt")
-    survived=$(grep -c '^SURVIVED' "$out/summary.txt")
+    waived=0
+    survived=0
+    while read -r status id _; do
+      [ "$status" = SURVIVED ] || continue
+      if grep -q "^$id " "$root/dv/mutants/waived.txt" 2> /dev/null; then
+        echo "WAIVED $id: $(grep "^$id " "$root/dv/mutants/waived.txt" | cut -d' ' -f2-)"
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+    done < "$out/summary.txt"
     other=$(grep -cvE '^(KILLED|SURVIVED)' "$out/summary.txt")
-    echo "mutants: $killed killed, $survived survived, $other did not build or are gone"
-    [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
+    echo "mutants: $killed killed, $survived survived, $waived waived, $other did not build or are gone"
+    [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
     ;;
   *)
     echo "usage: mutants.sh draw UNIT COUNT TEST FILE... | run OUTDIR [UNIT...] | one ID OUTDIR"

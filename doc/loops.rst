@@ -1,0 +1,385 @@
+Acquisition and tracking loops (vb_loops)
+=========================================
+
+``vb_loops`` turns the guard correlator's detection and the pilot unit's
+per-symbol metrics into everything that keeps the receiver on the signal: the
+NCO and Farrow settings of every ``vb_ingress``, the FFT window starts, the
+final descriptor of each measured symbol (tag, pilot phase, epoch and frame
+fields), lock and lock loss, and the TPS bits. There is one instance for all
+branches, because the branches share the tuner and the ADC clock.
+
+The unit is built from ``vb_loops`` (acquisition, descriptors, lock),
+``vb_loops_meas`` (reduction of the metrics over the branches),
+``vb_loops_cordic`` (vectoring, one micro-rotation per cycle),
+``vb_loops_pi`` (one loop filter, instantiated for carrier and sampling
+offset), ``vb_loops_window`` (window timing) and ``vb_loops_tps``. Widths,
+gains and the state codes are in ``vb_loops_pkg``.
+
+Normal operation
+----------------
+
+Every window that ``vb_loops`` starts is captured and transformed by the
+sequencer, which then hands over the pilot unit's measurement with
+``i_meas_valid`` and the window descriptor. We reduce the metrics, decide, and
+answer with ``o_meas_ack``, ``o_meas_keep`` and the final descriptor
+``o_meas_desc``. This takes about 60 cycles per symbol and happens before the
+sequencer extracts anything of the symbol, so a slip is corrected before any
+carrier is taken against the wrong pilot map. The metrics must stay valid from
+``i_meas_valid`` to the ack, which the pilot unit guarantees by holding its
+results until its next measurement starts.
+
+In tracking every measured symbol is kept. Its tag continues the tag count,
+its pilot phase is checked, the carrier and sampling loops are updated, its
+TPS bit is written, and it counts towards lock or lock loss.
+
+Acquisition
+-----------
+
+.. list-table:: Acquisition states (``o_acq_state``)
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Leaves when
+   * - 0
+     - ``COLD``
+     - ``i_run`` is high (the receiver is enabled)
+   * - 1
+     - ``DETECT``
+     - ``i_det_valid`` is high after having been low since the state was entered
+   * - 2
+     - ``ALIGN``
+     - the window timing is armed (next cycle)
+   * - 3
+     - ``ICFO``
+     - two consecutive clean symbols have been measured
+   * - 4
+     - ``PHASE``
+     - a clean symbol has been measured
+   * - 5
+     - ``SFO``
+     - two consecutive clean symbols, and at least ``MEAS_SYMBOLS`` measured since detection
+   * - 6
+     - ``TRACK``
+     - lock loss, or ``i_run`` low
+
+On detection we latch mode and guard (``o_mode_valid`` rises), load the NCO
+with the fractional offset and arm the window timing. In ``ICFO`` the integer
+offset ``v`` of the winning metric is added to the NCO. If ``v`` is 0 the same
+symbol also gives the pilot phase and ``PHASE`` is skipped. In ``SFO`` the
+first sampling offset is added to the Farrow rate, and tracking starts.
+
+A measured symbol is clean if its window started after the last NCO or Farrow
+load. The window open at the time of a load has samples from both settings, so
+it is not used, and differential metrics also need the symbol before to be
+clean. Measurement-only symbols are acknowledged with ``o_meas_keep`` low.
+If tracking is not reached within 32 measured symbols, acquisition restarts
+without a lock-loss event.
+
+With an integer offset the symbols after the first window run as follows
+(counting the windows from 0): the offset is found in window 1, window 2 is not
+clean, the phase comes from window 3 and the sampling offset from window 4,
+and window 5 is the first kept symbol. Windows 5, 6 and 7 fill the data delay,
+and window 5 is output during the job list of window 8. Detection by the guard
+correlator comes first, so the first carrier leaves about eleven symbols after
+the signal appears. ``make test-loops`` checks that tracking starts within
+eight windows.
+
+Measurement reduction
+---------------------
+
+A branch is included when its ``i_pilot_quality`` is at least
+``LOCK_CTRL.THRESH``. When no branch is, all are included. A symbol is good
+when at least one branch passes. ``o_branch_ok`` shows the last symbol's
+branches.
+
+Over the included branches we sum the four phase energies (33 bits unsigned),
+the CPE correlation and the slope correlation (33 bits signed, each part), the
+TPS metric (33 bits signed) and, for every offset, the integer-offset metric
+(33 bits unsigned). Summing complex correlations weights each branch by its
+signal, and none of these sums can overflow.
+
+* The pilot phase ``p`` is the index of the largest energy. Energies 0 and 1,
+  and 2 and 3, are compared first, then the two winners. The higher index wins
+  only if strictly larger, so ties go to the lower index.
+* The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
+  ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
+  index replaces the best only if strictly larger, so ties go to the most
+  negative offset. ``v = j - 8``.
+* The CPE angle ``t`` and the slope angle ``a`` are the angles of the two
+  summed correlations, in units of 2π/2^16.
+
+The angle of ``(x, y)`` is computed by vectoring on 35-bit signed values. If
+``x < 0``, ``x`` and ``y`` are negated and ``z = -32,768``, otherwise
+``z = 0``. Then for ``i`` = 0 to 15, with arithmetic shifts,
+
+.. code-block:: text
+
+   if y >= 0:  x, y, z = x + (y >> i), y - (x >> i), z + A[i]
+   else:       x, y, z = x - (y >> i), y + (x >> i), z - A[i]
+
+   A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0
+
+and the angle is ``z`` modulo 2^16 as a signed 16-bit value. ``A[i]`` is
+atan(2^-i) rounded to 2π/2^16. In the unit test the result stays within four
+LSB of the exact angle.
+
+Symbol numbering
+----------------
+
+The window descriptor carries the raw window count ``w``, which counts every
+window started since reset, dropped ones included. At the ack we set
+
+.. code-block:: text
+
+   tag      = w + adjust                 (16 bits, wrapping)
+   expected = (tag + phase_offset) mod 4
+
+``phase_offset`` is set during acquisition so that ``expected`` is the measured
+phase of that symbol, and ``adjust`` starts at 0. In tracking a measured phase
+``p`` different from ``expected`` is a slip of ``s = (p - expected) mod 4``
+symbols: ``tag`` and ``adjust`` both grow by ``s``, ``o_slip`` pulses, and
+frame sync is cleared. An inserted symbol therefore moves the tag forward by 3.
+A dropped window shows as a step of 2 in ``w``. The descriptor's pilot phase
+is ``expected`` after the slip correction.
+
+A kept symbol follows a gap when it is the first kept symbol since tracking
+started, or when its tag is not the last kept tag plus one. The epoch counter
+(4 bits) grows by one at every gap and at every restart, and the descriptor
+carries its value after the increment. The window descriptor's own epoch and
+pilot phase are predictions and are replaced at the ack. ``win_offset``,
+``mode`` and ``guard`` are passed on unchanged.
+
+Common phase
+------------
+
+``o_cpe`` is the phase that the extraction of the acknowledged symbol removes,
+in units of 2π/2^16. It is the sum, modulo 2^16, of the CPE angles ``t`` of the
+kept symbols of the epoch, so every symbol of an epoch is turned back to the
+phase of the epoch's first symbol. A kept symbol that follows a gap sets it to
+0, and a kept symbol that is not clean leaves it unchanged. It changes before
+the ack, so it is stable for the whole extraction.
+
+Carrier and sampling loops
+--------------------------
+
+The discriminators are the two angles times a gain that depends on the guard
+interval (and, for the slope, on the mode). The products are signed 30-bit:
+
+.. code-block:: text
+
+   Pc = t * CFO_GAIN[guard]              CFO_GAIN = 248, 241, 228, 205
+   Ps = a * SLOPE_GAIN[mode][guard]      2K: 5331, 5174, 4886, 4398
+                                         8K: 1180, 1145, 1082, 973
+
+for guard 1/32, 1/16, 1/8 and 1/4. ``CFO_GAIN`` is 256 N / (N + G), so
+``Pc >> log2 N`` is the NCO error per sample in 2π/2^24 for a CPE step ``t``
+over one symbol period. ``SLOPE_GAIN`` is 2^22 N / ((N + G) D), where ``D`` is
+the distance between the centroids of the two halves of the slope metric
+(763 carriers in 2K, 3,447 in 8K, from the pilot unit's chapter), so
+``Ps >> 8`` is the rate offset in 2^-30.
+
+Both loops use the same filter. An update with error ``e`` and base shift
+``b`` does
+
+.. code-block:: text
+
+   rs(e, s)   = e                          if s = 0
+              = (e + 2^(s-1)) >> s          otherwise (arithmetic)
+   integrator = sat(integrator + rs(e, b + KI_SHIFT))
+   output     = sat(integrator + rs(e, b + KP_SHIFT))
+
+where the new integrator is used for the output and ``sat`` clips
+symmetrically to ±(2^(W-1) - 1). ``W`` is 24 for the carrier loop (``o_cfo``)
+and 32 for the sampling loop (``o_sfo``). The carrier loop takes ``e = Pc`` and
+``b = log2 N`` (11 or 13), the sampling loop ``e = Ps`` and ``b = 8``. The
+hardware computes ``rs`` as ``((e >> (s - 1)) + 1) >> 1``, which is the same.
+The gains are ``CFO_LOOP`` and ``SFO_LOOP``. With ``KP_SHIFT`` = 0 a
+discriminator step is corrected in full by the next symbol.
+
+A loop is updated by a tracked symbol that is clean, does not follow a gap and
+does not end in a lock loss. The outputs change within eight cycles of the ack.
+
+The acquisition loads set the integrator and the output to one value:
+
+.. code-block:: text
+
+   detection:  o_cfo = (F + 2^(s-1)) >> s,  F = i_frac_cfo, s = log2 N - 8
+   ICFO:       o_cfo = o_cfo + v * 2^(24 - log2 N)
+   SFO:        o_sfo = o_sfo + ((Ps + 128) >> 8)
+
+None of these sums can leave its width for offsets within the specification's
+range. Restart and ``COLD`` clear both loops to 0.
+
+``o_cfo`` is the phase step that ``vb_ingress`` removes from each sample, and
+``o_sfo`` the rate offset it applies. A positive CPE angle raises ``o_cfo``
+and a positive slope angle raises ``o_sfo``. These signs follow the
+definitions of the front-end and pilot chapters and need the top-level
+acquisition test to confirm them.
+
+Window placement
+----------------
+
+Window starts are counted in accepted samples (``i_valid``). The symbol period
+is ``P = N + G`` with ``G = N >> (5 - guard)``. When the timing is armed, the
+first ``i_sym_start`` from the guard correlator is taken as sample
+``BACKOFF`` of a window, so the first window starts ``P - BACKOFF`` samples
+later and every window opens ``WIN_CTRL.BACKOFF`` samples before the useful
+part, inside the guard interval. ``o_win_start`` is asserted with the ``i_valid`` of the first sample
+of a window.
+
+Each later ``i_sym_start`` at window sample ``c`` gives ``d = c - BACKOFF``.
+The window moves by ``+1`` when ``0 < d < P/2``, by ``-1`` when ``d < 0`` or
+``d >= P/2`` (``P/2`` rounded down), and not at all when ``d = 0``. The move is
+applied when the current period ends, which then lasts ``P + move`` samples,
+so windows only move at symbol boundaries and by one sample per symbol. The
+window offset ``o_win_offset`` starts at 0 when the timing is armed and adds
+every move modulo N (a later window reads positive). It goes into each window
+descriptor.
+
+Until the tap estimator exists, placement follows the guard correlator only.
+Placement from the tap list with ``WIN_CTRL.MARGIN`` is not built.
+
+The interpolation centre is ``o_tau_c = BACKOFF + G / 2`` samples after the
+window start. The main path arrives ``BACKOFF`` samples into the window and
+echoes within the guard interval arrive up to ``G`` later, so this is the
+middle of the expected channel span.
+
+Lock
+----
+
+Lock is judged on tracked symbols only. A good symbol (see above) counts up a
+run of good symbols and resets the run of bad ones, and lock is set when the
+good run reaches ``LOCK_SYMBOLS``. A bad symbol resets the good run, and when
+the bad run reaches ``LOSS_SYMBOLS`` (0 acts as 1) acquisition restarts. The
+restart pulses ``o_flush`` and ``o_gisync_restart``, raises ``o_lock_loss`` if
+lock was set, acknowledges the symbol with keep low, disarms the window
+timing, clears both loops and the TPS state and returns to ``DETECT``. Lock
+stays set until a restart or ``COLD``.
+
+TPS
+---
+
+Each tracked symbol gives one bit, 1 when the summed TPS metric is negative.
+The bit is valid unless the symbol follows a gap, because then its
+differential reference is missing. The advance ``m`` is the tag step from the
+last kept symbol, or 127 for the first symbol of a tracking run. The last 16
+bits are kept in a shift register ``R`` with valid flags ``V``, newest in bit
+0: for ``m < 16`` both shift left by ``m`` and take the new bit, otherwise they
+restart from it, so missing symbols enter as invalid bits.
+
+Without frame sync, a symbol whose ``V`` is all ones and whose ``R`` equals
+``TPS_SYNC`` or its inverse establishes sync. ``R`` then holds bits 1 to 16 of
+the frame (bit 1 in ``R[15]``), the symbol has index 16, the frame register is
+cleared and gets those 16 bits as valid, and the frame counter starts at 0 for
+the plain word and 1 for the inverted one, so that its parity follows the
+polarity.
+
+With frame sync, and without a slip or an advance of 68 or more, the index
+moves on by ``m`` modulo 68. Crossing index 67 adds one to the frame counter
+and, if the frame was not latched at index 67 (that symbol was missing),
+latches it now. The bit and its valid flag are then written at the new index.
+At index 67 the 68 bits and the mask are latched into ``o_tps_bits`` and
+``o_tps_mask`` (bit ``i`` is index ``i``) and ``o_tps_frame_valid`` pulses. At
+index 16 a complete ``R`` that matches neither word drops the sync. A slip, or
+an advance of 68 or more, drops the sync as well and the search starts again.
+
+The descriptor's frame fields are the values after the symbol's own update,
+and zero while frame sync is not established.
+
+Ports
+-----
+
+.. list-table:: ``vb_loops`` ports (``[b]`` per branch)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_run``
+     - in
+     - Receiver running (not ``o_stopped`` of ``vb_seq``)
+   * - ``i_valid``, ``i_sym_start``
+     - in
+     - Accepted-sample strobe and symbol start of ``vb_gisync``
+   * - ``i_det_valid``, ``i_det_mode``, ``i_det_guard``, ``i_frac_cfo``
+     - in
+     - Detection of ``vb_gisync``
+   * - ``o_gisync_restart``
+     - out
+     - One-cycle restart of ``vb_gisync``
+   * - ``o_win_start``, ``o_win_desc``
+     - out
+     - Window start and window descriptor to ``vb_seq``
+   * - ``i_meas_valid``, ``i_meas_desc``
+     - in
+     - Measurement finished, window descriptor of the symbol
+   * - ``o_meas_ack``, ``o_meas_keep``, ``o_meas_desc``, ``o_flush``
+     - out
+     - Decision, final descriptor, lock-loss flush to ``vb_seq``
+   * - ``i_phase_energy[b]``, ``i_cfo_metric[b]``, ``i_cpe_corr[b]``, ``i_slope_corr[b]``, ``i_tps_metric[b]``, ``i_pilot_quality[b]``
+     - in
+     - Measurement results of ``vb_pilot`` (32-bit metrics, 16-bit quality)
+   * - ``i_cfo_range``, ``i_meas_symbols``
+     - in
+     - ``ACQ_CTRL`` fields
+   * - ``i_lock_thresh``, ``i_lock_symbols``, ``i_loss_symbols``
+     - in
+     - ``LOCK_CTRL`` fields
+   * - ``i_cfo_kp_shift``, ``i_cfo_ki_shift``, ``i_sfo_kp_shift``, ``i_sfo_ki_shift``
+     - in
+     - ``CFO_LOOP`` and ``SFO_LOOP`` fields
+   * - ``i_backoff``, ``i_tps_sync``
+     - in
+     - ``WIN_CTRL.BACKOFF`` and ``TPS_SYNC``
+   * - ``o_cfo``, ``o_sfo``
+     - out
+     - NCO step (24 bits, 2π/2^24) and rate offset (32 bits, 2^-30) for every ``vb_ingress``
+   * - ``o_tau_c``
+     - out
+     - Interpolation centre, 14-bit signed samples
+   * - ``o_lock``, ``o_mode``, ``o_guard``, ``o_mode_valid``, ``o_frame_sync``, ``o_acq_state``, ``o_branch_ok[b]``, ``o_win_offset``
+     - out
+     - Status
+   * - ``o_lock_loss``, ``o_slip``, ``o_tps_frame_valid``
+     - out
+     - One-cycle events
+   * - ``o_tps_bits``, ``o_tps_mask``
+     - out
+     - Last latched TPS frame
+
+Verification
+------------
+
+``make test-loops`` runs ``dv/unit/loops`` with two branches through four
+acquisitions: 2K with a 1/32 guard until a lock loss, 2K with a 1/4 guard
+until a reset in tracking (every output checked cleared, acquisition
+restarting with ``i_run`` held high), 2K with a 1/8 guard until a second lock
+loss, and 8K with a 1/16 guard, followed by one that cannot finish. The
+testbench drives samples and symbol starts, detects after two symbol periods,
+and answers every window with
+scripted metrics of a true symbol sequence: the pilot phase, an integer offset
+of -4 to +4 (never 0), TPS frames whose sync word alternates in polarity, and
+random CPE and slope angles with random magnitudes. It checks the acquisition
+path and the three acquisition loads exactly, the keep flag of every symbol,
+tag steps against the true symbol steps, pilot phase and epoch of every kept
+symbol, every loop output against a model of the arithmetic above (the
+model's own angle is checked against ``atan2``), lock after exactly
+``LOCK_SYMBOLS`` and loss after exactly ``LOSS_SYMBOLS``, window moves of one
+sample each way, the window position of every symbol start, and the TPS frame
+fields, latched bits and masks against a model of the rules above. The script
+includes a second branch with noise-only metrics and low quality, a dropped
+window, an upstream symbol loss (slip of one), an inserted symbol (slip of
+three, so the tag steps by four), an acquisition held back by
+``MEAS_SYMBOLS`` until it gives up after 32 symbols without a lock-loss event,
+and frame sync found twice on the inverted and three times on the plain word. It takes about 25 seconds with
+the build. CI uses seed 1, and seeds 2 to 13 were also run and pass.
+
+Fifteen one-line faults were put into a copy of the RTL by hand (PI
+rounding, branch inclusion, TPS bit sign, slip tag, epoch, window move in each
+direction, CORDIC table, frame-counter polarity, integer-offset compare, lock
+and loss counts, a slope gain value, the slope gain's mode select and the
+acquisition limit) and each made the test fail.
+
+Not covered: the 8K gains other than 1/16, and the closed loop with the real
+front end and pilot unit, which the top-level acquisition test has to provide.

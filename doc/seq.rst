@@ -1,0 +1,392 @@
+Symbol sequencer (vb_seq)
+=========================
+
+``vb_seq`` decides what every unit does and when. It grants sample-buffer
+halves to FFT windows, runs the job list of each captured symbol on every
+branch in lockstep, owns the client port of each branch's transform memory,
+keeps the order of the three-slot data delay, copies the shadowed estimation
+registers, measures occupancy and carries out enable, stop and lock-loss
+flush. It does no arithmetic on samples or carriers.
+
+The unit is built from ``vb_seq`` (step engine, data delay, shadows, stop),
+``vb_seq_halves`` (grants, drops and capture order) and one ``vb_seq_tm_mux``
+per branch. Step names, tap-estimator operations and the client indices are in
+``vb_seq_pkg``.
+
+Windows and halves
+------------------
+
+``vb_loops`` asserts ``i_win_start`` with ``i_win_desc`` on the ``i_valid``
+cycle of the first sample of a window. While the receiver runs normally (not
+stopped, no stop or flush pending, no discarded job draining), the window gets
+the lower free half in the same cycle if no capture is open and a half is
+free. ``o_cap_start`` and ``o_cap_half`` are combinational from registered
+state, so they line up with that sample. Otherwise the window is dropped whole
+and ``o_drop`` pulses in the next cycle, even if a half frees up before the
+window would have ended. A window that arrives while the receiver does not run
+normally is ignored and is not a drop.
+
+A half is owned from its grant until the transform of step 13 has read it
+(``i_fft_done`` of that job on every branch), or until the measurement ack if
+the loops do not keep the symbol. The capture is complete when every branch
+has pulsed ``i_cap_done``. Captured halves enter the job list in grant order.
+
+The drop ends the epoch. ``vb_loops`` sees it as a jump in the raw window
+count of the next measured symbol, so ``o_drop`` itself only feeds the
+counter and the interrupt.
+
+Job list
+--------
+
+A symbol runs the steps below one at a time. Each step starts its units with
+one-cycle pulses on the branches in its mask, holds the job parameters until
+the step ends, and ends when every started unit has pulsed done (the slowest
+branch decides). The next step is issued two cycles after the last done, one
+cycle to decide it and one to register the start pulses. A branch outside the
+mask is simply not started, and a step with an empty mask ends at once.
+
+.. list-table:: Job list of one symbol
+   :header-rows: 1
+
+   * - Step
+     - Starts
+     - Mask
+     - Memory owner
+   * - ``FFT_FIRST`` (1)
+     - ``o_fft_start``, sample half, forward
+     - all
+     - none
+   * - ``MEAS`` (2)
+     - ``o_pilot_meas_start``
+     - all
+     - pilot
+   * - ``MEAS_ACK`` (2)
+     - ``o_meas_valid`` to the loops, waits for ``i_meas_ack``
+     - none
+     - none
+   * - ``EXT_PILOT`` (2)
+     - ``o_pilot_ext_start`` (``o_pilot_ext_data`` = 0), ``o_tint_store_start``
+     - all
+     - pilot
+   * - ``INTERP`` (3)
+     - ``o_tint_interp_start``, ``o_fint_start``
+     - all
+     - fint
+   * - ``IFFT_GRID`` (4)
+     - ``o_fft_start``, inverse
+     - all
+     - none
+   * - ``SEARCH_GRID`` (5)
+     - ``o_tapest_start``, ``TAP_OP_SEARCH_GRID``
+     - all
+     - tapest
+   * - ``VALUES_GRID`` (6)
+     - ``o_tapest_start``, ``TAP_OP_VALUES``
+     - T1
+     - tapest
+   * - ``WRITE_GRID`` (7)
+     - ``o_tapest_start``, ``TAP_OP_WRITE``
+     - T1
+     - tapest
+   * - ``FFT_H1`` (7)
+     - ``o_fft_start``, forward
+     - T1
+     - none
+   * - ``REINTERP`` (7)
+     - ``o_tint_interp_start``, ``o_fint_start``
+     - not T1
+     - fint
+   * - ``EQ_FIRST`` (8)
+     - ``o_eq_start`` (``o_eq_final`` = 0), ``o_tint_read_start``, ``o_dd_start``
+     - all
+     - eq and dd
+   * - ``IFFT_DD`` (9)
+     - ``o_fft_start``, inverse
+     - all
+     - none
+   * - ``SEARCH_DD`` (10)
+     - ``o_tapest_start``, ``TAP_OP_SEARCH_FULL``
+     - all
+     - tapest
+   * - ``VALUES_DD`` (11)
+     - ``o_tapest_start``, ``TAP_OP_VALUES``
+     - T2
+     - tapest
+   * - ``WRITE_DD`` (11)
+     - ``o_tapest_start``, ``TAP_OP_WRITE``
+     - T1 or T2
+     - tapest
+   * - ``FFT_H2`` (11)
+     - ``o_fft_start``, forward
+     - T1 or T2
+     - none
+   * - ``REINTERP_DD`` (11)
+     - ``o_tint_interp_start``, ``o_fint_start``
+     - neither
+     - fint
+   * - ``EQ_OUT`` (12)
+     - ``o_eq_start`` (``o_eq_final`` = 1), ``o_tint_read_start``
+     - all
+     - eq
+   * - ``FFT_SECOND`` (13)
+     - ``o_fft_start``, sample half, forward
+     - all
+     - none
+   * - ``EXT_DATA`` (13)
+     - ``o_pilot_ext_start`` (``o_pilot_ext_data`` = 1), ``o_tint_write_start``
+     - all
+     - pilot
+
+The numbers in brackets are the steps of the architecture's symbol table.
+``EXT_PILOT`` also waits until ``i_tint_store_idle`` is high on every branch,
+so the pilot store holds the new pilots before an interpolation job reads it.
+
+The list branches in four places:
+
+* After ``MEAS_ACK`` the symbol ends if ``i_meas_keep`` is 0. Its half is
+  released and nothing of it is stored. The loops use this for
+  measurement-only symbols and for the symbol at a lock loss.
+* After ``EXT_PILOT`` steps 3 to 12 run only if the data delay holds three
+  symbols. Otherwise the list goes on with ``FFT_SECOND``, which is how the
+  delay fills after acquisition, a flush or a stop.
+* After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0.
+* After ``REINTERP`` steps 8 to 11 are skipped while the copied
+  decision-directed enable is 0. With the tap cap at 0 they are skipped anyway.
+
+T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` at the done of
+``SEARCH_GRID`` and ``SEARCH_DD``: 1 when the search committed at least one
+tap. A branch whose grid search committed nothing skips the tap values, the
+tap write and the transform, and instead runs the interpolation again, so that
+it keeps ``H_interp`` as its estimate. A branch whose full-density search
+committed nothing skips the value step. If its grid search had taps, the write
+and transform rebuild ``H1`` from the tap list that ``vb_tapest`` still holds
+(a search that commits nothing must leave the previous list in place).
+Otherwise it runs the interpolation again. Either way no branch is left with
+the transform of an empty tap vector.
+
+Transform-memory sets
+~~~~~~~~~~~~~~~~~~~~~
+
+For each branch ``vb_seq`` keeps the set that holds the current contents
+(``o_tm_rd_set``, also ``o_fft_src_set``). ``o_tm_wr_set`` is the other set. A
+transform job sets it to the job's ``o_result_set`` at its done. A step that
+writes a new estimate (``INTERP``, ``REINTERP``, ``REINTERP_DD``, ``WRITE_GRID``,
+``WRITE_DD`` and the ``vb_dd`` part of ``EQ_FIRST``) writes the other set and
+flips it for the branches in its mask when the step ends. ``vb_eq`` reads
+``o_tm_rd_set`` as its ``i_h_set``.
+
+Client port ownership
+---------------------
+
+Each branch's transform memory has one client port. ``vb_seq`` registers the
+owner of each step at issue and clears it when the step ends, and
+``vb_seq_tm_mux`` forwards the owner's request through one register
+(AND-OR select of the owners, so the valid bit of a non-owner never passes).
+A client therefore sees its read data ``TM_RD_LAT + 1`` cycles after its
+request, and should rely on the valid bit of the response, which goes to
+every client of the branch unchanged. In ``EQ_FIRST`` both ``vb_eq`` and
+``vb_dd`` own the port. They must not request in the same cycle. Two
+assertions catch a request outside the owner's step and two requests in one
+cycle.
+
+Data delay and output order
+---------------------------
+
+The delay has three slots used as a ring. ``o_tint_rd_slot`` is the head,
+the oldest stored symbol. ``o_tint_wr_slot`` is head plus count, modulo 3,
+the slot that ``EXT_DATA`` fills. ``EQ_OUT`` always outputs the head, so the
+output symbol is the oldest symbol in the delay. In steady state that is the
+symbol captured three windows earlier. After a drop it is still the oldest
+captured one, which keeps every captured symbol leaving exactly once. The head
+moves on when ``EQ_OUT`` ends and ``o_out_symbol`` pulses. ``o_out_desc``
+is copied from the head slot when ``EXT_PILOT`` of the current symbol ends.
+
+Descriptors come from ``vb_loops`` twice. The window descriptor is stored with
+the half at the grant, and ``i_meas_desc`` replaces it at a keeping ack,
+before anything of the symbol is extracted. That is where the loops correct
+the tag, pilot phase and epoch after a slip and fill in the frame fields. An
+assertion checks that successive output tags rise by 1 to 32,768.
+
+Shadow registers
+----------------
+
+When ``EXT_PILOT`` ends and an output symbol is due, ``vb_seq`` copies
+estimation mode, decision-directed enable, constellation, tap cap, iteration
+cap, search window, both thresholds and ``DD_CTRL`` from its inputs, if the
+head descriptor has ``frame_sync`` clear or ``sym_in_frame`` equal to 0. The
+copies are on the ``o_`` outputs from the next cycle until the next copy and
+decide the branches of that symbol's list. ``o_dd_active`` is the copied enable
+and a non-zero copied tap cap. After reset the copies are 2D, pass off, QPSK
+and all caps and thresholds 0, until the first output symbol copies them.
+
+Enable, stop and flush
+----------------------
+
+``o_stopped`` is high after reset. ``i_enable`` high while stopped starts the
+receiver, and ``o_stopped`` falls in the next cycle.
+
+``i_enable`` low while running, or an ``i_flush`` pulse from the loops, asks
+for a discard. The request is registered, and in the next cycle no window is
+granted any more and an open capture is abandoned with ``o_cap_abort``. The
+discard itself happens in that cycle too, unless ``EQ_OUT`` is running, in
+which case that symbol finishes first and the discard follows in the cycle
+after its done. The discard cancels a step that was about to be issued, frees
+both halves, empties the delay and the capture order and drops the pending
+measurement ack. After a stop ``o_stopped`` rises in the next cycle, so with no
+symbol on the output the receiver reports stopped three cycles after
+``i_enable`` falls, whatever the samples do. After a flush the receiver goes
+on. The request is latched, so ``i_enable`` returning high before the discard
+still stops the receiver once, and it starts again in the next cycle.
+
+The units' job contracts have no abort, so a job that was already started
+keeps running. ``vb_seq`` keeps its pending flags and its client-port owner
+until its done arrives and drops the result. While such a job drains, no
+window is granted (windows are ignored, not dropped) and no step starts, so a
+half cannot be captured while a discarded transform still reads it. In 8K the
+longest job, the full-density search, drains for about 106,000 cycles. Tables
+written by firmware while a job drains can only corrupt that discarded job.
+
+An ack that arrives after a discard, when no ``MEAS_ACK`` step waits, is
+ignored.
+
+Occupancy
+---------
+
+Occupancy is counted in cycles from the cycle in which ``o_fft_start`` of
+``FFT_FIRST`` is high to the cycle of the last done of ``EXT_DATA``, both
+inclusive. It is measured only for symbols that run the whole list.
+``o_occ_last`` shows the last value from the cycle after that done, and
+``o_occ_peak`` the largest since reset or since ``i_occ_clear``. Both saturate
+at 2^24 - 1. ``i_occ_clear`` clears the peak in the next cycle. If a symbol
+ends in the same cycle, the peak takes its value.
+
+Ports
+-----
+
+.. list-table:: ``vb_seq`` ports (``[b]`` is one bit or field per branch)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_enable``, ``o_stopped``, ``i_flush``
+     - in, out, in
+     - Enable level, stopped status, lock-loss flush pulse
+   * - ``i_est_mode`` ... ``i_dd_ctrl``
+     - in
+     - Shadowed fields as written (``EST_CTRL``, thresholds, ``DD_CTRL``, mode bits)
+   * - ``o_est_mode`` ... ``o_dd_ctrl``, ``o_dd_active``
+     - out
+     - Copied fields
+   * - ``i_win_start``, ``i_win_desc``
+     - in
+     - Window start on its first sample, window descriptor
+   * - ``o_cap_start``, ``o_cap_half``, ``o_cap_abort``, ``i_cap_done[b]``
+     - out, out, out, in
+     - Capture control of every ``vb_fft``
+   * - ``o_drop``
+     - out
+     - One-cycle pulse per dropped window
+   * - ``o_meas_valid``, ``o_meas_desc``
+     - out
+     - Measurement finished on every branch, descriptor of the symbol
+   * - ``i_meas_ack``, ``i_meas_keep``, ``i_meas_desc``
+     - in
+     - Loops decision and final descriptor
+   * - ``i_tau_c``, ``o_fint_tau_c``
+     - in, out
+     - Interpolation centre, copied at the same time as the shadows
+   * - ``o_fft_start[b]``, ``o_fft_inverse``, ``o_fft_mode``, ``o_fft_src_sample``, ``o_fft_src_half``, ``o_fft_src_set[b]``
+     - out
+     - Transform job
+   * - ``i_fft_done[b]``, ``i_fft_result_set[b]``
+     - in
+     - Transform done and result set
+   * - ``i_pilot_tm_req[b]`` ... ``i_eq_tm_req[b]``, ``o_fft_tm_req[b]``
+     - in, out
+     - Client requests of the five clients, request to ``vb_fft``
+   * - ``o_tm_rd_set[b]``, ``o_tm_wr_set[b]``
+     - out
+     - Set to read and set to write for the client jobs
+   * - ``o_pilot_meas_start[b]``, ``i_pilot_meas_done[b]``
+     - out, in
+     - Measurement job
+   * - ``o_pilot_ext_start[b]``, ``o_pilot_ext_data``, ``i_pilot_ext_done[b]``
+     - out, out, in
+     - Extraction job, 1 for the data pass of step 13
+   * - ``o_tint_store_start[b]``, ``i_tint_store_idle[b]``
+     - out, in
+     - Pilot store job and store pipeline idle
+   * - ``o_tint_interp_start[b]``, ``i_tint_interp_done[b]``
+     - out, in
+     - Grid job for the output symbol
+   * - ``o_tint_write_start[b]``, ``i_tint_write_done[b]``, ``o_tint_wr_slot``
+     - out, in, out
+     - Data write job and its slot
+   * - ``o_tint_read_start[b]``, ``i_tint_read_done[b]``, ``o_tint_rd_slot``
+     - out, in, out
+     - Data read job and its slot
+   * - ``o_fint_start[b]``, ``i_fint_done[b]``
+     - out, in
+     - Frequency interpolation job
+   * - ``o_tapest_start[b]``, ``o_tapest_op``, ``i_tapest_done[b]``, ``i_tapest_taps[b]``
+     - out, out, in, in
+     - Tap-estimator job, operation, done and committed tap count
+   * - ``o_dd_start[b]``, ``i_dd_done[b]``
+     - out, in
+     - Decision-directed job
+   * - ``o_eq_start``, ``o_eq_final``, ``i_eq_done``
+     - out, out, in
+     - Equalizer job, 1 for the output pass
+   * - ``o_cur_desc``, ``o_out_desc``, ``o_out_symbol``
+     - out
+     - Descriptor of the symbol in the list, of the output symbol, output done
+   * - ``i_occ_clear``, ``o_occ_last``, ``o_occ_peak``
+     - in, out, out
+     - Occupancy
+
+Every start pulse is registered. Job parameters are registers that change only
+when a step is issued, so they are stable from the start to the done.
+``o_tint_wr_slot`` and ``o_tint_rd_slot`` change only when ``EQ_OUT`` or
+``EXT_DATA`` ends. Until ``vb_tapest`` and ``vb_dd`` exist, their ports are
+tied off at the top (done one cycle after start, no taps). The list then keeps
+``H_interp`` as the estimate, but a non-zero tap cap still costs an inverse
+transform and a second interpolation per symbol.
+
+Verification
+------------
+
+``make test-seq`` runs ``dv/unit/seq`` with two branches. Every unit is a
+behavioural model that answers each start with done after a random latency,
+and the clients drive random requests while their job runs. A window source
+and a capture model per branch stand in for the loops and the FFT, and a loops
+model acknowledges each measurement, discards some symbols, moves the tag
+forward by 1 to 3 now and then, and sets frame fields in the second half of
+the run. An independent model in the testbench, written from this document,
+predicts every grant, drop, ignored window, released half, step, mask,
+transform source set, data slot, output descriptor, shadow copy and occupancy
+value, and the testbench compares the requests at each ``vb_fft`` port with
+the owner's request of the cycle before. The run covers about 400 output
+symbols and 20 to 35 drops, a flush in mid-symbol, a flush during a
+3,000-cycle tap job with windows arriving while it drains, a stop with a symbol
+on the output, a stop with the signal gone and a window open (stopped within
+four cycles, one capture abort), a stop during a 2,000-cycle tap job (stopped
+within four cycles, no step started until it drains), a reset in mid-symbol,
+and ``i_enable`` set in the first cycle after reset. It runs in about one
+second after a build of about 20 seconds. CI uses seed 1, and seeds 2 to 13
+were also run and pass.
+
+Fourteen one-line faults were put into a copy of the RTL by hand. Twelve made
+the test fail (grant half, step order, writer mask, shadow condition, capture
+state, occupancy, slot head, store wait, write start, discard during an
+output, grant while draining, owner released at the discard), and two
+survive. Reading the output descriptor from the write slot instead of the
+head is equivalent, because the two slots are the same whenever an output is
+due. A mux that ignores the owner passes the same requests in this test,
+because the client models never request outside their own step. A client that
+does is reported by an assertion, which is not exercised here either.
+
+Not covered here: the timing of the real units, the ``vb_eq`` and ``vb_dd``
+interleaving on one client port in ``EQ_FIRST`` (the models simply alternate
+cycles), and the occupancy target, which needs the real units at 8K and is
+measured by the top-level test.

@@ -1,0 +1,924 @@
+// Loops against scripted pilot metrics and a model of the documented arithmetic
+module tb_loops;
+
+  import vb_pkg::*;
+  import vb_loops_pkg::*;
+
+  localparam int NB = 2;
+  localparam int WATCHDOG_CYCLES = 6_000_000;
+  localparam int PERIOD_MAX = 8192 + 8192 / 4;
+  localparam int SAMPLE_SPACING = 2;
+  localparam int BACKOFF = 16;
+  localparam int LOCK_THRESH = 1000;
+  localparam int LOSS_SYMBOLS = 8;
+  localparam int LOCK_SYMBOLS = 4;
+  localparam int CFO_KP = 2;
+  localparam int CFO_KI = 4;
+  localparam int SFO_KP = 3;
+  localparam int SFO_KI = 6;
+  localparam logic [15:0] SYNC_WORD = 16'h35EE;
+  // Discriminator gains in 2K for guards 1/32 to 1/4, 256 N / (N + G)
+  // and 2^22 N / ((N + G) 763), rounded
+  localparam longint CFO_GAINS[4] = '{248, 241, 228, 205};
+  localparam longint SLOPE_GAINS_2K[4] = '{5331, 5174, 4886, 4398};
+  localparam longint SLOPE_GAINS_8K[4] = '{1180, 1145, 1082, 973};
+  localparam int CFO_MAX = (1 << (PHASE_W - 1)) - 1;
+  localparam longint SFO_MAX = (longint'(1) << (SFO_W - 1)) - 1;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  logic run;
+  logic valid;
+  logic det_valid;
+  fft_mode_e det_mode;
+  guard_e det_guard;
+  logic sym_start;
+  logic signed [ANGLE_W-1:0] frac_cfo;
+  logic gisync_restart;
+  logic win_start;
+  sym_desc_t win_desc;
+  logic meas_valid;
+  sym_desc_t meas_desc;
+  logic meas_ack;
+  logic meas_keep;
+  sym_desc_t ack_desc;
+  logic flush;
+  logic [NB-1:0][SP_PHASES-1:0][METRIC_W-1:0] phase_energy;
+  logic [NB-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] cfo_metric;
+  corr_t [NB-1:0] cpe_corr;
+  corr_t [NB-1:0] slope_corr;
+  logic [NB-1:0][METRIC_W-1:0] tps_metric;
+  logic [NB-1:0][QUAL_W-1:0] quality;
+  logic signed [PHASE_W-1:0] cfo;
+  logic signed [SFO_W-1:0] sfo;
+  logic signed [13:0] tau_c;
+  logic lock;
+  fft_mode_e mode;
+  guard_e guard;
+  logic mode_valid;
+  logic frame_sync;
+  acq_state_e acq_state;
+  logic [NB-1:0] branch_ok;
+  logic [FFT_LOG2_MAX-1:0] win_offset;
+  logic lock_loss;
+  logic [7:0] meas_symbols;
+  logic slip;
+  logic tps_frame_valid;
+  logic [TPS_BITS-1:0] tps_bits;
+  logic [TPS_BITS-1:0] tps_mask;
+
+  vb_loops #(
+      .NUM_BRANCHES(NB)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_run            (run),
+      .i_valid          (valid),
+      .i_det_valid      (det_valid),
+      .i_det_mode       (det_mode),
+      .i_det_guard      (det_guard),
+      .i_sym_start      (sym_start),
+      .i_frac_cfo       (frac_cfo),
+      .o_gisync_restart (gisync_restart),
+      .o_win_start      (win_start),
+      .o_win_desc       (win_desc),
+      .i_meas_valid     (meas_valid),
+      .i_meas_desc      (meas_desc),
+      .o_meas_ack       (meas_ack),
+      .o_meas_keep      (meas_keep),
+      .o_meas_desc      (ack_desc),
+      .o_flush          (flush),
+      .i_phase_energy   (phase_energy),
+      .i_cfo_metric     (cfo_metric),
+      .i_cpe_corr       (cpe_corr),
+      .i_slope_corr     (slope_corr),
+      .i_tps_metric     (tps_metric),
+      .i_pilot_quality  (quality),
+      .i_cfo_range      (4'd8),
+      .i_meas_symbols   (meas_symbols),
+      .i_lock_thresh    (16'(LOCK_THRESH)),
+      .i_lock_symbols   (8'(LOCK_SYMBOLS)),
+      .i_loss_symbols   (8'(LOSS_SYMBOLS)),
+      .i_cfo_kp_shift   (5'(CFO_KP)),
+      .i_cfo_ki_shift   (5'(CFO_KI)),
+      .i_sfo_kp_shift   (5'(SFO_KP)),
+      .i_sfo_ki_shift   (5'(SFO_KI)),
+      .i_backoff        (12'(BACKOFF)),
+      .i_tps_sync       (SYNC_WORD),
+      .o_cfo            (cfo),
+      .o_sfo            (sfo),
+      .o_tau_c          (tau_c),
+      .o_lock           (lock),
+      .o_mode           (mode),
+      .o_guard          (guard),
+      .o_mode_valid     (mode_valid),
+      .o_frame_sync     (frame_sync),
+      .o_acq_state      (acq_state),
+      .o_branch_ok      (branch_ok),
+      .o_win_offset     (win_offset),
+      .o_lock_loss      (lock_loss),
+      .o_slip           (slip),
+      .o_tps_frame_valid(tps_frame_valid),
+      .o_tps_bits       (tps_bits),
+      .o_tps_mask       (tps_mask)
+  );
+
+  // Reference arithmetic from the loops chapter
+  class loops_model;
+    // Vectoring CORDIC, sixteen micro-rotations
+    static function int cordic_angle(longint x_in, longint y_in);
+      int atan_table[16] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0};
+      longint x = x_in;
+      longint y = y_in;
+      longint x_next;
+      int z = 0;
+      if (x < 0) begin
+        x = -x;
+        y = -y;
+        z = -32768;
+      end
+      for (int i = 0; i < 16; i++) begin
+        if (y >= 0) begin
+          x_next = x + (y >>> i);
+          y = y - (x >>> i);
+          z = z + atan_table[i];
+        end else begin
+          x_next = x - (y >>> i);
+          y = y + (x >>> i);
+          z = z - atan_table[i];
+        end
+        x = x_next;
+      end
+      return int'(signed'(16'(z)));
+    endfunction
+
+    static function longint round_shift(longint value, int shift);
+      if (shift == 0) return value;
+      return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+    endfunction
+
+    static function longint saturate(longint value, longint limit);
+      if (value > limit) return limit;
+      if (value < -limit) return -limit;
+      return value;
+    endfunction
+  endclass
+
+  // Scenario
+  int true_index;
+  int phase_base;
+  int integer_offset;
+  int frac_value;
+  int slope_acq;
+  bit dead_branch;
+  bit quality_low;
+  int drop_requests;
+  int drops_done;
+  int skip_requests;
+  int skips_done;
+  bit timing_shift;
+  bit [TPS_BITS-1:0] frame_bits[2];
+
+  // Expected loop state
+  longint cfo_integ;
+  longint cfo_expect;
+  longint sfo_integ;
+  longint sfo_expect;
+  int windows_seen;
+  int clean_from;
+  acq_state_e last_state;
+  bit tracking;
+  int last_tag;
+  int last_true;
+  bit have_last;
+  int last_epoch;
+  int tag_offset;
+  bit model_sync;
+  int model_frame;
+  bit [15:0] recent_bits;
+  bit [15:0] recent_valid;
+  bit [TPS_BITS-1:0] model_bits;
+  bit [TPS_BITS-1:0] model_mask;
+  bit model_latch;
+  bit [TPS_BITS-1:0] latch_bits;
+  bit [TPS_BITS-1:0] latch_mask;
+  int model_frame_cnt;
+  int model_last_index;
+
+  // Counters
+  int cycle;
+  int measured;
+  int kept;
+  int pi_checks;
+  int frames_checked;
+  int slips_seen;
+  int losses_seen;
+  int syncs_plain;
+  int syncs_inverse;
+  int gaps_seen;
+  int moves_seen;
+  int resets_done;
+  int timeout_start;
+  int timeout_losses;
+  int timeouts_seen;
+
+  // Samples and guard-correlator symbol starts
+  int sample_phase;
+  int sample_count;
+  int sym_shift_pending;
+  int period;
+  int guard_code;
+  int useful;
+  int log2n;
+  int carrier_step;
+  longint slope_gain;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    valid <= 1'b0;
+    sym_start <= 1'b0;
+    if (rst_n) begin
+      if (sample_phase == SAMPLE_SPACING - 1) begin
+        sample_phase <= 0;
+        valid <= 1'b1;
+        if (sample_count >= period - 1 + sym_shift_pending) begin
+          sample_count <= 0;
+          sym_start <= 1'b1;
+          sym_shift_pending <= 0;
+        end else begin
+          sample_count <= sample_count + 1;
+        end
+      end else begin
+        sample_phase <= sample_phase + 1;
+      end
+    end
+  end
+
+  // The symbol start falls BACKOFF samples into the window
+  int since_window;
+  int last_offset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      windows_seen <= 0;
+    end
+    if (!rst_n || gisync_restart) begin
+      since_window <= -1;
+    end else if (valid) begin
+      if (win_start) begin
+        if (trace)
+          $display("[%0d] window %0d offset %0d", cycle, win_desc.tag, win_desc.win_offset);
+        since_window <= 1;
+        windows_seen <= windows_seen + 1;
+      end else if (since_window >= 0) begin
+        since_window <= since_window + 1;
+      end
+      if (sym_start && since_window >= 0 && !win_start && tracking && !timing_shift) begin
+        if (since_window != BACKOFF)
+          $fatal(1, "symbol start %0d samples into the window", since_window);
+      end
+    end
+  end
+
+  // Sequencer model measuring every window that is not dropped
+  typedef struct {
+    sym_desc_t desc;
+    int true_index;
+    int cycle_ready;
+  } window_t;
+  window_t pending[$];
+  bit meas_busy;
+  int ack_wait;
+  int meas_true;
+
+  function automatic void set_metrics(int index);
+    int phase = (index + phase_base) % 4;
+    int frame = index / SYMBOLS_PER_FRAME;
+    int position = index % SYMBOLS_PER_FRAME;
+    bit tps_bit = frame_bits[frame%2][position];
+    int applied = (int'(cfo) + (carrier_step / 2)) >>> (PHASE_W - log2n);
+    int residual = integer_offset - applied;
+    for (int b = 0; b < NB; b++) begin
+      bit dead = (b == 1) && dead_branch;
+      real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
+      real slope_angle = $itor(
+          tracking ? $urandom_range(600, 0) - 300 : slope_acq
+      ) * 3.14159265 / 32768.0;
+      real magnitude = $itor($urandom_range(2_000_000, 200_000));
+      quality[b] <= (quality_low || dead) ? 16'($urandom_range(
+          LOCK_THRESH - 1, 0
+      )) : 16'($urandom_range(
+          60000, LOCK_THRESH
+      ));
+      for (int p = 0; p < SP_PHASES; p++) begin
+        phase_energy[b][p] <= (p == phase && !dead) ?
+            METRIC_W'($urandom_range(2_000_000, 1_500_000)) : METRIC_W'($urandom_range(900_000, 0));
+      end
+      for (int o = 0; o < CFO_OFFSETS; o++) begin
+        cfo_metric[b][o] <= (o == CFO_RANGE_MAX + residual && !dead) ? METRIC_W
+            '($urandom_range(3_000_000, 2_000_000)) : METRIC_W'($urandom_range(1_000_000, 0));
+      end
+      if (dead) begin
+        cpe_corr[b].re <= $urandom;
+        cpe_corr[b].im <= $urandom;
+        slope_corr[b].re <= $urandom;
+        slope_corr[b].im <= $urandom;
+        tps_metric[b] <= $urandom;
+      end else begin
+        cpe_corr[b].re <= CORR_W'($rtoi(magnitude * $cos(angle)));
+        cpe_corr[b].im <= CORR_W'($rtoi(magnitude * $sin(angle)));
+        slope_corr[b].re <= CORR_W'($rtoi(magnitude * $cos(slope_angle)));
+        slope_corr[b].im <= CORR_W'($rtoi(magnitude * $sin(slope_angle)));
+        tps_metric[b] <= tps_bit ? -METRIC_W'($urandom_range(
+            1_000_000, 1000
+        )) : METRIC_W'($urandom_range(
+            1_000_000, 1000
+        ));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    meas_valid <= 1'b0;
+    if (!rst_n) begin
+      pending.delete();
+      meas_busy <= 0;
+    end else begin
+      if (win_start) begin
+        window_t window;
+        int skip;
+        window.desc = win_desc;
+        skip = (skip_requests != skips_done) ? skip_amount : 0;
+        true_index <= true_index + 1 + skip;
+        window.true_index  = true_index + skip;
+        window.cycle_ready = cycle + useful * SAMPLE_SPACING + $urandom_range(600, 20);
+        if (skip != 0) begin
+          skips_done <= skips_done + 1;
+          slip_raw   <= int'(win_desc.tag);
+        end
+        if (drop_requests != drops_done) begin
+          drops_done <= drops_done + 1;
+        end else begin
+          pending.push_back(window);
+        end
+      end
+      if (!meas_busy && pending.size() > 0 && cycle >= pending[0].cycle_ready) begin
+        window_t window;
+        window = pending.pop_front();
+        meas_valid <= 1'b1;
+        meas_desc  <= window.desc;
+        meas_true  <= window.true_index;
+        set_metrics(window.true_index);
+        meas_busy <= 1;
+        ack_wait  <= 0;
+      end else if (meas_busy) begin
+        ack_wait <= ack_wait + 1;
+        if (ack_wait > 300) $fatal(1, "no measurement ack");
+        if (meas_ack) meas_busy <= 0;
+      end
+    end
+  end
+
+  // Expected sums of the included branches
+  function automatic void included_sums(output longint cpe_re, output longint cpe_im,
+                                        output longint slope_re, output longint slope_im,
+                                        output longint tps_sum);
+    bit [NB-1:0] ok;
+    cpe_re   = 0;
+    cpe_im   = 0;
+    slope_re = 0;
+    slope_im = 0;
+    tps_sum  = 0;
+    for (int b = 0; b < NB; b++) ok[b] = quality[b] >= LOCK_THRESH;
+    if (ok == '0) ok = '1;
+    for (int b = 0; b < NB; b++) begin
+      if (ok[b]) begin
+        cpe_re += longint'(cpe_corr[b].re);
+        cpe_im += longint'(cpe_corr[b].im);
+        slope_re += longint'(slope_corr[b].re);
+        slope_im += longint'(slope_corr[b].im);
+        tps_sum += longint'(signed'(tps_metric[b]));
+      end
+    end
+  endfunction
+
+  // TPS model with shift register, sync and frame register
+  function automatic void tps_model(int index, bit bit_value, bit bit_valid, int advance, bit lose);
+    int position = index % SYMBOLS_PER_FRAME;
+    if (advance >= 16) begin
+      recent_bits  = 16'(bit_value);
+      recent_valid = 16'(bit_valid);
+    end else begin
+      recent_bits  = (recent_bits << advance) | 16'(bit_value);
+      recent_valid = (recent_valid << advance) | 16'(bit_valid);
+    end
+    model_latch = 0;
+    if (model_sync && !lose && advance < SYMBOLS_PER_FRAME) begin
+      if (model_last_index + advance >= SYMBOLS_PER_FRAME) begin
+        model_frame_cnt++;
+        if (model_last_index != SYMBOLS_PER_FRAME - 1) begin
+          model_latch = 1;
+          latch_bits  = model_bits;
+          latch_mask  = model_mask;
+        end
+        model_bits = '0;
+        model_mask = '0;
+      end
+      if (position != (model_last_index + advance) % SYMBOLS_PER_FRAME) begin
+        $fatal(1, "model index drift");
+      end
+      model_bits[position] = bit_value;
+      model_mask[position] = bit_valid;
+      model_last_index = position;
+      if (position == SYMBOLS_PER_FRAME - 1) begin
+        model_latch = 1;
+        latch_bits  = model_bits;
+        latch_mask  = model_mask;
+      end
+      if (position == 16 && &recent_valid && recent_bits != SYNC_WORD && recent_bits != ~SYNC_WORD) begin
+        model_sync = 0;
+      end
+    end else if (!lose && &recent_valid && (recent_bits == SYNC_WORD || recent_bits == ~SYNC_WORD)) begin
+      model_sync = 1;
+      model_last_index = 16;
+      model_frame_cnt = (recent_bits == SYNC_WORD) ? 0 : 1;
+      if (position != 16) $fatal(1, "sync word found at frame position %0d", position);
+      if (recent_bits == SYNC_WORD) syncs_plain++;
+      else syncs_inverse++;
+      if (trace) $display("sync at true symbol %0d, frame counter %0d", index, model_frame_cnt);
+      model_bits = '0;
+      model_mask = '0;
+      for (int i = 0; i < 16; i++) begin
+        model_bits[16-i] = recent_bits[i];
+        model_mask[16-i] = 1'b1;
+      end
+    end else begin
+      model_sync = 0;
+    end
+  endfunction
+
+  // Frames latched by the design, compared when the model latches
+  bit [TPS_BITS-1:0] dut_frames_bits[$];
+  bit [TPS_BITS-1:0] dut_frames_mask[$];
+  int pi_check_at;
+  int slip_raw;
+  int skip_amount;
+  int tag_extra;
+  bit slip_seen_now;
+  bit flush_seen;
+  acq_state_e state_at_meas;
+  longint sfo_first_expect;
+  bit trace;
+  int good_run;
+  int bad_run;
+  bit lock_model;
+  int lock_checks;
+
+  // Checks at every acknowledged measurement
+  always @(posedge clk) begin
+    if (rst_n && meas_valid) begin
+      state_at_meas = acq_state;
+      flush_seen = 0;
+      slip_seen_now = 0;
+    end
+    if (rst_n && flush) flush_seen = 1;
+    if (rst_n && slip) begin
+      slips_seen++;
+      slip_seen_now = 1;
+    end
+    if (rst_n && tps_frame_valid) begin
+      dut_frames_bits.push_back(tps_bits);
+      dut_frames_mask.push_back(tps_mask);
+    end
+    if (rst_n && meas_ack) begin
+      measured++;
+      if (trace) begin
+        $display("[%0d] ack raw %0d true %0d state %s keep %0b tag %0d phase %0d cfo %0d sfo %0d",
+                 cycle, meas_desc.tag, meas_true, state_at_meas.name(), meas_keep, ack_desc.tag,
+                 ack_desc.pilot_phase, cfo, sfo);
+      end
+      // Lock and lock loss from pilot quality of tracked symbols
+      if (state_at_meas == ACQ_TRACK) begin
+        bit good_now;
+        good_now = 0;
+        for (int b = 0; b < NB; b++) good_now |= (quality[b] >= LOCK_THRESH);
+        if (good_now) begin
+          good_run++;
+          bad_run = 0;
+          if (good_run >= LOCK_SYMBOLS) lock_model = 1;
+        end else begin
+          good_run = 0;
+          bad_run++;
+        end
+        if (flush_seen != (bad_run >= LOSS_SYMBOLS)) begin
+          $fatal(1, "flush %0b after %0d bad symbols", flush_seen, bad_run);
+        end
+        if (flush_seen) begin
+          if (!lock_model) $fatal(1, "lock loss test without lock");
+          lock_model = 0;
+        end else if (lock != lock_model) begin
+          $fatal(1, "lock %0b after %0d good symbols", lock, good_run);
+        end
+        lock_checks++;
+      end
+      if (meas_keep != (state_at_meas == ACQ_TRACK && !flush_seen)) begin
+        $fatal(1, "keep %0b in acquisition state %s", meas_keep, state_at_meas.name());
+      end
+      if (!meas_keep && slip_seen_now) $fatal(1, "slip reported outside tracking");
+      if (meas_keep) begin
+        int tag;
+        bit gap;
+        int advance;
+        bit lose;
+        longint cpe_re, cpe_im, slope_re, slope_im, tps_sum;
+        bit clean;
+        tag = int'(ack_desc.tag);
+        kept++;
+
+        // Tag, phase and epoch
+        if (ack_desc.pilot_phase != 2'((meas_true + phase_base) % 4)) begin
+          $fatal(1, "pilot phase %0d for true symbol %0d", ack_desc.pilot_phase, meas_true);
+        end
+        lose = (int'(meas_desc.tag) == slip_raw);
+        // An inserted symbol repeats a true index and moves the tag by 3 + 1
+        tag_extra = (lose && skip_amount < 0) ? 4 : 0;
+        if (lose != slip_seen_now)
+          $fatal(1, "slip flag %0b at true symbol %0d", slip_seen_now, meas_true);
+        if (have_last && (tag - last_tag != meas_true - last_true + tag_extra)) begin
+          $fatal(1, "tag step %0d for true step %0d", tag - last_tag, meas_true - last_true);
+        end
+        gap = !have_last || (tag - last_tag != 1);
+        if (gap) gaps_seen++;
+        if (have_last && ((int'(ack_desc.epoch) - last_epoch) & 15) != (gap ? 1 : 0)) begin
+          $fatal(1, "epoch %0d after %0d with gap %0b", ack_desc.epoch, last_epoch, gap);
+        end
+        advance = have_last ? tag - last_tag : 127;
+
+        // Loop updates on clean symbols with a reference
+        included_sums(cpe_re, cpe_im, slope_re, slope_im, tps_sum);
+        clean = int'(meas_desc.tag) >= clean_from;
+        if (clean && !gap) begin
+          longint error;
+          int exact;
+          // The model angle itself must agree with atan2 within a few LSB
+          exact = $rtoi($atan2($itor(cpe_im), $itor(cpe_re)) * 32768.0 / 3.14159265358979);
+          if (loops_model::cordic_angle(
+                  cpe_re, cpe_im
+              ) - exact > 4 || exact - loops_model::cordic_angle(
+                  cpe_re, cpe_im
+              ) > 4) begin
+            $fatal(1, "model angle %0d against atan2 %0d", loops_model::cordic_angle(cpe_re, cpe_im
+                   ), exact);
+          end
+          error = longint'(loops_model::cordic_angle(cpe_re, cpe_im)) * CFO_GAINS[guard_code];
+          cfo_integ = loops_model::saturate(
+              cfo_integ + loops_model::round_shift(error, log2n + CFO_KI), CFO_MAX);
+          cfo_expect = loops_model::saturate(
+              cfo_integ + loops_model::round_shift(error, log2n + CFO_KP), CFO_MAX);
+          error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
+          sfo_integ = loops_model::saturate(sfo_integ + loops_model::round_shift(error, 8 + SFO_KI),
+                                            SFO_MAX);
+          sfo_expect = loops_model::saturate(
+              sfo_integ + loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
+          pi_check_at = cycle + 8;
+        end
+
+        // TPS register and frame fields
+        tps_model(meas_true, tps_sum < 0, !gap, advance, lose);
+        if (ack_desc.frame_sync != model_sync) begin
+          $fatal(1, "frame sync %0b, expected %0b at true symbol %0d", ack_desc.frame_sync,
+                 model_sync, meas_true);
+        end
+        if (model_sync && (ack_desc.sym_in_frame != SYM_IN_FRAME_W'(meas_true % SYMBOLS_PER_FRAME) ||
+                           ack_desc.frame_cnt != FRAME_CNT_W'(model_frame_cnt))) begin
+          $fatal(1, "frame fields %0d/%0d for true symbol %0d", ack_desc.sym_in_frame,
+                 ack_desc.frame_cnt, meas_true);
+        end
+        if (model_sync && ((ack_desc.frame_cnt ^ FRAME_CNT_W'(meas_true / SYMBOLS_PER_FRAME)) & 1) != 0) begin
+          $fatal(1, "frame counter parity does not follow the sync polarity");
+        end
+        if (!model_sync && (ack_desc.sym_in_frame != 0 || ack_desc.frame_cnt != 0)) begin
+          $fatal(1, "frame fields not zero without sync");
+        end
+        if (model_latch) begin
+          if (dut_frames_bits.size() != 1)
+            $fatal(1, "TPS frame not latched at true symbol %0d", meas_true);
+          if (dut_frames_mask[0] != latch_mask || ((dut_frames_bits[0] ^ latch_bits) & latch_mask) != '0) begin
+            $fatal(1, "TPS frame bits %h mask %h, expected %h mask %h", dut_frames_bits[0],
+                   dut_frames_mask[0], latch_bits, latch_mask);
+          end
+          frames_checked++;
+          if (trace) $display("frame latched at true symbol %0d mask %h", meas_true, latch_mask);
+          dut_frames_bits.delete();
+          dut_frames_mask.delete();
+        end
+
+        last_tag   = tag;
+        last_true  = meas_true;
+        last_epoch = int'(ack_desc.epoch);
+        have_last  = 1;
+      end
+      if (dut_frames_bits.size() != 0) $fatal(1, "TPS frame latched unexpectedly");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cycle == pi_check_at) begin
+        if (longint'(cfo) != cfo_expect || longint'(sfo) != sfo_expect) begin
+          $fatal(1, "loop outputs cfo %0d sfo %0d, expected %0d %0d", cfo, sfo, cfo_expect,
+                 sfo_expect);
+        end
+        pi_checks++;
+      end
+      if (lock_loss) losses_seen++;
+      if (acq_state != last_state) begin
+        if (acq_state == ACQ_TRACK) begin
+          longint cpe_re, cpe_im, slope_re, slope_im, tps_sum;
+          included_sums(cpe_re, cpe_im, slope_re, slope_im, tps_sum);
+          sfo_first_expect = loops_model::round_shift(
+              longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain, 8);
+          tracking = 1;
+          have_last = 0;
+          good_run = 0;
+          bad_run = 0;
+          clean_from = windows_seen;
+        end
+        if (last_state == ACQ_ICFO && acq_state == ACQ_PHASE) begin
+          clean_from = windows_seen;
+        end
+        last_state = acq_state;
+      end
+    end
+  end
+
+  // Sequencing helpers
+  task automatic wait_kept(int count);
+    int target = kept + count;
+    while (kept < target) @(posedge clk);
+  endtask
+
+  task automatic wait_state(acq_state_e state, int max_symbols);
+    int limit = cycle + max_symbols * PERIOD_MAX * SAMPLE_SPACING;
+    while (acq_state != state) begin
+      @(posedge clk);
+      if (cycle > limit) $fatal(1, "state %s not reached", state.name());
+    end
+  endtask
+
+  task automatic acquire(int start_index, bit mode_8k, int guard_index);
+    int frac_load;
+    true_index = start_index;
+    det_valid = 1'b0;
+    guard_code = guard_index;
+    log2n = mode_8k ? FFT_LOG2_MAX : FFT_LOG2_2K;
+    useful = 1 << log2n;
+    carrier_step = 1 << (PHASE_W - log2n);
+    slope_gain = mode_8k ? SLOPE_GAINS_8K[guard_index] : SLOPE_GAINS_2K[guard_index];
+    frac_load = (frac_value + (1 << (log2n - 9))) >>> (log2n - 8);
+    period = useful + (useful >> (5 - guard_index));
+    wait_cycles(period * SAMPLE_SPACING * 2);
+    det_mode  = mode_8k ? MODE_8K : MODE_2K;
+    det_guard = guard_e'(guard_index);
+    frac_cfo  = 16'(frac_value);
+    det_valid = 1'b1;
+    wait_state(ACQ_ALIGN, 1);
+    wait_cycles(4);
+    if (cfo != PHASE_W'(frac_load)) begin
+      $fatal(1, "fractional offset %0d loaded as %0d", frac_value, cfo);
+    end
+    if (!mode_valid || mode != det_mode || guard != guard_e'(guard_index))
+      $fatal(1, "mode and guard not latched");
+    if (tau_c != 14'(BACKOFF + (period - useful) / 2)) $fatal(1, "interpolation centre %0d", tau_c);
+    wait_state(ACQ_ICFO, 2);
+    if (integer_offset != 0) begin
+      wait_state(ACQ_PHASE, 6);
+      wait_cycles(4);
+      if (cfo != PHASE_W'(frac_load + integer_offset * carrier_step)) begin
+        $fatal(1, "integer offset %0d loaded as %0d", integer_offset, cfo);
+      end
+    end
+    wait_state(ACQ_SFO, 8);
+    wait_state(ACQ_TRACK, 8);
+    wait_cycles(6);
+    if (longint'(sfo) != sfo_first_expect) begin
+      $fatal(1, "first sampling offset %0d, expected %0d", sfo, sfo_first_expect);
+    end
+    cfo_integ  = longint'(cfo);
+    cfo_expect = cfo_integ;
+    sfo_integ  = longint'(sfo);
+    sfo_expect = sfo_integ;
+    if (true_index - start_index > 8) begin
+      $fatal(1, "tracking after %0d symbols", true_index - start_index);
+    end
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+
+    // Plain sync word in even frames, inverted in odd ones
+    for (int f = 0; f < 2; f++) begin
+      frame_bits[f] = '0;
+      for (int i = 17; i < TPS_BITS; i++) frame_bits[f][i] = 1'($urandom);
+      for (int i = 0; i < 16; i++) frame_bits[f][1+i] = SYNC_WORD[15-i] ^ f[0];
+    end
+
+    cycle = 0;
+    good_run = 0;
+    bad_run = 0;
+    lock_model = 0;
+    lock_checks = 0;
+    meas_symbols = 8'd4;
+    sample_phase = 0;
+    sample_count = 0;
+    sym_shift_pending = 0;
+    useful = 2048;
+    log2n = FFT_LOG2_2K;
+    carrier_step = 1 << (PHASE_W - FFT_LOG2_2K);
+    slope_gain = SLOPE_GAINS_2K[0];
+    period = useful + useful / 32;
+    guard_code = 0;
+    windows_seen = 0;
+    clean_from = 0;
+    tracking = 0;
+    have_last = 0;
+    model_sync = 0;
+    recent_valid = '0;
+    last_state = ACQ_COLD;
+    phase_base = $urandom_range(3, 0);
+    integer_offset = $urandom_range(8, 0) - 4;
+    if (integer_offset == 0) integer_offset = 3;
+    frac_value = $urandom_range(2000, 0) - 1000;
+    slope_acq = $urandom_range(3000, 0) - 1500;
+    dead_branch = 0;
+    quality_low = 0;
+    drop_requests = 0;
+    drops_done = 0;
+    skip_requests = 0;
+    skips_done = 0;
+    timing_shift = 0;
+    slip_raw = -1;
+    skip_amount = 1;
+    pi_check_at = -1;
+    run = 1'b0;
+    det_valid = 1'b0;
+    det_mode = MODE_8K;
+    det_guard = GUARD_1_4;
+    frac_cfo = '0;
+
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    run   <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (acq_state != ACQ_DETECT) $fatal(1, "acquisition did not start");
+
+    // Cold start; sync is first found in an odd frame (inverted word)
+    acquire(SYMBOLS_PER_FRAME - 12, 0, 0);
+    wait_kept(20);
+    if (!lock) $fatal(1, "no lock in tracking");
+
+    // Dead second branch for a while
+    dead_branch = 1;
+    wait_kept(30);
+    dead_branch = 0;
+
+    // Window move by one sample
+    wait_kept(3);
+    timing_shift = 1;
+    last_offset = int'(win_offset);
+    sym_shift_pending = 1;
+    wait_kept(3);
+    if (int'(win_offset) != ((last_offset + 1) & (useful - 1)))
+      $fatal(1, "window did not move by one");
+    moves_seen++;
+    wait_kept(3);
+    last_offset = int'(win_offset);
+    sym_shift_pending = -1;
+    wait_kept(3);
+    if (int'(win_offset) != ((last_offset - 1) & (useful - 1))) begin
+      $fatal(1, "window did not move back by one");
+    end
+    moves_seen++;
+    timing_shift = 0;
+    wait_kept(20);
+
+    // Dropped window in the middle of a frame
+    drop_requests = 1;
+    wait_kept(80);
+    if (drops_done != 1) $fatal(1, "drop not applied");
+
+    // Upstream symbol loss, so the pilot phase steps by one
+    skip_requests = 1;
+    wait_kept(4);
+    if (slips_seen != 1) $fatal(1, "slip count %0d", slips_seen);
+    wait_kept(20);
+
+    // Upstream symbol inserted, so the pilot phase steps by three
+    skip_amount   = -1;
+    skip_requests = 2;
+    wait_kept(4);
+    if (slips_seen != 2) $fatal(1, "slip count %0d", slips_seen);
+    wait_kept(110);
+
+    // Lock loss and a new acquisition; sync now in an even frame
+    quality_low = 1;
+    wait_state(ACQ_DETECT, LOSS_SYMBOLS + 4);
+    wait_cycles(4);
+    if (losses_seen != 1) $fatal(1, "lock loss event count %0d", losses_seen);
+    if (cfo != 0 || sfo != 0 || lock) $fatal(1, "loops not cleared at lock loss");
+    quality_low = 0;
+    tracking = 0;
+    model_sync = 0;
+    recent_valid = '0;
+    acquire(2 * SYMBOLS_PER_FRAME * 3 - 10, 0, 3);
+    wait_kept(150);
+
+    // Reset in tracking, run held high, then a third acquisition with a 1/8 guard
+    wait_cycles($urandom_range(3000, 100));
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    if (lock || cfo != 0 || sfo != 0 || win_start || acq_state != ACQ_COLD || frame_sync) begin
+      $fatal(1, "state not cleared in reset");
+    end
+    tracking = 0;
+    have_last = 0;
+    model_sync = 0;
+    recent_valid = '0;
+    lock_model = 0;
+    good_run = 0;
+    bad_run = 0;
+    clean_from = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    @(posedge clk);
+    if (acq_state != ACQ_DETECT) $fatal(1, "acquisition did not restart after reset");
+    resets_done++;
+    acquire(2 * SYMBOLS_PER_FRAME * 7 - 8, 0, 2);
+    wait_kept(100);
+
+    // Second lock loss, then 8K with a 1/16 guard, sync on the inverted word
+    quality_low = 1;
+    wait_state(ACQ_DETECT, LOSS_SYMBOLS + 4);
+    wait_cycles(4);
+    if (losses_seen != 2) $fatal(1, "lock loss event count %0d", losses_seen);
+    quality_low = 0;
+    tracking = 0;
+    model_sync = 0;
+    recent_valid = '0;
+    acquire(SYMBOLS_PER_FRAME * 17 - 6, 1, 1);
+    wait_kept(25);
+    if (syncs_inverse < 2) $fatal(1, "no sync in 8K");
+
+    // An acquisition that cannot reach tracking restarts after 32 symbols
+    meas_symbols = 8'd40;
+    quality_low  = 1;
+    wait_state(ACQ_DETECT, LOSS_SYMBOLS + 4);
+    quality_low = 0;
+    tracking = 0;
+    det_valid = 1'b0;
+    wait_cycles(period * SAMPLE_SPACING * 2);
+    if (pending.size() != 0 || meas_busy) $fatal(1, "old windows still measured");
+    det_valid = 1'b1;
+    wait_state(ACQ_ALIGN, 1);
+    timeout_start  = measured;
+    timeout_losses = losses_seen;
+    wait_state(ACQ_SFO, 8);
+    wait_state(ACQ_DETECT, 40);
+    wait_cycles(4);
+    if (measured - timeout_start != ACQ_SYMBOLS_MAX || losses_seen != timeout_losses) begin
+      $fatal(1, "acquisition gave up after %0d symbols", measured - timeout_start);
+    end
+    timeouts_seen++;
+
+    $display("loops: %0d measured, %0d kept, %0d loop checks, %0d TPS frames, %0d gaps", measured,
+             kept, pi_checks, frames_checked, gaps_seen);
+    if (lock_checks < 300) $fatal(1, "only %0d lock checks", lock_checks);
+    $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
+             slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
+    if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin
+      $fatal(1, "test did not reach its coverage goals");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1209 @@
+// Symbol sequencer against behavioural units and an independent job-list model
+module tb_seq;
+
+  import vb_pkg::*;
+  import vb_seq_pkg::*;
+
+  localparam int NB = 2;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int CAP_CYCLES = 300;
+  localparam int FRAME_SYMBOLS = 68;
+  localparam logic [NB-1:0] ALL = '1;
+
+  // Job kinds seen at the unit ports
+  typedef enum int {
+    K_NONE,
+    K_FFT_SAMPLE,
+    K_IFFT,
+    K_FFT_SET,
+    K_MEAS,
+    K_EXT_PILOT,
+    K_EXT_DATA,
+    K_INTERP,
+    K_SEARCH_GRID,
+    K_SEARCH_FULL,
+    K_VALUES,
+    K_WRITE,
+    K_EQ_FIRST,
+    K_EQ_OUT,
+    K_BAD
+  } kind_e;
+
+  // Positions of the job list, in order
+  typedef enum int {
+    POS_FFT_FIRST,
+    POS_MEAS,
+    POS_EXT_PILOT,
+    POS_INTERP,
+    POS_IFFT_GRID,
+    POS_SEARCH_GRID,
+    POS_VALUES_GRID,
+    POS_WRITE_GRID,
+    POS_FFT_H1,
+    POS_REINTERP,
+    POS_EQ_FIRST,
+    POS_IFFT_DD,
+    POS_SEARCH_DD,
+    POS_VALUES_DD,
+    POS_WRITE_DD,
+    POS_FFT_H2,
+    POS_REINTERP_DD,
+    POS_EQ_OUT,
+    POS_FFT_SECOND,
+    POS_EXT_DATA,
+    POS_END
+  } pos_e;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic enable;
+  logic stopped;
+  logic flush;
+  est_mode_e est_mode_in;
+  logic dd_enable_in;
+  constellation_e constellation_in;
+  logic [TAP_W-1:0] tap_cap_in;
+  logic [ITER_W-1:0] iter_cap_in;
+  logic [SEARCH_WIN_W-1:0] search_win_in;
+  logic [31:0] tap_thresh_in;
+  logic [31:0] lse_thresh_in;
+  logic [DD_CTRL_W-1:0] dd_ctrl_in;
+  est_mode_e est_mode_out;
+  logic dd_active_out;
+  constellation_e constellation_out;
+  logic [TAP_W-1:0] tap_cap_out;
+  logic [ITER_W-1:0] iter_cap_out;
+  logic [SEARCH_WIN_W-1:0] search_win_out;
+  logic [31:0] tap_thresh_out;
+  logic [31:0] lse_thresh_out;
+  logic [DD_CTRL_W-1:0] dd_ctrl_out;
+  logic win_start;
+  sym_desc_t win_desc;
+  logic cap_start;
+  logic cap_half;
+  logic cap_abort;
+  logic [NB-1:0] cap_done;
+  logic drop;
+  logic meas_valid;
+  sym_desc_t meas_desc_out;
+  logic meas_ack;
+  logic meas_keep;
+  sym_desc_t meas_desc_in;
+  logic signed [TAU_W-1:0] tau_c_in;
+  logic signed [TAU_W-1:0] fint_tau_c;
+  logic [NB-1:0] fft_start;
+  logic fft_inverse;
+  fft_mode_e fft_mode;
+  logic fft_src_sample;
+  logic fft_src_half;
+  logic [NB-1:0] fft_src_set;
+  logic [NB-1:0] fft_done;
+  logic [NB-1:0] fft_result_set;
+  tm_req_t [NB-1:0] pilot_req;
+  tm_req_t [NB-1:0] fint_req;
+  tm_req_t [NB-1:0] tapest_req;
+  tm_req_t [NB-1:0] dd_req;
+  tm_req_t [NB-1:0] eq_req;
+  tm_req_t [NB-1:0] fft_req;
+  logic [NB-1:0] tm_rd_set;
+  logic [NB-1:0] tm_wr_set;
+  logic [NB-1:0] meas_start;
+  logic [NB-1:0] meas_done;
+  logic [NB-1:0] ext_start;
+  logic ext_data;
+  logic [NB-1:0] ext_done;
+  logic [NB-1:0] tint_start;
+  logic [NB-1:0] tint_done;
+  logic [NB-1:0] store_start;
+  logic [NB-1:0] store_idle;
+  logic [NB-1:0] write_start;
+  logic [NB-1:0] write_done;
+  logic [NB-1:0] read_start;
+  logic [NB-1:0] read_done;
+  logic [SLOT_W-1:0] tint_wr_slot;
+  logic [SLOT_W-1:0] tint_rd_slot;
+  logic [NB-1:0] fint_start;
+  logic [NB-1:0] fint_done;
+  logic [NB-1:0] tap_start;
+  tap_op_e tap_op;
+  logic [NB-1:0] tap_done;
+  logic [NB-1:0][TAP_W-1:0] tap_count;
+  logic [NB-1:0] dd_start;
+  logic [NB-1:0] dd_done;
+  logic eq_start;
+  logic eq_final;
+  logic eq_done;
+  sym_desc_t cur_desc;
+  sym_desc_t out_desc;
+  logic out_symbol;
+  logic occ_clear;
+  logic [OCC_W-1:0] occ_last;
+  logic [OCC_W-1:0] occ_peak;
+
+  vb_seq #(
+      .NUM_BRANCHES(NB)
+  ) dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_enable           (enable),
+      .o_stopped          (stopped),
+      .i_flush            (flush),
+      .i_est_mode         (est_mode_in),
+      .i_dd_enable        (dd_enable_in),
+      .i_constellation    (constellation_in),
+      .i_tap_cap          (tap_cap_in),
+      .i_iter_cap         (iter_cap_in),
+      .i_search_win       (search_win_in),
+      .i_tap_thresh       (tap_thresh_in),
+      .i_lse_thresh       (lse_thresh_in),
+      .i_dd_ctrl          (dd_ctrl_in),
+      .o_est_mode         (est_mode_out),
+      .o_dd_active        (dd_active_out),
+      .o_constellation    (constellation_out),
+      .o_tap_cap          (tap_cap_out),
+      .o_iter_cap         (iter_cap_out),
+      .o_search_win       (search_win_out),
+      .o_tap_thresh       (tap_thresh_out),
+      .o_lse_thresh       (lse_thresh_out),
+      .o_dd_ctrl          (dd_ctrl_out),
+      .i_win_start        (win_start),
+      .i_win_desc         (win_desc),
+      .o_cap_start        (cap_start),
+      .o_cap_half         (cap_half),
+      .o_cap_abort        (cap_abort),
+      .i_cap_done         (cap_done),
+      .o_drop             (drop),
+      .o_meas_valid       (meas_valid),
+      .o_meas_desc        (meas_desc_out),
+      .i_meas_ack         (meas_ack),
+      .i_meas_keep        (meas_keep),
+      .i_meas_desc        (meas_desc_in),
+      .i_tau_c            (tau_c_in),
+      .o_fint_tau_c       (fint_tau_c),
+      .o_fft_start        (fft_start),
+      .o_fft_inverse      (fft_inverse),
+      .o_fft_mode         (fft_mode),
+      .o_fft_src_sample   (fft_src_sample),
+      .o_fft_src_half     (fft_src_half),
+      .o_fft_src_set      (fft_src_set),
+      .i_fft_done         (fft_done),
+      .i_fft_result_set   (fft_result_set),
+      .i_pilot_tm_req     (pilot_req),
+      .i_fint_tm_req      (fint_req),
+      .i_tapest_tm_req    (tapest_req),
+      .i_dd_tm_req        (dd_req),
+      .i_eq_tm_req        (eq_req),
+      .o_fft_tm_req       (fft_req),
+      .o_tm_rd_set        (tm_rd_set),
+      .o_tm_wr_set        (tm_wr_set),
+      .o_pilot_meas_start (meas_start),
+      .i_pilot_meas_done  (meas_done),
+      .o_pilot_ext_start  (ext_start),
+      .o_pilot_ext_data   (ext_data),
+      .i_pilot_ext_done   (ext_done),
+      .o_tint_store_start (store_start),
+      .i_tint_store_idle  (store_idle),
+      .o_tint_interp_start(tint_start),
+      .i_tint_interp_done (tint_done),
+      .o_tint_write_start (write_start),
+      .i_tint_write_done  (write_done),
+      .o_tint_read_start  (read_start),
+      .i_tint_read_done   (read_done),
+      .o_tint_wr_slot     (tint_wr_slot),
+      .o_tint_rd_slot     (tint_rd_slot),
+      .o_fint_start       (fint_start),
+      .i_fint_done        (fint_done),
+      .o_tapest_start     (tap_start),
+      .o_tapest_op        (tap_op),
+      .i_tapest_done      (tap_done),
+      .i_tapest_taps      (tap_count),
+      .o_dd_start         (dd_start),
+      .i_dd_done          (dd_done),
+      .o_eq_start         (eq_start),
+      .o_eq_final         (eq_final),
+      .i_eq_done          (eq_done),
+      .o_cur_desc         (cur_desc),
+      .o_out_desc         (out_desc),
+      .o_out_symbol       (out_symbol),
+      .i_occ_clear        (occ_clear),
+      .o_occ_last         (occ_last),
+      .o_occ_peak         (occ_peak)
+  );
+
+  // A unit answering each start with done after a random latency
+  class unit_model;
+    string name;
+    int lat_min;
+    int lat_max;
+    bit busy;
+    int remaining;
+    int jobs;
+
+    function new(string unit_name, int min_cycles, int max_cycles);
+      name = unit_name;
+      lat_min = min_cycles;
+      lat_max = max_cycles;
+      busy = 0;
+      jobs = 0;
+    endfunction
+
+    function void reset();
+      busy = 0;
+    endfunction
+
+    function void set_latency(int min_cycles, int max_cycles);
+      lat_min = min_cycles;
+      lat_max = max_cycles;
+    endfunction
+
+    // One clock edge; returns 1 when the job ends at this edge
+    function bit tick(bit start);
+      if (start) begin
+        if (busy) $fatal(1, "%s started while busy", name);
+        busy = 1;
+        remaining = $urandom_range(lat_max, lat_min);
+        jobs++;
+        return 0;
+      end
+      if (busy) begin
+        remaining--;
+        if (remaining <= 0) begin
+          busy = 0;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  unit_model fft_unit[NB];
+  unit_model meas_unit[NB];
+  unit_model ext_unit[NB];
+  unit_model tint_unit[NB];
+  unit_model write_unit[NB];
+  unit_model read_unit[NB];
+  int store_left[NB];
+  unit_model fint_unit[NB];
+  unit_model tap_unit[NB];
+  unit_model dd_unit[NB];
+  unit_model eq_unit;
+
+  // Test controls
+  bit signal_on;
+  bit windows_paused;
+  int window_gap_min;
+  int window_gap_max;
+  int slip_rate;
+  int skip_rate;
+  bit frame_mode;
+  int taps_zero_rate;
+  int keep_skip_left;
+  bit stop_requested;
+  bit flush_requested;
+  int quiet_cycles;
+  bit expect_abort;
+  int abort_seen;
+
+  // Counters for the summary
+  int cycle;
+  int windows;
+  int grants;
+  int drops;
+  int outputs;
+  int kept;
+  int discarded;
+  int slips;
+  int measured_only;
+  int max_occ;
+  int shadow_checks;
+  int stop_present_checks;
+  int stop_absent_checks;
+  int stop_job_checks;
+  int resets_mid;
+  int flushes;
+
+  // Independent model of halves, order, data delay and job list
+  bit ref_owned[2];
+  bit ref_capturing;
+  bit ref_cap_half;
+  bit [NB-1:0] ref_cap_done;
+  int ref_queue[$];
+  sym_desc_t ref_half_desc[2];
+  bit ref_active;
+  int ref_cur_half;
+  sym_desc_t ref_cur_desc;
+  pos_e ref_pos;
+  bit ref_wait_ack;
+  sym_desc_t ref_delay[$];
+  bit ref_out_due;
+  bit [NB-1:0] ref_taps1;
+  bit [NB-1:0] ref_taps2;
+  bit [NB-1:0] ref_set;
+  logic [TAP_W-1:0] ref_tap_cap;
+  bit ref_dd;
+  est_mode_e ref_est_mode;
+  logic [ITER_W-1:0] ref_iter_cap;
+  logic [31:0] ref_tap_thresh;
+  int ref_occ_start;
+  bit ref_occ_check;
+  int ref_occ_expect;
+  int ref_occ_peak;
+  bit ref_peak_check;
+  tm_req_t exp_req[NB];
+  int raw_tag;
+  int tag_adjust;
+  int ack_countdown;
+  sym_desc_t ack_desc;
+  bit ack_keep;
+  kind_e step_kind;
+  logic [NB-1:0] step_mask;
+  bit step_pending;
+  int outstanding;
+  bit discard_due;
+  bit ref_draining;
+  int ignored_windows;
+  bit busy_at_stop;
+  int discards_seen;
+  int tag_adjust_seen;
+  int ref_head;
+  bit drop_expected;
+  int request_cycle;
+
+  function automatic bit any_busy();
+    bit result = eq_unit.busy;
+    for (int b = 0; b < NB; b++) begin
+      result |= fft_unit[b].busy | meas_unit[b].busy | ext_unit[b].busy | tint_unit[b].busy;
+      result |= write_unit[b].busy | read_unit[b].busy;
+      result |= fint_unit[b].busy | tap_unit[b].busy | dd_unit[b].busy;
+    end
+    return result;
+  endfunction
+
+  // Expected event at a position of the job list
+  function automatic void expected_at(input pos_e pos, output kind_e kind,
+                                      output logic [NB-1:0] mask);
+    mask = ALL;
+    case (pos)
+      POS_FFT_FIRST, POS_FFT_SECOND: kind = K_FFT_SAMPLE;
+      POS_MEAS: kind = K_MEAS;
+      POS_EXT_PILOT: kind = K_EXT_PILOT;
+      POS_EXT_DATA: kind = K_EXT_DATA;
+      POS_INTERP: kind = K_INTERP;
+      POS_IFFT_GRID, POS_IFFT_DD: kind = K_IFFT;
+      POS_SEARCH_GRID: kind = K_SEARCH_GRID;
+      POS_SEARCH_DD: kind = K_SEARCH_FULL;
+      POS_VALUES_GRID: begin
+        kind = K_VALUES;
+        mask = ref_taps1;
+      end
+      POS_WRITE_GRID: begin
+        kind = K_WRITE;
+        mask = ref_taps1;
+      end
+      POS_FFT_H1: begin
+        kind = K_FFT_SET;
+        mask = ref_taps1;
+      end
+      POS_REINTERP: begin
+        kind = K_INTERP;
+        mask = ~ref_taps1;
+      end
+      POS_EQ_FIRST: kind = K_EQ_FIRST;
+      POS_VALUES_DD: begin
+        kind = K_VALUES;
+        mask = ref_taps2;
+      end
+      POS_WRITE_DD: begin
+        kind = K_WRITE;
+        mask = ref_taps1 | ref_taps2;
+      end
+      POS_FFT_H2: begin
+        kind = K_FFT_SET;
+        mask = ref_taps1 | ref_taps2;
+      end
+      POS_REINTERP_DD: begin
+        kind = K_INTERP;
+        mask = ~(ref_taps1 | ref_taps2);
+      end
+      POS_EQ_OUT: kind = K_EQ_OUT;
+      default: begin
+        kind = K_NONE;
+        mask = '0;
+      end
+    endcase
+  endfunction
+
+  function automatic pos_e next_pos(input pos_e pos);
+    case (pos)
+      POS_EXT_PILOT: return ref_out_due ? POS_INTERP : POS_FFT_SECOND;
+      POS_INTERP: return (ref_tap_cap != 0) ? POS_IFFT_GRID : POS_EQ_OUT;
+      POS_REINTERP: return ref_dd ? POS_EQ_FIRST : POS_EQ_OUT;
+      POS_EXT_DATA: return POS_END;
+      default: return pos_e'(int'(pos) + 1);
+    endcase
+  endfunction
+
+  // Event at the unit ports this cycle
+  function automatic void observed(output kind_e kind, output logic [NB-1:0] mask);
+    int count = 0;
+    kind = K_NONE;
+    mask = '0;
+    if (fft_start != '0) begin
+      count++;
+      mask = fft_start;
+      kind = fft_src_sample ? K_FFT_SAMPLE : (fft_inverse ? K_IFFT : K_FFT_SET);
+    end
+    if (meas_start != '0) begin
+      count++;
+      mask = meas_start;
+      kind = K_MEAS;
+    end
+    if (ext_start != '0) begin
+      count++;
+      mask = ext_start;
+      kind = ext_data ? K_EXT_DATA : K_EXT_PILOT;
+    end
+    if ((tint_start != '0) || (fint_start != '0)) begin
+      count++;
+      mask = tint_start;
+      kind = (tint_start == fint_start) ? K_INTERP : K_BAD;
+    end
+    if (tap_start != '0) begin
+      count++;
+      mask = tap_start;
+      case (tap_op)
+        TAP_OP_SEARCH_GRID: kind = K_SEARCH_GRID;
+        TAP_OP_SEARCH_FULL: kind = K_SEARCH_FULL;
+        TAP_OP_VALUES: kind = K_VALUES;
+        default: kind = K_WRITE;
+      endcase
+    end
+    if (eq_start) begin
+      count++;
+      mask = eq_final ? ALL : dd_start;
+      kind = eq_final ? ((dd_start == '0) ? K_EQ_OUT : K_BAD) : K_EQ_FIRST;
+    end else if (dd_start != '0) begin
+      count++;
+      kind = K_BAD;
+    end
+    // Data-delay jobs go with the extraction and equalizer steps
+    if (store_start != ((ext_start != '0 && !ext_data) ? ext_start : '0)) kind = K_BAD;
+    if (write_start != ((ext_start != '0 && ext_data) ? ext_start : '0)) kind = K_BAD;
+    if (read_start != (eq_start ? ALL : '0)) kind = K_BAD;
+    if (count > 1) kind = K_BAD;
+  endfunction
+
+  function automatic void ref_reset();
+    ref_owned = '{0, 0};
+    ref_capturing = 0;
+    ref_cap_done = '0;
+    ref_queue.delete();
+    ref_active   = 0;
+    ref_wait_ack = 0;
+    ref_delay.delete();
+    ref_set = '0;
+    ref_occ_check = 0;
+    ref_peak_check = 0;
+    ack_countdown = 0;
+    step_pending = 0;
+    outstanding = 0;
+    ref_head = 0;
+    ref_occ_peak = 0;
+    discard_due = 0;
+    step_kind = K_NONE;
+    ref_tap_cap = '0;
+    ref_iter_cap = '0;
+    ref_est_mode = EST_2D;
+    ref_tap_thresh = '0;
+    ref_dd = 0;
+    drop_expected = 0;
+    for (int b = 0; b < NB; b++) begin
+      exp_req[b] = '0;
+    end
+  endfunction
+
+  function automatic void ref_discard();
+    discarded += ref_delay.size() + (ref_active && ref_pos > POS_MEAS ? 1 : 0);
+    ref_owned = '{0, 0};
+    ref_capturing = 0;
+    ref_queue.delete();
+    ref_active   = 0;
+    ref_wait_ack = 0;
+    ref_delay.delete();
+    ack_countdown = 0;
+    // A step already started drains without effect
+    step_kind = K_NONE;
+  endfunction
+
+  function automatic tm_req_t random_req();
+    tm_req_t req;
+    req.valid = 1'b1;
+    req.write = 1'($urandom);
+    req.set   = 1'($urandom);
+    req.group = GROUP_W'($urandom);
+    for (int i = 0; i < 4; i++) begin
+      req.wdata[i] = CPLX18_W'($urandom);
+    end
+    return req;
+  endfunction
+
+  // Shadowed inputs change only while no extraction runs
+  task automatic shuffle_shadow();
+    bit ext_busy = 0;
+    for (int b = 0; b < NB; b++) ext_busy |= ext_unit[b].busy;
+    if (ext_busy || (ext_start != '0)) return;
+    est_mode_in <= est_mode_e'($urandom_range(1, 0));
+    dd_enable_in <= 1'($urandom);
+    constellation_in <= constellation_e'($urandom_range(2, 0));
+    tap_cap_in <= ($urandom_range(3, 0) == 0) ? '0 : TAP_W'($urandom_range(32, 1));
+    iter_cap_in <= ITER_W'($urandom_range(48, 0));
+    search_win_in <= SEARCH_WIN_W'($urandom);
+    tap_thresh_in <= $urandom;
+    lse_thresh_in <= $urandom;
+    dd_ctrl_in <= DD_CTRL_W'($urandom);
+  endtask
+
+  // Window source standing in for the loops
+  int window_wait;
+
+  always_ff @(posedge clk) begin
+    win_start <= 1'b0;
+    if (!rst_n) begin
+      window_wait <= 20;
+    end else if (signal_on && !windows_paused) begin
+      if (window_wait <= 0) begin
+        win_start <= 1'b1;
+        win_desc <= '0;
+        win_desc.tag <= TAG_W'(raw_tag);
+        win_desc.mode <= MODE_8K;
+        win_desc.pilot_phase <= 2'(raw_tag);
+        raw_tag <= raw_tag + 1;
+        windows <= windows + 1;
+        window_wait <= $urandom_range(window_gap_max, window_gap_min);
+      end else begin
+        window_wait <= window_wait - 1;
+      end
+    end
+  end
+
+  // Capture of every branch, stalled while the signal is absent
+  int cap_left[NB];
+
+  always_ff @(posedge clk) begin
+    cap_done <= '0;
+    for (int b = 0; b < NB; b++) begin
+      if (!rst_n || cap_abort) begin
+        cap_left[b] <= 0;
+      end else if (cap_start) begin
+        cap_left[b] <= CAP_CYCLES + b * $urandom_range(6, 0);
+      end else if (cap_left[b] > 0 && signal_on) begin
+        if (cap_left[b] == 1) cap_done[b] <= 1'b1;
+        cap_left[b] <= cap_left[b] - 1;
+      end
+    end
+  end
+
+  // Unit models and their transform-memory requests
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NB; b++) begin
+        fft_unit[b].reset();
+        meas_unit[b].reset();
+        ext_unit[b].reset();
+        tint_unit[b].reset();
+        write_unit[b].reset();
+        read_unit[b].reset();
+        store_left[b] = 0;
+        fint_unit[b].reset();
+        tap_unit[b].reset();
+        dd_unit[b].reset();
+      end
+      eq_unit.reset();
+      fft_done <= '0;
+      meas_done <= '0;
+      ext_done <= '0;
+      tint_done <= '0;
+      write_done <= '0;
+      read_done <= '0;
+      store_idle <= '0;
+      fint_done <= '0;
+      tap_done <= '0;
+      dd_done <= '0;
+      eq_done <= 1'b0;
+      pilot_req <= '0;
+      fint_req <= '0;
+      tapest_req <= '0;
+      dd_req <= '0;
+      eq_req <= '0;
+    end else begin
+      bit eq_ended;
+      eq_ended = eq_unit.tick(eq_start);
+      eq_done <= eq_ended;
+      for (int b = 0; b < NB; b++) begin
+        bit ended;
+        ended = fft_unit[b].tick(fft_start[b]);
+        fft_done[b] <= ended;
+        fft_result_set[b] <= 1'($urandom);
+        meas_done[b] <= meas_unit[b].tick(meas_start[b]);
+        ext_done[b] <= ext_unit[b].tick(ext_start[b]);
+        tint_done[b] <= tint_unit[b].tick(tint_start[b]);
+        write_done[b] <= write_unit[b].tick(write_start[b]);
+        read_done[b] <= read_unit[b].tick(read_start[b]);
+        if (store_start[b]) store_left[b] = $urandom_range(40, 0);
+        else if (store_left[b] > 0) store_left[b]--;
+        store_idle[b] <= (store_left[b] == 0) && !store_start[b];
+        fint_done[b]  <= fint_unit[b].tick(fint_start[b]);
+        ended = tap_unit[b].tick(tap_start[b]);
+        tap_done[b] <= ended;
+        tap_count[b] <= ($urandom_range(
+            taps_zero_rate, 0
+        ) == 0) ? '0 : TAP_W'($urandom_range(
+            32, 1
+        ));
+        dd_done[b] <= dd_unit[b].tick(dd_start[b]);
+
+        pilot_req[b] <= ((meas_unit[b].busy || ext_unit[b].busy) && $urandom_range(
+            3, 0
+        ) == 0) ? random_req() : '0;
+        fint_req[b] <= (fint_unit[b].busy && $urandom_range(3, 0) == 0) ? random_req() : '0;
+        tapest_req[b] <= (tap_unit[b].busy && $urandom_range(3, 0) == 0) ? random_req() : '0;
+        dd_req[b] <= (dd_unit[b].busy && cycle[0] && $urandom_range(1, 0) == 0) ? random_req() : '0;
+        eq_req[b] <= (eq_unit.busy && !cycle[0] && $urandom_range(1, 0) == 0) ? random_req() : '0;
+      end
+    end
+  end
+
+  // Loops model acknowledging each measurement with the final descriptor
+  always_ff @(posedge clk) begin
+    meas_ack <= 1'b0;
+    if (!rst_n || stop_requested || flush_requested) begin
+      ack_countdown <= 0;
+    end else if (meas_valid) begin
+      sym_desc_t desc;
+      int steps;
+      desc  = meas_desc_out;
+      steps = 0;
+      if (keep_skip_left > 0) begin
+        ack_keep <= 1'b0;
+        keep_skip_left <= keep_skip_left - 1;
+      end else begin
+        ack_keep <= ($urandom_range(skip_rate, 0) != 0);
+        if ($urandom_range(slip_rate, 0) == 0) begin
+          steps = $urandom_range(3, 1);
+        end
+      end
+      tag_adjust <= tag_adjust + steps;
+      desc.tag = meas_desc_out.tag + TAG_W'(tag_adjust + steps);
+      desc.frame_sync = frame_mode;
+      desc.sym_in_frame = frame_mode ? SYM_IN_FRAME_W'(int'(desc.tag) % FRAME_SYMBOLS) : '0;
+      ack_desc <= desc;
+      ack_countdown <= $urandom_range(20, 1);
+    end else if (ack_countdown > 0) begin
+      if (ack_countdown == 1) begin
+        meas_ack <= 1'b1;
+        meas_keep <= ack_keep;
+        meas_desc_in <= ack_desc;
+      end
+      ack_countdown <= ack_countdown - 1;
+    end
+  end
+
+  // Scoreboard
+  always @(posedge clk) begin
+    kind_e kind;
+    kind_e want;
+    logic [NB-1:0] mask;
+    logic [NB-1:0] want_mask;
+
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      ref_reset();
+    end else begin
+      // Last cycle's owner request appears now
+      for (int b = 0; b < NB; b++) begin
+        if (fft_req[b].valid !== exp_req[b].valid ||
+            (exp_req[b].valid && fft_req[b] !== exp_req[b])) begin
+          $fatal(1, "branch %0d transform-memory request mismatch at cycle %0d", b, cycle);
+        end
+        exp_req[b] = pilot_req[b] | fint_req[b] | tapest_req[b] | dd_req[b] | eq_req[b];
+      end
+
+      // Occupancy of the symbol that ended last cycle
+      if (ref_occ_check) begin
+        if (int'(occ_last) != ref_occ_expect) begin
+          $fatal(1, "occupancy %0d, expected %0d", occ_last, ref_occ_expect);
+        end
+        ref_occ_check = 0;
+      end
+      if (ref_peak_check) begin
+        if (int'(occ_peak) != ref_occ_peak) begin
+          $fatal(1, "peak occupancy %0d, expected %0d", occ_peak, ref_occ_peak);
+        end
+        ref_peak_check = 0;
+      end
+
+      // Window grant or drop
+      if (drop != drop_expected && !stop_requested && !flush_requested) begin
+        $fatal(1, "drop flag %0b, expected %0b at cycle %0d", drop, drop_expected, cycle);
+      end
+      ref_draining = step_pending && (step_kind == K_NONE);
+      drop_expected = win_start && !stop_requested && !flush_requested && !stopped &&
+          !ref_draining && (ref_capturing || (ref_owned[0] && ref_owned[1]));
+      if (win_start && ref_draining && !stopped) begin
+        // Windows are ignored while a discarded job drains
+        if (cap_start) $fatal(1, "window %0d granted while a discarded job drains", win_desc.tag);
+        ignored_windows++;
+      end else if (win_start && !stop_requested && !flush_requested && !stopped) begin
+        bit want_grant;
+        int want_half;
+        want_grant = !ref_capturing && !(ref_owned[0] && ref_owned[1]);
+        want_half  = ref_owned[0] ? 1 : 0;
+        if (want_grant) begin
+          if (!cap_start || cap_half != 1'(want_half)) begin
+            $fatal(1, "window %0d not granted half %0d", win_desc.tag, want_half);
+          end
+          ref_owned[want_half] = 1;
+          ref_capturing = 1;
+          ref_cap_half = 1'(want_half);
+          ref_cap_done = '0;
+          ref_half_desc[want_half] = win_desc;
+          ref_queue.push_back(want_half);
+          grants++;
+        end else begin
+          if (cap_start) $fatal(1, "window %0d granted with no free half", win_desc.tag);
+          drops++;
+        end
+      end else if (cap_start && !stop_requested && !flush_requested) begin
+        $fatal(1, "capture granted without an accepted window");
+      end
+
+      if (cap_abort) begin
+        if (!expect_abort) $fatal(1, "unexpected capture abort");
+        abort_seen++;
+      end
+
+      // Capture completion
+      if (ref_capturing) begin
+        ref_cap_done |= cap_done;
+        if (ref_cap_done == ALL) ref_capturing = 0;
+      end
+
+      if (occ_clear) begin
+        ref_occ_peak   = 0;
+        ref_peak_check = 1;
+      end
+
+      // Results the list depends on, as the models report them
+      for (int b = 0; b < NB; b++) begin
+        if (fft_done[b]) ref_set[b] = fft_result_set[b];
+        if (tap_done[b] && step_kind == K_SEARCH_GRID) ref_taps1[b] = (tap_count[b] != 0);
+        if (tap_done[b] && step_kind == K_SEARCH_FULL) ref_taps2[b] = (tap_count[b] != 0);
+      end
+
+      // Completion of the running step, from the done pulses
+      outstanding -= $countones(
+          {
+            fft_done,
+            meas_done,
+            ext_done,
+            tint_done,
+            fint_done,
+            tap_done,
+            dd_done,
+            eq_done,
+            write_done,
+            read_done
+          }
+      );
+      if (outstanding < 0) $fatal(1, "done from a unit that was not started at cycle %0d", cycle);
+      if (step_pending && outstanding == 0 && (step_kind != K_EXT_PILOT || store_idle == ALL)) begin
+        step_pending = 0;
+        case (step_kind)
+          K_MEAS: ref_wait_ack = 1;
+          K_EXT_PILOT: begin
+            ref_out_due = (ref_delay.size() == DELAY_SLOTS);
+            if (ref_out_due && (!ref_delay[0].frame_sync || ref_delay[0].sym_in_frame == 0)) begin
+              ref_tap_cap = tap_cap_in;
+              ref_iter_cap = iter_cap_in;
+              ref_est_mode = est_mode_in;
+              ref_tap_thresh = tap_thresh_in;
+              ref_dd = dd_enable_in;
+            end
+          end
+          K_INTERP, K_WRITE, K_EQ_FIRST: ref_set ^= step_mask;
+          K_EQ_OUT: begin
+            void'(ref_delay.pop_front());
+            ref_head = (ref_head + 1) % 3;
+            outputs++;
+          end
+          K_FFT_SAMPLE: begin
+            if (ref_pos == POS_FFT_SECOND) ref_owned[ref_cur_half] = 0;
+          end
+          K_EXT_DATA: begin
+            ref_delay.push_back(ref_cur_desc);
+            ref_active = 0;
+            ref_occ_expect = cycle - ref_occ_start + 1;
+            ref_occ_check = 1;
+            if (ref_occ_expect > ref_occ_peak) ref_occ_peak = ref_occ_expect;
+            ref_peak_check = 1;
+            if (ref_occ_expect > max_occ) max_occ = ref_occ_expect;
+          end
+          default: ;
+        endcase
+      end
+
+      // Measurement ack
+      if (meas_ack && ref_wait_ack) begin
+        ref_wait_ack = 0;
+        measured_only += meas_keep ? 0 : 1;
+        if (meas_keep) begin
+          kept++;
+          if (meas_desc_in.tag != ref_cur_desc.tag + TAG_W'(tag_adjust_seen)) slips++;
+          tag_adjust_seen = int'(meas_desc_in.tag - ref_cur_desc.tag);
+          ref_cur_desc = meas_desc_in;
+        end else begin
+          ref_owned[ref_cur_half] = 0;
+          ref_active = 0;
+        end
+      end
+
+      // Job-list events
+      observed(kind, mask);
+      if (kind == K_BAD) $fatal(1, "illegal combination of starts at cycle %0d", cycle);
+      if (kind != K_NONE) begin
+        if (step_pending) $fatal(1, "step started while the previous step runs");
+        if ((stop_requested || flush_requested) && cycle > request_cycle + 2) begin
+          $fatal(1, "step started after a stop or flush request");
+        end
+        if (!ref_active) begin
+          if (kind != K_FFT_SAMPLE) $fatal(1, "symbol does not begin with its transform");
+          if (ref_queue.size() == 0) $fatal(1, "symbol started with no captured half");
+          ref_cur_half = ref_queue.pop_front();
+          if (ref_capturing && ref_cap_half == 1'(ref_cur_half)) begin
+            $fatal(1, "symbol started before its capture ended");
+          end
+          ref_cur_desc = ref_half_desc[ref_cur_half];
+          ref_active = 1;
+          ref_pos = POS_FFT_FIRST;
+          ref_occ_start = cycle;
+        end else begin
+          if (ref_wait_ack) $fatal(1, "step started before the measurement ack");
+          ref_pos = next_pos(ref_pos);
+          expected_at(ref_pos, want, want_mask);
+          while (want_mask == '0 && ref_pos != POS_END) begin
+            ref_pos = next_pos(ref_pos);
+            expected_at(ref_pos, want, want_mask);
+          end
+        end
+        expected_at(ref_pos, want, want_mask);
+        if (kind != want || mask != want_mask) begin
+          $fatal(1, "step %s mask %b, expected %s mask %b (position %s)", kind.name(), mask,
+                 want.name(), want_mask, ref_pos.name());
+        end
+        if (kind == K_FFT_SAMPLE && fft_src_half != 1'(ref_cur_half)) begin
+          $fatal(1, "transform reads half %0d, expected %0d", fft_src_half, ref_cur_half);
+        end
+        if ((kind == K_IFFT || kind == K_FFT_SET) && ((fft_src_set ^ ref_set) & mask) != '0) begin
+          $fatal(1, "transform reads set %b, expected %b", fft_src_set, ref_set);
+        end
+        if (kind == K_EXT_DATA && tint_wr_slot !== 2'((ref_head + ref_delay.size()) % 3)) begin
+          $fatal(1, "data written to slot %0d", tint_wr_slot);
+        end
+        if (kind == K_EQ_OUT && tint_rd_slot !== 2'(ref_head)) begin
+          $fatal(1, "output read from slot %0d, expected %0d", tint_rd_slot, ref_head);
+        end
+        if (kind == K_INTERP && ref_pos == POS_INTERP) begin
+          shadow_checks++;
+          if (tap_cap_out != ref_tap_cap || iter_cap_out != ref_iter_cap ||
+              est_mode_out != ref_est_mode || tap_thresh_out != ref_tap_thresh ||
+              dd_active_out != (ref_dd && ref_tap_cap != 0)) begin
+            $fatal(
+                1,
+                "shadow copy mismatch for output tag %0d: cap %0d/%0d iter %0d/%0d mode %0d/%0d dd %0d/%0d",
+                out_desc.tag, tap_cap_out, ref_tap_cap, iter_cap_out, ref_iter_cap, est_mode_out,
+                ref_est_mode, dd_active_out, ref_dd);
+          end
+        end
+        if (kind == K_EQ_OUT) begin
+          if (ref_delay.size() != DELAY_SLOTS)
+            $fatal(1, "output with a data delay of %0d", ref_delay.size());
+          if (out_desc !== ref_delay[0]) begin
+            $fatal(1, "output tag %0d, expected the oldest symbol %0d", out_desc.tag,
+                   ref_delay[0].tag);
+          end
+        end
+        step_kind = kind;
+        step_mask = mask;
+        step_pending = 1;
+        outstanding = $countones(
+            {
+              fft_start,
+              meas_start,
+              ext_start,
+              tint_start,
+              fint_start,
+              tap_start,
+              dd_start,
+              eq_start,
+              write_start,
+              read_start
+            }
+        );
+      end
+
+      // A stop or flush seen last cycle discards now, after an output in flight
+      if (discard_due && !(step_pending && step_kind == K_EQ_OUT)) begin
+        ref_discard();
+        discard_due = 0;
+        discards_seen++;
+      end
+      if (!stopped && (flush || !enable)) discard_due = 1;
+
+      quiet_cycles = step_pending ? 0 : quiet_cycles + 1;
+    end
+  end
+
+  // Stop and flush helpers
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_outputs(int count);
+    int target = outputs + count;
+    while (outputs < target) @(posedge clk);
+  endtask
+
+  task automatic finish_discard();
+    // Both requests end once every unit has been idle for a few cycles
+    wait_cycles(6);
+    while (quiet_cycles < 4) @(posedge clk);
+    wait_cycles(2);
+  endtask
+
+  task automatic do_flush();
+    windows_paused = 1;
+    @(posedge clk);
+    flush <= 1'b1;
+    flush_requested = 1;
+    request_cycle = cycle;
+    expect_abort = 1;
+    @(posedge clk);
+    flush <= 1'b0;
+    wait_cycles(4);
+    flush_requested = 0;
+    expect_abort = 0;
+    windows_paused = 0;
+    flushes++;
+  endtask
+
+  task automatic do_stop(int max_cycles);
+    int waited = 0;
+    enable <= 1'b0;
+    stop_requested = 1;
+    request_cycle  = cycle;
+    expect_abort   = 1;
+    while (!stopped) begin
+      @(posedge clk);
+      waited++;
+      if (waited > max_cycles) $fatal(1, "no stop within %0d cycles", max_cycles);
+    end
+    busy_at_stop = step_pending;
+    finish_discard();
+    stop_requested = 0;
+    expect_abort   = 0;
+  endtask
+
+  task automatic do_start();
+    enable <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (stopped) $fatal(1, "STOPPED did not fall after enable");
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    for (int b = 0; b < NB; b++) begin
+      fft_unit[b] = new($sformatf("fft%0d", b), 5, 30);
+      meas_unit[b] = new($sformatf("meas%0d", b), 3, 20);
+      ext_unit[b] = new($sformatf("ext%0d", b), 3, 25);
+      tint_unit[b] = new($sformatf("tint%0d", b), 2, 15);
+      write_unit[b] = new($sformatf("write%0d", b), 2, 30);
+      read_unit[b] = new($sformatf("read%0d", b), 2, 30);
+      fint_unit[b] = new($sformatf("fint%0d", b), 2, 20);
+      tap_unit[b] = new($sformatf("tapest%0d", b), 2, 40);
+      dd_unit[b] = new($sformatf("dd%0d", b), 2, 15);
+    end
+    eq_unit = new("eq", 3, 30);
+
+    signal_on = 1;
+    windows_paused = 0;
+    window_gap_min = 350;
+    window_gap_max = 650;
+    slip_rate = 40;
+    skip_rate = 30;
+    frame_mode = 0;
+    taps_zero_rate = 3;
+    keep_skip_left = 6;
+    stop_requested = 0;
+    flush_requested = 0;
+    expect_abort = 0;
+    raw_tag = 0;
+    tag_adjust = 0;
+    tag_adjust_seen = 0;
+    cycle = 0;
+    ref_occ_peak = 0;
+    discard_due = 0;
+    step_kind = K_NONE;
+    ref_tap_cap = '0;
+    ref_iter_cap = '0;
+    ref_est_mode = EST_2D;
+    ref_tap_thresh = '0;
+    ref_dd = 0;
+    enable = 1'b0;
+    flush = 1'b0;
+    occ_clear = 1'b0;
+    tau_c_in = 14'sd300;
+    est_mode_in = EST_2D;
+    dd_enable_in = 1'b1;
+    constellation_in = CONST_64QAM;
+    tap_cap_in = 6'd32;
+    iter_cap_in = 6'd48;
+    search_win_in = '0;
+    tap_thresh_in = '0;
+    lse_thresh_in = '0;
+    dd_ctrl_in = '0;
+
+    // Reset, enable in the first cycle after it
+    rst_n = 1'b0;
+    wait_cycles(5);
+    if (!stopped) $fatal(1, "STOPPED low in reset");
+    rst_n  <= 1'b1;
+    enable <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (stopped) $fatal(1, "STOPPED did not fall after enable");
+
+    // Steady traffic with shadow changes, long outputs force drops
+    $display("[%0d] %s", cycle, "steady traffic");
+    for (int i = 0; i < 120; i++) begin
+      wait_outputs(1);
+      shuffle_shadow();
+      eq_unit.set_latency(3, ($urandom_range(5, 0) == 0) ? 900 : 30);
+    end
+    eq_unit.set_latency(3, 30);
+    occ_clear <= 1'b1;
+    @(posedge clk);
+    occ_clear <= 1'b0;
+
+    // Lock loss flush in the middle of a symbol, then during a long tap job
+    // so that windows arrive while it drains, then frames with sync
+    $display("[%0d] %s", cycle, "flush");
+    wait_cycles($urandom_range(400, 50));
+    do_flush();
+    wait_outputs(10);
+    tap_cap_in <= 6'd32;
+    tap_unit[1].set_latency(3000, 3000);
+    while (!tap_unit[1].busy) @(posedge clk);
+    do_flush();
+    tap_unit[1].set_latency(2, 40);
+    finish_discard();
+    frame_mode = 1;
+    keep_skip_left = 4;
+    for (int i = 0; i < 150; i++) begin
+      wait_outputs(1);
+      if ($urandom_range(3, 0) == 0) shuffle_shadow();
+    end
+
+    // Stop with a symbol on the output
+    $display("[%0d] %s", cycle, "stop with output");
+    eq_unit.set_latency(200, 400);
+    while (!eq_unit.busy || !eq_final) @(posedge clk);
+    do_stop(1000);
+    stop_present_checks++;
+    eq_unit.set_latency(3, 30);
+    do_start();
+    wait_outputs(20);
+
+    // Stop with the signal gone and a window open
+    $display("[%0d] %s", cycle, "stop without signal");
+    signal_on = 0;
+    while (any_busy() || !ref_capturing) begin
+      @(posedge clk);
+      if (!ref_capturing && !any_busy() && quiet_cycles > 3000) begin
+        signal_on = 1;
+        wait_cycles(5);
+        signal_on = 0;
+      end
+    end
+    wait_cycles(100);
+    abort_seen = 0;
+    do_stop(4);
+    if (abort_seen != 1) $fatal(1, "open window not abandoned at the stop");
+    stop_absent_checks++;
+    signal_on = 1;
+    do_start();
+    wait_outputs(20);
+
+    // Stop while a long job that is not an output runs
+    $display("[%0d] %s", cycle, "stop in a job");
+    frame_mode = 0;
+    tap_cap_in <= 6'd32;
+    tap_unit[0].set_latency(2000, 2000);
+    while (!tap_unit[0].busy) @(posedge clk);
+    do_stop(4);
+    if (!busy_at_stop) $fatal(1, "tap job not in flight at the stop");
+    stop_job_checks++;
+    tap_unit[0].set_latency(2, 40);
+    do_start();
+    wait_outputs(20);
+
+    // Reset in the middle of a symbol
+    $display("[%0d] %s", cycle, "reset");
+    while (!(tap_unit[0].busy || fft_unit[0].busy)) @(posedge clk);
+    rst_n <= 1'b0;
+    stop_requested = 1;
+    wait_cycles(3);
+    ref_discard();
+    stop_requested = 0;
+    rst_n <= 1'b1;
+    resets_mid++;
+    @(posedge clk);
+    @(posedge clk);
+    if (stopped) $fatal(1, "STOPPED did not fall after reset with enable high");
+    keep_skip_left = 5;
+    ref_occ_peak   = 0;
+    wait_outputs(60);
+
+    // Closing stop
+    $display("[%0d] %s", cycle, "closing stop");
+    do_stop(5000);
+
+    $display("seq: %0d windows ignored while a discarded job drained", ignored_windows);
+    $display("seq: %0d windows, %0d granted, %0d dropped, %0d kept, %0d measurement-only", windows,
+             grants, drops, kept, measured_only);
+    $display("seq: %0d outputs, %0d discarded, %0d slips, %0d shadow checks, peak occupancy %0d",
+             outputs, discarded, slips, shadow_checks, max_occ);
+    $display(
+        "seq: stops %0d with output, %0d without signal, %0d in a job; %0d flushes, %0d resets",
+        stop_present_checks, stop_absent_checks, stop_job_checks, flushes, resets_mid);
+    if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100) begin
+      $fatal(1, "test did not reach its coverage goals");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+// Reduction of one symbol's pilot metrics over the branches
+//
+// A start latches which branches pass the quality threshold, sums every
+// metric over those branches (all of them when none passes), picks the
+// strongest pilot phase and the strongest integer offset within the range,
+// and turns the summed CPE and slope correlations into angles with one shared
+// CORDIC. Done pulses when every result is valid; results hold until the
+// next start.
+module vb_loops_meas
+  import vb_pkg::*;
+  import vb_loops_pkg::*;
+#(
+    parameter int NUM_BRANCHES = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+
+    input logic  [NUM_BRANCHES-1:0][  SP_PHASES-1:0][METRIC_W-1:0] i_phase_energy,
+    input logic  [NUM_BRANCHES-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] i_cfo_metric,
+    input corr_t [NUM_BRANCHES-1:0]                                i_cpe_corr,
+    input corr_t [NUM_BRANCHES-1:0]                                i_slope_corr,
+    input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_tps_metric,
+    input logic  [NUM_BRANCHES-1:0][     QUAL_W-1:0]               i_pilot_quality,
+    input logic  [            15:0]                                i_lock_thresh,
+    input logic  [             3:0]                                i_cfo_range,
+
+    output logic                           o_done,
+    output logic        [NUM_BRANCHES-1:0] o_branch_ok,
+    output logic                           o_good,
+    output logic        [             1:0] o_phase_best,
+    output logic signed [             4:0] o_integer_offset,
+    output logic signed [     ANGLE_W-1:0] o_cpe_angle,
+    output logic signed [     ANGLE_W-1:0] o_slope_angle,
+    output logic signed [      METRIC_W:0] o_tps_sum
+);
+
+  localparam int SUM_W = METRIC_W + 1;
+  localparam int XY_W = CORR_W + 1;
+  localparam int SCAN_W = $clog2(CFO_OFFSETS + 1);
+  localparam logic [SCAN_W-1:0] SCAN_CENTER = SCAN_W'(CFO_RANGE_MAX);
+  localparam logic [3:0] RANGE_MAX = 4'(CFO_RANGE_MAX);
+
+  typedef enum logic [2:0] {
+    M_IDLE,
+    M_SUM,
+    M_PHASE_PAIR,
+    M_PHASE_BEST,
+    M_SCAN,
+    M_CPE,
+    M_SLOPE
+  } meas_state_e;
+
+  meas_state_e state_r, state_nxt;
+  logic done_r, done_nxt;
+  logic [NUM_BRANCHES-1:0] branch_ok_r, branch_ok_nxt;
+  logic [NUM_BRANCHES-1:0] include_r, include_nxt;
+  logic good_r, good_nxt;
+  logic [SP_PHASES-1:0][SUM_W-1:0] energy_r, energy_nxt;
+  logic signed [XY_W-1:0] cpe_re_r, cpe_re_nxt, cpe_im_r, cpe_im_nxt;
+  logic signed [XY_W-1:0] slope_re_r, slope_re_nxt, slope_im_r, slope_im_nxt;
+  logic signed [SUM_W-1:0] tps_sum_r, tps_sum_nxt;
+  logic [1:0][SUM_W-1:0] pair_val_r;
+  logic [1:0][1:0] pair_idx_r;
+  logic [CFO_OFFSETS-1:0] scan_select;
+  logic [1:0] phase_best_r, phase_best_nxt;
+  logic [SCAN_W-1:0] scan_idx_r, scan_idx_nxt;
+  logic [SCAN_W-1:0] scan_last_r, scan_last_nxt;
+  logic scan_feed_r, scan_feed_nxt;
+  logic scan_valid_r;
+  logic [SCAN_W-1:0] scan_pos_r;
+  logic [SUM_W-1:0] scan_sum_r, scan_sum_nxt;
+  logic scan_have_r, scan_have_nxt;
+  logic [SUM_W-1:0] best_val_r, best_val_nxt;
+  logic [SCAN_W-1:0] best_idx_r, best_idx_nxt;
+  logic cordic_start_r, cordic_start_nxt;
+  logic signed [XY_W-1:0] cordic_x_r, cordic_x_nxt, cordic_y_r, cordic_y_nxt;
+  logic cordic_done;
+  logic signed [ANGLE_W-1:0] cordic_angle;
+  logic signed [ANGLE_W-1:0] cpe_angle_r, cpe_angle_nxt;
+  logic signed [ANGLE_W-1:0] slope_angle_r, slope_angle_nxt;
+  logic [3:0] cfo_range;
+
+  assign cfo_range = (i_cfo_range > RANGE_MAX) ? RANGE_MAX : i_cfo_range;
+
+  always_comb begin
+    for (int j = 0; j < CFO_OFFSETS; j++) begin
+      scan_select[j] = (scan_idx_r == SCAN_W'(unsigned'(j)));
+    end
+  end
+
+  // Branch sums
+  always_comb begin
+    energy_nxt   = '0;
+    cpe_re_nxt   = '0;
+    cpe_im_nxt   = '0;
+    slope_re_nxt = '0;
+    slope_im_nxt = '0;
+    tps_sum_nxt  = '0;
+    scan_sum_nxt = '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (include_r[b]) begin
+        for (int p = 0; p < SP_PHASES; p++) begin
+          energy_nxt[p] = energy_nxt[p] + SUM_W'(i_phase_energy[b][p]);
+        end
+        cpe_re_nxt   = cpe_re_nxt + XY_W'(i_cpe_corr[b].re);
+        cpe_im_nxt   = cpe_im_nxt + XY_W'(i_cpe_corr[b].im);
+        slope_re_nxt = slope_re_nxt + XY_W'(i_slope_corr[b].re);
+        slope_im_nxt = slope_im_nxt + XY_W'(i_slope_corr[b].im);
+        tps_sum_nxt  = tps_sum_nxt + SUM_W'(signed'(i_tps_metric[b]));
+        for (int j = 0; j < CFO_OFFSETS; j++) begin
+          if (scan_select[j]) begin
+            scan_sum_nxt = scan_sum_nxt + SUM_W'(i_cfo_metric[b][j]);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    done_nxt = 1'b0;
+    branch_ok_nxt = branch_ok_r;
+    include_nxt = include_r;
+    good_nxt = good_r;
+    phase_best_nxt = phase_best_r;
+    scan_idx_nxt = scan_idx_r;
+    scan_last_nxt = scan_last_r;
+    scan_feed_nxt = 1'b0;
+    scan_have_nxt = scan_have_r;
+    best_val_nxt = best_val_r;
+    best_idx_nxt = best_idx_r;
+    cordic_start_nxt = 1'b0;
+    cordic_x_nxt = cordic_x_r;
+    cordic_y_nxt = cordic_y_r;
+    cpe_angle_nxt = cpe_angle_r;
+    slope_angle_nxt = slope_angle_r;
+
+    case (state_r)
+      M_IDLE: begin
+        if (i_start) begin
+          for (int b = 0; b < NUM_BRANCHES; b++) begin
+            branch_ok_nxt[b] = i_pilot_quality[b] >= i_lock_thresh;
+          end
+          good_nxt = |branch_ok_nxt;
+          include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
+          scan_idx_nxt = SCAN_CENTER - SCAN_W'(cfo_range);
+          scan_last_nxt = SCAN_CENTER + SCAN_W'(cfo_range);
+          scan_have_nxt = 1'b0;
+          state_nxt = M_SUM;
+        end
+      end
+      M_SUM: state_nxt = M_PHASE_PAIR;
+      M_PHASE_PAIR: state_nxt = M_PHASE_BEST;
+      M_PHASE_BEST: begin
+        phase_best_nxt = (pair_val_r[1] > pair_val_r[0]) ? pair_idx_r[1] : pair_idx_r[0];
+        scan_feed_nxt = 1'b1;
+        state_nxt = M_SCAN;
+      end
+      M_SCAN: begin
+        // Branch sum at scan_idx, compare one cycle later
+        if (scan_feed_r) begin
+          if (scan_idx_r == scan_last_r) begin
+            scan_feed_nxt = 1'b0;
+          end else begin
+            scan_feed_nxt = 1'b1;
+            scan_idx_nxt  = scan_idx_r + 1'b1;
+          end
+        end
+        if (scan_valid_r && (!scan_have_r || (scan_sum_r > best_val_r))) begin
+          scan_have_nxt = 1'b1;
+          best_val_nxt  = scan_sum_r;
+          best_idx_nxt  = scan_pos_r;
+        end
+        if (!scan_feed_r && !scan_valid_r) begin
+          cordic_start_nxt = 1'b1;
+          cordic_x_nxt = cpe_re_r;
+          cordic_y_nxt = cpe_im_r;
+          state_nxt = M_CPE;
+        end
+      end
+      M_CPE: begin
+        if (cordic_done) begin
+          cpe_angle_nxt = cordic_angle;
+          cordic_start_nxt = 1'b1;
+          cordic_x_nxt = slope_re_r;
+          cordic_y_nxt = slope_im_r;
+          state_nxt = M_SLOPE;
+        end
+      end
+      M_SLOPE: begin
+        if (cordic_done) begin
+          slope_angle_nxt = cordic_angle;
+          done_nxt = 1'b1;
+          state_nxt = M_IDLE;
+        end
+      end
+      default: state_nxt = M_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= M_IDLE;
+      done_r <= 1'b0;
+      branch_ok_r <= '0;
+      include_r <= '0;
+      good_r <= 1'b0;
+      phase_best_r <= '0;
+      scan_idx_r <= '0;
+      scan_last_r <= '0;
+      scan_feed_r <= 1'b0;
+      scan_valid_r <= 1'b0;
+      scan_have_r <= 1'b0;
+      cordic_start_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      done_r <= done_nxt;
+      branch_ok_r <= branch_ok_nxt;
+      include_r <= include_nxt;
+      good_r <= good_nxt;
+      phase_best_r <= phase_best_nxt;
+      scan_idx_r <= scan_idx_nxt;
+      scan_last_r <= scan_last_nxt;
+      scan_feed_r <= scan_feed_nxt;
+      scan_valid_r <= scan_feed_r;
+      scan_have_r <= scan_have_nxt;
+      cordic_start_r <= cordic_start_nxt;
+    end
+  end
+
+  // Datapath registers qualified by the state above
+  always_ff @(posedge i_clk) begin
+    if (state_r == M_SUM) begin
+      energy_r   <= energy_nxt;
+      cpe_re_r   <= cpe_re_nxt;
+      cpe_im_r   <= cpe_im_nxt;
+      slope_re_r <= slope_re_nxt;
+      slope_im_r <= slope_im_nxt;
+      tps_sum_r  <= tps_sum_nxt;
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      if (energy_r[2*pair+1] > energy_r[2*pair]) begin
+        pair_val_r[pair] <= energy_r[2*pair+1];
+        pair_idx_r[pair] <= {pair[0], 1'b1};
+      end else begin
+        pair_val_r[pair] <= energy_r[2*pair];
+        pair_idx_r[pair] <= {pair[0], 1'b0};
+      end
+    end
+    scan_sum_r <= scan_sum_nxt;
+    scan_pos_r <= scan_idx_r;
+    best_val_r <= best_val_nxt;
+    best_idx_r <= best_idx_nxt;
+    cordic_x_r <= cordic_x_nxt;
+    cordic_y_r <= cordic_y_nxt;
+    cpe_angle_r <= cpe_angle_nxt;
+    slope_angle_r <= slope_angle_nxt;
+  end
+
+  vb_loops_cordic #(
+      .IN_W   (XY_W),
+      .ANGLE_W(ANGLE_W)
+  ) u_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(cordic_start_r),
+      .i_x    (cordic_x_r),
+      .i_y    (cordic_y_r),
+      .o_done (cordic_done),
+      .o_angle(cordic_angle)
+  );
+
+  assign o_done = done_r;
+  assign o_branch_ok = branch_ok_r;
+  assign o_good = good_r;
+  assign o_phase_best = phase_best_r;
+  assign o_integer_offset = signed'(best_idx_r) - signed'(SCAN_CENTER);
+  assign o_cpe_angle = cpe_angle_r;
+  assign o_slope_angle = slope_angle_r;
+  assign o_tps_sum = tps_sum_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  ap_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == M_IDLE))
+  else $error("vb_loops_meas: start while a measurement is reduced");
+
+  ap_offset_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (o_integer_offset <= $signed(
+      {1'b0, cfo_range}
+  )) && (o_integer_offset >= -$signed(
+      {1'b0, cfo_range}
+  )))
+  else $error("vb_loops_meas: integer offset %0d outside the range", o_integer_offset);
+`endif
+
+endmodule

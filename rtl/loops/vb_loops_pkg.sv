@@ -1,0 +1,42 @@
+// Metric widths and acquisition states of the loops
+package vb_loops_pkg;
+
+  localparam int METRIC_W = 32;
+  localparam int CORR_W = 32;
+  localparam int QUAL_W = 16;
+  localparam int ANGLE_W = 16;
+  localparam int SFO_W = 32;
+  localparam int CFO_OFFSETS = 17;
+  localparam int CFO_RANGE_MAX = 8;
+  localparam int TPS_BITS = 68;
+
+  // Discriminator gains by guard interval (1/32, 1/16, 1/8, 1/4). The carrier
+  // gain is 256 N / (N + G). The slope gain is 2^22 N / ((N + G) D), where D
+  // is the centroid distance of the slope metric (763 carriers in 2K, 3,447 in
+  // 8K), so that a slope angle times the gain, shifted down by 8, is the rate
+  // offset in 2^-30.
+  localparam int GAIN_W = 13;
+  localparam int SLOPE_SHIFT = 8;
+  localparam logic [3:0][GAIN_W-1:0] CFO_GAIN = {13'd205, 13'd228, 13'd241, 13'd248};
+  localparam logic [3:0][GAIN_W-1:0] SLOPE_GAIN_2K = {13'd4398, 13'd4886, 13'd5174, 13'd5331};
+  localparam logic [3:0][GAIN_W-1:0] SLOPE_GAIN_8K = {13'd973, 13'd1082, 13'd1145, 13'd1180};
+
+  // Measured symbols allowed from detection to tracking
+  localparam int ACQ_SYMBOLS_MAX = 32;
+
+  typedef struct packed {
+    logic signed [CORR_W-1:0] im;
+    logic signed [CORR_W-1:0] re;
+  } corr_t;
+
+  typedef enum logic [2:0] {
+    ACQ_COLD   = 3'd0,
+    ACQ_DETECT = 3'd1,
+    ACQ_ALIGN  = 3'd2,
+    ACQ_ICFO   = 3'd3,
+    ACQ_PHASE  = 3'd4,
+    ACQ_SFO    = 3'd5,
+    ACQ_TRACK  = 3'd6
+  } acq_state_e;
+
+endpackage

@@ -1,0 +1,149 @@
+// FFT window timing in accepted samples
+//
+// Once armed, the first symbol start from the guard correlator fixes the
+// window so that it opens the back-off before the useful part, and a window
+// start is then given every symbol period. Each later symbol start moves the
+// window by at most one sample towards that placement, applied when the
+// current period ends, and the accumulated move is kept modulo N.
+module vb_loops_window
+  import vb_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_arm,
+    input  logic                         i_disarm,
+    input  logic                         i_valid,
+    input  logic                         i_sym_start,
+    input  fft_mode_e                    i_mode,
+    input  guard_e                       i_guard,
+    input  logic      [            11:0] i_backoff,
+    output logic                         o_armed,
+    output logic                         o_win_start,
+    output logic      [FFT_LOG2_MAX-1:0] o_win_offset
+);
+
+  localparam int COUNT_W = FFT_LOG2_MAX + 1;
+  localparam logic [COUNT_W-1:0] USEFUL_8K = COUNT_W'(1 << FFT_LOG2_MAX);
+  localparam logic [COUNT_W-1:0] USEFUL_2K = COUNT_W'(1 << FFT_LOG2_2K);
+
+  typedef enum logic [1:0] {
+    WIN_OFF,
+    WIN_WAIT,
+    WIN_RUN
+  } win_state_e;
+
+  win_state_e state_r, state_nxt;
+  logic [COUNT_W-1:0] count_r, count_nxt;
+  logic signed [1:0] move_r, move_nxt;
+  logic [FFT_LOG2_MAX-1:0] offset_r, offset_nxt;
+  logic [COUNT_W-1:0] period_r;
+  logic [COUNT_W-1:0] last_r;
+  logic [FFT_LOG2_MAX-1:0] mask_r;
+  logic judge_r, judge_nxt;
+  logic signed [COUNT_W:0] diff_r;
+  logic [COUNT_W-1:0] sym_pos_r, sym_pos_nxt;
+  logic decide_r;
+
+  // Symbol period N + G, the last sample index of this period and the mask N - 1
+  always_ff @(posedge i_clk) begin
+    logic [COUNT_W-1:0] useful;
+    useful = (i_mode == MODE_8K) ? USEFUL_8K : USEFUL_2K;
+    period_r <= useful + (useful >> (3'd5 - {1'b0, i_guard}));
+    last_r   <= period_r + unsigned'(COUNT_W'(move_r)) - 1'b1;
+    mask_r   <= (i_mode == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1);
+  end
+
+  // Placement error of a symbol start, judged over two cycles
+  always_ff @(posedge i_clk) begin
+    diff_r <= signed'({1'b0, sym_pos_r}) - signed'({1'b0, COUNT_W'(i_backoff)});
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    count_nxt = count_r;
+    move_nxt = move_r;
+    offset_nxt = offset_r;
+    judge_nxt = 1'b0;
+    sym_pos_nxt = sym_pos_r;
+
+    case (state_r)
+      WIN_OFF: begin
+        if (i_arm) begin
+          state_nxt  = WIN_WAIT;
+          offset_nxt = '0;
+          move_nxt   = '0;
+        end
+      end
+      WIN_WAIT: begin
+        if (i_valid && i_sym_start) begin
+          state_nxt = WIN_RUN;
+          count_nxt = COUNT_W'(i_backoff) + 1'b1;
+        end
+      end
+      WIN_RUN: begin
+        if (i_valid && i_sym_start) begin
+          judge_nxt   = 1'b1;
+          sym_pos_nxt = count_r;
+        end
+
+        // A start past half a period belongs to the next window
+        if (decide_r) begin
+          if (diff_r == '0) begin
+            move_nxt = 2'sd0;
+          end else if ((diff_r < 0) || (diff_r >= signed'({2'b00, period_r[COUNT_W-1:1]}))) begin
+            move_nxt = -2'sd1;
+          end else begin
+            move_nxt = 2'sd1;
+          end
+        end
+
+        if (i_valid) begin
+          if (count_r >= last_r) begin
+            count_nxt  = '0;
+            move_nxt   = '0;
+            offset_nxt = (offset_r + unsigned'(FFT_LOG2_MAX'(move_r))) & mask_r;
+          end else begin
+            count_nxt = count_r + 1'b1;
+          end
+        end
+      end
+      default: state_nxt = WIN_OFF;
+    endcase
+
+    if (i_disarm) begin
+      state_nxt = WIN_OFF;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= WIN_OFF;
+      count_r <= '0;
+      move_r <= '0;
+      offset_r <= '0;
+      judge_r <= 1'b0;
+      decide_r <= 1'b0;
+      sym_pos_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      count_r <= count_nxt;
+      move_r <= move_nxt;
+      offset_r <= offset_nxt;
+      judge_r <= judge_nxt;
+      decide_r <= judge_r;
+      sym_pos_r <= sym_pos_nxt;
+    end
+  end
+
+  assign o_armed = (state_r != WIN_OFF);
+  assign o_win_start = (state_r == WIN_RUN) && i_valid && (count_r == '0) && !i_disarm;
+  assign o_win_offset = offset_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  ap_move_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_r != -2'sd2)
+  else $error("vb_loops_window: illegal move");
+`endif
+
+endmodule

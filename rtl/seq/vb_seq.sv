@@ -1,0 +1,869 @@
+// Symbol sequencer
+//
+// Every window that starts while a sample-buffer half is free gets that half,
+// and one that finds both halves owned is dropped whole. Captured symbols run
+// the job list in capture order, one step at a time on every branch in
+// lockstep, and a step ends when the slowest branch reports done. The output
+// symbol is always the oldest one in the three-slot data delay. A stop or
+// flush discards at once unless a symbol is on the output, and jobs already
+// started drain before anything new starts.
+module vb_seq
+  import vb_pkg::*;
+  import vb_seq_pkg::*;
+#(
+    parameter int NUM_BRANCHES = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Enable, stop and lock-loss flush
+    input  logic i_enable,
+    output logic o_stopped,
+    input  logic i_flush,
+
+    // Shadowed estimation fields
+    input  est_mode_e                         i_est_mode,
+    input  logic                              i_dd_enable,
+    input  constellation_e                    i_constellation,
+    input  logic           [       TAP_W-1:0] i_tap_cap,
+    input  logic           [      ITER_W-1:0] i_iter_cap,
+    input  logic           [SEARCH_WIN_W-1:0] i_search_win,
+    input  logic           [            31:0] i_tap_thresh,
+    input  logic           [            31:0] i_lse_thresh,
+    input  logic           [   DD_CTRL_W-1:0] i_dd_ctrl,
+    output est_mode_e                         o_est_mode,
+    output logic                              o_dd_active,
+    output constellation_e                    o_constellation,
+    output logic           [       TAP_W-1:0] o_tap_cap,
+    output logic           [      ITER_W-1:0] o_iter_cap,
+    output logic           [SEARCH_WIN_W-1:0] o_search_win,
+    output logic           [            31:0] o_tap_thresh,
+    output logic           [            31:0] o_lse_thresh,
+    output logic           [   DD_CTRL_W-1:0] o_dd_ctrl,
+
+    // Windows and capture
+    input  logic                         i_win_start,
+    input  sym_desc_t                    i_win_desc,
+    output logic                         o_cap_start,
+    output logic                         o_cap_half,
+    output logic                         o_cap_abort,
+    input  logic      [NUM_BRANCHES-1:0] i_cap_done,
+    output logic                         o_drop,
+
+    // Measurement hand-off to the loops
+    output logic                    o_meas_valid,
+    output sym_desc_t               o_meas_desc,
+    input  logic                    i_meas_ack,
+    input  logic                    i_meas_keep,
+    input  sym_desc_t               i_meas_desc,
+    input  logic signed [TAU_W-1:0] i_tau_c,
+    output logic signed [TAU_W-1:0] o_fint_tau_c,
+
+    // Transform jobs
+    output logic      [NUM_BRANCHES-1:0] o_fft_start,
+    output logic                         o_fft_inverse,
+    output fft_mode_e                    o_fft_mode,
+    output logic                         o_fft_src_sample,
+    output logic                         o_fft_src_half,
+    output logic      [NUM_BRANCHES-1:0] o_fft_src_set,
+    input  logic      [NUM_BRANCHES-1:0] i_fft_done,
+    input  logic      [NUM_BRANCHES-1:0] i_fft_result_set,
+
+    // Transform-memory ownership
+    input  tm_req_t [NUM_BRANCHES-1:0] i_pilot_tm_req,
+    input  tm_req_t [NUM_BRANCHES-1:0] i_fint_tm_req,
+    input  tm_req_t [NUM_BRANCHES-1:0] i_tapest_tm_req,
+    input  tm_req_t [NUM_BRANCHES-1:0] i_dd_tm_req,
+    input  tm_req_t [NUM_BRANCHES-1:0] i_eq_tm_req,
+    output tm_req_t [NUM_BRANCHES-1:0] o_fft_tm_req,
+    output logic    [NUM_BRANCHES-1:0] o_tm_rd_set,
+    output logic    [NUM_BRANCHES-1:0] o_tm_wr_set,
+
+    // Pilot unit
+    output logic [NUM_BRANCHES-1:0] o_pilot_meas_start,
+    input  logic [NUM_BRANCHES-1:0] i_pilot_meas_done,
+    output logic [NUM_BRANCHES-1:0] o_pilot_ext_start,
+    output logic                    o_pilot_ext_data,
+    input  logic [NUM_BRANCHES-1:0] i_pilot_ext_done,
+
+    // Time and frequency interpolation
+    output logic [NUM_BRANCHES-1:0] o_tint_store_start,
+    input  logic [NUM_BRANCHES-1:0] i_tint_store_idle,
+    output logic [NUM_BRANCHES-1:0] o_tint_interp_start,
+    input  logic [NUM_BRANCHES-1:0] i_tint_interp_done,
+    output logic [NUM_BRANCHES-1:0] o_tint_write_start,
+    input  logic [NUM_BRANCHES-1:0] i_tint_write_done,
+    output logic [NUM_BRANCHES-1:0] o_tint_read_start,
+    input  logic [NUM_BRANCHES-1:0] i_tint_read_done,
+    output logic [      SLOT_W-1:0] o_tint_wr_slot,
+    output logic [      SLOT_W-1:0] o_tint_rd_slot,
+    output logic [NUM_BRANCHES-1:0] o_fint_start,
+    input  logic [NUM_BRANCHES-1:0] i_fint_done,
+
+    // Tap estimator
+    output logic    [NUM_BRANCHES-1:0]            o_tapest_start,
+    output tap_op_e                               o_tapest_op,
+    input  logic    [NUM_BRANCHES-1:0]            i_tapest_done,
+    input  logic    [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_taps,
+
+    // Decision-directed pass and equalizer
+    output logic [NUM_BRANCHES-1:0] o_dd_start,
+    input  logic [NUM_BRANCHES-1:0] i_dd_done,
+    output logic                    o_eq_start,
+    output logic                    o_eq_final,
+    input  logic                    i_eq_done,
+
+    // Descriptors and status
+    output sym_desc_t             o_cur_desc,
+    output sym_desc_t             o_out_desc,
+    output logic                  o_out_symbol,
+    input  logic                  i_occ_clear,
+    output logic      [OCC_W-1:0] o_occ_last,
+    output logic      [OCC_W-1:0] o_occ_peak
+);
+
+  localparam logic [NUM_BRANCHES-1:0] ALL_BRANCHES = '1;
+  localparam logic [OCC_W-1:0] OCC_MAX = '1;
+  localparam logic [SLOT_W-1:0] DELAY_FULL = SLOT_W'(DELAY_SLOTS);
+  localparam logic [SLOT_W:0] DELAY_WRAP = (SLOT_W + 1)'(DELAY_SLOTS);
+  localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
+  localparam logic [TAG_W-1:0] TAG_STEP_MAX = TAG_W'(1 << (TAG_W - 1));
+
+  // Step engine
+  seq_step_e step_r, step_nxt;
+  logic issue_r, issue_nxt;
+  logic step_complete;
+  seq_step_e step_after;
+
+  logic [NUM_BRANCHES-1:0] pend_fft_r, pend_fft_nxt;
+  logic [NUM_BRANCHES-1:0] pend_meas_r, pend_meas_nxt;
+  logic [NUM_BRANCHES-1:0] pend_ext_r, pend_ext_nxt;
+  logic [NUM_BRANCHES-1:0] pend_tint_r, pend_tint_nxt;
+  logic [NUM_BRANCHES-1:0] pend_write_r, pend_write_nxt;
+  logic [NUM_BRANCHES-1:0] pend_read_r, pend_read_nxt;
+  logic [NUM_BRANCHES-1:0] pend_fint_r, pend_fint_nxt;
+  logic [NUM_BRANCHES-1:0] pend_tap_r, pend_tap_nxt;
+  logic [NUM_BRANCHES-1:0] pend_dd_r, pend_dd_nxt;
+  logic pend_eq_r, pend_eq_nxt;
+  logic pend_ack_r, pend_ack_nxt;
+
+  logic [NUM_BRANCHES-1:0] fft_start_r, fft_start_nxt;
+  logic [NUM_BRANCHES-1:0] meas_start_r, meas_start_nxt;
+  logic [NUM_BRANCHES-1:0] ext_start_r, ext_start_nxt;
+  logic [NUM_BRANCHES-1:0] tint_start_r, tint_start_nxt;
+  logic [NUM_BRANCHES-1:0] store_start_r, store_start_nxt;
+  logic [NUM_BRANCHES-1:0] write_start_r, write_start_nxt;
+  logic [NUM_BRANCHES-1:0] read_start_r, read_start_nxt;
+  logic [NUM_BRANCHES-1:0] fint_start_r, fint_start_nxt;
+  logic [NUM_BRANCHES-1:0] tap_start_r, tap_start_nxt;
+  logic [NUM_BRANCHES-1:0] dd_start_r, dd_start_nxt;
+  logic eq_start_r, eq_start_nxt;
+  logic meas_valid_r, meas_valid_nxt;
+
+  logic fft_inverse_r, fft_inverse_nxt;
+  logic fft_src_sample_r, fft_src_sample_nxt;
+  logic ext_data_r, ext_data_nxt;
+  logic eq_final_r, eq_final_nxt;
+  tap_op_e tap_op_r, tap_op_nxt;
+  logic [NUM_CLIENTS-1:0] owner_r, owner_nxt;
+
+  // Per-branch results of the step list
+  logic [NUM_BRANCHES-1:0] taps_grid_r, taps_grid_nxt;
+  logic [NUM_BRANCHES-1:0] taps_dd_r, taps_dd_nxt;
+  logic [NUM_BRANCHES-1:0] data_set_r, data_set_nxt;
+  logic [NUM_BRANCHES-1:0] writer_mask;
+
+  // Sample-buffer halves and capture
+  logic [1:0] half_owned;
+  logic head_ready;
+  logic head_half;
+  sym_desc_t head_desc;
+  logic window_accept;
+  logic release_half;
+  logic start_symbol;
+
+  // Current symbol and data delay
+  logic cur_half_r, cur_half_nxt;
+  sym_desc_t cur_desc_r, cur_desc_nxt;
+  sym_desc_t out_desc_r, out_desc_nxt;
+  sym_desc_t [DELAY_SLOTS-1:0] slot_desc_r, slot_desc_nxt;
+  logic [SLOT_W-1:0] head_r, head_nxt;
+  logic [SLOT_W-1:0] count_r, count_nxt;
+  logic [SLOT_W-1:0] write_slot;
+  sym_desc_t head_desc_slot;
+  logic out_symbol_r, out_symbol_nxt;
+  logic signed [TAU_W-1:0] tau_c_r, tau_c_nxt;
+
+  // Shadow copies
+  est_mode_e est_mode_r, est_mode_nxt;
+  logic dd_enable_r, dd_enable_nxt;
+  constellation_e constellation_r, constellation_nxt;
+  logic [TAP_W-1:0] tap_cap_r, tap_cap_nxt;
+  logic [ITER_W-1:0] iter_cap_r, iter_cap_nxt;
+  logic [SEARCH_WIN_W-1:0] search_win_r, search_win_nxt;
+  logic [31:0] tap_thresh_r, tap_thresh_nxt;
+  logic [31:0] lse_thresh_r, lse_thresh_nxt;
+  logic [DD_CTRL_W-1:0] dd_ctrl_r, dd_ctrl_nxt;
+  logic apply_shadow;
+
+  // Enable, stop and flush
+  logic run_r, run_nxt;
+  logic stop_pend_r, stop_pend_nxt;
+  logic flush_pend_r, flush_pend_nxt;
+  logic discard_req;
+  logic discard_now;
+  logic drained;
+
+  // Occupancy
+  logic occ_active_r, occ_active_nxt;
+  logic [OCC_W-1:0] occ_count_r, occ_count_nxt;
+  logic [OCC_W-1:0] occ_last_r, occ_last_nxt;
+  logic [OCC_W-1:0] occ_peak_r, occ_peak_nxt;
+
+  // Slot 3 does not exist, so the head read falls back to slot 0 there
+  function automatic sym_desc_t slot_read(input sym_desc_t [DELAY_SLOTS-1:0] slots,
+                                          input logic [SLOT_W-1:0] slot);
+    case (slot)
+      2'd1: return slots[1];
+      2'd2: return slots[2];
+      default: return slots[0];
+    endcase
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input logic [SLOT_W-1:0] offset);
+    logic [SLOT_W:0] sum;
+    sum = {1'b0, slot} + {1'b0, offset};
+    return (sum >= DELAY_WRAP) ? SLOT_W'(sum - DELAY_WRAP) : SLOT_W'(sum);
+  endfunction
+
+  // Step completion
+  always_comb begin
+    logic [NUM_BRANCHES-1:0] left;
+    left = (pend_fft_r & ~i_fft_done) | (pend_meas_r & ~i_pilot_meas_done) |
+        (pend_ext_r & ~i_pilot_ext_done) | (pend_tint_r & ~i_tint_interp_done) |
+        (pend_fint_r & ~i_fint_done) | (pend_tap_r & ~i_tapest_done) | (pend_dd_r & ~i_dd_done) |
+        (pend_write_r & ~i_tint_write_done) | (pend_read_r & ~i_tint_read_done);
+    step_complete = (step_r != STEP_IDLE) && !issue_r && (left == '0) &&
+        !(pend_eq_r && !i_eq_done) && !(pend_ack_r && !i_meas_ack) &&
+        ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES));
+  end
+
+  // Next step of the list
+  always_comb begin
+    step_after = STEP_IDLE;
+    case (step_r)
+      STEP_FFT_FIRST: step_after = STEP_MEAS;
+      STEP_MEAS: step_after = STEP_MEAS_ACK;
+      STEP_MEAS_ACK: step_after = i_meas_keep ? STEP_EXT_PILOT : STEP_IDLE;
+      STEP_EXT_PILOT: step_after = (count_r == DELAY_FULL) ? STEP_INTERP : STEP_FFT_SECOND;
+      STEP_INTERP: step_after = (tap_cap_r != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
+      STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
+      STEP_SEARCH_GRID: step_after = STEP_VALUES_GRID;
+      STEP_VALUES_GRID: step_after = STEP_WRITE_GRID;
+      STEP_WRITE_GRID: step_after = STEP_FFT_H1;
+      STEP_FFT_H1: step_after = STEP_REINTERP;
+      STEP_REINTERP: step_after = dd_enable_r ? STEP_EQ_FIRST : STEP_EQ_OUT;
+      STEP_EQ_FIRST: step_after = STEP_IFFT_DD;
+      STEP_IFFT_DD: step_after = STEP_SEARCH_DD;
+      STEP_SEARCH_DD: step_after = STEP_VALUES_DD;
+      STEP_VALUES_DD: step_after = STEP_WRITE_DD;
+      STEP_WRITE_DD: step_after = STEP_FFT_H2;
+      STEP_FFT_H2: step_after = STEP_REINTERP_DD;
+      STEP_REINTERP_DD: step_after = STEP_EQ_OUT;
+      STEP_EQ_OUT: step_after = STEP_FFT_SECOND;
+      STEP_FFT_SECOND: step_after = STEP_EXT_DATA;
+      STEP_IDLE, STEP_EXT_DATA: step_after = STEP_IDLE;
+      default: step_after = STEP_IDLE;
+    endcase
+  end
+
+  // Windows are granted while running and not stopping
+  assign window_accept = run_r && !stop_pend_r && !flush_pend_r &&
+      !((step_r == STEP_IDLE) && !drained);
+  assign start_symbol = (step_r == STEP_IDLE) && run_r && !discard_req && head_ready;
+  assign release_half = step_complete && (((step_r == STEP_MEAS_ACK) && !i_meas_keep) ||
+                                          (step_r == STEP_FFT_SECOND));
+  assign discard_req = stop_pend_r || flush_pend_r;
+  assign discard_now = discard_req && !((step_r == STEP_EQ_OUT) && !issue_r);
+  assign drained = ((pend_fft_r | pend_meas_r | pend_ext_r | pend_tint_r | pend_fint_r | pend_tap_r |
+                     pend_dd_r | pend_write_r | pend_read_r) == '0) && !pend_eq_r;
+  assign write_slot = slot_add(head_r, count_r);
+  assign head_desc_slot = slot_read(slot_desc_r, head_r);
+  assign apply_shadow = !head_desc_slot.frame_sync || (head_desc_slot.sym_in_frame == '0);
+
+  // Branches that write a new estimate in a writer step
+  always_comb begin
+    writer_mask = '0;
+    if ((step_r == STEP_INTERP) || (step_r == STEP_EQ_FIRST)) begin
+      writer_mask = ALL_BRANCHES;
+    end
+    if (step_r == STEP_WRITE_GRID) begin
+      writer_mask = taps_grid_r;
+    end
+    if (step_r == STEP_REINTERP) begin
+      writer_mask = ~taps_grid_r;
+    end
+    if (step_r == STEP_WRITE_DD) begin
+      writer_mask = taps_grid_r | taps_dd_r;
+    end
+    if (step_r == STEP_REINTERP_DD) begin
+      writer_mask = ~(taps_grid_r | taps_dd_r);
+    end
+  end
+
+  always_comb begin
+    step_nxt = step_r;
+    issue_nxt = 1'b0;
+    pend_fft_nxt = pend_fft_r & ~i_fft_done;
+    pend_meas_nxt = pend_meas_r & ~i_pilot_meas_done;
+    pend_ext_nxt = pend_ext_r & ~i_pilot_ext_done;
+    pend_tint_nxt = pend_tint_r & ~i_tint_interp_done;
+    pend_write_nxt = pend_write_r & ~i_tint_write_done;
+    pend_read_nxt = pend_read_r & ~i_tint_read_done;
+    pend_fint_nxt = pend_fint_r & ~i_fint_done;
+    pend_tap_nxt = pend_tap_r & ~i_tapest_done;
+    pend_dd_nxt = pend_dd_r & ~i_dd_done;
+    pend_eq_nxt = pend_eq_r && !i_eq_done;
+    pend_ack_nxt = pend_ack_r && !i_meas_ack;
+    fft_start_nxt = '0;
+    meas_start_nxt = '0;
+    ext_start_nxt = '0;
+    tint_start_nxt = '0;
+    store_start_nxt = '0;
+    write_start_nxt = '0;
+    read_start_nxt = '0;
+    fint_start_nxt = '0;
+    tap_start_nxt = '0;
+    dd_start_nxt = '0;
+    eq_start_nxt = 1'b0;
+    meas_valid_nxt = 1'b0;
+    fft_inverse_nxt = fft_inverse_r;
+    fft_src_sample_nxt = fft_src_sample_r;
+    ext_data_nxt = ext_data_r;
+    eq_final_nxt = eq_final_r;
+    tap_op_nxt = tap_op_r;
+    owner_nxt = owner_r;
+    taps_grid_nxt = taps_grid_r;
+    taps_dd_nxt = taps_dd_r;
+    data_set_nxt = data_set_r;
+
+    cur_half_nxt = cur_half_r;
+    cur_desc_nxt = cur_desc_r;
+    out_desc_nxt = out_desc_r;
+    slot_desc_nxt = slot_desc_r;
+    head_nxt = head_r;
+    count_nxt = count_r;
+    out_symbol_nxt = 1'b0;
+    tau_c_nxt = tau_c_r;
+
+    est_mode_nxt = est_mode_r;
+    dd_enable_nxt = dd_enable_r;
+    constellation_nxt = constellation_r;
+    tap_cap_nxt = tap_cap_r;
+    iter_cap_nxt = iter_cap_r;
+    search_win_nxt = search_win_r;
+    tap_thresh_nxt = tap_thresh_r;
+    lse_thresh_nxt = lse_thresh_r;
+    dd_ctrl_nxt = dd_ctrl_r;
+
+    run_nxt = run_r;
+    stop_pend_nxt = stop_pend_r || (run_r && !i_enable);
+    flush_pend_nxt = flush_pend_r || (run_r && i_flush);
+
+    occ_active_nxt = occ_active_r;
+    occ_count_nxt = (occ_active_r && (occ_count_r != OCC_MAX)) ? occ_count_r + 1'b1 : occ_count_r;
+    occ_last_nxt = occ_last_r;
+    occ_peak_nxt = i_occ_clear ? '0 : occ_peak_r;
+
+    // Transform results follow every finished transform
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (pend_fft_r[b] && i_fft_done[b]) begin
+        data_set_nxt[b] = i_fft_result_set[b];
+      end
+      if (pend_tap_r[b] && i_tapest_done[b] && (step_r == STEP_SEARCH_GRID)) begin
+        taps_grid_nxt[b] = (i_tapest_taps[b] != '0);
+      end
+      if (pend_tap_r[b] && i_tapest_done[b] && (step_r == STEP_SEARCH_DD)) begin
+        taps_dd_nxt[b] = (i_tapest_taps[b] != '0);
+      end
+    end
+
+    // Start pulses, pending masks and owner at issue
+    if (issue_r) begin
+      case (step_r)
+        STEP_FFT_FIRST: begin
+          fft_start_nxt = ALL_BRANCHES;
+          fft_inverse_nxt = 1'b0;
+          fft_src_sample_nxt = 1'b1;
+          owner_nxt = '0;
+          occ_active_nxt = 1'b1;
+          occ_count_nxt = OCC_W'(1);
+        end
+        STEP_MEAS: begin
+          meas_start_nxt = ALL_BRANCHES;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_PILOT;
+        end
+        STEP_MEAS_ACK: begin
+          meas_valid_nxt = 1'b1;
+          pend_ack_nxt = 1'b1;
+          owner_nxt = '0;
+        end
+        STEP_EXT_PILOT, STEP_EXT_DATA: begin
+          ext_start_nxt = ALL_BRANCHES;
+          ext_data_nxt = (step_r == STEP_EXT_DATA);
+          store_start_nxt = (step_r == STEP_EXT_PILOT) ? ALL_BRANCHES : '0;
+          write_start_nxt = (step_r == STEP_EXT_DATA) ? ALL_BRANCHES : '0;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_PILOT;
+        end
+        STEP_INTERP, STEP_REINTERP, STEP_REINTERP_DD: begin
+          tint_start_nxt = writer_mask;
+          fint_start_nxt = writer_mask;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_FINT;
+        end
+        STEP_IFFT_GRID, STEP_IFFT_DD: begin
+          fft_start_nxt = ALL_BRANCHES;
+          fft_inverse_nxt = 1'b1;
+          fft_src_sample_nxt = 1'b0;
+          owner_nxt = '0;
+        end
+        STEP_FFT_H1: begin
+          fft_start_nxt = taps_grid_r;
+          fft_inverse_nxt = 1'b0;
+          fft_src_sample_nxt = 1'b0;
+          owner_nxt = '0;
+        end
+        STEP_FFT_H2: begin
+          fft_start_nxt = taps_grid_r | taps_dd_r;
+          fft_inverse_nxt = 1'b0;
+          fft_src_sample_nxt = 1'b0;
+          owner_nxt = '0;
+        end
+        STEP_SEARCH_GRID, STEP_SEARCH_DD: begin
+          tap_start_nxt = ALL_BRANCHES;
+          tap_op_nxt = (step_r == STEP_SEARCH_GRID) ? TAP_OP_SEARCH_GRID : TAP_OP_SEARCH_FULL;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
+        end
+        STEP_VALUES_GRID: begin
+          tap_start_nxt = taps_grid_r;
+          tap_op_nxt = TAP_OP_VALUES;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
+        end
+        STEP_VALUES_DD: begin
+          tap_start_nxt = taps_dd_r;
+          tap_op_nxt = TAP_OP_VALUES;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
+        end
+        STEP_WRITE_GRID, STEP_WRITE_DD: begin
+          tap_start_nxt = writer_mask;
+          tap_op_nxt = TAP_OP_WRITE;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
+        end
+        STEP_EQ_FIRST: begin
+          eq_start_nxt = 1'b1;
+          eq_final_nxt = 1'b0;
+          read_start_nxt = ALL_BRANCHES;
+          dd_start_nxt = ALL_BRANCHES;
+          owner_nxt = (NUM_CLIENTS'(1) << CLIENT_EQ) | (NUM_CLIENTS'(1) << CLIENT_DD);
+        end
+        STEP_EQ_OUT: begin
+          eq_start_nxt = 1'b1;
+          eq_final_nxt = 1'b1;
+          read_start_nxt = ALL_BRANCHES;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_EQ;
+        end
+        STEP_FFT_SECOND: begin
+          fft_start_nxt = ALL_BRANCHES;
+          fft_inverse_nxt = 1'b0;
+          fft_src_sample_nxt = 1'b1;
+          owner_nxt = '0;
+        end
+        STEP_IDLE: owner_nxt = '0;
+        default:   owner_nxt = '0;
+      endcase
+      pend_fft_nxt = fft_start_nxt;
+      pend_meas_nxt = meas_start_nxt;
+      pend_ext_nxt = ext_start_nxt;
+      pend_tint_nxt = tint_start_nxt;
+      pend_write_nxt = write_start_nxt;
+      pend_read_nxt = read_start_nxt;
+      pend_fint_nxt = fint_start_nxt;
+      pend_tap_nxt = tap_start_nxt;
+      pend_dd_nxt = dd_start_nxt;
+      pend_eq_nxt = eq_start_nxt;
+    end
+
+    // Step completion and the decisions taken there
+    if (step_complete) begin
+      owner_nxt = '0;
+      data_set_nxt = data_set_nxt ^ writer_mask;
+      step_nxt = step_after;
+      issue_nxt = (step_after != STEP_IDLE);
+      if (step_r == STEP_MEAS_ACK) begin
+        if (i_meas_keep) begin
+          cur_desc_nxt = i_meas_desc;
+        end else begin
+          occ_active_nxt = 1'b0;
+        end
+      end
+      if (step_r == STEP_EXT_PILOT) begin
+        if (count_r == DELAY_FULL) begin
+          out_desc_nxt = head_desc_slot;
+          tau_c_nxt = i_tau_c;
+          if (apply_shadow) begin
+            est_mode_nxt = i_est_mode;
+            dd_enable_nxt = i_dd_enable;
+            constellation_nxt = i_constellation;
+            tap_cap_nxt = i_tap_cap;
+            iter_cap_nxt = i_iter_cap;
+            search_win_nxt = i_search_win;
+            tap_thresh_nxt = i_tap_thresh;
+            lse_thresh_nxt = i_lse_thresh;
+            dd_ctrl_nxt = i_dd_ctrl;
+          end
+        end
+      end
+      if (step_r == STEP_EQ_OUT) begin
+        head_nxt = slot_add(head_r, SLOT_W'(1));
+        count_nxt = count_r - 1'b1;
+        out_symbol_nxt = 1'b1;
+      end
+      if (step_r == STEP_EXT_DATA) begin
+        slot_desc_nxt[write_slot] = cur_desc_r;
+        count_nxt = count_r + 1'b1;
+        occ_active_nxt = 1'b0;
+        occ_last_nxt = occ_count_r;
+        if (i_occ_clear || (occ_count_r > occ_peak_r)) begin
+          occ_peak_nxt = occ_count_r;
+        end
+      end
+    end
+
+    // A new symbol enters the list
+    if (start_symbol) begin
+      step_nxt = STEP_FFT_FIRST;
+      issue_nxt = 1'b1;
+      cur_half_nxt = head_half;
+      cur_desc_nxt = head_desc;
+    end
+
+    // Discard at once unless a symbol is on the output. Units already started
+    // cannot be aborted, so their dones are still awaited (the list stays
+    // drained) before the next start or grant, and their results are dropped.
+    if (discard_now) begin
+      step_nxt = STEP_IDLE;
+      issue_nxt = 1'b0;
+      fft_start_nxt = '0;
+      meas_start_nxt = '0;
+      ext_start_nxt = '0;
+      tint_start_nxt = '0;
+      store_start_nxt = '0;
+      write_start_nxt = '0;
+      read_start_nxt = '0;
+      fint_start_nxt = '0;
+      tap_start_nxt = '0;
+      dd_start_nxt = '0;
+      eq_start_nxt = 1'b0;
+      meas_valid_nxt = 1'b0;
+      pend_fft_nxt = pend_fft_r & ~i_fft_done;
+      pend_meas_nxt = pend_meas_r & ~i_pilot_meas_done;
+      pend_ext_nxt = pend_ext_r & ~i_pilot_ext_done;
+      pend_tint_nxt = pend_tint_r & ~i_tint_interp_done;
+      pend_write_nxt = pend_write_r & ~i_tint_write_done;
+      pend_read_nxt = pend_read_r & ~i_tint_read_done;
+      pend_fint_nxt = pend_fint_r & ~i_fint_done;
+      pend_tap_nxt = pend_tap_r & ~i_tapest_done;
+      pend_dd_nxt = pend_dd_r & ~i_dd_done;
+      pend_eq_nxt = pend_eq_r && !i_eq_done;
+      pend_ack_nxt = 1'b0;
+      owner_nxt = owner_r;
+      count_nxt = '0;
+      occ_active_nxt = 1'b0;
+      flush_pend_nxt = 1'b0;
+      if (stop_pend_r) begin
+        stop_pend_nxt = 1'b0;
+        run_nxt = 1'b0;
+      end
+    end else if (!run_r && i_enable) begin
+      run_nxt = 1'b1;
+    end
+
+    // The owner of a discarded step keeps the port until its unit is done
+    if ((step_nxt == STEP_IDLE) && ((pend_fft_nxt | pend_meas_nxt | pend_ext_nxt | pend_tint_nxt |
+                                      pend_fint_nxt | pend_tap_nxt | pend_dd_nxt | pend_write_nxt |
+                                      pend_read_nxt) == '0) && !pend_eq_nxt) begin
+      owner_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= STEP_IDLE;
+      issue_r <= 1'b0;
+      pend_fft_r <= '0;
+      pend_meas_r <= '0;
+      pend_ext_r <= '0;
+      pend_tint_r <= '0;
+      pend_write_r <= '0;
+      pend_read_r <= '0;
+      pend_fint_r <= '0;
+      pend_tap_r <= '0;
+      pend_dd_r <= '0;
+      pend_eq_r <= 1'b0;
+      pend_ack_r <= 1'b0;
+      fft_start_r <= '0;
+      meas_start_r <= '0;
+      ext_start_r <= '0;
+      tint_start_r <= '0;
+      store_start_r <= '0;
+      write_start_r <= '0;
+      read_start_r <= '0;
+      fint_start_r <= '0;
+      tap_start_r <= '0;
+      dd_start_r <= '0;
+      eq_start_r <= 1'b0;
+      meas_valid_r <= 1'b0;
+      fft_inverse_r <= 1'b0;
+      fft_src_sample_r <= 1'b0;
+      ext_data_r <= 1'b0;
+      eq_final_r <= 1'b0;
+      tap_op_r <= TAP_OP_SEARCH_GRID;
+      owner_r <= '0;
+      taps_grid_r <= '0;
+      taps_dd_r <= '0;
+      data_set_r <= '0;
+      cur_half_r <= 1'b0;
+      head_r <= '0;
+      count_r <= '0;
+      out_symbol_r <= 1'b0;
+      tau_c_r <= '0;
+      est_mode_r <= EST_2D;
+      dd_enable_r <= 1'b0;
+      constellation_r <= CONST_QPSK;
+      tap_cap_r <= '0;
+      iter_cap_r <= '0;
+      search_win_r <= '0;
+      tap_thresh_r <= '0;
+      lse_thresh_r <= '0;
+      dd_ctrl_r <= '0;
+      run_r <= 1'b0;
+      stop_pend_r <= 1'b0;
+      flush_pend_r <= 1'b0;
+      occ_active_r <= 1'b0;
+      occ_count_r <= '0;
+      occ_last_r <= '0;
+      occ_peak_r <= '0;
+    end else begin
+      step_r <= step_nxt;
+      issue_r <= issue_nxt;
+      pend_fft_r <= pend_fft_nxt;
+      pend_meas_r <= pend_meas_nxt;
+      pend_ext_r <= pend_ext_nxt;
+      pend_tint_r <= pend_tint_nxt;
+      pend_write_r <= pend_write_nxt;
+      pend_read_r <= pend_read_nxt;
+      pend_fint_r <= pend_fint_nxt;
+      pend_tap_r <= pend_tap_nxt;
+      pend_dd_r <= pend_dd_nxt;
+      pend_eq_r <= pend_eq_nxt;
+      pend_ack_r <= pend_ack_nxt;
+      fft_start_r <= fft_start_nxt;
+      meas_start_r <= meas_start_nxt;
+      ext_start_r <= ext_start_nxt;
+      tint_start_r <= tint_start_nxt;
+      store_start_r <= store_start_nxt;
+      write_start_r <= write_start_nxt;
+      read_start_r <= read_start_nxt;
+      fint_start_r <= fint_start_nxt;
+      tap_start_r <= tap_start_nxt;
+      dd_start_r <= dd_start_nxt;
+      eq_start_r <= eq_start_nxt;
+      meas_valid_r <= meas_valid_nxt;
+      fft_inverse_r <= fft_inverse_nxt;
+      fft_src_sample_r <= fft_src_sample_nxt;
+      ext_data_r <= ext_data_nxt;
+      eq_final_r <= eq_final_nxt;
+      tap_op_r <= tap_op_nxt;
+      owner_r <= owner_nxt;
+      taps_grid_r <= taps_grid_nxt;
+      taps_dd_r <= taps_dd_nxt;
+      data_set_r <= data_set_nxt;
+      cur_half_r <= cur_half_nxt;
+      head_r <= head_nxt;
+      count_r <= count_nxt;
+      out_symbol_r <= out_symbol_nxt;
+      tau_c_r <= tau_c_nxt;
+      est_mode_r <= est_mode_nxt;
+      dd_enable_r <= dd_enable_nxt;
+      constellation_r <= constellation_nxt;
+      tap_cap_r <= tap_cap_nxt;
+      iter_cap_r <= iter_cap_nxt;
+      search_win_r <= search_win_nxt;
+      tap_thresh_r <= tap_thresh_nxt;
+      lse_thresh_r <= lse_thresh_nxt;
+      dd_ctrl_r <= dd_ctrl_nxt;
+      run_r <= run_nxt;
+      stop_pend_r <= stop_pend_nxt;
+      flush_pend_r <= flush_pend_nxt;
+      occ_active_r <= occ_active_nxt;
+      occ_count_r <= occ_count_nxt;
+      occ_last_r <= occ_last_nxt;
+      occ_peak_r <= occ_peak_nxt;
+    end
+  end
+
+  // Descriptors are payload and are qualified by the control state above
+  always_ff @(posedge i_clk) begin
+    cur_desc_r  <= cur_desc_nxt;
+    out_desc_r  <= out_desc_nxt;
+    slot_desc_r <= slot_desc_nxt;
+  end
+
+  vb_seq_halves #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_halves (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_win_start   (i_win_start),
+      .i_win_desc    (i_win_desc),
+      .i_accept      (window_accept),
+      .i_cap_done    (i_cap_done),
+      .i_abort       (discard_req),
+      .i_clear       (discard_now),
+      .i_take        (start_symbol),
+      .i_release     (release_half),
+      .i_release_half(cur_half_r),
+      .o_cap_start   (o_cap_start),
+      .o_cap_half    (o_cap_half),
+      .o_cap_abort   (o_cap_abort),
+      .o_drop        (o_drop),
+      .o_head_ready  (head_ready),
+      .o_head_half   (head_half),
+      .o_head_desc   (head_desc),
+      .o_owned       (half_owned)
+  );
+
+  // Transform-memory mux per branch
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch
+    tm_req_t [NUM_CLIENTS-1:0] client_req;
+
+    always_comb begin
+      client_req[CLIENT_PILOT] = i_pilot_tm_req[b];
+      client_req[CLIENT_FINT] = i_fint_tm_req[b];
+      client_req[CLIENT_TAPEST] = i_tapest_tm_req[b];
+      client_req[CLIENT_DD] = i_dd_tm_req[b];
+      client_req[CLIENT_EQ] = i_eq_tm_req[b];
+    end
+
+    vb_seq_tm_mux #(
+        .NUM_CLIENTS(NUM_CLIENTS)
+    ) u_tm_mux (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_owner     (owner_r),
+        .i_client_req(client_req),
+        .o_tm_req    (o_fft_tm_req[b])
+    );
+  end
+
+  // Outputs
+  assign o_stopped = !run_r;
+  assign o_meas_valid = meas_valid_r;
+  assign o_meas_desc = cur_desc_r;
+  assign o_fint_tau_c = tau_c_r;
+  assign o_fft_start = fft_start_r;
+  assign o_fft_inverse = fft_inverse_r;
+  assign o_fft_mode = cur_desc_r.mode;
+  assign o_fft_src_sample = fft_src_sample_r;
+  assign o_fft_src_half = cur_half_r;
+  assign o_fft_src_set = data_set_r;
+  assign o_tm_rd_set = data_set_r;
+  assign o_tm_wr_set = ~data_set_r;
+  assign o_pilot_meas_start = meas_start_r;
+  assign o_pilot_ext_start = ext_start_r;
+  assign o_pilot_ext_data = ext_data_r;
+  assign o_tint_interp_start = tint_start_r;
+  assign o_tint_store_start = store_start_r;
+  assign o_tint_write_start = write_start_r;
+  assign o_tint_read_start = read_start_r;
+  assign o_tint_wr_slot = write_slot;
+  assign o_tint_rd_slot = head_r;
+  assign o_fint_start = fint_start_r;
+  assign o_tapest_start = tap_start_r;
+  assign o_tapest_op = tap_op_r;
+  assign o_dd_start = dd_start_r;
+  assign o_eq_start = eq_start_r;
+  assign o_eq_final = eq_final_r;
+  assign o_cur_desc = cur_desc_r;
+  assign o_out_desc = out_desc_r;
+  assign o_out_symbol = out_symbol_r;
+  assign o_occ_last = occ_last_r;
+  assign o_occ_peak = occ_peak_r;
+  assign o_est_mode = est_mode_r;
+  assign o_dd_active = dd_enable_r && (tap_cap_r != '0);
+  assign o_constellation = constellation_r;
+  assign o_tap_cap = tap_cap_r;
+  assign o_iter_cap = iter_cap_r;
+  assign o_search_win = search_win_r;
+  assign o_tap_thresh = tap_thresh_r;
+  assign o_lse_thresh = lse_thresh_r;
+  assign o_dd_ctrl = dd_ctrl_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [TAG_W-1:0] last_out_tag_r;
+  logic last_out_valid_r;
+  logic [TAG_W-1:0] out_tag_step;
+
+  assign out_tag_step = out_desc_r.tag - last_out_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_out_valid_r <= 1'b0;
+      last_out_tag_r   <= '0;
+    end else if (out_symbol_nxt) begin
+      last_out_valid_r <= 1'b1;
+      last_out_tag_r   <= out_desc_r.tag;
+    end
+  end
+
+  ap_cur_half_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (step_r != STEP_IDLE) |-> half_owned[cur_half_r] ||
+                   (step_r == STEP_EXT_DATA))
+  else $error("vb_seq: symbol in the job list without its half");
+
+  ap_delay_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   step_complete && (step_r == STEP_EXT_DATA) |-> count_r < DELAY_FULL)
+  else $error("vb_seq: data delay written while full");
+
+  ap_output_tag_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_symbol_nxt && last_out_valid_r |->
+                   out_tag_step inside {[TAG_ONE : TAG_STEP_MAX]})
+  else $error("vb_seq: output tag %0d does not follow %0d", out_desc_r.tag, last_out_tag_r);
+
+  ap_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((i_fft_done & ~pend_fft_r) | (i_pilot_meas_done & ~pend_meas_r) |
+                    (i_pilot_ext_done & ~pend_ext_r) | (i_tint_interp_done & ~pend_tint_r) |
+                    (i_fint_done & ~pend_fint_r) | (i_tapest_done & ~pend_tap_r) |
+                    (i_dd_done & ~pend_dd_r) | (i_tint_write_done & ~pend_write_r) |
+                    (i_tint_read_done & ~pend_read_r)) == '0 && !(i_eq_done && !pend_eq_r))
+  else $error("vb_seq: done from a unit that was not started");
+
+  // No half can be captured while a discarded job drains, so none can start
+  ap_start_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_symbol |-> drained)
+  else $error("vb_seq: symbol started while a discarded job drains");
+
+  ap_one_step_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_r |-> (pend_fft_r | pend_meas_r | pend_ext_r | pend_tint_r | pend_fint_r |
+                                pend_write_r | pend_read_r |
+                                pend_tap_r | pend_dd_r) == '0 && !pend_eq_r && !pend_ack_r)
+  else $error("vb_seq: step issued while the previous one still runs");
+`endif
+
+endmodule
