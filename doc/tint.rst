@@ -1,0 +1,324 @@
+Pilot store and time interpolation
+==================================
+
+Every branch has one ``vb_tint``. It keeps the pilots of the four newest
+stored symbols on the third-carrier grid, fills in the grid positions between
+scattered pilots by linear interpolation in time, and streams the grid of the
+output symbol to ``vb_fint``. It also holds the three-symbol data delay that
+feeds ``vb_eq``.
+
+The method is the two-dimensional interpolation of "Joint Time and Frequency
+Channel Estimation for DVB-T", chapter 3, section 3.1. Scattered pilots repeat
+on the same carrier every four symbols, so a carrier ``k = 3g`` on grid
+position ``g`` has a pilot in exactly one of any four consecutive symbols. When
+that pilot arrives in symbol ``m`` we already hold the one from ``m - 4``, and
+the three symbols between them get their pseudo-pilots at once. By the time
+symbol ``n`` has been stored, the output symbol ``n - 3`` has a value at every
+grid position.
+
+All arithmetic is exact integer arithmetic on the carrier scale of the
+interface specification (18-bit signed, 8,192 for a unit channel). Rounding is
+round half up, which means add half an LSB and shift right arithmetically.
+
+Pilot store
+-----------
+
+The store has four slots. A store job takes the next slot in turn, so the
+slots always hold the four most recently stored symbols, whatever their tags.
+This matters after a dropped window. The output symbol is the oldest symbol in
+the data delay, which is always the fourth newest stored symbol, and a slot
+chosen by tag would have been overwritten by the symbol after the drop.
+
+Each slot has a descriptor register (present, tag, epoch, pilot phase, window
+offset), taken from ``i_store_desc`` when the store job starts, and a RAM of
+one entry per grid position. A slot entry is a valid bit and an 18-bit complex
+value. A second RAM holds, per grid position, the latest scattered pilot with
+the tag, epoch and window offset of its symbol.
+
+.. list-table:: Pilot-store memories
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Notes
+   * - Slot RAMs
+     - 4 × 2,273 × 37 bits
+     - One ``vb_ram_sp`` per slot, so that one scattered pilot writes all four slots in one cycle
+   * - Latest pilot
+     - 2,273 × 70 bits
+     - ``vb_ram_sp``, cleared once after reset
+   * - Descriptors
+     - 4 registers
+     - Reset to not present
+
+In 2K mode only the first 569 entries are used. A slot entry is rewritten
+before it is read in every case that the reader trusts, so the slot RAMs need
+no clearing. The latest-pilot RAM does, because its valid bit decides whether a
+partner exists. After reset ``vb_tint`` writes every entry invalid, one per
+cycle, which takes 2,273 cycles. ``o_init_busy`` is high while it runs, the
+pilot port is not ready, and no job may start.
+
+Storing a symbol
+----------------
+
+A store job starts with ``i_start_store`` and the descriptor of the symbol,
+called ``m`` here. At the start we look up which of the other three slots hold
+tags ``m - 1``, ``m - 2`` and ``m - 3`` (the neighbours of ``m``). Pilots then
+arrive on the pilot port in ascending grid order, as ``vb_pilot`` sends them.
+A pilot that is both scattered and continual carries both flags. The job stays
+armed until the next interpolation job starts, and pilots that arrive while it
+is not armed are accepted and dropped, because the extraction pass of the data
+step sends them again.
+
+Every pilot is written into the slot of ``m`` as a valid entry, unchanged.
+
+A scattered pilot ``v`` at ``g`` also reads the latest pilot ``L`` at ``g``
+and replaces it with ``v`` and the tag, epoch and window offset of ``m``. The
+older value is rotated into the window timing of ``m`` (see the rotation
+below, with ``d = win(m) - win(L)``), giving ``u``. The partner exists when
+``L`` is valid, has the epoch of ``m`` and has tag ``m - 4``. For each
+neighbour ``m - j`` that is stored, its slot entry at ``g`` is written as
+follows.
+
+.. list-table:: Pseudo-pilot of neighbour ``m - j``
+   :header-rows: 1
+
+   * - Condition, first match
+     - Entry written
+   * - Partner exists
+     - ``(j × u + (4 - j) × v + 2) >>> 2`` on each of I and Q, valid
+   * - Neighbour has the epoch of ``m``
+     - ``v``, valid (the later pilot is the only one of its epoch)
+   * - ``L`` is valid and the neighbour has the epoch of ``L``
+     - ``u``, valid (the earlier pilot is the only one of its epoch)
+   * - Otherwise
+     - invalid
+
+The interpolation weights are 3/4, 2/4 and 1/4 on the newer pilot for
+``j = 1, 2, 3``. The result is a convex combination of two 18-bit values and
+needs no saturation. For example ``u = 1000``, ``v = 1003`` gives 1002, 1002
+(from 4,008 + 2) and 1001 (from 4,005 + 2) for ``j = 1, 2, 3``.
+
+A continual pilot is written only into its own slot. A continual pilot is an
+own pilot of every symbol, so no neighbour ever needs a pseudo-pilot at its
+position, and skipping the neighbour writes keeps them from overwriting the
+neighbours' own continual pilots. The latest-pilot record is still updated when
+a continual pilot is also scattered.
+
+Every entry that the reader will use is therefore written in the store of its
+own symbol (own pilots) or in the store of its writer, the symbol that has the
+next scattered pilot at that position. Pseudo-pilot entries are kept in the
+writer's window timing.
+
+The latest-pilot RAM is single-port and is read and written for every
+scattered pilot, so the pilot port is not ready in the cycle after a scattered
+pilot is accepted. Pilots lie at least three carriers apart and the extraction
+pass sends one carrier per cycle, so this never slows it down.
+
+Window timing
+-------------
+
+Stored values keep the timing of the window they were measured in. For a path
+fixed in absolute time, a window that starts ``d`` samples later multiplies FFT
+bin ``b`` by ``exp(+j 2π b d / N)`` relative to the earlier window, because the
+forward transform has the kernel ``exp(-j 2π n k / N)``. A value measured in
+window ``s`` is brought into the timing of window ``t`` by multiplying with
+``exp(+j 2π b d / N)``, ``d = win(t) - win(s) mod N``. For example, a
+one-sample later window turns bin 1,024 of an 8K symbol by +π/4.
+
+The bin of grid position ``g`` is ``b = (3g - (K - 1)/2) mod N``. The rotation
+angle index in units of 2π/8,192 is ``(b × d) mod 8192`` in 8K mode and
+``4 × ((b × d) mod 2048)`` in 2K mode. The 13-bit product has a stage of its
+own.
+
+The rotator (``vb_rotate``, shared with ``vb_fint``) folds the angle into one
+quadrant and reads sine and cosine from a quarter-wave table of 2,049 entries,
+``round(2^14 × sin(2π i / 8192))``, generated by ``scripts/gen_rot_table.py``.
+With ``c`` and ``s`` in Q1.14, the result is
+
+* ``re' = sat((re × c - im × s + 2^13) >>> 14)``
+* ``im' = sat((re × s + im × c + 2^13) >>> 14)``
+
+where ``sat`` limits to ±131,071. A zero angle returns the input unchanged. The
+rotator has five stages and never stalls.
+
+Reading the output symbol
+-------------------------
+
+``i_start_interp`` starts the job for the output symbol, whose descriptor is on
+``i_target_desc``. Its slot is found by tag (``o_target_missing`` is set if it
+is not stored). For each offset ``r = 1, 2, 3`` we note whether tag ``t + r``
+is stored and its window offset. The job first waits for the store pipeline to
+drain, then walks ``g = 0`` to ``G - 1`` (``G`` = 569 or 2,273) and emits one
+``grid_value_t`` per position in grid order.
+
+A position is an own pilot when ``g mod 4`` equals the target's pilot phase
+(scattered) or when ``3g`` is in the continual-pilot table. The table is
+walked with a pointer and two prefetched entries, so neighbouring continual
+pilots such as carriers 279 and 282 are both found. The value is chosen as
+follows.
+
+.. list-table:: Grid value of the target ``t`` at ``g``
+   :header-rows: 1
+
+   * - Case
+     - Value
+     - Rotation ``d``
+   * - Own pilot (both modes)
+     - slot entry, ``own_pilot`` and ``valid`` set
+     - 0
+   * - One-dimensional mode, not own
+     - zero, ``valid`` clear
+     - none
+   * - Writer ``t + r`` stored, ``r = (g - p) mod 4``
+     - slot entry and its valid bit (zero if invalid)
+     - ``win(t) - win(t + r)``
+   * - Writer not stored, latest pilot valid with the epoch of ``t``
+     - latest pilot, valid
+     - ``win(t) - win(L)``
+   * - Otherwise
+     - zero, ``valid`` clear
+     - none
+
+Every value goes through the rotator, a zero angle included. The stream is
+credit paced into a 16-entry FIFO because the RAM pipeline cannot stall, and it
+keeps one value per cycle while ``i_grid_ready`` is high.
+
+Epochs
+------
+
+Pilots of different epochs are never interpolated together, and a position
+without a partner in its epoch takes the nearest pilot of the same epoch.
+
+After lock, the first stored symbol ``e`` starts a new epoch. When ``e`` is
+output (after ``e + 3`` is stored), every position that is not its own pilot
+has its next scattered pilot in ``e + 1`` to ``e + 3``. Those pilots have no
+partner, so they were written into the slot of ``e`` unchanged, in their own
+timing, and the reader rotates them into the timing of ``e``. The same holds
+for ``e + 1`` and ``e + 2``.
+
+After a dropped window, say ``n + 1``, the symbols ``n - 2`` to ``n`` of the
+old epoch are still to be output while ``n + 2`` starts a new one. A position
+whose writer was ``n + 1`` is read from the latest pilot, which is still the
+old-epoch pilot from four symbols before the writer. A position whose writer is
+``n + 2`` or later was written with that writer's earlier pilot, rotated into
+its timing. With two or more windows dropped in a row, a position of the last
+old-epoch symbol can find its latest pilot already replaced by the new epoch.
+It is then sent invalid, and ``vb_fint`` fills it.
+
+Data delay
+----------
+
+The data delay has three slots of 6,817 × 36 bits, one ``vb_ram_sp`` each, so
+a write job on one slot and a read job on another can run at the same time.
+A write job (``i_start_write``, ``i_wr_slot``) stores the next ``K`` carriers of
+the data port in carrier order. A read job (``i_start_read``, ``i_rd_slot``)
+sends ``K`` carriers in carrier order, one per cycle while ``i_rd_ready`` is
+high, through a four-entry credit-paced FIFO. Carriers that arrive outside a
+write job are accepted and dropped, because ``vb_pilot`` sends its data stream
+in the pilot step too. A read and a write job on one slot at the same time are
+an error, caught by an assertion.
+
+Ports
+-----
+
+.. list-table:: ``vb_tint`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - Clock, synchronous active-low reset
+   * - ``i_start_store``, ``i_store_desc``
+     - in
+     - Start of a store job and the stored symbol's descriptor
+   * - ``i_pilot_valid``, ``o_pilot_ready``, ``i_pilot``
+     - in, out, in
+     - Pilot stream from ``vb_pilot`` (``grid_pilot_t``)
+   * - ``o_store_idle``
+     - out
+     - No pilot in the store pipeline
+   * - ``o_init_busy``
+     - out
+     - Latest-pilot clear after reset in progress
+   * - ``i_start_interp``, ``i_target_desc``, ``i_est_mode``
+     - in
+     - Start of the grid job, output symbol's descriptor, estimation mode
+   * - ``i_cp_table``, ``i_cp_count``
+     - in
+     - Continual-pilot carriers (ascending, on the grid) and their count
+   * - ``o_interp_busy``, ``o_interp_done``
+     - out
+     - Job status, busy from the cycle after start to done
+   * - ``o_target_missing``
+     - out
+     - The last job's target was not in the store
+   * - ``o_grid_valid``, ``i_grid_ready``, ``o_grid``
+     - out, in, out
+     - Grid stream to ``vb_fint`` (``grid_value_t``)
+   * - ``i_mode``
+     - in
+     - 2K or 8K for the data jobs
+   * - ``i_start_write``, ``i_wr_slot``, ``o_write_busy``, ``o_write_done``
+     - in, in, out, out
+     - Data write job
+   * - ``i_data_valid``, ``o_data_ready``, ``i_data``
+     - in, out, in
+     - Data carriers from ``vb_pilot``
+   * - ``i_start_read``, ``i_rd_slot``, ``o_read_busy``, ``o_read_done``
+     - in, in, out, out
+     - Data read job
+   * - ``o_rd_valid``, ``i_rd_ready``, ``o_rd_data``
+     - out, in, out
+     - Data carriers to ``vb_eq``
+
+No stream port is ready or valid while ``i_rst_n`` is low. A store job may not
+start while ``o_init_busy`` is high or while an interpolation job runs, and an
+interpolation job may not start during the clear. Both are asserted.
+
+Numeric summary
+---------------
+
+.. list-table:: Rounding and saturation points
+   :header-rows: 1
+
+   * - Point
+     - Definition
+   * - Rotation of the older pilot into the newer window
+     - ``vb_rotate``, round half up, saturation to ±131,071
+   * - Time interpolation
+     - ``(j × u + (4 - j) × v + 2) >>> 2``, no saturation needed
+   * - Rotation of a grid value into the target window
+     - ``vb_rotate``, round half up, saturation to ±131,071
+   * - Data delay
+     - none, values are stored unchanged
+
+Verification
+------------
+
+``make test-tint`` runs ``dv/unit/tint``. ``gen.py`` writes pilot stores,
+interpolation jobs and data jobs, with the expected results from
+``tint_model.py``, a model written from this document. The testbench drives
+them with random gaps on every input stream and random stalls on every output
+stream and compares every grid value and data carrier in order.
+
+The 8K sequence has a static channel with window moves of +3, -2 and +700
+samples, the first three symbols after lock, one-dimensional jobs, a dropped
+window with a Doppler channel, two windows dropped in a row, and epochs two
+symbols long, so that three epochs meet in the store. The 2K sequence has a
+reset in the middle of a store job, a new epoch with a window move, a
+one-dimensional job, and a data job started in the first cycle after a reset,
+which reads back a slot written before it. Every row of the two tables above
+is reached. On the static segments ``gen.py`` also checks every valid model
+value against the true channel in the target's window timing within 4 LSB,
+which tests the sign of the rotation independently of the model. With the sign
+reversed that check fails by thousands of LSB.
+
+Seed 1 checks 79,561 grid values and 17,044 data carriers in about 197,000
+cycles. Seeds 2 and 3 pass as well.
+
+The pilot store is not tested in the first cycle after reset, because no job
+may start during the clear. Wrapping of the 4-bit epoch and the 16-bit tag is
+not exercised.

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Vectors for tb_tint: pilot stores, interpolation jobs and data-delay jobs with expected results."""
+import cmath
+import math
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import tint_model as tm  # noqa: E402
+
+SCALE = 8192
+TOLERANCE = 4
+
+
+class Channel:
+    """Paths fixed in absolute time, seen through a window starting at win."""
+
+    def __init__(self, rng, paths, doppler):
+        self.paths = [(rng.uniform(0.3, 0.7) * cmath.exp(2j * math.pi * rng.random()), delay)
+                      for delay in paths]
+        self.doppler = doppler
+
+    def response(self, mode, carrier, symbol, win):
+        n = 8192 if mode == "8K" else 2048
+        k_bin = (carrier - tm.CENTRE[mode]) % n
+        h = 0
+        for index, (gain, delay) in enumerate(self.paths):
+            turn = cmath.exp(2j * math.pi * self.doppler * symbol * (index + 1))
+            h += gain * turn * cmath.exp(-2j * math.pi * k_bin * (delay - win) / n)
+        return h
+
+
+def quantize(h):
+    return (tm.sat18(math.floor(h.real * SCALE + 0.5)), tm.sat18(math.floor(h.imag * SCALE + 0.5)))
+
+
+def cp_table(rng, mode, count):
+    grid = tm.GRID[mode]
+    picks = set(rng.sample(range(1, grid - 1), count - 4))
+    # Neighbouring grid positions and both band edges
+    picks.update({93, 94, 0, grid - 1})
+    return sorted(3 * g for g in picks)[:count]
+
+
+class Writer:
+    def __init__(self, outdir):
+        self.cmds = open(os.path.join(outdir, "cmds.txt"), "w")
+        self.expect = open(os.path.join(outdir, "expect.txt"), "w")
+
+    def close(self):
+        self.cmds.write("end\n")
+        self.cmds.close()
+        self.expect.close()
+
+
+def main():
+    outdir, seed = sys.argv[1], int(sys.argv[2])
+    rng = random.Random(seed)
+    model = tm.TintModel()
+    out = Writer(outdir)
+    checks = {"physical": 0, "interp": 0}
+    mode_codes = {"2K": 0, "8K": 1}
+    data_slots = {}
+
+    def store(mode, tag, epoch, win, channel, symbol, cps, abort_after=None):
+        desc = dict(tag=tag % tm.TAG_MOD, epoch=epoch % 16, phase=tag % 4, win=win % 8192, mode=mode)
+        grid_cp = {k // 3 for k in cps}
+        pilots = []
+        for grid in range(tm.GRID[mode]):
+            scattered = grid % 4 == desc["phase"]
+            continual = grid in grid_cp
+            if scattered or continual:
+                h = channel.response(mode, 3 * grid, symbol, win)
+                pilots.append((grid, int(scattered), int(continual), quantize(h)))
+        head = "store_abort" if abort_after is not None else "store"
+        out.cmds.write(f"{head} {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
+                       f"{mode_codes[mode]} {len(pilots)} {abort_after or 0}\n")
+        for grid, sc, cp, (re, im) in pilots:
+            out.cmds.write(f"{grid} {sc} {cp} {re} {im}\n")
+        if abort_after is None:
+            model.store(desc, pilots)
+        else:
+            model.reset()
+        return desc
+
+    def interp(desc, est_mode, cps, truth=None):
+        result = model.interp(desc, est_mode, cps)
+        out.cmds.write(f"interp {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
+                       f"{mode_codes[desc['mode']]} {1 if est_mode == '1D' else 0}\n")
+        for grid, own, valid, (re, im) in result:
+            out.expect.write(f"{grid} {own} {valid} {re} {im}\n")
+        checks["interp"] += 1
+        if truth is not None:
+            # Static channel: every value must match the true response in the target window
+            channel, symbol = truth
+            for grid, own, valid, value in result:
+                if not valid:
+                    continue
+                h = quantize(channel.response(desc["mode"], 3 * grid, symbol, desc["win"]))
+                error = max(abs(value[0] - h[0]), abs(value[1] - h[1]))
+                if error > TOLERANCE:
+                    raise SystemExit(f"gen: model misses the true channel at grid {grid} of tag "
+                                     f"{desc['tag']} by {error} LSB")
+                checks["physical"] += 1
+
+    def set_cps(cps):
+        out.cmds.write(f"cptable {len(cps)} " + " ".join(str(k) for k in cps) + "\n")
+
+    def data_job(mode, write_slot, read_slot, after_reset=False):
+        count = tm.CARRIERS[mode]
+        values = [(rng.randint(-tm.MANT_MAX, tm.MANT_MAX), rng.randint(-tm.MANT_MAX, tm.MANT_MAX))
+                  for _ in range(count)]
+        read_ok = read_slot is not None and read_slot in data_slots
+        rs = read_slot if read_ok else 3
+        head = "data_after_reset" if after_reset else "data"
+        out.cmds.write(f"{head} {mode_codes[mode]} {write_slot} {rs}\n")
+        for re, im in values:
+            out.cmds.write(f"{re} {im}\n")
+        if read_ok:
+            for re, im in data_slots[read_slot]:
+                out.expect.write(f"{re} {im}\n")
+        data_slots[write_slot] = values
+
+    # 8K: a static channel with window moves, then a drop, Doppler, and a double drop
+    mode = "8K"
+    cps = cp_table(rng, mode, 177)
+    set_cps(cps)
+    static = Channel(rng, [0, 37, 240], 0.0)
+    moving = Channel(rng, [3, 120], 0.01)
+    wins = {}
+    stored = {}
+    win = 40
+    for tag in range(12):
+        if tag in (5, 8, 10):
+            win += {5: 3, 8: -2, 10: 700}[tag]
+        wins[tag] = win
+        stored[tag] = store(mode, tag, 0, win, static, tag, cps)
+        if tag >= 3:
+            target = tag - 3
+            interp(stored[target], "1D" if target == 6 else "2D", cps,
+                   truth=(static, target) if target != 6 else None)
+        if tag == 4:
+            data_job(mode, 0, None)
+        if tag == 6:
+            data_job(mode, 1, 0)
+    # Tag 12 dropped, epoch 1 with Doppler
+    pending = [9, 10, 11]
+    for tag in range(13, 23):
+        win += rng.choice([0, 0, 1, -1])
+        stored[tag] = store(mode, tag, 1, win, moving, tag, cps)
+        target = pending.pop(0)
+        interp(stored[target], "2D", cps)
+        pending.append(tag)
+    # Tags 23 and 24 dropped, epoch 2
+    for tag in range(25, 31):
+        win += rng.choice([0, 2, -3])
+        stored[tag] = store(mode, tag, 2, win, moving, tag, cps)
+        target = pending.pop(0)
+        interp(stored[target], "1D" if tag == 29 else "2D", cps)
+        pending.append(tag)
+    # Single drops two symbols apart, so that three epochs meet in the store
+    epoch = 2
+    for tag in range(32, 40):
+        if tag in (32, 34, 36):
+            epoch += 1
+        win += rng.choice([0, 1])
+        stored[tag] = store(mode, tag, epoch, win, moving, tag, cps)
+        target = pending.pop(0)
+        interp(stored[target], "2D", cps)
+        pending.append(tag)
+    data_job(mode, 2, 1)
+
+    # 2K: reset in the middle of a store, then a fresh epoch from lock
+    mode = "2K"
+    cps = cp_table(rng, mode, 45)
+    set_cps(cps)
+    store(mode, 100, 5, 10, static, 100, cps, abort_after=57)
+    win = 300
+    stored = {}
+    for tag in range(200, 211):
+        if tag == 205:
+            win += 5
+        stored[tag] = store(mode, tag, 6, win, static, tag, cps)
+        if tag >= 203:
+            one_dim = tag == 207
+            interp(stored[tag - 3], "1D" if one_dim else "2D", cps,
+                   truth=None if one_dim else (static, tag - 3))
+    data_slots.clear()
+    data_job(mode, 2, None)
+    data_job(mode, 0, 2)
+    # Data RAMs keep their contents through reset, and a job may start in the first cycle after it
+    data_job(mode, 1, 0, after_reset=True)
+
+    out.close()
+    print(f"gen: {checks['interp']} interpolation jobs, {checks['physical']} values checked "
+          f"against the true channel")
+    for name, count in sorted(model.cover.items()):
+        print(f"gen: {name}: {count}")
+
+
+if __name__ == "__main__":
+    main()
