@@ -1,0 +1,7 @@
+# Top-level tests, run by dv/top/tb_top.sv with +test=NAME
+TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_pacing irq \
+  regs_reset_2b regs_tables_2b stop_no_signal_2b input_pacing_2b \
+  acq_2k acq_2k_g32 est_1d_invariant stop_running backpressure_drop slip_drop slip_insert
+
+# Longer than a CI test should be, run on their own
+TOP_LONG_TESTS := acq_8k

@@ -1,0 +1,266 @@
+// Datapath tests from cold: acquisition, drops, slips, stop and one-dimensional mode
+
+// Acquisition and steady output, with tags checked across frame sync
+class acq_test extends vb_datapath_test;
+  int synced_wanted = 2;
+  bit check_targets = 1'b0;
+
+  function new(vb_env env, fft_mode_e mode, guard_e guard, bit est_1d);
+    super.new(env);
+    this.mode = mode;
+    this.guard = guard;
+    this.est_1d = est_1d;
+
+    // Frame 1 starts 20 symbols into the signal, after tracking has started,
+    // so sync is found on its bit 16 and several symbols leave on each side
+    first_symbol = 48;
+    signal_symbols = 50;
+    if (mode == MODE_8K) begin
+      rate_num = 10;
+      rate_den = 533;
+      poll_cycles = 20_000;
+      check_targets = 1'b1;
+      env.monitor.ready_percent = 100;
+    end
+    cycle_limit = longint'(real'(signal_symbols + 6) * real'((mode == MODE_8K ? 8192 : 2048) *
+                                                             (1 + 1.0 / real'(32 >> guard))) *
+                           real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function bit enough();
+    int synced = 0;
+    bit unsynced = 1'b0;
+    foreach (board.items[i]) begin
+      if (board.items[i].user[16]) synced++;
+      else unsynced = 1'b1;
+    end
+    return unsynced && synced >= synced_wanted;
+  endfunction
+
+  virtual task body();
+    logic [31:0] status;
+    int drops;
+    string what = $sformatf(
+        "acq %s 1/%0d%s",
+        mode == MODE_8K ? "8K" : "2K",
+        32 >> guard,
+        est_1d ? " one-dimensional" : ""
+    );
+    acquire();
+
+    // The copied estimation mode stays at its reset value until the first output symbol
+    env.read(REG_STATUS, status);
+    if (status[7] != 1'b0) $fatal(1, "%s: STATUS.EST_MODE set before any symbol was out", what);
+
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    if (!sync_seen) $fatal(1, "%s: no output symbol crossed the start of frame sync", what);
+    check_tps(what);
+
+    if (check_targets) begin
+      logic [31:0] peak;
+      real budget = BUDGET_SHARE * real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS;
+      real first = real'(first_out_accepted) / real'(period_samples);
+      env.read(REG_OCC_PEAK, peak);
+      if (first > 16.0)
+        $fatal(
+            1,
+            "%s: first carrier out after %.2f symbols, the specification's limit is 16",
+            what,
+            first
+        );
+      if (real'(peak) > budget)
+        $fatal(1, "%s: OCC_PEAK %0d cycles above the budget of %.0f", what, peak, budget);
+    end
+    env.finish();
+  endtask
+endclass
+
+// Output backpressure across window starts while both sample-buffer halves
+// are owned, once frame sync is established, then on to the next latched TPS
+// frame, which must show the dropped symbols as invalid bits
+class backpressure_drop_test extends vb_datapath_test;
+  int outputs_wanted;
+  bit want_tps = 1'b0;
+
+  function new(vb_env env);
+    super.new(env);
+    first_symbol = 48;
+    signal_symbols = 100;
+    cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));
+  endfunction
+
+  virtual function bit enough();
+    if (want_tps) return tps_bits.size() > 0 && board.items.size() >= outputs_wanted;
+    return board.items.size() >= outputs_wanted;
+  endfunction
+
+  task wait_sync();
+    bit synced = 1'b0;
+    while (!synced) begin
+      if (!signal_left()) $fatal(1, "backpressure_drop: frame sync never found");
+      env.cycles(poll_cycles);
+      poll();
+      foreach (board.items[i]) if (board.items[i].user[16]) synced = 1'b1;
+    end
+  endtask
+
+  virtual task body();
+    int drops;
+    int held_at;
+    logic [31:0] value;
+    string what = "backpressure_drop";
+    acquire();
+    wait_sync();
+
+    // Hold the output for four symbol periods
+    env.monitor.ready_percent = 0;
+    repeat (8) begin
+      env.cycles(int'(period_cycles() / 2.0));
+      poll();
+    end
+    env.read(REG_CNT_DROP, value);
+    $display("%s: %0d windows dropped while the output was held", what, value);
+    env.monitor.ready_percent = 70;
+
+    held_at = board.items.size();
+    outputs_wanted = held_at + 4;
+    want_tps = 1'b1;
+    run_until_enough(what);
+    settle();
+
+    check_counters(0, what, drops);
+    if (drops == 0) $fatal(1, "%s: no window dropped, the drop path was not reached", what);
+    if (!irq_seen[IRQ_SYM_DROP]) $fatal(1, "%s: IRQ_STATUS.SYM_DROP never seen", what);
+    check_outputs(drops, what);
+    if (tps_bits.size() == 0) $fatal(1, "%s: no TPS frame latched after the drop", what);
+    check_tps(what);
+    env.finish();
+  endtask
+endclass
+
+// One sent symbol lost or repeated upstream in tracking
+class slip_test extends vb_datapath_test;
+  int outputs_after;
+
+  function new(vb_env env, bit insert);
+    super.new(env);
+    first_symbol   = 48;
+    signal_symbols = 100;
+
+    // Symbol 16 of the run is well into tracking, and frame 1 (from symbol 20)
+    // still gives frame sync and a latched frame after the slip
+    if (insert) repeated.push_back(16);
+    else dropped.push_back(16);
+    cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));
+  endfunction
+
+  virtual function bit enough();
+    return tps_bits.size() > 0 && board.items.size() >= outputs_after;
+  endfunction
+
+  virtual task body();
+    int drops;
+    string what = repeated.size() > 0 ? "slip_insert" : "slip_drop";
+    acquire();
+    outputs_after = 0;
+    while (tps_bits.size() == 0) begin
+      if (!signal_left()) $fatal(1, "%s: no TPS frame latched after the slip", what);
+      env.cycles(poll_cycles);
+      poll();
+    end
+    outputs_after = board.items.size() + 4;
+    run_until_enough(what);
+    settle();
+
+    check_counters(1, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    if (!sync_seen) $fatal(1, "%s: frame sync not found again after the slip", what);
+    check_tps(what);
+    env.finish();
+  endtask
+endclass
+
+// Clearing ENABLE while a symbol is on the output, table write before the
+// stop completes, then a restart
+class stop_running_test extends vb_datapath_test;
+  int outputs_wanted;
+
+  function new(vb_env env);
+    super.new(env);
+    first_symbol = 48;
+    signal_symbols = 48;
+    cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));
+  endfunction
+
+  virtual function bit enough();
+    return board.items.size() >= outputs_wanted;
+  endfunction
+
+  virtual task body();
+    logic [31:0] ctrl;
+    logic [31:0] status;
+    longint took;
+    longint wait_start;
+    int drops;
+    int at_stop;
+    int carriers_at_stop;
+    string what = "stop_running";
+    localparam logic [15:0] SPARE_COEF = TBL_COEF_BASE + 16'(4 * (TBL_COEF_WORDS - 1));
+
+    acquire();
+    outputs_wanted = 3;
+    run_until_enough(what);
+
+    // Slow output so that the stop meets a symbol in mid-output
+    env.monitor.ready_percent = 2;
+    wait_start = longint'(env.vif.cycle);
+    while (open_carriers < 20) begin
+      @(posedge env.vif.clk);
+      if (longint'(env.vif.cycle) - wait_start > longint'(4.0 * period_cycles()))
+        $fatal(1, "%s: no symbol started on the output", what);
+    end
+    env.read(REG_CTRL, ctrl);
+    env.write(REG_CTRL, ctrl & ~32'h1);
+    carriers_at_stop = open_carriers;
+    env.write_refused(SPARE_COEF, 32'h0, 4'hF, "table write before STATUS.STOPPED");
+    env.read(REG_STATUS, status);
+    if (status[0])
+      $fatal(1, "%s: STOPPED set with %0d carriers of the symbol out", what, open_carriers);
+    $display("%s: ENABLE cleared with %0d carriers of tag %0d's successor out, table write refused",
+             what, carriers_at_stop, tag_of(board.items.size() - 1));
+
+    env.monitor.ready_percent = 70;
+    env.wait_stopped(int'(2.0 * period_cycles()), took);
+    if (open_carriers != 0)
+      $fatal(1, "%s: stopped with %0d carriers of a symbol out", what, open_carriers);
+    at_stop = board.items.size();
+    $display("%s: stopped %0d cycles after ENABLE cleared, the symbol finished", what, took);
+
+    // Nothing leaves while stopped, the input is still accepted
+    repeat (int'(2.0 * period_cycles())) begin
+      @(posedge env.vif.clk);
+      if (env.vif.m_tvalid) $fatal(1, "%s: output valid while stopped", what);
+    end
+    analyse();
+    if (board.items.size() != at_stop) $fatal(1, "%s: a symbol left while stopped", what);
+    env.write(SPARE_COEF, 32'h0);
+    env.expect_reg(SPARE_COEF, 32'h0, "spare coefficient written once stopped");
+
+    // Restart on the running signal; tags are compared within each run only
+    board.segment++;
+    enable(ctrl_value());
+    outputs_wanted = at_stop + 3;
+    run_until_enough(what);
+    settle();
+
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    env.finish();
+  endtask
+endclass

@@ -1,0 +1,90 @@
+// Top-level tests, chosen by name
+package vb_top_test_pkg;
+  import vb_pkg::*;
+  import vb_env_pkg::*;
+  import vb_tb_pkg::*;
+
+  `include "vb_test.sv"
+  `include "regs_reset.sv"
+  `include "regs_tables.sv"
+  `include "regs_reset_traffic.sv"
+  `include "stop_no_signal.sv"
+  `include "input_pacing.sv"
+  `include "irq.sv"
+  `include "vb_truth_board.sv"
+  `include "vb_datapath_test.sv"
+  `include "datapath_tests.sv"
+
+  function automatic vb_test create_test(string name, vb_env env);
+    regs_reset_test regs_reset;
+    regs_tables_test regs_tables;
+    regs_reset_traffic_test regs_reset_traffic;
+    stop_no_signal_test stop_no_signal;
+    input_pacing_test input_pacing;
+    irq_test irq;
+    acq_test acq;
+    backpressure_drop_test backpressure_drop;
+    slip_test slip;
+    stop_running_test stop_running;
+    case (name)
+      "regs_reset": begin
+        regs_reset = new(env);
+        return regs_reset;
+      end
+      "regs_tables": begin
+        regs_tables = new(env);
+        return regs_tables;
+      end
+      "regs_reset_traffic": begin
+        regs_reset_traffic = new(env);
+        return regs_reset_traffic;
+      end
+      "stop_no_signal": begin
+        stop_no_signal = new(env);
+        return stop_no_signal;
+      end
+      "input_pacing": begin
+        input_pacing = new(env);
+        return input_pacing;
+      end
+      "irq": begin
+        irq = new(env);
+        return irq;
+      end
+      "acq_2k": begin
+        acq = new(env, MODE_2K, GUARD_1_4, 1'b0);
+        return acq;
+      end
+      "acq_2k_g32": begin
+        acq = new(env, MODE_2K, GUARD_1_32, 1'b0);
+        return acq;
+      end
+      "acq_8k": begin
+        acq = new(env, MODE_8K, GUARD_1_32, 1'b0);
+        return acq;
+      end
+      "est_1d_invariant": begin
+        acq = new(env, MODE_2K, GUARD_1_32, 1'b1);
+        return acq;
+      end
+      "backpressure_drop": begin
+        backpressure_drop = new(env);
+        return backpressure_drop;
+      end
+      "slip_drop": begin
+        slip = new(env, 1'b0);
+        return slip;
+      end
+      "slip_insert": begin
+        slip = new(env, 1'b1);
+        return slip;
+      end
+      "stop_running": begin
+        stop_running = new(env);
+        return stop_running;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
