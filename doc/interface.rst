@@ -154,10 +154,11 @@ stable meanwhile. Backpressure is unlimited. A symbol that has started on the
 output always finishes, and a partial symbol is never sent. ``tvalid`` is low
 while ``i_rst_n`` is low.
 
-The symbol tag counts received symbols from the end of acquisition. It
-advances by one per received symbol and jumps forward only at a detected slip
-or a dropped window, by the number of symbols missed. It never moves
-backwards. The frame-sync flag is set while frame sync is established; the
+The symbol tag of a symbol is the number of FFT windows started since reset,
+dropped windows included, plus the forward moves of every slip so far, modulo
+2^16. It therefore advances by one per received symbol, jumps forward only at
+a detected slip or a dropped window, by the number of symbols missed, never
+moves backwards, and continues across a lock loss. The frame-sync flag is set while frame sync is established; the
 symbol index in frame (0 to 67) and the frame counter (modulo 256) are valid
 only while it is set and read zero otherwise.
 
@@ -264,7 +265,7 @@ point described under `Mode changes`_.
    * - 0x0020
      - ``EST_CTRL``
      - RW, *shadowed*
-     - 0x0030_0000
+     - 0x2000_3000
      - 5:0 ``TAP_CAP`` (0 to 32), 13:8 ``ITER_CAP`` (0 to 48), 29:16
        ``SEARCH_WIN`` (samples, 0 to 8,192). A written value above its limit
        is stored as the limit.

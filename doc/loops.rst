@@ -276,9 +276,9 @@ the plain word and 1 for the inverted one, so that its parity follows the
 polarity.
 
 With frame sync, and without a slip or an advance of 68 or more, the index
-moves on by ``m`` modulo 68. Crossing index 67 adds one to the frame counter
-and, if the frame was not latched at index 67 (that symbol was missing),
-latches it now. The bit and its valid flag are then written at the new index.
+moves on by ``m`` modulo 68. Crossing index 67 adds one to the frame counter,
+clears the frame register and its mask and, if the frame was not latched at
+index 67 (that symbol was missing), latches it first. The bit and its valid flag are then written at the new index.
 At index 67 the 68 bits and the mask are latched into ``o_tps_bits`` and
 ``o_tps_mask`` (bit ``i`` is index ``i``) and ``o_tps_frame_valid`` pulses. At
 index 16 a complete ``R`` that matches neither word drops the sync. A slip, or
