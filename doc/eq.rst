@@ -1,0 +1,368 @@
+Equalizer (vb_eq)
+=================
+
+``vb_eq`` equalizes one output symbol per job. It walks the carrier map of the
+symbol, reads the channel estimate of every branch from that branch's
+transform memory, four bins per beat, and takes the received carriers of every
+branch from the data delay of ``vb_tint``. Each data carrier goes through a
+join register and a fixed 15-cycle datapath that combines the branches,
+divides through a table reciprocal with one Newton step and forms an 8-bit
+reliability. The result
+lands in a 32-entry output FIFO. A carrier only enters the datapath when the
+FIFO is sure to have room for it, so output backpressure holds the inputs and
+never has to stall the pipeline. Pilot and TPS carriers are read and dropped
+without entering the datapath.
+
+A job is either a final pass or a first pass. The final pass (step 12 of the
+symbol) sends equalized carriers on the output stream, then updates the noise
+estimate of every branch and reports the symbol MER. The first pass (step 8)
+sends the hard decision of every data carrier to the decision-directed unit on
+a separate stream and leaves noise and MER alone.
+
+Without backpressure a job takes the active carrier count plus 49 cycles
+(1,754 cycles in 2K, measured by ``make test-eq``). By the same count an 8K job
+needs about 6,866 cycles against the 8,200 budgeted for its step.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_start``
+     - in
+     - One-cycle job start, only while ``o_busy`` is low
+   * - ``i_final``
+     - in
+     - 1 for the final pass, 0 for the first pass
+   * - ``i_desc``
+     - in
+     - Descriptor of the output symbol (mode, pilot phase, tag, frame fields)
+   * - ``i_constellation``
+     - in
+     - Slicer constellation, the shadowed ``CTRL.CONSTELLATION``
+   * - ``i_h_set[b]``
+     - in
+     - Transform-memory set that holds the estimate of branch ``b``
+   * - ``i_avg_shift``
+     - in
+     - ``NOISE_CTRL.AVG_SHIFT``
+   * - ``i_noise_clear``
+     - in
+     - Forget the noise estimates, honoured only between jobs
+   * - ``o_busy``, ``o_done``
+     - out
+     - Busy from the cycle after ``i_start`` through the one-cycle ``o_done``
+   * - ``i_cp_table``, ``i_cp_count``, ``i_tps_table``, ``i_tps_count``
+     - in
+     - Firmware tables for the carrier map (``vb_cmap``, instantiated inside)
+   * - ``o_tm_req[b]``, ``i_tm_rsp[b]``
+     - out/in
+     - Transform-memory client port of branch ``b``, reads only
+   * - ``i_rd_valid[b]``, ``o_rd_ready[b]``, ``i_rd_data[b]``
+     - in/out/in
+     - Received carriers of branch ``b`` from the data delay, every active
+       carrier in carrier order. All branches are taken in the same cycle
+   * - ``o_m_tvalid``, ``i_m_tready``, ``o_m_tdata``, ``o_m_tuser``, ``o_m_tlast``
+     - out/in/out
+     - Output stream of the final pass, as in ``interface.rst``
+   * - ``o_dec_valid``, ``i_dec_ready``, ``o_dec_data``, ``o_dec_carrier``, ``o_dec_last``
+     - out/in/out
+     - Decisions of the first pass: the decided point on the output scale
+       and the reliability (``out_carrier_t``), the carrier index, and the
+       flag of the last data carrier
+   * - ``o_mer``, ``o_mer_tag``, ``o_mer_valid``
+     - out
+     - Symbol MER and the low 16 bits of its tag, with a one-cycle valid
+       after every final pass
+
+The transform-memory responses may arrive any number of cycles after their
+requests. Requests are limited so that the responses in flight always fit the
+8-entry channel buffer, and full throughput needs a latency under about 24
+cycles. Responses of all branches must arrive in the same cycle.
+
+Tags on the output stream come from the descriptor. The symbol index in frame
+and the frame counter read zero when the descriptor's frame-sync flag is clear.
+
+Job sequence
+------------
+
+A job runs through five phases:
+
+1. Preparation (13 cycles): the branch weights and the combined noise term are
+   computed from the smoothed noise sums. Channel reads start at once.
+2. Carriers: one active carrier per cycle while all inputs are valid and the
+   output FIFO has room. The channel buffer is popped after lane 3 of a group
+   and after the last active carrier.
+3. Drain (23 cycles): the last carrier leaves the statistics pipeline.
+4. Final pass only (11 cycles): noise update over four steps, then MER.
+5. Flush: ``o_done`` follows once the output FIFO is empty.
+
+The data-carrier count is fixed by the mode (1,512 or 6,048). The last flag is
+set on the carrier with that number, so exactly one ``tlast`` leaves per
+symbol. A carrier map that marks more data carriers than that (an inconsistent
+continual-pilot or TPS table) has the extra carriers dropped; one that marks
+fewer ends the symbol without ``tlast``, and an assertion fires.
+
+Arithmetic
+----------
+
+Rounding is round half up (add half an LSB, shift right arithmetically) and
+saturation is symmetric to ±(2^(w-1) - 1), as everywhere in the block. The
+places where a value is truncated instead of rounded are named below. ``>>``
+is an arithmetic shift.
+
+Combining
+~~~~~~~~~
+
+Each branch ``b`` has a weight ``a_b`` (unsigned, 2^16 = 1) fixed for the job.
+For every data carrier, with ``H_b`` the channel estimate and ``y_b`` the
+received carrier (18-bit signed, carrier scale):
+
+.. code-block:: text
+
+   G_b  = (a_b * H_b + 2^15) >> 16              per component, 18 bits
+   D    = sum_b (Re G_b * Re H_b + Im G_b * Im H_b)          37 bits unsigned
+   N_re = sum_b (Re G_b * Re y_b + Im G_b * Im y_b)          38 bits signed
+   N_im = sum_b (Re G_b * Im y_b - Im G_b * Re y_b)
+
+With one branch ``a_0 = 2^16``, so ``G = H`` and the quotient ``N / D`` is
+``y / H``. With two branches it is ``sum conj(H_b) y_b / s_b`` over
+``sum |H_b|^2 / s_b``, because the weights are proportional to ``1 / s_b``.
+
+Quotient
+~~~~~~~~
+
+If ``D = 0`` the output point is 0. Otherwise, with ``e`` the position of the
+leading one of ``D`` and ``z = 36 - e``:
+
+.. code-block:: text
+
+   M    = (D << z) >> 21                         16 bits, top bit set (truncated)
+   R    = recip(M)                               about 2^31 / M, 17 bits
+   S_re = sat20(((N_re << z) + 2^20) >> 21)      same for S_im
+   I    = sat12((S_re * R + 2^21) >> 22)         same for Q from S_im
+
+A unit transmitted point through any channel reads 512 on the output scale.
+
+Reciprocal
+~~~~~~~~~~
+
+``recip`` takes a 16-bit mantissa ``M`` in [2^15, 2^16):
+
+.. code-block:: text
+
+   x0 = RECIP_SEED[(M >> 8) & 127]              RECIP_SEED[i] = round(2^16 / (1 + (i + 0.5) / 128))
+   E  = (2^32 - M * x0 + 2^14) >> 15             17 bits
+   R  = (x0 * E + 2^15) >> 16                    17 bits
+
+The seed table has 128 entries of 16 bits (``rtl/eq/vb_eq_tables_pkg.sv``,
+written by ``scripts/gen_eq_tables.py``). Over all 32,768 mantissas ``R`` is
+within 1.71 LSB of 2^31 / M (``make test-eq`` checks every one against NumPy
+with a bound of 2 LSB).
+
+Log table
+~~~~~~~~~
+
+Reliability, noise and MER work on a fixed-point log2 with 256 LSB per octave.
+For an unsigned ``x`` with its leading one at position ``e``, ``j`` is the
+seven bits below that one (zero-filled when ``e < 7``):
+
+.. code-block:: text
+
+   L(x) = 256 * e + LOG2_FRAC[j]                 LOG2_FRAC[j] = round(256 * log2(1 + (j + 0.5) / 128))
+   L(0) = 0
+
+Reliability
+~~~~~~~~~~~
+
+``Ln`` is the combined noise term of the job (below). Then
+
+.. code-block:: text
+
+   P   = (L(D) - Ln) * 1541
+   rel = 0 if D = 0 or P < 0, else min((P + 2^15) >> 16, 255)
+
+1541 is round(256 * 20 log10(2)), so one octave of ``D`` over the noise is
+6.02 reliability LSB, 2 LSB per dB. With one branch the ratio is
+``|H|^2 / s_0``, with two it is ``sum |H_b|^2 / s_b``.
+
+Decisions
+~~~~~~~~~
+
+Each component of the output point is sliced on its own. A magnitude on a
+decision edge goes to the outer level, and zero goes to the positive level.
+``CONSTELLATION`` 3 is sliced as 64-QAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constellation
+     - Levels
+     - Edges of the magnitude
+   * - QPSK
+     - ±362
+     - none
+   * - 16-QAM
+     - ±162, ±486
+     - 324
+   * - 64-QAM
+     - ±79, ±237, ±395, ±553
+     - 158, 316, 474
+
+The levels are ``(2i + 1) * 512 / sqrt(Es)`` and the edges ``2i * 512 / sqrt(Es)``,
+rounded, with ``Es`` = 2, 10 and 42.
+
+Noise estimate
+~~~~~~~~~~~~~~
+
+The noise of a branch is measured on the decision errors of the data carriers
+of a final pass. With ``X`` the decided point on the output scale:
+
+.. code-block:: text
+
+   p_re  = Re H_b * Re X - Im H_b * Im X          same for p_im
+   e_re  = sat18(Re y_b - ((p_re + 256) >> 9))    same for e_im
+   Q_b   = sum over data carriers of e_re^2 + e_im^2     48 bits
+
+The smoothed sum ``s_b`` (48 bits) is updated after the pass with
+``k = AVG_SHIFT``:
+
+.. code-block:: text
+
+   first pass after reset or noise clear:  s_b = Q_b
+   later:                                  s_b = s_b + ((Q_b - s_b + h) >> k),  h = 2^(k-1), or 0 for k = 0
+   then s_b = max(s_b, 1)
+
+``s_b`` is a sum over the symbol, not a mean. The carrier count is taken out in
+the log domain with ``C = 3216`` in 8K and ``2704`` in 2K (round(256 * log2)
+of 6,048 and 1,512). The estimate is biased low at low SNR, because a wrong
+decision hides part of the error.
+
+Branch weights and combined noise
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the first noise update (after reset or ``i_noise_clear``) the weights are
+``2^16`` (one branch) or ``2^15`` each (two branches) and ``Ln = 5120``, the
+log of a noise power of 2^20 per carrier. Afterwards, with one branch,
+``a_0 = 2^16`` and ``Ln = L(s_0) - C``. With two branches:
+
+.. code-block:: text
+
+   T   = s_0 + s_1                                49 bits, top bit at position t
+   M   = (T << (48 - t)) >> 33                    truncated
+   P   = (s_1 << (48 - t)) >> 33                  truncated
+   a_0 = min((P * recip(M) + 2^14) >> 15, 2^16)
+   a_1 = 2^16 - a_0
+   Ln  = L(s_0) + L(a_0) - 4096 - C
+
+``Ln`` is the log of the harmonic combination ``s_0 s_1 / (s_0 + s_1)`` per
+carrier, which is the noise that goes with ``D`` when the weights are
+``s_other / (s_0 + s_1)``.
+
+MER
+~~~
+
+Over the data carriers of a final pass, with ``I, Q`` the saturated output
+point and ``X`` its decision:
+
+.. code-block:: text
+
+   Ps  = sum |X|^2                                 40 bits
+   Pe  = sum (I - Re X)^2 + (Q - Im X)^2           40 bits, 0 counts as 1
+   P   = (L(Ps) - L(Pe)) * 12330
+   MER = 0 if P < 0, else min((P + 2^15) >> 16, 65535)
+
+12330 is round(256 * 16 * 10 log10(2)), so the MER is in 1/16 dB.
+
+Saturation points
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Saturated to
+   * - Normalized numerator ``S_re``, ``S_im``
+     - ±(2^19 - 1)
+   * - Output ``I``, ``Q``
+     - ±2,047
+   * - Reliability
+     - 0 to 255
+   * - Branch decision error ``e_re``, ``e_im``
+     - ±(2^17 - 1)
+   * - MER
+     - 0 to 65,535
+   * - Weight ``a_0``
+     - at most 2^16
+   * - Noise sum ``s_b``
+     - at least 1
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Join register after the carrier map, channel buffer and data inputs
+   * - 1, 2
+     - Weight products and their rounding
+   * - 3, 4, 5
+     - Six 18 x 18 products per branch, sums per branch, sums over branches
+   * - 6, 7, 8
+     - Leading zeros of ``D``, shift of ``D`` and ``N``, rounding of ``S``
+   * - 8 to 12
+     - Reciprocal: seed, ``M * x0``, correction, ``x0 * E``, rounding
+   * - 13, 14
+     - ``S * R`` and output saturation
+   * - 6 to 14
+     - Log of ``D``, ratio, gain, reliability clamp, delay
+   * - 15
+     - Slicer, output FIFO write
+   * - 16 to 20
+     - Decision powers, ``H * X``, branch errors, their squares and sums
+
+Every multiply has a stage of its own. The largest is ``S * R`` (20 x 18 bits)
+in stage 13. The unit has not been through ``make synth`` yet.
+
+Verification
+------------
+
+``make test-eq`` (``dv/unit/eq``) builds the one-branch and the two-branch
+configuration side by side. ``gen.py`` makes random channels of one to four
+taps, random QAM carriers and Gaussian noise, including carriers with a zero
+channel, a channel of one LSB, full-scale channels and full-scale received
+values. The expected outputs come from ``eq_model.py``, a NumPy model written
+from this chapter, and every output word, last flag, tag, decision and MER is
+compared exactly. After every job the smoothed noise sums inside
+``vb_eq_stats`` are compared with the model too, because the outputs show them
+only through the weights. The jobs cover 2K and 8K, QPSK, 16-QAM, 64-QAM and
+the reserved constellation code, first and final passes, ``AVG_SHIFT`` of 0 to
+15, noise clears, a noise-free symbol whose noise sum is zero, zero channels
+under a negative noise term, random gaps on
+the carrier inputs, random backpressure on both output streams, and a reset in
+the middle of a job followed by a start in the first cycle after it. The
+reciprocal is run over every mantissa and compared with the model exactly and
+with NumPy's 2^31 / M within 2 LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result (``make test-eq``, seed 1)
+   * - Carriers compared, one and two branches
+     - 21,168 each, all equal to the model
+   * - Reciprocal, worst error against 2^31 / M
+     - 1.703 LSB (mantissa 33,789)
+   * - 2K job without backpressure
+     - 1,754 cycles
+
+The test does not check the MER or the reliability against a floating-point
+reference, and it does not run the equalizer against ``vb_tint`` or
+``vb_seq``.

@@ -1,0 +1,118 @@
+Register file (vb_regs)
+=======================
+
+``vb_regs`` is the APB4 slave of the block. It holds the configuration
+registers, samples status and statistics from the receiver, keeps the
+interrupt status and stores the firmware tables and the channel snapshot. The
+register map and the access rules are in ``interface.rst``. This chapter
+covers what cannot be seen at the ports: timing, storage and the choices that
+``interface.rst`` leaves to the implementation.
+
+Access timing
+-------------
+
+Every access takes exactly one wait state. In the first cycle of the access
+phase the address is decoded, the outcome is decided, a write is applied and a
+table read is started. In the second cycle ``o_pready`` is high with the
+registered response. So a write is visible to the receiver in the cycle after
+the first access cycle, and a read returns the value the register had in that
+first cycle. ``o_pready`` is gated with ``i_rst_n`` so that it is low during
+reset even in the first reset cycle.
+
+Status fields (``STATUS``, ``FRAME``, ``CFO``, ``SFO``, ``WINDOW``, ``TAU_C``)
+are not registered here. They are read straight from the receiver's ports.
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Storage
+     - Receiver port
+   * - Reference signs (214 x 32)
+     - One ``vb_ram_sp`` per reader (``NUM_BRANCHES + 1``), 6,848 bits each,
+       so each maps to an ASAP7 ``fakeram7_256x32`` macro
+     - ``i_sign_addr[p]`` / ``o_sign_word[p]``, data the cycle after the address
+   * - Coefficients (256 x 16)
+     - Four ``vb_ram_sp`` of 64 x 16 per branch, one per tap column (word
+       ``4r + t`` sits in column ``t`` at row ``r``), so they stay in flops
+     - ``i_coef_row_addr[b]`` / ``o_coef_row[b]``, a row of four taps (tap 3
+       in bits 63:48) the cycle after the address
+   * - Continual-pilot positions (177 x 13)
+     - Flops
+     - ``o_cp_table``, every entry at once
+   * - TPS positions (68 x 13)
+     - Flops
+     - ``o_tps_table``, every entry at once
+   * - Subtraction kernel (33 x 18)
+     - Flops
+     - ``o_kernel``, every entry at once
+   * - Snapshot (per branch 2 x 32 x 45)
+     - One ``vb_ram_1r1w`` per branch, 2,880 bits, flops
+     - Written by the tap estimator
+
+All replicas of a RAM table are written together from APB. APB owns the RAM
+ports only during a table access, which is only accepted while
+``STATUS.STOPPED`` is 1, and the receiver reads them only while it runs. APB
+reads go through replica 0. Table contents have no reset.
+
+Continual-pilot entries are checked for the third-carrier grid on bits 12:0
+with a base-4 digit sum, because 4 is 1 modulo 3. Write data bits above the
+entry width are ignored, and reads return them as zero.
+
+Snapshot
+--------
+
+Writing ``SNAP_CTRL.REQ`` raises ``o_snap_req``. The tap estimator decides at
+the start of a tap list whether to capture it, so a request that arrives in the
+middle of a list waits for the next one. While the request is pending it
+writes each tap (``i_snap_wr`` with branch, index, delay and value) and then
+reports the list complete (``i_snap_done`` with branch, tap count and symbol
+tag). Writes go to the bank that APB does not read. When every branch has
+reported, the banks swap, ``SNAP_INFO`` takes the new counts and tags, ``REQ``
+falls and ``READY`` rises. A read therefore always sees one complete list per
+branch. Values are rounded from 18 to 16 bits as they are written:
+``(v + 2) >> 2``, saturated to ±32,767.
+
+A new request while one is pending restarts the capture. A request in the cycle
+in which the last branch completes wins, and that list is not shown. Words of
+a tap index at or above the tap count hold older data.
+
+In a one-branch build the window at 0x3100 is unmapped (``pslverr``) and
+``SNAP_INFO1`` reads zero.
+
+Counters and interrupts
+-----------------------
+
+Counters saturate at 2^32 - 1. ``CNT_SAT`` adds ``i_sat_count`` on every
+``i_evt_sat``. When ``CNT_CLEAR`` and an event fall in the same cycle, the
+counter restarts from the event, so it reads 1 (or the saturation count)
+afterwards. In the same way a clear in the cycle of a new ``OCC_LAST`` leaves
+``OCC_PEAK`` at the new value.
+
+``IRQ_STATUS`` bits are set by ``i_evt_lock_loss``, ``i_evt_drop`` and
+``i_tps_valid``. An event wins over a clearing write in the same cycle.
+``o_irq`` is combinational from the status and enable flops.
+
+``MER`` latches ``i_mer`` and the low 16 bits of ``i_mer_tag`` on
+``i_mer_valid``. ``OCC_LAST`` latches ``i_occ_last`` on ``i_occ_valid``.
+``TPS_BITS`` and ``TPS_MASK`` latch on ``i_tps_valid``.
+
+Configuration outputs
+---------------------
+
+Every register field has its own ``o_cfg_`` port, driven straight from the
+register. ``o_cfg_constellation`` turns the reserved code 3 into 64-QAM, while
+the register reads back 3. Shadowing of the estimation fields is done in
+``vb_seq``. Clamped fields (``TAP_CAP``, ``ITER_CAP``, ``SEARCH_WIN``,
+``CFO_RANGE``, ``SWEEPS``, ``CP_COUNT``, ``TPS_COUNT``) are clamped after the
+byte strobes are merged, so a partial write is clamped on the merged value.
+
+Verification
+------------
+
+The register map is verified at the top level from ``interface.rst``. There is
+no unit testbench in ``dv/unit``. The unit is linted with Verilator ``-Wall``
+and slang in both builds.

@@ -1,0 +1,13 @@
+rtl/common/vb_pkg.sv
+rtl/eq/vb_eq_pkg.sv
+rtl/eq/vb_eq_tables_pkg.sv
+rtl/pilot/vb_cmap.sv
+rtl/eq/vb_eq_recip.sv
+rtl/eq/vb_eq_log2.sv
+rtl/eq/vb_eq_fifo.sv
+rtl/eq/vb_eq_dp.sv
+rtl/eq/vb_eq_stats.sv
+rtl/eq/vb_eq.sv
+dv/unit/eq/eq_job.sv
+dv/unit/eq/eq_harness.sv
+dv/unit/eq/tb_eq.sv

@@ -1,0 +1,162 @@
+// Firmware tables: reference signs, pilot positions, coefficients and kernel
+//
+// The reference-sign and coefficient tables are RAMs with one replica per
+// receiver read port, all written together from APB, so every reader gets its
+// own port without arbitration. Coefficients sit in four column RAMs so that
+// frequency interpolation reads a whole row of four taps per cycle. The position tables and the kernel are flops
+// because the receiver needs every entry at once. APB reads return data the
+// cycle after the read strobe, from replica 0 or from the registered flop mux.
+module vb_regs_tables
+  import vb_pkg::*;
+  import vb_regs_pkg::*;
+#(
+    parameter  int NUM_BRANCHES = 1,
+    localparam int SIGN_PORTS   = NUM_BRANCHES + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB side
+    input  logic          i_wr,
+    input  logic          i_rd,
+    input  table_e        i_table,
+    input  logic   [ 7:0] i_index,
+    input  logic   [31:0] i_wdata,
+    output logic   [31:0] o_rdata,
+
+    // Receiver side
+    input  logic                                       i_running,
+    output logic [          CP_MAX-1:0][CARRIER_W-1:0] o_cp_table,
+    output logic [         TPS_MAX-1:0][CARRIER_W-1:0] o_tps_table,
+    output logic [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] o_kernel,
+    input  logic [     SIGN_ADDR_W-1:0]                i_sign_addr    [  SIGN_PORTS],
+    output logic [                31:0]                o_sign_word    [  SIGN_PORTS],
+    input  logic [ COEF_ROW_ADDR_W-1:0]                i_coef_row_addr[NUM_BRANCHES],
+    output logic [        4*COEF_W-1:0]                o_coef_row     [NUM_BRANCHES]
+);
+
+  logic                                         sign_access;
+  logic                                         coef_access;
+  table_e                                       read_table_r;
+  logic   [                31:0]                flop_rdata_r;
+  logic   [                31:0]                flop_rdata_nxt;
+
+  logic   [          CP_MAX-1:0][CARRIER_W-1:0] cp_r;
+  logic   [         TPS_MAX-1:0][CARRIER_W-1:0] tps_r;
+  logic   [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] kernel_r;
+
+  assign sign_access = (i_wr || i_rd) && (i_table == TABLE_SIGN);
+  assign coef_access = (i_wr || i_rd) && (i_table == TABLE_COEF);
+
+  // Reference-sign replicas
+  for (genvar port = 0; port < SIGN_PORTS; port++) begin : g_sign
+    vb_ram_sp #(
+        .DEPTH(SIGN_WORDS),
+        .WIDTH(32)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (sign_access || i_running),
+        .i_we   (i_wr && (i_table == TABLE_SIGN)),
+        .i_addr (sign_access ? SIGN_ADDR_W'(i_index) : i_sign_addr[port]),
+        .i_wdata(i_wdata),
+        .o_rdata(o_sign_word[port])
+    );
+  end
+
+  // Coefficient replicas, one RAM per tap column so that a row reads at once
+  logic [1:0] coef_column_r;
+
+  for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_coef
+    for (genvar column = 0; column < COEF_TAPS; column++) begin : g_column
+      vb_ram_sp #(
+          .DEPTH(COEF_ROWS),
+          .WIDTH(COEF_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (coef_access || i_running),
+          .i_we   (i_wr && (i_table == TABLE_COEF) && (i_index[1:0] == 2'(column))),
+          .i_addr (coef_access ? i_index[7:2] : i_coef_row_addr[branch]),
+          .i_wdata(i_wdata[COEF_W-1:0]),
+          .o_rdata(o_coef_row[branch][column*COEF_W+:COEF_W])
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd) begin
+      coef_column_r <= i_index[1:0];
+    end
+  end
+
+  // Flop tables keep their contents through reset
+  always_ff @(posedge i_clk) begin
+    if (i_wr) begin
+      case (i_table)
+        TABLE_CP: cp_r[i_index] <= i_wdata[CARRIER_W-1:0];
+        TABLE_TPS: tps_r[i_index] <= i_wdata[CARRIER_W-1:0];
+        TABLE_KERNEL: kernel_r[i_index] <= i_wdata[MANT_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Flop table read mux
+  always_comb begin
+    flop_rdata_nxt = '0;
+    case (i_table)
+      TABLE_CP: flop_rdata_nxt = 32'(cp_r[i_index]);
+      TABLE_TPS: flop_rdata_nxt = 32'(tps_r[i_index]);
+      TABLE_KERNEL: flop_rdata_nxt = 32'(kernel_r[i_index]);
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_table_r <= TABLE_SIGN;
+    end else begin
+      if (i_rd) begin
+        read_table_r <= i_table;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd) begin
+      flop_rdata_r <= flop_rdata_nxt;
+    end
+  end
+
+  always_comb begin
+    case (read_table_r)
+      TABLE_SIGN: o_rdata = o_sign_word[0];
+      TABLE_COEF: o_rdata = 32'(o_coef_row[0][coef_column_r*COEF_W+:COEF_W]);
+      default: o_rdata = flop_rdata_r;
+    endcase
+  end
+
+  assign o_cp_table  = cp_r;
+  assign o_tps_table = tps_r;
+  assign o_kernel    = kernel_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  ap_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr && i_rd))
+  else $error("vb_regs_tables: read and write in one cycle");
+
+  ap_idle_when_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr || i_rd) |-> !i_running)
+  else $error("vb_regs_tables: APB table access while the receiver runs");
+
+  ap_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr || i_rd |-> (i_table == TABLE_SIGN && int'(i_index) < SIGN_WORDS)
+      || (i_table == TABLE_CP && int'(i_index) < CP_MAX)
+      || (i_table == TABLE_TPS && int'(i_index) < TPS_MAX)
+      || (i_table == TABLE_COEF)
+      || (i_table == TABLE_KERNEL && int'(i_index) < TBL_KERNEL_WORDS))
+  else $error("vb_regs_tables: index %0d out of range", i_index);
+`endif
+
+endmodule
