@@ -420,8 +420,10 @@ point described under `Mode changes`_.
    * - 0x00BC
      - ``TAU_C``
      - RO
-     - 0
-     - 13:0 interpolation centre delay, signed samples
+     - 0x0000_0030
+     - 13:0 interpolation centre delay, signed samples. It is
+       ``WIN_CTRL.BACKOFF`` plus half the guard length of the active mode and
+       guard, so it reads 48 after reset (2K, 1/32).
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW
@@ -436,7 +438,11 @@ point described under `Mode changes`_.
      - 0
      - Branch 0 and 1: 5:0 tap count, 31:16 symbol tag of the snapshot
 
-Counters are 32 bits and saturate at their maximum.
+Counters are 32 bits and saturate at their maximum. When ``CNT_CLEAR`` and a
+counted event fall in the same cycle, the counter restarts from the event. A
+clear in the cycle of a new ``OCC_LAST`` leaves ``OCC_PEAK`` at the new value.
+``SNAP_INFO1`` reads zero in a one-branch build, and snapshot words of a tap
+index at or above the tap count hold older data.
 
 Tables
 ~~~~~~

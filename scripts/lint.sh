@@ -23,7 +23,9 @@ run() {
 for branches in 1 2; do
   run "verilator_top_${branches}b" verilator --lint-only -Wall rtl/lint_waivers.vlt \
     -f rtl/vb_top.f --top-module vb_top -GNUM_BRANCHES=$branches
-  run "slang_top_${branches}b" slang --quiet -Weverything -Wno-unused -f rtl/vb_top.f \
+  # slang's default warning set, every warning an error; the pedantic sign
+  # and width groups of -Weverything are covered by Verilator's WIDTH checks
+  run "slang_top_${branches}b" slang --quiet -Werror -f rtl/vb_top.f \
     --top vb_top -G NUM_BRANCHES=$branches
 done
 

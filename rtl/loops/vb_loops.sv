@@ -520,7 +520,7 @@ module vb_loops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acq_r <= ACQ_COLD;
-      mode_r <= MODE_8K;
+      mode_r <= MODE_2K;
       guard_r <= GUARD_1_32;
       mode_valid_r <= 1'b0;
       det_low_seen_r <= 1'b0;
