@@ -13,6 +13,16 @@ RMS_PER_COMPONENT = 400.0
 SYMBOLS = 10
 NOISE_ONLY_SAMPLES = 40000
 
+FULL_SCALE_SAMPLES = 12000
+FULL_SCALE_RMS = 1500.0
+LINE_SHIFT = 4
+LINE_MAX = 127
+LAGS = (2048, 8192)
+
+# Reset in mid-traffic: scenario index and the sample it comes before, in symbols
+MID_RESET_SCENARIO = 3
+MID_RESET_SYMBOLS = 2
+
 # Forcing per scenario: 0 none, 1 mode and guard, 2 mode only, 3 guard only
 FORCE_NONE, FORCE_BOTH, FORCE_MODE, FORCE_GUARD = range(4)
 
@@ -88,15 +98,50 @@ def write_samples(stim, branches):
         re, im = quantize(rx)
         parts += [re, im]
     stim.write("".join(" ".join(str(v) for v in row) + "\n" for row in zip(*[p.tolist() for p in parts])))
+    return parts
+
+
+def line_sample(x):
+    """Delay-line precision: (x + 8) >>> 4, saturated to -127 .. +127."""
+    return np.clip((x + (1 << (LINE_SHIFT - 1))) >> LINE_SHIFT, -LINE_MAX, LINE_MAX)
+
+
+def write_front(front, parts, reset_at):
+    """Expected 8-bit line samples and, for lags 2048 and 8192, c_L and e_L summed over the
+    branches. A delayed sample counts as zero until L samples have entered since the restart
+    at the scenario start or since the reset at reset_at (-1 for none)."""
+    count = len(parts[0])
+    line = [line_sample(p.astype(np.int64)) for p in parts]
+    bounds = [0, count] if reset_at < 0 else [0, reset_at, count]
+    columns = list(line)
+    for lag in LAGS:
+        c_re = np.zeros(count, dtype=np.int64)
+        c_im = np.zeros(count, dtype=np.int64)
+        energy = np.zeros(count, dtype=np.int64)
+        for r_re, r_im in zip(line[0::2], line[1::2]):
+            d_re = np.zeros(count, dtype=np.int64)
+            d_im = np.zeros(count, dtype=np.int64)
+            for begin, end in zip(bounds[:-1], bounds[1:]):
+                if end - begin > lag:
+                    d_re[begin + lag : end] = r_re[begin : end - lag]
+                    d_im[begin + lag : end] = r_im[begin : end - lag]
+            c_re += r_re * d_re + r_im * d_im
+            c_im += r_im * d_re - r_re * d_im
+            energy += r_re * r_re + r_im * r_im + d_re * d_re + d_im * d_im
+        columns += [c_re, c_im, energy]
+    front.write(f"{reset_at} {count}\n")
+    row = " ".join(["%d"] * len(columns)) + "\n"
+    front.write((row * count) % tuple(np.stack(columns, axis=1).ravel().tolist()))
 
 
 def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
     outdir, seed = sys.argv[1], int(sys.argv[2])
     rng = np.random.default_rng(seed)
     cases = scenario_list(rng, gains, delays)
-    with open(os.path.join(outdir, "gisync_stim.txt"), "w") as stim:
-        stim.write(f"{len(cases) + 2} {branches}\n")
-        for case in cases:
+    with open(os.path.join(outdir, "gisync_stim.txt"), "w") as stim, \
+            open(os.path.join(outdir, "gisync_front.txt"), "w") as front:
+        stim.write(f"{len(cases) + 3} {branches}\n")
+        for index, case in enumerate(cases):
             rx, first_useful, period = build(rng, case, branches, snr_db)
             frac = case["cfo"] - np.round(case["cfo"])
             frac_units = int(np.round(frac * 65536))
@@ -108,7 +153,8 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
                 f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
                 f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
             )
-            write_samples(stim, rx)
+            parts = write_samples(stim, rx)
+            write_front(front, parts, MID_RESET_SYMBOLS * period if index == MID_RESET_SCENARIO else -1)
             print(
                 f"gen: mode {'8K' if case['mode'] else '2K'} guard 1/{GUARD_DIV[case['guard']]} "
                 f"force {case['force']} echo {case['delay']} gain {case['gain']:.2f} cfo {case['cfo']:+.3f} "
@@ -119,7 +165,7 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
         case = dict(mode=0, guard=2, force=FORCE_BOTH, delay=4, gain=0.5, cfo=0.2)
         rx, first_useful, period = build(rng, case, branches, snr_db)
         stim.write(f"{len(rx[0])} 0 0 2 1 1 0 1 {first_useful} {period} 4 0\n")
-        write_samples(stim, rx)
+        write_front(front, write_samples(stim, rx), -1)
         print(f"gen: 2K 1/8 forced to 2K 1/16, samples {len(rx[0])}")
 
         # Noise alone must never be taken for a signal
@@ -128,8 +174,21 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
             for _ in range(branches)
         ]
         stim.write(f"{NOISE_ONLY_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
-        write_samples(stim, noise)
+        write_front(front, write_samples(stim, noise), -1)
         print(f"gen: noise only, samples {NOISE_ONLY_SAMPLES}")
+
+        # Every input code once in random order, then clipped noise at full scale, so the
+        # delay-line rounding meets both saturation limits and every rounding tie
+        loud = []
+        for _ in range(branches):
+            codes = np.arange(-2048, 2048)
+            tail = FULL_SCALE_SAMPLES - len(codes)
+            re = np.concatenate([rng.permutation(codes), FULL_SCALE_RMS * rng.standard_normal(tail)])
+            im = np.concatenate([rng.permutation(codes), FULL_SCALE_RMS * rng.standard_normal(tail)])
+            loud.append(re + 1j * im)
+        stim.write(f"{FULL_SCALE_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
+        write_front(front, write_samples(stim, loud), -1)
+        print(f"gen: full-scale noise with every input code, samples {FULL_SCALE_SAMPLES}")
 
 
 if __name__ == "__main__":

@@ -7,8 +7,8 @@ module tb_gisync #(
   localparam int WATCHDOG_CYCLES = 20_000_000;
   localparam int CFO_TOL = 3277;
   localparam int DRAIN_CYCLES = 200;
-  localparam int MID_RESET_SCENARIO = 3;
-  localparam int MID_RESET_SYMBOLS = 2;
+  localparam int LINE_W = 8;
+  localparam int LOST_AT_RESET_MAX = 4;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
@@ -164,6 +164,46 @@ module tb_gisync #(
     endfunction
   endclass
 
+  // Expected delay-line samples and correlator inputs of the current scenario
+  typedef struct {
+    int line_re[NUM_BRANCHES];
+    int line_im[NUM_BRANCHES];
+    int corr_re[2];
+    int corr_im[2];
+    int energy[2];
+  } front_t;
+
+  front_t front[];
+  int front_reset_at;
+  int front_index;
+  int front_lost;
+  int resets_done;
+  int resets_planned;
+  longint line_checked;
+  longint corr_checked;
+
+  function automatic void read_front(int fd, int index, int samples);
+    int count;
+    if ($fscanf(fd, "%d %d", front_reset_at, count) != 2 || count != samples) begin
+      $fatal(1, "front model does not match scenario %0d", index);
+    end
+    front = new[count];
+    for (int n = 0; n < count; n++) begin
+      for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+        if ($fscanf(fd, "%d %d", front[n].line_re[branch], front[n].line_im[branch]) != 2) begin
+          $fatal(1, "short front model in scenario %0d", index);
+        end
+      end
+      for (int lag = 0; lag < 2; lag++) begin
+        if ($fscanf(
+                fd, "%d %d %d", front[n].corr_re[lag], front[n].corr_im[lag], front[n].energy[lag]
+            ) != 3) begin
+          $fatal(1, "short front model in scenario %0d", index);
+        end
+      end
+    end
+  endfunction
+
   sync_scenario current;
   int sample_index;
   int valid_index;
@@ -198,6 +238,55 @@ module tb_gisync #(
     end
   end
 
+  // Delay-line samples as they enter the FIFO
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_valid && current != null) begin
+      for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+        logic signed [LINE_W-1:0] line_re;
+        logic signed [LINE_W-1:0] line_im;
+        line_re = dut.push_word[branch*2*LINE_W+:LINE_W];
+        line_im = dut.push_word[branch*2*LINE_W+LINE_W+:LINE_W];
+        if (int'(line_re) != front[valid_index].line_re[branch] ||
+            int'(line_im) != front[valid_index].line_im[branch]) begin
+          $fatal(1,
+                 "scenario %0d: line sample %0d of branch %0d is (%0d, %0d), expected (%0d, %0d)",
+                 current.index, valid_index, branch, line_re, line_im,
+                 front[valid_index].line_re[branch], front[valid_index].line_im[branch]);
+        end
+      end
+      line_checked++;
+    end
+  end
+
+  // Products summed over the branches, in input order at both correlators
+  always @(posedge i_clk) begin
+    if (i_rst_n && current != null && dut.g_corr[0].u_corr.i_valid) begin
+      if (front_index >= front.size()) begin
+        $fatal(1, "scenario %0d: more correlator inputs than samples", current.index);
+      end
+      if (!dut.g_corr[1].u_corr.i_valid) $fatal(1, "correlator inputs out of step");
+      if (int'(dut.g_corr[0].u_corr.i_corr_re) != front[front_index].corr_re[0] ||
+          int'(dut.g_corr[0].u_corr.i_corr_im) != front[front_index].corr_im[0] ||
+          int'(dut.g_corr[0].u_corr.i_energy) != front[front_index].energy[0] ||
+          int'(dut.g_corr[1].u_corr.i_corr_re) != front[front_index].corr_re[1] ||
+          int'(dut.g_corr[1].u_corr.i_corr_im) != front[front_index].corr_im[1] ||
+          int'(dut.g_corr[1].u_corr.i_energy) != front[front_index].energy[1]) begin
+        $fatal(
+            1,
+            "scenario %0d: products of sample %0d are lag 2048 (%0d, %0d) %0d, lag 8192 (%0d, %0d) %0d, expected (%0d, %0d) %0d and (%0d, %0d) %0d",
+            current.index, front_index, dut.g_corr[0].u_corr.i_corr_re,
+            dut.g_corr[0].u_corr.i_corr_im, dut.g_corr[0].u_corr.i_energy,
+            dut.g_corr[1].u_corr.i_corr_re, dut.g_corr[1].u_corr.i_corr_im,
+            dut.g_corr[1].u_corr.i_energy, front[front_index].corr_re[0],
+            front[front_index].corr_im[0], front[front_index].energy[0],
+            front[front_index].corr_re[1], front[front_index].corr_im[1],
+            front[front_index].energy[1]);
+      end
+      front_index++;
+      corr_checked++;
+    end
+  end
+
   task automatic read_sample(int stim, int index);
     int re;
     int im;
@@ -211,6 +300,7 @@ module tb_gisync #(
   initial begin
     string outdir;
     int stim;
+    int front_fd;
     int scenarios;
     int header[12];
     int seed;
@@ -236,6 +326,13 @@ module tb_gisync #(
     if ($fscanf(stim, "%d %d", scenarios, branches) != 2 || branches != NUM_BRANCHES) begin
       $fatal(1, "stimulus is not for %0d branches", NUM_BRANCHES);
     end
+    front_fd = $fopen({outdir, "/gisync_front.txt"}, "r");
+    if (front_fd == 0) $fatal(1, "cannot open %s/gisync_front.txt", outdir);
+    line_checked = 0;
+    corr_checked = 0;
+    front_lost = 0;
+    resets_done = 0;
+    resets_planned = 0;
 
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
@@ -260,6 +357,9 @@ module tb_gisync #(
       scenario.echo = header[10];
       scenario.cfo = header[11];
       scenario.guard_len = (scenario.mode == MODE_8K ? 8192 : 2048) >> (5 - int'(scenario.guard));
+      read_front(front_fd, index, scenario.samples);
+      front_index = 0;
+      if (front_reset_at >= 0) resets_planned++;
 
       // Restart, with the unforced selections set wrong on purpose
       i_force_mode <= scenario.force_mode;
@@ -277,10 +377,18 @@ module tb_gisync #(
         int gap;
 
         // A reset in mid-traffic, with a sample in the first cycle after it
-        if (index == MID_RESET_SCENARIO && sample_index == MID_RESET_SYMBOLS * scenario.period) begin
+        // Samples still in the FIFO or the slot pipeline are lost in the reset
+        if (sample_index == front_reset_at) begin
           i_rst_n <= 1'b0;
           repeat (3) @(posedge i_clk);
           scenario.reset_seen();
+          if (sample_index - front_index > LOST_AT_RESET_MAX) begin
+            $fatal(1, "scenario %0d: %0d samples lost in the reset", index,
+                   sample_index - front_index);
+          end
+          front_lost += sample_index - front_index;
+          resets_done++;
+          front_index = sample_index;
           i_rst_n <= 1'b1;
           $display("scenario %0d: reset at sample %0d", index, sample_index);
         end
@@ -289,7 +397,10 @@ module tb_gisync #(
         valid_index <= sample_index;
         @(posedge i_clk);
         sample_index++;
-        if ($urandom_range(0, 49) == 0 && sample_index < scenario.samples) begin
+        // A pair never straddles the reset, which would skip it
+        if ($urandom_range(
+                0, 49
+            ) == 0 && sample_index < scenario.samples && sample_index != front_reset_at) begin
           read_sample(stim, index);
           valid_index <= sample_index;
           @(posedge i_clk);
@@ -302,9 +413,19 @@ module tb_gisync #(
         repeat (gap) @(posedge i_clk);
       end
       repeat (DRAIN_CYCLES) @(posedge i_clk);
+      if (front_index != scenario.samples) begin
+        $fatal(1, "scenario %0d: %0d of %0d samples reached the correlators", index, front_index,
+               scenario.samples);
+      end
       scenario.finish();
     end
 
+    $display(
+        "front: %0d line samples and %0d correlator inputs equal to the model, %0d lost in the reset",
+        line_checked, corr_checked, front_lost);
+    if (resets_done != resets_planned || resets_planned == 0) begin
+      $fatal(1, "%0d of %0d resets in mid-traffic applied", resets_done, resets_planned);
+    end
     $display("TEST PASSED: %0d scenarios", scenarios);
     $finish;
   end

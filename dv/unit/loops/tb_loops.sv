@@ -296,6 +296,7 @@ module tb_loops;
 
   function automatic void set_metrics(int index);
     int phase = (index + phase_base) % 4;
+    int decoy = (phase + $urandom_range(3, 1)) % 4;
     int frame = index / SYMBOLS_PER_FRAME;
     int position = index % SYMBOLS_PER_FRAME;
     bit tps_bit = frame_bits[frame%2][position];
@@ -313,9 +314,16 @@ module tb_loops;
       )) : 16'($urandom_range(
           60000, LOCK_THRESH
       ));
+      // A dead branch that is left out carries a strong wrong phase, which wins
+      // the phase pick if the sums ever take the previous symbol's branches
       for (int p = 0; p < SP_PHASES; p++) begin
-        phase_energy[b][p] <= (p == phase && !dead) ?
-            METRIC_W'($urandom_range(2_000_000, 1_500_000)) : METRIC_W'($urandom_range(900_000, 0));
+        if (p == phase && !dead) begin
+          phase_energy[b][p] <= METRIC_W'($urandom_range(2_000_000, 1_500_000));
+        end else if (dead && !quality_low && p == decoy) begin
+          phase_energy[b][p] <= METRIC_W'($urandom_range(3_500_000, 3_000_000));
+        end else begin
+          phase_energy[b][p] <= METRIC_W'($urandom_range(900_000, 0));
+        end
       end
       for (int o = 0; o < CFO_OFFSETS; o++) begin
         cfo_metric[b][o] <= (o == CFO_RANGE_MAX + residual && !dead) ? METRIC_W

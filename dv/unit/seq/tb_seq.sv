@@ -991,11 +991,13 @@ module tb_seq;
     flush_requested = 1;
     request_cycle = cycle;
     expect_abort = 1;
+    abort_seen = 0;
     @(posedge clk);
     flush <= 1'b0;
     wait_cycles(4);
     flush_requested = 0;
     expect_abort = 0;
+    if (abort_seen > 1) $fatal(1, "%0d capture aborts for one flush", abort_seen);
     windows_paused = 0;
     flushes++;
   endtask
@@ -1006,6 +1008,7 @@ module tb_seq;
     stop_requested = 1;
     request_cycle  = cycle;
     expect_abort   = 1;
+    abort_seen     = 0;
     while (!stopped) begin
       @(posedge clk);
       waited++;
@@ -1015,6 +1018,7 @@ module tb_seq;
     finish_discard();
     stop_requested = 0;
     expect_abort   = 0;
+    if (abort_seen > 1) $fatal(1, "%0d capture aborts for one stop", abort_seen);
   endtask
 
   task automatic do_start();
@@ -1129,9 +1133,14 @@ module tb_seq;
 
     // Stop with a symbol on the output
     $display("[%0d] %s", cycle, "stop with output");
+    // A capture is open too, so its abort comes long before the discard
     eq_unit.set_latency(200, 400);
-    while (!eq_unit.busy || !eq_final) @(posedge clk);
+    while (!eq_unit.busy || !eq_final || eq_unit.remaining < 20 || !ref_capturing || cap_left[0] < 20 ||
+           cap_left[1] < 20) begin
+      @(posedge clk);
+    end
     do_stop(1000);
+    if (abort_seen != 1) $fatal(1, "open window not abandoned once at the stop during an output");
     stop_present_checks++;
     eq_unit.set_latency(3, 30);
     do_start();

@@ -59,7 +59,7 @@ def main():
     rng = random.Random(seed)
     model = tm.TintModel()
     out = Writer(outdir)
-    checks = {"physical": 0, "interp": 0}
+    checks = {"physical": 0, "interp": 0, "missing": 0}
     mode_codes = {"2K": 0, "8K": 1}
     data_slots = {}
 
@@ -104,6 +104,14 @@ def main():
                                      f"{desc['tag']} by {error} LSB")
                 checks["physical"] += 1
 
+    def interp_missing(desc, est_mode):
+        # No grid value is defined for a target that is not stored, only the flag
+        if any(d is not None and d["tag"] == desc["tag"] for d in model.desc):
+            raise SystemExit(f"gen: tag {desc['tag']} is stored and cannot be a missing target")
+        out.cmds.write(f"interp_missing {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
+                       f"{mode_codes[desc['mode']]} {1 if est_mode == '1D' else 0}\n")
+        checks["missing"] += 1
+
     def set_cps(cps):
         out.cmds.write(f"cptable {len(cps)} " + " ".join(str(k) for k in cps) + "\n")
 
@@ -144,11 +152,15 @@ def main():
             data_job(mode, 0, None)
         if tag == 6:
             data_job(mode, 1, 0)
-    # Tag 12 dropped, epoch 1 with Doppler
+    # Tag 12 dropped, epoch 1 with Doppler. The dropped tag is asked for once as
+    # a target, which must set the missing flag until the next job clears it.
     pending = [9, 10, 11]
     for tag in range(13, 23):
         win += rng.choice([0, 0, 1, -1])
         stored[tag] = store(mode, tag, 1, win, moving, tag, cps)
+        if tag == 14:
+            dropped = dict(tag=12, epoch=1, phase=0, win=wins[11] % 8192, mode=mode)
+            interp_missing(dropped, "2D")
         target = pending.pop(0)
         interp(stored[target], "2D", cps)
         pending.append(tag)
@@ -193,8 +205,8 @@ def main():
     data_job(mode, 1, 0, after_reset=True)
 
     out.close()
-    print(f"gen: {checks['interp']} interpolation jobs, {checks['physical']} values checked "
-          f"against the true channel")
+    print(f"gen: {checks['interp']} interpolation jobs, {checks['missing']} with a missing target, "
+          f"{checks['physical']} values checked against the true channel")
     for name, count in sorted(model.cover.items()):
         print(f"gen: {name}: {count}")
 

@@ -128,6 +128,7 @@ module tb_tint;
   stall_policy source_stall;
   stall_policy sink_stall;
   int cycles;
+  int missing_checked = 0;
 
   // Watchdog
   always @(posedge clk) begin
@@ -139,13 +140,14 @@ module tb_tint;
 
   // Nothing is offered or accepted while in reset, from the first reset edge on
   logic rst_seen_n = 1'b1;
+  bit   missing_allowed = 1'b0;
 
   always @(posedge clk) begin
     rst_seen_n <= rst_n;
     if (!rst_n && !rst_seen_n && (pilot_ready || data_ready || grid_valid || rd_valid)) begin
       $fatal(1, "a stream handshake signal is high during reset");
     end
-    if (rst_n && target_missing) begin
+    if (rst_n && target_missing && !missing_allowed) begin
       $fatal(1, "target symbol missing from the pilot store");
     end
   end
@@ -229,11 +231,21 @@ module tb_tint;
     while (!store_idle) @(posedge clk);
   endtask
 
-  task automatic do_interp(int tag, int epoch, int phase, int win, int mode, int one_dim);
+  // A missing target has no defined grid values, so its stream is only counted
+  task automatic do_interp(int tag, int epoch, int phase, int win, int mode, int one_dim,
+                           bit missing);
     int grid, own, valid, re, im;
     int grid_count;
     int received;
     grid_count = (mode != 0) ? GRID_8K : GRID_2K;
+    // The interpolator asserts that its target is stored, so assertions are
+    // switched off for a job that asks for a missing target on purpose. Verilator
+    // ignores the scope argument, so every assertion is off during that job.
+    // The checks here are plain code and stay on.
+    if (missing) begin
+      missing_allowed = 1'b1;
+      $assertoff(0, dut.u_interp.ap_target_stored);
+    end
     start_interp <= 1'b1;
     target_desc <= make_desc(tag, epoch, phase, win, mode);
     est_mode <= (one_dim != 0) ? EST_1D : EST_2D;
@@ -244,8 +256,10 @@ module tb_tint;
       grid_ready <= sink_stall.go();
       @(negedge clk);
       if (grid_valid && grid_ready) begin
-        void'($fscanf(exp_fd, "%d %d %d %d %d", grid, own, valid, re, im));
-        scoreboard.check_grid(grid_value, grid, own, valid, re, im);
+        if (!missing) begin
+          void'($fscanf(exp_fd, "%d %d %d %d %d", grid, own, valid, re, im));
+          scoreboard.check_grid(grid_value, grid, own, valid, re, im);
+        end
         received++;
       end
       @(posedge clk);
@@ -254,6 +268,15 @@ module tb_tint;
     while (!interp_done) @(posedge clk);
     @(posedge clk);
     if (grid_valid) $fatal(1, "grid values left after the job");
+    if (target_missing !== missing) begin
+      $fatal(1, "missing flag %0b after the job for tag %0d, expected %0b", target_missing, tag,
+             missing);
+    end
+    if (missing) begin
+      missing_checked++;
+      $asserton(0, dut.u_interp.ap_target_stored);
+    end
+    missing_allowed = missing;
   endtask
 
   task automatic do_data(int mode, int write_slot, int read_slot);
@@ -353,7 +376,10 @@ module tb_tint;
         do_store(tag, epoch, phase, win, mode, count, abort_after);
       end else if (word == "interp") begin
         void'($fscanf(cmd_fd, "%d %d %d %d %d %d", tag, epoch, phase, win, mode, one_dim));
-        do_interp(tag, epoch, phase, win, mode, one_dim);
+        do_interp(tag, epoch, phase, win, mode, one_dim, 1'b0);
+      end else if (word == "interp_missing") begin
+        void'($fscanf(cmd_fd, "%d %d %d %d %d %d", tag, epoch, phase, win, mode, one_dim));
+        do_interp(tag, epoch, phase, win, mode, one_dim, 1'b1);
       end else if (word == "data") begin
         void'($fscanf(cmd_fd, "%d %d %d", mode, wslot, rslot));
         do_data(mode, wslot, rslot);
@@ -369,7 +395,7 @@ module tb_tint;
         $fatal(1, "unknown command '%s'", word);
       end
     end
-    if (scoreboard.grid_checked == 0 || scoreboard.data_checked == 0) begin
+    if (scoreboard.grid_checked == 0 || scoreboard.data_checked == 0 || missing_checked == 0) begin
       $fatal(1, "nothing was checked");
     end
     $display("checked %0d grid values and %0d data carriers in %0d commands, %0d cycles",
