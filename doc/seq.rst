@@ -180,11 +180,11 @@ Client port ownership
 
 Each branch's transform memory has one client port. ``vb_seq`` registers the
 owner of each step at issue and clears it when the step ends, and
-``vb_seq_tm_mux`` forwards the owner's request through one register
-(AND-OR select of the owners, so the valid bit of a non-owner never passes).
-A client therefore sees its read data ``TM_RD_LAT + 1`` cycles after its
-request, and should rely on the valid bit of the response, which goes to
-every client of the branch unchanged. In ``EQ_FIRST`` both ``vb_eq`` and
+``vb_seq_tm_mux`` forwards the owner's request in the same cycle (AND-OR
+select of the owners, so the valid bit of a non-owner never passes). A client
+therefore sees its read data exactly ``TM_RD_LAT`` cycles after its request.
+The response goes to every client of the branch unchanged, so a client must
+ignore responses outside its own jobs. In ``EQ_FIRST`` both ``vb_eq`` and
 ``vb_dd`` own the port. They must not request in the same cycle. Two
 assertions catch a request outside the owner's step and two requests in one
 cycle.
@@ -366,7 +366,7 @@ the run. An independent model in the testbench, written from this document,
 predicts every grant, drop, ignored window, released half, step, mask,
 transform source set, data slot, output descriptor, shadow copy and occupancy
 value, and the testbench compares the requests at each ``vb_fft`` port with
-the owner's request of the cycle before. The run covers about 400 output
+the owner's request of the same cycle. The run covers about 400 output
 symbols and 20 to 35 drops, a flush in mid-symbol, a flush during a
 3,000-cycle tap job with windows arriving while it drains, a stop with a symbol
 on the output, a stop with the signal gone and a window open (stopped within

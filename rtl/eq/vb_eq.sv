@@ -120,6 +120,7 @@ module vb_eq
   logic           [ HBUF_COUNT_W-1:0]                     hbuf_count;
   logic                                                   hbuf_empty;
   logic           [       HBUF_W-1:0]                     hbuf_push_data;
+  logic                                                   rsp_own;
   logic           [       HBUF_W-1:0]                     hbuf_head;
   logic                                                   fetch;
   logic                                                   hbuf_pop;
@@ -296,6 +297,10 @@ module vb_eq
     end
   end
 
+  // The response port is shared with the other clients of the branch, and
+  // only responses to our own requests in flight are taken
+  assign rsp_own = i_tm_rsp[0].valid && (outstanding_r != '0);
+
   always_comb begin
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
       hbuf_push_data[branch*4*CPLX18_W+:4*CPLX18_W] = i_tm_rsp[branch].rdata;
@@ -308,7 +313,7 @@ module vb_eq
   ) u_hbuf (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_tm_rsp[0].valid),
+      .i_push (rsp_own),
       .i_data (hbuf_push_data),
       .i_pop  (hbuf_pop),
       .o_data (hbuf_head),
@@ -459,7 +464,7 @@ module vb_eq
       done_r        <= done_nxt;
       group_r       <= group_nxt;
       groups_left_r <= groups_left_nxt;
-      outstanding_r <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(i_tm_rsp[0].valid);
+      outstanding_r <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(rsp_own);
       in_flight_r   <= in_flight_nxt;
       enter_r       <= enter;
       if (map_start) begin
@@ -546,7 +551,7 @@ module vb_eq
 
   ap_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tm_rsp[0].valid |-> (outstanding_r != '0))
+    o_busy && i_tm_rsp[0].valid |-> (outstanding_r != '0))
   else $error("vb_eq: transform-memory response without a request");
 
   ap_rsp_together :

@@ -1,4 +1,4 @@
-// Transform-memory client mux of one branch, registered, owner chosen per step
+// Transform-memory client mux of one branch, owner chosen per step
 module vb_seq_tm_mux
   import vb_pkg::*;
 #(
@@ -11,36 +11,17 @@ module vb_seq_tm_mux
     output tm_req_t                   o_tm_req
 );
 
-  tm_req_t req_nxt;
-  tm_req_t req_r;
-
-  // AND-OR select of the owning clients
+  // AND-OR select of the owning clients. Client requests leave registers, and
+  // the select is two gate levels, so the mux adds no cycle and every client
+  // sees read data exactly TM_RD_LAT cycles after its request.
   always_comb begin
-    req_nxt = '0;
+    o_tm_req = '0;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       if (i_owner[client]) begin
-        req_nxt = req_nxt | i_client_req[client];
+        o_tm_req = o_tm_req | i_client_req[client];
       end
     end
   end
-
-  // Only the valid bit is reset; the payload follows it
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_r.valid <= 1'b0;
-    end else begin
-      req_r.valid <= req_nxt.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    req_r.write <= req_nxt.write;
-    req_r.set   <= req_nxt.set;
-    req_r.group <= req_nxt.group;
-    req_r.wdata <= req_nxt.wdata;
-  end
-
-  assign o_tm_req = req_r;
 
   // Checks
 `ifndef SYNTHESIS

@@ -723,13 +723,13 @@ module tb_seq;
     if (!rst_n) begin
       ref_reset();
     end else begin
-      // Last cycle's owner request appears now
+      // The owner's request appears in the same cycle
       for (int b = 0; b < NB; b++) begin
+        exp_req[b] = pilot_req[b] | fint_req[b] | tapest_req[b] | dd_req[b] | eq_req[b];
         if (fft_req[b].valid !== exp_req[b].valid ||
             (exp_req[b].valid && fft_req[b] !== exp_req[b])) begin
           $fatal(1, "branch %0d transform-memory request mismatch at cycle %0d", b, cycle);
         end
-        exp_req[b] = pilot_req[b] | fint_req[b] | tapest_req[b] | dd_req[b] | eq_req[b];
       end
 
       // Occupancy of the symbol that ended last cycle
