@@ -27,16 +27,31 @@ def write_package(path, name, body):
 
 def main():
     outdir = sys.argv[1] if len(sys.argv) > 1 else "rtl/front"
+    # The table is split into four segments of 256 entries so that synthesis
+    # sees ROMs of at most 4,096 bits, the largest the flow keeps as arrays
+    segment = 256
+    segments = (1 << SIN_INDEX_W) // segment
+    table = sin_table()
     sin_body = [
         f"  localparam int SIN_INDEX_W = {SIN_INDEX_W};",
         f"  localparam int SIN_MAG_W = {SIN_MAG_W};",
         "",
+    ]
+    for part in range(segments):
+        sin_body += [
+            f"  function automatic logic [SIN_MAG_W-1:0] sin_segment_{part}(input logic [7:0] offset);",
+            "    case (offset)",
+        ]
+        for i in range(segment):
+            sin_body.append(f"      8'd{i}: return {SIN_MAG_W}'d{table[part * segment + i]};")
+        sin_body += ["      default: return '0;", "    endcase", "  endfunction", ""]
+    sin_body += [
         "  // round((2^15 - 1) * sin(pi/2 * (index + 0.5) / 1024))",
         "  function automatic logic [SIN_MAG_W-1:0] sin_quarter(input logic [SIN_INDEX_W-1:0] index);",
-        "    case (index)",
+        "    case (index[SIN_INDEX_W-1-:2])",
     ]
-    for i, value in enumerate(sin_table()):
-        sin_body.append(f"      {SIN_INDEX_W}'d{i}: return {SIN_MAG_W}'d{value};")
+    for part in range(segments):
+        sin_body.append(f"      2'd{part}: return sin_segment_{part}(index[7:0]);")
     sin_body += ["      default: return '0;", "    endcase", "  endfunction"]
     atan = atan_table()
     atan_body = [
