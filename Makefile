@@ -25,7 +25,7 @@ KNOWN_FAIL :=
 
 TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: all lint elab test test-list synth pnr formal model mutants coverage sqnr clean
+.PHONY: all lint elab test test-list long synth pnr formal model mutants sqnr clean
 all: lint test elab
 
 lint:
@@ -57,6 +57,12 @@ formal:
 
 sqnr:
 	@bash scripts/run_test.sh fft_sqnr $(BUILD)/tests/fft_sqnr $(SEED)
+
+# Top-level runs too long for CI (8K acquisition and occupancy)
+long:
+	@status=0; for t in $(TOP_LONG_TESTS); do \
+	  bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
+	done; exit $$status
 
 synth:
 	@bash syn/run.sh synth $(BUILD)/syn
