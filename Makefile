@@ -61,7 +61,7 @@ sqnr:
 # Top-level runs too long for CI (8K acquisition and occupancy)
 long:
 	@status=0; for t in $(TOP_LONG_TESTS); do \
-	  bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
+	  VB_TEST_TIMEOUT=3600 bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
 	done; exit $$status
 
 synth:

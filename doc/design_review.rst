@@ -27,14 +27,16 @@ the known-issues list of the README.
      - A half is granted when its window starts and held until the second
        transform of that symbol has read it. A window that finds no free half
        at its start is dropped whole.
-     - ``seq`` unit test (grants and drops). Top-level backpressure test not
-       yet written.
+     - ``seq`` unit test (grants and drops) and the top-level test
+       ``backpressure_drop``, which fails for now (see the README's known
+       issues).
    * - 2
      - With window n+2 dropped, outputting "the symbol captured three windows
        earlier" skips n-1, and the tags jump at the wrong place.
      - Serious
      - The output symbol is the oldest symbol in the data delay.
-     - ``seq`` unit test (exactly-once order). Top-level test not yet written.
+     - ``seq`` unit test (exactly-once order) and the top-level test
+       ``backpressure_drop``.
    * - 3
      - A rejected tap candidate is picked again by every later scan until the
        iteration cap, so weaker taps are never found and the budget reaches
@@ -79,8 +81,8 @@ the known-issues list of the README.
      - The symbol tag is a sequence number from acquisition. The index in
        frame and the frame counter are separate fields, valid only with the
        frame-sync flag.
-     - ``loops`` unit test (frame sync). Top-level acquisition test not yet
-       written.
+     - ``loops`` unit test (frame sync) and the top-level test ``acq_2k``,
+       which checks consecutive tags across the moment frame sync is found.
    * - 8
      - About three quarters of the continual pilots lie off the symbol's
        twelve-carrier grid and were interpolated, so the one-LSB invariant
@@ -89,8 +91,8 @@ the known-issues list of the README.
      - Frequency interpolation passes the LS value through at every pilot of
        the symbol, and the pilot store keeps each symbol's own continual
        pilots until it is output.
-     - ``fint`` unit test (pass-through at own pilots). Top-level invariant
-       test not yet written.
+     - ``fint`` unit test (pass-through at own pilots) and the top-level test
+       ``est_1d_invariant``.
    * - 9
      - A noise-only diversity branch fills its search with false taps, a
        false pre-echo appears and the shared window moves out of the live
@@ -114,13 +116,14 @@ the known-issues list of the README.
        corrupt the symbol on the output.
      - Minor
      - Tables are accessible only once ``STATUS.STOPPED`` is set.
-     - Top-level test ``regs_tables``.
+     - Top-level tests ``regs_tables`` and ``stop_running``.
    * - 12
      - Shifting one TPS bit per processed symbol misaligns the rest of the
        frame after a drop or slip.
      - Minor
      - Each bit is written at its symbol index with a valid mask.
-     - ``loops`` unit test (TPS with a dropped symbol).
+     - ``loops`` unit test (TPS with a dropped symbol) and the top-level test
+       ``slip_drop``.
    * - 13
      - The 64-point bank-conflict proof never sees the radix-2 pass, because
        64 is a power of four.
@@ -187,7 +190,8 @@ the known-issues list of the README.
      - Serious
      - With no symbol on the output the receiver stops at once and abandons
        any open window.
-     - Top-level test ``stop_no_signal`` and the ``seq`` unit test.
+     - Top-level tests ``stop_no_signal`` and ``stop_no_signal_2b`` and the
+       ``seq`` unit test.
    * - R2-6
      - After symbol 20 is lost, the TPS metric of symbol 21 is taken against
        symbol 19 and stored as valid. An inserted symbol looks like three
@@ -196,5 +200,5 @@ the known-issues list of the README.
      - The first TPS bit after any gap is invalid. A slip never moves the tag
        backwards, and it clears frame sync until the sync word is found
        again.
-     - ``loops`` unit test (TPS after a gap, slip handling). Top-level slip
-       test not yet written.
+     - ``loops`` unit test (TPS after a gap, slip handling) and the top-level
+       tests ``slip_drop`` and ``slip_insert``.

@@ -4,4 +4,4 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   acq_2k acq_2k_g32 est_1d_invariant stop_running backpressure_drop slip_drop slip_insert
 
 # Longer than a CI test should be, run on their own
-TOP_LONG_TESTS := acq_8k
+TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps

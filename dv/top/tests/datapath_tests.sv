@@ -7,6 +7,7 @@ class acq_test extends vb_datapath_test;
 
   function new(vb_env env, fft_mode_e mode, guard_e guard, bit est_1d);
     super.new(env);
+    salt = 2 * int'(guard) + int'(est_1d);
     this.mode = mode;
     this.guard = guard;
     this.est_1d = est_1d;
@@ -40,12 +41,9 @@ class acq_test extends vb_datapath_test;
   virtual task body();
     logic [31:0] status;
     int drops;
-    string what = $sformatf(
-        "acq %s 1/%0d%s",
-        mode == MODE_8K ? "8K" : "2K",
-        32 >> guard,
-        est_1d ? " one-dimensional" : ""
-    );
+    string what = (mode == MODE_8K) ? "acq 8K" : "acq 2K";
+    what = {what, $sformatf(" 1/%0d", 32 >> guard)};
+    if (est_1d) what = {what, " one-dimensional"};
     acquire();
 
     // The copied estimation mode stays at its reset value until the first output symbol
@@ -80,41 +78,51 @@ class acq_test extends vb_datapath_test;
 endclass
 
 // Output backpressure across window starts while both sample-buffer halves
-// are owned, once frame sync is established, then on to the next latched TPS
-// frame, which must show the dropped symbols as invalid bits
+// are owned. The long form holds the output once frame sync is established
+// and runs on to the next latched TPS frame, which must show the dropped
+// symbols and the symbol after them as invalid bits.
 class backpressure_drop_test extends vb_datapath_test;
   int outputs_wanted;
-  bit want_tps = 1'b0;
+  bit with_tps;
 
-  function new(vb_env env);
+  function new(vb_env env, bit with_tps);
     super.new(env);
+    this.with_tps = with_tps;
+    salt = 3;
     first_symbol = 48;
-    signal_symbols = 100;
+    signal_symbols = with_tps ? 100 : 36;
     cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));
   endfunction
 
   virtual function bit enough();
-    if (want_tps) return tps_bits.size() > 0 && board.items.size() >= outputs_wanted;
+    if (with_tps && tps_bits.size() == 0) return 1'b0;
     return board.items.size() >= outputs_wanted;
   endfunction
 
-  task wait_sync();
-    bit synced = 1'b0;
-    while (!synced) begin
-      if (!signal_left()) $fatal(1, "backpressure_drop: frame sync never found");
+  task wait_outputs(int count, bit synced, string what);
+    bit found = 1'b0;
+    while (!found) begin
+      if (!signal_left()) begin
+        report_state(what);
+        if (synced) $fatal(1, "%s: signal ran out before frame sync was found", what);
+        $fatal(1, "%s: signal ran out before %0d symbols were out", what, count);
+      end
       env.cycles(poll_cycles);
       poll();
-      foreach (board.items[i]) if (board.items[i].user[16]) synced = 1'b1;
+      found = board.items.size() >= count;
+      if (synced) begin
+        found = 1'b0;
+        foreach (board.items[i]) if (board.items[i].user[16]) found = 1'b1;
+      end
     end
   endtask
 
   virtual task body();
     int drops;
-    int held_at;
     logic [31:0] value;
-    string what = "backpressure_drop";
+    string what = with_tps ? "backpressure_drop_tps" : "backpressure_drop";
     acquire();
-    wait_sync();
+    wait_outputs(4, with_tps, what);
 
     // Hold the output for four symbol periods
     env.monitor.ready_percent = 0;
@@ -126,9 +134,7 @@ class backpressure_drop_test extends vb_datapath_test;
     $display("%s: %0d windows dropped while the output was held", what, value);
     env.monitor.ready_percent = 70;
 
-    held_at = board.items.size();
-    outputs_wanted = held_at + 4;
-    want_tps = 1'b1;
+    outputs_wanted = board.items.size() + 6;
     run_until_enough(what);
     settle();
 
@@ -136,51 +142,62 @@ class backpressure_drop_test extends vb_datapath_test;
     if (drops == 0) $fatal(1, "%s: no window dropped, the drop path was not reached", what);
     if (!irq_seen[IRQ_SYM_DROP]) $fatal(1, "%s: IRQ_STATUS.SYM_DROP never seen", what);
     check_outputs(drops, what);
-    if (tps_bits.size() == 0) $fatal(1, "%s: no TPS frame latched after the drop", what);
-    check_tps(what);
+    if (with_tps) begin
+      if (tps_bits.size() == 0) $fatal(1, "%s: no TPS frame latched after the drop", what);
+      check_tps(what);
+    end
     env.finish();
   endtask
 endclass
 
-// One sent symbol lost or repeated upstream in tracking
+// One sent symbol lost or repeated upstream in tracking. The long form runs
+// on until frame sync is found again and a TPS frame is latched.
 class slip_test extends vb_datapath_test;
-  int outputs_after;
+  localparam int SLIP_AT = 16;
+  int outputs_wanted;
+  bit with_tps;
 
-  function new(vb_env env, bit insert);
+  function new(vb_env env, bit insert, bit with_tps);
     super.new(env);
-    first_symbol   = 48;
-    signal_symbols = 100;
+    this.with_tps = with_tps;
+    salt = insert ? 5 : 4;
+    first_symbol = 48;
+    signal_symbols = with_tps ? 100 : 36;
 
     // Symbol 16 of the run is well into tracking, and frame 1 (from symbol 20)
     // still gives frame sync and a latched frame after the slip
-    if (insert) repeated.push_back(16);
-    else dropped.push_back(16);
+    if (insert) repeated.push_back(SLIP_AT);
+    else dropped.push_back(SLIP_AT);
     cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));
   endfunction
 
+  // Six symbols after the slip are out
   virtual function bit enough();
-    return tps_bits.size() > 0 && board.items.size() >= outputs_after;
+    if (with_tps && tps_bits.size() == 0) return 1'b0;
+    analyse();
+    foreach (out_record[i])
+    if (out_record[i] >= SLIP_AT + 6) return board.items.size() >= outputs_wanted;
+    return 1'b0;
   endfunction
 
   virtual task body();
     int drops;
     string what = repeated.size() > 0 ? "slip_insert" : "slip_drop";
+    if (with_tps) what = {what, "_tps"};
     acquire();
-    outputs_after = 0;
-    while (tps_bits.size() == 0) begin
-      if (!signal_left()) $fatal(1, "%s: no TPS frame latched after the slip", what);
-      env.cycles(poll_cycles);
-      poll();
-    end
-    outputs_after = board.items.size() + 4;
+    outputs_wanted = 0;
+    run_until_enough(what);
+    outputs_wanted = board.items.size() + 4;
     run_until_enough(what);
     settle();
 
     check_counters(1, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     check_outputs(0, what);
-    if (!sync_seen) $fatal(1, "%s: frame sync not found again after the slip", what);
-    check_tps(what);
+    if (with_tps) begin
+      if (!sync_seen) $fatal(1, "%s: frame sync not found again after the slip", what);
+      check_tps(what);
+    end
     env.finish();
   endtask
 endclass
@@ -192,6 +209,7 @@ class stop_running_test extends vb_datapath_test;
 
   function new(vb_env env);
     super.new(env);
+    salt = 7;
     first_symbol = 48;
     signal_symbols = 48;
     cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));

@@ -25,7 +25,10 @@ class vb_datapath_test extends vb_test;
   // Receiver and its surroundings
   bit est_1d = 1'b0;
   int rate_num = 1;
-  int rate_den = 16;
+  int rate_den = 10;
+
+  // Each test draws its own channel from the common seed
+  int salt = 0;
   int poll_cycles = 2000;
 
   vb_tx tx;
@@ -47,6 +50,10 @@ class vb_datapath_test extends vb_test;
   longint lock_accepted = -1;
   int open_carriers = 0;
   logic [31:0] irq_seen = '0;
+  logic [31:0] last_status = '0;
+
+  // Set by check_outputs when an output symbol without frame sync is followed by one with it
+  bit sync_seen = 1'b0;
 
   // Latched TPS frames
   logic [SYMBOLS_PER_FRAME-1:0] tps_bits[$];
@@ -87,6 +94,7 @@ class vb_datapath_test extends vb_test;
     tx.configure();
     period_samples = tx.fft_size + tx.guard_length;
 
+    repeat (salt) void'($urandom());
     channel = new();
     channel.fft_size = tx.fft_size;
     channel.max_delay = (tx.guard_length / 4 > 2) ? tx.guard_length / 4 : 2;
@@ -195,10 +203,16 @@ class vb_datapath_test extends vb_test;
     foreach (tps[n]) env.write(TBL_TPS_BASE + 16'(4 * n), 32'(tps[n]));
     for (int row = 0; row < TBL_COEF_WORDS / 4; row++) begin
       lagrange_row(row, coef);
-      for (int t = 0; t < 4; t++)
-      env.write(TBL_COEF_BASE + 16'(4 * (4 * row + t)), 32'(unsigned'(coef[t])));
+      for (int t = 0; t < 4; t++) begin
+        env.write(TBL_COEF_BASE + 16'(4 * (4 * row + t)), 32'(unsigned'(coef[t])));
+      end
     end
-    env.expect_reg(TBL_COEF_BASE + 16'(4 * 17), 32'(16'(-809)), "inverse coefficient of row 4");
+
+    // Row 4 as given in the frequency-interpolation chapter
+    lagrange_row(4, coef);
+    if (coef[0] != -1011 || coef[1] != 12136 || coef[2] != 6068 || coef[3] != -809)
+      $fatal(1, "row 4 computed as %0d %0d %0d %0d", coef[0], coef[1], coef[2], coef[3]);
+    env.expect_reg(TBL_COEF_BASE + 16'(4 * 19), {16'h0, 16'(-809)}, "last tap of row 4");
 
     env.write(REG_TABLE_SIZE, {9'b0, 7'(tps.size()), 8'b0, 8'(continual.size())});
     env.write(REG_SCALE, 32'(ref_scale) & 32'h3F);
@@ -226,6 +240,8 @@ class vb_datapath_test extends vb_test;
   endtask
 
   task start_signal();
+    if ($value$plusargs("rate_den=%d", rate_den))
+      $display("input rate 1/%0d from the command line", rate_den);
     env.ddc.source = SRC_QUEUE;
     env.ddc.queue_repeat = 1'b0;
     env.ddc.set_rate(rate_num, rate_den);
@@ -250,14 +266,11 @@ class vb_datapath_test extends vb_test;
 
   task run_until_enough(string what);
     while (!enough()) begin
-      if (!signal_left())
-        $fatal(
-            1,
-            "%s: the signal ran out with %0d symbols out (%0d input symbols sent)",
-            what,
-            board.items.size(),
-            env.ddc.produced / period_samples
-        );
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out with %0d symbols out (%0d input symbols sent)", what,
+               board.items.size(), env.ddc.produced / period_samples);
+      end
       env.cycles(poll_cycles);
       poll();
     end
@@ -275,8 +288,34 @@ class vb_datapath_test extends vb_test;
     poll();
   endtask
 
+  // Status and counters for the log of a failing run
+  task report_state(string what);
+    logic [31:0] value[6];
+    env.read(REG_STATUS, value[0]);
+    env.read(REG_CNT_SYMBOLS, value[1]);
+    env.read(REG_CNT_DROP, value[2]);
+    env.read(REG_CNT_SLIP, value[3]);
+    env.read(REG_OCC_LAST, value[4]);
+    env.read(REG_OCC_PEAK, value[5]);
+    $display(
+        "%s: STATUS 0x%08h, CNT_SYMBOLS %0d, CNT_DROP %0d, CNT_SLIP %0d, OCC_LAST %0d, OCC_PEAK %0d, %0d carriers of an open symbol",
+        what, value[0], value[1], value[2], value[3], value[4], value[5], open_carriers);
+  endtask
+
   task poll();
     logic [31:0] irq;
+    logic [31:0] status;
+    env.read(REG_STATUS, status);
+    if (status[11:9] != last_status[11:9] || status[1] != last_status[1] || status[6] != last_status[6])
+      $display(
+          "status: cycle %0d, %0d samples in, acquisition state %0d, lock %0d, frame sync %0d",
+          env.vif.cycle,
+          env.ddc.accepted,
+          status[11:9],
+          status[1],
+          status[6]
+      );
+    last_status = status;
     env.read(REG_IRQ_STATUS, irq);
     irq_seen |= irq;
     if (irq[IRQ_TPS_READY]) begin
@@ -324,6 +363,39 @@ class vb_datapath_test extends vb_test;
     return 10.0 * $log10(signal_power / error_power);
   endfunction
 
+  // Complex gain that best maps the sent points onto the output, and the MER
+  // left after it, printed to tell a scale or phase error from wrong data
+  function void fitted_gain(vb_sym_item item, int s, output real gain, output real degrees,
+                            output real mer);
+    vb_symbol_truth truth = source.truth[s];
+    real cross_re = 0.0;
+    real cross_im = 0.0;
+    real power = 0.0;
+    real total = 0.0;
+    real got_i;
+    real got_q;
+    real want_i;
+    real want_q;
+    gain = 0.0;
+    degrees = 0.0;
+    mer = -100.0;
+    if (truth.level_i.size() != item.carriers.size()) return;
+    foreach (item.carriers[c]) begin
+      got_i  = real'(int'($signed(item.carriers[c][11:0])));
+      got_q  = real'(int'($signed(item.carriers[c][23:12])));
+      want_i = OUT_UNIT * real'(truth.level_i[c]) / tx.divisor;
+      want_q = OUT_UNIT * real'(truth.level_q[c]) / tx.divisor;
+      cross_re += got_i * want_i + got_q * want_q;
+      cross_im += got_q * want_i - got_i * want_q;
+      power += want_i * want_i + want_q * want_q;
+      total += got_i * got_i + got_q * got_q;
+    end
+    gain = $sqrt(cross_re * cross_re + cross_im * cross_im) / power;
+    degrees = $atan2(cross_im, cross_re) * 180.0 / PI;
+    if (total - gain * gain * power > 0.0)
+      mer = 10.0 * $log10(gain * gain * power / (total - gain * gain * power));
+  endfunction
+
   // Finds the transmitted record of every new output symbol. The first
   // symbol of a segment is searched over the whole signal, later ones from the
   // record before on (a record sent twice matches twice).
@@ -336,6 +408,9 @@ class vb_datapath_test extends vb_test;
       int best = -1;
       real best_mer = -1000.0;
       real mer;
+      real gain = 0.0;
+      real degrees = 0.0;
+      real fitted = -100.0;
       for (int s = low; s <= high && s < source.truth.size(); s++) begin
         if (source.truth[s].copies == 0) continue;
         mer = data_mer(item, s);
@@ -346,9 +421,11 @@ class vb_datapath_test extends vb_test;
       end
       out_record.push_back(best);
       out_mer.push_back(best_mer);
-      $display("out: %s, cycle %0d, matches sent symbol %0d (in frame %0d) at %.2f dB",
-               item.describe(), board.item_cycle[analysed], best,
-               best >= 0 ? source.truth[best].symbol_in_frame : -1, best_mer);
+      if (best >= 0) fitted_gain(item, best, gain, degrees, fitted);
+      $display(
+          "out: %s, cycle %0d, matches sent symbol %0d (in frame %0d) at %.2f dB, best gain %.3f at %.1f degrees leaves %.2f dB",
+          item.describe(), board.item_cycle[analysed], best,
+          best >= 0 ? source.truth[best].symbol_in_frame : -1, best_mer, gain, degrees, fitted);
       analysed++;
     end
   endfunction
@@ -482,8 +559,6 @@ class vb_datapath_test extends vb_test;
     sync_seen = sync_rise;
   endtask
 
-  bit sync_seen = 1'b0;
-
   // Output record of sent absolute symbol index, -1 if it never left
   function bit left(int index);
     foreach (out_record[i]) if (source.truth[out_record[i]].index == index) return 1'b1;
@@ -594,7 +669,11 @@ class vb_datapath_test extends vb_test;
   task acquire();
     build_signal();
     check_comparison();
-    cold_start();
+
+    // Reset values are the register tests' job, so one known register is enough here
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
     start_watch();
     enable(ctrl_value());

@@ -68,15 +68,27 @@ package vb_top_test_pkg;
         return acq;
       end
       "backpressure_drop": begin
-        backpressure_drop = new(env);
+        backpressure_drop = new(env, 1'b0);
+        return backpressure_drop;
+      end
+      "backpressure_drop_tps": begin
+        backpressure_drop = new(env, 1'b1);
         return backpressure_drop;
       end
       "slip_drop": begin
-        slip = new(env, 1'b0);
+        slip = new(env, 1'b0, 1'b0);
         return slip;
       end
       "slip_insert": begin
-        slip = new(env, 1'b1);
+        slip = new(env, 1'b1, 1'b0);
+        return slip;
+      end
+      "slip_drop_tps": begin
+        slip = new(env, 1'b0, 1'b1);
+        return slip;
+      end
+      "slip_insert_tps": begin
+        slip = new(env, 1'b1, 1'b1);
         return slip;
       end
       "stop_running": begin
