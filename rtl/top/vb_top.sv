@@ -153,6 +153,8 @@ module vb_top
   logic loops_frame_sync;
   vb_loops_pkg::acq_state_e acq_state;
   logic [NUM_BRANCHES-1:0] branch_ok;
+  logic [SYM_IN_FRAME_W-1:0] frame_index;
+  logic [FRAME_CNT_W-1:0] frame_count;
   logic [FFT_LOG2_MAX-1:0] win_offset;
   logic lock_loss;
   logic slip;
@@ -361,9 +363,6 @@ module vb_top
   assign o_pready = i_rst_n && regs_pready;
 
   // Frame position of the last measured symbol, zero without frame sync
-  logic [SYM_IN_FRAME_W-1:0] frame_index;
-  logic [FRAME_CNT_W-1:0] frame_count;
-
   assign frame_index = loops_frame_sync ? loops_meas_desc.sym_in_frame : '0;
   assign frame_count = loops_frame_sync ? loops_meas_desc.frame_cnt : '0;
 
