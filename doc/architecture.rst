@@ -168,6 +168,19 @@ it. For example, in 8K with τc = 1,024, an echo at 2,000 samples reaches the
 filter at 976, well inside the ±1,365 samples that the third-carrier grid
 passes.
 
+Cubic interpolation attenuates a path far from τc: in 8K at 1,024 samples
+from the centre, the two carriers between grid points keep an in-phase gain of
+only 0.62, and a tap found in the impulse response is 0.75 of the true one.
+When the tap estimator writes the two-dimensional tap vector, it therefore
+divides each tap by the interpolator's gain at the tap's distance from τc,
+from a small table loaded with the coefficient sets, and MER is checked against
+the true channel as well as against the float model.
+
+On the third-carrier grid a pre-echo at τ cannot be told from a late echo at
+τ + N/3. Where a committed tap's alias also fits the guard span, one symbol is
+equalized with each delay and the delay with the smaller decision error places
+the window.
+
 Stored pilots and data keep the timing of their own window. A window move of
 d samples rotates carrier bin k by 2πkd/N, and only the pilot store corrects
 for it, when it rotates each stored pilot into the timing of the symbol it is

@@ -152,7 +152,8 @@ the known-issues list of the README.
      - Each committed tap is divided by the interpolator's gain at its
        distance from the centre delay, from a small table loaded with the
        coefficient sets. MER is also checked against the true channel.
-     - Not covered yet: needs the tap estimator. The rule is in the test plan.
+     - Not covered yet: needs the tap estimator. The rule is in the
+       architecture's Estimation section.
    * - R2-2
      - The rotation that centres the interpolator had the wrong sign. With
        the FFT convention a path at delay τ gives e^(-j2πkτ/N), so rotating by
@@ -171,7 +172,8 @@ the known-issues list of the README.
      - Where a tap's alias also fits the guard span, one symbol is equalized
        with each delay and the one with the smaller decision error places the
        window.
-     - Not covered yet: needs the tap estimator. The case is in the test plan.
+     - Not covered yet: needs the tap estimator. The rule is in the
+       architecture's Estimation section.
    * - R2-4
      - When a search commits no tap, the estimate to be kept (H_interp or H1)
        has already been overwritten by the IFFT passes, so the output symbol
@@ -181,8 +183,8 @@ the known-issues list of the README.
        the skipped FFT: frequency interpolation runs again for H_interp, and
        the first pass's tap list, kept until the output step, is transformed
        again for H1.
-     - Not covered yet: needs the tap estimator. The rule is in the
-       specification.
+     - ``seq`` unit test for the re-interpolation steps. The tap estimator,
+       which must keep its previous tap list, is not built yet.
    * - R2-5
      - With no signal or no input there is no symbol boundary, so a stop
        requested by clearing the enable bit never completes and every table

@@ -98,9 +98,14 @@ case $cmd in
     rm -rf "$copy"
     mkdir -p "$copy"
     cp -r "$root"/rtl "$root"/dv "$root"/scripts "$root"/Makefile "$copy"/
+    # A line that moved is found again by its text, when that text is unique
     if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-      echo "GONE $id $file:$line"
-      exit 0
+      matches=$(grep -nxF -- "$old" "$copy/$file" | cut -d: -f1)
+      if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+        echo "GONE $id $file:$line"
+        exit 0
+      fi
+      line=$matches
     fi
     OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys
