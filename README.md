@@ -32,8 +32,10 @@ wired into `vb_top`: resampler and derotator, guard-interval synchronizer, FFT,
 pilot measurement and extraction, pilot store with time interpolation, cubic
 frequency interpolation, equalizer with combining, sequencer, loops and the
 register file. The register map, reset behaviour, stop and input pacing pass
-at the top level in both builds. The receiver does not yet demodulate a DVB-T
-signal end to end at the top level (see the known issues). The tap estimator
+at the top level in both builds. At the top level the receiver takes a DVB-T
+signal from cold through acquisition, lock and frame sync and sends every data
+carrier of every symbol with consecutive tags, but the equalized carriers do
+not yet reach the tests' MER bound (see the known issues). The tap estimator
 and the decision-directed pass are not built, so the estimate is the
 interpolated one, and a non-zero tap cap only costs an extra inverse transform
 and interpolation per symbol.
