@@ -3,7 +3,7 @@ rtl/common/vb_ram_sp.sv
 rtl/pilot/vb_pilot_pkg.sv
 rtl/pilot/vb_pilot_trig_pkg.sv
 rtl/pilot/vb_cmap.sv
-rtl/pilot/vb_pilot_fifo.sv
+rtl/common/vb_fifo.sv
 rtl/pilot/vb_pilot_norm.sv
 rtl/pilot/vb_pilot_mult.sv
 rtl/pilot/vb_pilot_rot.sv

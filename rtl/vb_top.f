@@ -1,6 +1,7 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_ram_sp.sv
 rtl/common/vb_ram_1r1w.sv
+rtl/common/vb_fifo.sv
 rtl/front/vb_sin_table_pkg.sv
 rtl/front/vb_atan_table_pkg.sv
 rtl/front/vb_farrow.sv
@@ -21,7 +22,6 @@ rtl/fft/vb_fft.sv
 rtl/pilot/vb_pilot_pkg.sv
 rtl/pilot/vb_pilot_trig_pkg.sv
 rtl/pilot/vb_cmap.sv
-rtl/pilot/vb_pilot_fifo.sv
 rtl/pilot/vb_pilot_norm.sv
 rtl/pilot/vb_pilot_mult.sv
 rtl/pilot/vb_pilot_rot.sv
@@ -32,7 +32,6 @@ rtl/pilot/vb_pilot.sv
 rtl/tint/vb_tint_pkg.sv
 rtl/tint/vb_sin_table.sv
 rtl/tint/vb_rotate.sv
-rtl/tint/vb_tint_fifo.sv
 rtl/tint/vb_tint_store.sv
 rtl/tint/vb_tint_interp.sv
 rtl/tint/vb_tint_delay.sv
@@ -43,7 +42,6 @@ rtl/eq/vb_eq_pkg.sv
 rtl/eq/vb_eq_tables_pkg.sv
 rtl/eq/vb_eq_recip.sv
 rtl/eq/vb_eq_log2.sv
-rtl/eq/vb_eq_fifo.sv
 rtl/eq/vb_eq_dp.sv
 rtl/eq/vb_eq_stats.sv
 rtl/eq/vb_eq.sv

@@ -307,7 +307,7 @@ module vb_eq
     end
   end
 
-  vb_eq_fifo #(
+  vb_fifo #(
       .DEPTH(HBUF_DEPTH),
       .WIDTH(HBUF_W)
   ) u_hbuf (
@@ -419,7 +419,7 @@ module vb_eq
     out_push_data.last  = dp_out_last;
   end
 
-  vb_eq_fifo #(
+  vb_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(out_entry_t))
   ) u_out (

@@ -123,7 +123,7 @@ module vb_pilot_ext
 
   assign push = push_valid_r;
 
-  vb_pilot_fifo #(
+  vb_fifo #(
       .WIDTH($bits(ext_record_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (

@@ -87,6 +87,7 @@ module vb_tint_delay
   logic fifo_pop;
   logic [FIFO_COUNT_W-1:0] fifo_count;
   logic [CPLX18_W-1:0] fifo_data;
+  logic fifo_empty;
   // Slot 3 does not exist and reads as zero
   logic [3:0][CPLX18_W-1:0] slot_rdata;
 
@@ -159,7 +160,7 @@ module vb_tint_delay
   assign slot_rdata[3] = '0;
 
   // Output FIFO
-  vb_tint_fifo #(
+  vb_fifo #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(CPLX18_W)
   ) u_fifo (
@@ -168,12 +169,13 @@ module vb_tint_delay
       .i_push (issue_r),
       .i_data (slot_rdata[issue_slot_r]),
       .i_pop  (fifo_pop),
-      .o_valid(o_rd_valid),
+      .o_empty(fifo_empty),
       .o_data (fifo_data),
       .o_count(fifo_count)
   );
 
-  assign o_rd_data = fifo_data;
+  assign o_rd_valid = !fifo_empty;
+  assign o_rd_data  = fifo_data;
 
   // Checks
 `ifndef SYNTHESIS

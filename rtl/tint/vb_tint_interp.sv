@@ -347,6 +347,7 @@ module vb_tint_interp
   side_t rot_side;
   grid_value_t push_value;
   logic [GRID_VALUE_W-1:0] fifo_data;
+  logic fifo_empty;
 
   vb_rotate #(
       .SIDE_W(SIDE_W)
@@ -372,7 +373,7 @@ module vb_tint_interp
 
   assign fifo_pop = o_grid_valid && i_grid_ready;
 
-  vb_tint_fifo #(
+  vb_fifo #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(GRID_VALUE_W)
   ) u_fifo (
@@ -381,11 +382,12 @@ module vb_tint_interp
       .i_push (fifo_push),
       .i_data (GRID_VALUE_W'(push_value)),
       .i_pop  (fifo_pop),
-      .o_valid(o_grid_valid),
+      .o_empty(fifo_empty),
       .o_data (fifo_data),
       .o_count(fifo_count)
   );
 
+  assign o_grid_valid = !fifo_empty;
   assign o_grid = grid_value_t'(fifo_data);
 
   // Checks

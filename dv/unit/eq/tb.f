@@ -4,7 +4,7 @@ rtl/eq/vb_eq_tables_pkg.sv
 rtl/pilot/vb_cmap.sv
 rtl/eq/vb_eq_recip.sv
 rtl/eq/vb_eq_log2.sv
-rtl/eq/vb_eq_fifo.sv
+rtl/common/vb_fifo.sv
 rtl/eq/vb_eq_dp.sv
 rtl/eq/vb_eq_stats.sv
 rtl/eq/vb_eq.sv

@@ -3,7 +3,7 @@ rtl/common/vb_ram_sp.sv
 rtl/tint/vb_tint_pkg.sv
 rtl/tint/vb_sin_table.sv
 rtl/tint/vb_rotate.sv
-rtl/tint/vb_tint_fifo.sv
+rtl/common/vb_fifo.sv
 rtl/tint/vb_tint_store.sv
 rtl/tint/vb_tint_interp.sv
 rtl/tint/vb_tint_delay.sv
