@@ -1,7 +1,7 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_ram_sp.sv
 rtl/common/vb_ram_1r1w.sv
-rtl/front/vb_sin_table_pkg.sv
+rtl/common/vb_sine_pkg.sv
 rtl/front/vb_atan_table_pkg.sv
 rtl/front/vb_farrow.sv
 rtl/front/vb_nco.sv

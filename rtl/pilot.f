@@ -1,7 +1,7 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_ram_sp.sv
 rtl/pilot/vb_pilot_pkg.sv
-rtl/pilot/vb_pilot_trig_pkg.sv
+rtl/common/vb_sine_pkg.sv
 rtl/pilot/vb_cmap.sv
 rtl/common/vb_fifo.sv
 rtl/pilot/vb_pilot_norm.sv

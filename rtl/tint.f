@@ -1,7 +1,7 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_ram_sp.sv
 rtl/tint/vb_tint_pkg.sv
-rtl/tint/vb_sin_table.sv
+rtl/common/vb_sine_pkg.sv
 rtl/tint/vb_rotate.sv
 rtl/common/vb_fifo.sv
 rtl/tint/vb_tint_store.sv

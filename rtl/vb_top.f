@@ -1,8 +1,8 @@
 rtl/common/vb_pkg.sv
+rtl/common/vb_sine_pkg.sv
 rtl/common/vb_ram_sp.sv
 rtl/common/vb_ram_1r1w.sv
 rtl/common/vb_fifo.sv
-rtl/front/vb_sin_table_pkg.sv
 rtl/front/vb_atan_table_pkg.sv
 rtl/front/vb_farrow.sv
 rtl/front/vb_nco.sv
@@ -20,7 +20,6 @@ rtl/fft/vb_fft_ctrl.sv
 rtl/fft/vb_fft_bfly.sv
 rtl/fft/vb_fft.sv
 rtl/pilot/vb_pilot_pkg.sv
-rtl/pilot/vb_pilot_trig_pkg.sv
 rtl/pilot/vb_cmap.sv
 rtl/pilot/vb_pilot_norm.sv
 rtl/pilot/vb_pilot_mult.sv
@@ -30,7 +29,6 @@ rtl/pilot/vb_pilot_meas.sv
 rtl/pilot/vb_pilot_ext.sv
 rtl/pilot/vb_pilot.sv
 rtl/tint/vb_tint_pkg.sv
-rtl/tint/vb_sin_table.sv
 rtl/tint/vb_rotate.sv
 rtl/tint/vb_tint_store.sv
 rtl/tint/vb_tint_interp.sv

@@ -1,13 +1,34 @@
 #!/usr/bin/env python3
-"""Writes the NCO quarter-wave sine table and the CORDIC arctangent table as packages: gen_sincos.py [OUTDIR]."""
+"""Writes the sine tables and the CORDIC arctangent table as packages: gen_sincos.py [RTLDIR].
+
+vb_sine_pkg holds the NCO quarter wave and the Q1.14 quarter wave with the
+pilot unit's coarse and fine slices of it. vb_atan_table_pkg holds the
+arctangent steps of the guard-interval correlator.
+"""
 import math
 import sys
 
+# NCO quarter wave, 1024 points at half-step offsets, full 15-bit scale
 SIN_INDEX_W = 10
 SIN_MAG_W = 15
 SIN_AMPLITUDE = (1 << SIN_MAG_W) - 1
+
+# Q1.14 quarter wave on the 2 pi / 8192 grid, both ends included
+QUARTER_INDEX_W = 12
+QUARTER_W = 15
+QUARTER_POINTS = 2049
+TRIG_W = 16
+TRIG_FRAC = 14
+COARSE_STEP = 64
+COARSE_POINTS = 32
+FINE_POINTS = 64
+
 ANGLE_W = 20
 ATAN_STEPS = 18
+
+# Functions of 256 entries keep every ROM that synthesis infers at or under
+# 4,096 bits, the largest the flow keeps as an array
+PAGE = 256
 
 
 def sin_table():
@@ -15,8 +36,47 @@ def sin_table():
     return [round(SIN_AMPLITUDE * math.sin(math.pi / 2 * (i + 0.5) / size)) for i in range(size)]
 
 
+def quarter_table():
+    return [math.floor((1 << TRIG_FRAC) * math.sin(2 * math.pi * i / 8192) + 0.5) for i in range(QUARTER_POINTS)]
+
+
 def atan_table():
     return [round(math.atan(2.0**-i) * (1 << ANGLE_W) / (2 * math.pi)) for i in range(ATAN_STEPS)]
+
+
+def paged_rom(name, width_name, width, index_name, index_w, values):
+    """A case function per page and a selecting function over them."""
+    pages = (len(values) + PAGE - 1) // PAGE
+    select_w = index_w - 8
+    body = []
+    for page in range(pages):
+        body += [
+            f"  function automatic logic [{width_name}-1:0] {name}_page_{page}(input logic [7:0] offset);",
+            "    case (offset)",
+        ]
+        for offset, value in enumerate(values[page * PAGE:(page + 1) * PAGE]):
+            body.append(f"      8'd{offset}: return {width}'d{value};")
+        body += ["      default: return '0;", "    endcase", "  endfunction", ""]
+    body += [
+        f"  function automatic logic [{width_name}-1:0] {name}(input logic [{index_name}-1:0] index);",
+        f"    case (index[{index_name}-1:8])",
+    ]
+    for page in range(pages):
+        body.append(f"      {select_w}'d{page}: return {name}_page_{page}(index[7:0]);")
+    body += ["      default: return '0;", "    endcase", "  endfunction"]
+    return body
+
+
+def signed_rom(name, index_w, values):
+    body = [
+        f"  function automatic logic signed [TRIG_W-1:0] {name}(input logic [{index_w - 1}:0] index);",
+        "    case (index)",
+    ]
+    for index, value in enumerate(values):
+        sign = "-" if value < 0 else ""
+        body.append(f"      {index_w}'d{index}: return {sign}{TRIG_W}'sd{abs(value)};")
+    body += ["      default: return '0;", "    endcase", "  endfunction", ""]
+    return body
 
 
 def write_package(path, name, body):
@@ -25,36 +85,40 @@ def write_package(path, name, body):
         handle.write("\n".join(lines))
 
 
-def main():
-    outdir = sys.argv[1] if len(sys.argv) > 1 else "rtl/front"
-    # The table is split into four segments of 256 entries so that synthesis
-    # sees ROMs of at most 4,096 bits, the largest the flow keeps as arrays
-    segment = 256
-    segments = (1 << SIN_INDEX_W) // segment
-    table = sin_table()
-    sin_body = [
+def sine_package():
+    quarter = quarter_table()
+    body = [
         f"  localparam int SIN_INDEX_W = {SIN_INDEX_W};",
         f"  localparam int SIN_MAG_W = {SIN_MAG_W};",
+        f"  localparam int QUARTER_INDEX_W = {QUARTER_INDEX_W};",
+        f"  localparam int QUARTER_W = {QUARTER_W};",
+        f"  localparam int TRIG_W = {TRIG_W};",
+        f"  localparam int TRIG_FRAC = {TRIG_FRAC};",
         "",
+        "  // NCO: round((2^15 - 1) * sin(pi/2 * (index + 0.5) / 1024))",
     ]
-    for part in range(segments):
-        sin_body += [
-            f"  function automatic logic [SIN_MAG_W-1:0] sin_segment_{part}(input logic [7:0] offset);",
-            "    case (offset)",
-        ]
-        for i in range(segment):
-            sin_body.append(f"      8'd{i}: return {SIN_MAG_W}'d{table[part * segment + i]};")
-        sin_body += ["      default: return '0;", "    endcase", "  endfunction", ""]
-    sin_body += [
-        "  // round((2^15 - 1) * sin(pi/2 * (index + 0.5) / 1024))",
-        "  function automatic logic [SIN_MAG_W-1:0] sin_quarter(input logic [SIN_INDEX_W-1:0] index);",
-        "    case (index[SIN_INDEX_W-1-:2])",
+    body += paged_rom("sin_quarter", "SIN_MAG_W", SIN_MAG_W, "SIN_INDEX_W", SIN_INDEX_W, sin_table())
+    body += [
+        "",
+        "  // Rotators: floor(2^14 * sin(2 pi index / 8192) + 0.5), index 0 to 2048",
     ]
-    for part in range(segments):
-        sin_body.append(f"      2'd{part}: return sin_segment_{part}(index[7:0]);")
-    sin_body += ["      default: return '0;", "    endcase", "  endfunction"]
+    body += paged_rom("quarter_sine", "QUARTER_W", QUARTER_W, "QUARTER_INDEX_W", QUARTER_INDEX_W, quarter)
+    body += [
+        "",
+        "  // Pilot rotator slices of the quarter wave above: coarse steps of",
+        "  // 2 pi / 128 and fine steps of 2 pi / 8192, cosine read from the far end",
+    ]
+    half = QUARTER_POINTS - 1
+    body += signed_rom("coarse_cos", 5, [quarter[half - COARSE_STEP * i] for i in range(COARSE_POINTS)])
+    body += signed_rom("coarse_sin", 5, [quarter[COARSE_STEP * i] for i in range(COARSE_POINTS)])
+    body += signed_rom("fine_cos", 6, [quarter[half - i] for i in range(FINE_POINTS)])
+    body += signed_rom("fine_sin", 6, [quarter[i] for i in range(FINE_POINTS)])
+    return body[:-1]
+
+
+def atan_package():
     atan = atan_table()
-    atan_body = [
+    body = [
         f"  localparam int ANGLE_W = {ANGLE_W};",
         f"  localparam int ATAN_STEPS = {ATAN_STEPS};",
         f"  localparam int ATAN_INDEX_W = {(ATAN_STEPS - 1).bit_length()};",
@@ -62,16 +126,21 @@ def main():
         "  // round(atan(2^-step) * 2^20 / (2 pi))",
         "  localparam logic [ANGLE_W-1:0] ATAN_TABLE[ATAN_STEPS] = '{",
     ]
-    atan_body += [f"      {ANGLE_W}'d{value}{',' if i < len(atan) - 1 else ''}" for i, value in enumerate(atan)]
-    atan_body += [
+    body += [f"      {ANGLE_W}'d{value}{',' if i < len(atan) - 1 else ''}" for i, value in enumerate(atan)]
+    body += [
         "  };",
         "",
         "  function automatic logic [ANGLE_W-1:0] atan_step(input logic [ATAN_INDEX_W-1:0] step);",
         "    return ATAN_TABLE[step];",
         "  endfunction",
     ]
-    write_package(f"{outdir}/vb_sin_table_pkg.sv", "vb_sin_table_pkg", sin_body)
-    write_package(f"{outdir}/vb_atan_table_pkg.sv", "vb_atan_table_pkg", atan_body)
+    return body
+
+
+def main():
+    rtl = sys.argv[1] if len(sys.argv) > 1 else "rtl"
+    write_package(f"{rtl}/common/vb_sine_pkg.sv", "vb_sine_pkg", sine_package())
+    write_package(f"{rtl}/front/vb_atan_table_pkg.sv", "vb_atan_table_pkg", atan_package())
 
 
 if __name__ == "__main__":

@@ -5,9 +5,9 @@ module vb_nco
   import vb_pkg::cplx12_t;
   import vb_pkg::SAMPLE_W;
   import vb_pkg::PHASE_W;
-  import vb_sin_table_pkg::SIN_INDEX_W;
-  import vb_sin_table_pkg::SIN_MAG_W;
-  import vb_sin_table_pkg::sin_quarter;
+  import vb_sine_pkg::SIN_INDEX_W;
+  import vb_sine_pkg::SIN_MAG_W;
+  import vb_sine_pkg::sin_quarter;
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,

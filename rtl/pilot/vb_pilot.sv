@@ -10,7 +10,7 @@
 module vb_pilot
   import vb_pkg::*;
   import vb_pilot_pkg::*;
-  import vb_pilot_trig_pkg::TRIG_W;
+  import vb_sine_pkg::TRIG_W;
 #(
     parameter int FIFO_DEPTH = 16
 ) (

@@ -10,7 +10,7 @@
 module vb_pilot_meas
   import vb_pkg::*;
   import vb_pilot_pkg::*;
-  import vb_pilot_trig_pkg::TRIG_W;
+  import vb_sine_pkg::TRIG_W;
 (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,

@@ -1,7 +1,7 @@
 // Complex multiply by a Q14 rotation, rounded and saturated to 18 bits, three stages
 module vb_pilot_rot
   import vb_pkg::*;
-  import vb_pilot_trig_pkg::*;
+  import vb_sine_pkg::*;
 (
     input  logic                     i_clk,
     input  cplx18_t                  i_value,

@@ -1,7 +1,7 @@
 // Cosine and sine of a 16-bit angle, Q14, three register stages
 module vb_pilot_sincos
   import vb_pilot_pkg::ANGLE_W;
-  import vb_pilot_trig_pkg::*;
+  import vb_sine_pkg::*;
 (
     input  logic                      i_clk,
     input  logic        [ANGLE_W-1:0] i_angle,

@@ -7,6 +7,9 @@
 module vb_rotate
   import vb_pkg::*;
   import vb_tint_pkg::ROTATE_LATENCY;
+  import vb_sine_pkg::TRIG_W;
+  import vb_sine_pkg::TRIG_FRAC;
+  import vb_sine_pkg::quarter_sine;
 #(
     parameter int SIDE_W = 1
 ) (
@@ -21,8 +24,6 @@ module vb_rotate
     output logic    [      SIDE_W-1:0] o_side
 );
 
-  localparam int TRIG_W = 16;
-  localparam int TRIG_FRAC = 14;
   localparam int PROD_W = MANT_W + TRIG_W;
   localparam int SUM_W = PROD_W + 1;
   localparam logic [11:0] QUARTER = 12'd2048;
@@ -57,12 +58,8 @@ module vb_rotate
   cplx18_t value_1_r;
   logic [SIDE_W-1:0] side_1_r;
 
-  vb_sin_table u_sin_table (
-      .i_index_a(index_sin_r),
-      .i_index_b(index_cos_r),
-      .o_value_a(table_sin),
-      .o_value_b(table_cos)
-  );
+  assign table_sin = quarter_sine(index_sin_r);
+  assign table_cos = quarter_sine(index_cos_r);
 
   assign sin_positive = $signed({1'b0, table_sin});
   assign cos_positive = $signed({1'b0, table_cos});

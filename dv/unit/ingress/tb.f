@@ -1,5 +1,5 @@
 rtl/common/vb_pkg.sv
-rtl/front/vb_sin_table_pkg.sv
+rtl/common/vb_sine_pkg.sv
 rtl/front/vb_farrow.sv
 rtl/front/vb_nco.sv
 rtl/front/vb_ingress.sv

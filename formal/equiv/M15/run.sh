@@ -11,9 +11,14 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/table.tsv")
 IFS=$'\t' read -r _ _ _ file line old new _ <<< "$row"
 mkdir -p "$out"
 gate=$out/$(basename "$file")
+# A line that moved is found again by its text, when that text is unique
 if [ "$(sed -n "${line}p" "$root/$file")" != "$old" ]; then
-  echo "FAILED: $id no longer matches $file:$line"
-  exit 1
+  matches=$(grep -nxF -- "$old" "$root/$file" | cut -d: -f1)
+  if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+    echo "FAILED: $id no longer matches $file:$line"
+    exit 1
+  fi
+  line=$matches
 fi
 OLD="$old" NEW="$new" LINE="$line" python3 - "$root/$file" "$gate" <<'PY'
 import os, sys
