@@ -34,6 +34,9 @@ package vb_pkg;
   localparam int CARRIER_W = 13;
   localparam int GRID_W = 12;
   localparam int SIGN_WORDS = (CARRIERS_8K + 31) / 32;
+  localparam int CP_COUNT_W = $clog2(CP_MAX + 1);
+  localparam int TPS_COUNT_W = $clog2(TPS_MAX + 1);
+  localparam int SIGN_ADDR_W = $clog2(SIGN_WORDS);
 
   // Estimator limits
   localparam int TAP_MAX = 32;
@@ -47,6 +50,23 @@ package vb_pkg;
   localparam int EPOCH_W = 4;
   localparam int SYM_IN_FRAME_W = 7;
   localparam int FRAME_CNT_W = 8;
+
+  // Measurements passed between units
+  localparam int CORR_W = 32;
+  localparam int METRIC_W = 32;
+  localparam int QUALITY_W = 16;
+  localparam int ANGLE_W = 16;
+  localparam int SFO_W = 32;
+  localparam int CFO_RANGE_MAX = 8;
+  localparam int CFO_OFFSETS = 2 * CFO_RANGE_MAX + 1;
+
+  // Status and statistics
+  localparam int SAT_COUNT_W = 16;
+  localparam int MER_W = 16;
+  localparam int AVG_SHIFT_W = 4;
+  localparam int OCC_W = 24;
+  localparam int SEARCH_WIN_W = 14;
+  localparam int TAU_W = 14;
 
   typedef enum logic {
     MODE_2K = 1'b0,
@@ -89,6 +109,11 @@ package vb_pkg;
   } cplx18_t;
 
   localparam int CPLX18_W = $bits(cplx18_t);
+
+  typedef struct packed {
+    logic signed [CORR_W-1:0] im;
+    logic signed [CORR_W-1:0] re;
+  } corr_t;
 
   // Symbol descriptor, one per captured window
   typedef struct packed {

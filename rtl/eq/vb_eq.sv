@@ -12,9 +12,7 @@ module vb_eq
   import vb_pkg::*;
   import vb_eq_pkg::*;
 #(
-    parameter  int NUM_BRANCHES = 1,
-    localparam int CP_COUNT_W   = $clog2(CP_MAX + 1),
-    localparam int TPS_COUNT_W  = $clog2(TPS_MAX + 1)
+    parameter int NUM_BRANCHES = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -16,8 +16,6 @@ package vb_eq_pkg;
   localparam int POWER_W = 40;
   localparam int BRANCH_NOISE_W = 36;
   localparam int NOISE_W = 48;
-  localparam int MER_W = 16;
-  localparam int AVG_SHIFT_W = 4;
 
   // Datapath latencies from carrier in to output FIFO and to the error powers
   localparam int DP_OUT_LAT = 15;

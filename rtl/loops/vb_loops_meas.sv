@@ -21,7 +21,7 @@ module vb_loops_meas
     input corr_t [NUM_BRANCHES-1:0]                                i_cpe_corr,
     input corr_t [NUM_BRANCHES-1:0]                                i_slope_corr,
     input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_tps_metric,
-    input logic  [NUM_BRANCHES-1:0][     QUAL_W-1:0]               i_pilot_quality,
+    input logic  [NUM_BRANCHES-1:0][  QUALITY_W-1:0]               i_pilot_quality,
     input logic  [            15:0]                                i_lock_thresh,
     input logic  [             3:0]                                i_cfo_range,
 

@@ -1,13 +1,6 @@
 // Metric widths and acquisition states of the loops
 package vb_loops_pkg;
 
-  localparam int METRIC_W = 32;
-  localparam int CORR_W = 32;
-  localparam int QUAL_W = 16;
-  localparam int ANGLE_W = 16;
-  localparam int SFO_W = 32;
-  localparam int CFO_OFFSETS = 17;
-  localparam int CFO_RANGE_MAX = 8;
   localparam int TPS_BITS = 68;
 
   // Discriminator gains by guard interval (1/32, 1/16, 1/8, 1/4). The carrier
@@ -23,11 +16,6 @@ package vb_loops_pkg;
 
   // Measured symbols allowed from detection to tracking
   localparam int ACQ_SYMBOLS_MAX = 32;
-
-  typedef struct packed {
-    logic signed [CORR_W-1:0] im;
-    logic signed [CORR_W-1:0] re;
-  } corr_t;
 
   typedef enum logic [2:0] {
     ACQ_COLD   = 3'd0,

@@ -9,11 +9,9 @@
 module vb_cmap
   import vb_pkg::*;
 #(
-    parameter bit GRID_ONLY = 1'b0,
-    localparam int CP_COUNT_W  = $clog2(CP_MAX + 1),
-    localparam int TPS_COUNT_W = $clog2(TPS_MAX + 1),
-    localparam int CP_PTR_W    = $clog2(CP_MAX),
-    localparam int TPS_PTR_W   = $clog2(TPS_MAX)
+    parameter  bit GRID_ONLY = 1'b0,
+    localparam int CP_PTR_W  = $clog2(CP_MAX),
+    localparam int TPS_PTR_W = $clog2(TPS_MAX)
 ) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,

@@ -45,7 +45,7 @@ module vb_pilot
     output corr_t                                        o_cpe_corr,
     output corr_t                                        o_slope_corr,
     output logic signed [     CORR_W-1:0]                o_tps_metric,
-    output logic        [ CFO_SHIFTS-1:0][ METRIC_W-1:0] o_cfo_metric,
+    output logic        [CFO_OFFSETS-1:0][ METRIC_W-1:0] o_cfo_metric,
     output logic        [  QUALITY_W-1:0]                o_quality,
     output logic                                         o_prev_valid,
     output logic                                         o_pilot_valid,
@@ -64,7 +64,7 @@ module vb_pilot
   localparam int CP_PTR_W = $clog2(CP_MAX);
   localparam int INFLIGHT_W = $clog2(FIFO_DEPTH + 1);
   localparam int CENTER_W = CARRIER_W - 1;
-  localparam logic [CARRIER_W:0] NEAR_RANGE = (CARRIER_W + 1)'(unsigned'(CFO_RANGE));
+  localparam logic [CARRIER_W:0] NEAR_RANGE = (CARRIER_W + 1)'(unsigned'(CFO_RANGE_MAX));
   localparam logic [3:0] OFFSET_LAST = 4'(unsigned'(SP_SPACING - 1));
 
   typedef enum logic [1:0] {
@@ -325,8 +325,8 @@ module vb_pilot
   assign cmap_bin       = walk_bin[grid_walk];
   assign cmap_last      = walk_last[grid_walk];
 
-  // Carriers within CFO_RANGE of a continual pilot, by a pointer that trails
-  // the walker by CFO_RANGE carriers
+  // Carriers within CFO_RANGE_MAX of a continual pilot, by a pointer that
+  // trails the walker by CFO_RANGE_MAX carriers
   always_comb begin
     near_following = '0;
     for (int entry = 1; entry < CP_MAX; entry++) begin

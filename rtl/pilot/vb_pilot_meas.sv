@@ -36,7 +36,7 @@ module vb_pilot_meas
     output corr_t                                        o_cpe_corr,
     output corr_t                                        o_slope_corr,
     output logic signed  [     CORR_W-1:0]               o_tps_metric,
-    output logic         [ CFO_SHIFTS-1:0][METRIC_W-1:0] o_cfo_metric,
+    output logic         [CFO_OFFSETS-1:0][METRIC_W-1:0] o_cfo_metric,
     output logic         [  QUALITY_W-1:0]               o_quality
 );
 
@@ -48,8 +48,8 @@ module vb_pilot_meas
 
   // The accumulators see a carrier ACC_STAGE cycles after the walker issued it
   localparam int ACC_STAGE = 10;
-  localparam int WINDOW_LOW = ACC_STAGE - CFO_RANGE - 1;
-  localparam int CP_LINE_W = WINDOW_LOW + CFO_SHIFTS;
+  localparam int WINDOW_LOW = ACC_STAGE - CFO_RANGE_MAX - 1;
+  localparam int CP_LINE_W = WINDOW_LOW + CFO_OFFSETS;
   localparam logic [3:0] QUALITY_DROP_2K = 4'(unsigned'(QUALITY_SHIFT_2K));
   localparam logic [3:0] QUALITY_DROP_8K = 4'(unsigned'(QUALITY_SHIFT_8K));
 
@@ -97,14 +97,14 @@ module vb_pilot_meas
 
   // Accumulators
   logic         [      CP_LINE_W-1:0]               cp_line_r;
-  logic         [     CFO_SHIFTS-1:0]               cp_window;
+  logic         [    CFO_OFFSETS-1:0]               cp_window;
   logic         [                3:0][ENERGY_W-1:0] energy_acc_r;
   corr_t                                            cpe_acc_r;
   corr_t                                            upper_acc_r;
   corr_t                                            lower_acc_r;
   logic signed  [         CORR_W-1:0]               tps_acc_r;
-  corr_t        [     CFO_SHIFTS-1:0]               cfo_acc_r;
-  logic         [     CFO_SHIFTS-1:0][METRIC_W-1:0] cfo_metric_r;
+  corr_t        [    CFO_OFFSETS-1:0]               cfo_acc_r;
+  logic         [    CFO_OFFSETS-1:0][METRIC_W-1:0] cfo_metric_r;
   logic         [      QUALITY_W-1:0]               quality_r;
   logic         [       METRIC_W-1:0]               cpe_magnitude_r;
   logic         [       METRIC_W-1:0]               quality_shifted;
@@ -235,7 +235,7 @@ module vb_pilot_meas
     end
   end
 
-  assign cp_window = cp_line_r[WINDOW_LOW+:CFO_SHIFTS];
+  assign cp_window = cp_line_r[WINDOW_LOW+:CFO_OFFSETS];
 
   always_ff @(posedge i_clk) begin
     done_last_r <= acc_tag_r.last;
@@ -278,7 +278,7 @@ module vb_pilot_meas
       if (acc_valid_r && acc_tag_r.tps) begin
         tps_acc_r <= tps_acc_r + CORR_W'(z_re_r);
       end
-      for (int shift = 0; shift < CFO_SHIFTS; shift++) begin
+      for (int shift = 0; shift < CFO_OFFSETS; shift++) begin
         if (acc_valid_r && cp_window[shift]) begin
           cfo_acc_r[shift].re <= cfo_acc_r[shift].re + CORR_W'(z_re_r);
           cfo_acc_r[shift].im <= cfo_acc_r[shift].im + CORR_W'(z_im_r);
@@ -337,7 +337,7 @@ module vb_pilot_meas
 
   always_ff @(posedge i_clk) begin
     if (i_finish) begin
-      for (int shift = 0; shift < CFO_SHIFTS; shift++) begin
+      for (int shift = 0; shift < CFO_OFFSETS; shift++) begin
         cfo_metric_r[shift] <= magnitude(cfo_acc_r[shift]);
       end
       cpe_magnitude_r <= magnitude(cpe_acc_r);

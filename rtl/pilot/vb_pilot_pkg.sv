@@ -8,34 +8,19 @@ package vb_pilot_pkg;
   localparam int SHIFT_W = 6;
   localparam int SHIFT_MIN = -24;
   localparam int SHIFT_MAX = 18;
-  localparam int ANGLE_W = 16;
-  localparam int CP_COUNT_W = $clog2(CP_MAX + 1);
-  localparam int TPS_COUNT_W = $clog2(TPS_MAX + 1);
-  localparam int SIGN_ADDR_W = $clog2(SIGN_WORDS);
   localparam int KREL_W = 14;
 
   // Measurement results
   localparam int Z_W = 24;
   localparam int Z_SHIFT = 13;
   localparam int ENERGY_W = 32;
-  localparam int CORR_W = 32;
-  localparam int METRIC_W = 32;
-  localparam int QUALITY_W = 16;
   localparam int QUALITY_SHIFT_2K = 8;
   localparam int QUALITY_SHIFT_8K = 10;
   localparam int SLOPE_IN_W = 16;
-  localparam int CFO_RANGE = 8;
-  localparam int CFO_SHIFTS = 2 * CFO_RANGE + 1;
-  localparam int SAT_COUNT_W = 16;
 
   // Previous-symbol store, sized for every table the registers accept
   localparam int PREV_DEPTH = 4096;
   localparam int PREV_ADDR_W = $clog2(PREV_DEPTH);
-
-  typedef struct packed {
-    logic signed [CORR_W-1:0] im;
-    logic signed [CORR_W-1:0] re;
-  } corr_t;
 
   // Carrier attributes carried down the pipeline
   typedef struct packed {

@@ -1,6 +1,6 @@
 // Cosine and sine of a 16-bit angle, Q14, three register stages
 module vb_pilot_sincos
-  import vb_pilot_pkg::ANGLE_W;
+  import vb_pkg::ANGLE_W;
   import vb_sine_pkg::*;
 (
     input  logic                      i_clk,

@@ -2,29 +2,18 @@
 package vb_regs_pkg;
   import vb_pkg::*;
 
-  localparam int SFO_W = 32;
-  localparam int SAT_COUNT_W = 16;
-  localparam int OCC_W = 24;
-  localparam int TAU_W = 14;
   localparam int WINDOW_W = 13;
-  localparam int MER_W = 16;
   localparam int ACQ_STATE_W = 3;
-  localparam int SEARCH_WIN_W = 14;
-  localparam int SIGN_ADDR_W = $clog2(SIGN_WORDS);
   localparam int COEF_TAPS = 4;
   localparam int COEF_ROWS = TBL_COEF_WORDS / COEF_TAPS;
   localparam int COEF_ROW_ADDR_W = $clog2(COEF_ROWS);
   localparam int SNAP_INDEX_W = $clog2(TAP_MAX);
   localparam int SNAP_DELAY_W = 13;
   localparam int SNAP_VALUE_W = 16;
-  localparam int CP_COUNT_W = $clog2(CP_MAX + 1);
-  localparam int TPS_COUNT_W = $clog2(TPS_MAX + 1);
-  localparam int AVG_SHIFT_W = 4;
   localparam int TPS_WORDS = (TPS_MAX + 31) / 32;
 
   // Field limits
   localparam int SEARCH_WIN_MAX = FFT_N_MAX;
-  localparam int CFO_RANGE_MAX = 8;
   localparam int SWEEPS_MIN = 1;
 
   // Table windows

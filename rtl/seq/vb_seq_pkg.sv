@@ -3,10 +3,7 @@ package vb_seq_pkg;
 
   localparam int DELAY_SLOTS = 3;
   localparam int SLOT_W = 2;
-  localparam int OCC_W = 24;
-  localparam int SEARCH_WIN_W = 14;
   localparam int DD_CTRL_W = 12;
-  localparam int TAU_W = 14;
 
   typedef enum logic [4:0] {
     STEP_IDLE,

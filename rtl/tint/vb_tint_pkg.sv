@@ -7,7 +7,6 @@ package vb_tint_pkg;
 
   localparam int SLOT_COUNT = 4;
   localparam int SLOT_W = 2;
-  localparam int CP_COUNT_W = $clog2(CP_MAX + 1);
   localparam int CP_INDEX_W = $clog2(CP_MAX);
   localparam int ROTATE_LATENCY = 5;
   localparam int COEF_ROWS = 64;

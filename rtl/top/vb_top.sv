@@ -47,9 +47,6 @@ module vb_top
   localparam int SLOT_CYCLES = 4;
   localparam int SLOT_CNT_W = $clog2(SLOT_CYCLES);
   localparam int SIGN_PORTS = NUM_BRANCHES + 1;
-  localparam int SIGN_ADDR_W = $clog2(SIGN_WORDS);
-  localparam int CP_COUNT_W = $clog2(CP_MAX + 1);
-  localparam int TPS_COUNT_W = $clog2(TPS_MAX + 1);
 
   // Front-end slot
   logic [SLOT_CNT_W-1:0] slot_r;
@@ -165,8 +162,8 @@ module vb_top
   // Pilot metrics
   logic [NUM_BRANCHES-1:0][SP_PHASES-1:0][31:0] phase_energy;
   logic [NUM_BRANCHES-1:0][16:0][31:0] cfo_metric;
-  vb_loops_pkg::corr_t [NUM_BRANCHES-1:0] cpe_corr;
-  vb_loops_pkg::corr_t [NUM_BRANCHES-1:0] slope_corr;
+  corr_t [NUM_BRANCHES-1:0] cpe_corr;
+  corr_t [NUM_BRANCHES-1:0] slope_corr;
   logic [NUM_BRANCHES-1:0][31:0] tps_metric;
   logic [NUM_BRANCHES-1:0][15:0] pilot_quality;
   logic [NUM_BRANCHES-1:0][15:0] sat_count;
@@ -587,8 +584,8 @@ module vb_top
     logic read_busy;
     logic fint_busy;
     /* verilator lint_on UNUSEDSIGNAL */
-    vb_pilot_pkg::corr_t pilot_cpe_corr;
-    vb_pilot_pkg::corr_t pilot_slope_corr;
+    corr_t pilot_cpe_corr;
+    corr_t pilot_slope_corr;
     logic signed [31:0] pilot_tps_metric;
     logic pilot_valid;
     logic pilot_ready;
@@ -604,7 +601,7 @@ module vb_top
     assign in_sample.im = i_s_axis_tdata[branch][16+SAMPLE_W-1:16];
 
     vb_ingress #(
-        .SFO_W(32)
+        .SFO_W(SFO_W)
     ) u_ingress (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),

@@ -11,8 +11,6 @@ module eq_harness
     output int   o_checked
 );
 
-  localparam int CP_COUNT_W = $clog2(CP_MAX + 1);
-  localparam int TPS_COUNT_W = $clog2(TPS_MAX + 1);
 
   // DUT
   logic                                            start;

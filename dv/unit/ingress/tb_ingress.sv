@@ -2,7 +2,6 @@
 module tb_ingress;
   import vb_pkg::*;
 
-  localparam int SFO_W = 32;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int DRAIN_CYCLES = 64;
   localparam int MID_RESET_SCENARIO = 2;

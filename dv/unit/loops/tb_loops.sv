@@ -51,7 +51,7 @@ module tb_loops;
   corr_t [NB-1:0] cpe_corr;
   corr_t [NB-1:0] slope_corr;
   logic [NB-1:0][METRIC_W-1:0] tps_metric;
-  logic [NB-1:0][QUAL_W-1:0] quality;
+  logic [NB-1:0][QUALITY_W-1:0] quality;
   logic signed [PHASE_W-1:0] cfo;
   logic signed [SFO_W-1:0] sfo;
   logic signed [13:0] tau_c;

@@ -35,7 +35,7 @@ module tb_pilot;
   corr_t                                        cpe_corr;
   corr_t                                        slope_corr;
   logic signed [     CORR_W-1:0]                tps_metric;
-  logic        [ CFO_SHIFTS-1:0][ METRIC_W-1:0] cfo_metric;
+  logic        [CFO_OFFSETS-1:0][ METRIC_W-1:0] cfo_metric;
   logic        [  QUALITY_W-1:0]                quality;
   logic                                         prev_valid;
   logic                                         pilot_valid;
@@ -129,7 +129,7 @@ module tb_pilot;
     longint pilot_rows[$][5];
 
     function new();
-      meas = new[13 + CFO_SHIFTS];
+      meas = new[13 + CFO_OFFSETS];
     endfunction
 
     function void load(string path, bit with_meas);
@@ -231,8 +231,8 @@ module tb_pilot;
     compare({tag, " slope im"}, slope_corr.im, expected.meas[9]);
     compare({tag, " tps"}, tps_metric, expected.meas[10]);
     compare({tag, " quality"}, longint'(quality), expected.meas[11]);
-    for (int shift = 0; shift < CFO_SHIFTS; shift++) begin
-      compare({tag, $sformatf(" cfo %0d", shift - CFO_RANGE)}, longint'(cfo_metric[shift]),
+    for (int shift = 0; shift < CFO_OFFSETS; shift++) begin
+      compare({tag, $sformatf(" cfo %0d", shift - CFO_RANGE_MAX)}, longint'(cfo_metric[shift]),
               expected.meas[13+shift]);
     end
   endtask
