@@ -36,7 +36,8 @@ module vb_cmap
 
   localparam int OFFSET_W = $clog2(SP_SPACING);
   localparam logic [OFFSET_W-1:0] OFFSET_STEP = OFFSET_W'(unsigned'(SP_STEP));
-  localparam logic [OFFSET_W-1:0] OFFSET_GRID = OFFSET_W'(unsigned'(GRID_STEP));
+  localparam int GRID_PHASE_W = $clog2(GRID_STEP);
+  localparam logic [GRID_PHASE_W-1:0] GRID_PHASE_LAST = GRID_PHASE_W'(GRID_STEP - 1);
   localparam int STRIDE = GRID_ONLY ? GRID_STEP : 1;
   localparam logic [OFFSET_W-1:0] OFFSET_STRIDE = OFFSET_W'(unsigned'(STRIDE));
   localparam logic [OFFSET_W-1:0] OFFSET_WRAP = OFFSET_W'(unsigned'(SP_SPACING - STRIDE));
@@ -48,6 +49,7 @@ module vb_cmap
   logic          [   CARRIER_W-1:0] carrier_nxt;
   logic          [    OFFSET_W-1:0] offset_r;
   logic          [    OFFSET_W-1:0] offset_nxt;
+  logic          [GRID_PHASE_W-1:0] grid_phase_r;
   logic          [      GRID_W-1:0] grid_r;
   logic          [      GRID_W-1:0] grid_nxt;
   logic          [FFT_LOG2_MAX-1:0] bin_r;
@@ -178,7 +180,7 @@ module vb_cmap
       run_nxt     = !is_last;
       carrier_nxt = carrier_r + CARRIER_W'(unsigned'(STRIDE));
       offset_nxt  = (offset_r >= OFFSET_WRAP) ? offset_r - OFFSET_WRAP : offset_r + OFFSET_STRIDE;
-      if (GRID_ONLY || (offset_r % OFFSET_GRID == OFFSET_GRID - 1'b1)) begin
+      if (GRID_ONLY || (grid_phase_r == GRID_PHASE_LAST)) begin
         grid_nxt = grid_r + 1'b1;
       end
       bin_nxt = (bin_r + FFT_LOG2_MAX'(unsigned'(STRIDE))) & bin_mask;
@@ -193,6 +195,18 @@ module vb_cmap
         tps_entry_nxt = tps_following;
         tps_left_nxt  = ({1'b0, tps_ptr_r} + 1'b1 < {1'b0, i_tps_count});
       end
+    end
+  end
+
+  // Carrier index modulo the grid step. The grid walk moves a whole grid
+  // step at a time, so its phase stays at zero.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_phase_r <= '0;
+    end else if (i_start || GRID_ONLY) begin
+      grid_phase_r <= '0;
+    end else if (step) begin
+      grid_phase_r <= (grid_phase_r == GRID_PHASE_LAST) ? '0 : grid_phase_r + 1'b1;
     end
   end
 
@@ -241,7 +255,7 @@ module vb_cmap
       out_kind_r      <= kind;
       out_scattered_r <= is_scattered;
       out_grid_r      <= grid_r;
-      out_on_grid_r   <= (offset_r % OFFSET_GRID == '0);
+      out_on_grid_r   <= (grid_phase_r == '0);
       out_bin_r       <= bin_r;
       out_last_r      <= is_last;
     end
