@@ -25,7 +25,7 @@ KNOWN_FAIL :=
 
 TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: all lint elab test test-list long synth pnr formal model mutants sqnr clean
+.PHONY: all lint elab test test-list long synth pnr formal mutants sqnr clean
 all: lint test elab
 
 lint:
@@ -72,9 +72,6 @@ pnr:
 
 mutants:
 	@bash scripts/mutants.sh run $(BUILD)/mutants
-
-model:
-	@echo "No protocol model: no cache coherence or link protocol is a main job of this block."
 
 clean:
 	rm -rf $(BUILD)
