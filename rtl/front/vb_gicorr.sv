@@ -1,9 +1,9 @@
 // Guard-interval correlator for one lag, running the four guard hypotheses of that lag in turn.
 // Each new lag product is written to a product delay line and, over the four cycles of a slot,
-// updates the moving sum and energy of every guard length. Each hypothesis looks for the largest
-// magnitude in blocks of one symbol period, and after a good peak the next block is centred on the
-// expected peak, with the half period after the old peak blanked so that its flank cannot win.
-// At every block end it reports the peak and how many good peaks in a row had the right spacing.
+// updates the moving sum and energy of every guard length. Each hypothesis takes the largest
+// magnitude in blocks of one symbol period as its peak, and the start of the run of samples passing
+// the quality test that contains the peak as its edge. Edges give the spacing and centre the next
+// block, because a strong echo turns the peak into a plateau while the rising flank stays steep.
 module vb_gicorr #(
     parameter int LAG_LOG2 = 13,
     parameter int GUARD_MIN_LOG2 = 8,
@@ -126,7 +126,7 @@ module vb_gicorr #(
   );
 
   // Pipeline valid and hypothesis index per stage
-  localparam int STAGES = 6;
+  localparam int STAGES = 7;
   logic [STAGES-1:0] stage_valid_r;
   guard_index_t stage_guard_r[STAGES];
 
@@ -217,7 +217,7 @@ module vb_gicorr #(
     s2_tag_r    <= s1_tag_r;
   end
 
-  // Stages 3 to 5: magnitude as max + 3/8 min
+  // Stages 3 to 5: magnitude as max + 3/8 min, three times the energy
   logic [SUM_W-1:0] s3_abs_re_r;
   logic [SUM_W-1:0] s3_abs_im_r;
   logic [SUM_W-1:0] s4_max_r;
@@ -232,6 +232,8 @@ module vb_gicorr #(
   logic [SUM_W-1:0] s3_energy_r;
   logic [SUM_W-1:0] s4_energy_r;
   logic [SUM_W-1:0] s5_energy_r;
+  logic [SUM_W+1:0] s4_energy_triple_r;
+  logic [SUM_W+1:0] s5_energy_triple_r;
   logic [TAG_W-1:0] s3_tag_r;
   logic [TAG_W-1:0] s4_tag_r;
   logic [TAG_W-1:0] s5_tag_r;
@@ -258,83 +260,117 @@ module vb_gicorr #(
     s5_tag_r    <= s4_tag_r;
   end
 
-  // Stage 6: block peak per hypothesis
+  always_ff @(posedge i_clk) begin
+    s4_energy_triple_r <= (SUM_W + 2)'(s3_energy_r) + (SUM_W + 2)'({s3_energy_r, 1'b0});
+    s5_energy_triple_r <= s4_energy_triple_r;
+  end
+
+  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8
+  logic s6_good_r;
+  logic [SUM_W-1:0] s6_mag_r;
+  logic signed [SUM_W-1:0] s6_re_r;
+  logic signed [SUM_W-1:0] s6_im_r;
+  logic [SUM_W-1:0] s6_energy_r;
+  logic [TAG_W-1:0] s6_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    s6_good_r   <= ({s5_mag_r, 4'b0} >= (SUM_W + 4)'(s5_energy_triple_r)) && (s5_energy_r != '0);
+    s6_mag_r    <= s5_mag_r;
+    s6_re_r     <= s5_re_r;
+    s6_im_r     <= s5_im_r;
+    s6_energy_r <= s5_energy_r;
+    s6_tag_r    <= s5_tag_r;
+  end
+
+  // Stage 7: block peak and leading edge per hypothesis
   logic [SUM_W-1:0] peak_mag_r[GUARDS];
+  logic peak_good_r[GUARDS];
   logic [TAG_W-1:0] peak_tag_r[GUARDS];
   logic signed [SUM_W-1:0] peak_re_r[GUARDS];
   logic signed [SUM_W-1:0] peak_im_r[GUARDS];
   logic [SUM_W-1:0] peak_energy_r[GUARDS];
   logic [REM_W-1:0] remain_r[GUARDS];
+  logic [TAG_W-1:0] peak_edge_r[GUARDS];
+  logic good_open_r[GUARDS];
+  logic [TAG_W-1:0] good_start_r[GUARDS];
   logic [TAG_W-1:0] prev_tag_r[GUARDS];
   logic prev_good_r[GUARDS];
   logic [1:0] run_r[GUARDS];
 
-  guard_index_t guard6;
+  guard_index_t peak_guard;
   logic [TAG_W-1:0] since_prev;
   logic blanked;
   logic better;
+  logic sample_good;
+  logic [TAG_W-1:0] run_start;
   logic block_end;
 
-  assign guard6 = stage_guard_r[5];
-  assign since_prev = s5_tag_r - prev_tag_r[guard6];
-  assign blanked = prev_good_r[guard6] && (since_prev < (period(guard6) >> 1));
-  assign better = !blanked && (s5_mag_r > peak_mag_r[guard6]);
-  assign block_end = remain_r[guard6] == REM_W'(1'b1);
+  assign peak_guard = stage_guard_r[STAGES-1];
+  assign since_prev = s6_tag_r - prev_tag_r[peak_guard];
+  assign blanked = prev_good_r[peak_guard] && (since_prev < (period(peak_guard) >> 1));
+  assign better = !blanked && (s6_mag_r > peak_mag_r[peak_guard]);
+  assign sample_good = !blanked && s6_good_r;
+  assign run_start = good_open_r[peak_guard] ? good_start_r[peak_guard] : s6_tag_r;
+  assign block_end = remain_r[peak_guard] == REM_W'(1'b1);
 
   logic s7_valid_r;
+  logic s7_good_r;
   guard_index_t s7_guard_r;
   logic [SUM_W-1:0] s7_mag_r;
   logic [TAG_W-1:0] s7_tag_r;
   logic [TAG_W-1:0] s7_end_tag_r;
+  logic [TAG_W-1:0] s7_edge_tag_r;
   logic signed [SUM_W-1:0] s7_re_r;
   logic signed [SUM_W-1:0] s7_im_r;
   logic [SUM_W-1:0] s7_energy_r;
 
   always_ff @(posedge i_clk) begin
-    s7_mag_r     <= better ? s5_mag_r : peak_mag_r[guard6];
-    s7_tag_r     <= better ? s5_tag_r : peak_tag_r[guard6];
-    s7_re_r      <= better ? s5_re_r : peak_re_r[guard6];
-    s7_im_r      <= better ? s5_im_r : peak_im_r[guard6];
-    s7_energy_r  <= better ? s5_energy_r : peak_energy_r[guard6];
-    s7_end_tag_r <= s5_tag_r;
-    s7_guard_r   <= guard6;
+    s7_mag_r      <= better ? s6_mag_r : peak_mag_r[peak_guard];
+    s7_good_r     <= better ? s6_good_r : peak_good_r[peak_guard];
+    s7_tag_r      <= better ? s6_tag_r : peak_tag_r[peak_guard];
+    s7_re_r       <= better ? s6_re_r : peak_re_r[peak_guard];
+    s7_im_r       <= better ? s6_im_r : peak_im_r[peak_guard];
+    s7_energy_r   <= better ? s6_energy_r : peak_energy_r[peak_guard];
+    s7_edge_tag_r <= better ? run_start : peak_edge_r[peak_guard];
+    s7_end_tag_r  <= s6_tag_r;
+    s7_guard_r    <= peak_guard;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       s7_valid_r <= 1'b0;
     end else begin
-      s7_valid_r <= stage_valid_r[5] && block_end;
+      s7_valid_r <= stage_valid_r[STAGES-1] && block_end;
     end
   end
 
-  // Stage 7: spacing from the previous peak, offset of the peak from the block end
+  // Stage 8: spacing from the previous edge, offset of the edge from the block end
   logic s8_valid_r;
+  logic s8_good_r;
   guard_index_t s8_guard_r;
   logic signed [TAG_W:0] s8_spacing_err_r;
   logic signed [TAG_W-1:0] s8_lead_r;
-  logic [SUM_W+3:0] s8_mag_scaled_r;
-  logic [SUM_W+1:0] s8_energy_scaled_r;
   logic [TAG_W-1:0] s8_tag_r;
+  logic [TAG_W-1:0] s8_edge_tag_r;
   logic [SUM_W-1:0] s8_mag_r;
   logic signed [SUM_W-1:0] s8_re_r;
   logic signed [SUM_W-1:0] s8_im_r;
   logic [SUM_W-1:0] s8_energy_r;
   logic [TAG_W-1:0] spacing;
 
-  assign spacing = s7_tag_r - prev_tag_r[s7_guard_r];
+  assign spacing = s7_edge_tag_r - prev_tag_r[s7_guard_r];
 
   always_ff @(posedge i_clk) begin
-    s8_spacing_err_r   <= $signed({1'b0, spacing}) - $signed({1'b0, period(s7_guard_r)});
-    s8_lead_r          <= $signed(s7_tag_r - s7_end_tag_r);
-    s8_mag_scaled_r    <= {s7_mag_r, 4'b0};
-    s8_energy_scaled_r <= (SUM_W + 2)'(s7_energy_r) + (SUM_W + 2)'({s7_energy_r, 1'b0});
-    s8_guard_r         <= s7_guard_r;
-    s8_tag_r           <= s7_tag_r;
-    s8_mag_r           <= s7_mag_r;
-    s8_re_r            <= s7_re_r;
-    s8_im_r            <= s7_im_r;
-    s8_energy_r        <= s7_energy_r;
+    s8_spacing_err_r <= $signed({1'b0, spacing}) - $signed({1'b0, period(s7_guard_r)});
+    s8_lead_r        <= $signed(s7_edge_tag_r - s7_end_tag_r);
+    s8_good_r        <= s7_good_r;
+    s8_guard_r       <= s7_guard_r;
+    s8_tag_r         <= s7_tag_r;
+    s8_edge_tag_r    <= s7_edge_tag_r;
+    s8_mag_r         <= s7_mag_r;
+    s8_re_r          <= s7_re_r;
+    s8_im_r          <= s7_im_r;
+    s8_energy_r      <= s7_energy_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -345,13 +381,14 @@ module vb_gicorr #(
     end
   end
 
-  // Stage 8: quality test and the realigned block length
+  // Stage 9: spacing test and the realigned block length
   logic s9_valid_r;
   guard_index_t s9_guard_r;
   logic s9_good_r;
   logic s9_consistent_r;
   logic [REM_W-1:0] s9_remain_r;
   logic [TAG_W-1:0] s9_tag_r;
+  logic [TAG_W-1:0] s9_edge_tag_r;
   logic [SUM_W-1:0] s9_mag_r;
   logic signed [SUM_W-1:0] s9_re_r;
   logic signed [SUM_W-1:0] s9_im_r;
@@ -362,11 +399,12 @@ module vb_gicorr #(
   assign tol8 = spacing_tol(s8_guard_r);
 
   always_ff @(posedge i_clk) begin
-    s9_good_r <= (s8_mag_scaled_r >= (SUM_W + 4)'(s8_energy_scaled_r)) && (s8_energy_r != '0);
+    s9_good_r <= s8_good_r;
     s9_consistent_r <= (s8_spacing_err_r >= -tol8) && (s8_spacing_err_r <= tol8);
     s9_remain_r <= $unsigned(s8_lead_r) + period(s8_guard_r) + (period(s8_guard_r) >> 1);
     s9_guard_r <= s8_guard_r;
     s9_tag_r <= s8_tag_r;
+    s9_edge_tag_r <= s8_edge_tag_r;
     s9_mag_r <= s8_mag_r;
     s9_re_r <= s8_re_r;
     s9_im_r <= s8_im_r;
@@ -381,7 +419,7 @@ module vb_gicorr #(
     end
   end
 
-  // Stage 9: run of good, correctly spaced peaks
+  // Stage 10: run of good, correctly spaced peaks
   logic [1:0] run_nxt;
 
   always_comb begin
@@ -394,24 +432,29 @@ module vb_gicorr #(
     end
   end
 
-  // Hypothesis state: block peak at stage 6, run and realignment at stage 9
+  // Hypothesis state: block peak and edge at stage 7, run and realignment at stage 10
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       for (int guard = 0; guard < GUARDS; guard++) begin
         peak_mag_r[guard]  <= '0;
+        peak_good_r[guard] <= 1'b0;
+        good_open_r[guard] <= 1'b0;
         remain_r[guard]    <= period(guard_index_t'(guard));
         prev_good_r[guard] <= 1'b0;
         run_r[guard]       <= '0;
       end
     end else begin
-      if (stage_valid_r[5]) begin
+      if (stage_valid_r[STAGES-1]) begin
+        good_open_r[peak_guard] <= sample_good && !block_end;
         if (block_end) begin
-          peak_mag_r[guard6] <= '0;
-          remain_r[guard6]   <= period(guard6);
+          peak_mag_r[peak_guard]  <= '0;
+          peak_good_r[peak_guard] <= 1'b0;
+          remain_r[peak_guard]    <= period(peak_guard);
         end else begin
-          remain_r[guard6] <= remain_r[guard6] - REM_W'(1'b1);
+          remain_r[peak_guard] <= remain_r[peak_guard] - REM_W'(1'b1);
           if (better) begin
-            peak_mag_r[guard6] <= s5_mag_r;
+            peak_mag_r[peak_guard]  <= s6_mag_r;
+            peak_good_r[peak_guard] <= s6_good_r;
           end
         end
       end
@@ -426,14 +469,18 @@ module vb_gicorr #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[5] && !block_end && better) begin
-      peak_tag_r[guard6]    <= s5_tag_r;
-      peak_re_r[guard6]     <= s5_re_r;
-      peak_im_r[guard6]     <= s5_im_r;
-      peak_energy_r[guard6] <= s5_energy_r;
+    if (stage_valid_r[STAGES-1] && !block_end && better) begin
+      peak_tag_r[peak_guard]    <= s6_tag_r;
+      peak_re_r[peak_guard]     <= s6_re_r;
+      peak_im_r[peak_guard]     <= s6_im_r;
+      peak_energy_r[peak_guard] <= s6_energy_r;
+      peak_edge_r[peak_guard]   <= run_start;
+    end
+    if (stage_valid_r[STAGES-1]) begin
+      good_start_r[peak_guard] <= run_start;
     end
     if (s9_valid_r) begin
-      prev_tag_r[s9_guard_r] <= s9_tag_r;
+      prev_tag_r[s9_guard_r] <= s9_edge_tag_r;
     end
   end
 
@@ -462,15 +509,24 @@ module vb_gicorr #(
     i_valid |-> !pass_active_r || pass_count_r == 2'd3)
   else $error("vb_gicorr: new product before the previous pass ended");
 
-  // Stage 9 writes back three cycles after stage 6, so the two never meet on one hypothesis
+  // Stage 10 writes back three cycles after stage 7, so the two never meet on one hypothesis
   ap_writeback_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s9_valid_r && stage_valid_r[5] |-> s9_guard_r != guard6)
-  else $error("vb_gicorr: stage 6 and stage 9 update one hypothesis");
+    s9_valid_r && stage_valid_r[STAGES-1] |-> s9_guard_r != peak_guard)
+  else $error("vb_gicorr: stage 7 and stage 10 update one hypothesis");
 
   ap_remain_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[guard6] != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[peak_guard] != '0)
   else $error("vb_gicorr: empty block");
+
+  // A run of good samples stays inside its block, so the edge is at most 3P/2 before the peak
+  logic signed [TAG_W-1:0] edge_age;
+
+  assign edge_age = $signed(s9_tag_r - s9_edge_tag_r);
+
+  ap_edge_before_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s9_valid_r && s9_good_r |-> edge_age >= 0)
+  else $error("vb_gicorr: edge after its peak");
 `endif
 
 endmodule
