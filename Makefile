@@ -25,6 +25,9 @@ KNOWN_FAIL :=
 
 TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 
+# Every build of one build folder shares a compiler cache, the planted-fault copies included
+export CCACHE_DIR ?= $(BUILD)/ccache
+
 .PHONY: all lint elab test test-list long synth pnr formal model mutants sqnr clean
 all: lint test elab
 
@@ -34,13 +37,30 @@ lint:
 elab:
 	@bash scripts/elab.sh $(BUILD)/elab
 
+# The shared top-level build starts first, and the longest tests start as early as they can.
+# Top-level tests wait for the build without holding a job slot. LONG_FIRST lists the tests
+# that took 5 s of CPU time or more, longest first, from single runs of each.
+TOP_BUILT := $(BUILD)/results/tb_top_build
+LONG_FIRST := acq_2k stop_running est_1d_invariant acq_2k_g32 slip_insert slip_drop \
+  backpressure_drop input_pacing_2b input_pacing stop_no_signal_2b stop_no_signal \
+  regs_reset_traffic gisync2 gisync gisync_echo loops pilot
+TEST_ORDER := $(filter $(TESTS),$(LONG_FIRST)) $(filter-out $(LONG_FIRST),$(TESTS))
+
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/results/,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(if $(TOP_TESTS),$(TOP_BUILT)) \
+	  $(addprefix $(BUILD)/results/,$(TEST_ORDER)) || true
 	@bash scripts/summary.sh $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 test-list:
 	@echo $(TESTS)
+
+$(TOP_BUILT):
+	@VB_BUILD_JOBS=$(JOBS) bash scripts/run_test.sh --build-only $(firstword $(TOP_TESTS)) \
+	  $(BUILD)/tests/$(firstword $(TOP_TESTS)) $(SEED) > $@.log 2>&1 \
+	  && touch $@ || { echo "FAIL tb_top build (log $@.log)"; exit 1; }
+
+$(addprefix $(BUILD)/results/,$(TOP_TESTS)): $(TOP_BUILT)
 
 # One test: build, optional vector generator, run, optional checker
 $(BUILD)/results/%:

@@ -1,6 +1,11 @@
 #!/usr/bin/env bash
-# Build and run one testbench: run_test.sh NAME BUILD_DIR SEED
+# Build and run one testbench: run_test.sh [--build-only] NAME BUILD_DIR SEED
 set -euo pipefail
+build_only=0
+if [ "${1:-}" = --build-only ]; then
+  build_only=1
+  shift
+fi
 name=$1
 out=$2
 seed=${3:-1}
@@ -8,6 +13,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 
 # NumPy checks: dv/py/test_<name>.py, run as py_<name>
 if [[ "$name" == py_* ]]; then
+  [ "$build_only" -eq 0 ] || exit 0
   mkdir -p "$out"
   cd "$out"
   set +e
@@ -32,7 +38,7 @@ mkdir -p "$out"
 cd "$root"
 
 # Vectors from NumPy, when the testbench has a generator
-if [ -f "$dir/gen.py" ]; then
+if [ "$build_only" -eq 0 ] && [ -f "$dir/gen.py" ]; then
   python3 "$dir/gen.py" "$out" "$seed" || exit 2
 fi
 
@@ -41,20 +47,37 @@ if [ "$dir" = "$root/dv/top" ]; then
   extra=(+test=$name)
 fi
 
-# Top-level tests share one build, made by whichever test gets the lock first
+# Top-level tests share one build, made by whichever test gets the lock first. It takes every
+# core, while the small unit builds run at lower priority so that they do not hold it up.
 obj=$out/obj
+jobs=4
+priority=5
 if [ "$dir" = "$root/dv/top" ]; then
   obj=$(dirname "$out")/tb_top_build
+  jobs=${VB_BUILD_JOBS:-$(nproc)}
+  priority=0
 fi
 mkdir -p "$obj"
+
+# The model is compiled at -O1, which takes about half the time of Verilator's -Os on the
+# top-level testbench and runs faster. With ccache the Verilator runtime and unchanged model
+# files are compiled once per cache, not once per testbench or planted fault. Verilator writes
+# its headers and precompiled header just before compiling, so ccache must be told to accept
+# fresh include files and the precompiled header.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
 (
   flock 9
   if [ -f "$obj/stamp" ] && [ -z "$(find "$root/rtl" "$dir" "$root/dv/env" -newer "$obj/stamp" -type f | head -1)" ]; then
     exit 0
   fi
   rm -f "$obj/stamp"
-  verilator --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -O2 \
+  nice -n "$priority" verilator --binary --timing --assert -j "$jobs" \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
     --Mdir "$obj" -o sim --top-module "$top" -f "$dir/tb.f" > "$obj/build.log" 2>&1 || exit 2
   touch "$obj/stamp"
 ) 9> "$obj.lock" || {
@@ -62,6 +85,7 @@ mkdir -p "$obj"
   echo "BUILD FAILED: $name"
   exit 2
 }
+[ "$build_only" -eq 0 ] || exit 0
 
 # Exit 1 is a failed check, 2 a failed build, 3 a wall-clock time-out
 cd "$out"
