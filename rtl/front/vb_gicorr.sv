@@ -45,10 +45,16 @@ module vb_gicorr #(
     return (ADDR_W + 1)'(1'b1) << (GUARD_MIN_LOG2 + int'(guard));
   endfunction
 
-  // A quarter guard: an echo can spread the peak over up to a guard, while a wrong guard of the
-  // same mode misses the spacing by at least half its own length
+  // A quarter guard, because a wrong guard of the same mode misses the spacing by at least half its
+  // own length. The shortest guard gets 3/8, because its nearest wrong guard misses by a whole
+  // guard length and its 64-sample window in 2K leaves the edge noisier.
   function automatic logic signed [TAG_W:0] spacing_tol(input guard_index_t guard);
-    return $signed((TAG_W + 1)'(guard_length(guard) >> 2));
+    logic [ADDR_W:0] tolerance;
+    tolerance = guard_length(guard) >> 2;
+    if (guard == '0) begin
+      tolerance = tolerance + (guard_length(guard) >> 3);
+    end
+    return $signed((TAG_W + 1)'(tolerance));
   endfunction
 
   function automatic logic [REM_W-1:0] period(input guard_index_t guard);
