@@ -1,10 +1,6 @@
 # Tests that fail on the design as it stands; each stays in the suite and is
 # listed in the README's known issues
 
-# An echo of 0.85 to 0.95 late in the guard leaves the 64-sample guard
-# correlation of 2K 1/32 too noisy for the fractional-offset tolerance
-KNOWN_FAIL += gisync_echo_long
-
 # The top-level chain runs, but equalized carriers at 2K 1/4 miss the
 # constellation (about -1 dB MER), 2K 1/32 reaches only 11 to 16 dB, and
 # windows are dropped after lock; see the README's known issues

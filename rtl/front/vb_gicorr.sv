@@ -24,8 +24,8 @@ module vb_gicorr #(
     output logic        [         1:0] o_eval_guard,
     output logic        [         1:0] o_eval_run,
     output logic        [   TAG_W-1:0] o_eval_tag,
-    output logic signed [   SUM_W-1:0] o_eval_re,
-    output logic signed [   SUM_W-1:0] o_eval_im,
+    output logic signed [   SUM_W+1:0] o_eval_re,
+    output logic signed [   SUM_W+1:0] o_eval_im,
     output logic        [   SUM_W-1:0] o_eval_energy,
     output logic        [   SUM_W-1:0] o_eval_mag
 );
@@ -300,6 +300,10 @@ module vb_gicorr #(
   logic good_open_r[GUARDS];
   logic [TAG_W-1:0] good_start_r[GUARDS];
   logic [TAG_W-1:0] prev_tag_r[GUARDS];
+  logic signed [SUM_W-1:0] prev_re_r[GUARDS];
+  logic signed [SUM_W-1:0] prev_im_r[GUARDS];
+  logic signed [SUM_W:0] prev_pair_re_r[GUARDS];
+  logic signed [SUM_W:0] prev_pair_im_r[GUARDS];
   logic prev_good_r[GUARDS];
   logic [1:0] run_r[GUARDS];
 
@@ -487,10 +491,33 @@ module vb_gicorr #(
     end
     if (s9_valid_r) begin
       prev_tag_r[s9_guard_r] <= s9_edge_tag_r;
+      prev_re_r[s9_guard_r]  <= s9_re_r;
+      prev_im_r[s9_guard_r]  <= s9_im_r;
     end
   end
 
-  // Report
+  // Report. A peak that continues a run reports its S summed with those of the previous one or
+  // two peaks of the run, which cuts the noise power in the offset angle by up to three. The
+  // pair sum of each peak is kept, so that the sum of three needs one adder.
+  logic paired;
+  logic signed [SUM_W:0] pair_re;
+  logic signed [SUM_W:0] pair_im;
+  logic signed [SUM_W+1:0] run_re;
+  logic signed [SUM_W+1:0] run_im;
+
+  assign paired  = s9_good_r && prev_good_r[s9_guard_r] && s9_consistent_r;
+  assign pair_re = (SUM_W + 1)'(s9_re_r) + (paired ? (SUM_W + 1)'(prev_re_r[s9_guard_r]) : '0);
+  assign pair_im = (SUM_W + 1)'(s9_im_r) + (paired ? (SUM_W + 1)'(prev_im_r[s9_guard_r]) : '0);
+  assign run_re  = (SUM_W + 2)'(s9_re_r) + (paired ? (SUM_W + 2)'(prev_pair_re_r[s9_guard_r]) : '0);
+  assign run_im  = (SUM_W + 2)'(s9_im_r) + (paired ? (SUM_W + 2)'(prev_pair_im_r[s9_guard_r]) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (s9_valid_r) begin
+      prev_pair_re_r[s9_guard_r] <= pair_re;
+      prev_pair_im_r[s9_guard_r] <= pair_im;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       o_eval_valid <= 1'b0;
@@ -503,8 +530,8 @@ module vb_gicorr #(
     o_eval_guard  <= s9_guard_r;
     o_eval_run    <= run_nxt;
     o_eval_tag    <= s9_tag_r;
-    o_eval_re     <= s9_re_r;
-    o_eval_im     <= s9_im_r;
+    o_eval_re     <= run_re;
+    o_eval_im     <= run_im;
     o_eval_energy <= s9_energy_r;
     o_eval_mag    <= s9_mag_r;
   end

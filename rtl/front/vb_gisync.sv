@@ -269,8 +269,8 @@ module vb_gisync
   logic [1:0] eval_guard[2];
   logic [1:0] eval_run[2];
   logic [TAG_W-1:0] eval_tag[2];
-  logic signed [SUM_W-1:0] eval_re[2];
-  logic signed [SUM_W-1:0] eval_im[2];
+  logic signed [SUM_W+1:0] eval_re[2];
+  logic signed [SUM_W+1:0] eval_im[2];
   logic [SUM_W-1:0] eval_energy[2];
   logic [SUM_W-1:0] eval_mag[2];
 
@@ -311,8 +311,8 @@ module vb_gisync
   guard_e ev_guard_r;
   logic [1:0] ev_run_r;
   logic [TAG_W-1:0] ev_tag_r;
-  logic signed [SUM_W-1:0] ev_re_r;
-  logic signed [SUM_W-1:0] ev_im_r;
+  logic signed [SUM_W+1:0] ev_re_r;
+  logic signed [SUM_W+1:0] ev_im_r;
   logic [SUM_W-1:0] ev_energy_r;
   logic [SUM_W-1:0] ev_mag_r;
 
@@ -491,7 +491,7 @@ module vb_gisync
   // Angle and quality of each accepted peak. The detecting one is shown with o_det_valid, because
   // the loops load the offset as detection rises, and later ones from the next symbol start.
   vb_giatan #(
-      .IN_W (SUM_W),
+      .IN_W (SUM_W + 2),
       .OUT_W(CFO_W)
   ) u_atan (
       .i_clk  (i_clk),
