@@ -5,6 +5,7 @@ ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 SEED ?= 1
 JOBS ?= $(shell nproc)
+BLOCK ?=
 
 VERILATOR ?= verilator
 PYTHON ?= python3
@@ -64,11 +65,12 @@ long:
 	  VB_TEST_TIMEOUT=3600 bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
 	done; exit $$status
 
+# One block alone with BLOCK=vb_<unit>, or the full one-branch build with BLOCK=vb_top
 synth:
-	@bash syn/run.sh synth $(BUILD)/syn
+	@bash syn/run.sh synth $(BUILD)/syn $(BLOCK)
 
 pnr:
-	@bash syn/run.sh pnr $(BUILD)/pnr
+	@bash syn/run.sh pnr $(BUILD)/pnr $(BLOCK)
 
 mutants:
 	@bash scripts/mutants.sh run $(BUILD)/mutants

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # OpenROAD flow on ASAP7: run.sh synth|pnr OUTDIR [BLOCK]
-#   synth: the full-size vb_top (one branch), synthesis and timing only
-#   pnr:   each unit from its own file list, or BLOCK alone, through routing
+#   synth: synthesis and timing before placement, each unit or BLOCK alone
+#   pnr:   each unit, or BLOCK alone, through routing
+# BLOCK is a top module: one of the units below, or vb_top for the full build.
 set -euo pipefail
 step=$1
 out=$2
@@ -11,26 +12,74 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$out"
 export TMPDIR=/tmp
 
+# Top module and file list of each unit
+units=(
+  vb_ingress:front
+  vb_gisync:front
+  vb_fft:fft
+  vb_pilot:pilot
+  vb_tint:tint
+  vb_fint:fint
+  vb_eq:eq
+  vb_loops:loops
+  vb_seq:seq
+  vb_regs:regs
+)
+full=vb_top:vb_top
+
+# Other simulations share the machine, so the flow gets four cores at most
+cores=$(nproc)
+[ "$cores" -gt 4 ] && cores=4
+
 flow() {
-  local name=$1 list=$2 target=$3
+  local name=$1 list=$2
+  shift 2
   local dir=$out/$name
   mkdir -p "$dir"
-  (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    DESIGN_NAME="$name" VB_FILE_LIST="$root/$list" VB_ROOT="$root" \
-    WORK_HOME="$dir" NUM_CORES="$(nproc)" "$target") > "$dir/flow.log" 2>&1
+  if ! (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    DESIGN_NAME="$name" VB_FILE_LIST="$root/rtl/$list.f" VB_ROOT="$root" \
+    WORK_HOME="$dir" NUM_CORES="$cores" "$@") >> "$dir/flow.log" 2>&1; then
+    echo "flow failed for $name: see $dir/flow.log"
+    tail -n 20 "$dir/flow.log"
+    exit 1
+  fi
 }
+
+blocks=()
+if [ -z "$only" ]; then
+  blocks=("${units[@]}")
+elif [ "$only" = vb_top ]; then
+  blocks=("$full")
+else
+  for entry in "${units[@]}"; do
+    [ "${entry%%:*}" = "$only" ] && blocks=("$entry")
+  done
+  if [ ${#blocks[@]} -eq 0 ]; then
+    echo "unknown block $only"
+    exit 2
+  fi
+fi
 
 case $step in
   synth)
-    flow vb_top rtl/vb_top.f synth
+    names=()
+    for entry in "${blocks[@]}"; do
+      name=${entry%%:*}
+      rm -f "$out/$name/flow.log"
+      start=$(date +%s)
+      flow "$name" "${entry#*:}" synth
+      flow "$name" "${entry#*:}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=vb_timing
+      echo "synthesized $name in $(($(date +%s) - start)) s"
+      names+=("$name")
+    done
+    python3 "$root/syn/report.py" "$out" "${names[@]}"
     ;;
   pnr)
-    for list in "$root"/rtl/*.f; do
-      unit=$(basename "$list" .f)
-      [ "$unit" = vb_top ] && continue
-      [ -n "$only" ] && [ "$unit" != "$only" ] && continue
-      flow "vb_$unit" "rtl/$unit.f" finish
-      echo "routed vb_$unit"
+    for entry in "${blocks[@]}"; do
+      name=${entry%%:*}
+      rm -f "$out/$name/flow.log"
+      flow "$name" "${entry#*:}" finish
+      echo "routed $name"
     done
     ;;
   *)

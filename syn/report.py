@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Summary of make synth: cells, macros and worst paths of each block, then the memories."""
+
+import re
+import sys
+from collections import Counter, defaultdict
+from pathlib import Path
+
+CLOCK_PERIOD_PS = 1876.0
+MACRO_SHAPE = re.compile(r"^fake(?:ram7|regfile)_(\d+)x(\d+)$")
+TIMING_LINE = re.compile(
+    r"^(WC|BC) (max|min) slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) failing (\d+)$")
+COUNT_LINE = re.compile(r"^\s+(\d+)\s+(?:(?:-|[\d.E+-]+)\s+)?(\S+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def parse_stat(path):
+    """Cell count and cell types of the whole design from Yosys's stat."""
+    lines = read_lines(path)
+    headers = [i for i, line in enumerate(lines) if line.startswith("=== ")]
+    if not headers:
+        raise ReportError(f"{path}: no module section")
+
+    # The hierarchy section counts submodules in; a flat netlist has one module
+    start = headers[-1]
+    if len(headers) > 1 and lines[start] != "=== design hierarchy ===":
+        raise ReportError(f"{path}: several modules but no design hierarchy section")
+    cells = None
+    types = Counter()
+    for line in lines[start + 1:]:
+        match = COUNT_LINE.match(line)
+        if not match:
+            continue
+        count, name = int(match.group(1)), match.group(2)
+        if name == "cells":
+            cells = count
+        elif cells is not None and MACRO_SHAPE.match(name):
+            types[name] += count
+    if cells is None:
+        raise ReportError(f"{path}: no cell count")
+    return cells, types
+
+
+def parse_timing(path):
+    """Worst paths per corner and the macro instances."""
+    paths = {}
+    macros = []
+    ended = False
+    for line in read_lines(path):
+        if ended:
+            raise ReportError(f"{path}: text after the end line: {line}")
+        match = TIMING_LINE.match(line)
+        if match:
+            corner, check, slack, start, end, failing = match.groups()
+            paths[(corner, check)] = (float(slack), start, end, int(failing))
+        elif line.startswith("macro "):
+            fields = line.split()
+            if len(fields) != 3 or not MACRO_SHAPE.match(fields[2]):
+                raise ReportError(f"{path}: cannot parse: {line}")
+            macros.append((fields[1], fields[2]))
+        elif line == "end":
+            ended = True
+        else:
+            raise ReportError(f"{path}: cannot parse: {line}")
+    if not ended:
+        raise ReportError(f"{path}: cut short, no end line")
+    for key in (("WC", "max"), ("BC", "min")):
+        if key not in paths:
+            raise ReportError(f"{path}: no {key[0]} {key[1]} path")
+    return paths, macros
+
+
+def memory_of(instance):
+    """RAM wrapper that a macro belongs to, with bank and slot indices dropped."""
+    match = re.match(r"^(.*?)[./]g_macro\b", instance)
+    if not match:
+        raise ReportError(f"macro {instance} is not inside a RAM wrapper")
+    return re.sub(r"\\?\[\d+\\?\]", "", match.group(1)).replace("/", ".")
+
+
+def macro_bits(master):
+    depth, width = MACRO_SHAPE.match(master).groups()
+    return int(depth) * int(width)
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: report.py OUTDIR BLOCK...")
+        return 2
+    out = Path(sys.argv[1])
+    blocks = sys.argv[2:]
+    rows = []
+    memories = []
+    failed = False
+    for block in blocks:
+        reports = out / block / "reports" / "asap7" / block / "base"
+        try:
+            cells, stat_macros = parse_stat(reports / "synth_stat.txt")
+            paths, macros = parse_timing(reports / "vb_timing.rpt")
+        except ReportError as error:
+            print(f"ERROR {block}: {error}")
+            failed = True
+            continue
+
+        # Yosys and the database must agree on the macros
+        odb_macros = Counter(master for _, master in macros)
+        if odb_macros != stat_macros:
+            print(f"ERROR {block}: macros differ, stat {dict(stat_macros)}, "
+                  f"database {dict(odb_macros)}")
+            failed = True
+            continue
+
+        rows.append((block, cells, len(macros), paths))
+        grouped = defaultdict(list)
+        for instance, master in macros:
+            grouped[memory_of(instance)].append(master)
+        for memory in sorted(grouped):
+            masters = grouped[memory]
+            shapes = ", ".join(f"{n} x {m}" for m, n in sorted(Counter(masters).items()))
+            memories.append((block, memory, shapes, sum(macro_bits(m) for m in masters)))
+
+    # Blocks
+    print(f"Setup at WC and hold at BC, clock period {CLOCK_PERIOD_PS:.0f} ps, "
+          "before placement, reset paths excluded")
+    print(f"{'block':<12} {'cells':>8} {'macros':>6} {'WC setup ps':>11} {'failing':>7} "
+          f"{'BC hold ps':>10}  worst setup path")
+    for block, cells, macro_count, paths in rows:
+        setup = paths[("WC", "max")]
+        hold = paths[("BC", "min")]
+        print(f"{block:<12} {cells:>8} {macro_count:>6} {setup[0]:>11.1f} {setup[3]:>7} "
+              f"{hold[0]:>10.1f}  {setup[1]} -> {setup[2]}")
+        if setup[0] < 0:
+            failed = True
+
+    # Memories
+    print()
+    print(f"{'block':<12} {'memory':<44} {'macros':<28} {'macro bits':>10}")
+    for block, memory, shapes, bits in memories:
+        print(f"{block:<12} {memory:<44} {shapes:<28} {bits:>10}")
+    total_macros = sum(row[2] for row in rows)
+    total_bits = sum(row[3] for row in memories)
+    print(f"{'total':<12} {'':<44} {total_macros:<28} {total_bits:>10}")
+
+    if failed:
+        print("synth: FAIL")
+        return 1
+    print("synth: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
