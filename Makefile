@@ -65,7 +65,7 @@ long:
 	  VB_TEST_TIMEOUT=3600 bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
 	done; exit $$status
 
-# One block alone with BLOCK=vb_<unit>, or the full one-branch build with BLOCK=vb_top
+# synth takes the full one-branch vb_top, BLOCK=units every unit, BLOCK=vb_<unit> one
 synth:
 	@bash syn/run.sh synth $(BUILD)/syn $(BLOCK)
 

@@ -10,6 +10,8 @@ CLOCK_PERIOD_PS = 1876.0
 MACRO_SHAPE = re.compile(r"^fake(?:ram7|regfile)_(\d+)x(\d+)$")
 TIMING_LINE = re.compile(
     r"^(WC|BC) (max|min) slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) failing (\d+)$")
+PART_LINE = re.compile(r"^part (\S+) cells (\d+) macros (\d+) slack "
+                       r"(?:(-?\d+(?:\.\d+)?) start (\S+) end (\S+)|none)$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(?:(?:-|[\d.E+-]+)\s+)?(\S+)$")
 
 
@@ -51,8 +53,9 @@ def parse_stat(path):
 
 
 def parse_timing(path):
-    """Worst paths per corner and the macro instances."""
+    """Worst paths per corner, per unit of the full build, and the macro instances."""
     paths = {}
+    parts = []
     macros = []
     ended = False
     for line in read_lines(path):
@@ -62,6 +65,10 @@ def parse_timing(path):
         if match:
             corner, check, slack, start, end, failing = match.groups()
             paths[(corner, check)] = (float(slack), start, end, int(failing))
+        elif PART_LINE.match(line):
+            part, cells, macro_count, slack, start, end = PART_LINE.match(line).groups()
+            slack = None if slack is None else float(slack)
+            parts.append((part, int(cells), int(macro_count), slack, start, end))
         elif line.startswith("macro "):
             fields = line.split()
             if len(fields) != 3 or not MACRO_SHAPE.match(fields[2]):
@@ -76,7 +83,24 @@ def parse_timing(path):
     for key in (("WC", "max"), ("BC", "min")):
         if key not in paths:
             raise ReportError(f"{path}: no {key[0]} {key[1]} path")
-    return paths, macros
+    return paths, parts, macros
+
+
+def unit_of(part):
+    """Unit instance of the full build that a kept module lies in."""
+    match = re.match(r"^((?:g_\w+\[\d+\]\.)*u_\w+)", part)
+    return match.group(1) if match else "top"
+
+
+def merge_units(parts):
+    units = {}
+    for part, cells, macro_count, slack, start, end in parts:
+        unit = unit_of(part)
+        total_cells, total_macros, worst = units.get(unit, (0, 0, None))
+        if slack is not None and (worst is None or slack < worst[0]):
+            worst = (slack, start, end)
+        units[unit] = (total_cells + cells, total_macros + macro_count, worst)
+    return units
 
 
 def memory_of(instance):
@@ -99,13 +123,14 @@ def main():
     out = Path(sys.argv[1])
     blocks = sys.argv[2:]
     rows = []
+    cells_of = {}
     memories = []
     failed = False
     for block in blocks:
         reports = out / block / "reports" / "asap7" / block / "base"
         try:
             cells, stat_macros = parse_stat(reports / "synth_stat.txt")
-            paths, macros = parse_timing(reports / "vb_timing.rpt")
+            paths, parts, macros = parse_timing(reports / "vb_timing.rpt")
         except ReportError as error:
             print(f"ERROR {block}: {error}")
             failed = True
@@ -119,7 +144,8 @@ def main():
             failed = True
             continue
 
-        rows.append((block, cells, len(macros), paths))
+        rows.append((block, cells, len(macros), paths, parts))
+        cells_of[block] = cells
         grouped = defaultdict(list)
         for instance, master in macros:
             grouped[memory_of(instance)].append(master)
@@ -133,12 +159,29 @@ def main():
           "before placement, reset paths excluded")
     print(f"{'block':<12} {'cells':>8} {'macros':>6} {'WC setup ps':>11} {'failing':>7} "
           f"{'BC hold ps':>10}  worst setup path")
-    for block, cells, macro_count, paths in rows:
+    for block, cells, macro_count, paths, _ in rows:
         setup = paths[("WC", "max")]
         hold = paths[("BC", "min")]
         print(f"{block:<12} {cells:>8} {macro_count:>6} {setup[0]:>11.1f} {setup[3]:>7} "
               f"{hold[0]:>10.1f}  {setup[1]} -> {setup[2]}")
         if setup[0] < 0:
+            failed = True
+
+    # Units of the full build
+    for block, _, _, _, parts in rows:
+        if not parts:
+            continue
+        print()
+        print(f"{block}: cells, macros and worst setup path of each unit")
+        print(f"{'unit':<24} {'cells':>8} {'macros':>6} {'WC setup ps':>11}  worst setup path")
+        for unit, (cells, macro_count, worst) in sorted(merge_units(parts).items()):
+            if worst is None:
+                print(f"{unit:<24} {cells:>8} {macro_count:>6} {'no path':>11}")
+            else:
+                print(f"{unit:<24} {cells:>8} {macro_count:>6} {worst[0]:>11.1f}  "
+                      f"{worst[1]} -> {worst[2]}")
+        if sum(part[1] for part in parts) != cells_of[block]:
+            print(f"ERROR {block}: unit cells do not add up to the block's")
             failed = True
 
     # Memories

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # OpenROAD flow on ASAP7: run.sh synth|pnr OUTDIR [BLOCK]
-#   synth: synthesis and timing before placement, each unit or BLOCK alone
+#   synth: synthesis and timing before placement of the full one-branch
+#          vb_top, of every unit (BLOCK=units) or of BLOCK alone
 #   pnr:   each unit, or BLOCK alone, through routing
-# BLOCK is a top module: one of the units below, or vb_top for the full build.
 set -euo pipefail
 step=$1
 out=$2
@@ -46,7 +46,9 @@ flow() {
 }
 
 blocks=()
-if [ -z "$only" ]; then
+if [ -z "$only" ] && [ "$step" = synth ]; then
+  blocks=("$full")
+elif [ -z "$only" ] || [ "$only" = units ]; then
   blocks=("${units[@]}")
 elif [ "$only" = vb_top ]; then
   blocks=("$full")
