@@ -48,7 +48,10 @@ module vb_regs_tables
   assign sign_access = (i_wr || i_rd) && (i_table == TABLE_SIGN);
   assign coef_access = (i_wr || i_rd) && (i_table == TABLE_COEF);
 
-  // Reference-sign replicas
+  // Reference-sign replicas. Here and in the coefficient RAMs the address
+  // follows i_running rather than the access strobes, which keeps the APB
+  // decode off the address and read-mux paths. Tables are only accessed while
+  // the receiver is stopped, so both choose the same address.
   for (genvar port = 0; port < SIGN_PORTS; port++) begin : g_sign
     vb_ram_sp #(
         .DEPTH(SIGN_WORDS),
@@ -57,7 +60,7 @@ module vb_regs_tables
         .i_clk  (i_clk),
         .i_en   (sign_access || i_running),
         .i_we   (i_wr && (i_table == TABLE_SIGN)),
-        .i_addr (sign_access ? SIGN_ADDR_W'(i_index) : i_sign_addr[port]),
+        .i_addr (i_running ? i_sign_addr[port] : SIGN_ADDR_W'(i_index)),
         .i_wdata(i_wdata),
         .o_rdata(o_sign_word[port])
     );
@@ -75,7 +78,7 @@ module vb_regs_tables
           .i_clk  (i_clk),
           .i_en   (coef_access || i_running),
           .i_we   (i_wr && (i_table == TABLE_COEF) && (i_index[1:0] == 2'(column))),
-          .i_addr (coef_access ? i_index[7:2] : i_coef_row_addr[branch]),
+          .i_addr (i_running ? i_coef_row_addr[branch] : i_index[7:2]),
           .i_wdata(i_wdata[COEF_W-1:0]),
           .o_rdata(o_coef_row[branch][column*COEF_W+:COEF_W])
       );
