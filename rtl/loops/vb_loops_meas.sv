@@ -62,7 +62,7 @@ module vb_loops_meas
   logic signed [SUM_W-1:0] tps_sum_r, tps_sum_nxt;
   logic [1:0][SUM_W-1:0] pair_val_r;
   logic [1:0][1:0] pair_idx_r;
-  logic [CFO_OFFSETS-1:0] scan_select;
+  logic [NUM_BRANCHES-1:0][METRIC_W-1:0] scan_metric;
   logic [1:0] phase_best_r, phase_best_nxt;
   logic [SCAN_W-1:0] scan_idx_r, scan_idx_nxt;
   logic [SCAN_W-1:0] scan_last_r, scan_last_nxt;
@@ -83,9 +83,10 @@ module vb_loops_meas
 
   assign cfo_range = (i_cfo_range > RANGE_MAX) ? RANGE_MAX : i_cfo_range;
 
+  // Offset metric under the scan, one mux per branch ahead of the sums
   always_comb begin
-    for (int j = 0; j < CFO_OFFSETS; j++) begin
-      scan_select[j] = (scan_idx_r == SCAN_W'(unsigned'(j)));
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      scan_metric[b] = (scan_idx_r < SCAN_W'(CFO_OFFSETS)) ? i_cfo_metric[b][scan_idx_r] : '0;
     end
   end
 
@@ -108,11 +109,7 @@ module vb_loops_meas
         slope_re_nxt = slope_re_nxt + XY_W'(i_slope_corr[b].re);
         slope_im_nxt = slope_im_nxt + XY_W'(i_slope_corr[b].im);
         tps_sum_nxt  = tps_sum_nxt + SUM_W'(signed'(i_tps_metric[b]));
-        for (int j = 0; j < CFO_OFFSETS; j++) begin
-          if (scan_select[j]) begin
-            scan_sum_nxt = scan_sum_nxt + SUM_W'(i_cfo_metric[b][j]);
-          end
-        end
+        scan_sum_nxt = scan_sum_nxt + SUM_W'(scan_metric[b]);
       end
     end
   end
