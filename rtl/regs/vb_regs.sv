@@ -155,6 +155,7 @@ module vb_regs
   logic                                 do_read;
   logic        [            31:0]       byte_mask;
   logic                                 cp_entry_ok;
+  logic                                 cp_multiple_r;
   logic                                 table_wr;
   logic                                 table_rd;
   logic                                 snap_rd;
@@ -408,8 +409,17 @@ module vb_regs
     end
   end
 
-  // Access outcome
-  assign cp_entry_ok = (table_sel != TABLE_CP) || multiple_of_three(i_pwdata[CARRIER_W-1:0]);
+  // Access outcome. The continual-pilot position check is taken from PWDATA in
+  // the setup phase, which APB4 requires to hold it already, because the
+  // check is too slow to sit between the data port and the table write
+  // enables.
+  always_ff @(posedge i_clk) begin
+    if (i_psel && !i_penable) begin
+      cp_multiple_r <= multiple_of_three(i_pwdata[CARRIER_W-1:0]);
+    end
+  end
+
+  assign cp_entry_ok = (table_sel != TABLE_CP) || cp_multiple_r;
 
   always_comb begin
     access_ok = 1'b0;
