@@ -1,5 +1,5 @@
-# OpenROAD flow configuration, shared by every block; syn/run.sh sets DESIGN_NAME,
-# VB_FILE_LIST and BLOCK_PARAMS
+# OpenROAD flow configuration, shared by every block; syn/run.sh sets DESIGN_NAME
+# and VB_FILE_LIST
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
@@ -7,7 +7,7 @@ export VERILOG_FILES = $(shell grep -v '^\s*\#' $(VB_FILE_LIST) | sed 's|^|$(VB_
 export SDC_FILE = $(VB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_DEFINES = -DVB_MACROS $(BLOCK_PARAMS)
+export VERILOG_DEFINES = -DVB_MACROS
 export SYNTH_HIERARCHICAL = 1
 
 # Memory macros
