@@ -5,6 +5,7 @@ ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 SEED ?= 1
 JOBS ?= $(shell nproc)
+BLOCK ?=
 
 VERILATOR ?= verilator
 PYTHON ?= python3
@@ -84,11 +85,12 @@ long:
 	  VB_TEST_TIMEOUT=3600 bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
 	done; exit $$status
 
+# synth takes the full one-branch vb_top, BLOCK=units every unit, BLOCK=vb_<unit> one
 synth:
-	@bash syn/run.sh synth $(BUILD)/syn
+	@bash syn/run.sh synth $(BUILD)/syn $(BLOCK)
 
 pnr:
-	@bash syn/run.sh pnr $(BUILD)/pnr
+	@bash syn/run.sh pnr $(BUILD)/pnr $(BLOCK)
 
 mutants:
 	@bash scripts/mutants.sh run $(BUILD)/mutants
