@@ -1,0 +1,403 @@
+Tap estimator (vb_tapest)
+=========================
+
+Every branch has one ``vb_tapest``. It works on the channel impulse response
+(CIR) that the inverse transform leaves in the transform memory, finds the
+significant taps one at a time, and builds a sparse tap vector whose forward
+transform is the channel estimate. The method is the iterative joint time and
+frequency estimation of "Joint time and frequency channel estimation for
+DVB-T", chapter 3, sections 3.2.1 to 3.2.4: a tap search that combines first
+differences with a falling threshold, a single-tap LS value per tap, an LSE
+stop, subtraction in the time domain through a low-pass kernel instead of a
+transform per iteration, and a final re-estimation of every tap with the
+others removed.
+
+``vb_seq`` starts the unit with one of four operations (``tap_op_e``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Job
+   * - ``TAP_OP_SEARCH_GRID``
+     - Search the CIR of the third-carrier grid response, span N/3 around τc
+   * - ``TAP_OP_SEARCH_FULL``
+     - Search the CIR of the full-density decision-directed response, span
+       ``SEARCH_WIN`` around τc
+   * - ``TAP_OP_VALUES``
+     - Re-estimate every tap of the held list on the residual CIR
+   * - ``TAP_OP_WRITE``
+     - Write the held list as a sparse vector into every group of the other
+       transform-memory set
+
+All arithmetic is exact integer arithmetic on the 18-bit mantissas of the
+transform memory. The unit never looks at the block exponent, and the tap
+values it writes back keep the scale of the CIR it read (see `Scale`_).
+Rounding is round half up, ``(x + 2^(s-1)) >>> s``, and ``sat18`` limits a
+value to ±131,071. Both apply to the real and imaginary parts separately.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Clock, synchronous active-low reset
+   * - ``i_start``
+     - in
+     - 1
+     - One-cycle job start, only while ``o_busy`` is low
+   * - ``i_op``
+     - in
+     - ``tap_op_e``
+     - Operation of the job
+   * - ``i_mode``
+     - in
+     - ``fft_mode_e``
+     - 2K or 8K
+   * - ``i_tau_c``
+     - in
+     - 14, signed
+     - Interpolation centre τc in samples
+   * - ``i_tap_cap``, ``i_iter_cap``
+     - in
+     - 6, 6
+     - ``EST_CTRL.TAP_CAP`` and ``ITER_CAP`` as copied by ``vb_seq``
+   * - ``i_search_win``
+     - in
+     - 14
+     - ``EST_CTRL.SEARCH_WIN``
+   * - ``i_thresh_start``, ``i_thresh_fall``
+     - in
+     - 16, 16
+     - ``TAP_THRESH.START`` and ``FALL``
+   * - ``i_lse_thresh``
+     - in
+     - 32
+     - ``LSE_THRESH``
+   * - ``i_kernel``
+     - in
+     - 33 × 18
+     - Subtraction kernel table, word 16 is the centre
+   * - ``i_gain``
+     - in
+     - 64 × 16
+     - Inverse interpolator gain table (see `Gain correction`_)
+   * - ``i_tm_rd_set``, ``i_tm_wr_set``
+     - in
+     - 1, 1
+     - Set holding the CIR, set that ``TAP_OP_WRITE`` fills
+   * - ``o_tm_req``, ``i_tm_rsp``
+     - out, in
+     - ``tm_req_t``, ``tm_rsp_t``
+     - Transform-memory client port
+   * - ``o_busy``, ``o_done``
+     - out
+     - 1, 1
+     - Busy from the cycle after ``i_start`` through the one-cycle ``o_done``
+   * - ``o_search_taps``
+     - out
+     - 6
+     - Taps committed by the last search job, 0 if it committed none. Valid
+       from ``o_done`` until the next search starts.
+   * - ``o_iterations``, ``o_stop``, ``o_lse``
+     - out
+     - 6, 2, 49
+     - Iterations, stop reason and final LSE of the last search, valid like
+       ``o_search_taps``
+   * - ``o_tap_count``
+     - out
+     - 6
+     - Entries of the held tap list
+   * - ``i_tap_index``, ``o_tap_delay``, ``o_tap_value``
+     - in, out, out
+     - 5, 13, ``cplx18_t``
+     - Read port of the held list, data registered one cycle after the index
+   * - ``o_iter_valid``, ``o_iter_commit``, ``o_iter_delay``, ``o_iter_value``, ``o_iter_lse``
+     - out
+     - 1, 1, 13, ``cplx18_t``, 49
+     - One pulse per search iteration: the picked delay, whether it was
+       committed, its LS value and the LSE after the iteration
+   * - ``i_snap_req``
+     - in
+     - 1
+     - Capture request, sampled when a ``TAP_OP_WRITE`` job starts
+   * - ``o_snap_wr``, ``o_snap_index``, ``o_snap_delay``, ``o_snap_value``
+     - out
+     - 1, 5, 13, ``cplx18_t``
+     - One write per tap of the list being written
+   * - ``o_snap_done``, ``o_snap_count``
+     - out
+     - 1, 6
+     - Pulse after the last snapshot write, with the tap count
+
+Job parameters (``i_op`` to ``i_tm_wr_set``) must be stable from ``i_start``
+to ``o_done``. Cap and window values above their limits (32 taps, 48
+iterations, N samples) act as the limit. ``i_kernel`` and ``i_gain`` are
+tables that change only while the receiver is stopped.
+
+Search
+------
+
+Span
+~~~~
+
+The search looks at ``L`` consecutive delays starting at ``S``, modulo N:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - ``L``
+     - ``S``
+   * - ``TAP_OP_SEARCH_GRID``
+     - 2,731 in 8K, 683 in 2K (N/3 rounded up)
+     - ``(τc - (L >> 1)) mod N``
+   * - ``TAP_OP_SEARCH_FULL``
+     - ``min(SEARCH_WIN, N)``
+     - ``(τc - (L >> 1)) mod N``
+
+The span is centred on τc because the channel after window placement lies
+around it. Delays below τc wrap to the end of the buffer, which is where a
+pre-echo appears after the inverse transform. For example, in 8K with
+τc = 48 the grid span runs from delay 6,875 through the end of the buffer and
+on to delay 1,413, so a path 200 samples before the window start is
+searched at delay 7,992.
+We call ``i`` (0 to ``L - 1``) the span index of delay ``(S + i) mod N``.
+
+Magnitude and candidates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a residual sample ``r`` the magnitude measure is
+
+``m(r) = max(|re r|, |im r|) + (min(|re r|, |im r|) >> 1)``
+
+with exact absolute values (``|-131,072|`` is 131,072). It lies within -12%
+and +12% of the true magnitude and needs no square root. ``m`` is 18 bits
+unsigned.
+
+With ``m_i`` the measure at span index ``i`` and ``m_-1`` and ``m_L`` the
+measures at delays ``(S - 1) mod N`` and ``(S + L) mod N`` (outside the span,
+read only as neighbours), the first difference is ``D_i = m_i - m_(i-1)``.
+Delay ``i`` is a candidate when all of these hold:
+
+* ``D_i > 0`` and ``D_(i+1) <= 0`` (a peak of the magnitude),
+* ``m_i >= T``, the current threshold (16 bits, zero-extended),
+* the delay has not been picked before in this search, committed or
+  rejected.
+
+A peak test alone misses the weaker of two taps one sample apart, because the
+two give one peak. The iteration removes the stronger one through the kernel
+and the weaker one then shows as a peak of its own.
+
+The search picks the candidate with the largest ``m_i``. Among equal values
+the one with the lowest span index wins. A picked delay enters the search's
+history, whatever its outcome, and the scan skips every delay in the history.
+
+Single-tap LS value
+~~~~~~~~~~~~~~~~~~~
+
+The kernel word ``κ_j`` (``j`` from -16 to 16, table word ``j + 16``) is
+signed 18 bits with 2^16 for 1.0. It is the response of a unit tap seen
+through the guard-band null, scaled by 1/N, so its centre ``κ_0`` is about
+K/N (54,536 in 8K). The unit never divides by ``κ_0``. At the start of every
+search and values job it forms the reciprocal
+
+``RECIP = floor(2^34 / κ_0)`` if ``κ_0 >= 2^15``, otherwise 0,
+
+by restoring division over 20 cycles (20 bits unsigned, about 315,000). The
+LS value of a residual sample ``x`` is then
+
+``LS(x) = sat18((x · RECIP + 2^17) >>> 18)``
+
+and the search takes ``v = LS(r_d)`` at the picked delay ``d``. A kernel with
+``κ_0`` below 2^15 gives ``v = 0``, every pick is rejected and the search
+commits nothing.
+
+Kernel subtraction and energy change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The contribution of a tap ``v`` at offset ``j`` is
+
+``s_j(v) = (v · κ_j + 2^15) >>> 16``
+
+(a 36-bit product, 21 bits after the shift). Subtracting the picked tap gives
+the new residual ``r'_(d+j) = sat18(r_(d+j) - s_j(v))`` at the 33 delays
+``(d + j) mod N``. The energy change is
+
+``ΔE = Σ (|r'_(d+j)|² - |r_(d+j)|²)``, ``|x|² = re² + im²``,
+
+summed exactly (44 bits signed) over those of the 33 delays that lie in the
+span. Delays outside the span are still updated if the tap is committed but
+do not count, so the LSE stays the energy of the span.
+
+Commit or reject
+~~~~~~~~~~~~~~~~
+
+If ``ΔE < 0`` the tap is committed: the 33 new residual samples are written
+back into set ``i_tm_rd_set``, ``(d, v)`` is appended to the tap list and
+``LSE = LSE + ΔE``. Otherwise the delay is rejected and nothing changes but
+the history. The LSE therefore never rises. The first commit of a search
+empties the held list before it appends, so a search that commits nothing
+leaves the previous list in place, and ``vb_seq`` can rebuild H1 from it.
+
+LSE
+~~~
+
+The first scan of a search sums ``E_0 = Σ |r_i|²`` over the span (49 bits
+unsigned), and the LSE starts at ``E_0``. Because ``ΔE`` counts exactly the
+change inside the span, the LSE is at every point the energy of the residual
+in the span.
+
+Iterations and stop rules
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The threshold starts at ``T = START``. One iteration is a scan that finds a
+candidate followed by its LS value, energy change and commit or reject. After
+each iteration the threshold falls, ``T = (T · FALL) >> 16`` (32-bit product,
+truncated), and the stop rules are checked in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code (``o_stop``)
+     - Rule
+   * - 1
+     - The list holds ``TAP_CAP`` taps committed by this search
+   * - 2
+     - ``LSE < LSE_THRESH · 2^16``
+   * - 3
+     - The iteration count equals ``ITER_CAP``
+   * - 0
+     - A scan finds no candidate (checked when the scan ends, the scan does
+       not count as an iteration)
+
+A search with ``TAP_CAP`` = 0, ``ITER_CAP`` = 0 or ``L`` = 0 does not scan. It
+reports code 1, 3 or 0 (in that order of precedence), no iteration and an LSE
+of 0. ``LSE_THRESH`` = 0 never stops the search, because the LSE is never
+negative. Each search has at most 48 iterations, so at most 48 delays in its
+history and at most 32 committed taps.
+
+``o_iter_valid`` pulses at the end of every iteration with the picked delay,
+the commit flag, ``v`` and the LSE after the iteration. A rejected pick
+repeats the previous LSE.
+
+History check
+~~~~~~~~~~~~~
+
+The history is a register file of 48 delays. Every scan beat compares the
+group index of its four delays with all 48 entries, which takes 48 11-bit
+comparators and an OR per lane, pipelined alongside the memory read. We chose
+this over a flag per delay because a flag memory would need 8,192 bits (a
+macro and a clear of 2,048 cycles per search) to hold at most 48 marks.
+
+Re-estimation
+-------------
+
+``TAP_OP_VALUES`` visits every tap of the held list once, strongest first:
+by the largest ``m(v)`` of the list values at the start of the job, and among
+equal values the lower list index first. For tap ``(d, v)`` it reads the
+residual around ``d``, adds the tap's own centre contribution back and takes
+the LS value of the result:
+
+``a = r_d + s_0(v)``, ``v' = LS(a)``.
+
+It then replaces the tap's contribution in all 33 delays,
+
+``r'_(d+j) = sat18(r_(d+j) + s_j(v) - s_j(v'))``,
+
+writes them back into ``i_tm_rd_set`` whatever the energy does, and stores
+``v'`` in the list. Later taps are therefore estimated with the new values of
+the earlier ones removed. An empty list ends the job at once.
+
+Gain correction
+~~~~~~~~~~~~~~~
+
+The third-carrier grid response passes a path far from τc with less than unit
+gain, so its CIR peak reads low. When the held list came from a
+``TAP_OP_SEARCH_GRID``, ``TAP_OP_VALUES`` ends with a pass that divides each
+tap by the interpolator's gain at its distance from τc, as a multiplication by
+an inverse gain from the table ``i_gain`` (unsigned 16 bits, Q2.14, so 16,384
+is 1.0):
+
+``δ = (d - τc) mod N`` taken as a signed value of log2 N bits,
+``k = min(|δ| >> G, 63)`` with ``G`` = 5 in 8K and 3 in 2K,
+``v = sat18((v · g_k + 2^13) >>> 14)``.
+
+Firmware computes the table from the coefficient sets it loads into
+``vb_fint``. A list from ``TAP_OP_SEARCH_FULL`` is not corrected.
+
+Tap vector
+----------
+
+``TAP_OP_WRITE`` writes every group of set ``i_tm_wr_set``, 0 to N/4 - 1 in
+order, with the value of the list tap whose delay is ``4g + lane`` and zero
+elsewhere. It never reads. Delays in the list are distinct, because a search
+never picks a delay twice. The forward transform then gives the channel
+estimate at every carrier.
+
+If ``i_snap_req`` is high when the job starts, the job also presents every
+list entry on the snapshot port in list order (``o_snap_wr`` with the index,
+delay and value), then pulses ``o_snap_done`` with the count. ``vb_regs``
+rounds the values to 16 bits.
+
+Scale
+~~~~~
+
+A tap of real value h at delay d reads ``h · K`` in the CIR before block
+scaling, so with ``κ`` scaled by 1/N the tap value is ``h · N`` times the
+CIR's block scale. The forward transform of the vector therefore returns H on
+the scale of the estimate that went into the inverse transform, times
+``2^(e_inv + e_fwd) / N``, with ``e_inv`` and ``e_fwd`` the two block
+exponents. ``vb_eq`` must apply that factor, which is a power of two.
+
+Held list
+---------
+
+The list holds up to 32 taps of a 13-bit delay and an 18-bit complex value,
+and a flag that says which search operation filled it. Reset empties it. It
+persists across jobs and symbols until the next search that commits a tap,
+and ``o_tap_count`` and the read port show it at all times. ``vb_loops``
+places the window from it and the snapshot copies it.
+
+Implementation
+--------------
+
+The scan requests one group per cycle through the client port, the groups
+from ``(S - 1) mod N`` to ``(S + L) mod N``, and keeps a six-sample window
+(last lane of the previous beat, four lanes, first lane of the next) to form
+the first differences. Magnitudes, candidate flags, the best of four and the
+comparison with the running best take one stage each, and the first scan adds
+two squarers per lane for ``E_0``. The kernel update reads the nine groups
+around ``d`` (always nine, because 33 delays starting at any lane fit in 36),
+holds them in a 36-sample buffer, and runs one delay per cycle through two
+kernel products, the subtraction and two squarers for ``ΔE``, each a pipeline
+stage of its own. The LS product and the gain product have their own stages
+as well. The picked delay's group is never in flight while its update is
+written, because the scan has ended before the update starts.
+
+.. list-table:: Memories and large register files
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Kind
+   * - Search history
+     - 48 × 13 bits
+     - flops
+   * - Held tap list
+     - 32 × 49 bits
+     - flops
+   * - Kernel-update buffer
+     - 36 × 36 bits
+     - flops
+
+There is no RAM in the unit. The kernel (33 × 18 bits) and the gain table
+(64 × 16 bits) are flops in ``vb_regs`` and come in as buses.
