@@ -1,0 +1,457 @@
+"""Floating-point model of the Vyborg-OFDM channel estimation and equalization.
+
+It starts from received carriers after the FFT, in carrier order, on the scale
+where a unit carrier through a unit channel reads 1, and follows the unit
+specifications step by step in double precision.
+"""
+
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+import dvbt
+
+PILOT_LS_FACTOR = 0.75
+
+
+@dataclass
+class EstimatorConfig:
+    """Register-level settings of the estimator, in floating-point units.
+
+    Thresholds are magnitudes and energies of the impulse response as
+    np.fft.ifft gives it, so a unit path reads K/N at its delay.
+    """
+
+    est_mode: str = "2d"
+    tau_c: float = 0.0
+    tap_cap: int = 32
+    iteration_cap: int = 48
+    threshold_start: float = 0.5
+    threshold_fall: float = 0.75
+    threshold_floor: float = 0.0
+    lse_threshold: float = 0.0
+    kernel_half: int = None
+    gain_compensation: bool = True
+    reestimate_sweeps: int = 1
+    pilot_sweeps: int = 2
+    dd_pass: bool = False
+    dd_window: tuple = None
+    dd_threshold_floor: float = None
+    dd_lse_threshold: float = None
+    dd_min_reliability_db: float = 3.0
+    constellation: str = "64qam"
+    noise_avg_shift: int = 0
+
+
+class Layout:
+    """Carrier map of one mode from the position tables and the reference sequence."""
+
+    def __init__(self, mode, positions_path=dvbt.POSITIONS):
+        self.mode = mode
+        self.fft_size = dvbt.FFT_SIZE[mode]
+        self.count = dvbt.CARRIERS[mode]
+        self.centre = (self.count - 1) // 2
+        self.carriers = np.arange(self.count)
+        self.bins = (self.carriers - self.centre) % self.fft_size
+        self.offsets = self.carriers - self.centre
+        continual, tps = dvbt.positions(mode, positions_path)
+        self.continual = np.zeros(self.count, dtype=bool)
+        self.continual[continual] = True
+        self.tps = np.zeros(self.count, dtype=bool)
+        self.tps[tps] = True
+        self.reference = 1.0 - 2.0 * dvbt.reference_prbs(self.count)
+        self.grid_count = (self.count - 1) // 3 + 1
+
+    def scattered(self, phase):
+        return self.carriers % 12 == 3 * phase
+
+    def own_pilots(self, phase):
+        return self.scattered(phase) | self.continual
+
+    def data(self, phase):
+        return ~(self.own_pilots(phase) | self.tps)
+
+
+# Pilot LS and time interpolation
+
+def pilot_ls(carriers, layout, phase):
+    """LS value y / x at every boosted pilot of the symbol, NaN elsewhere."""
+    values = np.full(layout.count, np.nan + 0j)
+    own = layout.own_pilots(phase)
+    values[own] = carriers[own] * layout.reference[own] * PILOT_LS_FACTOR
+    return values
+
+
+def time_interpolate(ls, phases, target, layout):
+    """Values on the third-carrier grid of symbol target from the LS of its neighbours.
+
+    ls[s] and phases[s] belong to consecutive symbols s. A grid position that is
+    not an own pilot takes its writer t + r (the symbol with the next scattered
+    pilot there) and the pilot four symbols before it, weighted 1 - r/4 and r/4.
+    Without the earlier pilot it holds the writer's, and without a writer the
+    earlier one.
+    """
+    grid = np.arange(layout.grid_count)
+    carriers = 3 * grid
+    values = np.empty(grid.size, dtype=complex)
+    phase = phases[target]
+    own = (grid % 4 == phase) | layout.continual[carriers]
+    values[own] = ls[target][carriers[own]]
+
+    for r in (1, 2, 3):
+        select = ~own & ((grid - phase) % 4 == r)
+        writer, earlier = target + r, target + r - 4
+        newer = older = None
+        if writer < len(ls):
+            assert phases[writer] == (phase + r) % 4, "symbols must be consecutive"
+            newer = ls[writer][carriers[select]]
+        if earlier >= 0:
+            older = ls[earlier][carriers[select]]
+        if newer is not None and older is not None:
+            values[select] = (r * older + (4 - r) * newer) / 4.0
+        elif newer is not None:
+            values[select] = newer
+        elif older is not None:
+            values[select] = older
+        else:
+            values[select] = 0.0
+    return values
+
+
+# Frequency interpolation
+
+def lagrange(nodes, x):
+    nodes = np.asarray(nodes, dtype=float)
+    weights = []
+    for t, node in enumerate(nodes):
+        others = np.delete(nodes, t)
+        weights.append(np.prod([(x - o) / (node - o) for o in others], axis=0))
+    return np.array(weights)
+
+
+def rotation(layout, tau):
+    """exp(+j 2 pi (k - c) tau / N) per carrier, the centring turn before the filter."""
+    return np.exp(2j * np.pi * layout.offsets * tau / layout.fft_size)
+
+
+def frequency_interpolate(points, spacing, first, layout, tau_c):
+    """Cubic Lagrange interpolation from filter points at carriers first + spacing j.
+
+    Band edges use the first- and last-interval sets, carriers outside the
+    points hold the nearest point, and the whole filter works on values turned
+    to centre delay tau_c.
+    """
+    count = points.size
+    point_carriers = first + spacing * np.arange(count)
+    centred = points * rotation(layout, tau_c)[point_carriers]
+
+    k = layout.carriers
+    interval = np.floor_divide(k - first, spacing)
+    x = ((k - first) % spacing) / spacing
+    index = np.zeros((4, k.size), dtype=int)
+    weight = np.zeros((4, k.size))
+
+    inner = (interval >= 1) & (interval <= count - 3)
+    index[:, inner] = interval[inner] + np.arange(-1, 3)[:, None]
+    weight[:, inner] = lagrange([-1, 0, 1, 2], x[inner])
+    first_set = interval == 0
+    index[:, first_set] = np.arange(4)[:, None]
+    weight[:, first_set] = lagrange([0, 1, 2, 3], x[first_set])
+    last_set = interval == count - 2
+    index[:, last_set] = count - 4 + np.arange(4)[:, None]
+    weight[:, last_set] = lagrange([0, 1, 2, 3], 2.0 + x[last_set])
+    before = interval < 0
+    index[:, before] = 0
+    weight[0, before] = 1.0
+    after = interval >= count - 1
+    index[:, after] = count - 1
+    weight[0, after] = 1.0
+
+    filtered = np.sum(weight * centred[index], axis=0)
+    return filtered * np.conj(rotation(layout, tau_c))
+
+
+def interpolator_gain(offset, spacing, fft_size):
+    """In-phase gain of the inner cubic set for a path offset samples from tau_c.
+
+    This is the mean of the per-phase gains, which is what the impulse
+    response shows at the path's own delay.
+    """
+    total = 0.0
+    for phi in range(spacing):
+        x = phi / spacing
+        nodes = np.array([-1, 0, 1, 2])
+        w = lagrange(nodes, x)
+        total += np.real(np.sum(w * np.exp(-2j * np.pi * (nodes * spacing - phi) * offset / fft_size)))
+    return total / spacing
+
+
+# Tap estimation
+
+def kernel(layout, half=None):
+    """Impulse response of one unit tap through the guard-band null, centred at index 0."""
+    size = layout.fft_size
+    n = np.arange(size)
+    spectrum = np.zeros(size)
+    spectrum[layout.bins] = 1.0
+    values = np.real(np.fft.ifft(spectrum))
+    if half is not None:
+        signed = np.where(n >= size // 2, n - size, n)
+        values = np.where(np.abs(signed) <= half, values, 0.0)
+    return values
+
+
+@dataclass
+class SearchResult:
+    delays: list = field(default_factory=list)
+    values: list = field(default_factory=list)
+    rejected: list = field(default_factory=list)
+    lse: list = field(default_factory=list)
+    iterations: int = 0
+    residual: np.ndarray = None
+
+
+def span_indices(start, length, size):
+    return (int(np.floor(start)) + np.arange(int(length))) % size
+
+
+def tap_search(cir, span, shape, config):
+    """Iterative search on the residual impulse response within the span.
+
+    A candidate is a local maximum of the magnitude along the span (a sign
+    change of its first difference) at or above the current threshold and not
+    yet committed or rejected. The strongest candidate gets its single-tap LS
+    value, and it is committed only if subtracting the kernel lowers the
+    residual energy in the span. The threshold falls by a fixed factor every
+    iteration down to its floor.
+    """
+    size = cir.size
+    centre = shape[0]
+    support = np.flatnonzero(shape)
+    in_span = np.zeros(size, dtype=bool)
+    in_span[span] = True
+    residual = cir.copy()
+    result = SearchResult()
+    lse = float(np.sum(np.abs(residual[span]) ** 2))
+    result.lse.append(lse)
+    peak = float(np.max(np.abs(residual[span])))
+    threshold = config.threshold_start * peak
+    excluded = set()
+
+    while (result.iterations < config.iteration_cap and len(result.delays) < config.tap_cap
+           and lse > config.lse_threshold):
+        level = max(threshold, config.threshold_floor)
+        magnitude = np.abs(residual[span])
+        previous = np.concatenate([[0.0], magnitude[:-1]])
+        following = np.concatenate([magnitude[1:], [0.0]])
+        peaks = (magnitude - previous > 0) & (magnitude - following >= 0) & (magnitude >= level)
+        for position in np.flatnonzero(peaks):
+            if span[position] in excluded:
+                peaks[position] = False
+        if not np.any(peaks):
+            if level <= config.threshold_floor:
+                break
+            threshold *= config.threshold_fall
+            result.iterations += 1
+            result.lse.append(lse)
+            continue
+
+        position = int(np.argmax(np.where(peaks, magnitude, -1.0)))
+        delay = int(span[position])
+        value = residual[delay] / centre
+        touched = (delay + support) % size
+        touched = touched[in_span[touched]]
+        before = residual[touched]
+        after = before - value * shape[(touched - delay) % size]
+        change = float(np.sum(np.abs(after) ** 2) - np.sum(np.abs(before) ** 2))
+        if change < 0.0:
+            residual[(delay + support) % size] -= value * shape[support]
+            lse += change
+            result.delays.append(delay)
+            result.values.append(value)
+        else:
+            result.rejected.append(delay)
+        excluded.add(delay)
+        threshold *= config.threshold_fall
+        result.iterations += 1
+        result.lse.append(lse)
+
+    if result.delays:
+        order = np.argsort(-np.abs(np.array(result.values)), kind="stable")
+    for tap in (list(order) * config.reestimate_sweeps if result.delays else []):
+        if True:
+            delay = result.delays[tap]
+            where = (delay + support) % size
+            residual[where] += result.values[tap] * shape[support]
+            result.values[tap] = residual[delay] / centre
+            residual[where] -= result.values[tap] * shape[support]
+    result.residual = residual
+    return result
+
+
+def signed_delay(delay, size):
+    return delay - size if delay >= size // 2 else delay
+
+
+def taps_to_response(delays, values, layout):
+    if not delays:
+        return np.zeros(layout.count, dtype=complex)
+    phase = -2j * np.pi * np.outer(layout.offsets, np.array(delays)) / layout.fft_size
+    return np.exp(phase) @ np.array(values)
+
+
+def to_cir(response, layout):
+    spectrum = np.zeros(layout.fft_size, dtype=complex)
+    spectrum[layout.bins] = response
+    return np.fft.ifft(spectrum)
+
+
+def pilot_sweeps(delays, values, ls, own, layout, sweeps):
+    """Single-tap LS of every tap on the symbol's own pilots with the others removed."""
+    carriers = np.flatnonzero(own)
+    offsets = layout.offsets[carriers]
+    steer = np.exp(-2j * np.pi * np.outer(offsets, np.array(delays)) / layout.fft_size)
+    values = np.array(values, dtype=complex)
+    target = ls[carriers]
+    order = np.argsort(-np.abs(values), kind="stable")
+    for _ in range(sweeps):
+        for tap in order:
+            others = steer @ values - steer[:, tap] * values[tap]
+            values[tap] = np.mean((target - others) * np.conj(steer[:, tap]))
+    return list(values)
+
+
+# Equalization
+
+def slice_points(points, constellation):
+    levels, divisor = dvbt.CONSTELLATIONS[constellation]
+
+    def axis(values):
+        index = np.clip(np.floor((values * divisor + levels) / 2.0), 0, levels - 1)
+        return (2.0 * index - (levels - 1)) / divisor
+
+    return axis(points.real) + 1j * axis(points.imag)
+
+
+@dataclass
+class SymbolResult:
+    target: int
+    h_interp: np.ndarray
+    h1: np.ndarray
+    h2: np.ndarray
+    estimate: np.ndarray
+    equalized: np.ndarray
+    decisions: np.ndarray
+    reliability_db: np.ndarray
+    noise: float
+    mer_db: float
+    first: SearchResult = None
+    second: SearchResult = None
+
+
+class FloatReceiver:
+    """Estimation and equalization of every symbol that has three successors."""
+
+    def __init__(self, mode, config, positions_path=dvbt.POSITIONS):
+        self.layout = Layout(mode, positions_path)
+        self.config = config
+        self.shape = kernel(self.layout, config.kernel_half)
+        self.noise = None
+
+    def grid_span(self):
+        """N/3 samples centred on tau_c, the span the third-carrier grid represents."""
+        size = self.layout.fft_size
+        length = size // 3
+        return span_indices(self.config.tau_c - length // 2, length, size)
+
+    def write_taps(self, search, compensate):
+        delays, values = list(search.delays), list(search.values)
+        if compensate:
+            size = self.layout.fft_size
+            values = [v / interpolator_gain(signed_delay(d, size) - self.config.tau_c, 3, size)
+                      for d, v in zip(delays, values)]
+        return delays, values
+
+    def estimate(self, carriers, phases, target):
+        layout, config = self.layout, self.config
+        ls = [pilot_ls(c, layout, p) for c, p in zip(carriers, phases)]
+        phase = phases[target]
+        own = layout.own_pilots(phase)
+
+        grid = time_interpolate(ls, phases, target, layout)
+        h_grid = frequency_interpolate(grid, 3, 0, layout, config.tau_c)
+        h_grid[own] = ls[target][own]
+        if config.est_mode == "2d":
+            h_interp = h_grid
+        else:
+            first_point = 3 * phase
+            points = ls[target][first_point::12]
+            h_interp = frequency_interpolate(points, 12, first_point, layout, config.tau_c)
+            h_interp[own] = ls[target][own]
+
+        first = second = None
+        h1 = h_interp
+        if config.tap_cap > 0:
+            first = tap_search(to_cir(h_grid, layout), self.grid_span(), self.shape, config)
+            if first.delays:
+                delays, values = self.write_taps(first, config.gain_compensation)
+                if config.est_mode == "1d":
+                    values = pilot_sweeps(delays, values, ls[target], own, layout, config.pilot_sweeps)
+                h1 = taps_to_response(delays, values, layout)
+
+        h2 = h1
+        if config.tap_cap > 0 and config.dd_pass:
+            y = carriers[target]
+            reliability = self.reliability_db(h1)
+            decided = slice_points(y / np.where(h1 == 0, 1, h1), config.constellation)
+            pseudo = h1.copy()
+            usable = layout.data(phase) & (reliability >= config.dd_min_reliability_db)
+            pseudo[usable] = y[usable] / decided[usable]
+            pseudo[own] = ls[target][own]
+            size = layout.fft_size
+            window = config.dd_window or (0, size)
+            second_config = replace(config)
+            if config.dd_threshold_floor is not None:
+                second_config.threshold_floor = config.dd_threshold_floor
+            if config.dd_lse_threshold is not None:
+                second_config.lse_threshold = config.dd_lse_threshold
+            second = tap_search(to_cir(pseudo, layout), span_indices(window[0], window[1], size),
+                                self.shape, second_config)
+            if second.delays:
+                h2 = taps_to_response(second.delays, second.values, layout)
+
+        return h_interp, h1, h2, first, second
+
+    def reliability_db(self, estimate):
+        # Before the first noise update the equalizer assumes 2^20 per carrier on its 2^13 scale
+        noise = self.noise if self.noise is not None else 2.0 ** -6
+        return 10.0 * np.log10(np.maximum(np.abs(estimate) ** 2, 1e-30) / noise)
+
+    def equalize(self, y, estimate, phase, target):
+        layout, config = self.layout, self.config
+        data = layout.data(phase)
+        safe = np.where(estimate == 0, 1, estimate)
+        equalized = np.where(estimate == 0, 0, y / safe)
+        decisions = slice_points(equalized, config.constellation)
+        error = np.abs(y[data] - estimate[data] * decisions[data]) ** 2
+        symbol_noise = float(np.mean(error))
+        if self.noise is None:
+            self.noise = symbol_noise
+        reliability = self.reliability_db(estimate)
+        shift = config.noise_avg_shift
+        self.noise = self.noise + (symbol_noise - self.noise) / 2 ** shift
+        signal = np.sum(np.abs(decisions[data]) ** 2)
+        distortion = np.sum(np.abs(equalized[data] - decisions[data]) ** 2)
+        mer = 10.0 * np.log10(signal / max(distortion, 1e-30))
+        return equalized, decisions, reliability, mer
+
+    def run(self, carriers, phases):
+        results = []
+        for target in range(len(carriers) - 3):
+            h_interp, h1, h2, first, second = self.estimate(carriers, phases, target)
+            estimate = h2
+            equalized, decisions, reliability, mer = self.equalize(
+                carriers[target], estimate, phases[target], target)
+            results.append(SymbolResult(target, h_interp, h1, h2, estimate, equalized, decisions,
+                                        reliability, self.noise, mer, first, second))
+        return results

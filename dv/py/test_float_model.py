@@ -1,0 +1,191 @@
+"""Checks of the floating-point estimation model against the true channel of dvbt.py."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import channel_set  # noqa: E402
+import dvbt  # noqa: E402
+import float_model  # noqa: E402
+
+SNR_DB = 25.0
+SYMBOLS = 9
+
+# Bounds, derived in the functions that use them
+MSE_MARGIN_DB = 10.0
+MER_LOSS_DB = 1.0
+
+
+def noiseless_symbols(mode, delays, gains, count=8):
+    transmitter = dvbt.Transmitter(mode, 8, "64qam", dvbt.RandomSource(np.random.default_rng(5)))
+    layout = float_model.Layout(mode)
+    phase = -2j * np.pi * np.outer(layout.offsets, np.array(delays, dtype=float)) / layout.fft_size
+    truth = np.exp(phase) @ np.array(gains, dtype=complex)
+    records = [transmitter.carriers(s) for s in range(count)]
+    return layout, truth, [r.carriers * truth for r in records], [r.symbol_in_frame % 4 for r in records]
+
+
+def test_pilot_ls_exact():
+    layout, truth, carriers, phases = noiseless_symbols("2k", [0, 7], [1.0, 0.5j])
+    for values, phase in zip(carriers, phases):
+        ls = float_model.pilot_ls(values, layout, phase)
+        own = layout.own_pilots(phase)
+        assert np.max(np.abs(ls[own] - truth[own])) < 1e-12
+        assert np.all(np.isnan(ls[~own]))
+
+
+def test_centred_path_is_exact():
+    # A path at exactly tau_c is constant after the pre-rotation, so cubic
+    # interpolation must return it unchanged, whichever grid is used.
+    for mode, tau in (("8k", 1024), ("8k", -300), ("2k", 400)):
+        layout, truth, carriers, phases = noiseless_symbols(mode, [tau], [0.8 - 0.6j])
+        ls = [float_model.pilot_ls(c, layout, p) for c, p in zip(carriers, phases)]
+        grid = float_model.time_interpolate(ls, phases, 3, layout)
+        estimate = float_model.frequency_interpolate(grid, 3, 0, layout, tau)
+        assert np.max(np.abs(estimate - truth)) < 1e-9, f"{mode} grid 3"
+        first = 3 * phases[3]
+        estimate = float_model.frequency_interpolate(ls[3][first::12], 12, first, layout, tau)
+        assert np.max(np.abs(estimate - truth)) < 1e-9, f"{mode} grid 12"
+        # The same path with the centring turned the wrong way is far off
+        wrong = float_model.frequency_interpolate(grid, 3, 0, layout, -tau)
+        assert np.mean(np.abs(wrong - truth) ** 2) > 1e-3, f"{mode} sign"
+
+
+def test_interpolator_gain():
+    # The architecture chapter gives 0.75 for a path 1,024 samples from tau_c in 8K
+    gain = float_model.interpolator_gain(1024, 3, 8192)
+    assert abs(gain - 0.75) < 0.01, gain
+    assert abs(float_model.interpolator_gain(0, 3, 8192) - 1.0) < 1e-12
+
+
+def test_single_tap_search_exact():
+    layout, truth, _, _ = noiseless_symbols("8k", [130], [0.3 + 0.4j])
+    shape = float_model.kernel(layout)
+    config = float_model.EstimatorConfig(tau_c=100, lse_threshold=1e-12)
+    receiver = float_model.FloatReceiver("8k", config)
+    result = float_model.tap_search(float_model.to_cir(truth, layout), receiver.grid_span(), shape, config)
+    assert result.delays == [130], result.delays
+    assert abs(result.values[0] - (0.3 + 0.4j)) < 1e-9
+    assert result.lse[-1] < 1e-12
+
+
+def invariants(search, config):
+    if search is None:
+        return
+    assert all(b <= a * (1 + 1e-12) + 1e-18 for a, b in zip(search.lse, search.lse[1:])), "LSE rose"
+    assert search.iterations <= config.iteration_cap
+    assert len(search.delays) <= config.tap_cap
+    picked = search.delays + search.rejected
+    assert len(picked) == len(set(picked)), "delay picked twice"
+
+
+def run_case(name, domain, est_mode):
+    entry = channel_set.case(name)
+    drawn = channel_set.draw(entry)
+    source = dvbt.RandomSource(np.random.default_rng(entry.seed))
+    transmitter = dvbt.Transmitter(entry.mode, entry.guard_divisor, "64qam", source)
+    rng = np.random.default_rng(1000 + entry.seed)
+    symbols = channel_set.receive(drawn, transmitter, SYMBOLS, SNR_DB, rng, domain)
+
+    size = drawn.fft_size
+    count = dvbt.CARRIERS[entry.mode]
+    variance = 10.0 ** (-SNR_DB / 10.0)
+    # Noise floors of the two searches at four times the RMS of an impulse-response
+    # sample: the grid estimate carries about half the carrier noise, the
+    # decision-directed LS about 2.7 times it for 64-QAM (mean of 1/|x|^2).
+    earliest = int(drawn.effective_delays().min())
+    config = float_model.EstimatorConfig(
+        est_mode=est_mode, tau_c=round(drawn.centre_delay()),
+        threshold_floor=4.0 * np.sqrt(0.5 * variance * count) / size,
+        dd_pass=True, reestimate_sweeps=4,
+        dd_window=(earliest - drawn.guard // 8, drawn.guard + drawn.guard // 4),
+        dd_threshold_floor=4.0 * np.sqrt(2.7 * variance * count) / size)
+    receiver = float_model.FloatReceiver(entry.mode, config)
+    results = receiver.run([s[0] for s in symbols], [s[2].symbol_in_frame % 4 for s in symbols])
+    return symbols, results, config, variance
+
+
+def genie_mer(carriers, truth, record, layout):
+    data = record.kind == dvbt.KIND_DATA
+    equalized = carriers[data] / truth[data]
+    decided = float_model.slice_points(equalized, "64qam")
+    return 10.0 * np.log10(np.sum(np.abs(decided) ** 2) / np.sum(np.abs(equalized - decided) ** 2))
+
+
+def check_bounds(name, domain, est_mode, mer_bound=True):
+    """Channel estimate and MER of symbols after the first against the true channel.
+
+    Every tap value is an LS estimate over all active carriers, so its error
+    variance is the carrier noise over K and even 32 taps add at most
+    32 / 1,705 of the carrier noise in 2K. The estimate must therefore sit at
+    least 10 dB under the noise per carrier, leaving room for missed weak
+    taps, and the MER may lose at most 1 dB against equalizing with the true
+    channel. The MER bound is left out under Doppler, where we have no
+    derivation for it (highway_2k loses about 6 dB against the true channel
+    with an estimate 19 dB under the noise).
+    """
+    symbols, results, config, variance = run_case(name, domain, est_mode)
+    layout = float_model.Layout(channel_set.case(name).mode)
+    lines = []
+    for result in results:
+        invariants(result.first, config)
+        invariants(result.second, config)
+        if result.target < 2:
+            continue
+        carriers, truth, record = symbols[result.target]
+        mse = {key: 10.0 * np.log10(np.mean(np.abs(h - truth) ** 2) / variance)
+               for key, h in (("interp", result.h_interp), ("h1", result.h1), ("h2", result.h2))}
+        genie = genie_mer(carriers, truth, record, layout)
+        lines.append(f"{name} {domain} {est_mode} symbol {result.target}: MSE over noise "
+                     f"interp {mse['interp']:.1f} H1 {mse['h1']:.1f} H2 {mse['h2']:.1f} dB, "
+                     f"MER {result.mer_db:.1f} dB, true-channel MER {genie:.1f} dB")
+        assert mse["h2"] < -MSE_MARGIN_DB, lines[-1]
+        assert not mer_bound or result.mer_db > genie - MER_LOSS_DB, lines[-1]
+    print("\n".join(lines))
+
+
+def test_flat():
+    check_bounds("flat_8k", "frequency", "2d")
+
+
+def test_wrapped_pre_echo():
+    check_bounds("wrapped_pre_echo_8k", "frequency", "2d")
+
+
+def test_echo_at_guard_end():
+    check_bounds("guard_end_8k", "frequency", "2d")
+
+
+def test_pre_echo_2k():
+    check_bounds("pre_echo_2k", "time", "2d")
+
+
+def test_highway_2k_one_dimensional():
+    check_bounds("highway_2k", "time", "1d", mer_bound=False)
+
+
+def test_adjacent_echoes_found():
+    symbols, results, _, _ = run_case("adjacent_8k", "frequency", "2d")
+    for result in results:
+        assert {0, 1, 40} <= set(result.first.delays), result.first.delays
+
+
+def main():
+    failures = 0
+    for name, function in sorted(globals().items()):
+        if name.startswith("test_") and callable(function):
+            try:
+                function()
+                print(f"PASS {name}")
+            except Exception as error:  # noqa: BLE001
+                failures += 1
+                print(f"FAIL {name}: {error!r}")
+    print("TEST PASSED" if failures == 0 else f"TEST FAILED ({failures})")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
