@@ -1,0 +1,712 @@
+// Joint tap estimator of one branch
+//
+// A search scans the span of the impulse response for the strongest new peak
+// above a falling threshold, takes its single-tap LS value and commits it only
+// if subtracting the kernel lowers the residual energy of the span. It repeats
+// until the tap cap, the LSE threshold, the iteration cap or a scan without a
+// candidate stops it. The values job re-estimates every tap with the others
+// removed, strongest first, and the write job turns the list into the sparse
+// vector for the forward transform.
+module vb_tapest
+  import vb_pkg::*;
+  import vb_seq_pkg::*;
+  import vb_tapest_pkg::*;
+(
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    // Job
+    input  logic                                     i_start,
+    input  tap_op_e                                  i_op,
+    input  fft_mode_e                                i_mode,
+    // Only tau_c modulo N matters, so its sign bit is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic signed [               TAU_W-1:0]   i_tau_c,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [               TAP_W-1:0]   i_tap_cap,
+    input  logic        [              ITER_W-1:0]   i_iter_cap,
+    input  logic        [        SEARCH_WIN_W-1:0]   i_search_win,
+    input  logic        [            THRESH_W-1:0]   i_thresh_start,
+    input  logic        [            THRESH_W-1:0]   i_thresh_fall,
+    input  logic        [                  31:0]     i_lse_thresh,
+    input  logic        [KERNEL_WORDS-1:0][KERNEL_W-1:0] i_kernel,
+    input  logic        [GAIN_WORDS-1:0][GAIN_W-1:0] i_gain,
+    input  logic                                     i_tm_rd_set,
+    input  logic                                     i_tm_wr_set,
+    output logic                                     o_busy,
+    output logic                                     o_done,
+    // Transform memory
+    output tm_req_t                                  o_tm_req,
+    input  tm_rsp_t                                  i_tm_rsp,
+    // Search results
+    output logic        [               TAP_W-1:0]   o_search_taps,
+    output logic        [              ITER_W-1:0]   o_iterations,
+    output stop_e                                    o_stop,
+    output logic        [               LSE_W-1:0]   o_lse,
+    output logic                                     o_iter_valid,
+    output logic                                     o_iter_commit,
+    output logic        [             DELAY_W-1:0]   o_iter_delay,
+    output cplx18_t                                  o_iter_value,
+    output logic        [               LSE_W-1:0]   o_iter_lse,
+    // Held list
+    output logic        [               TAP_W-1:0]   o_tap_count,
+    input  logic        [         TAP_INDEX_W-1:0]   i_tap_index,
+    output logic        [             DELAY_W-1:0]   o_tap_delay,
+    output cplx18_t                                  o_tap_value,
+    // Snapshot
+    input  logic                                     i_snap_req,
+    output logic                                     o_snap_wr,
+    output logic        [         TAP_INDEX_W-1:0]   o_snap_index,
+    output logic        [             DELAY_W-1:0]   o_snap_delay,
+    output cplx18_t                                  o_snap_value,
+    output logic                                     o_snap_done,
+    output logic        [               TAP_W-1:0]   o_snap_count
+);
+
+  localparam int GAIN_STAGES = 5;
+  localparam int PICK_STAGES = 2;
+  localparam int GAIN_PRODUCT_W = MANT_W + GAIN_W + 1;
+
+  typedef enum logic [3:0] {
+    STATE_IDLE,
+    STATE_SETUP,
+    STATE_SCAN,
+    STATE_SCAN_WAIT,
+    STATE_UPDATE,
+    STATE_UPDATE_WAIT,
+    STATE_WRITTEN_WAIT,
+    STATE_NEXT,
+    STATE_PICK,
+    STATE_PICK_WAIT,
+    STATE_GAIN,
+    STATE_VECTOR,
+    STATE_FINISH
+  } state_e;
+
+  state_e                          state_r;
+  tap_op_e                         op_r;
+
+  // Span and caps of the job
+  logic [DELAY_W-1:0]              delay_mask;
+  logic [SPAN_W-1:0]               span_nxt;
+  logic [SPAN_W-1:0]               span_r;
+  logic [DELAY_W-1:0]              span_start_r;
+  logic [DELAY_W-1:0]              scan_first;
+  logic [GROUP_W:0]                beats_r;
+  logic [TAP_W-1:0]                tap_cap_r;
+  logic [ITER_W-1:0]               iter_cap_r;
+
+  // Search state
+  logic [THRESH_W-1:0]             thresh_r;
+  logic [THRESH_W-1:0]             thresh_next_r;
+  logic                            first_scan_r;
+  logic [ITER_W-1:0]               iter_r;
+  logic [TAP_W-1:0]                search_taps_r;
+  logic [LSE_W-1:0]                lse_r;
+  stop_e                           stop_r;
+  logic [HIST_MAX-1:0][DELAY_W-1:0] hist_r;
+  logic [HIST_INDEX_W:0]           hist_count_r;
+
+  // Held list
+  tap_t [TAP_MAX-1:0]              taps_r;
+  logic [TAP_W-1:0]                tap_count_r;
+  logic                            list_grid_r;
+
+  // Re-estimation order
+  logic [TAP_MAX-1:0]              visited_r;
+  logic [TAP_W-1:0]                visits_r;
+  logic [TAP_W-1:0]                pick_next_r;
+  logic [PICK_STAGES:1]            pick_valid_r;
+  logic [TAP_INDEX_W-1:0]          pick_index_r [PICK_STAGES+1];
+  logic [MANT_W-1:0]               pick_abs_re_r;
+  logic [MANT_W-1:0]               pick_abs_im_r;
+  logic                            pick_open_r [PICK_STAGES+1];
+  logic [MAG_W-1:0]                pick_mag_r;
+  logic                            chosen_valid_r;
+  logic [TAP_INDEX_W-1:0]          chosen_r;
+  logic [MAG_W-1:0]                chosen_mag_r;
+
+  // Gain pass
+  logic [TAP_W-1:0]                gain_next_r;
+  logic [GAIN_STAGES:1]            gain_valid_r;
+  logic [TAP_INDEX_W-1:0]          gain_index_r [GAIN_STAGES+1];
+  cplx18_t                         gain_value_r [GAIN_STAGES+1];
+  logic [GAIN_INDEX_W-1:0]         gain_word_r;
+  logic [GAIN_W-1:0]               gain_r;
+  logic signed [GAIN_PRODUCT_W-1:0] gain_re;
+  logic signed [GAIN_PRODUCT_W-1:0] gain_im;
+
+  // Sub-units
+  logic                            recip_ready;
+  logic [RECIP_W-1:0]              recip;
+  logic                            scan_start_r;
+  logic                            scan_done;
+  logic                            scan_found;
+  logic [DELAY_W-1:0]              scan_delay;
+  logic [LSE_W-1:0]                scan_energy;
+  tm_req_t                         scan_req;
+  logic                            update_start_r;
+  logic [DELAY_W-1:0]              update_delay_r;
+  cplx18_t                         update_add_r;
+  logic                            update_computed;
+  cplx18_t                         update_value;
+  logic signed [DELTA_W-1:0]       update_delta;
+  logic                            update_decide_r;
+  logic                            update_commit_r;
+  logic                            update_written;
+  tm_req_t                         update_req;
+  logic                            vector_start_r;
+  logic                            vector_done;
+  tm_req_t                         vector_req;
+
+  logic                            commit;
+  logic [LSE_W-1:0]                lse_after;
+  logic                            iter_valid_r;
+  logic                            iter_commit_r;
+  logic [DELAY_W-1:0]              iter_delay_r;
+  cplx18_t                         iter_value_r;
+  logic [LSE_W-1:0]                iter_lse_r;
+  logic                            done_r;
+
+  // Span of the operation
+  assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
+
+  always_comb begin
+    if (i_op == TAP_OP_SEARCH_GRID) begin
+      span_nxt = (i_mode == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
+    end else if (i_mode == MODE_8K) begin
+      span_nxt = (i_search_win > SEARCH_WIN_W'(FFT_N_MAX)) ? SPAN_W'(FFT_N_MAX) : SPAN_W'(i_search_win);
+    end else begin
+      span_nxt = (i_search_win > SEARCH_WIN_W'(FFT_N_MAX / 4)) ? SPAN_W'(FFT_N_MAX / 4) :
+                                                                 SPAN_W'(i_search_win);
+    end
+  end
+
+  assign scan_first = (span_start_r - 1'b1) & delay_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      op_r       <= i_op;
+      span_r     <= span_nxt;
+      tap_cap_r  <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
+      iter_cap_r <= (i_iter_cap > ITER_W'(ITER_MAX)) ? ITER_W'(ITER_MAX) : i_iter_cap;
+    end
+    if (state_r == STATE_SETUP) begin
+      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first[1:0]) + (SPAN_W + 1)'(span_r) +
+                                 (SPAN_W + 1)'(5)) >> 2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      span_start_r <= (DELAY_W'(i_tau_c) - DELAY_W'(span_nxt >> 1)) & delay_mask;
+    end
+  end
+
+  // Job control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATE_IDLE;
+    end else begin
+      unique case (state_r)
+        STATE_IDLE: begin
+          if (i_start) state_r <= STATE_SETUP;
+        end
+        STATE_SETUP: begin
+          unique case (op_r)
+            TAP_OP_SEARCH_GRID, TAP_OP_SEARCH_FULL: begin
+              if (tap_cap_r == '0 || iter_cap_r == '0 || span_r == '0) begin
+                state_r <= STATE_FINISH;
+              end else begin
+                state_r <= STATE_SCAN;
+              end
+            end
+            TAP_OP_VALUES: state_r <= (tap_count_r == '0) ? STATE_FINISH : STATE_PICK;
+            default: state_r <= STATE_VECTOR;
+          endcase
+        end
+        STATE_SCAN: state_r <= STATE_SCAN_WAIT;
+        STATE_SCAN_WAIT: begin
+          if (scan_done) state_r <= scan_found ? STATE_UPDATE : STATE_FINISH;
+        end
+        STATE_UPDATE: begin
+          if (recip_ready) state_r <= STATE_UPDATE_WAIT;
+        end
+        STATE_UPDATE_WAIT: begin
+          if (update_computed) begin
+            state_r <= (commit || op_r == TAP_OP_VALUES) ? STATE_WRITTEN_WAIT : STATE_NEXT;
+          end
+        end
+        STATE_WRITTEN_WAIT: begin
+          if (update_written) begin
+            if (op_r != TAP_OP_VALUES) begin
+              state_r <= STATE_NEXT;
+            end else if (visits_r == tap_count_r) begin
+              state_r <= list_grid_r ? STATE_GAIN : STATE_FINISH;
+            end else begin
+              state_r <= STATE_PICK;
+            end
+          end
+        end
+        STATE_NEXT: begin
+          if (search_taps_r == tap_cap_r || lse_r < LSE_W'({i_lse_thresh, 16'd0}) || iter_r == iter_cap_r) begin
+            state_r <= STATE_FINISH;
+          end else begin
+            state_r <= STATE_SCAN;
+          end
+        end
+        STATE_PICK: begin
+          if (pick_next_r == tap_count_r) state_r <= STATE_PICK_WAIT;
+        end
+        STATE_PICK_WAIT: begin
+          if (pick_valid_r == '0 && !pick_open_r[0]) state_r <= STATE_UPDATE;
+        end
+        STATE_GAIN: begin
+          if (gain_next_r == tap_count_r && gain_valid_r == '0) state_r <= STATE_FINISH;
+        end
+        STATE_VECTOR: begin
+          if (vector_done) state_r <= STATE_FINISH;
+        end
+        STATE_FINISH: state_r <= STATE_IDLE;
+        default: state_r <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= (state_r == STATE_FINISH);
+    end
+  end
+
+  assign o_busy = (state_r != STATE_IDLE) || done_r;
+  assign o_done = done_r;
+
+  // Reciprocal of the kernel centre
+  vb_tapest_recip u_recip (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (i_start),
+      .i_centre(i_kernel[KERNEL_HALF]),
+      .o_ready (recip_ready),
+      .o_recip (recip)
+  );
+
+  // Scan
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_start_r <= 1'b0;
+    end else begin
+      scan_start_r <= (state_r == STATE_SCAN);
+    end
+  end
+
+  vb_tapest_scan u_scan (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (scan_start_r),
+      .i_mode       (i_mode),
+      .i_tm_set     (i_tm_rd_set),
+      .i_first_group(scan_first[DELAY_W-1:2]),
+      .i_first_lane (scan_first[1:0]),
+      .i_beats      (beats_r),
+      .i_span       (span_r),
+      .i_thresh     (thresh_r),
+      .i_hist       (hist_r),
+      .i_hist_count (hist_count_r),
+      .o_tm_req     (scan_req),
+      .i_tm_rsp     (i_tm_rsp),
+      .o_done       (scan_done),
+      .o_found      (scan_found),
+      .o_best_delay (scan_delay),
+      .o_energy     (scan_energy)
+  );
+
+  // Kernel update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      update_start_r <= 1'b0;
+    end else begin
+      update_start_r <= (state_r == STATE_UPDATE) && recip_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SCAN_WAIT && scan_done) begin
+      update_delay_r <= scan_delay;
+      update_add_r   <= '0;
+    end else if (state_r == STATE_PICK_WAIT) begin
+      update_delay_r <= taps_r[chosen_r].delay;
+      update_add_r   <= taps_r[chosen_r].value;
+    end
+  end
+
+  assign commit = (update_delta < 0);
+  assign lse_after = LSE_W'($signed({1'b0, lse_r}) + (LSE_W + 1)'(update_delta));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      update_decide_r <= 1'b0;
+      update_commit_r <= 1'b0;
+    end else begin
+      update_decide_r <= (state_r == STATE_UPDATE_WAIT) && update_computed;
+      update_commit_r <= commit || (op_r == TAP_OP_VALUES);
+    end
+  end
+
+  vb_tapest_update u_update (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (update_start_r),
+      .i_mode      (i_mode),
+      .i_tm_set    (i_tm_rd_set),
+      .i_delay     (update_delay_r),
+      .i_value_add (update_add_r),
+      .i_span_start(span_start_r),
+      .i_span      (span_r),
+      .i_kernel    (i_kernel),
+      .i_recip     (recip),
+      .o_computed  (update_computed),
+      .o_value     (update_value),
+      .o_delta     (update_delta),
+      .i_decide    (update_decide_r),
+      .i_commit    (update_commit_r),
+      .o_written   (update_written),
+      .o_tm_req    (update_req),
+      .i_tm_rsp    (i_tm_rsp)
+  );
+
+  // Search bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iter_r        <= '0;
+      search_taps_r <= '0;
+      hist_count_r  <= '0;
+      first_scan_r  <= 1'b0;
+      stop_r        <= STOP_NONE;
+    end else if (state_r == STATE_SETUP && op_r != TAP_OP_VALUES && op_r != TAP_OP_WRITE) begin
+      iter_r        <= '0;
+      search_taps_r <= '0;
+      hist_count_r  <= '0;
+      first_scan_r  <= 1'b1;
+      stop_r        <= (tap_cap_r == '0) ? STOP_TAPS : (iter_cap_r == '0) ? STOP_ITERS : STOP_NONE;
+    end else if (state_r == STATE_SCAN_WAIT && scan_done) begin
+      first_scan_r <= 1'b0;
+      if (!scan_found) stop_r <= STOP_NONE;
+    end else if (state_r == STATE_UPDATE_WAIT && update_computed && op_r != TAP_OP_VALUES) begin
+      iter_r       <= iter_r + 1'b1;
+      hist_count_r <= hist_count_r + 1'b1;
+      if (commit) search_taps_r <= search_taps_r + 1'b1;
+    end else if (state_r == STATE_NEXT) begin
+      if (search_taps_r == tap_cap_r) begin
+        stop_r <= STOP_TAPS;
+      end else if (lse_r < LSE_W'({i_lse_thresh, 16'd0})) begin
+        stop_r <= STOP_LSE;
+      end else if (iter_r == iter_cap_r) begin
+        stop_r <= STOP_ITERS;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE_WAIT && update_computed && op_r != TAP_OP_VALUES) begin
+      hist_r[hist_count_r[HIST_INDEX_W-1:0]] <= update_delay_r;
+    end
+  end
+
+  // Threshold and LSE
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SETUP) begin
+      thresh_r <= i_thresh_start;
+      lse_r    <= '0;
+    end else if (state_r == STATE_SCAN_WAIT && scan_done && first_scan_r) begin
+      lse_r <= scan_energy;
+    end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
+                 op_r != TAP_OP_VALUES) begin
+      lse_r <= lse_after;
+    end else if (state_r == STATE_NEXT) begin
+      thresh_r <= thresh_next_r;
+    end
+    thresh_next_r <= THRESH_W'((32'(thresh_r) * 32'(i_thresh_fall)) >> THRESH_W);
+  end
+
+  // Iteration record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iter_valid_r <= 1'b0;
+    end else begin
+      iter_valid_r <= (state_r == STATE_UPDATE_WAIT) && update_computed && (op_r != TAP_OP_VALUES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE_WAIT && update_computed) begin
+      iter_commit_r <= commit;
+      iter_delay_r  <= update_delay_r;
+      iter_value_r  <= update_value;
+      iter_lse_r    <= commit ? lse_after : lse_r;
+    end
+  end
+
+  // Held list
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_count_r <= '0;
+      list_grid_r <= 1'b0;
+    end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
+                 op_r != TAP_OP_VALUES) begin
+      if (search_taps_r == '0) begin
+        tap_count_r <= TAP_W'(1);
+        list_grid_r <= (op_r == TAP_OP_SEARCH_GRID);
+      end else begin
+        tap_count_r <= tap_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE_WAIT && update_computed) begin
+      if (op_r == TAP_OP_VALUES) begin
+        taps_r[chosen_r].value <= update_value;
+      end else if (commit) begin
+        if (search_taps_r == '0) begin
+          taps_r[0] <= '{delay: update_delay_r, value: update_value};
+        end else begin
+          taps_r[tap_count_r[TAP_INDEX_W-1:0]] <= '{delay: update_delay_r, value: update_value};
+        end
+      end
+    end else if (gain_valid_r[GAIN_STAGES]) begin
+      taps_r[gain_index_r[GAIN_STAGES]].value <= gain_value_r[GAIN_STAGES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_tap_delay <= taps_r[i_tap_index].delay;
+    o_tap_value <= taps_r[i_tap_index].value;
+  end
+
+  // Strongest remaining tap, the lower index on a tie
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_next_r  <= '0;
+      pick_valid_r <= '0;
+      visited_r    <= '0;
+      visits_r     <= '0;
+    end else begin
+      pick_valid_r <= {pick_valid_r[PICK_STAGES-1:1], state_r == STATE_PICK && pick_next_r != tap_count_r};
+      if (state_r == STATE_SETUP) begin
+        visited_r <= '0;
+        visits_r  <= '0;
+      end else if (state_r == STATE_PICK_WAIT && pick_valid_r == '0 && !pick_open_r[0]) begin
+        visited_r[chosen_r] <= 1'b1;
+        visits_r <= visits_r + 1'b1;
+      end
+      if (state_r == STATE_PICK) begin
+        if (pick_next_r != tap_count_r) pick_next_r <= pick_next_r + 1'b1;
+      end else begin
+        pick_next_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_index_r[0]  <= pick_next_r[TAP_INDEX_W-1:0];
+    pick_open_r[0]   <= 1'b0;
+    pick_abs_re_r    <= abs18(taps_r[pick_next_r[TAP_INDEX_W-1:0]].value.re);
+    pick_abs_im_r    <= abs18(taps_r[pick_next_r[TAP_INDEX_W-1:0]].value.im);
+    pick_open_r[1]   <= !visited_r[pick_next_r[TAP_INDEX_W-1:0]];
+    pick_index_r[1]  <= pick_next_r[TAP_INDEX_W-1:0];
+    pick_mag_r       <= mag_measure(pick_abs_re_r, pick_abs_im_r);
+    pick_open_r[2]   <= pick_open_r[1];
+    pick_index_r[2]  <= pick_index_r[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chosen_valid_r <= 1'b0;
+    end else if (state_r == STATE_PICK && pick_next_r == '0) begin
+      chosen_valid_r <= 1'b0;
+    end else if (pick_valid_r[PICK_STAGES] && pick_open_r[PICK_STAGES] &&
+                 (!chosen_valid_r || pick_mag_r > chosen_mag_r)) begin
+      chosen_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid_r[PICK_STAGES] && pick_open_r[PICK_STAGES] &&
+        (!chosen_valid_r || pick_mag_r > chosen_mag_r)) begin
+      chosen_r     <= pick_index_r[PICK_STAGES];
+      chosen_mag_r <= pick_mag_r;
+    end
+  end
+
+  // Inverse interpolator gain of each grid tap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_next_r  <= '0;
+      gain_valid_r <= '0;
+    end else begin
+      gain_valid_r <= {gain_valid_r[GAIN_STAGES-1:1], state_r == STATE_GAIN && gain_next_r != tap_count_r};
+      if (state_r == STATE_GAIN) begin
+        if (gain_next_r != tap_count_r) gain_next_r <= gain_next_r + 1'b1;
+      end else begin
+        gain_next_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [DELAY_W-1:0] distance;
+    logic [DELAY_W-1:0] magnitude;
+    logic [DELAY_W-1:0] word;
+    distance = (taps_r[gain_next_r[TAP_INDEX_W-1:0]].delay - DELAY_W'(i_tau_c)) & delay_mask;
+    if (i_mode == MODE_8K) begin
+      magnitude = distance[DELAY_W-1] ? DELAY_W'(-distance) : distance;
+      word = magnitude >> GAIN_SHIFT_8K;
+    end else begin
+      magnitude = distance[DELAY_W-3] ? (DELAY_W'(-distance) & delay_mask) : distance;
+      word = magnitude >> GAIN_SHIFT_2K;
+    end
+    gain_word_r <= (word > DELAY_W'(GAIN_WORDS - 1)) ? GAIN_INDEX_W'(GAIN_WORDS - 1) :
+                                                        GAIN_INDEX_W'(word);
+    gain_index_r[1] <= gain_next_r[TAP_INDEX_W-1:0];
+    gain_value_r[1] <= taps_r[gain_next_r[TAP_INDEX_W-1:0]].value;
+    gain_r <= i_gain[gain_word_r];
+    for (int stage = 2; stage <= GAIN_STAGES; stage++) begin
+      gain_index_r[stage] <= gain_index_r[stage-1];
+    end
+    gain_value_r[2] <= gain_value_r[1];
+    gain_value_r[3] <= gain_value_r[2];
+    gain_value_r[4] <= gain_value_r[3];
+    gain_value_r[GAIN_STAGES].re <= sat18(round_shift(48'(gain_re), 14));
+    gain_value_r[GAIN_STAGES].im <= sat18(round_shift(48'(gain_im), 14));
+  end
+
+  vb_tapest_mul #(
+      .A_W(MANT_W),
+      .B_W(GAIN_W + 1)
+  ) u_gain_re (
+      .i_clk    (i_clk),
+      .i_a      (gain_value_r[2].re),
+      .i_b      ($signed({1'b0, gain_r})),
+      .o_product(gain_re)
+  );
+
+  vb_tapest_mul #(
+      .A_W(MANT_W),
+      .B_W(GAIN_W + 1)
+  ) u_gain_im (
+      .i_clk    (i_clk),
+      .i_a      (gain_value_r[2].im),
+      .i_b      ($signed({1'b0, gain_r})),
+      .o_product(gain_im)
+  );
+
+  // Tap vector
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vector_start_r <= 1'b0;
+    end else begin
+      vector_start_r <= (state_r == STATE_SETUP) && (op_r == TAP_OP_WRITE);
+    end
+  end
+
+  vb_tapest_vector u_vector (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (vector_start_r),
+      .i_mode      (i_mode),
+      .i_tm_set    (i_tm_wr_set),
+      .i_snap_req  (i_snap_req),
+      .i_taps      (taps_r),
+      .i_count     (tap_count_r),
+      .o_done      (vector_done),
+      .o_tm_req    (vector_req),
+      .o_snap_wr   (o_snap_wr),
+      .o_snap_index(o_snap_index),
+      .o_snap_delay(o_snap_delay),
+      .o_snap_value(o_snap_value),
+      .o_snap_done (o_snap_done),
+      .o_snap_count(o_snap_count)
+  );
+
+  // Client port, one requester at a time
+  always_comb begin
+    if (scan_req.valid) begin
+      o_tm_req = scan_req;
+    end else if (update_req.valid) begin
+      o_tm_req = update_req;
+    end else begin
+      o_tm_req = vector_req;
+    end
+  end
+
+  assign o_search_taps = search_taps_r;
+  assign o_iterations  = iter_r;
+  assign o_stop        = stop_r;
+  assign o_lse         = lse_r;
+  assign o_iter_valid  = iter_valid_r;
+  assign o_iter_commit = iter_commit_r;
+  assign o_iter_delay  = iter_delay_r;
+  assign o_iter_value  = iter_value_r;
+  assign o_iter_lse    = iter_lse_r;
+  assign o_tap_count   = tap_count_r;
+
+  // Invariants
+  logic [LSE_W-1:0] lse_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SCAN_WAIT && scan_done && first_scan_r) begin
+      lse_seen_r <= scan_energy;
+    end else if (iter_valid_r) begin
+      lse_seen_r <= iter_lse_r;
+    end
+  end
+
+  function automatic logic in_history(input logic [DELAY_W-1:0] delay);
+    for (int entry = 0; entry < HIST_MAX; entry++) begin
+      if ((HIST_INDEX_W + 1)'(entry) < hist_count_r && hist_r[entry] == delay) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  ap_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
+  else $error("vb_tapest: job started while one runs");
+
+  ap_lse_never_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) iter_valid_r |-> (iter_lse_r <= lse_seen_r))
+  else $error("vb_tapest: LSE rose from one iteration to the next");
+
+  ap_iteration_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != STATE_IDLE && state_r != STATE_SETUP && op_r != TAP_OP_VALUES &&
+       op_r != TAP_OP_WRITE) |-> (iter_r <= iter_cap_r))
+  else $error("vb_tapest: iteration count above the cap");
+
+  ap_tap_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != STATE_IDLE && state_r != STATE_SETUP && op_r != TAP_OP_VALUES &&
+       op_r != TAP_OP_WRITE) |-> (search_taps_r <= tap_cap_r))
+  else $error("vb_tapest: tap count above the cap");
+
+  ap_list_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_count_r <= TAP_W'(TAP_MAX))
+  else $error("vb_tapest: held list above the limit");
+
+  ap_pick_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_SCAN_WAIT && scan_done && scan_found) |-> !in_history(scan_delay))
+  else $error("vb_tapest: a committed or rejected delay was picked again");
+
+  ap_one_requester :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({scan_req.valid, update_req.valid, vector_req.valid}))
+  else $error("vb_tapest: two client requests in one cycle");
+
+  ap_quiet_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tm_req.valid |-> o_busy)
+  else $error("vb_tapest: client request outside a job");
+
+endmodule

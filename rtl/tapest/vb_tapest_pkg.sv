@@ -1,0 +1,69 @@
+// Widths, types and arithmetic helpers of the tap estimator
+package vb_tapest_pkg;
+  import vb_pkg::*;
+
+  localparam int DELAY_W = FFT_LOG2_MAX;
+  localparam int SPAN_W = FFT_LOG2_MAX + 1;
+  localparam int MAG_W = MANT_W;
+  localparam int THRESH_W = 16;
+  localparam int LSE_W = 49;
+  localparam int DELTA_W = 44;
+  localparam int RECIP_W = 20;
+  localparam int KERNEL_W = MANT_W;
+  localparam int KERNEL_WORDS = 2 * KERNEL_HALF + 1;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_WORDS = 64;
+  localparam int GAIN_INDEX_W = 6;
+  localparam int HIST_MAX = ITER_MAX;
+  localparam int HIST_INDEX_W = $clog2(HIST_MAX);
+  localparam int TAP_INDEX_W = $clog2(TAP_MAX);
+  localparam int UPDATE_GROUPS = 9;
+  localparam int UPDATE_LANES = 4 * UPDATE_GROUPS;
+  localparam int UPDATE_INDEX_W = $clog2(UPDATE_LANES);
+  localparam int SPAN_GRID_8K = 2731;
+  localparam int SPAN_GRID_2K = 683;
+  localparam int GAIN_SHIFT_8K = 5;
+  localparam int GAIN_SHIFT_2K = 3;
+
+  localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
+
+  typedef enum logic [1:0] {
+    STOP_NONE  = 2'd0,
+    STOP_TAPS  = 2'd1,
+    STOP_LSE   = 2'd2,
+    STOP_ITERS = 2'd3
+  } stop_e;
+
+  typedef struct packed {
+    logic [DELAY_W-1:0] delay;
+    cplx18_t            value;
+  } tap_t;
+
+  // Saturate a wide signed value to the symmetric 18-bit range
+  function automatic logic signed [MANT_W-1:0] sat18(input logic signed [47:0] value);
+    if (value > 48'(MANT_POS_MAX)) return MANT_POS_MAX;
+    if (value < -48'(MANT_POS_MAX)) return -MANT_POS_MAX;
+    return value[MANT_W-1:0];
+  endfunction
+
+  // Round half up and shift right
+  function automatic logic signed [47:0] round_shift(input logic signed [47:0] value,
+                                                     input int shift);
+    return (value + (48'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic logic [MANT_W-1:0] abs18(input logic signed [MANT_W-1:0] value);
+    return value[MANT_W-1] ? MANT_W'(-value) : MANT_W'(value);
+  endfunction
+
+  // max + min/2 of two magnitudes, one 18-bit result
+  function automatic logic [MAG_W-1:0] mag_measure(input logic [MANT_W-1:0] abs_re,
+                                                   input logic [MANT_W-1:0] abs_im);
+    logic [MANT_W-1:0] larger;
+    logic [MANT_W-1:0] smaller;
+    larger  = (abs_re >= abs_im) ? abs_re : abs_im;
+    smaller = (abs_re >= abs_im) ? abs_im : abs_re;
+    return larger + (smaller >> 1);
+  endfunction
+
+endpackage
