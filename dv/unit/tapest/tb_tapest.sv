@@ -1,0 +1,336 @@
+// Unit testbench of vb_tapest against results of the reference model
+module tb_tapest;
+  import vb_pkg::*;
+  import vb_seq_pkg::*;
+  import vb_tapest_pkg::*;
+
+  localparam int JOB_WATCHDOG = 2_000_000;
+  localparam int GROUPS_MAX = FFT_N_MAX / 4;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  // Job inputs
+  logic start;
+  tap_op_e op;
+  fft_mode_e mode;
+  logic signed [TAU_W-1:0] tau_c;
+  logic [TAP_W-1:0] tap_cap;
+  logic [ITER_W-1:0] iter_cap;
+  logic [SEARCH_WIN_W-1:0] search_win;
+  logic [THRESH_W-1:0] thresh_start;
+  logic [THRESH_W-1:0] thresh_fall;
+  logic [31:0] lse_thresh;
+  logic [KERNEL_WORDS-1:0][KERNEL_W-1:0] kernel;
+  logic [GAIN_WORDS-1:0][GAIN_W-1:0] gain;
+  logic tm_rd_set;
+  logic tm_wr_set;
+  logic snap_req;
+  logic [TAP_INDEX_W-1:0] tap_index;
+
+  // Outputs
+  logic busy;
+  logic done;
+  tm_req_t tm_req;
+  tm_rsp_t tm_rsp;
+  logic [TAP_W-1:0] search_taps;
+  logic [ITER_W-1:0] iterations;
+  stop_e stop;
+  logic [LSE_W-1:0] lse;
+  logic iter_valid;
+  logic iter_commit;
+  logic [DELAY_W-1:0] iter_delay;
+  cplx18_t iter_value;
+  logic [LSE_W-1:0] iter_lse;
+  logic [TAP_W-1:0] tap_count;
+  logic [DELAY_W-1:0] tap_delay;
+  cplx18_t tap_value;
+  logic snap_wr;
+  logic [TAP_INDEX_W-1:0] snap_index;
+  logic [DELAY_W-1:0] snap_delay;
+  cplx18_t snap_value;
+  logic snap_done;
+  logic [TAP_W-1:0] snap_count;
+
+  vb_tapest dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_op          (op),
+      .i_mode        (mode),
+      .i_tau_c       (tau_c),
+      .i_tap_cap     (tap_cap),
+      .i_iter_cap    (iter_cap),
+      .i_search_win  (search_win),
+      .i_thresh_start(thresh_start),
+      .i_thresh_fall (thresh_fall),
+      .i_lse_thresh  (lse_thresh),
+      .i_kernel      (kernel),
+      .i_gain        (gain),
+      .i_tm_rd_set   (tm_rd_set),
+      .i_tm_wr_set   (tm_wr_set),
+      .o_busy        (busy),
+      .o_done        (done),
+      .o_tm_req      (tm_req),
+      .i_tm_rsp      (tm_rsp),
+      .o_search_taps (search_taps),
+      .o_iterations  (iterations),
+      .o_stop        (stop),
+      .o_lse         (lse),
+      .o_iter_valid  (iter_valid),
+      .o_iter_commit (iter_commit),
+      .o_iter_delay  (iter_delay),
+      .o_iter_value  (iter_value),
+      .o_iter_lse    (iter_lse),
+      .o_tap_count   (tap_count),
+      .i_tap_index   (tap_index),
+      .o_tap_delay   (tap_delay),
+      .o_tap_value   (tap_value),
+      .i_snap_req    (snap_req),
+      .o_snap_wr     (snap_wr),
+      .o_snap_index  (snap_index),
+      .o_snap_delay  (snap_delay),
+      .o_snap_value  (snap_value),
+      .o_snap_done   (snap_done),
+      .o_snap_count  (snap_count)
+  );
+
+  // Transform memory behind the client port
+  cplx18_t memory[2][FFT_N_MAX];
+  cplx18_t case_start[FFT_N_MAX];
+  int group_writes[2][GROUPS_MAX];
+  tm_rsp_t read_pipe[TM_RD_LAT];
+  int errors = 0;
+
+  function automatic int group_of(tm_req_t req);
+    return (mode == MODE_8K) ? int'(req.group) : int'(req.group) % (GROUPS_MAX / 4);
+  endfunction
+
+  always @(posedge clk) begin
+    tm_rsp_t fresh;
+    fresh = '0;
+    if (tm_req.valid && tm_req.write) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        memory[tm_req.set][4*group_of(tm_req)+lane] <= tm_req.wdata[lane];
+      end
+      group_writes[tm_req.set][group_of(tm_req)]++;
+    end else if (tm_req.valid) begin
+      fresh.valid = 1'b1;
+      for (int lane = 0; lane < 4; lane++) begin
+        fresh.rdata[lane] = memory[tm_req.set][4*group_of(tm_req)+lane];
+      end
+    end
+    read_pipe[0] <= fresh;
+    for (int stage = 1; stage < TM_RD_LAT; stage++) begin
+      read_pipe[stage] <= read_pipe[stage-1];
+    end
+  end
+
+  assign tm_rsp = read_pipe[TM_RD_LAT-1];
+
+  // Result file, snapshot lines held until the written vector is out
+  int result;
+  string snap_lines[$];
+
+  always @(negedge clk) begin
+    if (rst_n && iter_valid) begin
+      $fdisplay(result, "iter %0d %0d %0d %0d %0d %0d", iter_count, iter_delay, iter_commit,
+                int'(iter_value.re), int'(iter_value.im), iter_lse);
+      iter_count++;
+    end
+    if (rst_n && snap_wr) begin
+      snap_lines.push_back($sformatf("snap %0d %0d %0d %0d", snap_index, snap_delay,
+                                     int'(snap_value.re), int'(snap_value.im)));
+    end
+    if (rst_n && snap_done) begin
+      snap_lines.push_back($sformatf("snapdone %0d", snap_count));
+    end
+    if (rst_n && tm_req.valid && !busy) begin
+      $display("ERROR: client request outside a job");
+      errors++;
+    end
+  end
+
+  int iter_count;
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_job(input tap_op_e job_op, input string label);
+    int cycles;
+    op = job_op;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    cycles = 1;
+    while (!done) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > JOB_WATCHDOG) begin
+        $display("ERROR: %s job did not finish within %0d cycles", label, JOB_WATCHDOG);
+        $fatal(1, "watchdog");
+      end
+    end
+    $fdisplay(result, "cycles %s %0d", label, cycles);
+    @(negedge clk);
+    if (busy) begin
+      $display("ERROR: busy after done of the %s job", label);
+      errors++;
+    end
+  endtask
+
+  task automatic dump_list();
+    $fdisplay(result, "list %0d", tap_count);
+    for (int index = 0; index < int'(tap_count); index++) begin
+      tap_index = TAP_INDEX_W'(index);
+      @(negedge clk);
+      $fdisplay(result, "tap %0d %0d %0d %0d", index, tap_delay, int'(tap_value.re), int'(tap_value.im));
+    end
+  endtask
+
+  task automatic dump_changes(input string tag, input int size);
+    for (int delay = 0; delay < size; delay++) begin
+      if (memory[tm_rd_set][delay] != case_start[delay]) begin
+        $fdisplay(result, "%s %0d %0d %0d", tag, delay, int'(memory[tm_rd_set][delay].re),
+                  int'(memory[tm_rd_set][delay].im));
+      end
+    end
+  endtask
+
+  initial begin
+    string out_dir;
+    string name;
+    int cases;
+    int file;
+    int reset_before;
+    int mode_code;
+    int search_op;
+    int run_values;
+    int run_write;
+    int load_cir;
+    int value;
+    int re;
+    int im;
+    int size;
+    int ok;
+
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    file = $fopen({out_dir, "/cases.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/cases.txt", out_dir);
+    result = $fopen({out_dir, "/result.txt"}, "w");
+
+    start = 1'b0;
+    op = TAP_OP_SEARCH_GRID;
+    mode = MODE_8K;
+    tau_c = '0;
+    tap_index = '0;
+    snap_req = 1'b0;
+    tm_rd_set = 1'b0;
+    tm_wr_set = 1'b1;
+    foreach (memory[set, index]) memory[set][index] = cplx18_t'($urandom);
+    reset_dut();
+
+    ok = $fscanf(file, "%d", cases);
+    for (int case_index = 0; case_index < cases; case_index++) begin
+      ok = $fscanf(file, "%s", name);
+      ok = $fscanf(file, "%d %d %d", reset_before, mode_code, search_op);
+      ok = $fscanf(file, "%d", value);
+      tau_c = TAU_W'(value);
+      ok = $fscanf(file, "%d", value);
+      tap_cap = TAP_W'(value);
+      ok = $fscanf(file, "%d", value);
+      iter_cap = ITER_W'(value);
+      ok = $fscanf(file, "%d", value);
+      search_win = SEARCH_WIN_W'(value);
+      ok = $fscanf(file, "%d", value);
+      thresh_start = THRESH_W'(value);
+      ok = $fscanf(file, "%d", value);
+      thresh_fall = THRESH_W'(value);
+      ok = $fscanf(file, "%d", value);
+      lse_thresh = 32'(value);
+      ok = $fscanf(file, "%d %d %d %d", run_values, run_write, value, load_cir);
+      if (ok != 4) $fatal(1, "cases.txt: bad header of case %0d", case_index);
+      snap_req = value[0];
+      mode = (mode_code != 0) ? MODE_8K : MODE_2K;
+      size = (mode == MODE_8K) ? FFT_N_MAX : FFT_N_MAX / 4;
+      tm_rd_set = case_index[0];
+      tm_wr_set = !case_index[0];
+      if (load_cir != 0) begin
+        for (int delay = 0; delay < size; delay++) begin
+          ok = $fscanf(file, "%d %d", re, im);
+          if (ok != 2) $fatal(1, "cases.txt: short CIR in case %0d", case_index);
+          memory[tm_rd_set][delay].re = MANT_W'(re);
+          memory[tm_rd_set][delay].im = MANT_W'(im);
+        end
+      end
+      for (int word = 0; word < KERNEL_WORDS; word++) begin
+        ok = $fscanf(file, "%d", value);
+        kernel[word] = KERNEL_W'(value);
+      end
+      for (int word = 0; word < GAIN_WORDS; word++) begin
+        ok = $fscanf(file, "%d", value);
+        gain[word] = GAIN_W'(value);
+      end
+      if (ok != 1) $fatal(1, "cases.txt: short tables in case %0d", case_index);
+      for (int delay = 0; delay < size; delay++) case_start[delay] = memory[tm_rd_set][delay];
+
+      if (reset_before != 0) reset_dut();
+      $fdisplay(result, "case %s", name);
+      $display("case %s", name);
+      iter_count = 0;
+      @(negedge clk);
+
+      // Search
+      if (search_op != 2) begin
+        run_job((search_op == 0) ? TAP_OP_SEARCH_GRID : TAP_OP_SEARCH_FULL, "search");
+        $fdisplay(result, "search %0d %0d %0d %0d", search_taps, iterations, stop, lse);
+        $display("  search: %0d taps, %0d iterations, stop %0d", search_taps, iterations, stop);
+        dump_changes("rs", size);
+        dump_list();
+      end
+
+      // Re-estimation
+      if (run_values != 0) begin
+        run_job(TAP_OP_VALUES, "values");
+        dump_changes("rv", size);
+        dump_list();
+      end
+
+      // Tap vector
+      if (run_write != 0) begin
+        for (int delay = 0; delay < size; delay++) begin
+          memory[tm_wr_set][delay] = cplx18_t'($urandom);
+        end
+        foreach (group_writes[set, group]) group_writes[set][group] = 0;
+        run_job(TAP_OP_WRITE, "write");
+        for (int group = 0; group < size / 4; group++) begin
+          if (group_writes[tm_wr_set][group] != 1 || group_writes[tm_rd_set][group] != 0) begin
+            $display("ERROR: group %0d written %0d times, read set %0d times", group,
+                     group_writes[tm_wr_set][group], group_writes[tm_rd_set][group]);
+            errors++;
+          end
+        end
+        for (int delay = 0; delay < size; delay++) begin
+          if (memory[tm_wr_set][delay] != '0) begin
+            $fdisplay(result, "w %0d %0d %0d", delay, int'(memory[tm_wr_set][delay].re),
+                      int'(memory[tm_wr_set][delay].im));
+          end
+        end
+      end
+      foreach (snap_lines[line]) $fdisplay(result, "%s", snap_lines[line]);
+      snap_lines.delete();
+      snap_req = 1'b0;
+    end
+
+    $fclose(result);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
