@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+"""Cases for tb_tapest: impulse responses from the NumPy transmitter and channel, and register values."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1] / "py"))
+import channel_set  # noqa: E402
+import dvbt  # noqa: E402
+import float_model  # noqa: E402
+import tapest_model as tm  # noqa: E402
+
+MODE = {"2k": 0, "8k": 1}
+CARRIER_SCALE = 8192
+FALL_HALF = 1 << 15
+SYMBOLS = 8
+
+
+def quantize_cir(response, layout, peak_bits=16):
+    """Inverse transform of a carrier-order response as the transform memory holds it.
+
+    The engine computes the sum without 1/N and keeps 18-bit mantissas under a
+    block exponent. We take the carrier scale (8,192 for a unit channel) and
+    pick the power of two that puts the largest component between 2^(peak_bits - 1)
+    and 2^peak_bits, which is where the engine's headroom rule leaves it.
+    """
+    spectrum = np.zeros(layout.fft_size, dtype=complex)
+    spectrum[layout.bins] = response * CARRIER_SCALE
+    cir = np.fft.ifft(spectrum) * layout.fft_size
+    peak = max(np.max(np.abs(cir.real)), np.max(np.abs(cir.imag)), 1e-30)
+    exponent = int(np.floor(np.log2(peak))) - (peak_bits - 1)
+    scaled = cir / 2.0 ** exponent
+    out = np.empty((layout.fft_size, 2), dtype=np.int64)
+    out[:, 0] = np.clip(np.floor(scaled.real + 0.5), -tm.MANTISSA_MAX, tm.MANTISSA_MAX)
+    out[:, 1] = np.clip(np.floor(scaled.imag + 0.5), -tm.MANTISSA_MAX, tm.MANTISSA_MAX)
+    return out
+
+
+def gain_table(mode):
+    """Inverse gain of the inner cubic Lagrange set at the middle of each distance bin, Q2.14."""
+    size = tm.FFT_SIZE[mode]
+    words = []
+    for k in range(64):
+        distance = (k + 0.5) * (1 << tm.GAIN_SHIFT[mode])
+        gain = float_model.interpolator_gain(distance, 3, size)
+        words.append(int(min(65535, np.floor(16384 / gain + 0.5))) if gain > 0.25 else 65535)
+    return words
+
+
+def grid_response(drawn, snr_db, rng):
+    """Third-carrier grid estimate of one symbol, as the float model builds it from noisy pilots."""
+    entry = drawn.case
+    transmitter = dvbt.Transmitter(entry.mode, entry.guard_divisor, "64qam",
+                                   dvbt.RandomSource(rng))
+    symbols = channel_set.receive(drawn, transmitter, SYMBOLS, snr_db, rng, "frequency")
+    layout = float_model.Layout(entry.mode)
+    phases = [s[2].symbol_in_frame % 4 for s in symbols]
+    ls = [float_model.pilot_ls(s[0], layout, p) for s, p in zip(symbols, phases)]
+    target = 4
+    tau_c = round(drawn.centre_delay())
+    grid = float_model.time_interpolate(ls, phases, target, layout)
+    estimate = float_model.frequency_interpolate(grid, 3, 0, layout, tau_c)
+    own = layout.own_pilots(phases[target])
+    estimate[own] = ls[target][own]
+    return estimate, layout, tau_c
+
+
+def full_response(delays, gains, mode, snr_db, rng):
+    """Full-density response of given taps with carrier noise, as a decision-directed pass gives it."""
+    layout = float_model.Layout(mode)
+    phase = -2j * np.pi * np.outer(layout.offsets, np.array(delays, dtype=float)) / layout.fft_size
+    response = np.exp(phase) @ np.array(gains, dtype=complex)
+    if snr_db is not None:
+        noise = rng.standard_normal(layout.count) + 1j * rng.standard_normal(layout.count)
+        response = response + noise * np.sqrt(10.0 ** (-snr_db / 10.0) / 2.0)
+    return response, layout
+
+
+def registers(cir, mode, span_start, span_length, start_fraction=0.05, fall=int(0.9 * 65536),
+              lse_fraction=3e-3):
+    """Threshold start from the span's peak measure, LSE threshold as a fraction of its energy."""
+    size = tm.FFT_SIZE[mode]
+    span = (span_start + np.arange(span_length)) % size
+    peak = int(np.max(tm.magnitude(cir[span, 0], cir[span, 1])))
+    energy = int(np.sum(cir[span] ** 2))
+    return dict(thresh_start=min(65535, int(peak * start_fraction)), thresh_fall=fall,
+                lse_thresh=int(energy * lse_fraction) >> 16)
+
+
+def case(name, mode, op, tau_c, cir, **fields):
+    entry = dict(name=name, reset_before=0, mode=MODE[mode], search_op=op, tau_c=tau_c, tap_cap=32,
+                 iter_cap=48, search_win=0, thresh_start=0, thresh_fall=0, lse_thresh=0,
+                 run_values=1, run_write=1, snap_req=0, load_cir=int(cir is not None), cir=cir,
+                 kernel=tm.kernel_table(MODE[mode]), gain=gain_table(MODE[mode]))
+    if cir is not None and "thresh_start" not in fields and op != tm.OP_NONE:
+        size = tm.FFT_SIZE[MODE[mode]]
+        length = tm.GRID_SPAN[MODE[mode]] if op == tm.OP_SEARCH_GRID else min(fields.get("search_win", 0), size)
+        entry.update(registers(cir, MODE[mode], (tau_c - (length >> 1)) % size, length))
+    entry.update(fields)
+    return entry
+
+
+def build_cases(seed):
+    rng = np.random.default_rng(seed)
+    cases = []
+
+    # Two echoes one sample apart, and a third at 40
+    drawn = channel_set.draw(channel_set.case("adjacent_8k"))
+    response, layout, tau_c = grid_response(drawn, 30.0, rng)
+    cases.append(case("adjacent_8k", "8k", tm.OP_SEARCH_GRID, tau_c, quantize_cir(response, layout),
+                      snap_req=1, reset_before=1))
+
+    # Pre-echo 48 samples early, searched at the end of the buffer
+    drawn = channel_set.draw(channel_set.case("wrapped_pre_echo_8k"))
+    response, layout, tau_c = grid_response(drawn, 30.0, rng)
+    cases.append(case("wrapped_pre_echo_8k", "8k", tm.OP_SEARCH_GRID, tau_c,
+                      quantize_cir(response, layout)))
+
+    # Echo at 1,946 samples in a 1/4 guard, 973 samples from the centre, with gain correction
+    drawn = channel_set.draw(channel_set.case("guard_end_8k"))
+    response, layout, tau_c = grid_response(drawn, 30.0, rng)
+    cases.append(case("guard_end_8k", "8k", tm.OP_SEARCH_GRID, tau_c, quantize_cir(response, layout)))
+
+    # The sparse vector just written, searched again at full density
+    cases.append(case("rewritten_vector_8k", "8k", tm.OP_SEARCH_FULL, tau_c, None, search_win=8192,
+                      thresh_start=20000, thresh_fall=FALL_HALF, lse_thresh=0, iter_cap=6))
+
+    # 32 taps over a 1/4 guard at full density, stopped by the tap cap
+    drawn = channel_set.draw(channel_set.case("dense32_8k"))
+    delays = list(drawn.effective_delays())
+    response, layout = full_response(delays, drawn.channel.gains, "8k", 35.0, rng)
+    cir = quantize_cir(response, layout)
+    cases.append(case("dense32_8k", "8k", tm.OP_SEARCH_FULL, 900, cir, search_win=2400,
+                      **registers(cir, 1, 900 - 1200, 2400, 0.3, int(0.97 * 65536), 0.0)))
+
+    # Close echoes of mixed phase at 100 and 102 with a strong path just past the window.
+    # Its sidelobe peaks inside the window, and the kernel cut at 16 samples
+    # makes that pick raise the energy, so it is rejected and the weaker taps
+    # at 200 and 300 must still be found after it.
+    response, layout = full_response([100, 102, 200, 300, 378], [0.5, -0.4j, 0.2, 0.15j, 1.0],
+                                     "2k", None, rng)
+    cases.append(case("mixed_phase_2k", "2k", tm.OP_SEARCH_FULL, 160, quantize_cir(response, layout),
+                      search_win=400, reset_before=1, snap_req=1))
+
+    # Pre-echoes in 2K through the grid estimate
+    drawn = channel_set.draw(channel_set.case("pre_echo_2k"))
+    response, layout, tau_c = grid_response(drawn, 25.0, rng)
+    cases.append(case("pre_echo_2k", "2k", tm.OP_SEARCH_GRID, tau_c, quantize_cir(response, layout)))
+
+    # Deep fade: nothing reaches the threshold, the list of the case before is kept and written
+    response, layout = full_response([40], [1.0], "2k", 20.0, rng)
+    faded = quantize_cir(response * 10.0 ** (-50.0 / 20.0), layout, peak_bits=16)
+    faded = np.floor_divide(faded, 1 << 12)
+    cases.append(case("deep_fade_2k", "2k", tm.OP_SEARCH_GRID, 40, faded, thresh_start=60000,
+                      thresh_fall=FALL_HALF, lse_thresh=0, snap_req=1))
+
+    # Full-scale samples, so LS values and residuals saturate
+    response, layout = full_response([10, 11, 300], [1.0, -1.0j, 0.7], "2k", None, rng)
+    loud = quantize_cir(response, layout, peak_bits=18)
+    cases.append(case("full_scale_2k", "2k", tm.OP_SEARCH_FULL, 150, loud, search_win=600))
+
+    # Stops by the iteration cap and by the LSE threshold
+    drawn = channel_set.draw(channel_set.case("pre_echo_2k"))
+    response, layout, tau_c = grid_response(drawn, 30.0, rng)
+    cir = quantize_cir(response, layout)
+    cases.append(case("iteration_cap_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, iter_cap=3))
+    cases.append(case("lse_stop_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir,
+                      **registers(cir, 0, (tau_c - 341) % 2048, 683, 0.05, int(0.9 * 65536), 0.05)))
+
+    # No scan at zero caps and window, then a reset that empties the list
+    cases.append(case("tap_cap_zero_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, tap_cap=0))
+    cases.append(case("iter_cap_zero_2k", "2k", tm.OP_SEARCH_FULL, tau_c, cir, iter_cap=0,
+                      search_win=600))
+    cases.append(case("window_zero_2k", "2k", tm.OP_SEARCH_FULL, tau_c, cir, search_win=0,
+                      thresh_start=100, thresh_fall=FALL_HALF, lse_thresh=0))
+    cases.append(case("reset_empty_2k", "2k", tm.OP_NONE, 0, cir, reset_before=1, snap_req=1))
+
+    # Caps and window above their limits act as the limit
+    response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
+    cir = quantize_cir(response, layout)
+    cases.append(case("caps_over_2k", "2k", tm.OP_SEARCH_FULL, 200, cir, tap_cap=63, iter_cap=63,
+                      search_win=16383, **registers(cir, 0, 0, 2048, 0.3, int(0.98 * 65536), 0.0)))
+    return cases
+
+
+def committed(report):
+    return {entry.delay for entry in report.log if entry.commit}
+
+
+def rejected(report):
+    return {entry.delay for entry in report.log if not entry.commit}
+
+
+# What each case must reach in the model, so that no case passes without exercising its corner
+PURPOSES = {
+    "adjacent_8k": lambda r, m: {0, 1, 40} <= committed(r),
+    "wrapped_pre_echo_8k": lambda r, m: {8192 - 48, 0, 100} <= committed(r),
+    "guard_end_8k": lambda r, m: {0, 1946} <= committed(r),
+    "rewritten_vector_8k": lambda r, m: len(rejected(r)) > 0,
+    "dense32_8k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
+    "mixed_phase_2k": lambda r, m: len(rejected(r)) > 0 and {100, 102, 200, 300} <= committed(r),
+    "deep_fade_2k": lambda r, m: r.taps == 0 and r.iterations == 0 and len(m.taps) > 0,
+    "full_scale_2k": lambda r, m: any(abs(e.value[0]) == tm.MANTISSA_MAX or abs(e.value[1]) == tm.MANTISSA_MAX
+                                      for e in r.log),
+    "iteration_cap_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP,
+    "lse_stop_2k": lambda r, m: r.stop == tm.STOP_LSE,
+    "tap_cap_zero_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.iterations == 0,
+    "iter_cap_zero_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and r.iterations == 0,
+    "window_zero_2k": lambda r, m: r.stop == tm.STOP_NO_CANDIDATE and r.iterations == 0,
+    "caps_over_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
+}
+
+
+def write_cases(path, cases):
+    with open(path, "w") as handle:
+        handle.write(f"{len(cases)}\n")
+        for entry in cases:
+            head = [entry["name"]] + [str(entry[f]) for f in tm.CASE_FIELDS]
+            handle.write(" ".join(head) + "\n")
+            if entry["load_cir"]:
+                for re, im in entry["cir"]:
+                    handle.write(f"{re} {im}\n")
+            handle.write(" ".join(str(w) for w in entry["kernel"]) + "\n")
+            handle.write(" ".join(str(w) for w in entry["gain"]) + "\n")
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: gen.py OUTDIR SEED")
+    outdir, seed = Path(sys.argv[1]), int(sys.argv[2])
+    outdir.mkdir(parents=True, exist_ok=True)
+    cases = build_cases(seed)
+    write_cases(outdir / "cases.txt", cases)
+    model = tm.TapEstimator()
+    missed, expected = [], []
+    for index, entry in enumerate(tm.read_cases(outdir / "cases.txt")):
+        lines, reports = tm.expected_lines([entry], model, index)
+        expected += lines
+        report = reports[0]
+        if report is not None:
+            print(f"{entry['name']}: {report.taps} taps, {report.iterations} iterations, "
+                  f"stop {report.stop}, rejected {len(rejected(report))}")
+        purpose = PURPOSES.get(entry["name"])
+        if purpose is not None and not purpose(report, model):
+            missed.append(entry["name"])
+    (outdir / "expected.txt").write_text("\n".join(expected) + "\n")
+    if missed:
+        sys.exit(f"gen.py: cases that miss their purpose: {' '.join(missed)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,326 @@
+"""Bit-exact model of vb_tapest, written from the tap estimator chapter of the specification."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+FFT_SIZE = {0: 2048, 1: 8192}
+CARRIERS = {0: 1705, 1: 6817}
+GAIN_SHIFT = {0: 3, 1: 5}
+GRID_SPAN = {0: 683, 1: 2731}
+
+OP_SEARCH_GRID, OP_SEARCH_FULL, OP_NONE = 0, 1, 2
+
+MAX_TAPS = 32
+MAX_ITERATIONS = 48
+KERNEL_HALF = 16
+MANTISSA_MAX = (1 << 17) - 1
+
+STOP_NO_CANDIDATE, STOP_TAP_CAP, STOP_LSE, STOP_ITER_CAP = 0, 1, 2, 3
+
+
+def sat18(value):
+    return np.clip(value, -MANTISSA_MAX, MANTISSA_MAX)
+
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def magnitude(re, im):
+    """max + min/2 of the exact absolute values, elementwise."""
+    a, b = np.abs(re), np.abs(im)
+    return np.maximum(a, b) + (np.minimum(a, b) >> 1)
+
+
+def reciprocal(kernel):
+    centre = int(kernel[KERNEL_HALF])
+    return (1 << 34) // centre if centre >= 1 << 15 else 0
+
+
+def ls_value(re, im, recip):
+    return (int(sat18(round_shift(re * recip, 18))), int(sat18(round_shift(im * recip, 18))))
+
+
+def contribution(value, weight):
+    """s_j(v) for one kernel word, per component."""
+    return (round_shift(value[0] * weight, 16), round_shift(value[1] * weight, 16))
+
+
+def signed_tau(tau):
+    tau &= (1 << 14) - 1
+    return tau - (1 << 14) if tau >= 1 << 13 else tau
+
+
+@dataclass
+class Iteration:
+    index: int
+    delay: int
+    commit: int
+    value: tuple
+    lse: int
+
+
+@dataclass
+class SearchReport:
+    taps: int = 0
+    iterations: int = 0
+    stop: int = 0
+    lse: int = 0
+    log: list = field(default_factory=list)
+    history: list = field(default_factory=list)
+
+
+class TapEstimator:
+    """The unit's state: two transform-memory sets and the held tap list."""
+
+    def __init__(self):
+        self.sets = [np.zeros((8192, 2), dtype=np.int64), np.zeros((8192, 2), dtype=np.int64)]
+        self.known = [False, False]
+        self.reset()
+
+    def reset(self):
+        self.taps = []
+        self.from_grid = False
+
+    def load(self, which, samples):
+        size = samples.shape[0]
+        self.sets[which][:size] = samples
+        self.known[which] = True
+
+    # Search
+
+    def search(self, op, mode, tau_c, tap_cap, iter_cap, search_win, start, fall, lse_thresh,
+               kernel, rd_set):
+        size = FFT_SIZE[mode]
+        memory = self.sets[rd_set]
+        assert self.known[rd_set], "search on a set with unknown contents"
+        tap_cap = min(tap_cap, MAX_TAPS)
+        iter_cap = min(iter_cap, MAX_ITERATIONS)
+        length = GRID_SPAN[mode] if op == OP_SEARCH_GRID else min(search_win, size)
+        first = (signed_tau(tau_c) - (length >> 1)) % size
+        report = SearchReport()
+
+        if tap_cap == 0 or iter_cap == 0 or length == 0:
+            report.stop = STOP_TAP_CAP if tap_cap == 0 else STOP_ITER_CAP if iter_cap == 0 else STOP_NO_CANDIDATE
+            return report
+
+        span = (first + np.arange(length)) % size
+        around = (first - 1 + np.arange(length + 2)) % size
+        in_span = np.zeros(size, dtype=bool)
+        in_span[span] = True
+        recip = reciprocal(kernel)
+        offsets = np.arange(-KERNEL_HALF, KERNEL_HALF + 1)
+        threshold = start & 0xFFFF
+        lse = int(np.sum(memory[span, 0] ** 2 + memory[span, 1] ** 2))
+        committed = 0
+
+        while True:
+            measure = magnitude(memory[around, 0], memory[around, 1])
+            difference = np.diff(measure)
+            peak = (difference[:-1] > 0) & (difference[1:] <= 0)
+            level = measure[1:-1] >= threshold
+            fresh = ~np.isin(span, report.history)
+            candidates = peak & level & fresh
+            if not np.any(candidates):
+                report.stop = STOP_NO_CANDIDATE
+                break
+            position = int(np.argmax(np.where(candidates, measure[1:-1], -1)))
+            delay = int(span[position])
+            value = ls_value(int(memory[delay, 0]), int(memory[delay, 1]), recip)
+
+            where = (delay + offsets) % size
+            new = np.empty((offsets.size, 2), dtype=np.int64)
+            for j, weight in enumerate(kernel):
+                s_re, s_im = contribution(value, int(weight))
+                new[j, 0] = sat18(memory[where[j], 0] - s_re)
+                new[j, 1] = sat18(memory[where[j], 1] - s_im)
+            old = memory[where]
+            counted = in_span[where]
+            change = int(np.sum((new[counted] ** 2).sum(axis=1) - (old[counted] ** 2).sum(axis=1)))
+
+            commit = change < 0
+            if commit:
+                memory[where] = new
+                if committed == 0:
+                    self.taps = []
+                    self.from_grid = op == OP_SEARCH_GRID
+                self.taps.append((delay, value))
+                committed += 1
+                assert change < 0
+                lse += change
+            report.history.append(delay)
+            report.log.append(Iteration(report.iterations, delay, int(commit), value, lse))
+            report.iterations += 1
+            threshold = (threshold * (fall & 0xFFFF)) >> 16
+
+            if committed == tap_cap:
+                report.stop = STOP_TAP_CAP
+                break
+            if lse < (lse_thresh << 16):
+                report.stop = STOP_LSE
+                break
+            if report.iterations == iter_cap:
+                report.stop = STOP_ITER_CAP
+                break
+
+        report.taps = committed
+        report.lse = lse
+        self.check_search(report, tap_cap, iter_cap)
+        return report
+
+    @staticmethod
+    def check_search(report, tap_cap, iter_cap):
+        lses = [entry.lse for entry in report.log]
+        assert all(b <= a for a, b in zip(lses, lses[1:])), "LSE rose"
+        assert report.iterations <= iter_cap <= MAX_ITERATIONS
+        assert report.taps <= tap_cap <= MAX_TAPS
+        assert len(set(report.history)) == len(report.history), "delay picked twice"
+
+    # Re-estimation and gain correction
+
+    def values(self, mode, tau_c, kernel, gain, rd_set):
+        if not self.taps:
+            return
+        size = FFT_SIZE[mode]
+        memory = self.sets[rd_set]
+        recip = reciprocal(kernel)
+        offsets = np.arange(-KERNEL_HALF, KERNEL_HALF + 1)
+        strength = [int(magnitude(np.int64(v[0]), np.int64(v[1]))) for _, v in self.taps]
+        order = sorted(range(len(self.taps)), key=lambda i: (-strength[i], i))
+
+        for index in order:
+            delay, value = self.taps[index]
+            centre = contribution(value, int(kernel[KERNEL_HALF]))
+            a_re = int(memory[delay, 0]) + centre[0]
+            a_im = int(memory[delay, 1]) + centre[1]
+            new_value = ls_value(a_re, a_im, recip)
+            where = (delay + offsets) % size
+            for j, weight in enumerate(kernel):
+                old_s = contribution(value, int(weight))
+                new_s = contribution(new_value, int(weight))
+                memory[where[j], 0] = sat18(memory[where[j], 0] + old_s[0] - new_s[0])
+                memory[where[j], 1] = sat18(memory[where[j], 1] + old_s[1] - new_s[1])
+            self.taps[index] = (delay, new_value)
+
+        if self.from_grid:
+            bits = size.bit_length() - 1
+            tau = signed_tau(tau_c)
+            for index, (delay, value) in enumerate(self.taps):
+                delta = (delay - tau) % size
+                if delta >= size >> 1:
+                    delta -= size
+                k = min(abs(delta) >> GAIN_SHIFT[mode], 63)
+                assert bits in (11, 13)
+                g = int(gain[k])
+                self.taps[index] = (delay, (int(sat18(round_shift(value[0] * g, 14))),
+                                            int(sat18(round_shift(value[1] * g, 14)))))
+
+    # Tap vector
+
+    def write(self, mode, wr_set):
+        size = FFT_SIZE[mode]
+        memory = self.sets[wr_set]
+        memory[:size] = 0
+        for delay, value in self.taps:
+            memory[delay] = value
+        self.known[wr_set] = True
+
+
+def kernel_table(mode):
+    """Kernel words a firmware would load: a unit tap through the guard-band null, over N, in 2^16 units."""
+    size = FFT_SIZE[mode]
+    count = CARRIERS[mode]
+    words = []
+    for j in range(-KERNEL_HALF, KERNEL_HALF + 1):
+        value = count / size if j == 0 else np.sin(np.pi * count * j / size) / (size * np.sin(np.pi * j / size))
+        words.append(int(np.floor(value * 65536 + 0.5)))
+    return words
+
+
+# Case files of the unit testbench
+
+CASE_FIELDS = ("reset_before", "mode", "search_op", "tau_c", "tap_cap", "iter_cap", "search_win",
+               "thresh_start", "thresh_fall", "lse_thresh", "run_values", "run_write", "snap_req",
+               "load_cir")
+
+
+def read_cases(path):
+    tokens = open(path).read().split()
+    position = 0
+
+    def take():
+        nonlocal position
+        position += 1
+        return tokens[position - 1]
+
+    cases = []
+    for _ in range(int(take())):
+        case = {"name": take()}
+        for name in CASE_FIELDS:
+            case[name] = int(take())
+        if case["load_cir"]:
+            size = FFT_SIZE[case["mode"]]
+            pairs = np.array([int(take()) for _ in range(2 * size)], dtype=np.int64)
+            case["cir"] = pairs.reshape(size, 2)
+        case["kernel"] = [int(take()) for _ in range(2 * KERNEL_HALF + 1)]
+        case["gain"] = [int(take()) for _ in range(64)]
+        cases.append(case)
+    if position != len(tokens):
+        raise ValueError(f"{path}: {len(tokens) - position} tokens left over")
+    return cases
+
+
+def tap_lines(model):
+    lines = [f"list {len(model.taps)}"]
+    lines += [f"tap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
+    return lines
+
+
+def changed_lines(tag, before, after, size):
+    differ = np.flatnonzero(np.any(before[:size] != after[:size], axis=1))
+    return [f"{tag} {d} {after[d, 0]} {after[d, 1]}" for d in differ]
+
+
+def expected_lines(cases, model=None, first_index=0):
+    """The testbench dump that the specification gives for a list of cases."""
+    model = model or TapEstimator()
+    out, reports = [], []
+    for index, case in enumerate(cases, first_index):
+        mode = case["mode"]
+        size = FFT_SIZE[mode]
+        rd_set, wr_set = index % 2, 1 - index % 2
+        out.append(f"case {case['name']}")
+        if case["reset_before"]:
+            model.reset()
+        if case["load_cir"]:
+            model.load(rd_set, case["cir"])
+        start = model.sets[rd_set].copy()
+        report = None
+
+        if case["search_op"] in (OP_SEARCH_GRID, OP_SEARCH_FULL):
+            report = model.search(case["search_op"], mode, case["tau_c"], case["tap_cap"],
+                                  case["iter_cap"], case["search_win"], case["thresh_start"],
+                                  case["thresh_fall"], case["lse_thresh"], case["kernel"], rd_set)
+            for entry in report.log:
+                out.append(f"iter {entry.index} {entry.delay} {entry.commit} "
+                           f"{entry.value[0]} {entry.value[1]} {entry.lse}")
+            out.append(f"search {report.taps} {report.iterations} {report.stop} {report.lse}")
+            out += changed_lines("rs", start, model.sets[rd_set], size)
+            out += tap_lines(model)
+
+        if case["run_values"]:
+            model.values(mode, case["tau_c"], case["kernel"], case["gain"], rd_set)
+            out += changed_lines("rv", start, model.sets[rd_set], size)
+            out += tap_lines(model)
+
+        if case["run_write"]:
+            model.write(mode, wr_set)
+            vector = model.sets[wr_set]
+            for d in np.flatnonzero(np.any(vector[:size] != 0, axis=1)):
+                out.append(f"w {d} {vector[d, 0]} {vector[d, 1]}")
+            if case["snap_req"]:
+                out += [f"snap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
+                out.append(f"snapdone {len(model.taps)}")
+        reports.append(report)
+    return out, reports
