@@ -417,7 +417,7 @@ module vb_tapest
 
   // Threshold and LSE
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_SETUP) begin
+    if (state_r == STATE_SETUP && op_r != TAP_OP_VALUES && op_r != TAP_OP_WRITE) begin
       thresh_r <= i_thresh_start;
       lse_r    <= '0;
     end else if (state_r == STATE_SCAN_WAIT && scan_done && first_scan_r) begin

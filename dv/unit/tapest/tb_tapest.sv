@@ -135,7 +135,7 @@ module tb_tapest;
   string snap_lines[$];
 
   always @(negedge clk) begin
-    if (rst_n && iter_valid) begin
+    if (rst_n && !quiet && iter_valid) begin
       $fdisplay(result, "iter %0d %0d %0d %0d %0d %0d", iter_count, iter_delay, iter_commit,
                 int'(iter_value.re), int'(iter_value.im), iter_lse);
       iter_count++;
@@ -147,13 +147,17 @@ module tb_tapest;
     if (rst_n && snap_done) begin
       snap_lines.push_back($sformatf("snapdone %0d", snap_count));
     end
-    if (rst_n && tm_req.valid && !busy) begin
-      $display("ERROR: client request outside a job");
+    if (tm_req.valid && (!busy || reset_seen)) begin
+      $display("ERROR: client request outside a job or in reset");
       errors++;
     end
   end
 
   int iter_count;
+  logic reset_seen;
+  logic quiet;
+
+  always @(posedge clk) reset_seen <= !rst_n;
 
   task automatic reset_dut();
     rst_n = 1'b0;
@@ -230,6 +234,7 @@ module tb_tapest;
     tau_c = '0;
     tap_index = '0;
     snap_req = 1'b0;
+    quiet = 1'b0;
     tm_rd_set = 1'b0;
     tm_wr_set = 1'b1;
     foreach (memory[set, index]) memory[set][index] = cplx18_t'($urandom);
@@ -279,11 +284,35 @@ module tb_tapest;
       if (ok != 1) $fatal(1, "cases.txt: short tables in case %0d", case_index);
       for (int delay = 0; delay < size; delay++) case_start[delay] = memory[tm_rd_set][delay];
 
-      if (reset_before != 0) reset_dut();
+      // A search cut by reset part way, then the case from the first cycle after reset
+      if (reset_before != 0 && search_op != 2) begin
+        op = (search_op == 0) ? TAP_OP_SEARCH_GRID : TAP_OP_SEARCH_FULL;
+        quiet = 1'b1;
+        start = 1'b1;
+        @(negedge clk);
+        start = 1'b0;
+        repeat ($urandom_range(400, 20)) @(negedge clk);
+        if (!busy) begin
+          $display("ERROR: search of case %s ended before the reset", name);
+          errors++;
+        end
+        rst_n = 1'b0;
+        @(negedge clk);
+        for (int delay = 0; delay < size; delay++) memory[tm_rd_set][delay] = case_start[delay];
+      end
+      if (reset_before != 0) begin
+        reset_dut();
+        quiet = 1'b0;
+        if (tap_count != '0 || busy) begin
+          $display("ERROR: list or job left after reset");
+          errors++;
+        end
+      end else begin
+        @(negedge clk);
+      end
       $fdisplay(result, "case %s", name);
       $display("case %s", name);
       iter_count = 0;
-      @(negedge clk);
 
       // Search
       if (search_op != 2) begin
