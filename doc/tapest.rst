@@ -401,3 +401,66 @@ written, because the scan has ended before the update starts.
 
 There is no RAM in the unit. The kernel (33 × 18 bits) and the gain table
 (64 × 16 bits) are flops in ``vb_regs`` and come in as buses.
+
+Timing
+------
+
+A scan takes one cycle per group read, ``ceil((q + L + 2) / 4)`` beats with
+``q = ((S - 1) mod N) mod 4``, so 684 beats for the 8K grid span and 2,049 or
+2,050 for a full 8K window. The kernel update, the decision and the write-back
+add a fixed 93 cycles to a committed iteration and 77 to a rejected one. A
+search that ends because a scan finds nothing spends one more scan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job (8K)
+     - Cycles
+     - Measured by
+   * - Search iteration on the grid span, committed
+     - 777
+     - ``make test-tapest`` (``adjacent_8k`` less ``guard_end_8k``)
+   * - Search iteration on a full 8,192-sample window, committed
+     - 2,143
+     - ``make test-tapest`` (``rewritten_vector_8k``, 12,811 cycles for six
+       iterations)
+   * - Search of 32 taps over a 2,400-sample window
+     - 22,243
+     - ``make test-tapest`` (``dense32_8k``)
+   * - Re-estimation of 32 taps with the gain pass
+     - 3,619
+     - ``make test-tapest`` (``dense32_8k``)
+   * - Tap vector
+     - 2,055 (519 in 2K)
+     - ``make test-tapest``
+
+At the iteration cap of 48 an 8K grid search therefore takes at most about
+37,300 cycles and a full-window search about 102,900. The re-estimation of
+32 taps takes about 3,600 cycles against the 1,100 that the architecture's
+symbol budget gives it, because each tap waits for a pick over the whole list
+and a nine-group read and write.
+
+Verification
+------------
+
+``make test-tapest`` runs ``dv/unit/tapest``. ``gen.py`` writes the cases and
+the expected results of ``tapest_model.py``, a model written from this
+chapter without the RTL. The testbench holds a behavioural transform memory
+behind the client port with the read latency of ``vb_fft``, loads each case's
+impulse response, runs the search, values and write jobs the case asks for, and
+writes every iteration, the search results, every changed residual sample,
+the held list after each job, the written vector and the snapshot. The unit is
+not reset between cases, so the held list carries over as it does between
+symbols. The testbench itself checks that the write job writes every group of
+the other set exactly once and none of the CIR set, that no request leaves
+outside a job or during reset, and that ``o_busy`` falls with ``o_done``. For
+every case that starts with a reset it first cuts a search by reset part way
+and then runs the case from the first cycle after the reset.
+
+The cases cover two echoes one sample apart, a pre-echo that wraps to the end
+of the buffer, an echo near the end of a 1/4 guard with gain correction, a
+search of a written tap vector that rejects four picks, 32 taps at the tap
+cap, close mixed-phase echoes, a deep fade that commits nothing and keeps the
+previous list, saturating full-scale samples, stops by the iteration cap and
+by the LSE threshold, zero caps and window, caps above their limits, and both
+sizes.
