@@ -279,9 +279,19 @@ truncated), and the stop rules are checked in this order:
      - A scan finds no candidate (checked when the scan ends, the scan does
        not count as an iteration)
 
-A search with ``TAP_CAP`` = 0, ``ITER_CAP`` = 0 or ``L`` = 0 does not scan. It
-reports code 1, 3 or 0 (in that order of precedence), no iteration and an LSE
-of 0. ``LSE_THRESH`` = 0 never stops the search, because the LSE is never
+The rules are not checked before the first iteration, so a search whose
+``E_0`` is already below the LSE threshold still runs one iteration. A search
+whose first scan finds no candidate reports ``E_0`` as its LSE. A search with
+``TAP_CAP`` = 0, ``ITER_CAP`` = 0 or ``L`` = 0 does not scan. It reports code
+1, 3 or 0 (in that order of precedence), no iteration and an LSE of 0.
+
+Note that the threshold falls only after an iteration. If every remaining
+peak is below ``T``, the search stops with code 0 even though the LSE may
+still be above its threshold, so firmware must set ``START`` at or below the
+weakest tap it wants found and use ``FALL`` to let the early, strong taps go
+first. The 33-word kernel also leaves the tails of a strong tap beyond 16
+samples in the residual (about 2% of the tap at 17 samples), and a low
+threshold will commit them as small ghost taps. ``LSE_THRESH`` = 0 never stops the search, because the LSE is never
 negative. Each search has at most 48 iterations, so at most 48 delays in its
 history and at most 32 committed taps.
 
@@ -315,7 +325,12 @@ It then replaces the tap's contribution in all 33 delays,
 
 writes them back into ``i_tm_rd_set`` whatever the energy does, and stores
 ``v'`` in the list. Later taps are therefore estimated with the new values of
-the earlier ones removed. An empty list ends the job at once.
+the earlier ones removed. ``a`` is not saturated before the LS product. An
+empty list ends the job at once.
+
+The job works on the impulse response in both estimation modes. The
+one-dimensional tap values of the architecture, single-tap LS on the output
+symbol's own pilots, are not built in this unit yet.
 
 Gain correction
 ~~~~~~~~~~~~~~~
@@ -332,7 +347,9 @@ is 1.0):
 ``v = sat18((v · g_k + 2^13) >>> 14)``.
 
 Firmware computes the table from the coefficient sets it loads into
-``vb_fint``. A list from ``TAP_OP_SEARCH_FULL`` is not corrected.
+``vb_fint``. A list from ``TAP_OP_SEARCH_FULL`` is not corrected. The flag
+stays with the list, so a second values job on the same list would correct it
+again. The job list never runs one.
 
 Tap vector
 ----------
