@@ -12,54 +12,54 @@ module vb_tapest
   import vb_seq_pkg::*;
   import vb_tapest_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
     // Job
-    input  logic                                     i_start,
-    input  tap_op_e                                  i_op,
-    input  fft_mode_e                                i_mode,
+    input  logic                                         i_start,
+    input  tap_op_e                                      i_op,
+    input  fft_mode_e                                    i_mode,
     // Only tau_c modulo N matters, so its sign bit is not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic signed [               TAU_W-1:0]   i_tau_c,
+    input  logic signed [       TAU_W-1:0]               i_tau_c,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [               TAP_W-1:0]   i_tap_cap,
-    input  logic        [              ITER_W-1:0]   i_iter_cap,
-    input  logic        [        SEARCH_WIN_W-1:0]   i_search_win,
-    input  logic        [            THRESH_W-1:0]   i_thresh_start,
-    input  logic        [            THRESH_W-1:0]   i_thresh_fall,
-    input  logic        [                  31:0]     i_lse_thresh,
+    input  logic        [       TAP_W-1:0]               i_tap_cap,
+    input  logic        [      ITER_W-1:0]               i_iter_cap,
+    input  logic        [SEARCH_WIN_W-1:0]               i_search_win,
+    input  logic        [    THRESH_W-1:0]               i_thresh_start,
+    input  logic        [    THRESH_W-1:0]               i_thresh_fall,
+    input  logic        [            31:0]               i_lse_thresh,
     input  logic        [KERNEL_WORDS-1:0][KERNEL_W-1:0] i_kernel,
-    input  logic        [GAIN_WORDS-1:0][GAIN_W-1:0] i_gain,
-    input  logic                                     i_tm_rd_set,
-    input  logic                                     i_tm_wr_set,
-    output logic                                     o_busy,
-    output logic                                     o_done,
+    input  logic        [  GAIN_WORDS-1:0][  GAIN_W-1:0] i_gain,
+    input  logic                                         i_tm_rd_set,
+    input  logic                                         i_tm_wr_set,
+    output logic                                         o_busy,
+    output logic                                         o_done,
     // Transform memory
-    output tm_req_t                                  o_tm_req,
-    input  tm_rsp_t                                  i_tm_rsp,
+    output tm_req_t                                      o_tm_req,
+    input  tm_rsp_t                                      i_tm_rsp,
     // Search results
-    output logic        [               TAP_W-1:0]   o_search_taps,
-    output logic        [              ITER_W-1:0]   o_iterations,
-    output stop_e                                    o_stop,
-    output logic        [               LSE_W-1:0]   o_lse,
-    output logic                                     o_iter_valid,
-    output logic                                     o_iter_commit,
-    output logic        [             DELAY_W-1:0]   o_iter_delay,
-    output cplx18_t                                  o_iter_value,
-    output logic        [               LSE_W-1:0]   o_iter_lse,
+    output logic        [       TAP_W-1:0]               o_search_taps,
+    output logic        [      ITER_W-1:0]               o_iterations,
+    output stop_e                                        o_stop,
+    output logic        [       LSE_W-1:0]               o_lse,
+    output logic                                         o_iter_valid,
+    output logic                                         o_iter_commit,
+    output logic        [     DELAY_W-1:0]               o_iter_delay,
+    output cplx18_t                                      o_iter_value,
+    output logic        [       LSE_W-1:0]               o_iter_lse,
     // Held list
-    output logic        [               TAP_W-1:0]   o_tap_count,
-    input  logic        [         TAP_INDEX_W-1:0]   i_tap_index,
-    output logic        [             DELAY_W-1:0]   o_tap_delay,
-    output cplx18_t                                  o_tap_value,
+    output logic        [       TAP_W-1:0]               o_tap_count,
+    input  logic        [ TAP_INDEX_W-1:0]               i_tap_index,
+    output logic        [     DELAY_W-1:0]               o_tap_delay,
+    output cplx18_t                                      o_tap_value,
     // Snapshot
-    input  logic                                     i_snap_req,
-    output logic                                     o_snap_wr,
-    output logic        [         TAP_INDEX_W-1:0]   o_snap_index,
-    output logic        [             DELAY_W-1:0]   o_snap_delay,
-    output cplx18_t                                  o_snap_value,
-    output logic                                     o_snap_done,
-    output logic        [               TAP_W-1:0]   o_snap_count
+    input  logic                                         i_snap_req,
+    output logic                                         o_snap_wr,
+    output logic        [ TAP_INDEX_W-1:0]               o_snap_index,
+    output logic        [     DELAY_W-1:0]               o_snap_delay,
+    output cplx18_t                                      o_snap_value,
+    output logic                                         o_snap_done,
+    output logic        [       TAP_W-1:0]               o_snap_count
 );
 
   localparam int GAIN_STAGES = 5;
@@ -82,90 +82,90 @@ module vb_tapest
     STATE_FINISH
   } state_e;
 
-  state_e                          state_r;
-  tap_op_e                         op_r;
+  state_e                                        state_r;
+  tap_op_e                                       op_r;
 
   // Span and caps of the job
-  logic [DELAY_W-1:0]              delay_mask;
-  logic [SPAN_W-1:0]               span_nxt;
-  logic [SPAN_W-1:0]               span_r;
-  logic [DELAY_W-1:0]              span_start_r;
-  logic [DELAY_W-1:0]              scan_first;
-  logic [GROUP_W:0]                beats_r;
-  logic [TAP_W-1:0]                tap_cap_r;
-  logic [ITER_W-1:0]               iter_cap_r;
+  logic        [       DELAY_W-1:0]              delay_mask;
+  logic        [        SPAN_W-1:0]              span_nxt;
+  logic        [        SPAN_W-1:0]              span_r;
+  logic        [       DELAY_W-1:0]              span_start_r;
+  logic        [       DELAY_W-1:0]              scan_first;
+  logic        [         GROUP_W:0]              beats_r;
+  logic        [         TAP_W-1:0]              tap_cap_r;
+  logic        [        ITER_W-1:0]              iter_cap_r;
 
   // Search state
-  logic [THRESH_W-1:0]             thresh_r;
-  logic [THRESH_W-1:0]             thresh_next_r;
-  logic                            first_scan_r;
-  logic [ITER_W-1:0]               iter_r;
-  logic [TAP_W-1:0]                search_taps_r;
-  logic [LSE_W-1:0]                lse_r;
-  stop_e                           stop_r;
-  logic [HIST_MAX-1:0][DELAY_W-1:0] hist_r;
-  logic [HIST_INDEX_W:0]           hist_count_r;
+  logic        [      THRESH_W-1:0]              thresh_r;
+  logic        [      THRESH_W-1:0]              thresh_next_r;
+  logic                                          first_scan_r;
+  logic        [        ITER_W-1:0]              iter_r;
+  logic        [         TAP_W-1:0]              search_taps_r;
+  logic        [         LSE_W-1:0]              lse_r;
+  stop_e                                         stop_r;
+  logic        [      HIST_MAX-1:0][DELAY_W-1:0] hist_r;
+  logic        [    HIST_INDEX_W:0]              hist_count_r;
 
   // Held list
-  tap_t [TAP_MAX-1:0]              taps_r;
-  logic [TAP_W-1:0]                tap_count_r;
-  logic                            list_grid_r;
+  tap_t        [       TAP_MAX-1:0]              taps_r;
+  logic        [         TAP_W-1:0]              tap_count_r;
+  logic                                          list_grid_r;
 
   // Re-estimation order
-  logic [TAP_MAX-1:0]              visited_r;
-  logic [TAP_W-1:0]                visits_r;
-  logic [TAP_W-1:0]                pick_next_r;
-  logic [PICK_STAGES:1]            pick_valid_r;
-  logic [TAP_INDEX_W-1:0]          pick_index_r [PICK_STAGES+1];
-  logic [MANT_W-1:0]               pick_abs_re_r;
-  logic [MANT_W-1:0]               pick_abs_im_r;
-  logic                            pick_open_r [PICK_STAGES+1];
-  logic [MAG_W-1:0]                pick_mag_r;
-  logic                            chosen_valid_r;
-  logic [TAP_INDEX_W-1:0]          chosen_r;
-  logic [MAG_W-1:0]                chosen_mag_r;
+  logic        [       TAP_MAX-1:0]              visited_r;
+  logic        [         TAP_W-1:0]              visits_r;
+  logic        [         TAP_W-1:0]              pick_next_r;
+  logic        [     PICK_STAGES:1]              pick_valid_r;
+  logic        [   TAP_INDEX_W-1:0]              pick_index_r    [PICK_STAGES+1];
+  logic        [        MANT_W-1:0]              pick_abs_re_r;
+  logic        [        MANT_W-1:0]              pick_abs_im_r;
+  logic                                          pick_open_r     [PICK_STAGES+1];
+  logic        [         MAG_W-1:0]              pick_mag_r;
+  logic                                          chosen_valid_r;
+  logic        [   TAP_INDEX_W-1:0]              chosen_r;
+  logic        [         MAG_W-1:0]              chosen_mag_r;
 
   // Gain pass
-  logic [TAP_W-1:0]                gain_next_r;
-  logic [GAIN_STAGES:1]            gain_valid_r;
-  logic [TAP_INDEX_W-1:0]          gain_index_r [GAIN_STAGES+1];
-  cplx18_t                         gain_value_r [GAIN_STAGES+1];
-  logic [GAIN_INDEX_W-1:0]         gain_word_r;
-  logic [GAIN_W-1:0]               gain_r;
-  logic signed [GAIN_PRODUCT_W-1:0] gain_re;
-  logic signed [GAIN_PRODUCT_W-1:0] gain_im;
+  logic        [         TAP_W-1:0]              gain_next_r;
+  logic        [     GAIN_STAGES:1]              gain_valid_r;
+  logic        [   TAP_INDEX_W-1:0]              gain_index_r    [GAIN_STAGES+1];
+  cplx18_t                                       gain_value_r    [GAIN_STAGES+1];
+  logic        [  GAIN_INDEX_W-1:0]              gain_word_r;
+  logic        [        GAIN_W-1:0]              gain_r;
+  logic signed [GAIN_PRODUCT_W-1:0]              gain_re;
+  logic signed [GAIN_PRODUCT_W-1:0]              gain_im;
 
   // Sub-units
-  logic                            recip_ready;
-  logic [RECIP_W-1:0]              recip;
-  logic                            scan_start_r;
-  logic                            scan_done;
-  logic                            scan_found;
-  logic [DELAY_W-1:0]              scan_delay;
-  logic [LSE_W-1:0]                scan_energy;
-  tm_req_t                         scan_req;
-  logic                            update_start_r;
-  logic [DELAY_W-1:0]              update_delay_r;
-  cplx18_t                         update_add_r;
-  logic                            update_computed;
-  cplx18_t                         update_value;
-  logic signed [DELTA_W-1:0]       update_delta;
-  logic                            update_decide_r;
-  logic                            update_commit_r;
-  logic                            update_written;
-  tm_req_t                         update_req;
-  logic                            vector_start_r;
-  logic                            vector_done;
-  tm_req_t                         vector_req;
+  logic                                          recip_ready;
+  logic        [       RECIP_W-1:0]              recip;
+  logic                                          scan_start_r;
+  logic                                          scan_done;
+  logic                                          scan_found;
+  logic        [       DELAY_W-1:0]              scan_delay;
+  logic        [         LSE_W-1:0]              scan_energy;
+  tm_req_t                                       scan_req;
+  logic                                          update_start_r;
+  logic        [       DELAY_W-1:0]              update_delay_r;
+  cplx18_t                                       update_add_r;
+  logic                                          update_computed;
+  cplx18_t                                       update_value;
+  logic signed [       DELTA_W-1:0]              update_delta;
+  logic                                          update_decide_r;
+  logic                                          update_commit_r;
+  logic                                          update_written;
+  tm_req_t                                       update_req;
+  logic                                          vector_start_r;
+  logic                                          vector_done;
+  tm_req_t                                       vector_req;
 
-  logic                            commit;
-  logic [LSE_W-1:0]                lse_after;
-  logic                            iter_valid_r;
-  logic                            iter_commit_r;
-  logic [DELAY_W-1:0]              iter_delay_r;
-  cplx18_t                         iter_value_r;
-  logic [LSE_W-1:0]                iter_lse_r;
-  logic                            done_r;
+  logic                                          commit;
+  logic        [         LSE_W-1:0]              lse_after;
+  logic                                          iter_valid_r;
+  logic                                          iter_commit_r;
+  logic        [       DELAY_W-1:0]              iter_delay_r;
+  cplx18_t                                       iter_value_r;
+  logic        [         LSE_W-1:0]              iter_lse_r;
+  logic                                          done_r;
 
   // Span of the operation
   assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
@@ -494,7 +494,9 @@ module vb_tapest
       visited_r    <= '0;
       visits_r     <= '0;
     end else begin
-      pick_valid_r <= {pick_valid_r[PICK_STAGES-1:1], state_r == STATE_PICK && pick_next_r != tap_count_r};
+      pick_valid_r <= {
+        pick_valid_r[PICK_STAGES-1:1], state_r == STATE_PICK && pick_next_r != tap_count_r
+      };
       if (state_r == STATE_SETUP) begin
         visited_r <= '0;
         visits_r  <= '0;
@@ -511,15 +513,15 @@ module vb_tapest
   end
 
   always_ff @(posedge i_clk) begin
-    pick_index_r[0]  <= pick_next_r[TAP_INDEX_W-1:0];
-    pick_open_r[0]   <= 1'b0;
-    pick_abs_re_r    <= abs18(taps_r[pick_next_r[TAP_INDEX_W-1:0]].value.re);
-    pick_abs_im_r    <= abs18(taps_r[pick_next_r[TAP_INDEX_W-1:0]].value.im);
-    pick_open_r[1]   <= !visited_r[pick_next_r[TAP_INDEX_W-1:0]];
-    pick_index_r[1]  <= pick_next_r[TAP_INDEX_W-1:0];
-    pick_mag_r       <= mag_measure(pick_abs_re_r, pick_abs_im_r);
-    pick_open_r[2]   <= pick_open_r[1];
-    pick_index_r[2]  <= pick_index_r[1];
+    pick_index_r[0] <= pick_next_r[TAP_INDEX_W-1:0];
+    pick_open_r[0]  <= 1'b0;
+    pick_abs_re_r   <= abs18(taps_r[pick_next_r[TAP_INDEX_W-1:0]].value.re);
+    pick_abs_im_r   <= abs18(taps_r[pick_next_r[TAP_INDEX_W-1:0]].value.im);
+    pick_open_r[1]  <= !visited_r[pick_next_r[TAP_INDEX_W-1:0]];
+    pick_index_r[1] <= pick_next_r[TAP_INDEX_W-1:0];
+    pick_mag_r      <= mag_measure(pick_abs_re_r, pick_abs_im_r);
+    pick_open_r[2]  <= pick_open_r[1];
+    pick_index_r[2] <= pick_index_r[1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -547,7 +549,9 @@ module vb_tapest
       gain_next_r  <= '0;
       gain_valid_r <= '0;
     end else begin
-      gain_valid_r <= {gain_valid_r[GAIN_STAGES-1:1], state_r == STATE_GAIN && gain_next_r != tap_count_r};
+      gain_valid_r <= {
+        gain_valid_r[GAIN_STAGES-1:1], state_r == STATE_GAIN && gain_next_r != tap_count_r
+      };
       if (state_r == STATE_GAIN) begin
         if (gain_next_r != tap_count_r) gain_next_r <= gain_next_r + 1'b1;
       end else begin
@@ -697,12 +701,15 @@ module vb_tapest
 
   ap_pick_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == STATE_SCAN_WAIT && scan_done && scan_found) |-> !in_history(scan_delay))
+      (state_r == STATE_SCAN_WAIT && scan_done && scan_found) |-> !in_history(
+      scan_delay
+  ))
   else $error("vb_tapest: a committed or rejected delay was picked again");
 
   ap_one_requester :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({scan_req.valid, update_req.valid, vector_req.valid}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {scan_req.valid, update_req.valid, vector_req.valid}
+  ))
   else $error("vb_tapest: two client requests in one cycle");
 
   ap_quiet_when_idle :

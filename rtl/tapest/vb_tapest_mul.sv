@@ -3,9 +3,9 @@ module vb_tapest_mul #(
     parameter int A_W = 18,
     parameter int B_W = 18
 ) (
-    input  logic                       i_clk,
-    input  logic signed [     A_W-1:0] i_a,
-    input  logic signed [     B_W-1:0] i_b,
+    input  logic                      i_clk,
+    input  logic signed [    A_W-1:0] i_a,
+    input  logic signed [    B_W-1:0] i_b,
     output logic signed [A_W+B_W-1:0] o_product
 );
 
@@ -13,7 +13,7 @@ module vb_tapest_mul #(
   localparam int HIGH_W = B_W - LOW_W;
 
   logic signed [A_W+HIGH_W-1:0] high_r;
-  logic signed [  A_W+LOW_W:0] low_r;
+  logic signed [A_W+LOW_W:0] low_r;
 
   // Partial products
   always_ff @(posedge i_clk) begin

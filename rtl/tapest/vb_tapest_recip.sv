@@ -16,12 +16,12 @@ module vb_tapest_recip
   // A centre below 2^15 is not a valid kernel and gives 0
   localparam logic signed [KERNEL_W-1:0] CENTRE_MIN = KERNEL_W'(1 << 15);
 
-  logic [ STEP_W-1:0] steps_r;
-  logic [  REM_W-1:0] remainder_r;
-  logic [RECIP_W-1:0] quotient_r;
+  logic [  STEP_W-1:0] steps_r;
+  logic [   REM_W-1:0] remainder_r;
+  logic [ RECIP_W-1:0] quotient_r;
   logic [KERNEL_W-1:0] divisor_r;
   logic                valid_r;
-  logic [    REM_W:0] shifted;
+  logic [     REM_W:0] shifted;
 
   assign shifted = {remainder_r, 1'b0};
 

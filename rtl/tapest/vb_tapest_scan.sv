@@ -16,21 +16,21 @@ module vb_tapest_scan
     input  logic                                    i_start,
     input  fft_mode_e                               i_mode,
     input  logic                                    i_tm_set,
-    input  logic        [           GROUP_W-1:0]    i_first_group,
-    input  logic        [                   1:0]    i_first_lane,
-    input  logic        [             GROUP_W:0]    i_beats,
-    input  logic        [            SPAN_W-1:0]    i_span,
-    input  logic        [          THRESH_W-1:0]    i_thresh,
-    input  logic        [  HIST_MAX-1:0][DELAY_W-1:0] i_hist,
-    input  logic        [      HIST_INDEX_W:0]      i_hist_count,
+    input  logic      [   GROUP_W-1:0]              i_first_group,
+    input  logic      [           1:0]              i_first_lane,
+    input  logic      [     GROUP_W:0]              i_beats,
+    input  logic      [    SPAN_W-1:0]              i_span,
+    input  logic      [  THRESH_W-1:0]              i_thresh,
+    input  logic      [  HIST_MAX-1:0][DELAY_W-1:0] i_hist,
+    input  logic      [HIST_INDEX_W:0]              i_hist_count,
     // Transform memory
     output tm_req_t                                 o_tm_req,
     input  tm_rsp_t                                 i_tm_rsp,
     // Result
     output logic                                    o_done,
     output logic                                    o_found,
-    output logic        [           DELAY_W-1:0]    o_best_delay,
-    output logic        [             LSE_W-1:0]    o_energy
+    output logic      [   DELAY_W-1:0]              o_best_delay,
+    output logic      [     LSE_W-1:0]              o_energy
 );
 
   localparam int BASE_W = SPAN_W + 2;
@@ -48,11 +48,11 @@ module vb_tapest_scan
   } beat_meta_t;
 
   typedef struct packed {
-    logic                         valid;
-    logic [GROUP_W-1:0]           group;
-    logic [3:0]                   eligible;
-    logic [3:0]                   used;
-    logic [3:0][MAG_W-1:0]        magnitude;
+    logic                  valid;
+    logic [GROUP_W-1:0]    group;
+    logic [3:0]            eligible;
+    logic [3:0]            used;
+    logic [3:0][MAG_W-1:0] magnitude;
   } beat_t;
 
   typedef struct packed {
@@ -61,47 +61,47 @@ module vb_tapest_scan
     logic [DELAY_W-1:0] delay;
   } pick_t;
 
-  logic                       scanning_r;
-  logic [GROUP_W:0]           beats_left_r;
-  logic [GROUP_W-1:0]         group_r;
-  logic signed [BASE_W-1:0]   base_r;
-  logic [GROUP_W-1:0]         group_mask;
+  logic                                        scanning_r;
+  logic        [        GROUP_W:0]             beats_left_r;
+  logic        [      GROUP_W-1:0]             group_r;
+  logic signed [       BASE_W-1:0]             base_r;
+  logic        [      GROUP_W-1:0]             group_mask;
 
-  beat_meta_t                 meta_r      [4];
-  logic [HIST_MAX-1:0]        hist_hit_r;
-  logic [3:0]                 hist_lane_r;
-  logic [3:0]                 hist_lane_d_r;
+  beat_meta_t                                  meta_r         [4];
+  logic        [     HIST_MAX-1:0]             hist_hit_r;
+  logic        [              3:0]             hist_lane_r;
+  logic        [              3:0]             hist_lane_d_r;
 
-  logic                       a1_valid_r;
-  logic [GROUP_W-1:0]         a1_group_r;
-  logic [3:0]                 a1_eligible_r;
-  logic [3:0]                 a1_used_r;
-  logic [3:0][MANT_W-1:0]     a1_abs_re_r;
-  logic [3:0][MANT_W-1:0]     a1_abs_im_r;
-  cplx18_t [3:0]              a1_data_r;
-  beat_t                      a2_r;
-  beat_t                      cur_r;
-  logic [MAG_W-1:0]           prev_mag_r;
+  logic                                        a1_valid_r;
+  logic        [      GROUP_W-1:0]             a1_group_r;
+  logic        [              3:0]             a1_eligible_r;
+  logic        [              3:0]             a1_used_r;
+  logic        [              3:0][MANT_W-1:0] a1_abs_re_r;
+  logic        [              3:0][MANT_W-1:0] a1_abs_im_r;
+  cplx18_t     [              3:0]             a1_data_r;
+  beat_t                                       a2_r;
+  beat_t                                       cur_r;
+  logic        [        MAG_W-1:0]             prev_mag_r;
 
-  logic [3:0]                 cand_r;
-  logic                       eval_valid_r;
-  logic [GROUP_W-1:0]         eval_group_r;
-  logic [3:0][MAG_W-1:0]      eval_mag_r;
-  pick_t [1:0]                pair_r;
-  pick_t                      beat_best_r;
-  pick_t                      best_r;
+  logic        [              3:0]             cand_r;
+  logic                                        eval_valid_r;
+  logic        [      GROUP_W-1:0]             eval_group_r;
+  logic        [              3:0][ MAG_W-1:0] eval_mag_r;
+  pick_t       [              1:0]             pair_r;
+  pick_t                                       beat_best_r;
+  pick_t                                       best_r;
 
-  logic signed [SQUARE_W-1:0] square_re [4];
-  logic signed [SQUARE_W-1:0] square_im [4];
-  logic [3:0]                 energy_mask_r [2];
-  logic [ENERGY_STAGES:1]     energy_valid_r;
-  logic [LANE_ENERGY_W-1:0]   lane_energy_r [4];
-  logic [PAIR_ENERGY_W-1:0]   pair_energy_r [2];
-  logic [BEAT_ENERGY_W-1:0]   beat_energy_r;
-  logic [LSE_W-1:0]           energy_r;
+  logic signed [     SQUARE_W-1:0]             square_re      [4];
+  logic signed [     SQUARE_W-1:0]             square_im      [4];
+  logic        [              3:0]             energy_mask_r  [2];
+  logic        [  ENERGY_STAGES:1]             energy_valid_r;
+  logic        [LANE_ENERGY_W-1:0]             lane_energy_r  [4];
+  logic        [PAIR_ENERGY_W-1:0]             pair_energy_r  [2];
+  logic        [BEAT_ENERGY_W-1:0]             beat_energy_r;
+  logic        [        LSE_W-1:0]             energy_r;
 
-  logic                       pipe_busy;
-  logic                       done_r;
+  logic                                        pipe_busy;
+  logic                                        done_r;
 
   assign group_mask = (i_mode == MODE_8K) ? GROUP_W'((FFT_N_MAX / 4) - 1) :
                                             GROUP_W'((FFT_N_MAX / 16) - 1);
@@ -208,7 +208,9 @@ module vb_tapest_scan
       a1_abs_re_r[lane] <= abs18(i_tm_rsp.rdata[lane].re);
       a1_abs_im_r[lane] <= abs18(i_tm_rsp.rdata[lane].im);
       a1_eligible_r[lane] <= (meta_r[3].base + BASE_W'(lane) >= BASE_W'(1)) &&
-          (meta_r[3].base + BASE_W'(lane) <= $signed(BASE_W'(i_span)));
+          (meta_r[3].base + BASE_W'(lane) <= $signed(
+          BASE_W'(i_span)
+      ));
     end
     a1_used_r <= hist_lane_d_r;
   end
@@ -266,19 +268,19 @@ module vb_tapest_scan
           (cur_r.magnitude[lane] > left) && (right <= cur_r.magnitude[lane]) &&
           (cur_r.magnitude[lane] >= MAG_W'(i_thresh));
     end
-    eval_group_r     <= cur_r.group;
-    eval_mag_r <= cur_r.magnitude;
+    eval_group_r <= cur_r.group;
+    eval_mag_r   <= cur_r.magnitude;
   end
 
   // Best of each lane pair, lower lane on a tie
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pair_r[0].valid <= 1'b0;
-      pair_r[1].valid <= 1'b0;
+      pair_r[0].valid   <= 1'b0;
+      pair_r[1].valid   <= 1'b0;
       beat_best_r.valid <= 1'b0;
     end else begin
-      pair_r[0].valid <= eval_valid_r && (cand_r[0] || cand_r[1]);
-      pair_r[1].valid <= eval_valid_r && (cand_r[2] || cand_r[3]);
+      pair_r[0].valid   <= eval_valid_r && (cand_r[0] || cand_r[1]);
+      pair_r[1].valid   <= eval_valid_r && (cand_r[2] || cand_r[3]);
       beat_best_r.valid <= pair_r[0].valid || pair_r[1].valid;
     end
   end
@@ -416,8 +418,9 @@ module vb_tapest_scan
   endfunction
 
   ap_pick_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_best_r.valid |-> !in_history(beat_best_r.delay))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_best_r.valid |-> !in_history(
+      beat_best_r.delay
+  ))
   else $error("vb_tapest_scan: history delay picked as a candidate");
 
   if (TM_RD_LAT != 3) begin : g_latency_check

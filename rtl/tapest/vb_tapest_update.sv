@@ -10,28 +10,28 @@ module vb_tapest_update
   import vb_pkg::*;
   import vb_tapest_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
     // Job, stable from start to the decision
-    input  logic                                     i_start,
-    input  fft_mode_e                                i_mode,
-    input  logic                                     i_tm_set,
-    input  logic        [             DELAY_W-1:0]   i_delay,
-    input  cplx18_t                                  i_value_add,
-    input  logic        [             DELAY_W-1:0]   i_span_start,
-    input  logic        [              SPAN_W-1:0]   i_span,
+    input  logic                                         i_start,
+    input  fft_mode_e                                    i_mode,
+    input  logic                                         i_tm_set,
+    input  logic        [     DELAY_W-1:0]               i_delay,
+    input  cplx18_t                                      i_value_add,
+    input  logic        [     DELAY_W-1:0]               i_span_start,
+    input  logic        [      SPAN_W-1:0]               i_span,
     input  logic        [KERNEL_WORDS-1:0][KERNEL_W-1:0] i_kernel,
-    input  logic        [             RECIP_W-1:0]   i_recip,
+    input  logic        [     RECIP_W-1:0]               i_recip,
     // Result and decision
-    output logic                                     o_computed,
-    output cplx18_t                                  o_value,
-    output logic signed [             DELTA_W-1:0]   o_delta,
-    input  logic                                     i_decide,
-    input  logic                                     i_commit,
-    output logic                                     o_written,
+    output logic                                         o_computed,
+    output cplx18_t                                      o_value,
+    output logic signed [     DELTA_W-1:0]               o_delta,
+    input  logic                                         i_decide,
+    input  logic                                         i_commit,
+    output logic                                         o_written,
     // Transform memory
-    output tm_req_t                                  o_tm_req,
-    input  tm_rsp_t                                  i_tm_rsp
+    output tm_req_t                                      o_tm_req,
+    input  tm_rsp_t                                      i_tm_rsp
 );
 
   localparam int BEAT_W = $clog2(UPDATE_GROUPS + 1);
@@ -53,61 +53,61 @@ module vb_tapest_update
     STATE_WRITE
   } state_e;
 
-  state_e                      state_r;
-  logic [BEAT_W-1:0]           issue_r;
-  logic [BEAT_W-1:0]           landed_r;
-  logic [GROUP_W-1:0]          first_group_r;
-  logic [1:0]                  first_lane_r;
-  logic [GROUP_W-1:0]          group_mask;
-  logic [DELAY_W-1:0]          delay_mask;
-  logic [DELAY_W-1:0]          first_delay;
+  state_e                                       state_r;
+  logic        [        BEAT_W-1:0]             issue_r;
+  logic        [        BEAT_W-1:0]             landed_r;
+  logic        [       GROUP_W-1:0]             first_group_r;
+  logic        [               1:0]             first_lane_r;
+  logic        [       GROUP_W-1:0]             group_mask;
+  logic        [       DELAY_W-1:0]             delay_mask;
+  logic        [       DELAY_W-1:0]             first_delay;
 
-  logic [TM_RD_LAT:0]          read_valid_r;
-  logic [TM_RD_LAT:0][BEAT_W-1:0] read_beat_r;
-  cplx18_t [UPDATE_LANES-1:0]  buffer_r;
+  logic        [       TM_RD_LAT:0]             read_valid_r;
+  logic        [       TM_RD_LAT:0][BEAT_W-1:0] read_beat_r;
+  cplx18_t     [  UPDATE_LANES-1:0]             buffer_r;
 
-  logic [CENTRE_STAGES:1]      centre_valid_r;
-  cplx18_t                     centre_r;
-  logic signed [SUM_W-1:0]     sum_re_r;
-  logic signed [SUM_W-1:0]     sum_im_r;
-  logic signed [PRODUCT_W-1:0] own_re;
-  logic signed [PRODUCT_W-1:0] own_im;
-  logic signed [LS_PRODUCT_W-1:0] ls_re;
-  logic signed [LS_PRODUCT_W-1:0] ls_im;
-  cplx18_t                     value_r;
+  logic        [   CENTRE_STAGES:1]             centre_valid_r;
+  cplx18_t                                      centre_r;
+  logic signed [         SUM_W-1:0]             sum_re_r;
+  logic signed [         SUM_W-1:0]             sum_im_r;
+  logic signed [     PRODUCT_W-1:0]             own_re;
+  logic signed [     PRODUCT_W-1:0]             own_im;
+  logic signed [  LS_PRODUCT_W-1:0]             ls_re;
+  logic signed [  LS_PRODUCT_W-1:0]             ls_im;
+  cplx18_t                                      value_r;
 
-  logic [UPDATE_INDEX_W-1:0]   lane_r;
-  logic [LANE_STAGES:0]        lane_valid_r;
-  logic                        lanes_open_r;
-  logic [UPDATE_INDEX_W-1:0]   lane_index_r [LANE_STAGES+1];
-  cplx18_t                     lane_old_r [LANE_STAGES+1];
-  logic [LANE_STAGES:0]        lane_inspan_r;
-  logic signed [KERNEL_W-1:0]  kappa_r;
-  logic signed [PRODUCT_W-1:0] add_re;
-  logic signed [PRODUCT_W-1:0] add_im;
-  logic signed [PRODUCT_W-1:0] sub_re;
-  logic signed [PRODUCT_W-1:0] sub_im;
-  logic signed [SHARE_W-1:0]   share_add_re_r;
-  logic signed [SHARE_W-1:0]   share_add_im_r;
-  logic signed [SHARE_W-1:0]   share_sub_re_r;
-  logic signed [SHARE_W-1:0]   share_sub_im_r;
-  cplx18_t                     new_r;
-  logic signed [PRODUCT_W-1:0] new_square_re;
-  logic signed [PRODUCT_W-1:0] new_square_im;
-  logic signed [PRODUCT_W-1:0] old_square_re;
-  logic signed [PRODUCT_W-1:0] old_square_im;
-  logic [ENERGY_W-1:0]         new_energy_r;
-  logic [ENERGY_W-1:0]         old_energy_r;
-  logic signed [ENERGY_W:0]    term_r;
-  logic signed [DELTA_W-1:0]   delta_r;
+  logic        [UPDATE_INDEX_W-1:0]             lane_r;
+  logic        [     LANE_STAGES:0]             lane_valid_r;
+  logic                                         lanes_open_r;
+  logic        [UPDATE_INDEX_W-1:0]             lane_index_r   [LANE_STAGES+1];
+  cplx18_t                                      lane_old_r     [LANE_STAGES+1];
+  logic        [     LANE_STAGES:0]             lane_inspan_r;
+  logic signed [      KERNEL_W-1:0]             kappa_r;
+  logic signed [     PRODUCT_W-1:0]             add_re;
+  logic signed [     PRODUCT_W-1:0]             add_im;
+  logic signed [     PRODUCT_W-1:0]             sub_re;
+  logic signed [     PRODUCT_W-1:0]             sub_im;
+  logic signed [       SHARE_W-1:0]             share_add_re_r;
+  logic signed [       SHARE_W-1:0]             share_add_im_r;
+  logic signed [       SHARE_W-1:0]             share_sub_re_r;
+  logic signed [       SHARE_W-1:0]             share_sub_im_r;
+  cplx18_t                                      new_r;
+  logic signed [     PRODUCT_W-1:0]             new_square_re;
+  logic signed [     PRODUCT_W-1:0]             new_square_im;
+  logic signed [     PRODUCT_W-1:0]             old_square_re;
+  logic signed [     PRODUCT_W-1:0]             old_square_im;
+  logic        [      ENERGY_W-1:0]             new_energy_r;
+  logic        [      ENERGY_W-1:0]             old_energy_r;
+  logic signed [        ENERGY_W:0]             term_r;
+  logic signed [       DELTA_W-1:0]             delta_r;
 
-  logic                        computed_r;
-  logic                        written_r;
-  logic [BEAT_W-1:0]           write_r;
+  logic                                         computed_r;
+  logic                                         written_r;
+  logic        [        BEAT_W-1:0]             write_r;
 
   assign group_mask  = (i_mode == MODE_8K) ? GROUP_W'((FFT_N_MAX / 4) - 1) :
                                              GROUP_W'((FFT_N_MAX / 16) - 1);
-  assign delay_mask  = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
+  assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
   assign first_delay = (i_delay - DELAY_W'(KERNEL_HALF)) & delay_mask;
 
   // Control
@@ -178,8 +178,9 @@ module vb_tapest_update
       read_valid_r <= '0;
       landed_r     <= '0;
     end else begin
-      read_valid_r <= {read_valid_r[TM_RD_LAT-1:0],
-                       (state_r == STATE_READ) && (issue_r != BEAT_W'(UPDATE_GROUPS))};
+      read_valid_r <= {
+        read_valid_r[TM_RD_LAT-1:0], (state_r == STATE_READ) && (issue_r != BEAT_W'(UPDATE_GROUPS))
+      };
       if (i_start) begin
         landed_r <= '0;
       end else if (read_valid_r[TM_RD_LAT]) begin
@@ -228,8 +229,10 @@ module vb_tapest_update
     if (!i_rst_n) begin
       centre_valid_r <= '0;
     end else begin
-      centre_valid_r <= {centre_valid_r[CENTRE_STAGES-1:1],
-                         (state_r == STATE_READ) && (landed_r == BEAT_W'(UPDATE_GROUPS))};
+      centre_valid_r <= {
+        centre_valid_r[CENTRE_STAGES-1:1],
+        (state_r == STATE_READ) && (landed_r == BEAT_W'(UPDATE_GROUPS))
+      };
     end
   end
 

@@ -8,35 +8,35 @@ module vb_tapest_vector
   import vb_pkg::*;
   import vb_tapest_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_start,
-    input  fft_mode_e                      i_mode,
-    input  logic                           i_tm_set,
-    input  logic                           i_snap_req,
-    input  tap_t       [TAP_MAX-1:0]       i_taps,
-    input  logic       [TAP_W-1:0]         i_count,
-    output logic                           o_done,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_start,
+    input  fft_mode_e                   i_mode,
+    input  logic                        i_tm_set,
+    input  logic                        i_snap_req,
+    input  tap_t      [    TAP_MAX-1:0] i_taps,
+    input  logic      [      TAP_W-1:0] i_count,
+    output logic                        o_done,
     // Transform memory
-    output tm_req_t                        o_tm_req,
+    output tm_req_t                     o_tm_req,
     // Snapshot
-    output logic                           o_snap_wr,
-    output logic       [TAP_INDEX_W-1:0]   o_snap_index,
-    output logic       [DELAY_W-1:0]       o_snap_delay,
-    output cplx18_t                        o_snap_value,
-    output logic                           o_snap_done,
-    output logic       [TAP_W-1:0]         o_snap_count
+    output logic                        o_snap_wr,
+    output logic      [TAP_INDEX_W-1:0] o_snap_index,
+    output logic      [    DELAY_W-1:0] o_snap_delay,
+    output cplx18_t                     o_snap_value,
+    output logic                        o_snap_done,
+    output logic      [      TAP_W-1:0] o_snap_count
 );
 
-  logic                            running_r;
-  logic [GROUP_W:0]                group_r;
-  logic [GROUP_W:0]                group_end;
-  logic                            hit_valid_r;
-  logic [GROUP_W-1:0]              hit_group_r;
-  logic [TAP_MAX-1:0][3:0]         hit_r;
-  logic                            snap_active_r;
-  logic [TAP_W-1:0]                snap_next_r;
-  logic                            done_r;
+  logic                    running_r;
+  logic [  GROUP_W:0]      group_r;
+  logic [  GROUP_W:0]      group_end;
+  logic                    hit_valid_r;
+  logic [GROUP_W-1:0]      hit_group_r;
+  logic [TAP_MAX-1:0][3:0] hit_r;
+  logic                    snap_active_r;
+  logic [  TAP_W-1:0]      snap_next_r;
+  logic                    done_r;
 
   assign group_end = (i_mode == MODE_8K) ? (GROUP_W + 1)'(FFT_N_MAX / 4) :
                                            (GROUP_W + 1)'(FFT_N_MAX / 16);

@@ -141,8 +141,10 @@ module tb_tapest;
       iter_count++;
     end
     if (rst_n && snap_wr) begin
-      snap_lines.push_back($sformatf("snap %0d %0d %0d %0d", snap_index, snap_delay,
-                                     int'(snap_value.re), int'(snap_value.im)));
+      snap_lines.push_back(
+          $sformatf(
+          "snap %0d %0d %0d %0d", snap_index, snap_delay, int'(snap_value.re), int'(snap_value.im)
+          ));
     end
     if (rst_n && snap_done) begin
       snap_lines.push_back($sformatf("snapdone %0d", snap_count));
@@ -153,7 +155,7 @@ module tb_tapest;
     end
   end
 
-  int iter_count;
+  int   iter_count;
   logic reset_seen;
   logic quiet;
 
@@ -170,7 +172,7 @@ module tb_tapest;
     op = job_op;
     start = 1'b1;
     @(negedge clk);
-    start = 1'b0;
+    start  = 1'b0;
     cycles = 1;
     while (!done) begin
       @(negedge clk);
@@ -193,7 +195,8 @@ module tb_tapest;
     for (int index = 0; index < int'(tap_count); index++) begin
       tap_index = TAP_INDEX_W'(index);
       @(negedge clk);
-      $fdisplay(result, "tap %0d %0d %0d %0d", index, tap_delay, int'(tap_value.re), int'(tap_value.im));
+      $fdisplay(result, "tap %0d %0d %0d %0d", index, tap_delay, int'(tap_value.re),
+                int'(tap_value.im));
     end
   endtask
 
