@@ -1,0 +1,309 @@
+// Tap estimator: search, re-estimation, gain correction and tap vector
+class vb_tapest_model;
+
+  localparam int OP_SEARCH_GRID = 0;
+  localparam int OP_SEARCH_FULL = 1;
+  localparam int MAX_TAPS = 32;
+  localparam int MAX_ITERATIONS = 48;
+  localparam int KERNEL_HALF = 16;
+  localparam int KERNEL_WORDS = 2 * KERNEL_HALF + 1;
+  localparam int GAIN_WORDS = 64;
+  localparam int GRID_SPAN_2K = 683;
+  localparam int GRID_SPAN_8K = 2731;
+  localparam longint MANT_MAX = (1 << (MANT_W - 1)) - 1;
+
+  localparam int STOP_NO_CANDIDATE = 0;
+  localparam int STOP_TAP_CAP = 1;
+  localparam int STOP_LSE = 2;
+  localparam int STOP_ITER_CAP = 3;
+
+  // Both transform-memory sets, natural order
+  cplx18_t memory[2][FFT_N_MAX];
+
+  // Held list and the operation that filled it
+  int tap_delay[$];
+  cplx18_t tap_value[$];
+  bit from_grid;
+
+  // Tables
+  longint kernel[KERNEL_WORDS];
+  longint gain[GAIN_WORDS];
+
+  // Results of the last search
+  int search_taps;
+  int iterations;
+  int stop;
+  longint lse;
+  int iter_delay[$];
+  bit iter_commit[$];
+  cplx18_t iter_value[$];
+  longint iter_lse[$];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    tap_delay.delete();
+    tap_value.delete();
+    from_grid = 1'b0;
+  endfunction
+
+  static function int size_of(fft_mode_e mode);
+    return (mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
+  endfunction
+
+  static function longint sat18(longint value);
+    if (value > MANT_MAX) return MANT_MAX;
+    if (value < -MANT_MAX) return -MANT_MAX;
+    return value;
+  endfunction
+
+  static function longint round_shift(longint value, int shift);
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  static function longint magnitude(longint re, longint im);
+    longint a;
+    longint b;
+    a = (re < 0) ? -re : re;
+    b = (im < 0) ? -im : im;
+    return (a > b) ? a + (b >>> 1) : b + (a >>> 1);
+  endfunction
+
+  static function longint wrap_tau(int tau);
+    longint value;
+    value = tau & 14'h3fff;
+    return (value >= (1 << 13)) ? value - (1 << 14) : value;
+  endfunction
+
+  function longint reciprocal();
+    return (kernel[KERNEL_HALF] >= (1 << 15)) ? (longint'(1) << 34) / kernel[KERNEL_HALF] : 0;
+  endfunction
+
+  static function cplx18_t ls_value(longint re, longint im, longint recip);
+    cplx18_t value;
+    value.re = sat18(round_shift(re * recip, 18));
+    value.im = sat18(round_shift(im * recip, 18));
+    return value;
+  endfunction
+
+  function void load_tables(int kernel_words[KERNEL_WORDS], int gain_words[GAIN_WORDS]);
+    foreach (kernel[j]) kernel[j] = kernel_words[j];
+    foreach (gain[k]) gain[k] = gain_words[k];
+  endfunction
+
+  function void search(int op, fft_mode_e mode, int tau_c, int tap_cap, int iter_cap,
+                       int search_win, int thresh_start, int thresh_fall, longint lse_thresh,
+                       int rd_set);
+    int size;
+    int length;
+    int first;
+    int delay;
+    int best;
+    int history[$];
+    int where[KERNEL_WORDS];
+    bit in_span[];
+    bit picked;
+    bit candidate;
+    longint threshold;
+    longint recip;
+    longint measure[];
+    longint best_measure;
+    longint change;
+    longint s_re;
+    longint s_im;
+    longint new_re[KERNEL_WORDS];
+    longint new_im[KERNEL_WORDS];
+    cplx18_t value;
+    cplx18_t sample;
+
+    size = size_of(mode);
+    tap_cap = (tap_cap > MAX_TAPS) ? MAX_TAPS : tap_cap;
+    iter_cap = (iter_cap > MAX_ITERATIONS) ? MAX_ITERATIONS : iter_cap;
+    if (op == OP_SEARCH_GRID) length = (mode == MODE_8K) ? GRID_SPAN_8K : GRID_SPAN_2K;
+    else length = (search_win > size) ? size : search_win;
+    first = int'((wrap_tau(tau_c) - (length >> 1)) % size);
+    if (first < 0) first += size;
+
+    search_taps = 0;
+    iterations = 0;
+    stop = STOP_NO_CANDIDATE;
+    lse = 0;
+    iter_delay.delete();
+    iter_commit.delete();
+    iter_value.delete();
+    iter_lse.delete();
+
+    // No scan at zero caps or an empty window
+    if (tap_cap == 0 || iter_cap == 0 || length == 0) begin
+      stop = (tap_cap == 0) ? STOP_TAP_CAP : (iter_cap == 0) ? STOP_ITER_CAP : STOP_NO_CANDIDATE;
+      return;
+    end
+
+    in_span = new[size];
+    for (int i = 0; i < length; i++) begin
+      sample = memory[rd_set][(first+i)%size];
+      in_span[(first+i)%size] = 1'b1;
+      lse += longint'(sample.re) * sample.re + longint'(sample.im) * sample.im;
+    end
+    recip = reciprocal();
+    threshold = thresh_start & 16'hffff;
+    measure = new[length + 2];
+
+    forever begin
+      // Scan: peaks of the measure at or above the threshold, not in the history
+      for (int i = 0; i < length + 2; i++) begin
+        sample = memory[rd_set][(first+i-1+size)%size];
+        measure[i] = magnitude(sample.re, sample.im);
+      end
+      best = -1;
+      best_measure = -1;
+      for (int i = 0; i < length; i++) begin
+        candidate = (measure[i+1] - measure[i] > 0) && (measure[i+2] - measure[i+1] <= 0) &&
+            (measure[i+1] >= threshold);
+        if (!candidate) continue;
+        picked = 1'b0;
+        foreach (history[h]) if (history[h] == (first + i) % size) picked = 1'b1;
+        if (!picked && measure[i+1] > best_measure) begin
+          best = i;
+          best_measure = measure[i+1];
+        end
+      end
+      if (best < 0) begin
+        stop = STOP_NO_CANDIDATE;
+        break;
+      end
+
+      // Single-tap LS and the energy change of its kernel subtraction
+      delay = (first + best) % size;
+      sample = memory[rd_set][delay];
+      value = ls_value(sample.re, sample.im, recip);
+      change = 0;
+      for (int j = 0; j < KERNEL_WORDS; j++) begin
+        where[j] = (delay + j - KERNEL_HALF + size) % size;
+        sample = memory[rd_set][where[j]];
+        s_re = round_shift(longint'(value.re) * kernel[j], 16);
+        s_im = round_shift(longint'(value.im) * kernel[j], 16);
+        new_re[j] = sat18(sample.re - s_re);
+        new_im[j] = sat18(sample.im - s_im);
+        if (in_span[where[j]]) begin
+          change += new_re[j] * new_re[j] + new_im[j] * new_im[j];
+          change -= longint'(sample.re) * sample.re + longint'(sample.im) * sample.im;
+        end
+      end
+
+      // Commit or reject
+      if (change < 0) begin
+        for (int j = 0; j < KERNEL_WORDS; j++) begin
+          memory[rd_set][where[j]].re = new_re[j];
+          memory[rd_set][where[j]].im = new_im[j];
+        end
+        if (search_taps == 0) begin
+          tap_delay.delete();
+          tap_value.delete();
+          from_grid = (op == OP_SEARCH_GRID);
+        end
+        tap_delay.push_back(delay);
+        tap_value.push_back(value);
+        search_taps++;
+        lse += change;
+      end
+      history.push_back(delay);
+      iter_delay.push_back(delay);
+      iter_commit.push_back(change < 0);
+      iter_value.push_back(value);
+      iter_lse.push_back(lse);
+      iterations++;
+      threshold = (threshold * (thresh_fall & 16'hffff)) >> 16;
+
+      // Stop rules in the order of the specification
+      if (search_taps == tap_cap) begin
+        stop = STOP_TAP_CAP;
+        break;
+      end
+      if (lse < (lse_thresh << 16)) begin
+        stop = STOP_LSE;
+        break;
+      end
+      if (iterations == iter_cap) begin
+        stop = STOP_ITER_CAP;
+        break;
+      end
+    end
+  endfunction
+
+  function void values(fft_mode_e mode, int tau_c, int rd_set);
+    int size;
+    int order[$];
+    int index;
+    int where;
+    int distance;
+    int bin;
+    longint strength[$];
+    longint recip;
+    longint a_re;
+    longint a_im;
+    longint delta;
+    cplx18_t value;
+    cplx18_t renewed;
+    cplx18_t sample;
+
+    if (tap_delay.size() == 0) return;
+    size = size_of(mode);
+    recip = reciprocal();
+
+    // Strongest first, the lower list index among equal measures
+    foreach (tap_value[i]) begin
+      strength.push_back(magnitude(tap_value[i].re, tap_value[i].im));
+      order.push_back(i);
+    end
+    for (int i = 1; i < order.size(); i++) begin
+      for (int j = i; j > 0; j--) begin
+        if (strength[order[j]] > strength[order[j-1]]) begin
+          index = order[j];
+          order[j] = order[j-1];
+          order[j-1] = index;
+        end
+      end
+    end
+
+    // Re-estimation with the others removed
+    foreach (order[n]) begin
+      index = order[n];
+      value = tap_value[index];
+      sample = memory[rd_set][tap_delay[index]];
+      a_re = sample.re + round_shift(longint'(value.re) * kernel[KERNEL_HALF], 16);
+      a_im = sample.im + round_shift(longint'(value.im) * kernel[KERNEL_HALF], 16);
+      renewed = ls_value(a_re, a_im, recip);
+      for (int j = 0; j < KERNEL_WORDS; j++) begin
+        where = (tap_delay[index] + j - KERNEL_HALF + size) % size;
+        sample = memory[rd_set][where];
+        memory[rd_set][where].re = sat18(sample.re + round_shift(longint'(value.re) * kernel[j], 16)
+            - round_shift(longint'(renewed.re) * kernel[j], 16));
+        memory[rd_set][where].im = sat18(sample.im + round_shift(longint'(value.im) * kernel[j], 16)
+            - round_shift(longint'(renewed.im) * kernel[j], 16));
+      end
+      tap_value[index] = renewed;
+    end
+
+    // Gain correction of a grid list
+    if (!from_grid) return;
+    foreach (tap_delay[i]) begin
+      delta = (tap_delay[i] - wrap_tau(tau_c)) % size;
+      if (delta < 0) delta += size;
+      if (delta >= size / 2) delta -= size;
+      distance = int'((delta < 0) ? -delta : delta);
+      bin = distance >> ((mode == MODE_8K) ? 5 : 3);
+      if (bin > GAIN_WORDS - 1) bin = GAIN_WORDS - 1;
+      tap_value[i].re = sat18(round_shift(longint'(tap_value[i].re) * gain[bin], 14));
+      tap_value[i].im = sat18(round_shift(longint'(tap_value[i].im) * gain[bin], 14));
+    end
+  endfunction
+
+  function void write(fft_mode_e mode, int wr_set);
+    for (int n = 0; n < size_of(mode); n++) memory[wr_set][n] = '0;
+    foreach (tap_delay[i]) memory[wr_set][tap_delay[i]] = tap_value[i];
+  endfunction
+
+endclass
