@@ -5,7 +5,7 @@ where a unit carrier through a unit channel reads 1, and follows the unit
 specifications step by step in double precision.
 """
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -18,25 +18,25 @@ PILOT_LS_FACTOR = 0.75
 class EstimatorConfig:
     """Register-level settings of the estimator, in floating-point units.
 
-    Thresholds are magnitudes and energies of the impulse response as
-    np.fft.ifft gives it, so a unit path reads K/N at its delay.
+    Thresholds are magnitude measures and energies of the impulse response as
+    np.fft.ifft gives it, so a unit path reads K/N at its delay. The search
+    span of the decision-directed pass is search_window samples around tau_c.
+    kernel_half None subtracts the whole kernel instead of 33 samples.
     """
 
     est_mode: str = "2d"
     tau_c: float = 0.0
     tap_cap: int = 32
     iteration_cap: int = 48
-    threshold_start: float = 0.5
-    threshold_fall: float = 0.75
-    threshold_floor: float = 0.0
+    threshold_start: float = 0.0
+    threshold_fall: float = 0.9
     lse_threshold: float = 0.0
-    kernel_half: int = None
+    search_window: int = 8192
+    kernel_half: int = 16
     gain_compensation: bool = True
-    reestimate_sweeps: int = 1
     pilot_sweeps: int = 2
     dd_pass: bool = False
-    dd_window: tuple = None
-    dd_threshold_floor: float = None
+    dd_threshold_start: float = None
     dd_lse_threshold: float = None
     dd_min_reliability_db: float = 3.0
     constellation: str = "64qam"
@@ -208,85 +208,110 @@ class SearchResult:
     rejected: list = field(default_factory=list)
     lse: list = field(default_factory=list)
     iterations: int = 0
+    stop: int = 0
     residual: np.ndarray = None
+
+
+STOP_NO_CANDIDATE, STOP_TAP_CAP, STOP_LSE, STOP_ITER_CAP = 0, 1, 2, 3
 
 
 def span_indices(start, length, size):
     return (int(np.floor(start)) + np.arange(int(length))) % size
 
 
+def measure(values):
+    """Magnitude measure of the search: the larger part plus half the smaller."""
+    a, b = np.abs(values.real), np.abs(values.imag)
+    return np.maximum(a, b) + 0.5 * np.minimum(a, b)
+
+
 def tap_search(cir, span, shape, config):
     """Iterative search on the residual impulse response within the span.
 
-    A candidate is a local maximum of the magnitude along the span (a sign
-    change of its first difference) at or above the current threshold and not
-    yet committed or rejected. The strongest candidate gets its single-tap LS
-    value, and it is committed only if subtracting the kernel lowers the
-    residual energy in the span. The threshold falls by a fixed factor every
-    iteration down to its floor.
+    A candidate is a peak of the magnitude measure along the span (a first
+    difference above zero followed by one at or below zero, with the samples
+    just outside the span as neighbours), at or above the threshold and not
+    picked before. The strongest candidate gets its single-tap LS value, and it
+    is committed only if subtracting the kernel lowers the residual energy in
+    the span. The threshold falls after every iteration.
     """
     size = cir.size
     centre = shape[0]
     support = np.flatnonzero(shape)
     in_span = np.zeros(size, dtype=bool)
     in_span[span] = True
+    around = np.concatenate([[(span[0] - 1) % size], span, [(span[-1] + 1) % size]])
     residual = cir.copy()
     result = SearchResult()
     lse = float(np.sum(np.abs(residual[span]) ** 2))
     result.lse.append(lse)
-    peak = float(np.max(np.abs(residual[span])))
-    threshold = config.threshold_start * peak
-    excluded = set()
+    threshold = config.threshold_start
+    history = np.zeros(size, dtype=bool)
+    tap_cap = min(config.tap_cap, 32)
+    iteration_cap = min(config.iteration_cap, 48)
+    if tap_cap == 0 or iteration_cap == 0:
+        result.stop = STOP_TAP_CAP if tap_cap == 0 else STOP_ITER_CAP
+        result.residual = residual
+        return result
 
-    while (result.iterations < config.iteration_cap and len(result.delays) < config.tap_cap
-           and lse > config.lse_threshold):
-        level = max(threshold, config.threshold_floor)
-        magnitude = np.abs(residual[span])
-        previous = np.concatenate([[0.0], magnitude[:-1]])
-        following = np.concatenate([magnitude[1:], [0.0]])
-        peaks = (magnitude - previous > 0) & (magnitude - following >= 0) & (magnitude >= level)
-        for position in np.flatnonzero(peaks):
-            if span[position] in excluded:
-                peaks[position] = False
+    while True:
+        magnitude = measure(residual[around])
+        difference = np.diff(magnitude)
+        peaks = (difference[:-1] > 0) & (difference[1:] <= 0)
+        peaks &= (magnitude[1:-1] >= threshold) & ~history[span]
         if not np.any(peaks):
-            if level <= config.threshold_floor:
-                break
-            threshold *= config.threshold_fall
-            result.iterations += 1
-            result.lse.append(lse)
-            continue
+            result.stop = STOP_NO_CANDIDATE
+            break
 
-        position = int(np.argmax(np.where(peaks, magnitude, -1.0)))
+        position = int(np.argmax(np.where(peaks, magnitude[1:-1], -1.0)))
         delay = int(span[position])
         value = residual[delay] / centre
         touched = (delay + support) % size
-        touched = touched[in_span[touched]]
-        before = residual[touched]
-        after = before - value * shape[(touched - delay) % size]
+        counted = touched[in_span[touched]]
+        before = residual[counted]
+        after = before - value * shape[(counted - delay) % size]
         change = float(np.sum(np.abs(after) ** 2) - np.sum(np.abs(before) ** 2))
         if change < 0.0:
-            residual[(delay + support) % size] -= value * shape[support]
+            residual[touched] -= value * shape[support]
             lse += change
             result.delays.append(delay)
             result.values.append(value)
         else:
             result.rejected.append(delay)
-        excluded.add(delay)
+        history[delay] = True
         threshold *= config.threshold_fall
         result.iterations += 1
         result.lse.append(lse)
 
-    if result.delays:
-        order = np.argsort(-np.abs(np.array(result.values)), kind="stable")
-    for tap in (list(order) * config.reestimate_sweeps if result.delays else []):
-        if True:
-            delay = result.delays[tap]
-            where = (delay + support) % size
-            residual[where] += result.values[tap] * shape[support]
-            result.values[tap] = residual[delay] / centre
-            residual[where] -= result.values[tap] * shape[support]
+        if len(result.delays) == tap_cap:
+            result.stop = STOP_TAP_CAP
+            break
+        if lse < config.lse_threshold:
+            result.stop = STOP_LSE
+            break
+        if result.iterations == iteration_cap:
+            result.stop = STOP_ITER_CAP
+            break
+
     result.residual = residual
     return result
+
+
+def reestimate(result, shape):
+    """Every tap once, strongest first, with the others removed."""
+    if not result.delays:
+        return
+    size = result.residual.size
+    support = np.flatnonzero(shape)
+    residual = result.residual
+    strength = measure(np.array(result.values))
+    order = sorted(range(len(result.delays)), key=lambda i: (-strength[i], i))
+    for tap in order:
+        delay = result.delays[tap]
+        where = (delay + support) % size
+        residual[where] += result.values[tap] * shape[support]
+        result.values[tap] = residual[delay] / shape[0]
+        residual[where] -= result.values[tap] * shape[support]
 
 
 def signed_delay(delay, size):
@@ -359,10 +384,15 @@ class FloatReceiver:
         self.noise = None
 
     def grid_span(self):
-        """N/3 samples centred on tau_c, the span the third-carrier grid represents."""
+        """N/3 samples (rounded up) centred on tau_c, the span the third-carrier grid represents."""
         size = self.layout.fft_size
-        length = size // 3
-        return span_indices(self.config.tau_c - length // 2, length, size)
+        length = -(-size // 3)
+        return span_indices(round(self.config.tau_c) - (length >> 1), length, size)
+
+    def full_span(self):
+        size = self.layout.fft_size
+        length = min(self.config.search_window, size)
+        return span_indices(round(self.config.tau_c) - (length >> 1), length, size)
 
     def write_taps(self, search, compensate):
         delays, values = list(search.delays), list(search.values)
@@ -393,6 +423,7 @@ class FloatReceiver:
         h1 = h_interp
         if config.tap_cap > 0:
             first = tap_search(to_cir(h_grid, layout), self.grid_span(), self.shape, config)
+            reestimate(first, self.shape)
             if first.delays:
                 delays, values = self.write_taps(first, config.gain_compensation)
                 if config.est_mode == "1d":
@@ -408,15 +439,14 @@ class FloatReceiver:
             usable = layout.data(phase) & (reliability >= config.dd_min_reliability_db)
             pseudo[usable] = y[usable] / decided[usable]
             pseudo[own] = ls[target][own]
-            size = layout.fft_size
-            window = config.dd_window or (0, size)
-            second_config = replace(config)
-            if config.dd_threshold_floor is not None:
-                second_config.threshold_floor = config.dd_threshold_floor
+            # One register set serves both searches unless the decision-directed values are given
+            second_config = EstimatorConfig(**vars(config))
+            if config.dd_threshold_start is not None:
+                second_config.threshold_start = config.dd_threshold_start
             if config.dd_lse_threshold is not None:
                 second_config.lse_threshold = config.dd_lse_threshold
-            second = tap_search(to_cir(pseudo, layout), span_indices(window[0], window[1], size),
-                                self.shape, second_config)
+            second = tap_search(to_cir(pseudo, layout), self.full_span(), self.shape, second_config)
+            reestimate(second, self.shape)
             if second.delays:
                 h2 = taps_to_response(second.delays, second.values, layout)
 

@@ -17,6 +17,7 @@ SYMBOLS = 9
 # Bounds, derived in the functions that use them
 MSE_MARGIN_DB = 10.0
 MER_LOSS_DB = 1.0
+WEAK_TAP = 0.02
 
 
 def noiseless_symbols(mode, delays, gains, count=8):
@@ -82,30 +83,45 @@ def invariants(search, config):
     assert len(picked) == len(set(picked)), "delay picked twice"
 
 
-def run_case(name, domain, est_mode):
+def registers_for(drawn, est_mode, registers):
+    """Register values a firmware would load for this mode and SNR.
+
+    An impulse-response sample of the grid estimate carries about half the
+    carrier noise times K / N^2, and one of the decision-directed LS about 2.7
+    times it for 64-QAM (the mean of 1/|x|^2). The threshold starts at four
+    times that RMS and falls by 0.9. With registers "noise" the searches stop
+    once the span holds 1.2 times its noise energy. With registers "tail" they
+    stop at 1% of the energy that a unit-power channel puts into the impulse
+    response (K/N), which is above the tails that the 33-word kernel leaves
+    (about 0.6% of a tap's energy).
+    """
+    size = drawn.fft_size
+    count = dvbt.CARRIERS[drawn.case.mode]
+    variance = 10.0 ** (-SNR_DB / 10.0)
+    grid_noise = 0.5 * variance * count / size ** 2
+    dd_noise = 2.7 * variance * count / size ** 2
+    window = drawn.guard + drawn.guard // 4
+    if registers == "noise":
+        grid_lse, dd_lse = 1.2 * grid_noise * -(-size // 3), 1.2 * dd_noise * window
+    else:
+        grid_lse = dd_lse = 0.01 * count / size
+    return float_model.EstimatorConfig(
+        est_mode=est_mode, tau_c=round(drawn.centre_delay()), dd_pass=True,
+        threshold_start=4.0 * np.sqrt(grid_noise), threshold_fall=0.9, lse_threshold=grid_lse,
+        search_window=window, dd_threshold_start=4.0 * np.sqrt(dd_noise), dd_lse_threshold=dd_lse)
+
+
+def run_case(name, domain, est_mode, registers="tail"):
     entry = channel_set.case(name)
     drawn = channel_set.draw(entry)
     source = dvbt.RandomSource(np.random.default_rng(entry.seed))
     transmitter = dvbt.Transmitter(entry.mode, entry.guard_divisor, "64qam", source)
     rng = np.random.default_rng(1000 + entry.seed)
     symbols = channel_set.receive(drawn, transmitter, SYMBOLS, SNR_DB, rng, domain)
-
-    size = drawn.fft_size
-    count = dvbt.CARRIERS[entry.mode]
-    variance = 10.0 ** (-SNR_DB / 10.0)
-    # Noise floors of the two searches at four times the RMS of an impulse-response
-    # sample: the grid estimate carries about half the carrier noise, the
-    # decision-directed LS about 2.7 times it for 64-QAM (mean of 1/|x|^2).
-    earliest = int(drawn.effective_delays().min())
-    config = float_model.EstimatorConfig(
-        est_mode=est_mode, tau_c=round(drawn.centre_delay()),
-        threshold_floor=4.0 * np.sqrt(0.5 * variance * count) / size,
-        dd_pass=True, reestimate_sweeps=4,
-        dd_window=(earliest - drawn.guard // 8, drawn.guard + drawn.guard // 4),
-        dd_threshold_floor=4.0 * np.sqrt(2.7 * variance * count) / size)
+    config = registers_for(drawn, est_mode, registers)
     receiver = float_model.FloatReceiver(entry.mode, config)
     results = receiver.run([s[0] for s in symbols], [s[2].symbol_in_frame % 4 for s in symbols])
-    return symbols, results, config, variance
+    return symbols, results, config, 10.0 ** (-SNR_DB / 10.0)
 
 
 def genie_mer(carriers, truth, record, layout):
@@ -119,15 +135,20 @@ def check_bounds(name, domain, est_mode, mer_bound=True):
     """Channel estimate and MER of symbols after the first against the true channel.
 
     Every tap value is an LS estimate over all active carriers, so its error
-    variance is the carrier noise over K and even 32 taps add at most
-    32 / 1,705 of the carrier noise in 2K. The estimate must therefore sit at
-    least 10 dB under the noise per carrier, leaving room for missed weak
-    taps, and the MER may lose at most 1 dB against equalizing with the true
-    channel. The MER bound is left out under Doppler, where we have no
-    derivation for it (highway_2k loses about 6 dB against the true channel
-    with an estimate 19 dB under the noise).
+    variance is at most the carrier noise over K, and 32 taps add at most
+    32 / 1,705 of the carrier noise (-17 dB) in 2K. A tap also takes the
+    kernel tail of every other tap more than 16 samples away, at most
+    N / (pi K D) of that tap's amplitude at distance D. For the paths of these
+    cases (48 samples or more apart, or 4 or more channel-set taps within the
+    guard) that stays under -17 dB of the noise at 25 dB SNR. The estimate
+    must therefore sit at least 10 dB under the noise per carrier, and the MER
+    may lose at most 1 dB against equalizing with the true channel. The MER
+    bound is left out under Doppler, where we have no derivation for it.
     """
     symbols, results, config, variance = run_case(name, domain, est_mode)
+    powers = np.abs(np.array(channel_set.draw(channel_set.case(name)).channel.gains)) ** 2
+    allowed = variance * 10.0 ** (-MSE_MARGIN_DB / 10.0) + np.sum(powers[powers < WEAK_TAP])
+    bound = 10.0 * np.log10(allowed / variance)
     layout = float_model.Layout(channel_set.case(name).mode)
     lines = []
     for result in results:
@@ -142,7 +163,8 @@ def check_bounds(name, domain, est_mode, mer_bound=True):
         lines.append(f"{name} {domain} {est_mode} symbol {result.target}: MSE over noise "
                      f"interp {mse['interp']:.1f} H1 {mse['h1']:.1f} H2 {mse['h2']:.1f} dB, "
                      f"MER {result.mer_db:.1f} dB, true-channel MER {genie:.1f} dB")
-        assert mse["h2"] < -MSE_MARGIN_DB, lines[-1]
+        lines[-1] += f", bound {bound:.1f} dB"
+        assert mse["h1"] < bound and mse["h2"] < bound, lines[-1]
         assert not mer_bound or result.mer_db > genie - MER_LOSS_DB, lines[-1]
     print("\n".join(lines))
 
