@@ -179,6 +179,11 @@ def build_cases(seed):
                       thresh_start=100, thresh_fall=FALL_HALF, lse_thresh=0))
     cases.append(case("reset_empty_2k", "2k", tm.OP_NONE, 0, cir, reset_before=1, snap_req=1))
 
+    # A negative centre: the span lies mostly at the end of the buffer
+    response, layout = full_response([-300, -180, -20, 60], [0.6j, 1.0, -0.5, 0.3], "2k", 30.0, rng)
+    cases.append(case("negative_centre_2k", "2k", tm.OP_SEARCH_FULL, -120,
+                      quantize_cir(response, layout), search_win=512))
+
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
     cir = quantize_cir(response, layout)
@@ -212,6 +217,7 @@ PURPOSES = {
     "iter_cap_zero_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and r.iterations == 0,
     "window_zero_2k": lambda r, m: r.stop == tm.STOP_NO_CANDIDATE and r.iterations == 0,
     "caps_over_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
+    "negative_centre_2k": lambda r, m: {2048 - 300, 2048 - 180, 2048 - 20, 60} <= committed(r),
 }
 
 
