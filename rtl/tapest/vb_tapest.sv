@@ -658,6 +658,7 @@ module vb_tapest
   assign o_tap_count   = tap_count_r;
 
   // Invariants
+`ifndef SYNTHESIS
   logic [LSE_W-1:0] lse_seen_r;
 
   always_ff @(posedge i_clk) begin
@@ -715,5 +716,6 @@ module vb_tapest
   ap_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tm_req.valid |-> o_busy)
   else $error("vb_tapest: client request outside a job");
+`endif
 
 endmodule

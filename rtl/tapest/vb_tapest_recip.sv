@@ -57,8 +57,11 @@ module vb_tapest_recip
   assign o_ready = (steps_r == '0) && !i_start;
   assign o_recip = valid_r ? quotient_r : '0;
 
+  // Invariants
+`ifndef SYNTHESIS
   ap_start_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (steps_r == STEP_W'(1)) |=> (o_ready || i_start))
   else $error("vb_tapest_recip: division did not finish");
+`endif
 
 endmodule

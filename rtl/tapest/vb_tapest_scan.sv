@@ -402,6 +402,7 @@ module vb_tapest_scan
   assign o_energy     = energy_r;
 
   // Invariants
+`ifndef SYNTHESIS
   ap_response_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_r[3].valid |-> i_tm_rsp.valid)
   else $error("vb_tapest_scan: read data missing at the expected latency");
@@ -426,5 +427,6 @@ module vb_tapest_scan
   if (TM_RD_LAT != 3) begin : g_latency_check
     $error("vb_tapest_scan: the beat bookkeeping assumes a read latency of 3");
   end
+`endif
 
 endmodule

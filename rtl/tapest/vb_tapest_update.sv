@@ -456,6 +456,7 @@ module vb_tapest_update
   assign o_written = written_r;
 
   // Invariants
+`ifndef SYNTHESIS
   ap_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == STATE_IDLE))
   else $error("vb_tapest_update: update started while one runs");
@@ -467,5 +468,6 @@ module vb_tapest_update
   ap_response_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r[TM_RD_LAT] |-> i_tm_rsp.valid)
   else $error("vb_tapest_update: read data missing at the expected latency");
+`endif
 
 endmodule

@@ -144,6 +144,7 @@ module vb_tapest_vector
   assign o_done = done_r;
 
   // Invariants
+`ifndef SYNTHESIS
   ap_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r && !snap_active_r)
   else $error("vb_tapest_vector: write started while one runs");
@@ -151,5 +152,6 @@ module vb_tapest_vector
   ap_count_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r |-> (i_count <= TAP_W'(TAP_MAX)))
   else $error("vb_tapest_vector: tap count above the limit");
+`endif
 
 endmodule
