@@ -158,6 +158,17 @@ def build_cases(seed):
     cases.append(case("deep_fade_2k", "2k", tm.OP_SEARCH_GRID, 40, faded, thresh_start=60000,
                       thresh_fall=FALL_HALF, lse_thresh=0, snap_req=1))
 
+    # Values only, on the vector the deep fade wrote, centred far away: the grid list of
+    # pre_echo_2k is corrected again with the last gain word
+    cases.append(case("values_far_centre_2k", "2k", tm.OP_NONE, -1000, None, run_write=1))
+
+    # Kernel centre under 2^15: every LS value is zero and every pick is rejected
+    response, layout = full_response([30, 90], [1.0, 0.5], "2k", 30.0, rng)
+    cir = quantize_cir(response, layout)
+    small = case("small_kernel_2k", "2k", tm.OP_SEARCH_FULL, 60, cir, search_win=300, iter_cap=3)
+    small["kernel"] = [w // 2 for w in small["kernel"]]
+    cases.append(small)
+
     # Full-scale samples, so LS values and residuals saturate
     response, layout = full_response([10, 11, 300], [1.0, -1.0j, 0.7], "2k", None, rng)
     loud = quantize_cir(response, layout, peak_bits=18)
@@ -217,6 +228,7 @@ PURPOSES = {
     "iter_cap_zero_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and r.iterations == 0,
     "window_zero_2k": lambda r, m: r.stop == tm.STOP_NO_CANDIDATE and r.iterations == 0,
     "caps_over_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
+    "small_kernel_2k": lambda r, m: r.taps == 0 and len(rejected(r)) == 3 and r.stop == tm.STOP_ITER_CAP,
     "negative_centre_2k": lambda r, m: {2048 - 300, 2048 - 180, 2048 - 20, 60} <= committed(r),
 }
 
