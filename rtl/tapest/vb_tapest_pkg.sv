@@ -17,7 +17,8 @@ package vb_tapest_pkg;
   localparam int HIST_MAX = ITER_MAX;
   localparam int HIST_INDEX_W = $clog2(HIST_MAX);
   localparam int TAP_INDEX_W = $clog2(TAP_MAX);
-  localparam int UPDATE_GROUPS = 9;
+  // Groups that hold the kernel around a delay at any lane, nine for 33 words
+  localparam int UPDATE_GROUPS = (2 * KERNEL_HALF + 7) / 4;
   localparam int UPDATE_LANES = 4 * UPDATE_GROUPS;
   localparam int UPDATE_INDEX_W = $clog2(UPDATE_LANES);
   localparam int SPAN_GRID_8K = 2731;
