@@ -47,7 +47,8 @@ def gain_table(mode):
     for k in range(64):
         distance = (k + 0.5) * (1 << tm.GAIN_SHIFT[mode])
         gain = float_model.interpolator_gain(distance, 3, size)
-        words.append(int(min(65535, np.floor(16384 / gain + 0.5))) if gain > 0.25 else 65535)
+        # Beyond the grid's range the words are never right, so they are made distinct
+        words.append(int(min(65535, np.floor(16384 / gain + 0.5))) if gain > 0.25 else 65535 - k)
     return words
 
 
@@ -78,6 +79,14 @@ def full_response(delays, gains, mode, snr_db, rng):
         noise = rng.standard_normal(layout.count) + 1j * rng.standard_normal(layout.count)
         response = response + noise * np.sqrt(10.0 ** (-snr_db / 10.0) / 2.0)
     return response, layout
+
+
+def spikes(mode, samples):
+    """A synthetic impulse response: zero but for the given (delay, re, im) samples."""
+    cir = np.zeros((tm.FFT_SIZE[MODE[mode]], 2), dtype=np.int64)
+    for delay, re, im in samples:
+        cir[delay] = (re, im)
+    return cir
 
 
 def registers(cir, mode, span_start, span_length, start_fraction=0.05, fall=int(0.9 * 65536),
@@ -169,6 +178,12 @@ def build_cases(seed):
     small["kernel"] = [w // 2 for w in small["kernel"]]
     cases.append(small)
 
+    # Kernel centre of exactly 2^15, the smallest that still gives a reciprocal
+    edge = case("kernel_centre_edge_2k", "2k", tm.OP_SEARCH_FULL, 60, cir, search_win=300, iter_cap=3)
+    edge["kernel"] = [w // 2 for w in edge["kernel"]]
+    edge["kernel"][tm.KERNEL_HALF] = 1 << 15
+    cases.append(edge)
+
     # Full-scale samples, so LS values and residuals saturate
     response, layout = full_response([10, 11, 300], [1.0, -1.0j, 0.7], "2k", None, rng)
     loud = quantize_cir(response, layout, peak_bits=18)
@@ -194,6 +209,30 @@ def build_cases(seed):
     response, layout = full_response([-300, -180, -20, 60], [0.6j, 1.0, -0.5, 0.3], "2k", 30.0, rng)
     cases.append(case("negative_centre_2k", "2k", tm.OP_SEARCH_FULL, -120,
                       quantize_cir(response, layout), search_win=512))
+
+    # Synthetic responses for the exact comparisons of the search. Two equal
+    # neighbours: the first difference is zero after the first, which still
+    # makes it a peak.
+    cases.append(case("plateau_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      spikes("2k", [(100, 20000, 0), (101, 20000, 0), (250, 0, -9000)]),
+                      search_win=400, thresh_start=5000, thresh_fall=60000, lse_thresh=0,
+                      iter_cap=4))
+
+    # After one iteration the threshold is 50,000 x 40,000 / 2^16 = 30,517.58, truncated,
+    # exactly the second spike's measure
+    cases.append(case("threshold_truncation_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      spikes("2k", [(100, 60000, 0), (300, 30517, 0)]), search_win=400,
+                      thresh_start=50000, thresh_fall=40000, lse_thresh=0))
+
+    # The LSE after the first iteration is exactly 25,032 x 2^16, which must not stop
+    cases.append(case("lse_equal_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      spikes("2k", [(100, 60002, 0), (300, 30618, 2948)]), search_win=400,
+                      thresh_start=50000, thresh_fall=40000, lse_thresh=25032))
+
+    # A tap three samples inside the window start, so its kernel reaches 13 samples outside
+    cases.append(case("span_edge_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      spikes("2k", [(103, -40000, 25000), (250, 12000, 0)]), search_win=200,
+                      thresh_start=5000, thresh_fall=60000, lse_thresh=0, iter_cap=2))
 
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
@@ -228,6 +267,11 @@ PURPOSES = {
     "iter_cap_zero_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and r.iterations == 0,
     "window_zero_2k": lambda r, m: r.stop == tm.STOP_NO_CANDIDATE and r.iterations == 0,
     "caps_over_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
+    "plateau_2k": lambda r, m: r.log and r.log[0].delay == 100,
+    "threshold_truncation_2k": lambda r, m: committed(r) == {100, 300},
+    "lse_equal_2k": lambda r, m: r.iterations >= 2 and r.log[0].lse == 25032 << 16,
+    "span_edge_2k": lambda r, m: 103 in committed(r),
+    "kernel_centre_edge_2k": lambda r, m: r.taps > 0,
     "small_kernel_2k": lambda r, m: r.taps == 0 and len(rejected(r)) == 3 and r.stop == tm.STOP_ITER_CAP,
     "negative_centre_2k": lambda r, m: {2048 - 300, 2048 - 180, 2048 - 20, 60} <= committed(r),
 }
