@@ -238,10 +238,34 @@ summed exactly (44 bits signed) over those of the 33 delays that lie in the
 span. Delays outside the span are still updated if the tap is committed but
 do not count, so the LSE stays the energy of the span.
 
+Tail bound
+~~~~~~~~~~
+
+The kernel covers 33 delays, while the true response of a tap through the
+guard-band null falls only as 1/D with the distance D. Every committed tap
+therefore leaves tails in the residual, and without a check a low threshold
+commits them as small ghost taps, which the chapter's section 3.2.1 calls fake
+taps near the significant ones. The true tail never exceeds ``|v| / (2D)``, so
+we bound it by a shift. For the picked delay ``d`` and each tap ``(d_t, v_t)``
+committed earlier in the same search,
+
+``D_t = min((d - d_t) mod N, (d_t - d) mod N)``,
+``b_t = m(v_t) >> (1 + floor(log2 D_t))`` if ``D_t > 16``, otherwise 0,
+
+and ``B = Σ b_t`` (exact, 24 bits). ``m(v_t)`` is the magnitude measure of the
+tap's value and the shift truncates. The pick may be committed only if
+``m(r_d) > B``, where ``m(r_d)`` is the measure the scan picked it by. The
+first pick of a search has ``B = 0``. The bound is summed one tap per cycle
+while the kernel update reads its groups, so it costs no time.
+
+In a floating-point run of the search with one path at 25 dB and the LSE
+threshold at 1.2 times the noise energy, the tap estimate was 2.2 dB worse
+than the interpolated one without the bound and 30 dB better with it.
+
 Commit or reject
 ~~~~~~~~~~~~~~~~
 
-If ``ΔE < 0`` the tap is committed: the 33 new residual samples are written
+If ``ΔE < 0`` and ``m(r_d) > B`` the tap is committed: the 33 new residual samples are written
 back into set ``i_tm_rd_set``, ``(d, v)`` is appended to the tap list and
 ``LSE = LSE + ΔE``. Otherwise the delay is rejected and nothing changes but
 the history. The LSE therefore never rises. The first commit of a search
@@ -289,10 +313,12 @@ Note that the threshold falls only after an iteration. If every remaining
 peak is below ``T``, the search stops with code 0 even though the LSE may
 still be above its threshold, so firmware must set ``START`` at or below the
 weakest tap it wants found and use ``FALL`` to let the early, strong taps go
-first. The 33-word kernel also leaves the tails of a strong tap beyond 16
-samples in the residual (about 2% of the tap at 17 samples), and a low
-threshold will commit them as small ghost taps. ``LSE_THRESH`` = 0 never stops the search, because the LSE is never
-negative. Each search has at most 48 iterations, so at most 48 delays in its
+first. Because the tails of committed taps stay in the residual (see `Tail
+bound`_), the LSE of a search with strong taps does not fall to the noise
+energy, and a search that should end on the LSE threshold needs it above the
+tail energy (about 1.3% of the energy of the strongest tap). Otherwise it ends
+on the iteration cap, with its tail picks rejected. ``LSE_THRESH`` = 0 never
+stops the search, because the LSE is never negative. Each search has at most 48 iterations, so at most 48 delays in its
 history and at most 32 committed taps.
 
 ``o_iter_valid`` pulses at the end of every iteration with the picked delay,

@@ -6,4 +6,5 @@ rtl/tapest/vb_tapest_recip.sv
 rtl/tapest/vb_tapest_scan.sv
 rtl/tapest/vb_tapest_update.sv
 rtl/tapest/vb_tapest_vector.sv
+rtl/tapest/vb_tapest_guard.sv
 rtl/tapest/vb_tapest.sv

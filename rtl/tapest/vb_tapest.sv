@@ -116,10 +116,10 @@ module vb_tapest
   logic        [         TAP_W-1:0]              visits_r;
   logic        [         TAP_W-1:0]              pick_next_r;
   logic        [     PICK_STAGES:1]              pick_valid_r;
-  logic        [   TAP_INDEX_W-1:0]              pick_index_r    [PICK_STAGES+1];
+  logic        [   TAP_INDEX_W-1:0]              pick_index_r     [PICK_STAGES+1];
   logic        [        MANT_W-1:0]              pick_abs_re_r;
   logic        [        MANT_W-1:0]              pick_abs_im_r;
-  logic                                          pick_open_r     [PICK_STAGES+1];
+  logic                                          pick_open_r      [PICK_STAGES+1];
   logic        [         MAG_W-1:0]              pick_mag_r;
   logic                                          chosen_valid_r;
   logic        [   TAP_INDEX_W-1:0]              chosen_r;
@@ -128,8 +128,8 @@ module vb_tapest
   // Gain pass
   logic        [         TAP_W-1:0]              gain_next_r;
   logic        [     GAIN_STAGES:1]              gain_valid_r;
-  logic        [   TAP_INDEX_W-1:0]              gain_index_r    [GAIN_STAGES+1];
-  cplx18_t                                       gain_value_r    [GAIN_STAGES+1];
+  logic        [   TAP_INDEX_W-1:0]              gain_index_r     [GAIN_STAGES+1];
+  cplx18_t                                       gain_value_r     [GAIN_STAGES+1];
   logic        [  GAIN_INDEX_W-1:0]              gain_word_r;
   logic        [        GAIN_W-1:0]              gain_r;
   logic signed [GAIN_PRODUCT_W-1:0]              gain_re;
@@ -139,6 +139,10 @@ module vb_tapest
   logic                                          recip_ready;
   logic        [       RECIP_W-1:0]              recip;
   logic                                          scan_start_r;
+  logic        [         MAG_W-1:0]              scan_magnitude;
+  logic        [         MAG_W-1:0]              pick_magnitude_r;
+  logic                                          guard_ready;
+  logic        [       BOUND_W-1:0]              guard_bound;
   logic                                          scan_done;
   logic                                          scan_found;
   logic        [       DELAY_W-1:0]              scan_delay;
@@ -303,24 +307,25 @@ module vb_tapest
   end
 
   vb_tapest_scan u_scan (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (scan_start_r),
-      .i_mode       (i_mode),
-      .i_tm_set     (i_tm_rd_set),
-      .i_first_group(scan_first[DELAY_W-1:2]),
-      .i_first_lane (scan_first[1:0]),
-      .i_beats      (beats_r),
-      .i_span       (span_r),
-      .i_thresh     (thresh_r),
-      .i_hist       (hist_r),
-      .i_hist_count (hist_count_r),
-      .o_tm_req     (scan_req),
-      .i_tm_rsp     (i_tm_rsp),
-      .o_done       (scan_done),
-      .o_found      (scan_found),
-      .o_best_delay (scan_delay),
-      .o_energy     (scan_energy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (scan_start_r),
+      .i_mode          (i_mode),
+      .i_tm_set        (i_tm_rd_set),
+      .i_first_group   (scan_first[DELAY_W-1:2]),
+      .i_first_lane    (scan_first[1:0]),
+      .i_beats         (beats_r),
+      .i_span          (span_r),
+      .i_thresh        (thresh_r),
+      .i_hist          (hist_r),
+      .i_hist_count    (hist_count_r),
+      .o_tm_req        (scan_req),
+      .i_tm_rsp        (i_tm_rsp),
+      .o_done          (scan_done),
+      .o_found         (scan_found),
+      .o_best_delay    (scan_delay),
+      .o_best_magnitude(scan_magnitude),
+      .o_energy        (scan_energy)
   );
 
   // Kernel update
@@ -342,7 +347,26 @@ module vb_tapest
     end
   end
 
-  assign commit = (update_delta < 0);
+  // Tail bound of the taps committed so far
+  vb_tapest_guard u_guard (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(update_start_r),
+      .i_mode (i_mode),
+      .i_delay(update_delay_r),
+      .i_taps (taps_r),
+      .i_count(search_taps_r),
+      .o_ready(guard_ready),
+      .o_bound(guard_bound)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SCAN_WAIT && scan_done) begin
+      pick_magnitude_r <= scan_magnitude;
+    end
+  end
+
+  assign commit = (update_delta < 0) && (BOUND_W'(pick_magnitude_r) > guard_bound);
   assign lse_after = LSE_W'($signed({1'b0, lse_r}) + (LSE_W + 1)'(update_delta));
 
   always_ff @(posedge i_clk) begin
@@ -706,6 +730,10 @@ module vb_tapest
       scan_delay
   ))
   else $error("vb_tapest: a committed or rejected delay was picked again");
+
+  ap_guard_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_computed |-> guard_ready)
+  else $error("vb_tapest: tail bound not ready at the decision");
 
   ap_one_requester :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

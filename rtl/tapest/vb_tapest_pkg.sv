@@ -25,6 +25,7 @@ package vb_tapest_pkg;
   localparam int SPAN_GRID_2K = 683;
   localparam int GAIN_SHIFT_8K = 5;
   localparam int GAIN_SHIFT_2K = 3;
+  localparam int BOUND_W = MAG_W + TAP_W;
 
   localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
 

@@ -30,6 +30,7 @@ module vb_tapest_scan
     output logic                                    o_done,
     output logic                                    o_found,
     output logic      [   DELAY_W-1:0]              o_best_delay,
+    output logic      [     MAG_W-1:0]              o_best_magnitude,
     output logic      [     LSE_W-1:0]              o_energy
 );
 
@@ -396,10 +397,11 @@ module vb_tapest_scan
     end
   end
 
-  assign o_done       = done_r;
-  assign o_found      = best_r.valid;
-  assign o_best_delay = best_r.delay;
-  assign o_energy     = energy_r;
+  assign o_done           = done_r;
+  assign o_found          = best_r.valid;
+  assign o_best_delay     = best_r.delay;
+  assign o_best_magnitude = best_r.magnitude;
+  assign o_energy         = energy_r;
 
   // Invariants
 `ifndef SYNTHESIS

@@ -6,5 +6,6 @@ rtl/tapest/vb_tapest_recip.sv
 rtl/tapest/vb_tapest_scan.sv
 rtl/tapest/vb_tapest_update.sv
 rtl/tapest/vb_tapest_vector.sv
+rtl/tapest/vb_tapest_guard.sv
 rtl/tapest/vb_tapest.sv
 dv/unit/tapest/tb_tapest.sv
