@@ -258,6 +258,11 @@ tap's value and the shift truncates. The pick may be committed only if
 first pick of a search has ``B = 0``. The bound is summed one tap per cycle
 while the kernel update reads its groups, so it costs no time.
 
+The price is that a true echo below the bound of a stronger tap is not
+found: relative to a unit tap, an echo 17 to 31 samples away must exceed
+1/32 (-30 dB), one 32 to 63 samples away 1/64 (-36 dB), and so on by 6 dB per
+octave of distance.
+
 In a floating-point run of the search with one path at 25 dB and the LSE
 threshold at 1.2 times the noise energy, the tap estimate was 2.2 dB worse
 than the interpolated one without the bound and 30 dB better with it.
