@@ -508,7 +508,11 @@ and then runs the case from the first cycle after the reset.
 The cases cover two echoes one sample apart, a pre-echo that wraps to the end
 of the buffer, an echo near the end of a 1/4 guard with gain correction, a
 search of a written tap vector that rejects four picks, 32 taps at the tap
-cap, close mixed-phase echoes, a deep fade that commits nothing and keeps the
-previous list, saturating full-scale samples, stops by the iteration cap and
-by the LSE threshold, zero caps and window, caps above their limits, and both
-sizes.
+cap, close mixed-phase echoes with a strong path just outside the window that
+forces a rejection, a deep fade that commits nothing and keeps the previous
+list, saturating full-scale samples, stops by the iteration cap and by the LSE
+threshold, an LSE exactly at the threshold, zero caps and window, caps above
+their limits, a negative τc, a values job far from τc that reaches the last
+gain word, a kernel centre below and exactly at 2^15, two equal neighbours, a
+threshold that truncates onto a peak, a tap just inside the window start, and
+both sizes.
