@@ -38,6 +38,24 @@ def test_pilot_ls_exact():
         assert np.all(np.isnan(ls[~own]))
 
 
+def test_linear_time_interpolation():
+    # A channel that changes linearly from symbol to symbol is met exactly by
+    # linear interpolation between pilots four symbols apart, at every grid position.
+    layout = float_model.Layout("2k")
+    transmitter = dvbt.Transmitter("2k", 8, "qpsk", dvbt.RandomSource(np.random.default_rng(9)))
+    start = np.exp(1j * np.linspace(0.0, 3.0, layout.count))
+    slope = 0.05 * np.exp(-1j * np.linspace(0.0, 5.0, layout.count))
+    records = [transmitter.carriers(s) for s in range(12)]
+    truth = [start + s * slope for s in range(12)]
+    ls = [float_model.pilot_ls(r.carriers * h, layout, r.symbol_in_frame % 4)
+          for r, h in zip(records, truth)]
+    phases = [r.symbol_in_frame % 4 for r in records]
+    for target in range(4, 8):
+        grid = float_model.time_interpolate(ls, phases, target, layout)
+        error = np.max(np.abs(grid - truth[target][::3]))
+        assert error < 1e-12, f"symbol {target}: {error}"
+
+
 def test_centred_path_is_exact():
     # A path at exactly tau_c is constant after the pre-rotation, so cubic
     # interpolation must return it unchanged, whichever grid is used.
