@@ -91,6 +91,50 @@ def test_single_tap_search_exact():
     assert result.lse[-1] < 1e-12
 
 
+def test_search_matches_integer_model():
+    # The float search on a grid response must pick the delays that the
+    # bit-exact model of the tap estimator picks from the same response turned
+    # into mantissas, and values within the mantissas' rounding.
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "tapest"))
+    import gen as tapest_gen
+    import tapest_model
+
+    rng = np.random.default_rng(4)
+    for name in ("adjacent_8k", "wrapped_pre_echo_8k", "guard_end_8k", "pre_echo_2k"):
+        drawn = channel_set.draw(channel_set.case(name))
+        response, layout, tau_c = tapest_gen.grid_response(drawn, 30.0, rng)
+        mantissas, exponent = tapest_gen.quantize_cir(response, layout, with_exponent=True)
+        mode = tapest_gen.MODE[drawn.case.mode]
+        size = layout.fft_size
+        length = tapest_model.GRID_SPAN[mode]
+        registers = tapest_gen.registers(mantissas, mode, (tau_c - (length >> 1)) % size, length,
+                                         0.05, int(0.9 * 65536), 0.01)
+        estimator = tapest_model.TapEstimator()
+        estimator.load(0, mantissas)
+        exact = estimator.search(tapest_model.OP_SEARCH_GRID, mode, tau_c, 32, 48, 0,
+                                 registers["thresh_start"], registers["thresh_fall"],
+                                 registers["lse_thresh"], tapest_model.kernel_table(mode), 0)
+
+        # One mantissa LSB in the float model's units
+        unit = 2.0 ** exponent / (tapest_gen.CARRIER_SCALE * size)
+        config = float_model.EstimatorConfig(
+            tau_c=tau_c, threshold_start=registers["thresh_start"] * unit,
+            threshold_fall=registers["thresh_fall"] / 65536.0,
+            lse_threshold=(registers["lse_thresh"] << 16) * unit ** 2)
+        receiver = float_model.FloatReceiver(drawn.case.mode, config)
+        search = float_model.tap_search(float_model.to_cir(response, layout), receiver.grid_span(),
+                                        receiver.shape, config)
+        committed = [entry.delay for entry in exact.log if entry.commit]
+        rejected = [entry.delay for entry in exact.log if not entry.commit]
+        assert search.delays == committed and search.rejected == rejected, \
+            f"{name}: float {search.delays} {search.rejected}, exact {committed} {rejected}"
+        assert search.stop == exact.stop, f"{name}: stop {search.stop} {exact.stop}"
+        for delay, value in zip(search.delays, search.values):
+            entry = next(e for e in exact.log if e.delay == delay)
+            error = abs(complex(*entry.value) * unit - value)
+            assert error < 1e-3 * abs(value) + 8 * unit, f"{name}: tap {delay} {value} {entry.value}"
+
+
 def invariants(search, config):
     if search is None:
         return

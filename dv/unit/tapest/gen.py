@@ -20,7 +20,7 @@ FALL_HALF = 1 << 15
 SYMBOLS = 8
 
 
-def quantize_cir(response, layout, peak_bits=16):
+def quantize_cir(response, layout, peak_bits=16, with_exponent=False):
     """Inverse transform of a carrier-order response as the transform memory holds it.
 
     The engine computes the sum without 1/N and keeps 18-bit mantissas under a
@@ -37,7 +37,7 @@ def quantize_cir(response, layout, peak_bits=16):
     out = np.empty((layout.fft_size, 2), dtype=np.int64)
     out[:, 0] = np.clip(np.floor(scaled.real + 0.5), -tm.MANTISSA_MAX, tm.MANTISSA_MAX)
     out[:, 1] = np.clip(np.floor(scaled.imag + 0.5), -tm.MANTISSA_MAX, tm.MANTISSA_MAX)
-    return out
+    return (out, exponent) if with_exponent else out
 
 
 def gain_table(mode):
