@@ -77,6 +77,23 @@ class vb_tapest_model;
     return (value >= (1 << 13)) ? value - (1 << 14) : value;
   endfunction
 
+  // Sum of the tail bounds of the taps committed so far in this search
+  function longint tail_bound(int delay, int committed, int size);
+    longint bound;
+    int distance;
+    int shift;
+    bound = 0;
+    if (committed == 0) return 0;
+    foreach (tap_delay[t]) begin
+      distance = (delay - tap_delay[t] + size) % size;
+      if (size - distance < distance) distance = size - distance;
+      if (distance <= KERNEL_HALF) continue;
+      shift = $clog2(distance + 1);
+      bound += magnitude(tap_value[t].re, tap_value[t].im) >> shift;
+    end
+    return bound;
+  endfunction
+
   function longint reciprocal();
     return (kernel[KERNEL_HALF] >= (1 << 15)) ? (longint'(1) << 34) / kernel[KERNEL_HALF] : 0;
   endfunction
@@ -106,6 +123,7 @@ class vb_tapest_model;
     bit in_span[];
     bit picked;
     bit candidate;
+    bit commit;
     longint threshold;
     longint recip;
     longint measure[];
@@ -194,7 +212,8 @@ class vb_tapest_model;
       end
 
       // Commit or reject
-      if (change < 0) begin
+      commit = (change < 0) && (best_measure > tail_bound(delay, search_taps, size));
+      if (commit) begin
         for (int j = 0; j < KERNEL_WORDS; j++) begin
           memory[rd_set][where[j]].re = new_re[j];
           memory[rd_set][where[j]].im = new_im[j];
@@ -211,7 +230,7 @@ class vb_tapest_model;
       end
       history.push_back(delay);
       iter_delay.push_back(delay);
-      iter_commit.push_back(change < 0);
+      iter_commit.push_back(commit);
       iter_value.push_back(value);
       iter_lse.push_back(lse);
       iterations++;

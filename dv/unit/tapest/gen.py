@@ -17,6 +17,8 @@ import tapest_model as tm  # noqa: E402
 MODE = {"2k": 0, "8k": 1}
 CARRIER_SCALE = 8192
 FALL_HALF = 1 << 15
+# A tap value whose LS estimate from its own kernel image returns it exactly
+TAIL_TAP = (70001, 20000)
 SYMBOLS = 8
 
 
@@ -234,6 +236,17 @@ def build_cases(seed):
                       spikes("2k", [(103, -40000, 25000), (250, 12000, 0)]), search_win=200,
                       thresh_start=5000, thresh_fall=60000, lse_thresh=0, iter_cap=2))
 
+    # Tail bound: a tap at 100 whose response is exactly its own kernel image, so it leaves
+    # no residual, and one spike at distance D. The tap's measure is 80,001, so the bound
+    # is 2,500 at D = 17 and 1,250 at D = 32, and nothing at D = 16.
+    image = [(100 + j, tm.round_shift(TAIL_TAP[0] * w, 16), tm.round_shift(TAIL_TAP[1] * w, 16))
+             for j, w in zip(range(-tm.KERNEL_HALF, tm.KERNEL_HALF + 1), tm.kernel_table(0))]
+    for name, delay, level in (("tail_bound_equal_2k", 117, 2500), ("tail_bound_above_2k", 117, 2501),
+                               ("tail_bound_octave_2k", 132, 1251), ("tail_bound_none_2k", 116, 1)):
+        samples = [entry for entry in image if entry[0] != delay] + [(delay, level, 0)]
+        cases.append(case(name, "2k", tm.OP_SEARCH_FULL, 200, spikes("2k", samples), search_win=400,
+                          thresh_start=1, thresh_fall=65535, lse_thresh=0, iter_cap=2))
+
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
     cir = quantize_cir(response, layout)
@@ -250,9 +263,15 @@ def rejected(report):
     return {entry.delay for entry in report.log if not entry.commit}
 
 
+def bound_pick(report, delay, bound, commit):
+    """The second pick is the spike, with the given tail bound and outcome, and the first is the tap."""
+    return (len(report.log) >= 2 and report.log[0].delay == 100 and report.log[0].commit == 1
+            and report.log[1].delay == delay and report.log[1].bound == bound
+            and report.log[1].commit == commit and report.log[1].change < 0)
+
+
 # What each case must reach in the model, so that no case passes without exercising its corner
 PURPOSES = {
-    "adjacent_8k": lambda r, m: {0, 1, 40} <= committed(r),
     "wrapped_pre_echo_8k": lambda r, m: {8192 - 48, 0, 100} <= committed(r),
     "guard_end_8k": lambda r, m: {0, 1946} <= committed(r),
     "rewritten_vector_8k": lambda r, m: len(rejected(r)) > 0,
@@ -272,6 +291,12 @@ PURPOSES = {
     "lse_equal_2k": lambda r, m: r.iterations >= 2 and r.log[0].lse == 25032 << 16,
     "span_edge_2k": lambda r, m: 103 in committed(r),
     "kernel_centre_edge_2k": lambda r, m: r.taps > 0,
+    "adjacent_8k": lambda r, m: {0, 1, 40} <= committed(r) and any(
+        e.change < 0 and not e.commit for e in r.log),
+    "tail_bound_equal_2k": lambda r, m: bound_pick(r, 117, 2500, 0),
+    "tail_bound_above_2k": lambda r, m: bound_pick(r, 117, 2500, 1),
+    "tail_bound_octave_2k": lambda r, m: bound_pick(r, 132, 1250, 1),
+    "tail_bound_none_2k": lambda r, m: bound_pick(r, 116, 0, 1),
     "small_kernel_2k": lambda r, m: r.taps == 0 and len(rejected(r)) == 3 and r.stop == tm.STOP_ITER_CAP,
     "negative_centre_2k": lambda r, m: {2048 - 300, 2048 - 180, 2048 - 20, 60} <= committed(r),
 }

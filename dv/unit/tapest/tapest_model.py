@@ -47,6 +47,16 @@ def contribution(value, weight):
     return (round_shift(value[0] * weight, 16), round_shift(value[1] * weight, 16))
 
 
+def tail_bound(delay, committed, size):
+    """Sum of the tail bounds of the taps committed earlier in this search at a picked delay."""
+    bound = 0
+    for tap_delay, value in committed:
+        distance = min((delay - tap_delay) % size, (tap_delay - delay) % size)
+        if distance > KERNEL_HALF:
+            bound += int(magnitude(np.int64(value[0]), np.int64(value[1]))) >> (distance.bit_length())
+    return bound
+
+
 def signed_tau(tau):
     tau &= (1 << 14) - 1
     return tau - (1 << 14) if tau >= 1 << 13 else tau
@@ -59,6 +69,9 @@ class Iteration:
     commit: int
     value: tuple
     lse: int
+    measure: int = 0
+    bound: int = 0
+    change: int = 0
 
 
 @dataclass
@@ -139,7 +152,9 @@ class TapEstimator:
             counted = in_span[where]
             change = int(np.sum((new[counted] ** 2).sum(axis=1) - (old[counted] ** 2).sum(axis=1)))
 
-            commit = change < 0
+            # The list holds only this search's taps once it has committed one
+            bound = tail_bound(delay, self.taps if committed else [], size)
+            commit = change < 0 and int(measure[position + 1]) > bound
             if commit:
                 memory[where] = new
                 if committed == 0:
@@ -150,7 +165,8 @@ class TapEstimator:
                 assert change < 0
                 lse += change
             report.history.append(delay)
-            report.log.append(Iteration(report.iterations, delay, int(commit), value, lse))
+            report.log.append(Iteration(report.iterations, delay, int(commit), value, lse,
+                                        int(measure[position + 1]), bound, change))
             report.iterations += 1
             threshold = (threshold * (fall & 0xFFFF)) >> 16
 
