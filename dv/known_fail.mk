@@ -10,9 +10,3 @@ KNOWN_FAIL += gisync_echo
 # windows are dropped after lock; see the README's known issues
 KNOWN_FAIL += acq_2k acq_2k_g32 est_1d_invariant stop_running backpressure_drop
 KNOWN_FAIL += slip_drop slip_insert
-
-# The 33-word subtraction kernel leaves the tails of every tap in the residual,
-# the search commits them as ghost taps up to the tap cap, and the tap estimate
-# ends worse than the interpolated one (single path with noise-level LSE
-# threshold, and paths one sample apart)
-KNOWN_FAIL += py_float_ghost_taps

@@ -225,6 +225,20 @@ def measure(values):
     return np.maximum(a, b) + 0.5 * np.minimum(a, b)
 
 
+def tail_bound(delay, result, half, size):
+    """Bound on the kernel tails that this search's committed taps leave at a delay.
+
+    A tap v leaves at most |v| / (2D) at distance D beyond the kernel, taken as
+    the measure of v over 2^(1 + floor(log2 D)).
+    """
+    bound = 0.0
+    for tap_delay, value in zip(result.delays, result.values):
+        distance = min((delay - tap_delay) % size, (tap_delay - delay) % size)
+        if distance > half:
+            bound += float(measure(np.array([value]))[0]) / 2.0 ** distance.bit_length()
+    return bound
+
+
 def tap_search(cir, span, shape, config):
     """Iterative search on the residual impulse response within the span.
 
@@ -233,11 +247,13 @@ def tap_search(cir, span, shape, config):
     just outside the span as neighbours), at or above the threshold and not
     picked before. The strongest candidate gets its single-tap LS value, and it
     is committed only if subtracting the kernel lowers the residual energy in
-    the span. The threshold falls after every iteration.
+    the span and its measure is above the tail bound of the taps committed
+    before it. The threshold falls after every iteration.
     """
     size = cir.size
     centre = shape[0]
     support = np.flatnonzero(shape)
+    half = int(np.max(np.minimum(support, size - support)))
     in_span = np.zeros(size, dtype=bool)
     in_span[span] = True
     around = np.concatenate([[(span[0] - 1) % size], span, [(span[-1] + 1) % size]])
@@ -271,7 +287,7 @@ def tap_search(cir, span, shape, config):
         before = residual[counted]
         after = before - value * shape[(counted - delay) % size]
         change = float(np.sum(np.abs(after) ** 2) - np.sum(np.abs(before) ** 2))
-        if change < 0.0:
+        if change < 0.0 and magnitude[position + 1] > tail_bound(delay, result, half, size):
             residual[touched] -= value * shape[support]
             lse += change
             result.delays.append(delay)

@@ -27,13 +27,13 @@ def compare(name, registers):
 
 def test_single_path_noise_registers():
     # LSE threshold at 1.2 times the noise energy: the kernel tails keep the
-    # LSE above it and the search commits ghost taps up to the tap cap.
+    # LSE above it, and only the tail bound keeps them from being committed.
     compare("flat_8k", "noise")
 
 
 def test_adjacent_echoes_tail_registers():
-    # Paths one sample apart leave a residual that one re-estimation pass
-    # does not remove, even with the LSE threshold above the kernel tails.
+    # Paths one sample apart leave a residual that one re-estimation pass does
+    # not remove, and its tails are caught by the bound alone.
     compare("adjacent_8k", "tail")
 
 
