@@ -10,3 +10,8 @@ KNOWN_FAIL += gisync_echo
 # windows are dropped after lock; see the README's known issues
 KNOWN_FAIL += acq_2k acq_2k_g32 est_1d_invariant stop_running backpressure_drop
 KNOWN_FAIL += slip_drop slip_insert
+
+# With many paths closer together than the 33-word kernel, the tap estimate of
+# the float model of the specified search ends 5 to 11 dB worse than the
+# interpolated estimate it replaces
+KNOWN_FAIL += py_float_dense

@@ -1,9 +1,4 @@
-"""Floating-point model of the Vyborg-OFDM channel estimation and equalization.
-
-It starts from received carriers after the FFT, in carrier order, on the scale
-where a unit carrier through a unit channel reads 1, and follows the unit
-specifications step by step in double precision.
-"""
+"""Floating-point model of the channel estimation and equalization, following the unit chapters."""
 
 from dataclasses import dataclass, field
 
@@ -391,7 +386,11 @@ class SymbolResult:
 
 
 class FloatReceiver:
-    """Estimation and equalization of every symbol that has three successors."""
+    """Estimation and equalization of every symbol that has three successors.
+
+    The input is the received carriers after the FFT, in carrier order, on the
+    scale where a unit carrier through a unit channel reads 1.
+    """
 
     def __init__(self, mode, config, positions_path=dvbt.POSITIONS):
         self.layout = Layout(mode, positions_path)
@@ -473,7 +472,7 @@ class FloatReceiver:
         noise = self.noise if self.noise is not None else 2.0 ** -6
         return 10.0 * np.log10(np.maximum(np.abs(estimate) ** 2, 1e-30) / noise)
 
-    def equalize(self, y, estimate, phase, target):
+    def equalize(self, y, estimate, phase):
         layout, config = self.layout, self.config
         data = layout.data(phase)
         safe = np.where(estimate == 0, 1, estimate)
@@ -497,7 +496,7 @@ class FloatReceiver:
             h_interp, h1, h2, first, second = self.estimate(carriers, phases, target)
             estimate = h2
             equalized, decisions, reliability, mer = self.equalize(
-                carriers[target], estimate, phases[target], target)
+                carriers[target], estimate, phases[target])
             results.append(SymbolResult(target, h_interp, h1, h2, estimate, equalized, decisions,
                                         reliability, self.noise, mer, first, second))
         return results
