@@ -194,9 +194,9 @@ class vb_tapest_model;
       end
 
       // Single-tap LS and the energy change of its kernel subtraction
-      delay = (first + best) % size;
+      delay  = (first + best) % size;
       sample = memory[rd_set][delay];
-      value = ls_value(sample.re, sample.im, recip);
+      value  = ls_value(sample.re, sample.im, recip);
       change = 0;
       for (int j = 0; j < KERNEL_WORDS; j++) begin
         where[j] = (delay + j - KERNEL_HALF + size) % size;
@@ -269,7 +269,7 @@ class vb_tapest_model;
     cplx18_t sample;
 
     if (tap_delay.size() == 0) return;
-    size = size_of(mode);
+    size  = size_of(mode);
     recip = reciprocal();
 
     // Strongest first, the lower list index among equal measures
@@ -298,10 +298,18 @@ class vb_tapest_model;
       for (int j = 0; j < KERNEL_WORDS; j++) begin
         where = (tap_delay[index] + j - KERNEL_HALF + size) % size;
         sample = memory[rd_set][where];
-        memory[rd_set][where].re = sat18(sample.re + round_shift(longint'(value.re) * kernel[j], 16)
-            - round_shift(longint'(renewed.re) * kernel[j], 16));
-        memory[rd_set][where].im = sat18(sample.im + round_shift(longint'(value.im) * kernel[j], 16)
-            - round_shift(longint'(renewed.im) * kernel[j], 16));
+        memory[rd_set][where].re = sat18(
+            sample.re + round_shift(
+                longint'(value.re) * kernel[j], 16
+            ) - round_shift(
+                longint'(renewed.re) * kernel[j], 16)
+        );
+        memory[rd_set][where].im = sat18(
+            sample.im + round_shift(
+                longint'(value.im) * kernel[j], 16
+            ) - round_shift(
+                longint'(renewed.im) * kernel[j], 16)
+        );
       end
       tap_value[index] = renewed;
     end
