@@ -410,11 +410,19 @@ class FloatReceiver:
         return span_indices(round(self.config.tau_c) - (length >> 1), length, size)
 
     def write_taps(self, search, compensate):
+        """Tap list as written, grid taps divided by the interpolator gain of their distance bin.
+
+        The gain comes from a 64-entry table over bins of 2^G samples of distance
+        from tau_c (G = 5 in 8K, 3 in 2K), each taken at the middle of its bin.
+        """
         delays, values = list(search.delays), list(search.values)
         if compensate:
             size = self.layout.fft_size
-            values = [v / interpolator_gain(signed_delay(d, size) - self.config.tau_c, 3, size)
-                      for d, v in zip(delays, values)]
+            shift = 5 if size == 8192 else 3
+            for index, delay in enumerate(delays):
+                distance = abs(signed_delay((delay - round(self.config.tau_c)) % size, size))
+                bin_centre = (min(distance >> shift, 63) + 0.5) * (1 << shift)
+                values[index] /= interpolator_gain(bin_centre, 3, size)
         return delays, values
 
     def estimate(self, carriers, phases, target):

@@ -135,6 +135,53 @@ def test_search_matches_integer_model():
             assert error < 1e-3 * abs(value) + 8 * unit, f"{name}: tap {delay} {value} {entry.value}"
 
 
+def test_tapest_arithmetic_loss():
+    # The bit-exact tap estimator (search, values with the gain table) and the
+    # float search with the same registers must give channel estimates whose
+    # MSE against the true channel differs by at most the 0.5 dB that the
+    # specification allows the RTL against the float model.
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "tapest"))
+    import gen as tapest_gen
+    import tapest_model
+
+    rng = np.random.default_rng(7)
+    variance = 10.0 ** (-SNR_DB / 10.0)
+    for name in ("flat_8k", "adjacent_8k", "wrapped_pre_echo_8k", "guard_end_8k", "pre_echo_2k",
+                 "dense32_8k"):
+        drawn = channel_set.draw(channel_set.case(name))
+        response, layout, tau_c = tapest_gen.grid_response(drawn, SNR_DB, rng)
+        truth = channel_set.true_response(drawn, 0, layout.bins)
+        mantissas, exponent = tapest_gen.quantize_cir(response, layout, with_exponent=True)
+        mode = tapest_gen.MODE[drawn.case.mode]
+        size = layout.fft_size
+        unit = 2.0 ** exponent / (tapest_gen.CARRIER_SCALE * size)
+        grid_noise = 0.5 * variance * layout.count / size ** 2
+        start = min(int(4.0 * np.sqrt(grid_noise) / unit), 65535)
+        fall = int(0.9 * 65536)
+        lse = int(1.2 * grid_noise * tapest_model.GRID_SPAN[mode] / unit ** 2) >> 16
+
+        estimator = tapest_model.TapEstimator()
+        estimator.load(0, mantissas)
+        estimator.search(tapest_model.OP_SEARCH_GRID, mode, tau_c, 32, 48, 0, start, fall, lse,
+                         tapest_model.kernel_table(mode), 0)
+        estimator.values(mode, tau_c, tapest_model.kernel_table(mode), tapest_gen.gain_table(mode), 0)
+        exact = float_model.taps_to_response([d for d, _ in estimator.taps],
+                                             [complex(*v) * unit for _, v in estimator.taps], layout)
+
+        config = float_model.EstimatorConfig(tau_c=tau_c, threshold_start=start * unit,
+                                             threshold_fall=fall / 65536.0,
+                                             lse_threshold=(lse << 16) * unit ** 2)
+        receiver = float_model.FloatReceiver(drawn.case.mode, config)
+        search = float_model.tap_search(float_model.to_cir(response, layout), receiver.grid_span(),
+                                        receiver.shape, config)
+        float_model.reestimate(search, receiver.shape)
+        floating = float_model.taps_to_response(*receiver.write_taps(search, True), layout)
+
+        loss = 10.0 * np.log10(np.mean(np.abs(exact - truth) ** 2) / np.mean(np.abs(floating - truth) ** 2))
+        print(f"{name}: bit-exact estimate {loss:+.2f} dB of MSE against the float search")
+        assert abs(loss) <= 0.5, f"{name}: {loss:+.2f} dB"
+
+
 def invariants(search, config):
     if search is None:
         return
