@@ -49,7 +49,8 @@ def gain_table(mode):
     for k in range(64):
         distance = (k + 0.5) * (1 << tm.GAIN_SHIFT[mode])
         gain = float_model.interpolator_gain(distance, 3, size)
-        # Beyond the grid's range the words are never right, so they are made distinct
+        # A grid search never reaches the words past its span, so they are made distinct to
+        # show the clamp at word 63
         words.append(int(min(65535, np.floor(16384 / gain + 0.5))) if gain > 0.25 else 65535 - k)
     return words
 
@@ -109,7 +110,10 @@ def case(name, mode, op, tau_c, cir, **fields):
                  kernel=tm.kernel_table(MODE[mode]), gain=gain_table(MODE[mode]))
     if cir is not None and "thresh_start" not in fields and op != tm.OP_NONE:
         size = tm.FFT_SIZE[MODE[mode]]
-        length = tm.GRID_SPAN[MODE[mode]] if op == tm.OP_SEARCH_GRID else min(fields.get("search_win", 0), size)
+        if op == tm.OP_SEARCH_GRID:
+            length = tm.GRID_SPAN[MODE[mode]]
+        else:
+            length = min(fields.get("search_win", 0), size)
         entry.update(registers(cir, MODE[mode], (tau_c - (length >> 1)) % size, length))
     entry.update(fields)
     return entry
