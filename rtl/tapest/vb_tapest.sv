@@ -97,7 +97,10 @@ module vb_tapest
 
   // Search state
   logic        [      THRESH_W-1:0]              thresh_r;
-  logic        [      THRESH_W-1:0]              thresh_next_r;
+  // The product's top bits are zero and its low half is the truncated fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [    2*THRESH_W+1:0]              thresh_product;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                          first_scan_r;
   logic        [        ITER_W-1:0]              iter_r;
   logic        [         TAP_W-1:0]              search_taps_r;
@@ -450,10 +453,20 @@ module vb_tapest
                  op_r != TAP_OP_VALUES) begin
       lse_r <= lse_after;
     end else if (state_r == STATE_NEXT) begin
-      thresh_r <= thresh_next_r;
+      thresh_r <= thresh_product[2*THRESH_W-1:THRESH_W];
     end
-    thresh_next_r <= THRESH_W'((32'(thresh_r) * 32'(i_thresh_fall)) >> THRESH_W);
   end
+
+  // Threshold times FALL, ready long before the next NEXT state
+  vb_tapest_mul #(
+      .A_W(THRESH_W + 1),
+      .B_W(THRESH_W + 1)
+  ) u_fall (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, thresh_r})),
+      .i_b      ($signed({1'b0, i_thresh_fall})),
+      .o_product(thresh_product)
+  );
 
   // Iteration record
   always_ff @(posedge i_clk) begin
@@ -734,6 +747,14 @@ module vb_tapest
   ap_guard_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_computed |-> guard_ready)
   else $error("vb_tapest: tail bound not ready at the decision");
+
+  ap_fall_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == STATE_NEXT) |-> ($past(
+      thresh_r
+  ) == thresh_r) && ($past(
+      thresh_r, 2
+  ) == thresh_r))
+  else $error("vb_tapest: threshold product taken before it settled");
 
   ap_one_requester :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
