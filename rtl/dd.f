@@ -1,0 +1,4 @@
+rtl/common/vb_pkg.sv
+rtl/dd/vb_dd_pkg.sv
+rtl/dd/vb_dd_calc.sv
+rtl/dd/vb_dd.sv
