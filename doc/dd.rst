@@ -350,20 +350,23 @@ Pipeline and timing
 
 A taken carrier goes through a fixed pipeline of seven registers: the input
 register (the sign word is read in this cycle), level indices and table entry,
-the small products ``P``, the two partial products of ``P * m``, their sum,
-the rounding and saturation, and the selection into the group register. A
-carrier in lane 3, or the last carrier, pushes its group into a four-group
-write queue. After the last carrier has pushed its group, the guard groups are
-pushed one per cycle while the queue has room.
+the small products ``P`` and the pilot triple, the two partial products of
+``P * m`` and the pilot rounding, their sum with the rounding half, the shift,
+saturation and selection, and the group register. A carrier in lane 3, or the
+last carrier, pushes its group into a four-group write queue. After the last
+carrier has pushed its group, the guard groups are pushed one per cycle while
+the queue has room.
 
 A carrier is taken only when the queue is sure to have room for every group
 that the carriers in the pipeline will push, so the pipeline never stalls and
 ``o_car_ready`` depends on registers only. The queue head is written whenever
 the port is free. ``o_done`` follows one cycle after the last write.
 
-With a carrier offered in every cycle from the cycle after the start and the
-port never busy, a job takes about K plus the guard groups plus ten cycles
-from ``i_start`` to ``o_done``, which the unit test prints for every job.
+With a carrier offered in every cycle from the cycle after the start, a job
+takes about K plus the guard groups plus ten cycles from ``i_start`` to
+``o_done`` inclusive. ``make test-dd`` prints the count of every job. In a run
+with no gaps and the port busy only for eight cycles in every 400, it measured
+7,178 cycles in 8K and 1,800 in 2K.
 In the system the carriers come at the rate of ``vb_eq``'s first pass
 (about 6,866 cycles in 8K), and the guard groups then add about 350 cycles,
 inside the 8,200 budgeted for step 8.

@@ -109,6 +109,8 @@ module vb_dd
   logic                                   index_push_r;
   logic signed    [     INDEX_W-1:0]      index_re;
   logic signed    [     INDEX_W-1:0]      index_im;
+  logic signed    [       OUT_W-1:0]      decision_re;
+  logic signed    [       OUT_W-1:0]      decision_im;
   logic           [     INDEX_W-2:0]      magnitude_re;
   logic           [     INDEX_W-2:0]      magnitude_im;
   select_e                                select;
@@ -207,10 +209,16 @@ module vb_dd
   end
 
   // Stage 1, the sign word of the carrier arrives with it
-  assign index_re = level_index(constellation_r, in_decision_r.i);
-  assign index_im = level_index(constellation_r, in_decision_r.q);
-  assign magnitude_re = index_re[INDEX_W-1] ? 3'(-index_re) : 3'(index_re);
-  assign magnitude_im = index_im[INDEX_W-1] ? 3'(-index_im) : 3'(index_im);
+  assign decision_re = in_decision_r.i;
+  assign decision_im = in_decision_r.q;
+  assign magnitude_re = level_magnitude(
+      constellation_r, decision_re[OUT_W-1] ? OUT_W'(-decision_re) : OUT_W'(decision_re)
+  );
+  assign magnitude_im = level_magnitude(
+      constellation_r, decision_im[OUT_W-1] ? OUT_W'(-decision_im) : OUT_W'(decision_im)
+  );
+  assign index_re = decision_re[OUT_W-1] ? -INDEX_W'(magnitude_re) : INDEX_W'(magnitude_re);
+  assign index_im = decision_im[OUT_W-1] ? -INDEX_W'(magnitude_im) : INDEX_W'(magnitude_im);
 
   always_comb begin
     case (in_kind_r)

@@ -69,13 +69,13 @@ module vb_dd_calc
     return value[MANT_W-1:0];
   endfunction
 
-  function automatic logic signed [WIDE_W-1:0] round_shift(input logic signed [WIDE_W-1:0] value,
-                                                           input logic [SHIFT_W-1:0] shift);
-    int total;
-    logic signed [WIDE_W-1:0] half;
-    total = SHIFT_BASE + int'(shift);
-    half  = $signed(WIDE_W'(1) << (total - 1));
-    return (value + half) >>> total;
+  function automatic logic signed [WIDE_W-1:0] half_lsb(input logic [SHIFT_W-1:0] shift);
+    return $signed(WIDE_W'(1) << (SHIFT_BASE - 1 + int'(shift)));
+  endfunction
+
+  function automatic logic signed [WIDE_W-1:0] shift_down(input logic signed [WIDE_W-1:0] value,
+                                                          input logic [SHIFT_W-1:0] shift);
+    return value >>> (SHIFT_BASE + int'(shift));
   endfunction
 
   // Conjugate products and pilot triples
@@ -112,19 +112,19 @@ module vb_dd_calc
     h_3_r        <= h_2_r;
   end
 
-  // Product sum
+  // Product sum with the rounding half, so that stage 5 only shifts and saturates
   always_ff @(posedge i_clk) begin
-    wide_re_r  <= (WIDE_W'(high_re_r) <<< LOW_W) + WIDE_W'(low_re_r);
-    wide_im_r  <= (WIDE_W'(high_im_r) <<< LOW_W) + WIDE_W'(low_im_r);
+    wide_re_r  <= (WIDE_W'(high_re_r) <<< LOW_W) + WIDE_W'(low_re_r) + half_lsb(shift_3_r);
+    wide_im_r  <= (WIDE_W'(high_im_r) <<< LOW_W) + WIDE_W'(low_im_r) + half_lsb(shift_3_r);
     pilot_4_r  <= pilot_3_r;
     shift_4_r  <= shift_3_r;
     select_4_r <= select_3_r;
     h_4_r      <= h_3_r;
   end
 
-  // Rounding, saturation and selection
-  assign rounded_re = round_shift(wide_re_r, shift_4_r);
-  assign rounded_im = round_shift(wide_im_r, shift_4_r);
+  // Shift, saturation and selection
+  assign rounded_re = shift_down(wide_re_r, shift_4_r);
+  assign rounded_im = shift_down(wide_im_r, shift_4_r);
   assign ls.re = sat18(rounded_re);
   assign ls.im = sat18(rounded_im);
 

@@ -40,26 +40,21 @@ package vb_dd_pkg;
     logic signed [OUT_W-1:0] i;
   } decision_t;
 
-  // Odd level index of one decided component, sliced on the slicer's own edges
-  function automatic logic signed [INDEX_W-1:0] level_index(input constellation_e constellation,
-                                                            input logic signed [OUT_W-1:0] value);
-    logic [  OUT_W-1:0] magnitude;
-    logic [INDEX_W-1:0] index;
-    magnitude = value[OUT_W-1] ? OUT_W'(-value) : OUT_W'(value);
+  // Odd level magnitude of one decided component, sliced on the slicer's own edges
+  function automatic logic [INDEX_W-2:0] level_magnitude(input constellation_e constellation,
+                                                         input logic [OUT_W-1:0] magnitude);
     if (constellation == CONST_QPSK) begin
-      index = 4'd1;
+      return 3'd1;
     end else if (constellation == CONST_16QAM) begin
-      index = (magnitude >= OUT_W'(EDGE_16_3)) ? 4'd3 : 4'd1;
+      return (magnitude >= OUT_W'(EDGE_16_3)) ? 3'd3 : 3'd1;
     end else if (magnitude >= OUT_W'(EDGE_64_7)) begin
-      index = 4'd7;
+      return 3'd7;
     end else if (magnitude >= OUT_W'(EDGE_64_5)) begin
-      index = 4'd5;
+      return 3'd5;
     end else if (magnitude >= OUT_W'(EDGE_64_3)) begin
-      index = 4'd3;
-    end else begin
-      index = 4'd1;
+      return 3'd3;
     end
-    return value[OUT_W-1] ? -$signed(index) : $signed(index);
+    return 3'd1;
   endfunction
 
   // Mantissa and shift of 512 / (L * e), 2^16 <= mant < 2^17, shift stored as s - 15.
