@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Compare the writes in dd_out.txt with dd_model: check.py OUTDIR SEED."""
+import collections
 import os
 import sys
 
@@ -53,7 +54,7 @@ def read_jobs(path):
 
 
 def read_dump(path):
-    """Blocks of the dump as {job: (cycles, [[(set, group, values)] per branch])}."""
+    """Blocks of the dump as {job: (cycles, [[(set, group, values)] per branch], lines)}."""
     if not os.path.exists(path):
         raise DumpError(f"{path} missing")
     blocks = {}
@@ -71,7 +72,8 @@ def read_dump(path):
                     if job in blocks:
                         raise DumpError(f"{path}: job {job} dumped twice")
                     current = [[] for _ in range(BRANCHES)]
-                    blocks[job] = (int(fields[2]), current)
+                    order = []
+                    blocks[job] = (int(fields[2]), current, order)
                     continue
                 values = [int(v) for v in fields]
             except ValueError:
@@ -79,7 +81,19 @@ def read_dump(path):
             if current is None or len(values) != WRITE_FIELDS or not 0 <= values[0] < BRANCHES:
                 raise DumpError(f"{path}: line {number} not parsed: {line.rstrip()}")
             current[values[0]].append((values[1], values[2], values[3:]))
+            order.append((values[0], values[2]))
     return blocks
+
+
+def check_pairing(index, order):
+    """Both branches write in the same cycle, dumped as branch 0 then branch 1."""
+    for position in range(0, len(order), BRANCHES):
+        pair = order[position:position + BRANCHES]
+        if [branch for branch, _ in pair] != list(range(BRANCHES)) or \
+                len({group for _, group in pair}) != 1:
+            return [f"job {index}: dump lines {position} on are not one write per branch "
+                    f"of one group: {pair}"]
+    return []
 
 
 def compare(index, expected, seen):
@@ -94,6 +108,21 @@ def compare(index, expected, seen):
                               f"group {w[1]} {list(w[2])}, seen set {g[0]} group {g[1]} "
                               f"{list(g[2])}")
     return errors
+
+
+def coverage(stats, codes):
+    """Stimulus bins the completed jobs must reach, so that a weak case set fails."""
+    wanted = [("pilot", 1), ("pilot", -1), ("kept H1", dd_model.KIND_DATA),
+              ("kept H1", dd_model.KIND_TPS), "kept H1 at -2^17", "saturated",
+              "rel at REL_MIN", "rel at REL_MIN - 1"]
+    for code in sorted(codes):
+        wanted += [("pair", code, pair) for pair in dd_model.RECIP[code]]
+    holes = [f"coverage: no carrier reached {bin_name}" for bin_name in wanted
+             if not stats[bin_name]]
+    print(f"coverage: {len(wanted) - len(holes)} of {len(wanted)} bins hit, "
+          f"{stats['saturated']} saturated LS parts, "
+          f"{stats['rel at REL_MIN']} data carriers at REL_MIN")
+    return holes
 
 
 def main():
@@ -111,11 +140,18 @@ def main():
     if sorted(blocks) != completed:
         errors.append(f"dumped jobs {sorted(blocks)}, expected the completed jobs {completed}")
     writes = 0
+    stats = collections.Counter()
     for index in completed:
         if index not in blocks:
             continue
-        cycles, seen = blocks[index]
-        job_errors = compare(index, dd_model.run_job(jobs[index], signs), seen)
+        cycles, seen, order = blocks[index]
+        errors += check_pairing(index, order)
+        try:
+            expected = dd_model.run_job(jobs[index], signs, stats)
+        except AssertionError as error:
+            print(f"FAIL: dd_model invariant broken in job {index}: {error}")
+            return 1
+        job_errors = compare(index, expected, seen)
         errors += job_errors
         writes += sum(len(branch) for branch in seen)
         mode = "8K" if jobs[index]["mode"] else "2K"
@@ -123,8 +159,9 @@ def main():
               f"REL_MIN {jobs[index]['rel_min']}, {cycles} cycles, "
               f"{len(job_errors)} differences")
 
+    errors += coverage(stats, {jobs[index]["code"] for index in completed})
     if errors:
-        print(f"FAIL: {len(errors)} differences")
+        print(f"FAIL: {len(errors)} differences or coverage holes")
         for error in errors[:SHOWN]:
             print(f"  {error}")
         return 1

@@ -101,16 +101,20 @@ def level_index(value, code):
     return -index if value < 0 else index
 
 
-def data_ls(y, decision, code):
+def data_ls(y, decision, code, stats=None):
     a_re = level_index(decision[0], code)
     a_im = level_index(decision[1], code)
-    shift, mantissa = RECIP[code][tuple(sorted((abs(a_re), abs(a_im))))]
+    pair = tuple(sorted((abs(a_re), abs(a_im))))
+    shift, mantissa = RECIP[code][pair]
     p_re = a_re * y[0] + a_im * y[1]
     p_im = a_re * y[1] - a_im * y[0]
     assert -(1 << 21) <= p_re < (1 << 21) and -(1 << 21) <= p_im < (1 << 21)
     assert abs(p_re * mantissa) < (1 << 38) and abs(p_im * mantissa) < (1 << 38)
-    return (sat18(round_shift(p_re * mantissa, shift)),
-            sat18(round_shift(p_im * mantissa, shift)))
+    exact = (round_shift(p_re * mantissa, shift), round_shift(p_im * mantissa, shift))
+    if stats is not None:
+        stats[("pair", code, pair)] += 1
+        stats["saturated"] += sum(1 for part in exact if sat18(part) != part)
+    return sat18(exact[0]), sat18(exact[1])
 
 
 def reference_sign(signs, carrier):
@@ -121,15 +125,25 @@ def pilot_ls(y, sign):
     return tuple(sat18(round_shift(3 * sign * part, 2)) for part in y)
 
 
-def carrier_value(carrier, kind, decision, rel, y, h, code, rel_min, signs):
+def carrier_value(carrier, kind, decision, rel, y, h, code, rel_min, signs, stats=None):
     if kind in (KIND_SCATTERED, KIND_CONTINUAL):
-        return pilot_ls(y, reference_sign(signs, carrier))
+        sign = reference_sign(signs, carrier)
+        if stats is not None:
+            stats[("pilot", sign)] += 1
+        return pilot_ls(y, sign)
+    if stats is not None and kind == KIND_DATA:
+        stats["rel at REL_MIN"] += rel == rel_min
+        stats["rel at REL_MIN - 1"] += rel == rel_min - 1
+        stats["rel below REL_MIN"] += rel < rel_min
     if kind == KIND_DATA and rel >= rel_min:
-        return data_ls(y, decision, code)
+        return data_ls(y, decision, code, stats)
+    if stats is not None:
+        stats[("kept H1", kind)] += 1
+        stats["kept H1 at -2^17"] += MIN18 in h
     return tuple(h)
 
 
-def run_job(job, signs):
+def run_job(job, signs, stats=None):
     """Writes of one job, per branch a list of (set, group, [8 values]) in issue order.
 
     job: dict with mode, code, rel_min, sets (per branch) and carriers, a list of
@@ -145,7 +159,7 @@ def run_job(job, signs):
     for carrier, (kind, dec_i, dec_q, rel, ys, hs) in enumerate(job["carriers"]):
         for branch in range(branches):
             value = carrier_value(carrier, kind, (dec_i, dec_q), rel, ys[branch], hs[branch],
-                                  job["code"], job["rel_min"], signs)
+                                  job["code"], job["rel_min"], signs, stats)
             slot = carrier_bin(mode, carrier)
             assert slot not in memory[branch], "two carriers in one bin"
             memory[branch][slot] = value
@@ -171,13 +185,15 @@ def check_writes(job, writes):
     group_count = groups(mode)
     active = {carrier_bin(mode, k) for k in range(CARRIERS[mode])}
     for sequence in writes:
-        assert len(sequence) == group_count
-        assert sorted(group for _, group, _ in sequence) == list(range(group_count))
+        assert len(sequence) == group_count, "write count"
+        assert sorted(group for _, group, _ in sequence) == list(range(group_count)), \
+            "a group written twice or never"
         for step, (_, group, values) in enumerate(sequence):
-            assert group == (first_group(mode) + step) % group_count
+            assert group == (first_group(mode) + step) % group_count, f"order at write {step}"
             for lane in range(LANES):
                 if LANES * group + lane not in active:
-                    assert values[2 * lane] == 0 and values[2 * lane + 1] == 0
+                    assert values[2 * lane] == 0 and values[2 * lane + 1] == 0, \
+                        f"guard bin {LANES * group + lane} not zero"
 
 
 def self_check():

@@ -20,8 +20,9 @@ EXTREMES = (dd_model.MIN18, -dd_model.MAX18, dd_model.MAX18, 0, -1, 1)
 # mode, constellation code, layout, inputs, wrong-decision share, GAP, BUSY, reset point.
 # Layout "dvbt" places the pilots and TPS carriers of a real symbol, "random" draws
 # every kind anywhere. Inputs "channel" are received points through a random channel,
-# "extreme" mixes in full-scale and saturating values. A reset point of "mid", "first"
-# or "late" cuts the job after that many taken carriers.
+# "extreme" mixes in full-scale and saturating values. A reset point cuts the job after
+# one carrier ("first"), a random count ("mid"), all but the last ("late") or all
+# carriers ("all"), when only guard groups are left to write.
 PLAN = [
     (0, 0, "dvbt", "channel", 0.05, 0, 0, None),
     (1, 1, "dvbt", "channel", 0.1, 20, 25, None),
@@ -37,6 +38,8 @@ PLAN = [
     (1, 0, "dvbt", "extreme", 0.2, 0, 0, None),
     (0, 2, "dvbt", "channel", 0.3, 20, 20, "late"),
     (0, 1, "random", "channel", 0.3, 0, 25, None),
+    (0, 1, "dvbt", "extreme", 0.2, 0, 25, "all"),
+    (1, 3, "dvbt", "channel", 0.1, 0, 0, "all"),
 ]
 
 
@@ -131,6 +134,8 @@ def make_job(rng, signs, mode, code, layout_kind, inputs, wrong, gap, busy, rese
         cut = 1
     elif reset == "late":
         cut = count - 1
+    elif reset == "all":
+        cut = count
     elif reset == "mid":
         cut = rng.randrange(2, count - 1)
     return {"mode": mode, "code": code, "rel_min": rel_min, "sets": sets, "gap": gap,
