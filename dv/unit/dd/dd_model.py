@@ -1,4 +1,4 @@
-"""Bit-exact model of vb_dd, written from the arithmetic in doc/dd.rst."""
+"""Bit-exact model of vb_dd, from the Arithmetic and Write order sections of its chapter."""
 
 CARRIERS = {0: 1705, 1: 6817}
 FFT_SIZE = {0: 2048, 1: 8192}
