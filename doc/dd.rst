@@ -367,6 +367,7 @@ takes about K plus the guard groups plus ten cycles from ``i_start`` to
 ``o_done`` inclusive. ``make test-dd`` prints the count of every job. In a run
 with no gaps and the port busy only for eight cycles in every 400, it measured
 7,178 cycles in 8K and 1,800 in 2K.
+
 In the system the carriers come at the rate of ``vb_eq``'s first pass
 (about 6,866 cycles in 8K), and the guard groups then add about 350 cycles,
 inside the 8,200 budgeted for step 8.
@@ -396,9 +397,15 @@ Verification
 jobs and ``check.py`` compares the testbench's dump with ``dd_model.py``, a
 bit-exact model of this chapter. The testbench holds a behavioural transform
 memory, drives the carrier stream with random gaps, raises ``i_port_busy`` in
-a random pattern (one cycle in four on average, with bursts), answers the sign
-reads from the sign table of the case, and resets the unit in the middle of
-one job before running the next one from the first cycle after the reset.
+the share of cycles that the job asks for plus eight cycles in every 400,
+answers the sign reads from the sign table of the case one cycle after the
+address, and resets the unit in the middle of a job where the job asks for
+it, starting the next job in the first cycle after the reset. The job fields
+other than ``i_start`` are random outside the start cycle. The testbench
+itself checks that every group of the mode is written exactly once into the
+job's set, that branches write in the same cycle, and that nothing is written
+while the port is busy, during reset or outside a job. It knows no expected
+values.
 
 The files in the run folder are plain text, one value per field, decimal:
 
