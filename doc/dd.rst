@@ -404,8 +404,9 @@ it, starting the next job in the first cycle after the reset. The job fields
 other than ``i_start`` are random outside the start cycle. The testbench
 itself checks that every group of the mode is written exactly once into the
 job's set, that branches write in the same cycle, and that nothing is written
-while the port is busy, during reset or outside a job. It knows no expected
-values.
+while the port is busy, during reset or outside a job. A one-branch build runs
+beside the two-branch build on branch 0 of the same stimulus and must match
+it cycle by cycle. The testbench knows no expected values.
 
 The files in the run folder are plain text, one value per field, decimal:
 

@@ -63,6 +63,57 @@ module tb_dd;
       .o_tm_req       (tm_req)
   );
 
+  // One-branch build on branch 0 of the same stimulus. Its ready only depends on
+  // its own registers, so it must match the two-branch build cycle by cycle.
+  logic    single_busy;
+  logic    single_done;
+  logic    single_ready;
+  logic    [CARRIER_W-6:0] single_sign_addr;
+  tm_req_t single_tm_req;
+
+  vb_dd #(
+      .NUM_BRANCHES(1)
+  ) u_single (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start[0]),
+      .i_mode         (mode),
+      .i_constellation(constellation),
+      .i_rel_min      (rel_min),
+      .i_wr_set       (wr_set[0]),
+      .o_busy         (single_busy),
+      .o_done         (single_done),
+      .i_car_valid    (car_valid),
+      .o_car_ready    (single_ready),
+      .i_car_carrier  (car_carrier),
+      .i_car_kind     (car_kind),
+      .i_car_last     (car_last),
+      .i_car_decision (car_decision),
+      .i_car_rel      (car_rel),
+      .i_car_y        (car_y[0]),
+      .i_car_h        (car_h[0]),
+      .o_sign_addr    (single_sign_addr),
+      .i_sign_word    (sign_word),
+      .i_port_busy    (port_busy[0]),
+      .o_tm_req       (single_tm_req)
+  );
+
+  bit reset_seen = 0;
+
+  always @(posedge i_clk) begin
+    if (reset_seen && i_rst_n) begin
+      if ({single_busy, single_done, single_ready, single_sign_addr, single_tm_req.valid} !==
+          {busy, done[0], car_ready, sign_addr, tm_req[0].valid} ||
+          (tm_req[0].valid && (single_tm_req !== tm_req[0]))) begin
+        $error("tb_dd: one-branch build differs from branch 0 of the two-branch build");
+        errors++;
+      end
+    end
+    if (!i_rst_n) begin
+      reset_seen <= 1;
+    end
+  end
+
   // Reference-sign table, one cycle of read latency as in vb_regs
   logic [31:0] signs[SIGN_WORDS];
 
