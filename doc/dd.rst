@@ -364,9 +364,9 @@ the port is free. ``o_done`` follows one cycle after the last write.
 
 With a carrier offered in every cycle from the cycle after the start, a job
 takes about K plus the guard groups plus ten cycles from ``i_start`` to
-``o_done`` inclusive. ``make test-dd`` prints the count of every job. In a run
-with no gaps and the port busy only for eight cycles in every 400, it measured
-7,178 cycles in 8K and 1,800 in 2K.
+``o_done`` inclusive. ``make test-dd`` prints the count of every job. At seed 1
+its jobs with no gaps and the port busy only for eight cycles in every 400
+took 7,177 cycles in 8K and 1,799 in 2K.
 
 In the system the carriers come at the rate of ``vb_eq``'s first pass
 (about 6,866 cycles in 8K), and the guard groups then add about 350 cycles,
