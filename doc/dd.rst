@@ -7,9 +7,11 @@ Decision-directed pseudo-pilots (vb_dd)
 value, ``H1``, the hard decision and the reliability. ``vb_dd`` turns each
 carrier into an LS value and writes the symbol into the other transform-memory
 set, with zero in every guard bin, ready for the inverse transform of step
-``IFFT_DD``. The method is the decision-directed refinement of "Joint time and
-frequency channel estimation for DVB-T", chapter 3 (decision-directed
-pseudo-pilots).
+``IFFT_DD``. The method is the third step of the one-symbol estimator in
+"Joint time and frequency channel estimation for DVB-T", chapter 4, which
+uses some of the detected data as pseudo-pilots and estimates the channel
+again. Here "some" means the data carriers whose reliability reaches
+``DD_CTRL.REL_MIN``.
 
 The value written for each active carrier is:
 
