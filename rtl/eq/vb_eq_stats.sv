@@ -103,6 +103,8 @@ module vb_eq_stats
   logic signed  [  MER_PROD_W-1:0]               mer_round;
   logic signed  [       LOG_W+1:0]               log_noise_full;
   logic signed  [       SUM_W-1:0]               smooth_offset;
+  logic signed  [       SUM_W-1:0]               smooth_offset_r;
+  logic         [ AVG_SHIFT_W-1:0]               avg_shift_r;
   logic signed  [       SUM_W-1:0]               noise_diff_r    [NUM_BRANCHES];
   logic signed  [       SUM_W-1:0]               noise_step_r    [NUM_BRANCHES];
   logic         [NUM_BRANCHES-1:0][ NOISE_W-1:0] noise_sum_r;
@@ -135,14 +137,19 @@ module vb_eq_stats
     endcase
   end
 
-  // Noise smoothing s += round((meas - s) / 2^AVG_SHIFT), floored at one, over four steps
+  // Noise smoothing s += round((meas - s) / 2^AVG_SHIFT), floored at one, over four steps.
+  // The shift is sampled with the difference, so the port path ends in a register.
   always_ff @(posedge i_clk) begin
+    if ((state_r == STATS_FINAL) && (step_r == FINAL_DIFF)) begin
+      avg_shift_r     <= i_avg_shift;
+      smooth_offset_r <= smooth_offset;
+    end
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
       if ((state_r == STATS_FINAL) && (step_r == FINAL_DIFF)) begin
         noise_diff_r[branch] <= $signed({1'b0, i_noise[branch]}) - $signed({1'b0, noise_r[branch]});
       end
       if ((state_r == STATS_FINAL) && (step_r == FINAL_SCALE)) begin
-        noise_step_r[branch] <= (noise_diff_r[branch] + smooth_offset) >>> i_avg_shift;
+        noise_step_r[branch] <= (noise_diff_r[branch] + smooth_offset_r) >>> avg_shift_r;
       end
       if ((state_r == STATS_FINAL) && (step_r == FINAL_SMOOTH)) begin
         noise_sum_r[branch] <= noise_valid_r ?
