@@ -167,6 +167,9 @@ rotated by e^(+j2πkτc/N) before the filter and outputs by e^(-j2πkτc/N) afte
 it. For example, in 8K with τc = 1,024, an echo at 2,000 samples reaches the
 filter at 976, well inside the ±1,365 samples that the third-carrier grid
 passes.
+Without a tap list, τc is the main path's position in the window, which
+window placement holds at ``WIN_CTRL.BACKOFF``. With one, it is the middle of
+the committed taps' span.
 
 Cubic interpolation attenuates a path far from τc: in 8K at 1,024 samples
 from the centre, the two carriers between grid points keep an in-phase gain of

@@ -420,10 +420,10 @@ point described under `Mode changes`_.
    * - 0x00BC
      - ``TAU_C``
      - RO
-     - 0x0000_0030
-     - 13:0 interpolation centre delay, signed samples. It is
-       ``WIN_CTRL.BACKOFF`` plus half the guard length of the active mode and
-       guard, so it reads 48 after reset (2K, 1/32).
+     - 0x0000_0010
+     - 13:0 interpolation centre delay, signed samples after the window
+       start. It is ``WIN_CTRL.BACKOFF``, where window placement holds the
+       main path, so it reads 16 after reset.
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW

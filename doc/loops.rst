@@ -240,10 +240,16 @@ descriptor.
 Until the tap estimator exists, placement follows the guard correlator only.
 Placement from the tap list with ``WIN_CTRL.MARGIN`` is not built.
 
-The interpolation centre is ``o_tau_c = BACKOFF + G / 2`` samples after the
-window start. The main path arrives ``BACKOFF`` samples into the window and
-echoes within the guard interval arrive up to ``G`` later, so this is the
-middle of the expected channel span.
+The interpolation centre ``o_tau_c`` is the delay, in samples after the
+window start, around which frequency interpolation works. The guard correlator
+locks on the strongest path and placement holds that path ``BACKOFF`` samples
+into the window, so while there is no tap list we set ``o_tau_c = BACKOFF``.
+An echo then reaches the interpolator at its distance from the main path, and
+the third-carrier grid passes ±N/6 around it (±341 samples in 2K, ±1,365 in
+8K). We do not centre on the middle of the guard, because a channel with a
+single path would then sit G/2 away from the centre (256 samples in 2K 1/4),
+where cubic interpolation is poor. Once the tap estimator exists, the centre
+becomes the middle of the span of its committed taps.
 
 Lock
 ----

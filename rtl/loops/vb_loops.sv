@@ -89,8 +89,6 @@ module vb_loops
   localparam logic signed [PRODUCT_W-1:0] SLOPE_HALF = PRODUCT_W'(1 << (SLOPE_SHIFT - 1));
   localparam logic [3:0] SHIFT_8K = 4'(FFT_LOG2_MAX);
   localparam logic [3:0] SHIFT_2K = 4'(FFT_LOG2_2K);
-  localparam logic [13:0] USEFUL_8K = 14'(1 << FFT_LOG2_MAX);
-  localparam logic [13:0] USEFUL_2K = 14'(1 << FFT_LOG2_2K);
   localparam logic [TAG_W-1:0] TAG_ADVANCE_MAX = TAG_W'(127);
 
   typedef enum logic [3:0] {
@@ -202,7 +200,6 @@ module vb_loops
   logic signed [SFO_W-1:0] first_sfo;
   logic signed [PRODUCT_W-1:0] cfo_product_r;
   logic signed [PRODUCT_W-1:0] slope_product_r;
-  logic [13:0] guard_samples;
 
   assign cfo_base_shift = (mode_r == MODE_8K) ? SHIFT_8K : SHIFT_2K;
   assign loops_clear = restart_r || (acq_r == ACQ_COLD);
@@ -256,13 +253,6 @@ module vb_loops
     logic signed [PRODUCT_W-1:0] rounded;
     rounded   = (slope_product_r + SLOPE_HALF) >>> SLOPE_SHIFT;
     first_sfo = SFO_W'(rounded);
-  end
-
-  // Interpolation centre at the back-off plus half the guard interval
-  always_comb begin
-    logic [13:0] useful;
-    useful = (mode_r == MODE_8K) ? USEFUL_8K : USEFUL_2K;
-    guard_samples = useful >> (3'd5 - {1'b0, guard_r});
   end
 
   always_comb begin
@@ -732,7 +722,9 @@ module vb_loops
   assign o_meas_keep = meas_keep_r;
   assign o_meas_desc = meas_desc_r;
   assign o_flush = flush_r;
-  assign o_tau_c = signed'(14'(i_backoff) + (guard_samples >> 1));
+  // Window placement holds the main path at the back-off, so that is the
+  // interpolation centre until a tap list gives the span of the channel
+  assign o_tau_c = signed'(14'(i_backoff));
   assign o_lock = lock_r;
   assign o_mode = mode_r;
   assign o_guard = guard_r;

@@ -700,7 +700,7 @@ module tb_loops;
     end
     if (!mode_valid || mode != det_mode || guard != guard_e'(guard_index))
       $fatal(1, "mode and guard not latched");
-    if (tau_c != 14'(BACKOFF + (period - useful) / 2)) $fatal(1, "interpolation centre %0d", tau_c);
+    if (tau_c != 14'(BACKOFF)) $fatal(1, "interpolation centre %0d", tau_c);
     wait_state(ACQ_ICFO, 2);
     if (integer_offset != 0) begin
       wait_state(ACQ_PHASE, 6);
