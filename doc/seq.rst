@@ -35,6 +35,19 @@ The drop ends the epoch. ``vb_loops`` sees it as a jump in the raw window
 count of the next measured symbol, so ``o_drop`` itself only feeds the
 counter and the interrupt.
 
+``o_fft_mode`` gives the size of every transform job and, because ``vb_fft``
+samples it with ``o_cap_start``, the length of every capture. While a symbol
+is held in a half or a job runs, it is the mode of the symbols in the list
+(taken from the head descriptor when a symbol starts). While no half is owned
+and no job runs, it follows ``i_win_desc.mode`` one cycle later. ``vb_loops``
+keeps that field at the receiver mode, which changes only at a detection, so
+the first window after reset, a stop or a flush is captured at its own length.
+A window granted with another mode than ``o_fft_mode`` is reported by an
+assertion. Note that the mode of the last symbol in the list is not good
+enough here, because it is random after reset and stale after a mode change,
+and a 2K window captured at 8K length spans 3.2 symbol periods and drops the
+three windows that start during it.
+
 Job list
 --------
 
@@ -183,11 +196,13 @@ owner of each step at issue and clears it when the step ends, and
 ``vb_seq_tm_mux`` forwards the owner's request in the same cycle (AND-OR
 select of the owners, so the valid bit of a non-owner never passes). A client
 therefore sees its read data exactly ``TM_RD_LAT`` cycles after its request.
-The response goes to every client of the branch unchanged, so a client must
-ignore responses outside its own jobs. In ``EQ_FIRST`` both ``vb_eq`` and
-``vb_dd`` own the port. They must not request in the same cycle. Two
-assertions catch a request outside the owner's step and two requests in one
-cycle.
+The mux remembers which client made each forwarded read for ``TM_RD_LAT``
+cycles and raises the response valid of that client only, so a client sees
+responses to its own reads and nothing else. Read data goes to every client
+unchanged. Frequency interpolation only writes and gets no response port. In
+``EQ_FIRST`` both ``vb_eq`` and ``vb_dd`` own the port. They must not request
+in the same cycle. Assertions catch a request outside the owner's step, two
+requests in one cycle, and a response without a forwarded read.
 
 Data delay and output order
 ---------------------------
@@ -305,6 +320,9 @@ Ports
    * - ``i_pilot_tm_req[b]`` ... ``i_eq_tm_req[b]``, ``o_fft_tm_req[b]``
      - in, out
      - Client requests of the five clients, request to ``vb_fft``
+   * - ``i_fft_tm_rsp[b]``, ``o_pilot_tm_rsp[b]``, ``o_tapest_tm_rsp[b]``, ``o_dd_tm_rsp[b]``, ``o_eq_tm_rsp[b]``
+     - in, out
+     - Response of ``vb_fft``, and the same response with its valid routed to the reading client
    * - ``o_tm_rd_set[b]``, ``o_tm_wr_set[b]``
      - out
      - Set to read and set to write for the client jobs

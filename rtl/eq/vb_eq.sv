@@ -120,7 +120,6 @@ module vb_eq
   logic           [ HBUF_COUNT_W-1:0]                     hbuf_count;
   logic                                                   hbuf_empty;
   logic           [       HBUF_W-1:0]                     hbuf_push_data;
-  logic                                                   rsp_own;
   logic           [       HBUF_W-1:0]                     hbuf_head;
   logic                                                   fetch;
   logic                                                   hbuf_pop;
@@ -297,9 +296,6 @@ module vb_eq
     end
   end
 
-  // The response port is shared with the other clients of the branch, and
-  // only responses to our own requests in flight are taken
-  assign rsp_own = i_tm_rsp[0].valid && (outstanding_r != '0);
 
   always_comb begin
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
@@ -313,7 +309,7 @@ module vb_eq
   ) u_hbuf (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rsp_own),
+      .i_push (i_tm_rsp[0].valid),
       .i_data (hbuf_push_data),
       .i_pop  (hbuf_pop),
       .o_data (hbuf_head),
@@ -464,7 +460,7 @@ module vb_eq
       done_r        <= done_nxt;
       group_r       <= group_nxt;
       groups_left_r <= groups_left_nxt;
-      outstanding_r <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(rsp_own);
+      outstanding_r <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(i_tm_rsp[0].valid);
       in_flight_r   <= in_flight_nxt;
       enter_r       <= enter;
       if (map_start) begin
@@ -551,7 +547,7 @@ module vb_eq
 
   ap_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy && i_tm_rsp[0].valid |-> (outstanding_r != '0))
+    i_tm_rsp[0].valid |-> (outstanding_r != '0))
   else $error("vb_eq: transform-memory response without a request");
 
   ap_rsp_together :

@@ -553,10 +553,8 @@ module vb_pilot
   assert property ((i_start_meas || i_start_ext) |-> !o_busy && !(i_start_meas && i_start_ext))
   else $error("vb_pilot: job started while busy or both jobs started");
 
-  // The response port is shared with the other clients of the branch, so
-  // responses are checked only while a job of ours runs
   ap_response_expected :
-  assert property (o_busy |-> i_tm_rsp.valid == (valid_r[RSP_STAGE] && tag_r[RSP_STAGE].fresh))
+  assert property (i_tm_rsp.valid == (valid_r[RSP_STAGE] && tag_r[RSP_STAGE].fresh))
   else $error("vb_pilot: transform-memory response out of step");
 
   ap_measure_contiguous :

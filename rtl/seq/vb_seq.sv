@@ -76,6 +76,11 @@ module vb_seq
     input  tm_req_t [NUM_BRANCHES-1:0] i_dd_tm_req,
     input  tm_req_t [NUM_BRANCHES-1:0] i_eq_tm_req,
     output tm_req_t [NUM_BRANCHES-1:0] o_fft_tm_req,
+    input  tm_rsp_t [NUM_BRANCHES-1:0] i_fft_tm_rsp,
+    output tm_rsp_t [NUM_BRANCHES-1:0] o_pilot_tm_rsp,
+    output tm_rsp_t [NUM_BRANCHES-1:0] o_tapest_tm_rsp,
+    output tm_rsp_t [NUM_BRANCHES-1:0] o_dd_tm_rsp,
+    output tm_rsp_t [NUM_BRANCHES-1:0] o_eq_tm_rsp,
     output logic    [NUM_BRANCHES-1:0] o_tm_rd_set,
     output logic    [NUM_BRANCHES-1:0] o_tm_wr_set,
 
@@ -193,6 +198,7 @@ module vb_seq
   sym_desc_t head_desc_slot;
   logic out_symbol_r, out_symbol_nxt;
   logic signed [TAU_W-1:0] tau_c_r, tau_c_nxt;
+  fft_mode_e fft_mode_r, fft_mode_nxt;
 
   // Shadow copies
   est_mode_e est_mode_r, est_mode_nxt;
@@ -356,6 +362,7 @@ module vb_seq
     count_nxt = count_r;
     out_symbol_nxt = 1'b0;
     tau_c_nxt = tau_c_r;
+    fft_mode_nxt = fft_mode_r;
 
     est_mode_nxt = est_mode_r;
     dd_enable_nxt = dd_enable_r;
@@ -539,12 +546,21 @@ module vb_seq
       end
     end
 
+    // The capture takes its length from the transform mode in the grant
+    // cycle, so with no symbol held or running the mode follows the windows.
+    // Otherwise a first window after a mode change or a reset would be
+    // captured at the old length and the windows during it dropped.
+    if ((step_r == STEP_IDLE) && drained && (half_owned == '0)) begin
+      fft_mode_nxt = i_win_desc.mode;
+    end
+
     // A new symbol enters the list
     if (start_symbol) begin
       step_nxt = STEP_FFT_FIRST;
       issue_nxt = 1'b1;
       cur_half_nxt = head_half;
       cur_desc_nxt = head_desc;
+      fft_mode_nxt = head_desc.mode;
     end
 
     // Discard at once unless a symbol is on the output. Units already started
@@ -637,6 +653,7 @@ module vb_seq
       count_r <= '0;
       out_symbol_r <= 1'b0;
       tau_c_r <= '0;
+      fft_mode_r <= MODE_2K;
       est_mode_r <= EST_2D;
       dd_enable_r <= 1'b0;
       constellation_r <= CONST_QPSK;
@@ -693,6 +710,7 @@ module vb_seq
       count_r <= count_nxt;
       out_symbol_r <= out_symbol_nxt;
       tau_c_r <= tau_c_nxt;
+      fft_mode_r <= fft_mode_nxt;
       est_mode_r <= est_mode_nxt;
       dd_enable_r <= dd_enable_nxt;
       constellation_r <= constellation_nxt;
@@ -746,6 +764,10 @@ module vb_seq
   // Transform-memory mux per branch
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch
     tm_req_t [NUM_CLIENTS-1:0] client_req;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Frequency interpolation only writes, so its response is never used
+    tm_rsp_t [NUM_CLIENTS-1:0] client_rsp;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
       client_req[CLIENT_PILOT] = i_pilot_tm_req[b];
@@ -762,8 +784,15 @@ module vb_seq
         .i_rst_n     (i_rst_n),
         .i_owner     (owner_r),
         .i_client_req(client_req),
-        .o_tm_req    (o_fft_tm_req[b])
+        .o_tm_req    (o_fft_tm_req[b]),
+        .i_tm_rsp    (i_fft_tm_rsp[b]),
+        .o_client_rsp(client_rsp)
     );
+
+    assign o_pilot_tm_rsp[b]  = client_rsp[CLIENT_PILOT];
+    assign o_tapest_tm_rsp[b] = client_rsp[CLIENT_TAPEST];
+    assign o_dd_tm_rsp[b]     = client_rsp[CLIENT_DD];
+    assign o_eq_tm_rsp[b]     = client_rsp[CLIENT_EQ];
   end
 
   // Outputs
@@ -773,7 +802,7 @@ module vb_seq
   assign o_fint_tau_c = tau_c_r;
   assign o_fft_start = fft_start_r;
   assign o_fft_inverse = fft_inverse_r;
-  assign o_fft_mode = cur_desc_r.mode;
+  assign o_fft_mode = fft_mode_r;
   assign o_fft_src_sample = fft_src_sample_r;
   assign o_fft_src_half = cur_half_r;
   assign o_fft_src_set = data_set_r;
@@ -832,6 +861,10 @@ module vb_seq
                    (step_r != STEP_IDLE) |-> half_owned[cur_half_r] ||
                    (step_r == STEP_EXT_DATA))
   else $error("vb_seq: symbol in the job list without its half");
+
+  ap_capture_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> i_win_desc.mode == fft_mode_r)
+  else $error("vb_seq: window of another mode granted while symbols of the old mode are held");
 
   ap_delay_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -186,6 +186,8 @@ module vb_top
   logic [31:0] lse_thresh;
   logic [11:0] dd_ctrl;
   vb_seq_pkg::tap_op_e tapest_op;
+  tm_rsp_t [NUM_BRANCHES-1:0] tapest_tm_rsp;
+  tm_rsp_t [NUM_BRANCHES-1:0] dd_tm_rsp;
   logic [23:0] occ_peak;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cap_start;
@@ -214,6 +216,8 @@ module vb_top
   tm_req_t [NUM_BRANCHES-1:0] eq_tm_req;
   tm_req_t [NUM_BRANCHES-1:0] fft_tm_req;
   tm_rsp_t [NUM_BRANCHES-1:0] fft_tm_rsp;
+  tm_rsp_t [NUM_BRANCHES-1:0] pilot_tm_rsp;
+  tm_rsp_t [NUM_BRANCHES-1:0] eq_tm_rsp;
   logic [NUM_BRANCHES-1:0] tm_rd_set;
   logic [NUM_BRANCHES-1:0] tm_wr_set;
   logic [NUM_BRANCHES-1:0] pilot_meas_start;
@@ -514,6 +518,11 @@ module vb_top
       .i_dd_tm_req        (dd_tm_req),
       .i_eq_tm_req        (eq_tm_req),
       .o_fft_tm_req       (fft_tm_req),
+      .i_fft_tm_rsp       (fft_tm_rsp),
+      .o_pilot_tm_rsp     (pilot_tm_rsp),
+      .o_tapest_tm_rsp    (tapest_tm_rsp),
+      .o_dd_tm_rsp        (dd_tm_rsp),
+      .o_eq_tm_rsp        (eq_tm_rsp),
       .o_tm_rd_set        (tm_rd_set),
       .o_tm_wr_set        (tm_wr_set),
       .o_pilot_meas_start (pilot_meas_start),
@@ -661,7 +670,7 @@ module vb_top
         .o_sign_addr     (sign_addr[branch]),
         .i_sign_word     (sign_word[branch]),
         .o_tm_req        (pilot_tm_req[branch]),
-        .i_tm_rsp        (fft_tm_rsp[branch]),
+        .i_tm_rsp        (pilot_tm_rsp[branch]),
         .o_phase_energy  (pilot_energy),
         .o_phase_best    (phase_best),
         .o_phase_mismatch(phase_mismatch),
@@ -763,7 +772,7 @@ module vb_top
       .i_tps_table    (tps_table),
       .i_tps_count    (cfg_tps_count),
       .o_tm_req       (eq_tm_req),
-      .i_tm_rsp       (fft_tm_rsp),
+      .i_tm_rsp       (eq_tm_rsp),
       .i_rd_valid     (tint_rd_valid),
       .o_rd_ready     (eq_rd_ready),
       .i_rd_data      (tint_rd_data),

@@ -109,6 +109,11 @@ module tb_seq;
   tm_req_t [NB-1:0] dd_req;
   tm_req_t [NB-1:0] eq_req;
   tm_req_t [NB-1:0] fft_req;
+  tm_rsp_t [NB-1:0] fft_rsp;
+  tm_rsp_t [NB-1:0] pilot_rsp;
+  tm_rsp_t [NB-1:0] tapest_rsp;
+  tm_rsp_t [NB-1:0] dd_rsp;
+  tm_rsp_t [NB-1:0] eq_rsp;
   logic [NB-1:0] tm_rd_set;
   logic [NB-1:0] tm_wr_set;
   logic [NB-1:0] meas_start;
@@ -198,6 +203,11 @@ module tb_seq;
       .i_dd_tm_req        (dd_req),
       .i_eq_tm_req        (eq_req),
       .o_fft_tm_req       (fft_req),
+      .i_fft_tm_rsp       (fft_rsp),
+      .o_pilot_tm_rsp     (pilot_rsp),
+      .o_tapest_tm_rsp    (tapest_rsp),
+      .o_dd_tm_rsp        (dd_rsp),
+      .o_eq_tm_rsp        (eq_rsp),
       .o_tm_rd_set        (tm_rd_set),
       .o_tm_wr_set        (tm_wr_set),
       .o_pilot_meas_start (meas_start),
@@ -293,6 +303,7 @@ module tb_seq;
   unit_model eq_unit;
 
   // Test controls
+  fft_mode_e receiver_mode;
   bit signal_on;
   bit windows_paused;
   int window_gap_min;
@@ -325,6 +336,7 @@ module tb_seq;
   int stop_job_checks;
   int resets_mid;
   int flushes;
+  int mode_checks;
 
   // Independent model of halves, order, data delay and job list
   bit ref_owned[2];
@@ -570,8 +582,10 @@ module tb_seq;
   // Window source standing in for the loops
   int window_wait;
 
+  // The descriptor always carries the receiver mode, as the loops hold it
   always_ff @(posedge clk) begin
     win_start <= 1'b0;
+    win_desc.mode <= receiver_mode;
     if (!rst_n) begin
       window_wait <= 20;
     end else if (signal_on && !windows_paused) begin
@@ -579,7 +593,7 @@ module tb_seq;
         win_start <= 1'b1;
         win_desc <= '0;
         win_desc.tag <= TAG_W'(raw_tag);
-        win_desc.mode <= MODE_8K;
+        win_desc.mode <= receiver_mode;
         win_desc.pilot_phase <= 2'(raw_tag);
         raw_tag <= raw_tag + 1;
         windows <= windows + 1;
@@ -590,7 +604,8 @@ module tb_seq;
     end
   end
 
-  // Capture of every branch, stalled while the signal is absent
+  // Capture of every branch, stalled while the signal is absent. Like the
+  // sample buffer, it takes its length from the transform mode at the start.
   int cap_left[NB];
 
   always_ff @(posedge clk) begin
@@ -599,7 +614,8 @@ module tb_seq;
       if (!rst_n || cap_abort) begin
         cap_left[b] <= 0;
       end else if (cap_start) begin
-        cap_left[b] <= CAP_CYCLES + b * $urandom_range(6, 0);
+        cap_left[b] <= ((fft_mode == MODE_8K) ? CAP_CYCLES : CAP_CYCLES / 4) +
+            b * $urandom_range(6, 0);
       end else if (cap_left[b] > 0 && signal_on) begin
         if (cap_left[b] == 1) cap_done[b] <= 1'b1;
         cap_left[b] <= cap_left[b] - 1;
@@ -677,6 +693,38 @@ module tb_seq;
     end
   end
 
+  // Transform memory answering every forwarded read after TM_RD_LAT cycles,
+  // with the reads of each client remembered for the response check
+  logic [TM_RD_LAT-1:0][NB-1:0] mem_read_r;
+  logic [TM_RD_LAT-1:0][NB-1:0][3:0] client_read_r;
+  int responses_checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_read_r <= '0;
+      client_read_r <= '0;
+    end else begin
+      mem_read_r <= {mem_read_r[TM_RD_LAT-2:0], NB'(0)};
+      client_read_r <= {client_read_r[TM_RD_LAT-2:0], (NB * 4)'(0)};
+      for (int b = 0; b < NB; b++) begin
+        mem_read_r[0][b] <= fft_req[b].valid && !fft_req[b].write;
+        client_read_r[0][b] <= {
+          eq_req[b].valid && !eq_req[b].write,
+          dd_req[b].valid && !dd_req[b].write,
+          tapest_req[b].valid && !tapest_req[b].write,
+          pilot_req[b].valid && !pilot_req[b].write
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      fft_rsp[b].valid = mem_read_r[TM_RD_LAT-1][b];
+      fft_rsp[b].rdata = {4{CPLX18_W'(cycle * 7 + b)}};
+    end
+  end
+
   // Loops model acknowledging each measurement with the final descriptor
   always_ff @(posedge clk) begin
     meas_ack <= 1'b0;
@@ -732,6 +780,21 @@ module tb_seq;
         end
       end
 
+      // Each response goes to the client that asked for it, and only there
+      for (int b = 0; b < NB; b++) begin
+        logic [3:0] got;
+        got = {eq_rsp[b].valid, dd_rsp[b].valid, tapest_rsp[b].valid, pilot_rsp[b].valid};
+        if (got !== client_read_r[TM_RD_LAT-1][b]) begin
+          $fatal(1, "branch %0d responses %b, expected %b (eq, dd, tapest, pilot) at cycle %0d", b,
+                 got, client_read_r[TM_RD_LAT-1][b], cycle);
+        end
+        if (got != '0 && (pilot_rsp[b].rdata !== fft_rsp[b].rdata ||
+                          eq_rsp[b].rdata !== fft_rsp[b].rdata)) begin
+          $fatal(1, "branch %0d response data changed on its way at cycle %0d", b, cycle);
+        end
+        responses_checked += $countones(got);
+      end
+
       // Occupancy of the symbol that ended last cycle
       if (ref_occ_check) begin
         if (int'(occ_last) != ref_occ_expect) begin
@@ -766,6 +829,11 @@ module tb_seq;
           if (!cap_start || cap_half != 1'(want_half)) begin
             $fatal(1, "window %0d not granted half %0d", win_desc.tag, want_half);
           end
+          if (fft_mode != win_desc.mode) begin
+            $fatal(1, "window %0d of mode %0d captured with transform mode %0d", win_desc.tag,
+                   win_desc.mode, fft_mode);
+          end
+          mode_checks++;
           ref_owned[want_half] = 1;
           ref_capturing = 1;
           ref_cap_half = 1'(want_half);
@@ -903,6 +971,10 @@ module tb_seq;
         if (kind != want || mask != want_mask) begin
           $fatal(1, "step %s mask %b, expected %s mask %b (position %s)", kind.name(), mask,
                  want.name(), want_mask, ref_pos.name());
+        end
+        if ((kind == K_FFT_SAMPLE || kind == K_IFFT || kind == K_FFT_SET) &&
+            fft_mode != ref_cur_desc.mode) begin
+          $fatal(1, "transform of mode %0d for a symbol of mode %0d", fft_mode, ref_cur_desc.mode);
         end
         if (kind == K_FFT_SAMPLE && fft_src_half != 1'(ref_cur_half)) begin
           $fatal(1, "transform reads half %0d, expected %0d", fft_src_half, ref_cur_half);
@@ -1052,6 +1124,9 @@ module tb_seq;
     end
     eq_unit = new("eq", 3, 30);
 
+    receiver_mode = MODE_8K;
+    mode_checks = 0;
+    responses_checked = 0;
     signal_on = 1;
     windows_paused = 0;
     window_gap_min = 350;
@@ -1179,6 +1254,22 @@ module tb_seq;
     do_start();
     wait_outputs(20);
 
+    // Mode change while stopped. The first window of the new mode must be
+    // captured at its own length, or the windows during it are dropped.
+    $display("[%0d] %s", cycle, "mode change");
+    do_stop(5000);
+    receiver_mode  = MODE_2K;
+    window_gap_min = 90;
+    window_gap_max = 170;
+    do_start();
+    wait_outputs(20);
+    do_stop(5000);
+    receiver_mode  = MODE_8K;
+    window_gap_min = 350;
+    window_gap_max = 650;
+    do_start();
+    wait_outputs(20);
+
     // Reset in the middle of a symbol
     $display("[%0d] %s", cycle, "reset");
     while (!(tap_unit[0].busy || fft_unit[0].busy)) @(posedge clk);
@@ -1208,7 +1299,10 @@ module tb_seq;
     $display(
         "seq: stops %0d with output, %0d without signal, %0d in a job; %0d flushes, %0d resets",
         stop_present_checks, stop_absent_checks, stop_job_checks, flushes, resets_mid);
-    if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100) begin
+    $display("seq: %0d capture modes checked, %0d client responses routed", mode_checks,
+             responses_checked);
+    if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100 ||
+        responses_checked < 1000) begin
       $fatal(1, "test did not reach its coverage goals");
     end
     $display("TEST PASSED");
