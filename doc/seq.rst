@@ -8,10 +8,28 @@ keeps the order of the three-slot data delay, copies the shadowed estimation
 registers, measures occupancy and carries out enable, stop and lock-loss
 flush. It does no arithmetic on samples or carriers.
 
-The unit is built from ``vb_seq`` (step engine, data delay, shadows, stop),
-``vb_seq_halves`` (grants, drops and capture order) and one ``vb_seq_tm_mux``
-per branch. Step names, tap-estimator operations and the client indices are in
-``vb_seq_pkg``.
+The unit is built from these modules. Step names, tap-estimator operations
+and the client indices are in ``vb_seq_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``vb_seq``
+     - Step engine, start pulses and job parameters, enable, stop and flush
+   * - ``vb_seq_jobs``
+     - Jobs of the current step that are not done yet, and draining
+   * - ``vb_seq_halves``
+     - Grants, drops and capture order of the sample-buffer halves
+   * - ``vb_seq_delay``
+     - Slot ring of the data delay and the output descriptor
+   * - ``vb_seq_shadow``
+     - Copies of the shadowed fields and of the interpolation centre
+   * - ``vb_seq_occ``
+     - Occupancy
+   * - ``vb_seq_tm_mux``
+     - Client port of one branch's transform memory
 
 Windows and halves
 ------------------
@@ -384,15 +402,20 @@ the run. An independent model in the testbench, written from this document,
 predicts every grant, drop, ignored window, released half, step, mask,
 transform source set, data slot, output descriptor, shadow copy and occupancy
 value, and the testbench compares the requests at each ``vb_fft`` port with
-the owner's request of the same cycle. The run covers about 400 output
-symbols and 20 to 35 drops, a flush in mid-symbol, a flush during a
-3,000-cycle tap job with windows arriving while it drains, a stop with a symbol
-on the output, a stop with the signal gone and a window open (stopped within
-four cycles, one capture abort), a stop during a 2,000-cycle tap job (stopped
-within four cycles, no step started until it drains), a reset in mid-symbol,
-and ``i_enable`` set in the first cycle after reset. It runs in about one
-second after a build of about 20 seconds. CI uses seed 1, and seeds 2 to 13
-were also run and pass.
+the owner's request of the same cycle. A memory model answers every forwarded
+read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
+its own read of ``TM_RD_LAT`` cycles before. The capture model takes its
+length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
+grant must carry the window's mode and every transform the mode of its symbol.
+The run covers about 440 output symbols and 20 to 60 drops, a flush in
+mid-symbol, a flush during a 3,000-cycle tap job with windows arriving while
+it drains, a stop with a symbol on the output, a stop with the signal gone and
+a window open (stopped within four cycles, one capture abort), a stop during a
+2,000-cycle tap job (stopped within four cycles, no step started until it
+drains), a stop and restart with 2K windows and back to 8K, a reset in
+mid-symbol, and ``i_enable`` set in the first cycle after reset. It runs in
+a few seconds after a build of about a minute. CI uses seed 1, and seeds 2 to
+13 were also run and pass.
 
 Fourteen one-line faults were put into a copy of the RTL by hand. Twelve made
 the test fail (grant half, step order, writer mask, shadow condition, capture

@@ -57,6 +57,10 @@ rtl/loops/vb_loops.sv
 rtl/seq/vb_seq_pkg.sv
 rtl/seq/vb_seq_tm_mux.sv
 rtl/seq/vb_seq_halves.sv
+rtl/seq/vb_seq_delay.sv
+rtl/seq/vb_seq_shadow.sv
+rtl/seq/vb_seq_occ.sv
+rtl/seq/vb_seq_jobs.sv
 rtl/seq/vb_seq.sv
 rtl/regs/vb_regs_pkg.sv
 rtl/regs/vb_regs_tables.sv

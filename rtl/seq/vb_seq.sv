@@ -128,9 +128,6 @@ module vb_seq
 );
 
   localparam logic [NUM_BRANCHES-1:0] ALL_BRANCHES = '1;
-  localparam logic [OCC_W-1:0] OCC_MAX = '1;
-  localparam logic [SLOT_W-1:0] DELAY_FULL = SLOT_W'(DELAY_SLOTS);
-  localparam logic [SLOT_W:0] DELAY_WRAP = (SLOT_W + 1)'(DELAY_SLOTS);
   localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
   localparam logic [TAG_W-1:0] TAG_STEP_MAX = TAG_W'(1 << (TAG_W - 1));
 
@@ -140,16 +137,12 @@ module vb_seq
   logic step_complete;
   seq_step_e step_after;
 
-  logic [NUM_BRANCHES-1:0] pend_fft_r, pend_fft_nxt;
-  logic [NUM_BRANCHES-1:0] pend_meas_r, pend_meas_nxt;
-  logic [NUM_BRANCHES-1:0] pend_ext_r, pend_ext_nxt;
-  logic [NUM_BRANCHES-1:0] pend_tint_r, pend_tint_nxt;
-  logic [NUM_BRANCHES-1:0] pend_write_r, pend_write_nxt;
-  logic [NUM_BRANCHES-1:0] pend_read_r, pend_read_nxt;
-  logic [NUM_BRANCHES-1:0] pend_fint_r, pend_fint_nxt;
-  logic [NUM_BRANCHES-1:0] pend_tap_r, pend_tap_nxt;
-  logic [NUM_BRANCHES-1:0] pend_dd_r, pend_dd_nxt;
-  logic pend_eq_r, pend_eq_nxt;
+  // Jobs of the step, one bit per unit and branch, and the equalizer
+  localparam int JOB_W = 9 * NUM_BRANCHES + 1;
+  logic [JOB_W-1:0] job_start;
+  logic [JOB_W-1:0] job_done;
+  logic jobs_left;
+  logic jobs_drained_next;
   logic pend_ack_r, pend_ack_nxt;
 
   logic [NUM_BRANCHES-1:0] fft_start_r, fft_start_nxt;
@@ -170,7 +163,7 @@ module vb_seq
   logic ext_data_r, ext_data_nxt;
   logic eq_final_r, eq_final_nxt;
   tap_op_e tap_op_r, tap_op_nxt;
-  logic [NUM_CLIENTS-1:0] owner_r, owner_nxt;
+  logic [NUM_CLIENTS-1:0] owner_r, owner_nxt, owner_next;
 
   // Per-branch results of the step list
   logic [NUM_BRANCHES-1:0] taps_grid_r, taps_grid_nxt;
@@ -190,27 +183,21 @@ module vb_seq
   // Current symbol and data delay
   logic cur_half_r, cur_half_nxt;
   sym_desc_t cur_desc_r, cur_desc_nxt;
-  sym_desc_t out_desc_r, out_desc_nxt;
-  sym_desc_t [DELAY_SLOTS-1:0] slot_desc_r, slot_desc_nxt;
-  logic [SLOT_W-1:0] head_r, head_nxt;
-  logic [SLOT_W-1:0] count_r, count_nxt;
-  logic [SLOT_W-1:0] write_slot;
-  sym_desc_t head_desc_slot;
-  logic out_symbol_r, out_symbol_nxt;
-  logic signed [TAU_W-1:0] tau_c_r, tau_c_nxt;
   fft_mode_e fft_mode_r, fft_mode_nxt;
+  logic delay_full;
+  logic delay_push;
+  logic delay_pop;
+  logic out_select;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the frame fields of the head decide the shadow copy
+  sym_desc_t delay_head_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sym_desc_t out_desc;
+  logic out_symbol;
 
-  // Shadow copies
-  est_mode_e est_mode_r, est_mode_nxt;
-  logic dd_enable_r, dd_enable_nxt;
-  constellation_e constellation_r, constellation_nxt;
-  logic [TAP_W-1:0] tap_cap_r, tap_cap_nxt;
-  logic [ITER_W-1:0] iter_cap_r, iter_cap_nxt;
-  logic [SEARCH_WIN_W-1:0] search_win_r, search_win_nxt;
-  logic [31:0] tap_thresh_r, tap_thresh_nxt;
-  logic [31:0] lse_thresh_r, lse_thresh_nxt;
-  logic [DD_CTRL_W-1:0] dd_ctrl_r, dd_ctrl_nxt;
-  logic apply_shadow;
+  // Shadow copies that decide the list
+  logic [TAP_W-1:0] tap_cap;
+  logic dd_enable;
 
   // Enable, stop and flush
   logic run_r, run_nxt;
@@ -221,39 +208,51 @@ module vb_seq
   logic drained;
 
   // Occupancy
-  logic occ_active_r, occ_active_nxt;
-  logic [OCC_W-1:0] occ_count_r, occ_count_nxt;
-  logic [OCC_W-1:0] occ_last_r, occ_last_nxt;
-  logic [OCC_W-1:0] occ_peak_r, occ_peak_nxt;
-
-  // Slot 3 does not exist, so the head read falls back to slot 0 there
-  function automatic sym_desc_t slot_read(input sym_desc_t [DELAY_SLOTS-1:0] slots,
-                                          input logic [SLOT_W-1:0] slot);
-    case (slot)
-      2'd1: return slots[1];
-      2'd2: return slots[2];
-      default: return slots[0];
-    endcase
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
-                                                 input logic [SLOT_W-1:0] offset);
-    logic [SLOT_W:0] sum;
-    sum = {1'b0, slot} + {1'b0, offset};
-    return (sum >= DELAY_WRAP) ? SLOT_W'(sum - DELAY_WRAP) : SLOT_W'(sum);
-  endfunction
+  logic occ_start;
+  logic occ_abandon;
 
   // Step completion
-  always_comb begin
-    logic [NUM_BRANCHES-1:0] left;
-    left = (pend_fft_r & ~i_fft_done) | (pend_meas_r & ~i_pilot_meas_done) |
-        (pend_ext_r & ~i_pilot_ext_done) | (pend_tint_r & ~i_tint_interp_done) |
-        (pend_fint_r & ~i_fint_done) | (pend_tap_r & ~i_tapest_done) | (pend_dd_r & ~i_dd_done) |
-        (pend_write_r & ~i_tint_write_done) | (pend_read_r & ~i_tint_read_done);
-    step_complete = (step_r != STEP_IDLE) && !issue_r && (left == '0) &&
-        !(pend_eq_r && !i_eq_done) && !(pend_ack_r && !i_meas_ack) &&
-        ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES));
-  end
+  assign job_start = {
+    fft_start_nxt,
+    meas_start_nxt,
+    ext_start_nxt,
+    tint_start_nxt,
+    write_start_nxt,
+    read_start_nxt,
+    fint_start_nxt,
+    tap_start_nxt,
+    dd_start_nxt,
+    eq_start_nxt
+  };
+  assign job_done = {
+    i_fft_done,
+    i_pilot_meas_done,
+    i_pilot_ext_done,
+    i_tint_interp_done,
+    i_tint_write_done,
+    i_tint_read_done,
+    i_fint_done,
+    i_tapest_done,
+    i_dd_done,
+    i_eq_done
+  };
+
+  vb_seq_jobs #(
+      .WIDTH(JOB_W)
+  ) u_jobs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (issue_r && !discard_now),
+      .i_start       (job_start),
+      .i_done        (job_done),
+      .o_left        (jobs_left),
+      .o_drained     (drained),
+      .o_drained_next(jobs_drained_next)
+  );
+
+  assign step_complete = (step_r != STEP_IDLE) && !issue_r && !jobs_left &&
+      !(pend_ack_r && !i_meas_ack) &&
+      ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES));
 
   // Next step of the list
   always_comb begin
@@ -262,14 +261,14 @@ module vb_seq
       STEP_FFT_FIRST: step_after = STEP_MEAS;
       STEP_MEAS: step_after = STEP_MEAS_ACK;
       STEP_MEAS_ACK: step_after = i_meas_keep ? STEP_EXT_PILOT : STEP_IDLE;
-      STEP_EXT_PILOT: step_after = (count_r == DELAY_FULL) ? STEP_INTERP : STEP_FFT_SECOND;
-      STEP_INTERP: step_after = (tap_cap_r != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
+      STEP_EXT_PILOT: step_after = delay_full ? STEP_INTERP : STEP_FFT_SECOND;
+      STEP_INTERP: step_after = (tap_cap != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
       STEP_SEARCH_GRID: step_after = STEP_VALUES_GRID;
       STEP_VALUES_GRID: step_after = STEP_WRITE_GRID;
       STEP_WRITE_GRID: step_after = STEP_FFT_H1;
       STEP_FFT_H1: step_after = STEP_REINTERP;
-      STEP_REINTERP: step_after = dd_enable_r ? STEP_EQ_FIRST : STEP_EQ_OUT;
+      STEP_REINTERP: step_after = dd_enable ? STEP_EQ_FIRST : STEP_EQ_OUT;
       STEP_EQ_FIRST: step_after = STEP_IFFT_DD;
       STEP_IFFT_DD: step_after = STEP_SEARCH_DD;
       STEP_SEARCH_DD: step_after = STEP_VALUES_DD;
@@ -292,11 +291,13 @@ module vb_seq
                                           (step_r == STEP_FFT_SECOND));
   assign discard_req = stop_pend_r || flush_pend_r;
   assign discard_now = discard_req && !((step_r == STEP_EQ_OUT) && !issue_r);
-  assign drained = ((pend_fft_r | pend_meas_r | pend_ext_r | pend_tint_r | pend_fint_r | pend_tap_r |
-                     pend_dd_r | pend_write_r | pend_read_r) == '0) && !pend_eq_r;
-  assign write_slot = slot_add(head_r, count_r);
-  assign head_desc_slot = slot_read(slot_desc_r, head_r);
-  assign apply_shadow = !head_desc_slot.frame_sync || (head_desc_slot.sym_in_frame == '0);
+
+  // Data delay and occupancy events at the end of a step
+  assign delay_push = step_complete && (step_r == STEP_EXT_DATA);
+  assign delay_pop = step_complete && (step_r == STEP_EQ_OUT);
+  assign out_select = step_complete && (step_r == STEP_EXT_PILOT) && delay_full;
+  assign occ_start = issue_r && (step_r == STEP_FFT_FIRST);
+  assign occ_abandon = discard_now || (step_complete && (step_r == STEP_MEAS_ACK) && !i_meas_keep);
 
   // Branches that write a new estimate in a writer step
   always_comb begin
@@ -321,16 +322,6 @@ module vb_seq
   always_comb begin
     step_nxt = step_r;
     issue_nxt = 1'b0;
-    pend_fft_nxt = pend_fft_r & ~i_fft_done;
-    pend_meas_nxt = pend_meas_r & ~i_pilot_meas_done;
-    pend_ext_nxt = pend_ext_r & ~i_pilot_ext_done;
-    pend_tint_nxt = pend_tint_r & ~i_tint_interp_done;
-    pend_write_nxt = pend_write_r & ~i_tint_write_done;
-    pend_read_nxt = pend_read_r & ~i_tint_read_done;
-    pend_fint_nxt = pend_fint_r & ~i_fint_done;
-    pend_tap_nxt = pend_tap_r & ~i_tapest_done;
-    pend_dd_nxt = pend_dd_r & ~i_dd_done;
-    pend_eq_nxt = pend_eq_r && !i_eq_done;
     pend_ack_nxt = pend_ack_r && !i_meas_ack;
     fft_start_nxt = '0;
     meas_start_nxt = '0;
@@ -356,42 +347,21 @@ module vb_seq
 
     cur_half_nxt = cur_half_r;
     cur_desc_nxt = cur_desc_r;
-    out_desc_nxt = out_desc_r;
-    slot_desc_nxt = slot_desc_r;
-    head_nxt = head_r;
-    count_nxt = count_r;
-    out_symbol_nxt = 1'b0;
-    tau_c_nxt = tau_c_r;
     fft_mode_nxt = fft_mode_r;
-
-    est_mode_nxt = est_mode_r;
-    dd_enable_nxt = dd_enable_r;
-    constellation_nxt = constellation_r;
-    tap_cap_nxt = tap_cap_r;
-    iter_cap_nxt = iter_cap_r;
-    search_win_nxt = search_win_r;
-    tap_thresh_nxt = tap_thresh_r;
-    lse_thresh_nxt = lse_thresh_r;
-    dd_ctrl_nxt = dd_ctrl_r;
 
     run_nxt = run_r;
     stop_pend_nxt = stop_pend_r || (run_r && !i_enable);
     flush_pend_nxt = flush_pend_r || (run_r && i_flush);
 
-    occ_active_nxt = occ_active_r;
-    occ_count_nxt = (occ_active_r && (occ_count_r != OCC_MAX)) ? occ_count_r + 1'b1 : occ_count_r;
-    occ_last_nxt = occ_last_r;
-    occ_peak_nxt = i_occ_clear ? '0 : occ_peak_r;
-
     // Transform results follow every finished transform
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      if (pend_fft_r[b] && i_fft_done[b]) begin
+      if (i_fft_done[b]) begin
         data_set_nxt[b] = i_fft_result_set[b];
       end
-      if (pend_tap_r[b] && i_tapest_done[b] && (step_r == STEP_SEARCH_GRID)) begin
+      if (i_tapest_done[b] && (step_r == STEP_SEARCH_GRID)) begin
         taps_grid_nxt[b] = (i_tapest_taps[b] != '0);
       end
-      if (pend_tap_r[b] && i_tapest_done[b] && (step_r == STEP_SEARCH_DD)) begin
+      if (i_tapest_done[b] && (step_r == STEP_SEARCH_DD)) begin
         taps_dd_nxt[b] = (i_tapest_taps[b] != '0);
       end
     end
@@ -404,8 +374,6 @@ module vb_seq
           fft_inverse_nxt = 1'b0;
           fft_src_sample_nxt = 1'b1;
           owner_nxt = '0;
-          occ_active_nxt = 1'b1;
-          occ_count_nxt = OCC_W'(1);
         end
         STEP_MEAS: begin
           meas_start_nxt = ALL_BRANCHES;
@@ -488,16 +456,6 @@ module vb_seq
         STEP_IDLE: owner_nxt = '0;
         default:   owner_nxt = '0;
       endcase
-      pend_fft_nxt = fft_start_nxt;
-      pend_meas_nxt = meas_start_nxt;
-      pend_ext_nxt = ext_start_nxt;
-      pend_tint_nxt = tint_start_nxt;
-      pend_write_nxt = write_start_nxt;
-      pend_read_nxt = read_start_nxt;
-      pend_fint_nxt = fint_start_nxt;
-      pend_tap_nxt = tap_start_nxt;
-      pend_dd_nxt = dd_start_nxt;
-      pend_eq_nxt = eq_start_nxt;
     end
 
     // Step completion and the decisions taken there
@@ -506,43 +464,8 @@ module vb_seq
       data_set_nxt = data_set_nxt ^ writer_mask;
       step_nxt = step_after;
       issue_nxt = (step_after != STEP_IDLE);
-      if (step_r == STEP_MEAS_ACK) begin
-        if (i_meas_keep) begin
-          cur_desc_nxt = i_meas_desc;
-        end else begin
-          occ_active_nxt = 1'b0;
-        end
-      end
-      if (step_r == STEP_EXT_PILOT) begin
-        if (count_r == DELAY_FULL) begin
-          out_desc_nxt = head_desc_slot;
-          tau_c_nxt = i_tau_c;
-          if (apply_shadow) begin
-            est_mode_nxt = i_est_mode;
-            dd_enable_nxt = i_dd_enable;
-            constellation_nxt = i_constellation;
-            tap_cap_nxt = i_tap_cap;
-            iter_cap_nxt = i_iter_cap;
-            search_win_nxt = i_search_win;
-            tap_thresh_nxt = i_tap_thresh;
-            lse_thresh_nxt = i_lse_thresh;
-            dd_ctrl_nxt = i_dd_ctrl;
-          end
-        end
-      end
-      if (step_r == STEP_EQ_OUT) begin
-        head_nxt = slot_add(head_r, SLOT_W'(1));
-        count_nxt = count_r - 1'b1;
-        out_symbol_nxt = 1'b1;
-      end
-      if (step_r == STEP_EXT_DATA) begin
-        slot_desc_nxt[write_slot] = cur_desc_r;
-        count_nxt = count_r + 1'b1;
-        occ_active_nxt = 1'b0;
-        occ_last_nxt = occ_count_r;
-        if (i_occ_clear || (occ_count_r > occ_peak_r)) begin
-          occ_peak_nxt = occ_count_r;
-        end
+      if ((step_r == STEP_MEAS_ACK) && i_meas_keep) begin
+        cur_desc_nxt = i_meas_desc;
       end
     end
 
@@ -581,20 +504,8 @@ module vb_seq
       dd_start_nxt = '0;
       eq_start_nxt = 1'b0;
       meas_valid_nxt = 1'b0;
-      pend_fft_nxt = pend_fft_r & ~i_fft_done;
-      pend_meas_nxt = pend_meas_r & ~i_pilot_meas_done;
-      pend_ext_nxt = pend_ext_r & ~i_pilot_ext_done;
-      pend_tint_nxt = pend_tint_r & ~i_tint_interp_done;
-      pend_write_nxt = pend_write_r & ~i_tint_write_done;
-      pend_read_nxt = pend_read_r & ~i_tint_read_done;
-      pend_fint_nxt = pend_fint_r & ~i_fint_done;
-      pend_tap_nxt = pend_tap_r & ~i_tapest_done;
-      pend_dd_nxt = pend_dd_r & ~i_dd_done;
-      pend_eq_nxt = pend_eq_r && !i_eq_done;
       pend_ack_nxt = 1'b0;
       owner_nxt = owner_r;
-      count_nxt = '0;
-      occ_active_nxt = 1'b0;
       flush_pend_nxt = 1'b0;
       if (stop_pend_r) begin
         stop_pend_nxt = 1'b0;
@@ -603,29 +514,15 @@ module vb_seq
     end else if (!run_r && i_enable) begin
       run_nxt = 1'b1;
     end
-
-    // The owner of a discarded step keeps the port until its unit is done
-    if ((step_nxt == STEP_IDLE) && ((pend_fft_nxt | pend_meas_nxt | pend_ext_nxt | pend_tint_nxt |
-                                      pend_fint_nxt | pend_tap_nxt | pend_dd_nxt | pend_write_nxt |
-                                      pend_read_nxt) == '0) && !pend_eq_nxt) begin
-      owner_nxt = '0;
-    end
   end
+
+  // The owner of a discarded step keeps the port until its unit is done
+  assign owner_next = ((step_nxt == STEP_IDLE) && jobs_drained_next) ? '0 : owner_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= STEP_IDLE;
       issue_r <= 1'b0;
-      pend_fft_r <= '0;
-      pend_meas_r <= '0;
-      pend_ext_r <= '0;
-      pend_tint_r <= '0;
-      pend_write_r <= '0;
-      pend_read_r <= '0;
-      pend_fint_r <= '0;
-      pend_tap_r <= '0;
-      pend_dd_r <= '0;
-      pend_eq_r <= 1'b0;
       pend_ack_r <= 1'b0;
       fft_start_r <= '0;
       meas_start_r <= '0;
@@ -649,40 +546,13 @@ module vb_seq
       taps_dd_r <= '0;
       data_set_r <= '0;
       cur_half_r <= 1'b0;
-      head_r <= '0;
-      count_r <= '0;
-      out_symbol_r <= 1'b0;
-      tau_c_r <= '0;
       fft_mode_r <= MODE_2K;
-      est_mode_r <= EST_2D;
-      dd_enable_r <= 1'b0;
-      constellation_r <= CONST_QPSK;
-      tap_cap_r <= '0;
-      iter_cap_r <= '0;
-      search_win_r <= '0;
-      tap_thresh_r <= '0;
-      lse_thresh_r <= '0;
-      dd_ctrl_r <= '0;
       run_r <= 1'b0;
       stop_pend_r <= 1'b0;
       flush_pend_r <= 1'b0;
-      occ_active_r <= 1'b0;
-      occ_count_r <= '0;
-      occ_last_r <= '0;
-      occ_peak_r <= '0;
     end else begin
       step_r <= step_nxt;
       issue_r <= issue_nxt;
-      pend_fft_r <= pend_fft_nxt;
-      pend_meas_r <= pend_meas_nxt;
-      pend_ext_r <= pend_ext_nxt;
-      pend_tint_r <= pend_tint_nxt;
-      pend_write_r <= pend_write_nxt;
-      pend_read_r <= pend_read_nxt;
-      pend_fint_r <= pend_fint_nxt;
-      pend_tap_r <= pend_tap_nxt;
-      pend_dd_r <= pend_dd_nxt;
-      pend_eq_r <= pend_eq_nxt;
       pend_ack_r <= pend_ack_nxt;
       fft_start_r <= fft_start_nxt;
       meas_start_r <= meas_start_nxt;
@@ -701,41 +571,77 @@ module vb_seq
       ext_data_r <= ext_data_nxt;
       eq_final_r <= eq_final_nxt;
       tap_op_r <= tap_op_nxt;
-      owner_r <= owner_nxt;
+      owner_r <= owner_next;
       taps_grid_r <= taps_grid_nxt;
       taps_dd_r <= taps_dd_nxt;
       data_set_r <= data_set_nxt;
       cur_half_r <= cur_half_nxt;
-      head_r <= head_nxt;
-      count_r <= count_nxt;
-      out_symbol_r <= out_symbol_nxt;
-      tau_c_r <= tau_c_nxt;
       fft_mode_r <= fft_mode_nxt;
-      est_mode_r <= est_mode_nxt;
-      dd_enable_r <= dd_enable_nxt;
-      constellation_r <= constellation_nxt;
-      tap_cap_r <= tap_cap_nxt;
-      iter_cap_r <= iter_cap_nxt;
-      search_win_r <= search_win_nxt;
-      tap_thresh_r <= tap_thresh_nxt;
-      lse_thresh_r <= lse_thresh_nxt;
-      dd_ctrl_r <= dd_ctrl_nxt;
       run_r <= run_nxt;
       stop_pend_r <= stop_pend_nxt;
       flush_pend_r <= flush_pend_nxt;
-      occ_active_r <= occ_active_nxt;
-      occ_count_r <= occ_count_nxt;
-      occ_last_r <= occ_last_nxt;
-      occ_peak_r <= occ_peak_nxt;
     end
   end
 
   // Descriptors are payload and are qualified by the control state above
   always_ff @(posedge i_clk) begin
-    cur_desc_r  <= cur_desc_nxt;
-    out_desc_r  <= out_desc_nxt;
-    slot_desc_r <= slot_desc_nxt;
+    cur_desc_r <= cur_desc_nxt;
   end
+
+  vb_seq_delay u_delay (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (discard_now),
+      .i_push      (delay_push),
+      .i_push_desc (cur_desc_r),
+      .i_pop       (delay_pop),
+      .i_select    (out_select),
+      .o_full      (delay_full),
+      .o_wr_slot   (o_tint_wr_slot),
+      .o_rd_slot   (o_tint_rd_slot),
+      .o_head_desc (delay_head_desc),
+      .o_out_desc  (out_desc),
+      .o_out_symbol(out_symbol)
+  );
+
+  vb_seq_shadow u_shadow (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_copy         (out_select),
+      .i_frame_sync   (delay_head_desc.frame_sync),
+      .i_sym_in_frame (delay_head_desc.sym_in_frame),
+      .i_est_mode     (i_est_mode),
+      .i_dd_enable    (i_dd_enable),
+      .i_constellation(i_constellation),
+      .i_tap_cap      (i_tap_cap),
+      .i_iter_cap     (i_iter_cap),
+      .i_search_win   (i_search_win),
+      .i_tap_thresh   (i_tap_thresh),
+      .i_lse_thresh   (i_lse_thresh),
+      .i_dd_ctrl      (i_dd_ctrl),
+      .i_tau_c        (i_tau_c),
+      .o_est_mode     (o_est_mode),
+      .o_dd_enable    (dd_enable),
+      .o_constellation(o_constellation),
+      .o_tap_cap      (tap_cap),
+      .o_iter_cap     (o_iter_cap),
+      .o_search_win   (o_search_win),
+      .o_tap_thresh   (o_tap_thresh),
+      .o_lse_thresh   (o_lse_thresh),
+      .o_dd_ctrl      (o_dd_ctrl),
+      .o_tau_c        (o_fint_tau_c)
+  );
+
+  vb_seq_occ u_occ (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (occ_start),
+      .i_abandon(occ_abandon),
+      .i_end    (delay_push),
+      .i_clear  (i_occ_clear),
+      .o_last   (o_occ_last),
+      .o_peak   (o_occ_peak)
+  );
 
   vb_seq_halves #(
       .NUM_BRANCHES(NUM_BRANCHES)
@@ -799,7 +705,6 @@ module vb_seq
   assign o_stopped = !run_r;
   assign o_meas_valid = meas_valid_r;
   assign o_meas_desc = cur_desc_r;
-  assign o_fint_tau_c = tau_c_r;
   assign o_fft_start = fft_start_r;
   assign o_fft_inverse = fft_inverse_r;
   assign o_fft_mode = fft_mode_r;
@@ -815,8 +720,6 @@ module vb_seq
   assign o_tint_store_start = store_start_r;
   assign o_tint_write_start = write_start_r;
   assign o_tint_read_start = read_start_r;
-  assign o_tint_wr_slot = write_slot;
-  assign o_tint_rd_slot = head_r;
   assign o_fint_start = fint_start_r;
   assign o_tapest_start = tap_start_r;
   assign o_tapest_op = tap_op_r;
@@ -824,19 +727,10 @@ module vb_seq
   assign o_eq_start = eq_start_r;
   assign o_eq_final = eq_final_r;
   assign o_cur_desc = cur_desc_r;
-  assign o_out_desc = out_desc_r;
-  assign o_out_symbol = out_symbol_r;
-  assign o_occ_last = occ_last_r;
-  assign o_occ_peak = occ_peak_r;
-  assign o_est_mode = est_mode_r;
-  assign o_dd_active = dd_enable_r && (tap_cap_r != '0);
-  assign o_constellation = constellation_r;
-  assign o_tap_cap = tap_cap_r;
-  assign o_iter_cap = iter_cap_r;
-  assign o_search_win = search_win_r;
-  assign o_tap_thresh = tap_thresh_r;
-  assign o_lse_thresh = lse_thresh_r;
-  assign o_dd_ctrl = dd_ctrl_r;
+  assign o_out_desc = out_desc;
+  assign o_out_symbol = out_symbol;
+  assign o_dd_active = dd_enable && (tap_cap != '0);
+  assign o_tap_cap = tap_cap;
 
   // Checks
 `ifndef SYNTHESIS
@@ -844,15 +738,15 @@ module vb_seq
   logic last_out_valid_r;
   logic [TAG_W-1:0] out_tag_step;
 
-  assign out_tag_step = out_desc_r.tag - last_out_tag_r;
+  assign out_tag_step = out_desc.tag - last_out_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_out_valid_r <= 1'b0;
       last_out_tag_r   <= '0;
-    end else if (out_symbol_nxt) begin
+    end else if (delay_pop) begin
       last_out_valid_r <= 1'b1;
-      last_out_tag_r   <= out_desc_r.tag;
+      last_out_tag_r   <= out_desc.tag;
     end
   end
 
@@ -866,25 +760,11 @@ module vb_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> i_win_desc.mode == fft_mode_r)
   else $error("vb_seq: window of another mode granted while symbols of the old mode are held");
 
-  ap_delay_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   step_complete && (step_r == STEP_EXT_DATA) |-> count_r < DELAY_FULL)
-  else $error("vb_seq: data delay written while full");
-
   ap_output_tag_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   out_symbol_nxt && last_out_valid_r |->
+                   delay_pop && last_out_valid_r |->
                    out_tag_step inside {[TAG_ONE : TAG_STEP_MAX]})
-  else $error("vb_seq: output tag %0d does not follow %0d", out_desc_r.tag, last_out_tag_r);
-
-  ap_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((i_fft_done & ~pend_fft_r) | (i_pilot_meas_done & ~pend_meas_r) |
-                    (i_pilot_ext_done & ~pend_ext_r) | (i_tint_interp_done & ~pend_tint_r) |
-                    (i_fint_done & ~pend_fint_r) | (i_tapest_done & ~pend_tap_r) |
-                    (i_dd_done & ~pend_dd_r) | (i_tint_write_done & ~pend_write_r) |
-                    (i_tint_read_done & ~pend_read_r)) == '0 && !(i_eq_done && !pend_eq_r))
-  else $error("vb_seq: done from a unit that was not started");
+  else $error("vb_seq: output tag %0d does not follow %0d", out_desc.tag, last_out_tag_r);
 
   // No half can be captured while a discarded job drains, so none can start
   ap_start_drained :
@@ -892,10 +772,7 @@ module vb_seq
   else $error("vb_seq: symbol started while a discarded job drains");
 
   ap_one_step_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   issue_r |-> (pend_fft_r | pend_meas_r | pend_ext_r | pend_tint_r | pend_fint_r |
-                                pend_write_r | pend_read_r |
-                                pend_tap_r | pend_dd_r) == '0 && !pend_eq_r && !pend_ack_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r |-> drained && !pend_ack_r)
   else $error("vb_seq: step issued while the previous one still runs");
 `endif
 
