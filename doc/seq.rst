@@ -57,9 +57,9 @@ counter and the interrupt.
 samples it with ``o_cap_start``, the length of every capture. While a symbol
 is held in a half or a job runs, it is the mode of the symbols in the list
 (taken from the head descriptor when a symbol starts). While no half is owned
-and no job runs, it follows ``i_win_desc.mode`` one cycle later. ``vb_loops``
-keeps that field at the receiver mode, which changes only at a detection, so
-the first window after reset, a stop or a flush is captured at its own length.
+and no job runs, it is ``i_win_desc.mode``. ``vb_loops`` keeps that field at
+the receiver mode, which changes only at a detection, so the first window
+after reset, a stop or a flush is captured at its own length.
 A window granted with another mode than ``o_fft_mode`` is reported by an
 assertion. Note that the mode of the last symbol in the list is not good
 enough here, because it is random after reset and stale after a mode change,
@@ -407,7 +407,7 @@ read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
 its own read of ``TM_RD_LAT`` cycles before. The capture model takes its
 length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
 grant must carry the window's mode and every transform the mode of its symbol.
-The run covers about 440 output symbols and 20 to 60 drops, a flush in
+The run covers about 440 output symbols and 40 to 100 drops, a flush in
 mid-symbol, a flush during a 3,000-cycle tap job with windows arriving while
 it drains, a stop with a symbol on the output, a stop with the signal gone and
 a window open (stopped within four cycles, one capture abort), a stop during a

@@ -184,6 +184,7 @@ module vb_seq
   logic cur_half_r, cur_half_nxt;
   sym_desc_t cur_desc_r, cur_desc_nxt;
   fft_mode_e fft_mode_r, fft_mode_nxt;
+  logic list_empty;
   logic delay_full;
   logic delay_push;
   logic delay_pop;
@@ -291,6 +292,12 @@ module vb_seq
                                           (step_r == STEP_FFT_SECOND));
   assign discard_req = stop_pend_r || flush_pend_r;
   assign discard_now = discard_req && !((step_r == STEP_EQ_OUT) && !issue_r);
+
+  // The capture takes its length from the transform mode in the grant cycle.
+  // With no symbol held or running, the mode is that of the windows, so the
+  // first window after a reset or a mode change is not captured at the
+  // length of the old symbols, which would drop the windows during it.
+  assign list_empty = (step_r == STEP_IDLE) && drained && (half_owned == '0);
 
   // Data delay and occupancy events at the end of a step
   assign delay_push = step_complete && (step_r == STEP_EXT_DATA);
@@ -469,11 +476,7 @@ module vb_seq
       end
     end
 
-    // The capture takes its length from the transform mode in the grant
-    // cycle, so with no symbol held or running the mode follows the windows.
-    // Otherwise a first window after a mode change or a reset would be
-    // captured at the old length and the windows during it dropped.
-    if ((step_r == STEP_IDLE) && drained && (half_owned == '0)) begin
+    if (list_empty) begin
       fft_mode_nxt = i_win_desc.mode;
     end
 
@@ -707,7 +710,7 @@ module vb_seq
   assign o_meas_desc = cur_desc_r;
   assign o_fft_start = fft_start_r;
   assign o_fft_inverse = fft_inverse_r;
-  assign o_fft_mode = fft_mode_r;
+  assign o_fft_mode = list_empty ? i_win_desc.mode : fft_mode_r;
   assign o_fft_src_sample = fft_src_sample_r;
   assign o_fft_src_half = cur_half_r;
   assign o_fft_src_set = data_set_r;
@@ -757,7 +760,7 @@ module vb_seq
   else $error("vb_seq: symbol in the job list without its half");
 
   ap_capture_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> i_win_desc.mode == fft_mode_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> i_win_desc.mode == o_fft_mode)
   else $error("vb_seq: window of another mode granted while symbols of the old mode are held");
 
   ap_output_tag_forward :
