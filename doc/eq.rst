@@ -82,7 +82,9 @@ Ports
 The transform-memory responses may arrive any number of cycles after their
 requests. Requests are limited so that the responses in flight always fit the
 8-entry channel buffer, and full throughput needs a latency under about 24
-cycles. Responses of all branches must arrive in the same cycle.
+cycles. Responses of all branches must arrive in the same cycle, and every
+response valid must answer one of our own requests, which ``vb_seq`` ensures
+by routing each response to the client that read.
 
 Tags on the output stream come from the descriptor. The symbol index in frame
 and the frame counter read zero when the descriptor's frame-sync flag is clear.

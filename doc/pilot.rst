@@ -158,7 +158,8 @@ until the next extraction starts.
    * - ``o_tm_req``, ``i_tm_rsp``
      - out, in
      - Transform-memory client port, reads only. The response must arrive
-       ``TM_RD_LAT`` (3) cycles after the request.
+       ``TM_RD_LAT`` (3) cycles after the request, and no response may come
+       without a request (``vb_seq`` routes each response to its reader).
    * - ``o_phase_energy`` ... ``o_prev_valid``
      - out
      - Measurement results, see below
