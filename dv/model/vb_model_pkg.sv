@@ -14,5 +14,6 @@ package vb_model_pkg;
   `include "vb_model_tint.svh"
   `include "vb_model_fint.svh"
   `include "vb_model_ingress.svh"
+  `include "vb_model_top.svh"
 
 endpackage

@@ -81,6 +81,8 @@ module tb_top;
       .o_irq(if_two.irq)
   );
 
+  vb_probe_binds u_probe_binds ();
+
   // Cycle watchdog
   always @(posedge clk) begin
     if ((run_one && if_one.cycle > watchdog_limit) || (run_two && if_two.cycle > watchdog_limit))

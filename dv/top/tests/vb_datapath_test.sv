@@ -18,6 +18,12 @@ class vb_datapath_test extends vb_test;
   int first_symbol = 48;
   int signal_symbols = 50;
   real echo_db_max = -3.0;
+  int paths = 2;
+  int echo_delay_max = 0;
+  bit zero_ppm = 1'b0;
+  bit echo_fixed = 1'b0;
+  real echo_db = -3.0;
+  real echo_step_degrees = 0.0;
   int snr_centi = 2500;
   int dropped[$];
   int repeated[$];
@@ -38,6 +44,11 @@ class vb_datapath_test extends vb_test;
   int period_samples;
   int ref_scale;
 
+  // Bit-accurate model of the chain and the output symbols compared with it
+  vb_model_pkg::vb_top_model model;
+  int model_compared = 0;
+  int model_differ = 0;
+
   // Truth record and MER of every output symbol
   int out_record[$];
   real out_mer[$];
@@ -51,6 +62,10 @@ class vb_datapath_test extends vb_test;
   int open_carriers = 0;
   logic [31:0] irq_seen = '0;
   logic [31:0] last_status = '0;
+
+  // Windows dropped after lock are an error unless the test holds the output
+  bit drops_allowed = 1'b0;
+  longint drops_at_lock = -1;
 
   // Set by check_outputs when an output symbol without frame sync is followed by one with it
   bit sync_seen = 1'b0;
@@ -83,7 +98,8 @@ class vb_datapath_test extends vb_test;
   // Two paths, offsets within the specification's acquisition range, and a
   // 12-bit ADC whose gain puts a unit carrier at a power of two
   function void build_signal();
-    real echo_db;
+    real drawn_db;
+    real scale;
     tx = new();
     tx.mode = mode;
     tx.guard = guard;
@@ -98,34 +114,84 @@ class vb_datapath_test extends vb_test;
     channel = new();
     channel.fft_size = tx.fft_size;
     channel.max_delay = (tx.guard_length / 4 > 2) ? tx.guard_length / 4 : 2;
-    channel.tap_count = 2;
+    if (echo_delay_max > 0) channel.max_delay = echo_delay_max + 1;
+    channel.tap_count = paths;
     channel.doppler_micro = 0;
     channel.cfo_micro = int'($urandom_range(0, 16_000_000)) - 8_000_000;
     channel.ppm_milli = int'($urandom_range(0, 200_000)) - 100_000;
+    if (zero_ppm) channel.ppm_milli = 0;
     channel.start_micro = $urandom_range(0, 999_999);
     channel.snr_centi = snr_centi;
     channel.noise_on = 1'b1;
     channel.pre_echo = 1'b0;
+    drawn_db = -100.0;
     do begin
       channel.post_randomize();
-      echo_db = 10.0 * $log10((channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2) /
-                              (channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2));
-    end while (echo_db > echo_db_max);
+      if (paths > 1)
+        drawn_db = 10.0 * $log10(
+            (channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2) /
+                                 (channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2)
+        );
+    end while (paths > 1 && !echo_fixed && drawn_db > echo_db_max);
+
+    // A fixed echo keeps its drawn phase and the total power stays one
+    if (paths > 1 && echo_fixed) begin
+      scale = $sqrt(10.0 ** ((echo_db - drawn_db) / 10.0));
+      channel.gain_re[1] *= scale;
+      channel.gain_im[1] *= scale;
+      scale = 1.0 / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2 +
+                          channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
+      foreach (channel.gain_re[t]) begin
+        channel.gain_re[t] *= scale;
+        channel.gain_im[t] *= scale;
+      end
+      drawn_db = echo_db;
+    end
+    if (echo_step_degrees != 0.0) begin
+      channel.step_degrees = new[paths];
+      foreach (channel.step_degrees[t]) channel.step_degrees[t] = 0.0;
+      channel.step_degrees[paths-1] = echo_step_degrees;
+      channel.symbol_period = period_samples;
+    end
     channel.adc_gain = (mode == MODE_8K) ? 32768.0 : 16384.0;
     ref_scale = channel.ref_scale();
 
     source = new(tx, channel);
-    source.dropped = dropped;
+
+    // The second branch has its own paths at the same delays limit
+    for (int b = 1; b < env.branches; b++) begin
+      vb_channel other = new();
+      other.fft_size = tx.fft_size;
+      other.max_delay = channel.max_delay;
+      other.tap_count = paths;
+      other.doppler_micro = 0;
+      other.snr_centi = snr_centi;
+      other.noise_on = 1'b1;
+      other.pre_echo = 1'b0;
+      other.post_randomize();
+      other.adc_gain = channel.adc_gain;
+      source.add_branch(other);
+      $display("signal: branch %0d has its main path at %0d and %0d paths", b, other.delays[0],
+               paths);
+    end
+
+    source.dropped  = dropped;
     source.repeated = repeated;
     source.run(signal_symbols);
-    env.ddc.queued[0].delete();
-    source.append_to(0, env.ddc.queued[0]);
+    for (int b = 0; b < env.branches; b++) begin
+      env.ddc.queued[b].delete();
+      source.append_to(b, env.ddc.queued[b]);
+    end
 
     $display(
         "signal: %s guard 1/%0d, %0d symbols from symbol %0d, echo %.1f dB at %0d samples, carrier offset %.3f carriers, %.1f ppm, SNR %.1f dB, %0d ADC clips, REF_SCALE %0d",
-        mode == MODE_8K ? "8K" : "2K", tx.guard_divisor(), signal_symbols, first_symbol, echo_db,
-        channel.delays[1] - channel.delays[0], channel.cfo, channel.ppm, channel.snr_db,
+        mode == MODE_8K ? "8K" : "2K", tx.guard_divisor(), signal_symbols, first_symbol, drawn_db,
+        channel.delays[paths-1] - channel.delays[0], channel.cfo, channel.ppm, channel.snr_db,
         channel.clip_count, ref_scale);
+    if (echo_step_degrees != 0.0)
+      $display(
+          "signal: the echo turns by %.1f degrees from each symbol to the next", echo_step_degrees
+      );
     foreach (dropped[i]) $display("signal: symbol %0d of the run is lost upstream", dropped[i]);
     foreach (repeated[i]) $display("signal: symbol %0d of the run is sent twice", repeated[i]);
   endfunction
@@ -188,6 +254,8 @@ class vb_datapath_test extends vb_test;
     bit sign[CARRIERS_8K];
     logic [31:0] word;
     logic signed [COEF_W-1:0] coef[4];
+    logic [31:0] coefficient_words[$];
+    vb_model_pkg::vb_tables tables;
 
     read_positions(continual, tps);
 
@@ -205,8 +273,20 @@ class vb_datapath_test extends vb_test;
       lagrange_row(row, coef);
       for (int t = 0; t < 4; t++) begin
         env.write(TBL_COEF_BASE + 16'(4 * (4 * row + t)), 32'(unsigned'(coef[t])));
+        coefficient_words.push_back(32'(unsigned'(coef[t])));
       end
     end
+    for (int word = coefficient_words.size(); word < TBL_COEF_WORDS; word++)
+      coefficient_words.push_back(32'h0);
+
+    // The model reads the same tables as firmware loads
+    tables = new();
+    tables.load_positions("dvbt_positions.txt");
+    tables.build_reference();
+    foreach (sign[k]) begin
+      if (tables.reference[k] != sign[k]) $fatal(1, "model reference sign %0d differs", k);
+    end
+    model = new(env.branches, tables, coefficient_words);
 
     // Row 4 as given in the frequency-interpolation chapter
     lagrange_row(4, coef);
@@ -316,6 +396,7 @@ class vb_datapath_test extends vb_test;
           status[6]
       );
     last_status = status;
+    check_drops();
     env.read(REG_IRQ_STATUS, irq);
     irq_seen |= irq;
     if (irq[IRQ_TPS_READY]) begin
@@ -323,6 +404,24 @@ class vb_datapath_test extends vb_test;
       env.write(REG_IRQ_STATUS, 32'(1 << IRQ_TPS_READY));
     end
     analyse();
+  endtask
+
+  // Stops the run at the first window dropped after lock at a steady input
+  // rate, so the log ends near the cause
+  task check_drops();
+    logic [31:0] count;
+    if (lock_cycle < 0) return;
+    env.read(REG_CNT_DROP, count);
+    if (drops_at_lock < 0) drops_at_lock = longint'(count);
+    if (drops_allowed) begin
+      drops_at_lock = longint'(count);
+      return;
+    end
+    if (longint'(count) != drops_at_lock) begin
+      report_state("drop after lock");
+      $fatal(1, "%0d windows dropped after lock at a steady input rate (cycle %0d)",
+             longint'(count) - drops_at_lock, env.vif.cycle);
+    end
   endtask
 
   task read_tps();
@@ -400,6 +499,20 @@ class vb_datapath_test extends vb_test;
   // symbol of a segment is searched over the whole signal, later ones from the
   // record before on (a record sent twice matches twice).
   function void analyse();
+    string report;
+    if (model != null) begin
+      model.process();
+      while (model_compared < board.items.size() && model.expected.size() > 0) begin
+        if (!model.compare(
+                board.items[model_compared].user, board.items[model_compared].carriers, report
+            )) begin
+          model_differ++;
+          if (model_differ <= 4)
+            $display("MODEL MISMATCH: output tag %0d: %s", tag_of(model_compared), report);
+        end
+        model_compared++;
+      end
+    end
     while (analysed < board.items.size()) begin
       vb_sym_item item = board.items[analysed];
       bit first = analysed == 0 || board.item_segment[analysed-1] != board.item_segment[analysed];
@@ -434,6 +547,36 @@ class vb_datapath_test extends vb_test;
     return int'(board.items[i].tag());
   endfunction
 
+  // Every output symbol bit for bit against the model, and the MER register
+  // against the model's MER of the last symbol
+  task check_model(string what);
+    logic [31:0] value;
+    model.finish();
+    analyse();
+    $display("%s: model %s; %0d of %0d output symbols compared, %0d differ", what, model.summary(),
+             model_compared, board.items.size(), model_differ);
+    if (model_compared != board.items.size() || model.expected.size() != 0)
+      $fatal(
+          1,
+          "%s: %0d output symbols, the model expected %0d",
+          what,
+          board.items.size(),
+          model_compared + model.expected.size()
+      );
+    if (model_differ != 0 || model.errors() != 0)
+      $fatal(1, "%s: the output or a unit job differs from the model", what);
+    env.read(REG_MER, value);
+    if (model.last_mer_tag >= 0 && value != {16'(model.last_mer_tag), 16'(model.last_mer)})
+      $fatal(
+          1,
+          "%s: MER register 0x%08h, model MER %0d for tag %0d",
+          what,
+          value,
+          model.last_mer,
+          model.last_mer_tag
+      );
+  endtask
+
   // Every output symbol at the MER bound, tags stepping exactly as the symbols
   // received, every received symbol out once unless its window was dropped,
   // and frame fields that follow the transmitted frame
@@ -450,6 +593,7 @@ class vb_datapath_test extends vb_test;
     vb_symbol_truth truth;
 
     if (board.items.size() == 0) $fatal(1, "%s: no symbol out", what);
+    check_model(what);
     foreach (board.items[i]) begin
       user = board.items[i].user;
       if (out_record[i] < 0 || out_mer[i] < mer_min_db)

@@ -1,0 +1,611 @@
+// Unit models chained over the jobs that the probes in vb_top report
+
+typedef enum {
+  JOB_RESET,
+  JOB_EQ,
+  JOB_EXTRACT,
+  JOB_STORE,
+  JOB_INTERP,
+  JOB_FINT
+} vb_job_kind_e;
+
+// One job of one unit instance, with what went in and what came out
+class vb_unit_job;
+  vb_job_kind_e kind;
+  string path;
+  longint start_cycle;
+  longint end_cycle;
+  bit closed;
+  bit aborted;
+
+  // Descriptor and job inputs
+  sym_desc_t desc;
+  bit final_pass;
+  int constellation;
+  int avg_shift;
+  bit noise_clear;
+  bit set[MAX_BRANCHES];
+  bit ext_data;
+  int ext_phase;
+  int cpe;
+  int exponent;
+  int ref_scale;
+  est_mode_e est_mode;
+  int tau_c;
+  int pilot_phase;
+  fft_mode_e mode;
+
+  // Streams and memory traffic
+  cplx18_t carriers[MAX_BRANCHES][$];
+  cplx18_t memory[MAX_BRANCHES][int];
+  grid_pilot_t pilots[$];
+  grid_value_t grid[$];
+  bit target_missing;
+
+  // Equalizer results
+  int mer;
+  int mer_tag;
+  bit mer_seen;
+
+  function string describe();
+    return $sformatf(
+        "%s of tag %0d at %s, cycles %0d to %0d",
+        kind.name(),
+        desc.tag,
+        path,
+        start_cycle,
+        end_cycle
+    );
+  endfunction
+endclass
+
+// Jobs of every probed instance in the order they started
+class vb_probes;
+  static vb_unit_job jobs[$];
+  static int late;
+
+  static function vb_unit_job open(vb_job_kind_e kind, string path, longint cycle);
+    vb_unit_job job = new();
+    job.kind = kind;
+    job.path = path;
+    job.start_cycle = cycle;
+    job.closed = (kind == JOB_RESET);
+    jobs.push_back(job);
+    return job;
+  endfunction
+
+  // A job that is not done when its unit starts the next one was abandoned
+  static function void abandon(vb_unit_job job, longint cycle);
+    if (job == null || job.closed) return;
+    job.aborted = 1'b1;
+    close(job, cycle);
+  endfunction
+
+  static function void close(vb_unit_job job, longint cycle);
+    if (job == null || job.closed) return;
+    job.closed = 1'b1;
+    job.end_cycle = cycle;
+  endfunction
+endclass
+
+// Transform-memory reads of one client port, matched to their responses in order
+class vb_read_tracker;
+  static int unmatched;
+  string name;
+  int groups[$];
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  function void request(tm_req_t req);
+    if (req.valid && !req.write) groups.push_back(int'(req.group));
+  endfunction
+
+  // In 2K the upper group bits are ignored
+  function void response(tm_rsp_t rsp, vb_unit_job job, int branch, longint cycle);
+    int group;
+    if (!rsp.valid) return;
+    if (groups.size() == 0) begin
+      unmatched++;
+      if (unmatched <= 4)
+        $display(
+            "MODEL MISMATCH: %s: transform-memory response without a read at cycle %0d", name, cycle
+        );
+      return;
+    end
+    group = groups.pop_front();
+    if (job == null) return;
+    if (job.desc.mode == MODE_2K) group = group % 512;
+    for (int lane = 0; lane < 4; lane++) job.memory[branch][4*group+lane] = rsp.rdata[lane];
+  endfunction
+endclass
+
+// Expected output symbol of the model
+class vb_model_symbol;
+  logic [31:0] user;
+  logic [31:0] data[$];
+  int mer;
+  longint job_cycle;
+endclass
+
+// Extraction, pilot store, time and frequency interpolation and equalizer,
+// each fed the inputs its unit received and checked on what the unit gave.
+// The data carriers that reach the equalizer must be those extracted for the
+// same tag, and the estimate it reads must be the last image frequency
+// interpolation wrote to that set, so the stages are chained bit for bit.
+class vb_top_model;
+  localparam int SHOWN = 4;
+
+  int branches;
+  vb_tables tables;
+  vb_pilot_model pilot;
+  vb_tint_model tint[MAX_BRANCHES];
+  vb_fint_model fint[MAX_BRANCHES];
+  vb_eq_model eq;
+
+  // Branch of each probed instance path
+  int branch_of[string];
+
+  // Data extractions by branch and tag, and the last image per branch and set
+  cplx18_t extracted[MAX_BRANCHES][int][];
+  grid_pilot_t extracted_pilots[MAX_BRANCHES][int][$];
+  int interp_tag[MAX_BRANCHES];
+  cplx18_t image[MAX_BRANCHES][2][];
+  bit image_written[MAX_BRANCHES][2];
+
+  vb_model_symbol expected[$];
+  int last_mer = 0;
+  int last_mer_tag = -1;
+
+  // Jobs and mismatches per stage
+  int checked[vb_job_kind_e];
+  int mismatches[vb_job_kind_e];
+  int delay_checked;
+  int delay_mismatches;
+  int estimate_checked;
+  int estimate_mismatches;
+  int unknown_grid;
+  int invariant_checked;
+  int invariant_violations;
+  int next_job;
+
+  function new(int branches, vb_tables tables, logic [31:0] coefficient_words[$]);
+    this.branches = branches;
+    this.tables = tables;
+    pilot = new(tables);
+    for (int b = 0; b < MAX_BRANCHES; b++) begin
+      tint[b] = new();
+      fint[b] = new();
+      fint[b].load_apb_words(coefficient_words);
+    end
+    eq = new(branches);
+  endfunction
+
+  // Branch from the last index in brackets of the instance path, 0 without one
+  function int branch(string path);
+    int open_at = -1;
+    int close_at = -1;
+    if (branch_of.exists(path)) return branch_of[path];
+    for (int i = path.len() - 1; i >= 0 && open_at < 0; i--) begin
+      if (path[i] == "]" && close_at < 0) close_at = i;
+      if (path[i] == "[" && close_at > 0) open_at = i;
+    end
+    branch_of[path] = 0;
+    if (branches > 1 && open_at >= 0)
+      branch_of[path] = path.substr(open_at + 1, close_at - 1).atoi();
+    $display("model: %s is branch %0d", path, branch_of[path]);
+    return branch_of[path];
+  endfunction
+
+  function void mismatch(vb_job_kind_e kind, string message);
+    mismatches[kind]++;
+    if (mismatches[kind] <= SHOWN) $display("MODEL MISMATCH: %s", message);
+  endfunction
+
+  // Jobs still open at the end of a run never finished
+  function void finish();
+    for (int n = next_job; n < vb_probes::jobs.size(); n++)
+    vb_probes::abandon(vb_probes::jobs[n], vb_probes::jobs[n].start_cycle);
+    process();
+  endfunction
+
+  // Every closed job up to the first one still open, in start order
+  function void process();
+    while (next_job < vb_probes::jobs.size() && vb_probes::jobs[next_job].closed) begin
+      run_job(vb_probes::jobs[next_job]);
+      next_job++;
+    end
+  endfunction
+
+  function void run_job(vb_unit_job job);
+    if (!checked.exists(job.kind)) begin
+      checked[job.kind] = 0;
+      mismatches[job.kind] = 0;
+    end
+    if (job.aborted) begin
+      $display("model: %s abandoned", job.describe());
+      return;
+    end
+    checked[job.kind]++;
+    case (job.kind)
+      JOB_RESET: begin
+        if (job.path.len() > 0) begin
+          tint[branch(job.path)].reset();
+          eq.clear();
+          image_written[branch(job.path)] = '{1'b0, 1'b0};
+        end
+      end
+      JOB_EXTRACT: run_extract(job);
+      JOB_STORE: tint[branch(job.path)].store(job.desc, job.pilots);
+      JOB_INTERP: run_interp(job);
+      JOB_FINT: run_fint(job);
+      JOB_EQ: run_eq(job);
+      default: ;
+    endcase
+  endfunction
+
+  function void run_extract(vb_unit_job job);
+    int b = branch(job.path);
+    cplx18_t spectrum[];
+    cplx18_t data[];
+    grid_pilot_t pilots[$];
+    int sat_count;
+    int size = (job.desc.mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
+    int shown = 0;
+    spectrum = new[size];
+    foreach (spectrum[n]) spectrum[n] = job.memory[0].exists(n) ? job.memory[0][n] : '0;
+    pilot.extract(job.desc.mode, job.ext_phase, job.cpe, job.exponent, job.ref_scale, spectrum,
+                  data, pilots, sat_count);
+    if (job.ext_data) begin
+      extracted[b][int'(job.desc.tag)] = data;
+      if (job.carriers[0].size() != data.size()) begin
+        mismatch(JOB_EXTRACT, $sformatf(
+                 "%s: %0d carriers out, %0d expected",
+                 job.describe(),
+                 job.carriers[0].size(),
+                 data.size()
+                 ));
+        return;
+      end
+      foreach (data[k]) begin
+        if (job.carriers[0][k] !== data[k]) begin
+          mismatch(JOB_EXTRACT, $sformatf(
+                   "%s: carrier %0d is (%0d, %0d), model (%0d, %0d)",
+                   job.describe(),
+                   k,
+                   job.carriers[0][k].re,
+                   job.carriers[0][k].im,
+                   data[k].re,
+                   data[k].im
+                   ));
+          return;
+        end
+      end
+    end else begin
+      extracted_pilots[b][int'(job.desc.tag)] = job.pilots;
+      if (job.pilots.size() != pilots.size()) begin
+        mismatch(
+            JOB_EXTRACT, $sformatf(
+            "%s: %0d pilots out, %0d expected", job.describe(), job.pilots.size(), pilots.size()));
+        return;
+      end
+      foreach (pilots[n]) begin
+        if (job.pilots[n] !== pilots[n]) begin
+          mismatch(JOB_EXTRACT, $sformatf(
+                   "%s: pilot %0d at grid %0d is (%0d, %0d), model grid %0d (%0d, %0d)",
+                   job.describe(),
+                   n,
+                   job.pilots[n].grid,
+                   job.pilots[n].value.re,
+                   job.pilots[n].value.im,
+                   pilots[n].grid,
+                   pilots[n].value.re,
+                   pilots[n].value.im
+                   ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function void run_interp(vb_unit_job job);
+    int b = branch(job.path);
+    grid_value_t values[$];
+    bit known[$];
+    interp_tag[b] = int'(job.desc.tag);
+    tint[b].interpolate(job.desc, job.est_mode, tables.continual, values, known);
+    if (job.target_missing != tint[b].target_missing) begin
+      mismatch(JOB_INTERP, $sformatf(
+               "%s: target missing %0d, model %0d",
+               job.describe(),
+               job.target_missing,
+               tint[b].target_missing
+               ));
+      return;
+    end
+    if (job.grid.size() != values.size()) begin
+      mismatch(
+          JOB_INTERP, $sformatf(
+          "%s: %0d grid values out, %0d expected", job.describe(), job.grid.size(), values.size()));
+      return;
+    end
+    foreach (values[g]) begin
+      if (!known[g]) begin
+        unknown_grid++;
+        continue;
+      end
+      if (job.grid[g] !== values[g]) begin
+        mismatch(JOB_INTERP, $sformatf(
+                 "%s: grid %0d is valid %0d own %0d (%0d, %0d), model valid %0d own %0d (%0d, %0d)",
+                 job.describe(),
+                 g,
+                 job.grid[g].valid,
+                 job.grid[g].own_pilot,
+                 job.grid[g].value.re,
+                 job.grid[g].value.im,
+                 values[g].valid,
+                 values[g].own_pilot,
+                 values[g].value.re,
+                 values[g].value.im
+                 ));
+        return;
+      end
+    end
+  endfunction
+
+  function void run_fint(vb_unit_job job);
+    int b = branch(job.path);
+    int set = int'(job.set[0]);
+    fint[b].interpolate(job.mode, job.est_mode, job.pilot_phase, job.tau_c, job.grid);
+    image[b][set] = fint[b].image;
+    image_written[b][set] = 1'b1;
+    if (job.est_mode == EST_1D) check_invariant(job, b);
+    if (job.memory[0].size() != fint[b].image.size()) begin
+      mismatch(JOB_FINT, $sformatf(
+               "%s: %0d memory written, %0d expected",
+               job.describe(),
+               job.memory[0].size(),
+               fint[b].image.size()
+               ));
+      return;
+    end
+    foreach (fint[b].image[n]) begin
+      if (!job.memory[0].exists(n) || job.memory[0][n] !== fint[b].image[n]) begin
+        mismatch(JOB_FINT, $sformatf(
+                 "%s: position %0d is (%0d, %0d), model (%0d, %0d)",
+                 job.describe(),
+                 n,
+                 job.memory[0][n].re,
+                 job.memory[0][n].im,
+                 fint[b].image[n].re,
+                 fint[b].image[n].im
+                 ));
+        return;
+      end
+    end
+  endfunction
+
+  // In one-dimensional mode the written estimate at every pilot of the symbol
+  // is the pilot's LS value within one LSB. The symbol is the target of the
+  // last interpolation job of the branch, whose grid this job took.
+  function void check_invariant(vb_unit_job job, int b);
+    vb_carrier_map map = new(job.mode, tables.continual, tables.tps);
+    grid_pilot_t pilots[$];
+    cplx18_t written;
+    int position;
+    int tag = interp_tag[b];
+    bit bad = 1'b0;
+    if (!extracted_pilots[b].exists(tag)) return;
+    pilots = extracted_pilots[b][tag];
+    invariant_checked++;
+    foreach (pilots[n]) begin
+      position = map.bin_of(GRID_STEP * int'(pilots[n].grid));
+      written  = job.memory[0].exists(position) ? job.memory[0][position] : '0;
+      if (written.re - pilots[n].value.re > 1 || pilots[n].value.re - written.re > 1 ||
+          written.im - pilots[n].value.im > 1 || pilots[n].value.im - written.im > 1) begin
+        if (!bad && invariant_violations < SHOWN)
+          $display(
+              "INVARIANT: %s: pilot at carrier %0d of tag %0d has LS (%0d, %0d), estimate (%0d, %0d)",
+              job.describe(),
+              GRID_STEP * int'(pilots[n].grid),
+              tag,
+              pilots[n].value.re,
+              pilots[n].value.im,
+              written.re,
+              written.im
+          );
+        bad = 1'b1;
+      end
+    end
+    if (bad) invariant_violations++;
+  endfunction
+
+  function void run_eq(vb_unit_job job);
+    vb_carrier_map map;
+    vb_model_symbol symbol;
+    cplx18_t h[MAX_BRANCHES][];
+    cplx18_t y[MAX_BRANCHES][];
+    int tag = int'(job.desc.tag);
+    int set;
+    int position;
+    bit delay_bad;
+    bit estimate_bad;
+
+    map = new(job.desc.mode, tables.continual, tables.tps);
+    if (job.noise_clear) eq.clear();
+    for (int b = 0; b < branches; b++) begin
+      h[b] = new[map.carrier_count];
+      y[b] = new[map.carrier_count];
+      set  = int'(job.set[b]);
+
+      // Received carriers through the data delay
+      delay_checked++;
+      delay_bad = 1'b0;
+      if (!extracted[b].exists(tag)) begin
+        delay_bad = 1'b1;
+        $display("MODEL MISMATCH: %s: no data extraction of tag %0d on branch %0d", job.describe(),
+                 tag, b);
+      end else if (job.carriers[b].size() != map.carrier_count) begin
+        delay_bad = 1'b1;
+        $display("MODEL MISMATCH: %s: %0d carriers from the data delay on branch %0d",
+                 job.describe(), job.carriers[b].size(), b);
+      end else begin
+        foreach (y[b][k]) begin
+          y[b][k] = job.carriers[b][k];
+          if (y[b][k] !== extracted[b][tag][k] && !delay_bad) begin
+            delay_bad = 1'b1;
+            if (delay_mismatches < SHOWN)
+              $display(
+                  "MODEL MISMATCH: %s: branch %0d carrier %0d from the data delay is (%0d, %0d), extracted (%0d, %0d)",
+                  job.describe(),
+                  b,
+                  k,
+                  y[b][k].re,
+                  y[b][k].im,
+                  extracted[b][tag][k].re,
+                  extracted[b][tag][k].im
+              );
+          end
+        end
+      end
+      if (delay_bad) delay_mismatches++;
+      if (job.carriers[b].size() < map.carrier_count) return;
+
+      // Estimate as frequency interpolation wrote it
+      estimate_checked++;
+      estimate_bad = 1'b0;
+      for (int k = 0; k < map.carrier_count; k++) begin
+        position = map.bin_of(k);
+        h[b][k]  = job.memory[b].exists(position) ? job.memory[b][position] : '0;
+        if (map.kind(k, int'(job.desc.pilot_phase)) != CARRIER_DATA || estimate_bad) continue;
+        if (!image_written[b][set] || h[b][k] !== image[b][set][position]) begin
+          estimate_bad = 1'b1;
+          if (estimate_mismatches < SHOWN)
+            $display(
+                "MODEL MISMATCH: %s: branch %0d position %0d of set %0d reads (%0d, %0d), %s",
+                job.describe(),
+                b,
+                position,
+                set,
+                h[b][k].re,
+                h[b][k].im,
+                image_written[b][set] ? $sformatf(
+                    "written as (%0d, %0d)", image[b][set][position].re, image[b][set][position].im
+                ) : "never written"
+            );
+        end
+      end
+      if (estimate_bad) estimate_mismatches++;
+    end
+
+    eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,
+                h, y);
+    if (!job.final_pass) return;
+    symbol = new();
+    symbol.user = '0;
+    symbol.user[TAG_W-1:0] = job.desc.tag;
+    if (job.desc.frame_sync) begin
+      symbol.user[16] = 1'b1;
+      symbol.user[23:17] = 7'(job.desc.sym_in_frame);
+      symbol.user[31:24] = 8'(job.desc.frame_cnt);
+    end
+    foreach (eq.outputs[c]) symbol.data.push_back(32'(eq.outputs[c]));
+    symbol.mer = eq.mer;
+    last_mer = eq.mer;
+    last_mer_tag = tag;
+    symbol.job_cycle = job.start_cycle;
+    expected.push_back(symbol);
+    if (!job.mer_seen || job.mer != eq.mer || job.mer_tag != tag)
+      mismatch(JOB_EQ, $sformatf(
+               "%s: MER %0d for tag %0d (seen %0d), model %0d",
+               job.describe(),
+               job.mer,
+               job.mer_tag,
+               job.mer_seen,
+               eq.mer
+               ));
+  endfunction
+
+  // Compares one output symbol with the next expected one; returns 0 and
+  // reports the first difference on a mismatch
+  function bit compare(logic [31:0] user, logic [31:0] data[$], ref string report);
+    vb_model_symbol symbol;
+    if (expected.size() == 0) begin
+      report = "no symbol expected";
+      return 1'b0;
+    end
+    symbol = expected.pop_front();
+    if (user !== symbol.user) begin
+      report = $sformatf("tuser 0x%08h, model 0x%08h", user, symbol.user);
+      return 1'b0;
+    end
+    if (data.size() != symbol.data.size()) begin
+      report = $sformatf("%0d carriers, model %0d", data.size(), symbol.data.size());
+      return 1'b0;
+    end
+    foreach (data[c]) begin
+      if (data[c] !== symbol.data[c]) begin
+        report = $sformatf(
+            "data carrier %0d is I %0d Q %0d rel %0d, model I %0d Q %0d rel %0d",
+            c,
+            $signed(
+                data[c][11:0]
+            ),
+            $signed(
+                data[c][23:12]
+            ),
+            data[c][31:24],
+            $signed(
+                symbol.data[c][11:0]
+            ),
+            $signed(
+                symbol.data[c][23:12]
+            ),
+            symbol.data[c][31:24]
+        );
+        return 1'b0;
+      end
+    end
+    report = "";
+    return 1'b1;
+  endfunction
+
+  function string summary();
+    string text = "";
+    vb_job_kind_e kind;
+    foreach (checked[kind])
+    text = {
+      text, $sformatf("%s %0d jobs, %0d mismatched; ", kind.name(), checked[kind], mismatches[kind])
+    };
+    text = {
+      text,
+      $sformatf(
+          "%0d transform-memory responses without a read, %0d pilots stored late; ",
+          vb_read_tracker::unmatched,
+          vb_probes::late
+      )
+    };
+    text = {
+      text,
+      $sformatf(
+          "data delay %0d symbols, %0d mismatched; estimate read %0d symbols, %0d mismatched; %0d grid values not predicted; one-dimensional pilot invariant %0d symbols, %0d violated",
+          delay_checked,
+          delay_mismatches,
+          estimate_checked,
+          estimate_mismatches,
+          unknown_grid,
+          invariant_checked,
+          invariant_violations
+      )
+    };
+    return text;
+  endfunction
+
+  function int errors();
+    int total = delay_mismatches + estimate_mismatches + vb_read_tracker::unmatched + vb_probes::late +
+        invariant_violations;
+    foreach (mismatches[kind]) total += mismatches[kind];
+    return total;
+  endfunction
+endclass

@@ -1,0 +1,354 @@
+// Probes bound into the units of vb_top, reporting each job to the top-level model
+
+module vb_eq_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+#(
+    parameter int NUM_BRANCHES = 1
+) (
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_start,
+    input logic                              i_final,
+    input sym_desc_t                         i_desc,
+    input constellation_e                    i_constellation,
+    input logic           [NUM_BRANCHES-1:0] i_h_set,
+    input logic           [             3:0] i_avg_shift,
+    input logic                              i_noise_clear,
+    input logic                              o_busy,
+    input logic                              o_done,
+    input tm_req_t        [NUM_BRANCHES-1:0] o_tm_req,
+    input tm_rsp_t        [NUM_BRANCHES-1:0] i_tm_rsp,
+    input logic           [NUM_BRANCHES-1:0] i_rd_valid,
+    input logic           [NUM_BRANCHES-1:0] o_rd_ready,
+    input cplx18_t        [NUM_BRANCHES-1:0] i_rd_data,
+    input logic           [            15:0] o_mer,
+    input logic           [       TAG_W-1:0] o_mer_tag,
+    input logic                              o_mer_valid
+);
+  vb_unit_job job;
+  vb_unit_job last;
+  vb_read_tracker reads[NUM_BRANCHES];
+  bit in_reset;
+  bit clear_pending;
+
+  initial for (int b = 0; b < NUM_BRANCHES; b++) reads[b] = new($sformatf("%m"));
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      clear_pending = 1'b0;
+      job = null;
+      last = null;
+      for (int b = 0; b < NUM_BRANCHES; b++) reads[b].groups.delete();
+    end else begin
+      in_reset = 1'b0;
+      if (i_noise_clear && !o_busy) clear_pending = 1'b1;
+      if (i_start) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_EQ, $sformatf("%m"), cycle);
+        job.desc = i_desc;
+        job.final_pass = i_final;
+        job.constellation = int'(i_constellation);
+        job.avg_shift = int'(i_avg_shift);
+        job.noise_clear = clear_pending;
+        for (int b = 0; b < NUM_BRANCHES; b++) job.set[b] = i_h_set[b];
+        clear_pending = 1'b0;
+      end
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        reads[b].request(o_tm_req[b]);
+        reads[b].response(i_tm_rsp[b], job, b, cycle);
+        if (i_rd_valid[b] && o_rd_ready[b] && job != null) job.carriers[b].push_back(i_rd_data[b]);
+      end
+      if (o_mer_valid) begin
+        if (job == null) job = last;
+        if (job != null) begin
+          job.mer = int'(o_mer);
+          job.mer_tag = int'(o_mer_tag);
+          job.mer_seen = 1'b1;
+        end
+        if (job == last) job = null;
+      end
+      if (o_done && job != null) begin
+        job.end_cycle = cycle;
+        last = job;
+        job = null;
+      end
+
+      // The model takes a final pass once its MER is in
+      if (last != null && (last.mer_seen || !last.final_pass || cycle > last.end_cycle + 64))
+        vb_probes::close(last, last.end_cycle);
+    end
+  end
+endmodule
+
+module vb_pilot_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_start_ext,
+    input logic                    o_ext_done,
+    input logic signed [EXP_W-1:0] i_exp,
+    input logic signed [      5:0] i_ref_scale,
+    input sym_desc_t               i_desc,
+    input logic        [      1:0] i_ext_phase,
+    input logic                    i_ext_data,
+    input logic        [     15:0] i_cpe,
+    input tm_req_t                 o_tm_req,
+    input tm_rsp_t                 i_tm_rsp,
+    input logic                    o_pilot_valid,
+    input logic                    i_pilot_ready,
+    input grid_pilot_t             o_pilot,
+    input logic                    o_data_valid,
+    input logic                    i_data_ready,
+    input cplx18_t                 o_data
+);
+  vb_unit_job job;
+  vb_read_tracker reads = new($sformatf("%m"));
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      job = null;
+      reads.groups.delete();
+    end else begin
+      in_reset = 1'b0;
+      if (i_start_ext) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_EXTRACT, $sformatf("%m"), cycle);
+        job.desc = i_desc;
+        job.ext_data = i_ext_data;
+        job.ext_phase = int'(i_ext_phase);
+        job.cpe = int'(i_cpe);
+        job.exponent = int'(i_exp);
+        job.ref_scale = int'(i_ref_scale);
+      end
+      reads.request(o_tm_req);
+      reads.response(i_tm_rsp, job, 0, cycle);
+      if (job != null && o_data_valid && i_data_ready) job.carriers[0].push_back(o_data);
+      if (job != null && o_pilot_valid && i_pilot_ready) job.pilots.push_back(o_pilot);
+      if (o_ext_done && job != null) begin
+        vb_probes::close(job, cycle);
+        job = null;
+      end
+    end
+  end
+endmodule
+
+module vb_tint_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_start_store,
+    input sym_desc_t   i_store_desc,
+    input logic        i_pilot_valid,
+    input logic        o_pilot_ready,
+    input grid_pilot_t i_pilot,
+    input logic        o_store_idle,
+    input logic        i_start_interp,
+    input sym_desc_t   i_target_desc,
+    input est_mode_e   i_est_mode,
+    input logic        o_interp_done,
+    input logic        o_target_missing,
+    input logic        o_grid_valid,
+    input logic        i_grid_ready,
+    input grid_value_t o_grid
+);
+  vb_unit_job store;
+  vb_unit_job interp;
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      store = null;
+      interp = null;
+    end else begin
+      in_reset = 1'b0;
+
+      // A store job ends at the next store or interpolation job. The model
+      // runs it before that job, so a pilot stored later is reported.
+      if (i_start_store || i_start_interp) vb_probes::close(store, cycle);
+      if (i_start_store) begin
+        store = vb_probes::open(JOB_STORE, $sformatf("%m"), cycle);
+        store.desc = i_store_desc;
+      end
+      if (store != null && i_pilot_valid && o_pilot_ready) begin
+        if (store.closed) begin
+          vb_probes::late++;
+          if (vb_probes::late <= 4)
+            $display(
+                "MODEL MISMATCH: %s: pilot stored at cycle %0d after the next job started",
+                store.describe(),
+                cycle
+            );
+        end
+        store.pilots.push_back(i_pilot);
+      end
+
+      if (i_start_interp) begin
+        vb_probes::abandon(interp, cycle);
+        interp = vb_probes::open(JOB_INTERP, $sformatf("%m"), cycle);
+        interp.desc = i_target_desc;
+        interp.est_mode = i_est_mode;
+      end
+      if (interp != null && o_grid_valid && i_grid_ready) interp.grid.push_back(o_grid);
+      if (interp != null && o_interp_done) begin
+        interp.target_missing = o_target_missing;
+        vb_probes::close(interp, cycle);
+        interp = null;
+      end
+    end
+  end
+endmodule
+
+module vb_fint_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_start,
+    input fft_mode_e                      i_mode,
+    input est_mode_e                      i_est_mode,
+    input logic        [             1:0] i_pilot_phase,
+    input logic signed [FFT_LOG2_MAX-1:0] i_tau_c,
+    input logic                           i_tm_set,
+    input logic                           o_done,
+    input logic                           i_grid_valid,
+    input logic                           o_grid_ready,
+    input grid_value_t                    i_grid,
+    input tm_req_t                        o_tm_req
+);
+  vb_unit_job job;
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      job = null;
+    end else begin
+      in_reset = 1'b0;
+      if (i_start) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_FINT, $sformatf("%m"), cycle);
+        job.mode = i_mode;
+        job.est_mode = i_est_mode;
+        job.pilot_phase = int'(i_pilot_phase);
+        job.tau_c = int'(i_tau_c);
+        job.set[0] = i_tm_set;
+      end
+      if (job != null && i_grid_valid && o_grid_ready) job.grid.push_back(i_grid);
+      if (job != null && o_tm_req.valid && o_tm_req.write) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          job.memory[0][4*(job.mode == MODE_8K ? int'(o_tm_req.group) : int'(o_tm_req.group) % 512)+lane]
+              = o_tm_req.wdata[lane];
+        end
+      end
+      if (job != null && o_done) begin
+        vb_probes::close(job, cycle);
+        job = null;
+      end
+    end
+  end
+endmodule
+
+// Probes of every instance, both builds
+module vb_probe_binds;
+  bind vb_eq vb_eq_probe #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_final(i_final),
+      .i_desc(i_desc),
+      .i_constellation(i_constellation),
+      .i_h_set(i_h_set),
+      .i_avg_shift(i_avg_shift),
+      .i_noise_clear(i_noise_clear),
+      .o_busy(o_busy),
+      .o_done(o_done),
+      .o_tm_req(o_tm_req),
+      .i_tm_rsp(i_tm_rsp),
+      .i_rd_valid(i_rd_valid),
+      .o_rd_ready(o_rd_ready),
+      .i_rd_data(i_rd_data),
+      .o_mer(o_mer),
+      .o_mer_tag(o_mer_tag),
+      .o_mer_valid(o_mer_valid)
+  );
+
+  bind vb_pilot vb_pilot_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start_ext(i_start_ext),
+      .o_ext_done(o_ext_done),
+      .i_exp(i_exp),
+      .i_ref_scale(i_ref_scale),
+      .i_desc(i_desc),
+      .i_ext_phase(i_ext_phase),
+      .i_ext_data(i_ext_data),
+      .i_cpe(i_cpe),
+      .o_tm_req(o_tm_req),
+      .i_tm_rsp(i_tm_rsp),
+      .o_pilot_valid(o_pilot_valid),
+      .i_pilot_ready(i_pilot_ready),
+      .o_pilot(o_pilot),
+      .o_data_valid(o_data_valid),
+      .i_data_ready(i_data_ready),
+      .o_data(o_data)
+  );
+
+  bind vb_tint vb_tint_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start_store(i_start_store),
+      .i_store_desc(i_store_desc),
+      .i_pilot_valid(i_pilot_valid),
+      .o_pilot_ready(o_pilot_ready),
+      .i_pilot(i_pilot),
+      .o_store_idle(o_store_idle),
+      .i_start_interp(i_start_interp),
+      .i_target_desc(i_target_desc),
+      .i_est_mode(i_est_mode),
+      .o_interp_done(o_interp_done),
+      .o_target_missing(o_target_missing),
+      .o_grid_valid(o_grid_valid),
+      .i_grid_ready(i_grid_ready),
+      .o_grid(o_grid)
+  );
+
+  bind vb_fint vb_fint_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_mode(i_mode),
+      .i_est_mode(i_est_mode),
+      .i_pilot_phase(i_pilot_phase),
+      .i_tau_c(i_tau_c),
+      .i_tm_set(i_tm_set),
+      .o_done(o_done),
+      .i_grid_valid(i_grid_valid),
+      .o_grid_ready(o_grid_ready),
+      .i_grid(i_grid),
+      .o_tm_req(o_tm_req)
+  );
+endmodule
