@@ -41,6 +41,13 @@ class vb_channel;
   real snr_db;
   bit noise;
   real adc_gain = 32768.0;
+
+  // Phase step of each tap between transmitted symbols, for a channel that is
+  // constant within every symbol. The sample of symbol s through tap t turns
+  // by s * step_degrees[t], so a window free of ISI sees exactly the channel
+  // of its own symbol.
+  real step_degrees[];
+  int symbol_period = 0;
   int adc_max = 2047;
   int adc_min = -2048;
   int resample_half = 16;
@@ -214,6 +221,31 @@ class vb_channel;
     im = (gain_re[tap] * sum_im + gain_im[tap] * sum_re) / $sqrt(real'(angles[tap].size()));
   endfunction
 
+  function void stepped(int tap, int symbol, inout real re, inout real im);
+    real angle = real'(symbol) * step_degrees[tap] * PI / 180.0;
+    real turned_re = re * $cos(angle) - im * $sin(angle);
+    im = re * $sin(angle) + im * $cos(angle);
+    re = turned_re;
+  endfunction
+
+  // Channel of transmitted symbol s at one FFT bin, offsets excluded, for a
+  // channel without Doppler
+  function void symbol_response(int symbol, int bin, output real re, output real im);
+    real gr;
+    real gi;
+    real angle;
+    re = 0.0;
+    im = 0.0;
+    foreach (delays[t]) begin
+      gr = gain_re[t];
+      gi = gain_im[t];
+      if (t < step_degrees.size()) stepped(t, symbol, gr, gi);
+      angle = -2.0 * PI * real'(bin) * real'(delays[t]) / real'(fft_size);
+      re += gr * $cos(angle) - gi * $sin(angle);
+      im += gr * $sin(angle) + gi * $cos(angle);
+    end
+  endfunction
+
   static function real bessel_i0(real x);
     real sum;
     real term;
@@ -274,6 +306,8 @@ class vb_channel;
     foreach (delays[t]) begin
       for (int n = delays[t]; n < in_re.size(); n++) begin
         tap_gain(t, real'(n), gr, gi);
+        if (symbol_period > 0 && t < step_degrees.size())
+          stepped(t, (n - delays[t]) / symbol_period, gr, gi);
         faded_re[n] += gr * in_re[n-delays[t]] - gi * in_im[n-delays[t]];
         faded_im[n] += gr * in_im[n-delays[t]] + gi * in_re[n-delays[t]];
       end

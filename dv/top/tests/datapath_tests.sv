@@ -124,7 +124,9 @@ class backpressure_drop_test extends vb_datapath_test;
     acquire();
     wait_outputs(4, with_tps, what);
 
-    // Hold the output for four symbol periods
+    // Hold the output for four symbol periods, and allow drops until two
+    // symbols have left after the release
+    drops_allowed = 1'b1;
     env.monitor.ready_percent = 0;
     repeat (8) begin
       env.cycles(int'(period_cycles() / 2.0));
@@ -133,8 +135,10 @@ class backpressure_drop_test extends vb_datapath_test;
     env.read(REG_CNT_DROP, value);
     $display("%s: %0d windows dropped while the output was held", what, value);
     env.monitor.ready_percent = 70;
+    wait_outputs(board.items.size() + 2, 1'b0, what);
+    drops_allowed  = 1'b0;
 
-    outputs_wanted = board.items.size() + 6;
+    outputs_wanted = board.items.size() + 4;
     run_until_enough(what);
     settle();
 

@@ -14,6 +14,7 @@ package vb_top_test_pkg;
   `include "vb_truth_board.sv"
   `include "vb_datapath_test.sv"
   `include "datapath_tests.sv"
+  `include "mainpath_tests.sv"
 
   function automatic vb_test create_test(string name, vb_env env);
     regs_reset_test regs_reset;
@@ -26,7 +27,42 @@ package vb_top_test_pkg;
     backpressure_drop_test backpressure_drop;
     slip_test slip;
     stop_running_test stop_running;
+    path_test path;
+    step_test step;
+    int paths;
+    int divisor;
+    guard_e guard;
+
+    // Paths and guard in the name, as in path2_2k_g8
+    if (name.len() == 11 || name.len() == 12) begin
+      if (name.substr(
+              0, 3
+          ) == "path" && name.substr(
+              5, 5
+          ) == "_" && name.substr(
+              8, 9
+          ) == "_g") begin
+        paths = name.substr(4, 4).atoi();
+        divisor = name.substr(10, name.len() - 1).atoi();
+        guard = (divisor == 4) ? GUARD_1_4 : (divisor == 8) ? GUARD_1_8 :
+            (divisor == 16) ? GUARD_1_16 : GUARD_1_32;
+        if ((paths == 1 || paths == 2) && (32 >> guard) == divisor) begin
+          if (name.substr(6, 7) == "2k") path = new(env, MODE_2K, guard, paths);
+          else if (name.substr(6, 7) == "8k") path = new(env, MODE_8K, guard, paths);
+          if (path != null) return path;
+        end
+      end
+    end
+
     case (name)
+      "step_2k": begin
+        step = new(env, GUARD_1_8, 1'b0);
+        return step;
+      end
+      "step_2k_1d": begin
+        step = new(env, GUARD_1_32, 1'b1);
+        return step;
+      end
       "regs_reset": begin
         regs_reset = new(env);
         return regs_reset;
