@@ -16,6 +16,13 @@ the three symbols between them get their pseudo-pilots at once. By the time
 symbol ``n`` has been stored, the output symbol ``n - 3`` has a value at every
 grid position.
 
+Each carrier has a scattered pilot in every fourth symbol only, so time
+interpolation follows a channel that changes slowly against that rate. A
+response that repeats within fewer than eight symbols cannot be followed at
+all. One source of such a change is the resampler in front, whose error at the
+band edge depends on its fraction, and the fraction drifts with the sampling
+offset.
+
 All arithmetic is exact integer arithmetic on the carrier scale of the
 interface specification (18-bit signed, 8,192 for a unit channel). Rounding is
 round half up, which means add half an LSB and shift right arithmetically.
@@ -316,8 +323,22 @@ value against the true channel in the target's window timing within 4 LSB,
 which tests the sign of the rotation independently of the model. With the sign
 reversed that check fails by thousands of LSB.
 
-Seed 1 checks 79,561 grid values and 17,044 data carriers in about 197,000
-cycles. Seeds 2 and 3 pass as well.
+Two slip runs, one in each mode, drive the unit in the order of the job list
+of ``vb_seq``: store symbol ``n``, interpolate ``n - 3`` and read its data
+slot, then write ``n`` into that slot, with the slots used as a ring of three.
+Their channel turns by 9 degrees every symbol, and the window moves now and
+then. From the fourth symbol of the epoch on, the testbench compares every grid
+value and every data carrier that leaves with the true channel of the output
+symbol in its own window, and allows 8% of its magnitude plus 4 LSB. Linear
+interpolation of the turning channel stays within 5%, while a value or a data
+slot that belongs to the symbol before or after is 15.7% away. The check is
+made on the RTL output, apart from the model, so it also catches a slip that
+this document and the model would share. With the interpolation weights
+swapped on both sides it fails at the first checked grid value.
+
+Seed 1 checks 109,685 grid values and 107,376 data carriers in about 529,000
+cycles, 86,364 of them against the true channel, where the largest error is
+0.61 of the allowance. Seeds 2 and 3 pass as well.
 
 The pilot store is not tested in the first cycle after reset, because no job
 may start during the clear. Wrapping of the 4-bit epoch and the 16-bit tag is

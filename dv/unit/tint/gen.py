@@ -11,15 +11,20 @@ import tint_model as tm  # noqa: E402
 
 SCALE = 8192
 TOLERANCE = 4
+# Phase step per symbol of the slip runs, in turns. The testbench allows 8% of
+# the true channel there: linear interpolation of the step stays within 5%,
+# and an estimate or a data slot one symbol off is 15.7% away.
+SLIP_STEP = 9.0 / 360.0
 
 
 class Channel:
     """Paths fixed in absolute time, seen through a window starting at win."""
 
-    def __init__(self, rng, paths, doppler):
+    def __init__(self, rng, paths, doppler, step=0.0):
         self.paths = [(rng.uniform(0.3, 0.7) * cmath.exp(2j * math.pi * rng.random()), delay)
                       for delay in paths]
         self.doppler = doppler
+        self.step = step
 
     def response(self, mode, carrier, symbol, win):
         n = 8192 if mode == "8K" else 2048
@@ -28,7 +33,7 @@ class Channel:
         for index, (gain, delay) in enumerate(self.paths):
             turn = cmath.exp(2j * math.pi * self.doppler * symbol * (index + 1))
             h += gain * turn * cmath.exp(-2j * math.pi * k_bin * (delay - win) / n)
-        return h
+        return h * cmath.exp(2j * math.pi * self.step * symbol)
 
 
 def quantize(h):
@@ -59,7 +64,7 @@ def main():
     rng = random.Random(seed)
     model = tm.TintModel()
     out = Writer(outdir)
-    checks = {"physical": 0, "interp": 0, "missing": 0}
+    checks = {"physical": 0, "interp": 0, "missing": 0, "slip grid": 0, "slip data": 0}
     mode_codes = {"2K": 0, "8K": 1}
     data_slots = {}
 
@@ -84,12 +89,20 @@ def main():
             model.reset()
         return desc
 
-    def interp(desc, est_mode, cps, truth=None):
+    def interp(desc, est_mode, cps, truth=None, output_truth=None):
         result = model.interp(desc, est_mode, cps)
-        out.cmds.write(f"interp {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
+        head = "interp" if output_truth is None else "interp_truth"
+        out.cmds.write(f"{head} {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
                        f"{mode_codes[desc['mode']]} {1 if est_mode == '1D' else 0}\n")
         for grid, own, valid, (re, im) in result:
-            out.expect.write(f"{grid} {own} {valid} {re} {im}\n")
+            out.expect.write(f"{grid} {own} {valid} {re} {im}")
+            if output_truth is not None:
+                # True channel of the output symbol in its own window, for the testbench
+                channel, symbol = output_truth
+                h = channel.response(desc["mode"], 3 * grid, symbol, desc["win"])
+                out.expect.write(f" {round(h.real * SCALE)} {round(h.imag * SCALE)}")
+                checks["slip grid"] += valid
+            out.expect.write("\n")
         checks["interp"] += 1
         if truth is not None:
             # Static channel: every value must match the true response in the target window
@@ -104,6 +117,21 @@ def main():
                                      f"{desc['tag']} by {error} LSB")
                 checks["physical"] += 1
 
+    def store_desc(desc, channel, symbol, cps):
+        grid_cp = {k // 3 for k in cps}
+        pilots = []
+        for grid in range(tm.GRID[desc["mode"]]):
+            scattered = grid % 4 == desc["phase"]
+            continual = grid in grid_cp
+            if scattered or continual:
+                h = channel.response(desc["mode"], 3 * grid, symbol, desc["win"])
+                pilots.append((grid, int(scattered), int(continual), quantize(h)))
+        out.cmds.write(f"store {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
+                       f"{mode_codes[desc['mode']]} {len(pilots)} 0\n")
+        for grid, sc, cp, (re, im) in pilots:
+            out.cmds.write(f"{grid} {sc} {cp} {re} {im}\n")
+        model.store(desc, pilots)
+
     def interp_missing(desc, est_mode):
         # No grid value is defined for a target that is not stored, only the flag
         if any(d is not None and d["tag"] == desc["tag"] for d in model.desc):
@@ -115,20 +143,62 @@ def main():
     def set_cps(cps):
         out.cmds.write(f"cptable {len(cps)} " + " ".join(str(k) for k in cps) + "\n")
 
-    def data_job(mode, write_slot, read_slot, after_reset=False):
+    def data_job(mode, write_slot, read_slot, after_reset=False, values=None, truth=None):
+        """A slot of None skips that side. truth: true carriers of the symbol that is read."""
         count = tm.CARRIERS[mode]
-        values = [(rng.randint(-tm.MANT_MAX, tm.MANT_MAX), rng.randint(-tm.MANT_MAX, tm.MANT_MAX))
-                  for _ in range(count)]
+        if values is None:
+            values = [(rng.randint(-tm.MANT_MAX, tm.MANT_MAX), rng.randint(-tm.MANT_MAX, tm.MANT_MAX))
+                      for _ in range(count)]
         read_ok = read_slot is not None and read_slot in data_slots
         rs = read_slot if read_ok else 3
-        head = "data_after_reset" if after_reset else "data"
-        out.cmds.write(f"{head} {mode_codes[mode]} {write_slot} {rs}\n")
-        for re, im in values:
-            out.cmds.write(f"{re} {im}\n")
+        ws = 3 if write_slot is None else write_slot
+        head = "data_after_reset" if after_reset else ("data" if truth is None else "data_truth")
+        out.cmds.write(f"{head} {mode_codes[mode]} {ws} {rs}\n")
+        if write_slot is not None:
+            for re, im in values:
+                out.cmds.write(f"{re} {im}\n")
         if read_ok:
-            for re, im in data_slots[read_slot]:
-                out.expect.write(f"{re} {im}\n")
-        data_slots[write_slot] = values
+            for index, (re, im) in enumerate(data_slots[read_slot]):
+                out.expect.write(f"{re} {im}")
+                if truth is not None:
+                    out.expect.write(f" {round(truth[index].real * SCALE)} {round(truth[index].imag * SCALE)}")
+                    checks["slip data"] += 1
+                out.expect.write("\n")
+        if write_slot is not None:
+            data_slots[write_slot] = values
+
+    def slip_run(mode, first_tag, epoch, win, moves, symbols, cps):
+        """Symbols in the order of the job list, with a channel that turns by SLIP_STEP every
+        symbol: store n, interpolate n - 3 and read its data slot, write n into that slot. From
+        the fourth symbol of the epoch on, every grid value and data carrier of the output
+        symbol is checked against its true channel."""
+        channel = Channel(rng, [5, 90], 0.0, SLIP_STEP)
+        descs = {}
+        carriers = {}
+        data_slots.clear()
+        for n in range(symbols):
+            win += moves.get(n, 0)
+            tag = first_tag + n
+            symbol_data = []
+            truth_data = []
+            for k in range(tm.CARRIERS[mode]):
+                point = cmath.exp(0.5j * math.pi * rng.randrange(4) + 0.25j * math.pi)
+                h = channel.response(mode, k, n, win) * point
+                truth_data.append(h)
+                symbol_data.append(quantize(h))
+            carriers[n] = truth_data
+            desc = dict(tag=tag % tm.TAG_MOD, epoch=epoch, phase=(tag + 1) % 4, win=win % 8192,
+                        mode=mode)
+            store_desc(desc, channel, n, cps)
+            descs[n] = desc
+            if n >= 3:
+                out_symbol = n - 3
+                checked = out_symbol >= 3
+                interp(descs[out_symbol], "2D", cps,
+                       output_truth=(channel, out_symbol) if checked else None)
+                data_job(mode, None, out_symbol % 3,
+                         truth=carriers[out_symbol] if checked else None)
+            data_job(mode, n % 3, None, values=symbol_data)
 
     # 8K: a static channel with window moves, then a drop, Doppler, and a double drop
     mode = "8K"
@@ -183,6 +253,9 @@ def main():
         pending.append(tag)
     data_job(mode, 2, 1)
 
+    # Phase steps with window moves, after a gap in the tags
+    slip_run(mode, 1000, 7, win, {4: 1, 7: -1, 8: 3, 11: -2}, 14, cps)
+
     # 2K: reset in the middle of a store, then a fresh epoch from lock
     mode = "2K"
     cps = cp_table(rng, mode, 45)
@@ -203,10 +276,13 @@ def main():
     data_job(mode, 0, 2)
     # Data RAMs keep their contents through reset, and a job may start in the first cycle after it
     data_job(mode, 1, 0, after_reset=True)
+    slip_run(mode, 300, 9, 20, {5: 1, 6: 1, 9: -1}, 12, cps)
 
     out.close()
     print(f"gen: {checks['interp']} interpolation jobs, {checks['missing']} with a missing target, "
           f"{checks['physical']} values checked against the true channel")
+    print(f"gen: slip runs: {checks['slip grid']} grid values and {checks['slip data']} data carriers "
+          f"for the testbench to check against the true channel")
     for name, count in sorted(model.cover.items()):
         print(f"gen: {name}: {count}")
 

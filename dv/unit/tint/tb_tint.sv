@@ -4,6 +4,10 @@ module tb_tint;
   import vb_tint_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
+  // Largest error against the true channel in the slip runs, as a share of its
+  // magnitude, plus 4 LSB of rounding
+  localparam real SLIP_TOLERANCE = 0.08;
+  localparam real SLIP_LSB = 4.0;
 
   // Random stalls on a stream, in percent of cycles
   class stall_policy;
@@ -20,8 +24,25 @@ module tb_tint;
 
   // Expected values in order, one queue per stream
   class tint_scoreboard;
-    int grid_checked;
-    int data_checked;
+    int  grid_checked;
+    int  data_checked;
+    int  truth_checked;
+    real truth_worst;
+
+    // Output of a slip run against the true channel of the output symbol
+    function void check_truth(cplx18_t got, int true_re, int true_im, string what, int index);
+      real error;
+      real limit;
+      error = $sqrt((real'(int'(got.re)) - real'(true_re)) ** 2 +
+                    (real'(int'(got.im)) - real'(true_im)) ** 2);
+      limit = SLIP_TOLERANCE * $sqrt(real'(true_re) ** 2 + real'(true_im) ** 2) + SLIP_LSB;
+      if (error > limit) begin
+        $fatal(1, "%s %0d: got (%0d, %0d), true channel (%0d, %0d), error %.1f LSB above %.1f",
+               what, index, int'(got.re), int'(got.im), true_re, true_im, error, limit);
+      end
+      if (error / limit > truth_worst) truth_worst = error / limit;
+      truth_checked++;
+    endfunction
 
     function void check_grid(grid_value_t got, int grid, int own, int valid, int re, int im);
       if (int'(got.grid) != grid || int'(got.own_pilot) != own || int'(got.valid) != valid
@@ -233,8 +254,8 @@ module tb_tint;
 
   // A missing target has no defined grid values, so its stream is only counted
   task automatic do_interp(int tag, int epoch, int phase, int win, int mode, int one_dim,
-                           bit missing);
-    int grid, own, valid, re, im;
+                           bit missing, bit truth = 1'b0);
+    int grid, own, valid, re, im, true_re, true_im;
     int grid_count;
     int received;
     grid_count = (mode != 0) ? GRID_8K : GRID_2K;
@@ -259,6 +280,13 @@ module tb_tint;
         if (!missing) begin
           void'($fscanf(exp_fd, "%d %d %d %d %d", grid, own, valid, re, im));
           scoreboard.check_grid(grid_value, grid, own, valid, re, im);
+          if (truth) begin
+            void'($fscanf(exp_fd, "%d %d", true_re, true_im));
+            // Every position of these symbols has a partner pilot in the epoch
+            if (!grid_value.valid)
+              $fatal(1, "grid %0d of tag %0d invalid in a slip run", grid, tag);
+            scoreboard.check_truth(grid_value.value, true_re, true_im, "grid", grid);
+          end
         end
         received++;
       end
@@ -279,19 +307,22 @@ module tb_tint;
     missing_allowed = missing;
   endtask
 
-  task automatic do_data(int mode, int write_slot, int read_slot);
+  // Slot 3 stands for no write or no read
+  task automatic do_data(int mode, int write_slot, int read_slot, bit truth = 1'b0);
     int count;
-    int re, im;
+    int re, im, true_re, true_im;
     cplx18_t values[$];
     count = (mode != 0) ? CARRIERS_8K : CARRIERS_2K;
-    for (int i = 0; i < count; i++) begin
-      void'($fscanf(cmd_fd, "%d %d", re, im));
-      values.push_back('{im: MANT_W'(im), re: MANT_W'(re)});
+    if (write_slot != 3) begin
+      for (int i = 0; i < count; i++) begin
+        void'($fscanf(cmd_fd, "%d %d", re, im));
+        values.push_back('{im: MANT_W'(im), re: MANT_W'(re)});
+      end
     end
     data_mode <= (mode != 0) ? MODE_8K : MODE_2K;
     wr_slot <= 2'(write_slot);
     rd_slot <= 2'(read_slot);
-    start_write <= 1'b1;
+    start_write <= (write_slot != 3);
     start_read <= (read_slot != 3);
     @(posedge clk);
     start_write <= 1'b0;
@@ -299,7 +330,7 @@ module tb_tint;
     fork
       begin
         int sent = 0;
-        while (sent < count) begin
+        while (write_slot != 3 && sent < count) begin
           data_valid <= source_stall.go();
           data <= values[sent];
           @(negedge clk);
@@ -307,7 +338,7 @@ module tb_tint;
           @(posedge clk);
         end
         data_valid <= 1'b0;
-        while (!write_done) @(posedge clk);
+        while (write_slot != 3 && !write_done) @(posedge clk);
       end
       begin
         if (read_slot != 3) begin
@@ -318,6 +349,10 @@ module tb_tint;
             if (rd_valid && rd_ready) begin
               void'($fscanf(exp_fd, "%d %d", re, im));
               scoreboard.check_data(rd_data, re, im, received);
+              if (truth) begin
+                void'($fscanf(exp_fd, "%d %d", true_re, true_im));
+                scoreboard.check_truth(rd_data, true_re, true_im, "data carrier", received);
+              end
               received++;
             end
             @(posedge clk);
@@ -377,12 +412,18 @@ module tb_tint;
       end else if (word == "interp") begin
         void'($fscanf(cmd_fd, "%d %d %d %d %d %d", tag, epoch, phase, win, mode, one_dim));
         do_interp(tag, epoch, phase, win, mode, one_dim, 1'b0);
+      end else if (word == "interp_truth") begin
+        void'($fscanf(cmd_fd, "%d %d %d %d %d %d", tag, epoch, phase, win, mode, one_dim));
+        do_interp(tag, epoch, phase, win, mode, one_dim, 1'b0, 1'b1);
       end else if (word == "interp_missing") begin
         void'($fscanf(cmd_fd, "%d %d %d %d %d %d", tag, epoch, phase, win, mode, one_dim));
         do_interp(tag, epoch, phase, win, mode, one_dim, 1'b1);
       end else if (word == "data") begin
         void'($fscanf(cmd_fd, "%d %d %d", mode, wslot, rslot));
         do_data(mode, wslot, rslot);
+      end else if (word == "data_truth") begin
+        void'($fscanf(cmd_fd, "%d %d %d", mode, wslot, rslot));
+        do_data(mode, wslot, rslot, 1'b1);
       end else if (word == "data_after_reset") begin
         void'($fscanf(cmd_fd, "%d %d %d", mode, wslot, rslot));
         rst_n <= 1'b0;
@@ -395,11 +436,15 @@ module tb_tint;
         $fatal(1, "unknown command '%s'", word);
       end
     end
-    if (scoreboard.grid_checked == 0 || scoreboard.data_checked == 0 || missing_checked == 0) begin
+    if (scoreboard.grid_checked == 0 || scoreboard.data_checked == 0 || missing_checked == 0
+        || scoreboard.truth_checked == 0) begin
       $fatal(1, "nothing was checked");
     end
     $display("checked %0d grid values and %0d data carriers in %0d commands, %0d cycles",
              scoreboard.grid_checked, scoreboard.data_checked, jobs, cycles);
+    $display(
+        "slip runs: %0d values against the true channel of the output symbol, worst at %.2f of the bound",
+        scoreboard.truth_checked, scoreboard.truth_worst);
     $display("TEST PASSED");
     $finish;
   end
