@@ -123,6 +123,31 @@ carrier, which is exact. The rotations are the ``vb_rotate`` arithmetic
 described in ``doc/tint.rst`` (Q1.14 table, round half up, saturation to
 ±131,071). With ``τc`` = 0 both rotations return their input.
 
+Choosing the centre
+~~~~~~~~~~~~~~~~~~~
+
+The cubic filter follows a path well only close to the centre. In floating
+point, one path ``N/16`` samples from ``τc`` (128 in 2K, 512 in 8K) is
+interpolated with an error of -30.8 dB against its own power, and one path
+``N/8`` away with -9.8 dB (``make test-fint`` prints both). Every path that
+matters should therefore lie within ``N/16`` of ``τc``.
+
+Without a tap list the loops set ``τc`` to the main path, which window
+placement puts ``BACKOFF`` samples into the window. Echoes up to ``N/16`` after
+it are then covered: the whole guard interval at 1/32 and 1/16, half of it at
+1/8 and a quarter of it at 1/4. A later echo aliases, and only a centre between
+the paths or the tap estimator can follow it. A centre in the middle of the guard
+interval instead leaves the main path ``G/2`` off the centre, which at 1/4 is
+``N/8`` and costs the main path -9.8 dB.
+
+``vb_fint`` needs nothing extra for a centre that follows the channel.
+``i_tau_c`` is sampled at ``i_start``, so it may change between jobs. Any value
+works, because only ``b × τc`` modulo ``N`` enters the rotations, so ``vb_top``
+may pass the loops' value modulo ``2^13``. A centre before the window start (a
+pre-echo) is a negative value. The hold at the band edges of one-dimensional
+mode keeps the phase slope of a path at ``τc``, which with the centre on the
+main path is the slope of the main path.
+
 Invalid grid points
 -------------------
 
@@ -226,7 +251,7 @@ Verification
 ------------
 
 ``make test-fint`` runs ``dv/unit/fint``. ``gen.py`` loads cubic Lagrange
-coefficients computed in NumPy and writes eight jobs with the expected memory
+coefficients computed in NumPy and writes 24 jobs with the expected memory
 image from ``fint_model.py``, a model written from this document. The jobs
 are two directed 8K two-dimensional jobs with one path at 2,000 samples and
 ``τc`` = 1,024 and 1,950, and six random jobs over both modes, both grids,
@@ -237,7 +262,21 @@ for bit, that every group is written exactly once to the right set, and that
 every own pilot leaves unchanged. It then resets the unit in the middle of a
 job and reruns the job from the first cycle after reset.
 
-``check.py`` compares the written image of the directed jobs with the true
+Sixteen further jobs check the centring rule with noise, one per mode and
+guard alone and one with an echo. They are two-dimensional, with ``τc`` on
+the main path (0 to ``G/4`` samples into the window) and an echo at -6 dB
+between ``G/8`` and the smaller of ``G`` and ``N/16`` after it. Every grid
+value carries complex Gaussian noise of 9/16 of the data-carrier noise at
+25 dB SNR, as an LS value of a boosted pilot would. ``check.py`` equalizes
+QPSK carriers sent through the true channel with noise at 25 dB SNR by the
+written estimate and requires an MER of at least 18 dB, 3 dB above the bound of
+the top-level datapath tests. Seed 1 gives 23.4 to 23.6 dB for one path and
+21.0 to 21.4 dB with the echo, where equalizing with the true channel gives
+24.9 to 25.2 dB and 22.7 to 23.1 dB. The noise on the pseudo-pilots is taken
+as that of one pilot, although time interpolation averages two, so these
+figures are slightly pessimistic.
+
+``check.py`` also compares the written image of the directed jobs with the true
 channel. At every active carrier the error must stay within the error of the
 same interpolation in floating point against the true channel plus 4 LSB, and
 within 4 LSB of that floating-point interpolation. Seed 1 gives -11.1 dB

@@ -9,9 +9,13 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fint_model as fm  # noqa: E402
-from tint_model import CENTRE, GRID, MANT_MAX  # noqa: E402
+from tint_model import CARRIERS, CENTRE, GRID, MANT_MAX  # noqa: E402
 
 SCALE = 8192
+# Input SNR of the MER jobs, and the share of the data-carrier noise power left
+# on an LS pilot, which is boosted by 4/3
+MER_SNR_DB = 25.0
+PILOT_NOISE_SHARE = 9.0 / 16.0
 
 
 def true_response(mode, carrier, paths):
@@ -28,6 +32,7 @@ def quantize(h):
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     rng = random.Random(seed)
+    nrng = np.random.default_rng(seed)
     rows = fm.lagrange_rows()
     with open(os.path.join(outdir, "coefs.txt"), "w") as handle:
         for row in rows:
@@ -47,6 +52,21 @@ def main():
     # Full-scale values to reach the saturation points
     jobs.append(dict(mode="2K", est="2D", phase=1, tau=rng.randint(-2048, 2047),
                      paths=[(14.0, 300), (-9.0, 301)], directed=False))
+    # Noisy pilots centred on the main path, which window placement puts BACKOFF
+    # samples into the window, alone and with an echo at -6 dB inside the guard
+    # and within N/16 of it, for every guard
+    for mode in ("2K", "8K"):
+        size = fm.FFT_SIZE[mode]
+        for guard in (32, 16, 8, 4):
+            length = size // guard
+            for echo in (False, True):
+                main = rng.randint(0, length // 4)
+                paths = [(0.8 * np.exp(2j * np.pi * rng.random()), main)]
+                if echo:
+                    paths.append((0.4 * np.exp(2j * np.pi * rng.random()),
+                                  main + rng.randint(length // 8, min(length, size // 16))))
+                jobs.append(dict(mode=mode, est="2D", phase=rng.randrange(4), tau=main, paths=paths,
+                                 directed=False, mer=True, guard=guard))
 
     meta = []
     with open(os.path.join(outdir, "jobs.txt"), "w") as job_file, \
@@ -55,10 +75,18 @@ def main():
             mode, est, phase = job["mode"], job["est"], job["phase"]
             cps = set(rng.sample(range(GRID[mode]), 40))
             grid = []
+            noise = 0.0
+            if job.get("mer"):
+                power = np.mean([abs(true_response(mode, k, job["paths"])) ** 2
+                                 for k in range(0, CARRIERS[mode])])
+                noise = np.sqrt(power * 10 ** (-MER_SNR_DB / 10) * PILOT_NOISE_SHARE / 2)
             for g in range(GRID[mode]):
-                value = quantize(true_response(mode, 3 * g, job["paths"]))
+                h = true_response(mode, 3 * g, job["paths"])
+                if noise:
+                    h += noise * complex(nrng.standard_normal(), nrng.standard_normal())
+                value = quantize(h)
                 scattered = g % 4 == phase
-                if job["directed"]:
+                if job["directed"] or job.get("mer"):
                     own, valid = int(scattered), 1
                 elif est == "1D":
                     own = int(scattered or g in cps)
@@ -79,6 +107,7 @@ def main():
             for re, im in image:
                 expect_file.write(f"{re} {im}\n")
             meta.append(dict(mode=mode, est=est, phase=phase, tau=job["tau"], directed=job["directed"],
+                             mer=job.get("mer", False), guard=job.get("guard", 0),
                              paths=[(complex(g).real, complex(g).imag, d) for g, d in job["paths"]]))
         job_file.write("end\n")
     with open(os.path.join(outdir, "jobs.json"), "w") as handle:
