@@ -373,7 +373,7 @@ module vb_seq
       end
     end
 
-    // Start pulses, pending masks and owner at issue
+    // Start pulses, job parameters and owner at issue
     if (issue_r) begin
       case (step_r)
         STEP_FFT_FIRST: begin
@@ -490,8 +490,8 @@ module vb_seq
     end
 
     // Discard at once unless a symbol is on the output. Units already started
-    // cannot be aborted, so their dones are still awaited (the list stays
-    // drained) before the next start or grant, and their results are dropped.
+    // cannot be aborted, so their dones are still awaited before the next
+    // start or grant, and their results are dropped.
     if (discard_now) begin
       step_nxt = STEP_IDLE;
       issue_nxt = 1'b0;
