@@ -274,7 +274,7 @@ the top-level datapath tests. Seed 1 gives 23.4 to 23.6 dB for one path and
 21.0 to 21.4 dB with the echo, where equalizing with the true channel gives
 24.9 to 25.2 dB and 22.7 to 23.1 dB. The noise on the pseudo-pilots is taken
 as that of one pilot, although time interpolation averages two, so these
-figures are slightly pessimistic.
+figures are slightly pessimistic. Seeds 2 and 3 give 20.9 to 23.5 dB.
 
 ``check.py`` also compares the written image of the directed jobs with the true
 channel. At every active carrier the error must stay within the error of the

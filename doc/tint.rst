@@ -333,8 +333,12 @@ symbol in its own window, and allows 8% of its magnitude plus 4 LSB. Linear
 interpolation of the turning channel stays within 5%, while a value or a data
 slot that belongs to the symbol before or after is 15.7% away. The check is
 made on the RTL output, apart from the model, so it also catches a slip that
-this document and the model would share. With the interpolation weights
-swapped on both sides it fails at the first checked grid value.
+this document and the model would share. Four slips were planted by hand in
+copies and each made the check fail at the first checked symbol: the
+interpolation weights swapped in RTL and model alike, the window rotation into
+the target reversed in RTL and model alike, the grid job asked for the symbol
+after the output symbol, and the data read from the slot of the symbol after
+it.
 
 Seed 1 checks 109,685 grid values and 107,376 data carriers in about 529,000
 cycles, 86,364 of them against the true channel, where the largest error is
