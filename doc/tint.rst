@@ -187,6 +187,14 @@ follows.
      - zero, ``valid`` clear
      - none
 
+In steady state, in the job list of symbol ``n`` the target is ``n - 3``,
+whose data ``vb_eq`` reads from the head slot of the data delay in the same
+list. Its own pilots come from its own slot. A position whose writer is
+``n - 2`` holds 3/4 of the pilot of ``n - 2`` and 1/4 of that of ``n - 6``,
+one written by ``n - 1`` holds half of ``n - 1`` and half of ``n - 5``, and one
+written by ``n`` holds 1/4 of ``n`` and 3/4 of ``n - 4``, all in the same
+epoch.
+
 Every value goes through the rotator, a zero angle included. The stream is
 credit paced into a 16-entry FIFO because the RAM pipeline cannot stall, and it
 keeps one value per cycle while ``i_grid_ready`` is high.
