@@ -56,6 +56,10 @@ module vb_seq_tm_mux
 
   // Checks
 `ifndef SYNTHESIS
+  if (TM_RD_LAT < 2) begin : g_latency_check
+    $error("vb_seq_tm_mux: the reader pipeline needs a read latency of 2 or more");
+  end
+
   ap_owner_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (client_valid & ~i_owner) == '0)
   else
