@@ -130,13 +130,14 @@ The cubic filter follows a path well only close to the centre. In floating
 point, one path ``N/16`` samples from ``τc`` (128 in 2K, 512 in 8K) is
 interpolated with an error of -30.8 dB against its own power, and one path
 ``N/8`` away with -9.8 dB (``make test-fint`` prints both). Every path that
-matters should therefore lie within ``N/16`` of ``τc``.
+matters should therefore lie within ``N/16`` of ``τc``. The one-dimensional
+grid is four times coarser, so there the reach is ``N/64`` (32 samples in 2K).
 
 Without a tap list the loops set ``τc`` to the main path, which window
 placement puts ``BACKOFF`` samples into the window. Echoes up to ``N/16`` after
 it are then covered: the whole guard interval at 1/32 and 1/16, half of it at
-1/8 and a quarter of it at 1/4. A later echo aliases, and only a centre between
-the paths or the tap estimator can follow it. A centre in the middle of the guard
+1/8 and a quarter of it at 1/4. A later echo is followed poorly, and only a
+centre between the paths or the tap estimator can do better. A centre in the middle of the guard
 interval instead leaves the main path ``G/2`` off the centre, which at 1/4 is
 ``N/8`` and costs the main path -9.8 dB.
 
