@@ -39,58 +39,130 @@ vb_ingress
 Resampler
 ~~~~~~~~~
 
-``vb_farrow`` keeps the last four inputs x(-1), x(0), x(1), x(2), where x(2) is the newest,
-and a 32-bit position ``pos`` in units of 2^-30 input samples, measured from x(0). Reset
-clears the history to zero and sets ``pos`` to 2^30. Each input moves the history by one,
-subtracts 2^30 from ``pos`` and loads ``step = 2^30 - i_sfo`` (sampled with that input). Then,
-in the next two cycles, as long as ``pos < 2^30``, one output is issued at the fraction
-``mu = pos[29:14]`` (16 bits, truncated) and ``pos`` grows by ``step``. A positive offset
-therefore gives an extra output now and then and a negative one a missing output, and an input
-never needs more than two. Output k lies at input time -2 + k × step / 2^30, counting the first
-input after reset as time 0, so the output rate is the input rate times 1 / (1 - i_sfo × 2^-30).
-This is the requested 1 + i_sfo × 2^-30 to within (i_sfo × 2^-30)^2, which is 4 × 10^-8 at
-200 ppm.
+``vb_farrow`` keeps the last eight inputs x(-3) .. x(4), where x(4) is the newest, and a 32-bit
+position ``pos`` in units of 2^-30 input samples, measured from x(0). Reset clears the history
+to zero and sets ``pos`` to 2^30. Each input moves the history by one, subtracts 2^30 from
+``pos`` and loads ``step = 2^30 - i_sfo`` (sampled with that input). Then, in the next two
+cycles, as long as ``pos < 2^30``, one output is issued at the fraction ``mu = pos[29:14]``
+(16 bits, truncated) and ``pos`` grows by ``step``. A positive offset therefore gives an extra
+output now and then and a negative one a missing output, and an input never needs more than
+two. Output k lies at input time -4 + k × step / 2^30, counting the first input after reset as
+time 0, so the output rate is the input rate times 1 / (1 - i_sfo × 2^-30). This is the
+requested 1 + i_sfo × 2^-30 to within (i_sfo × 2^-30)^2, which is 4 × 10^-8 at 200 ppm.
 
-The output is the four-point Lagrange polynomial through the history, evaluated at ``mu``. We
-work at six times scale so that every coefficient is an integer (``x`` for x(-1), ``a``..``c``
-for x(0)..x(2), all 12-bit signed):
+Kernel
+^^^^^^
+
+An output is the sum of c_k(t) x(k) over the eight taps k = -3 .. 4, where t = mu - 1/2 and
+every c_k is a cubic in t. We chose the coefficients by least squares so that a complex tone
+exp(j 2π f n) comes out as exp(j 2π f (mu + n)), over mu in [0, 1) and \|f\| up to 0.42 of the
+input rate (a 64 by 169 grid). The DVB-T band ends at 6,817 / 16,384 = 0.416 when the input
+runs at the elementary rate, and a four-point Lagrange kernel loses 8.4 dB there at
+mu = 1/2. Because the channel estimate follows a response that only changes slowly, we care
+most about the part of the error that changes with mu, which moves by ppm × (N + G) per symbol.
+
+The design is symmetric about the midpoint between x(0) and x(1), so c_k(t) = c_(1-k)(-t).
+Each branch filter v_d, the coefficient of t^d, therefore works on tap pairs: the sum
+x(1 + k) + x(-k) for even d and the difference x(1 + k) - x(-k) for odd d, k = 0 .. 3. This
+takes 16 constant products per component instead of 32. The coefficients C[d][k] are integers
+in units of 2^-12 (14-bit signed). ``scripts/gen_farrow.py`` computes and rounds them and
+writes them into ``vb_farrow_coef_pkg``:
 
 .. list-table::
    :header-rows: 1
 
-   * - Coefficient
-     - Value
-   * - ``a3``
-     - -x + 3a - 3b + c
-   * - ``a2``
-     - 3x - 6a + 3b
-   * - ``a1``
-     - -2x - 3a + 6b - c
-   * - ``a0``
-     - 6a
+   * - d
+     - k = 0
+     - k = 1
+     - k = 2
+     - k = 3
+   * - 0
+     - 2572
+     - -768
+     - 368
+     - -180
+   * - 1
+     - 5111
+     - -485
+     - 128
+     - -38
+   * - 2
+     - -2132
+     - 3147
+     - -1531
+     - 753
+   * - 3
+     - -4101
+     - 1967
+     - -522
+     - 154
 
-Horner evaluation rounds after each product, with ``mu`` read as an unsigned 16-bit
-fraction:
+The error relative to an ideal delay, over \|f\| ≤ 0.416 and mu uniform over [0, 1), with the
+rounded coefficients:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Eight-tap cubic, rms
+     - Worst
+     - Four-point Lagrange, rms
+     - Worst
+   * - Whole error
+     - -32.0 dB
+     - -16.6 dB
+     - -15.6 dB
+     - -4.2 dB
+   * - Part that changes with mu
+     - -36.7 dB
+     - -23.0 dB
+     - -20.8 dB
+     - -8.8 dB
+
+The part that changes with mu is the response minus its mean over mu. Its worst case is at the
+band edge, where the gain swings between -1.4 dB and -0.1 dB. Near DC the gain moves between
+-0.24 dB and 0 dB, so a low tone sees an error of up to -31 dB, where the Lagrange kernel stays
+near -60 dB. This is the price of a flat band. ``scripts/gen_farrow.py --compare`` prints the same figures
+for other sizes: six taps reach -31.3 dB rms on the varying part and ten taps -41.6 dB, while a
+fourth degree gains 0.2 dB over the cubic and a second degree loses 4.5 dB.
+
+Arithmetic
+^^^^^^^^^^
+
+I and Q run the same arithmetic on 12-bit signed samples. With ``p`` the pair sum for even d
+and the pair difference for odd d (13 bits), and ``mu`` read as an unsigned 16-bit fraction:
 
 .. code-block:: text
 
-   h2 = (a2 * 2^16 + 2^15 + a3 * mu) >>> 16      (17 bits)
-   h1 = (a1 * 2^16 + 2^15 + h2 * mu) >>> 16      (18 bits)
-   h0 = (a0 * 2^16 + 2^15 + h1 * mu) >>> 16      (19 bits)
-   y  = (h0 * 43691 + 2^17) >>> 18               (43691 = round(2^18 / 6))
-   y  saturated to -2047 .. +2047
+   v_d = (C[d][0] p_0 + C[d][1] p_1 + C[d][2] p_2 + C[d][3] p_3 + 2^7) >>> 8   (18 bits)
+   t   = mu - 2^15                                                           (16 bits, signed)
+   h2  = (v2 * 2^16 + 2^15 + v3 * t) >>> 16                                  (19 bits)
+   h1  = (v1 * 2^16 + 2^15 + h2 * t) >>> 16                                  (19 bits)
+   y   = (v0 * 2^16 + 2^19 + h1 * t) >>> 20
+   y   saturated to -2047 .. +2047
 
-I and Q run the same arithmetic. Each multiply has a pipeline stage of its own and each
-rounding add another, so a first output leaves the resampler 10 cycles after its input and a
-second one 11 cycles after it.
+The branch filters are in units of 2^-4 of a sample, and so are h2 and h1. The widths hold
+for every input: the sums of \|C[d][k]\| are 3,888, 5,762, 7,563 and 6,744, so \|v_d\| stays
+below 2^17 and \|h2\|, \|h1\| below 2^18.
 
-The kernel is exact at ``mu = 0``, where an output repeats x(0). Between samples its error
-grows with frequency. Averaged over ``mu`` and over a flat spectrum, the error relative to the
-signal is -61 dB up to 0.1 of the sample rate, -38 dB up to 0.2, -25 dB up to 0.3 and -16 dB up
-to 0.416, which is the edge of the DVB-T band when the input runs at the elementary rate. The
-part of that error that is steady over a symbol is a linear filter and the channel estimate
-absorbs it. The part that changes as ``mu`` drifts is not absorbed, so a front end with an
-oversampled input would do better.
+Pipeline
+^^^^^^^^
+
+The pair sums, the constant products and the rounded branch sums each take a stage. They run
+every cycle on the history, which stands for at least three cycles after an input, so their
+result serves both outputs of that input and needs no enable. Horner evaluation then takes a
+multiply stage and an add stage per degree, and the saturation sits in the last add stage. A
+first output leaves the resampler 10 cycles after its input and a second one 11 cycles after
+it. We kept the branch filters parallel rather than sharing them over the four-cycle input
+slot. With constant coefficients each product reduces to a few adders, while sharing would
+turn 16 constant products per component into four general 13 by 14-bit multipliers plus a
+coefficient multiplexer and sequencing, for no clear saving.
+
+The unit testbench (``make test-ingress``) checks the RTL bit for bit against this arithmetic.
+It also resamples 256 random tones spread over \|f\| ≤ 0.416 at +100 and -100 ppm and compares
+the outputs with the tones evaluated at the exact output times. Both the whole error and the
+part that changes with mu must be within 2 dB of the design figures above. The test measured
+-32.5 and -32.9 dB for the whole error and -36.4 and -36.8 dB for the varying part (seed 1).
 
 Derotator
 ~~~~~~~~~

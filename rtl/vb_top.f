@@ -3,6 +3,7 @@ rtl/common/vb_ram_sp.sv
 rtl/common/vb_ram_1r1w.sv
 rtl/front/vb_sin_table_pkg.sv
 rtl/front/vb_atan_table_pkg.sv
+rtl/front/vb_farrow_coef_pkg.sv
 rtl/front/vb_farrow.sv
 rtl/front/vb_nco.sv
 rtl/front/vb_ingress.sv

@@ -1,11 +1,17 @@
-// Cubic Lagrange resampler in Farrow form for the sampling-clock offset.
+// Eight-tap cubic Farrow resampler for the sampling-clock offset.
 // A 32-bit position accumulator, in units of 2^-30 input samples, steps by 2^30 - i_sfo per output
 // and loses one whole sample per input, so an input yields zero, one or two outputs in the two
-// cycles after it. Each output is the Horner evaluation of the four-sample Lagrange polynomial at
-// the fraction mu, computed at six times scale so that every coefficient is an integer.
+// cycles after it. Four constant branch filters, designed by least squares for a flat response up
+// to the DVB-T band edge, run once per input on the eight-sample history, and each output is their
+// Horner evaluation at t = mu - 1/2.
 module vb_farrow
   import vb_pkg::cplx12_t;
   import vb_pkg::SAMPLE_W;
+  import vb_farrow_coef_pkg::FARROW_HALF_TAPS;
+  import vb_farrow_coef_pkg::FARROW_DEGREE;
+  import vb_farrow_coef_pkg::FARROW_COEF_W;
+  import vb_farrow_coef_pkg::FARROW_COEF_FRAC_W;
+  import vb_farrow_coef_pkg::FARROW_COEF;
 #(
     parameter int SFO_W = 32
 ) (
@@ -18,22 +24,26 @@ module vb_farrow
     output cplx12_t                 o_sample
 );
 
+  localparam int TAPS = 2 * FARROW_HALF_TAPS;
+  localparam int BRANCHES = FARROW_DEGREE + 1;
   localparam int POS_W = 32;
   localparam int FRAC_W = 30;
   localparam int MU_W = 16;
-  localparam int FCOEF_W = 16;
-  localparam int H2_W = 17;
-  localparam int H1_W = 18;
-  localparam int H0_W = 19;
-  localparam int RECIP_W = 16;
-  localparam int RECIP_SHIFT = 18;
-  localparam int Y_W = H0_W + RECIP_W + 1 - RECIP_SHIFT;
-  localparam int PSUM_W = H1_W + MU_W + 1;
+  localparam int PAIR_W = SAMPLE_W + 1;
+  localparam int PRODUCT_W = PAIR_W + FARROW_COEF_W;
+  localparam int BRANCH_SUM_W = PRODUCT_W + 2;
+  localparam int V_FRAC_W = 4;
+  localparam int V_SHIFT = FARROW_COEF_FRAC_W - V_FRAC_W;
+  localparam int V_W = 18;
+  localparam int H_W = 19;
+  localparam int HORNER_W = H_W + MU_W + 2;
+  localparam int Y_W = HORNER_W - MU_W - V_FRAC_W;
+  localparam int MU_DELAY = 7;
+  localparam int VALID_DELAY = 9;
   localparam logic [POS_W-1:0] ONE = POS_W'(1'b1) << FRAC_W;
-  localparam logic [MU_W-1:0] MU_HALF = MU_W'(1'b1) << (MU_W - 1);
-  // round(2^18 / 6)
-  localparam logic [RECIP_W-1:0] RECIP_SIX = RECIP_W'(43691);
-  localparam logic signed [H0_W+RECIP_W:0] ROUND_HALF = 1 << (RECIP_SHIFT - 1);
+  localparam logic signed [BRANCH_SUM_W-1:0] V_ROUND = BRANCH_SUM_W'(1) <<< (V_SHIFT - 1);
+  localparam logic signed [HORNER_W-1:0] H_ROUND = HORNER_W'(1) <<< (MU_W - 1);
+  localparam logic signed [HORNER_W-1:0] Y_ROUND = HORNER_W'(1) <<< (MU_W + V_FRAC_W - 1);
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
 
   typedef enum logic [1:0] {
@@ -42,26 +52,19 @@ module vb_farrow
     PH_SECOND = 2'd2
   } issue_phase_e;
 
-  typedef struct packed {
-    logic signed [FCOEF_W-1:0] a3;
-    logic signed [FCOEF_W-1:0] a2;
-    logic signed [FCOEF_W-1:0] a1;
-    logic signed [FCOEF_W-1:0] a0;
-  } coef_t;
-
-  // Input history, index 3 is the newest sample
-  cplx12_t history_r[4];
+  // Input history, index 0 holds x(-3) and index 7 the newest sample x(4)
+  cplx12_t history_r[TAPS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int tap = 0; tap < 4; tap++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
         history_r[tap] <= '0;
       end
     end else if (i_valid) begin
-      for (int tap = 0; tap < 3; tap++) begin
+      for (int tap = 0; tap < TAPS - 1; tap++) begin
         history_r[tap] <= history_r[tap+1];
       end
-      history_r[3] <= i_sample;
+      history_r[TAPS-1] <= i_sample;
     end
   end
 
@@ -111,113 +114,119 @@ module vb_farrow
     end
   end
 
-  // Farrow coefficients at six times scale, for I and Q
-  function automatic coef_t farrow_coef(
-      input logic signed [SAMPLE_W-1:0] xm1, input logic signed [SAMPLE_W-1:0] x0,
-      input logic signed [SAMPLE_W-1:0] x1, input logic signed [SAMPLE_W-1:0] x2);
-    coef_t coef;
-    int wm1;
-    int w0;
-    int w1;
-    int w2;
-    wm1 = int'(xm1);
-    w0 = int'(x0);
-    w1 = int'(x1);
-    w2 = int'(x2);
-    coef.a3 = FCOEF_W'(-wm1 + 3 * w0 - 3 * w1 + w2);
-    coef.a2 = FCOEF_W'(3 * wm1 - 6 * w0 + 3 * w1);
-    coef.a1 = FCOEF_W'(-2 * wm1 - 3 * w0 + 6 * w1 - w2);
-    coef.a0 = FCOEF_W'(6 * w0);
-    return coef;
-  endfunction
+  // Fraction as t = mu - 1/2, signed
+  logic [MU_W-1:0] mu;
+  logic signed [MU_W-1:0] t_pipe_r[MU_DELAY];
+  logic [VALID_DELAY-1:0] valid_r;
 
-  coef_t coef_re_r;
-  coef_t coef_im_r;
-  logic issue_r;
-  logic [MU_W-1:0] mu_r;
+  assign mu = pos_r[FRAC_W-1-:MU_W];
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_FIRST) begin
-      coef_re_r <= farrow_coef(history_r[0].re, history_r[1].re, history_r[2].re, history_r[3].re);
-      coef_im_r <= farrow_coef(history_r[0].im, history_r[1].im, history_r[2].im, history_r[3].im);
-    end
-    mu_r <= pos_r[FRAC_W-1-:MU_W];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_r <= 1'b0;
-    end else begin
-      issue_r <= issue;
+    t_pipe_r[0] <= $signed({~mu[MU_W-1], mu[MU_W-2:0]});
+    for (int stage = 1; stage < MU_DELAY; stage++) begin
+      t_pipe_r[stage] <= t_pipe_r[stage-1];
     end
   end
-
-  // Coefficient at product scale plus half an LSB of the fraction, so the shift rounds
-  function automatic logic signed [PSUM_W-1:0] plus_half(input logic signed [FCOEF_W-1:0] coef);
-    return PSUM_W'($signed({coef, MU_HALF}));
-  endfunction
-
-  // Horner evaluation, a multiply stage then an add stage per degree
-  logic [7:0] valid_r;
-  logic [MU_W-1:0] mu_pipe_r[4];
-  logic signed [FCOEF_W-1:0] a2_pipe_r[2][2];
-  logic signed [FCOEF_W-1:0] a1_pipe_r[2][4];
-  logic signed [FCOEF_W-1:0] a0_pipe_r[2][6];
-  logic signed [2*FCOEF_W:0] p3_r[2];
-  logic signed [H2_W-1:0] h2_r[2];
-  logic signed [H2_W+MU_W:0] p2_r[2];
-  logic signed [H1_W-1:0] h1_r[2];
-  logic signed [H1_W+MU_W:0] p1_r[2];
-  logic signed [H0_W-1:0] h0_r[2];
-  logic signed [H0_W+RECIP_W:0] py_r[2];
-  logic signed [SAMPLE_W-1:0] y_r[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[6:0], issue_r};
+      valid_r <= {valid_r[VALID_DELAY-2:0], issue};
     end
   end
 
+  // The branch filters run every cycle. The history holds for at least three cycles after an
+  // input, so their results stand from the first Horner stage of the first output of that input
+  // to that of its second, and no enable is needed.
+  logic signed [SAMPLE_W-1:0] y_r[2];
+
   for (genvar part = 0; part < 2; part++) begin : g_part
-    coef_t coef;
-    logic signed [MU_W:0] mu_s[3];
+    logic signed [SAMPLE_W-1:0] sample[TAPS];
+    logic signed [PAIR_W-1:0] pair_sum_r[FARROW_HALF_TAPS];
+    logic signed [PAIR_W-1:0] pair_diff_r[FARROW_HALF_TAPS];
+    logic signed [PRODUCT_W-1:0] product_r[BRANCHES][FARROW_HALF_TAPS];
+    logic signed [BRANCH_SUM_W-1:0] branch_sum[BRANCHES];
+    logic signed [V_W-1:0] v_r[BRANCHES];
+    logic signed [V_W-1:0] v2_pipe_r;
+    logic signed [V_W-1:0] v1_pipe_r[3];
+    logic signed [V_W-1:0] v0_pipe_r[5];
+    logic signed [HORNER_W-1:0] p3_r;
+    logic signed [H_W-1:0] h2_r;
+    logic signed [HORNER_W-1:0] p2_r;
+    logic signed [H_W-1:0] h1_r;
+    logic signed [HORNER_W-1:0] p1_r;
+    logic signed [HORNER_W-1:0] h2_sum;
+    logic signed [HORNER_W-1:0] h1_sum;
+    logic signed [HORNER_W-1:0] y_sum;
     logic signed [Y_W-1:0] y_wide;
 
-    assign coef   = (part == 0) ? coef_re_r : coef_im_r;
-    assign y_wide = Y_W'(py_r[part] >>> RECIP_SHIFT);
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+      assign sample[tap] = (part == 0) ? history_r[tap].re : history_r[tap].im;
+    end
 
-    for (genvar stage = 0; stage < 3; stage++) begin : g_mu
-      assign mu_s[stage] = $signed({1'b0, (stage == 0) ? mu_r : mu_pipe_r[2*stage-1]});
+    // Tap pairs x(1 + k) and x(-k)
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < FARROW_HALF_TAPS; k++) begin
+        pair_sum_r[k] <= PAIR_W'(sample[FARROW_HALF_TAPS+k]) + PAIR_W'(sample[FARROW_HALF_TAPS-1-k]);
+        pair_diff_r[k] <= PAIR_W'(sample[FARROW_HALF_TAPS+k]) - PAIR_W'(sample[FARROW_HALF_TAPS-1-k]);
+      end
+    end
+
+    // Constant products, even branches on sums and odd ones on differences
+    always_ff @(posedge i_clk) begin
+      for (int d = 0; d < BRANCHES; d++) begin
+        for (int k = 0; k < FARROW_HALF_TAPS; k++) begin
+          if (d % 2 == 0) begin
+            product_r[d][k] <= PRODUCT_W'(pair_sum_r[k]) * PRODUCT_W'(FARROW_COEF[d][k]);
+          end else begin
+            product_r[d][k] <= PRODUCT_W'(pair_diff_r[k]) * PRODUCT_W'(FARROW_COEF[d][k]);
+          end
+        end
+      end
+    end
+
+    // Branch sums rounded to 2^-4 of a sample
+    always_comb begin
+      for (int d = 0; d < BRANCHES; d++) begin
+        branch_sum[d] = V_ROUND;
+        for (int k = 0; k < FARROW_HALF_TAPS; k++) begin
+          branch_sum[d] += BRANCH_SUM_W'(product_r[d][k]);
+        end
+      end
     end
 
     always_ff @(posedge i_clk) begin
-      p3_r[part] <= (2 * FCOEF_W + 1)'(coef.a3) * (2 * FCOEF_W + 1)'(mu_s[0]);
-      a2_pipe_r[part][0] <= coef.a2;
-      a1_pipe_r[part][0] <= coef.a1;
-      a0_pipe_r[part][0] <= coef.a0;
+      for (int d = 0; d < BRANCHES; d++) begin
+        v_r[d] <= V_W'(branch_sum[d] >>> V_SHIFT);
+      end
+    end
 
-      h2_r[part] <= H2_W'((plus_half(a2_pipe_r[part][0]) + PSUM_W'(p3_r[part])) >>> MU_W);
-      a1_pipe_r[part][1] <= a1_pipe_r[part][0];
-      a0_pipe_r[part][1] <= a0_pipe_r[part][0];
+    // Horner evaluation, a multiply stage then an add stage per degree
+    assign h2_sum = (HORNER_W'(v2_pipe_r) <<< MU_W) + H_ROUND + p3_r;
+    assign h1_sum = (HORNER_W'(v1_pipe_r[2]) <<< MU_W) + H_ROUND + p2_r;
+    assign y_sum  = (HORNER_W'(v0_pipe_r[4]) <<< MU_W) + Y_ROUND + p1_r;
+    assign y_wide = Y_W'(y_sum >>> (MU_W + V_FRAC_W));
 
-      p2_r[part] <= h2_r[part] * mu_s[1];
-      a1_pipe_r[part][2] <= a1_pipe_r[part][1];
-      a0_pipe_r[part][2] <= a0_pipe_r[part][1];
+    always_ff @(posedge i_clk) begin
+      p3_r <= HORNER_W'(v_r[3]) * HORNER_W'(t_pipe_r[2]);
+      v2_pipe_r <= v_r[2];
+      v1_pipe_r[0] <= v_r[1];
+      v0_pipe_r[0] <= v_r[0];
 
-      h1_r[part] <= H1_W'((plus_half(a1_pipe_r[part][2]) + PSUM_W'(p2_r[part])) >>> MU_W);
-      a1_pipe_r[part][3] <= a1_pipe_r[part][2];
-      a0_pipe_r[part][3] <= a0_pipe_r[part][2];
+      h2_r <= H_W'(h2_sum >>> MU_W);
+      v1_pipe_r[1] <= v1_pipe_r[0];
+      v0_pipe_r[1] <= v0_pipe_r[0];
 
-      p1_r[part] <= (H1_W + MU_W + 1)'(h1_r[part]) * (H1_W + MU_W + 1)'(mu_s[2]);
-      a0_pipe_r[part][4] <= a0_pipe_r[part][3];
+      p2_r <= HORNER_W'(h2_r) * HORNER_W'(t_pipe_r[4]);
+      v1_pipe_r[2] <= v1_pipe_r[1];
+      v0_pipe_r[2] <= v0_pipe_r[1];
 
-      h0_r[part] <= H0_W'((plus_half(a0_pipe_r[part][4]) + p1_r[part]) >>> MU_W);
-      a0_pipe_r[part][5] <= a0_pipe_r[part][4];
+      h1_r <= H_W'(h1_sum >>> MU_W);
+      v0_pipe_r[3] <= v0_pipe_r[2];
 
-      // The rounding constant joins the partial-product tree of the multiply
-      py_r[part] <= h0_r[part] * $signed({1'b0, RECIP_SIX}) + ROUND_HALF;
+      p1_r <= HORNER_W'(h1_r) * HORNER_W'(t_pipe_r[6]);
+      v0_pipe_r[4] <= v0_pipe_r[3];
 
       if (y_wide > Y_W'(SAMPLE_MAX)) begin
         y_r[part] <= SAMPLE_MAX;
@@ -229,14 +238,7 @@ module vb_farrow
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    mu_pipe_r[0] <= mu_r;
-    for (int stage = 1; stage < 4; stage++) begin
-      mu_pipe_r[stage] <= mu_pipe_r[stage-1];
-    end
-  end
-
-  assign o_valid = valid_r[7];
+  assign o_valid = valid_r[VALID_DELAY-1];
   assign o_sample.re = y_r[0];
   assign o_sample.im = y_r[1];
 

@@ -6,48 +6,66 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "scripts"))
+import gen_farrow  # noqa: E402
 import gen_sincos  # noqa: E402
 
 ONE = 1 << 30
 SAMPLE_MAX = 2047
 PHASE_W = 24
 SIN_TABLE = gen_sincos.sin_table()
-RECIP_SIX = 43691
+FARROW_COEF = gen_farrow.coefficients().tolist()
+HALF_TAPS = gen_farrow.HALF_TAPS
+V_SHIFT = gen_farrow.COEF_FRAC_W - 4
+# Output k lies at input time OUTPUT_OFFSET + k step / 2^30, the first input at time 0
+OUTPUT_OFFSET = -4
 
 
 def saturate(value):
     return max(-SAMPLE_MAX, min(SAMPLE_MAX, value))
 
 
-def farrow_point(history, mu):
-    """Lagrange cubic at mu (16-bit fraction) over history = [x(-1), x(0), x(1), x(2)]."""
-    xm1, x0, x1, x2 = history
-    a3 = -xm1 + 3 * x0 - 3 * x1 + x2
-    a2 = 3 * xm1 - 6 * x0 + 3 * x1
-    a1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2
-    a0 = 6 * x0
-    h2 = (a2 * 65536 + 32768 + a3 * mu) >> 16
-    h1 = (a1 * 65536 + 32768 + h2 * mu) >> 16
-    h0 = (a0 * 65536 + 32768 + h1 * mu) >> 16
-    assert abs(h2) < 1 << 16 and abs(h1) < 1 << 17 and abs(h0) < 1 << 18
-    return saturate((h0 * RECIP_SIX + (1 << 17)) >> 18)
+def branch_filters(history):
+    """v3..v0 at 2^-4 of a sample from history = [x(-3) .. x(4)], returned as [v0, v1, v2, v3]."""
+    pair_sum = [history[HALF_TAPS + k] + history[HALF_TAPS - 1 - k] for k in range(HALF_TAPS)]
+    pair_diff = [history[HALF_TAPS + k] - history[HALF_TAPS - 1 - k] for k in range(HALF_TAPS)]
+    result = []
+    for d, row in enumerate(FARROW_COEF):
+        pairs = pair_sum if d % 2 == 0 else pair_diff
+        total = sum(c * p for c, p in zip(row, pairs))
+        value = (total + (1 << (V_SHIFT - 1))) >> V_SHIFT
+        assert abs(value) < 1 << 17
+        result.append(value)
+    return result
+
+
+def farrow_point(branches, mu):
+    """Horner evaluation at t = mu - 2^15 (mu a 16-bit fraction)."""
+    v0, v1, v2, v3 = branches
+    t = mu - 32768
+    h2 = (v2 * 65536 + 32768 + v3 * t) >> 16
+    h1 = (v1 * 65536 + 32768 + h2 * t) >> 16
+    y = (v0 * 65536 + (1 << 19) + h1 * t) >> 20
+    assert abs(h2) < 1 << 18 and abs(h1) < 1 << 18
+    return saturate(y)
 
 
 def farrow_model(samples, sfo):
-    """Returns the resampled integer sample pairs and the fraction used for each."""
-    history_re = [0, 0, 0, 0]
-    history_im = [0, 0, 0, 0]
+    """Returns the resampled integer sample pairs."""
+    history_re = [0] * (2 * HALF_TAPS)
+    history_im = [0] * (2 * HALF_TAPS)
     pos = ONE
     step = ONE - sfo
     out = []
     for re, im in samples:
         history_re = history_re[1:] + [int(re)]
         history_im = history_im[1:] + [int(im)]
+        branches_re = branch_filters(history_re)
+        branches_im = branch_filters(history_im)
         pos -= ONE
         for _ in range(2):
             if pos < ONE:
                 mu = (pos >> 14) & 0xFFFF
-                out.append((farrow_point(history_re, mu), farrow_point(history_im, mu)))
+                out.append((farrow_point(branches_re, mu), farrow_point(branches_im, mu)))
                 pos += step
         assert pos >= ONE
     return out
@@ -88,7 +106,7 @@ class Tone:
 def make_signal(rng, kind, band, level):
     if kind == "tone":
         return Tone([band], [level], [rng.uniform(0, 2 * np.pi)])
-    count = 48
+    count = 48 if kind == "noise" else 256
     freqs = rng.uniform(-band, band, count)
     amps = np.full(count, level / np.sqrt(count))
     return Tone(freqs, amps, rng.uniform(0, 2 * np.pi, count))
@@ -105,6 +123,7 @@ def scenarios(seed):
     rng = np.random.default_rng(seed)
     cfo_2k_edge = round(8.5 / 2048 * (1 << PHASE_W))
     ppm200 = round(200e-6 * ONE)
+    ppm100 = round(100e-6 * ONE)
     return rng, [
         ("nco_dc", "tone", 0.0, 1500.0, 1500, cfo_2k_edge, 0, (3, 3)),
         ("tone_fast", "tone", 0.05, 1500.0, 6000, cfo_2k_edge, ppm200, (3, 3)),
@@ -114,6 +133,8 @@ def scenarios(seed):
         ("rate_max", "tone", 0.03, 1000.0, 12000, -cfo_2k_edge, (1 << 19) - 1, (3, 4)),
         ("rate_min", "tone", 0.03, 1000.0, 12000, cfo_2k_edge, -(1 << 19), (3, 4)),
         ("full_scale", "noise", 0.3, 2600.0, 2000, int(rng.integers(-(1 << 23), 1 << 23)), ppm200, (3, 3)),
+        ("band_edge_p100", "band", gen_farrow.BAND_EDGE, 450.0, 12000, 0, ppm100, (3, 4)),
+        ("band_edge_m100", "band", gen_farrow.BAND_EDGE, 450.0, 12000, 0, -ppm100, (3, 4)),
     ]
 
 

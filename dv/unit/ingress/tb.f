@@ -1,5 +1,6 @@
 rtl/common/vb_pkg.sv
 rtl/front/vb_sin_table_pkg.sv
+rtl/front/vb_farrow_coef_pkg.sv
 rtl/front/vb_farrow.sv
 rtl/front/vb_nco.sv
 rtl/front/vb_ingress.sv
