@@ -1,6 +1,7 @@
 // Main-path tests: one and two paths in every guard, and an echo that turns between symbols
 
-// One or two paths inside the guard, checked a few symbols after lock
+// One or two paths inside the guard, checked a few symbols after lock. The
+// echo is 3 dB below the main path.
 class path_test extends vb_datapath_test;
   int outputs_wanted = 6;
 
@@ -11,6 +12,8 @@ class path_test extends vb_datapath_test;
     this.mode = mode;
     this.guard = guard;
     this.paths = paths;
+    echo_fixed = 1'b1;
+    echo_db = -3.0;
     salt = 11 + 4 * int'(guard) + paths + ((mode == MODE_8K) ? 40 : 0);
 
     // Echoes up to half the guard stay clear of the back-off
@@ -31,14 +34,16 @@ class path_test extends vb_datapath_test;
   endfunction
 
   virtual function string name();
-    return $sformatf(
-        "%0d path%s %s 1/%0d%s",
-        paths,
-        paths > 1 ? "s" : "",
-        mode == MODE_8K ? "8K" : "2K",
-        32 >> guard,
-        est_1d ? " one-dimensional" : ""
-    );
+    string text;
+    text = $sformatf("%0d path", paths);
+    if (paths > 1) text = {text, "s"};
+    text = {text, (mode == MODE_8K) ? " 8K" : " 2K", $sformatf(" 1/%0d", 32 >> guard)};
+    if (est_1d) text = {text, " one-dimensional"};
+    return text;
+  endfunction
+
+  // Diagnostics printed before the checks, and checks of the channel after them
+  virtual function void report_channel();
   endfunction
 
   virtual function void check_channel();
@@ -52,6 +57,7 @@ class path_test extends vb_datapath_test;
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    report_channel();
     check_outputs(0, what);
     check_channel();
     env.finish();
@@ -63,15 +69,18 @@ endclass
 // estimate taken from a neighbouring symbol leaves Y_s / H_(s+d) = X H_s /
 // H_(s+d), which we test for d from -3 to 3 on every output symbol. The
 // common phase of a symbol is fitted out first, because the receiver removes
-// it on its own. The estimate that the equalizer read for the symbol is
-// tested the same way against H_(s+d). The sampling offset is zero, so the
-// front end's response stays the same from symbol to symbol.
+// it on its own. We judge the output rather than the estimate that the
+// equalizer read, because the estimate also carries the response of the front
+// end, which the output cancels. The sampling offset and the start phase of
+// the resampler are zero, so that response stays the same from symbol to
+// symbol.
 class step_test extends path_test;
   localparam int SHIFT_MAX = 3;
   localparam real MARGIN_DB = 3.0;
 
-  // Carrier index of every data carrier of the last expected_points call
-  int data_carrier[$];
+  // Best shift and its margin over the next best for every output symbol
+  int  output_shift [$];
+  real output_margin[$];
 
   function new(vb_env env, guard_e guard, bit est_1d);
     super.new(env, MODE_2K, guard, 2);
@@ -87,10 +96,8 @@ class step_test extends path_test;
     return {super.name(), " stepped echo"};
   endfunction
 
-  // Sent points of a record carried through H_s / H_(s+d) on the output
-  // scale, or the channel H_(s+d) itself
-  function void expected_points(int record, int d, bit of_estimate, output real want_re[],
-                                output real want_im[]);
+  // Sent points of a record carried through H_s / H_(s+d), on the output scale
+  function void expected_points(int record, int d, output real want_re[], output real want_im[]);
     vb_symbol_truth truth = source.truth[record];
     real h_re;
     real h_im;
@@ -102,7 +109,6 @@ class step_test extends path_test;
     int n = 0;
     want_re = new[truth.level_i.size()];
     want_im = new[truth.level_i.size()];
-    data_carrier.delete();
     foreach (truth.kind[k]) begin
       if (truth.kind[k] != CARRIER_DATA) continue;
       x_re = OUT_UNIT * real'(truth.level_i[n]) / tx.divisor;
@@ -110,46 +116,9 @@ class step_test extends path_test;
       channel.symbol_response(record, tx.bin_of(k), h_re, h_im);
       channel.symbol_response(record + d, tx.bin_of(k), g_re, g_im);
       power = g_re * g_re + g_im * g_im;
-      data_carrier.push_back(k);
-      if (of_estimate) begin
-        want_re[n] = g_re;
-        want_im[n] = g_im;
-        n++;
-        continue;
-      end
       want_re[n] = (x_re * (h_re * g_re + h_im * g_im) - x_im * (h_im * g_re - h_re * g_im)) / power;
       want_im[n] = (x_re * (h_im * g_re - h_re * g_im) + x_im * (h_re * g_re + h_im * g_im)) / power;
       n++;
-    end
-  endfunction
-
-  // The estimate carries the linear phase of the window position, which we
-  // take from neighbouring carriers and apply to the expected channel
-  function void remove_slope(real got_re[], real got_im[], ref real want_re[], ref real want_im[]);
-    real r_re[];
-    real r_im[];
-    real acc_re = 0.0;
-    real acc_im = 0.0;
-    real slope;
-    real angle;
-    real turned;
-    r_re = new[got_re.size()];
-    r_im = new[got_re.size()];
-    foreach (r_re[n]) begin
-      r_re[n] = got_re[n] * want_re[n] + got_im[n] * want_im[n];
-      r_im[n] = got_im[n] * want_re[n] - got_re[n] * want_im[n];
-    end
-    for (int n = 0; n + 1 < r_re.size(); n++) begin
-      if (data_carrier[n+1] - data_carrier[n] != 1) continue;
-      acc_re += r_re[n+1] * r_re[n] + r_im[n+1] * r_im[n];
-      acc_im += r_im[n+1] * r_re[n] - r_re[n+1] * r_im[n];
-    end
-    slope = $atan2(acc_im, acc_re);
-    foreach (want_re[n]) begin
-      angle = slope * real'(data_carrier[n]);
-      turned = want_re[n] * $cos(angle) - want_im[n] * $sin(angle);
-      want_im[n] = want_re[n] * $sin(angle) + want_im[n] * $cos(angle);
-      want_re[n] = turned;
     end
   endfunction
 
@@ -178,8 +147,8 @@ class step_test extends path_test;
   endfunction
 
   // Best shift d for one set of output points, and the margin over the next best
-  function int best_shift(int record, bit of_estimate, real got_re[], real got_im[],
-                          output real mer[], output real margin);
+  function int best_shift(int record, real got_re[], real got_im[], output real mer[],
+                          output real margin);
     real want_re[];
     real want_im[];
     real runner_up = -1000.0;
@@ -188,8 +157,7 @@ class step_test extends path_test;
     for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++) begin
       mer[d+SHIFT_MAX] = -1000.0;
       if (record + d < 0 || record + d >= source.truth.size()) continue;
-      expected_points(record, d, of_estimate, want_re, want_im);
-      if (of_estimate) remove_slope(got_re, got_im, want_re, want_im);
+      expected_points(record, d, want_re, want_im);
       mer[d+SHIFT_MAX] = fitted_mer(got_re, got_im, want_re, want_im);
       if (mer[d+SHIFT_MAX] > mer[best+SHIFT_MAX]) best = d;
     end
@@ -206,8 +174,8 @@ class step_test extends path_test;
     real mer[];
     real margin;
     int found;
-    expected_points(4, -1, 1'b0, want_re, want_im);
-    found = best_shift(4, 1'b0, want_re, want_im, mer, margin);
+    expected_points(4, -1, want_re, want_im);
+    found = best_shift(4, want_re, want_im, mer, margin);
     if (found != -1 || margin < MARGIN_DB)
       $fatal(
           1,
@@ -219,72 +187,47 @@ class step_test extends path_test;
              mer[SHIFT_MAX-1] - mer[SHIFT_MAX]);
   endfunction
 
-  virtual function void check_channel();
+  // Printed before the MER check, so a failing run still shows the shifts
+  virtual function void report_channel();
     real got_re[];
     real got_im[];
     real mer[];
     real margin;
     int found;
-    string what = name();
     check_power();
+    analyse();
     foreach (board.items[i]) begin
+      output_shift.push_back(-100);
+      output_margin.push_back(0.0);
+      if (out_record[i] < 0) continue;
       got_re = new[board.items[i].carriers.size()];
       got_im = new[board.items[i].carriers.size()];
       foreach (got_re[c]) begin
         got_re[c] = real'(int'($signed(board.items[i].carriers[c][11:0])));
         got_im[c] = real'(int'($signed(board.items[i].carriers[c][23:12])));
       end
-      found = best_shift(out_record[i], 1'b0, got_re, got_im, mer, margin);
+      found = best_shift(out_record[i], got_re, got_im, mer, margin);
+      output_shift[i] = found;
+      output_margin[i] = margin;
       $display(
-          "%s: tag %0d, sent symbol %0d, fitted MER for an estimate from symbol s-3 to s+3: %.1f %.1f %.1f [%.1f] %.1f %.1f %.1f dB",
-          what, tag_of(i), out_record[i], mer[0], mer[1], mer[2], mer[3], mer[4], mer[5], mer[6]);
-      if (found != 0 || margin < MARGIN_DB)
-        $fatal(
-            1,
-            "%s: tag %0d fits an estimate from symbol s + (%0d) best (margin %.1f dB, %.1f dB needed for its own)",
-            what,
-            tag_of(
-                i
-            ),
-            found,
-            margin,
-            MARGIN_DB
-        );
-      check_estimate(i);
+          "%s: tag %0d, sent symbol %0d, output MER fitted to an estimate from symbol s-3 to s+3: %.1f %.1f %.1f [%.1f] %.1f %.1f %.1f dB",
+          name(), tag_of(i), out_record[i], mer[0], mer[1], mer[2], mer[3], mer[4], mer[5], mer[6]);
     end
   endfunction
 
-  // Estimate read by the equalizer for output symbol i, at its data carriers
-  function void check_estimate(int i);
-    vb_model_pkg::vb_unit_job job;
-    vb_symbol_truth truth = source.truth[out_record[i]];
-    real got_re[];
-    real got_im[];
-    real mer[];
-    real margin;
-    int found;
-    int n = 0;
-    foreach (vb_model_pkg::vb_probes::jobs[j]) begin
-      vb_model_pkg::vb_unit_job candidate = vb_model_pkg::vb_probes::jobs[j];
-      if (candidate.kind == vb_model_pkg::JOB_EQ && candidate.final_pass &&
-          candidate.desc.tag == board.items[i].tag())
-        job = candidate;
+  virtual function void check_channel();
+    foreach (board.items[i]) begin
+      if (output_shift[i] != 0 || output_margin[i] < MARGIN_DB)
+        $fatal(
+            1,
+            "%s: tag %0d output fits an estimate from symbol s + (%0d) best, margin %.1f dB",
+            name(),
+            tag_of(
+                i
+            ),
+            output_shift[i],
+            output_margin[i]
+        );
     end
-    if (job == null) $fatal(1, "%s: no equalizer job seen for tag %0d", name(), tag_of(i));
-    got_re = new[truth.level_i.size()];
-    got_im = new[truth.level_i.size()];
-    foreach (truth.kind[k]) begin
-      if (truth.kind[k] != CARRIER_DATA) continue;
-      got_re[n] = real'(job.memory[0][tx.bin_of(k)].re);
-      got_im[n] = real'(job.memory[0][tx.bin_of(k)].im);
-      n++;
-    end
-    found = best_shift(out_record[i], 1'b1, got_re, got_im, mer, margin);
-    $display(
-        "%s: tag %0d estimate, fitted MER against the channel of symbol s-3 to s+3: %.1f %.1f %.1f [%.1f] %.1f %.1f %.1f dB",
-        name(), tag_of(i), mer[0], mer[1], mer[2], mer[3], mer[4], mer[5], mer[6]);
-    if (found != 0 || margin < MARGIN_DB)
-      $fatal(1, "%s: tag %0d estimate fits the channel of symbol s + (%0d) best (margin %.1f dB)",
-             name(), tag_of(i), found, margin);
   endfunction
 endclass

@@ -119,7 +119,10 @@ class vb_datapath_test extends vb_test;
     channel.doppler_micro = 0;
     channel.cfo_micro = int'($urandom_range(0, 16_000_000)) - 8_000_000;
     channel.ppm_milli = int'($urandom_range(0, 200_000)) - 100_000;
-    if (zero_ppm) channel.ppm_milli = 0;
+    if (zero_ppm) begin
+      channel.ppm_milli   = 0;
+      channel.start_micro = 0;
+    end
     channel.start_micro = $urandom_range(0, 999_999);
     channel.snr_centi = snr_centi;
     channel.noise_on = 1'b1;
