@@ -6,7 +6,9 @@ typedef enum {
   JOB_EXTRACT,
   JOB_STORE,
   JOB_INTERP,
-  JOB_FINT
+  JOB_FINT,
+  JOB_CAPTURE,
+  JOB_FFT
 } vb_job_kind_e;
 
 // One job of one unit instance, with what went in and what came out
@@ -41,6 +43,15 @@ class vb_unit_job;
   grid_pilot_t pilots[$];
   grid_value_t grid[$];
   bit target_missing;
+
+  // Window capture and transform
+  int half;
+  int sample_re[$];
+  int sample_im[$];
+  bit inverse;
+  bit src_sample;
+  int src_set;
+  int result_set;
 
   // Equalizer results
   int mer;
@@ -154,6 +165,18 @@ class vb_top_model;
   cplx18_t image[MAX_BRANCHES][2][];
   bit image_written[MAX_BRANCHES][2];
 
+  // Captured windows per branch and sample-buffer half, and the transform of
+  // a window per branch and memory set
+  vb_fft_fx_model fft;
+  longint captured_re[MAX_BRANCHES][2][];
+  longint captured_im[MAX_BRANCHES][2][];
+  bit captured[MAX_BRANCHES][2];
+  cplx18_t spectrum[MAX_BRANCHES][2][];
+  int spectrum_exponent[MAX_BRANCHES][2];
+  bit spectrum_written[MAX_BRANCHES][2];
+  int spectrum_checked;
+  int spectrum_mismatches;
+
   vb_model_symbol expected[$];
   int last_mer = 0;
   int last_mer_tag = -1;
@@ -179,7 +202,8 @@ class vb_top_model;
       fint[b] = new();
       fint[b].load_apb_words(coefficient_words);
     end
-    eq = new(branches);
+    eq  = new(branches);
+    fft = new();
   endfunction
 
   // Branch from the last index in brackets of the instance path, 0 without one
@@ -234,6 +258,8 @@ class vb_top_model;
           tint[branch(job.path)].reset();
           eq.clear();
           image_written[branch(job.path)] = '{1'b0, 1'b0};
+          spectrum_written[branch(job.path)] = '{1'b0, 1'b0};
+          captured[branch(job.path)] = '{1'b0, 1'b0};
         end
       end
       JOB_EXTRACT: run_extract(job);
@@ -241,21 +267,112 @@ class vb_top_model;
       JOB_INTERP: run_interp(job);
       JOB_FINT: run_fint(job);
       JOB_EQ: run_eq(job);
+      JOB_CAPTURE: run_capture(job);
+      JOB_FFT: run_fft(job);
       default: ;
     endcase
   endfunction
 
+  function void run_capture(vb_unit_job job);
+    int b = branch(job.path);
+    int size = (job.mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
+    captured[b][job.half] = 1'b0;
+    if (job.sample_re.size() != size) begin
+      mismatch(JOB_CAPTURE, $sformatf(
+               "%s: %0d samples captured into half %0d, %0d expected",
+               job.describe(),
+               job.sample_re.size(),
+               job.half,
+               size
+               ));
+      return;
+    end
+    captured_re[b][job.half] = new[size];
+    captured_im[b][job.half] = new[size];
+    foreach (job.sample_re[t]) begin
+      captured_re[b][job.half][t] = job.sample_re[t];
+      captured_im[b][job.half][t] = job.sample_im[t];
+    end
+    captured[b][job.half] = 1'b1;
+  endfunction
+
+  // Forward transforms of a captured window are predicted; any other job
+  // leaves its result set unknown
+  function void run_fft(vb_unit_job job);
+    int b = branch(job.path);
+    int log2_points = (job.mode == MODE_8K) ? FFT_LOG2_MAX : FFT_LOG2_2K;
+    spectrum_written[b][job.result_set] = 1'b0;
+    image_written[b][job.result_set] = 1'b0;
+    if (job.inverse || !job.src_sample) return;
+    if (!captured[b][job.half]) begin
+      mismatch(JOB_FFT, $sformatf(
+               "%s: transform of half %0d, which holds no complete window", job.describe(), job.half
+               ));
+      return;
+    end
+    fft.transform(captured_re[b][job.half], captured_im[b][job.half], log2_points, 1'b0);
+    if (fft.exponent != job.exponent) begin
+      mismatch(JOB_FFT, $sformatf(
+               "%s: exponent %0d, model %0d", job.describe(), job.exponent, fft.exponent));
+      return;
+    end
+    spectrum[b][job.result_set] = new[fft.result_re.size()];
+    foreach (fft.result_re[n]) begin
+      spectrum[b][job.result_set][n].re = MANT_W'(fft.result_re[n]);
+      spectrum[b][job.result_set][n].im = MANT_W'(fft.result_im[n]);
+    end
+    spectrum_exponent[b][job.result_set] = fft.exponent;
+    spectrum_written[b][job.result_set]  = 1'b1;
+  endfunction
+
+  // Bins an extraction read against the transform of its window
+  function void check_spectrum(vb_unit_job job, int b);
+    int set = job.set[0];
+    bit bad = 1'b0;
+    if (!spectrum_written[b][set]) return;
+    spectrum_checked++;
+    if (job.exponent != spectrum_exponent[b][set]) begin
+      bad = 1'b1;
+      if (spectrum_mismatches < SHOWN)
+        $display(
+            "MODEL MISMATCH: %s: exponent %0d, transform of set %0d has %0d",
+            job.describe(),
+            job.exponent,
+            set,
+            spectrum_exponent[b][set]
+        );
+    end
+    foreach (job.memory[0][n]) begin
+      if (bad) break;
+      if (n < spectrum[b][set].size() && job.memory[0][n] !== spectrum[b][set][n]) begin
+        bad = 1'b1;
+        if (spectrum_mismatches < SHOWN)
+          $display(
+              "MODEL MISMATCH: %s: bin %0d reads (%0d, %0d), transform model (%0d, %0d)",
+              job.describe(),
+              n,
+              job.memory[0][n].re,
+              job.memory[0][n].im,
+              spectrum[b][set][n].re,
+              spectrum[b][set][n].im
+          );
+      end
+    end
+    if (bad) spectrum_mismatches++;
+  endfunction
+
   function void run_extract(vb_unit_job job);
     int b = branch(job.path);
-    cplx18_t spectrum[];
+    cplx18_t read_bins[];
     cplx18_t data[];
     grid_pilot_t pilots[$];
     int sat_count;
     int size = (job.desc.mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
     int shown = 0;
-    spectrum = new[size];
-    foreach (spectrum[n]) spectrum[n] = job.memory[0].exists(n) ? job.memory[0][n] : '0;
-    pilot.extract(job.desc.mode, job.ext_phase, job.cpe, job.exponent, job.ref_scale, spectrum,
+    check_spectrum(job, b);
+    read_bins = new[size];
+    foreach (read_bins[n]) read_bins[n] = job.memory[0].exists(n) ? job.memory[0][n] : '0;
+    pilot.extract(job.desc.mode, job.ext_phase, job.cpe, job.exponent, job.ref_scale, read_bins,
                   data, pilots, sat_count);
     if (job.ext_data) begin
       extracted[b][int'(job.desc.tag)] = data;
@@ -360,6 +477,7 @@ class vb_top_model;
     fint[b].interpolate(job.mode, job.est_mode, job.pilot_phase, job.tau_c, job.grid);
     image[b][set] = fint[b].image;
     image_written[b][set] = 1'b1;
+    spectrum_written[b][set] = 1'b0;
     if (job.est_mode == EST_1D) check_invariant(job, b);
     if (job.memory[0].size() != fint[b].image.size()) begin
       mismatch(JOB_FINT, $sformatf(
@@ -448,8 +566,9 @@ class vb_top_model;
                  tag, b);
       end else if (job.carriers[b].size() != map.carrier_count) begin
         delay_bad = 1'b1;
-        $display("MODEL MISMATCH: %s: %0d carriers from the data delay on branch %0d",
-                 job.describe(), job.carriers[b].size(), b);
+        $display(
+            "MODEL MISMATCH: %s: %0d carriers from the data delay on branch %0d, descriptor mode %0d",
+            job.describe(), job.carriers[b].size(), b, job.desc.mode);
       end else begin
         foreach (y[b][k]) begin
           y[b][k] = job.carriers[b][k];
@@ -581,7 +700,9 @@ class vb_top_model;
     text = {
       text,
       $sformatf(
-          "%0d transform-memory responses without a read, %0d pilots stored late; ",
+          "transform read by extraction %0d jobs, %0d mismatched; %0d transform-memory responses without a read, %0d pilots stored late; ",
+          spectrum_checked,
+          spectrum_mismatches,
           vb_read_tracker::unmatched,
           vb_probes::late
       )
@@ -604,6 +725,7 @@ class vb_top_model;
 
   function int errors();
     int total = delay_mismatches + estimate_mismatches + vb_read_tracker::unmatched + vb_probes::late +
+        spectrum_mismatches +
         invariant_violations;
     foreach (mismatches[kind]) total += mismatches[kind];
     return total;

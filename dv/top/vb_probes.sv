@@ -73,6 +73,13 @@ module vb_eq_probe
         if (job == last) job = null;
       end
       if (o_done && job != null) begin
+        if (i_desc !== job.desc)
+          $display(
+              "probe %m: descriptor of tag %0d changed during the job, now tag %0d mode %0d",
+              job.desc.tag,
+              i_desc.tag,
+              i_desc.mode
+          );
         job.end_cycle = cycle;
         last = job;
         job = null;
@@ -132,6 +139,8 @@ module vb_pilot_probe
         job.exponent = int'(i_exp);
         job.ref_scale = int'(i_ref_scale);
       end
+      if (job != null && o_tm_req.valid && !o_tm_req.write && job.memory[0].size() == 0)
+        job.set[0] = o_tm_req.set;
       reads.request(o_tm_req);
       reads.response(i_tm_rsp, job, 0, cycle);
       if (job != null && o_data_valid && i_data_ready) job.carriers[0].push_back(o_data);
@@ -270,6 +279,83 @@ module vb_fint_probe
   end
 endmodule
 
+module vb_fft_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_cap_valid,
+    input cplx12_t                 i_cap_sample,
+    input logic                    i_cap_start,
+    input logic                    i_cap_half,
+    input logic                    i_cap_abort,
+    input logic                    o_cap_done,
+    input logic                    i_start,
+    input logic                    i_inverse,
+    input fft_mode_e               i_mode,
+    input logic                    i_src_sample,
+    input logic                    i_src_half,
+    input logic                    i_src_set,
+    input logic                    o_done,
+    input logic signed [EXP_W-1:0] o_exp,
+    input logic                    o_result_set
+);
+  vb_unit_job capture;
+  vb_unit_job job;
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      capture = null;
+      job = null;
+    end else begin
+      in_reset = 1'b0;
+
+      // An abort ends the capture and ignores a start or sample in its cycle
+      if (i_cap_abort) begin
+        vb_probes::abandon(capture, cycle);
+        capture = null;
+      end else begin
+        if (i_cap_start) begin
+          vb_probes::abandon(capture, cycle);
+          capture = vb_probes::open(JOB_CAPTURE, $sformatf("%m"), cycle);
+          capture.half = int'(i_cap_half);
+          capture.mode = i_mode;
+        end
+        if (i_cap_valid && capture != null) begin
+          capture.sample_re.push_back(int'(i_cap_sample.re));
+          capture.sample_im.push_back(int'(i_cap_sample.im));
+        end
+      end
+      if (o_cap_done && capture != null) begin
+        vb_probes::close(capture, cycle);
+        capture = null;
+      end
+
+      if (i_start) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_FFT, $sformatf("%m"), cycle);
+        job.inverse = i_inverse;
+        job.mode = i_mode;
+        job.src_sample = i_src_sample;
+        job.half = int'(i_src_half);
+        job.src_set = int'(i_src_set);
+      end
+      if (o_done && job != null) begin
+        job.exponent   = int'(o_exp);
+        job.result_set = int'(o_result_set);
+        vb_probes::close(job, cycle);
+        job = null;
+      end
+    end
+  end
+endmodule
+
 // Probes of every instance, both builds
 module vb_probe_binds;
   bind vb_eq vb_eq_probe #(
@@ -334,6 +420,26 @@ module vb_probe_binds;
       .o_grid_valid(o_grid_valid),
       .i_grid_ready(i_grid_ready),
       .o_grid(o_grid)
+  );
+
+  bind vb_fft vb_fft_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cap_valid(i_cap_valid),
+      .i_cap_sample(i_cap_sample),
+      .i_cap_start(i_cap_start),
+      .i_cap_half(i_cap_half),
+      .i_cap_abort(i_cap_abort),
+      .o_cap_done(o_cap_done),
+      .i_start(i_start),
+      .i_inverse(i_inverse),
+      .i_mode(i_mode),
+      .i_src_sample(i_src_sample),
+      .i_src_half(i_src_half),
+      .i_src_set(i_src_set),
+      .o_done(o_done),
+      .o_exp(o_exp),
+      .o_result_set(o_result_set)
   );
 
   bind vb_fint vb_fint_probe u_probe (
