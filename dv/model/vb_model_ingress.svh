@@ -2,12 +2,22 @@
 class vb_ingress_model;
 
   localparam longint ONE = longint'(1) << 30;
-  localparam longint RECIP_SIX = 43691;
   localparam int SAMPLE_MAX = 2047;
+  localparam int TAPS = 8;
+
+  // Branch-filter coefficients C[d][k] of the eight-tap kernel, units of 2^-12
+  localparam int KERNEL[4][4] = '{
+      '{2572, -768, 368, -180},
+      '{5111, -485, 128, -38},
+      '{-2132, 3147, -1531, 753},
+      '{-4101, 1967, -522, 154}
+  };
 
   int sine[1024];
-  longint history_re[4];
-  longint history_im[4];
+
+  // history[k + 3] is x(k), x(4) the newest
+  longint history_re[TAPS];
+  longint history_im[TAPS];
   longint position;
   longint phase;
 
@@ -34,23 +44,26 @@ class vb_ingress_model;
     return value;
   endfunction
 
-  // Lagrange cubic through x(-1) .. x(2) at the 16-bit fraction mu, six times scale
-  static function longint lagrange(longint x[4], longint mu);
-    longint a3;
-    longint a2;
-    longint a1;
-    longint a0;
+  // Cubic in t = mu - 1/2 over x(-3) .. x(4), with pair sums for the even
+  // branch filters and pair differences for the odd ones
+  static function longint kernel(longint x[TAPS], longint mu);
+    longint pair;
+    longint v[4];
+    longint t;
     longint h2;
     longint h1;
-    longint h0;
-    a3 = -x[0] + 3 * x[1] - 3 * x[2] + x[3];
-    a2 = 3 * x[0] - 6 * x[1] + 3 * x[2];
-    a1 = -2 * x[0] - 3 * x[1] + 6 * x[2] - x[3];
-    a0 = 6 * x[1];
-    h2 = (a2 * 65536 + 32768 + a3 * mu) >>> 16;
-    h1 = (a1 * 65536 + 32768 + h2 * mu) >>> 16;
-    h0 = (a0 * 65536 + 32768 + h1 * mu) >>> 16;
-    return clip((h0 * RECIP_SIX + (1 << 17)) >>> 18);
+    for (int d = 0; d < 4; d++) begin
+      v[d] = 0;
+      for (int k = 0; k < 4; k++) begin
+        pair = (d % 2 == 0) ? x[4+k] + x[3-k] : x[4+k] - x[3-k];
+        v[d] += longint'(KERNEL[d][k]) * pair;
+      end
+      v[d] = (v[d] + (1 << 7)) >>> 8;
+    end
+    t  = mu - (1 << 15);
+    h2 = (v[2] * 65536 + 32768 + v[3] * t) >>> 16;
+    h1 = (v[1] * 65536 + 32768 + h2 * t) >>> 16;
+    return clip((v[0] * 65536 + (1 << 19) + h1 * t) >>> 20);
   endfunction
 
   function cplx12_t derotate(longint re, longint im, int cfo);
@@ -77,18 +90,18 @@ class vb_ingress_model;
   function void push(cplx12_t sample, int cfo, longint sfo, ref cplx12_t outputs[$]);
     longint step;
     longint mu;
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < TAPS - 1; n++) begin
       history_re[n] = history_re[n+1];
       history_im[n] = history_im[n+1];
     end
-    history_re[3] = sample.re;
-    history_im[3] = sample.im;
+    history_re[TAPS-1] = sample.re;
+    history_im[TAPS-1] = sample.im;
     position -= ONE;
     step = ONE - sfo;
     repeat (2) begin
       if (position < ONE) begin
         mu = (position >> 14) & 'hFFFF;
-        outputs.push_back(derotate(lagrange(history_re, mu), lagrange(history_im, mu), cfo));
+        outputs.push_back(derotate(kernel(history_re, mu), kernel(history_im, mu), cfo));
         position += step;
       end
     end
