@@ -76,10 +76,20 @@ module vb_farrow
   issue_phase_e phase_nxt;
   logic [POS_W-1:0] pos_r;
   logic [POS_W-1:0] pos_nxt;
-  logic [POS_W-1:0] step_r;
+  logic [POS_W-1:0] step_less_one_r;
+  // Bit 0 of the sum only carries the one in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [POS_W:0] pos_stepped;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic issue;
 
   assign issue = (phase_r != PH_IDLE) && (pos_r < ONE);
+
+  // We hold the step as 2^30 + ~sfo, one less than 2^30 - sfo, and add the
+  // missing one as the accumulator's carry in. Negating i_sfo on its way into
+  // the register took a 32-bit borrow chain, which missed the period from the
+  // input port.
+  assign pos_stepped = {pos_r, 1'b1} + {step_less_one_r, 1'b1};
 
   always_comb begin
     phase_nxt = phase_r;
@@ -96,20 +106,20 @@ module vb_farrow
       default:   phase_nxt = PH_IDLE;
     endcase
     if (issue) begin
-      pos_nxt = pos_r + step_r;
+      pos_nxt = pos_stepped[POS_W:1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r <= PH_IDLE;
-      pos_r   <= ONE;
-      step_r  <= ONE;
+      phase_r         <= PH_IDLE;
+      pos_r           <= ONE;
+      step_less_one_r <= ONE - 1'b1;
     end else begin
       phase_r <= phase_nxt;
       pos_r   <= pos_nxt;
       if (i_valid) begin
-        step_r <= ONE - $unsigned(sfo_wide);
+        step_less_one_r <= ONE + ~$unsigned(sfo_wide);
       end
     end
   end
@@ -258,7 +268,7 @@ module vb_farrow
   else $error("vb_farrow: an input needs more than two outputs");
 
   ap_position_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r < ONE + step_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r < ONE + step_less_one_r + 1'b1)
   else $error("vb_farrow: position accumulator out of range");
 `endif
 
