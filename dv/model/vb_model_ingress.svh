@@ -86,6 +86,30 @@ class vb_ingress_model;
     return result;
   endfunction
 
+  // Resampler alone: one accepted input gives zero, one or two outputs
+  // before the derotator
+  function void resample(cplx12_t sample, longint sfo, ref longint out_re[$],
+                         ref longint out_im[$]);
+    longint step;
+    longint mu;
+    for (int n = 0; n < TAPS - 1; n++) begin
+      history_re[n] = history_re[n+1];
+      history_im[n] = history_im[n+1];
+    end
+    history_re[TAPS-1] = sample.re;
+    history_im[TAPS-1] = sample.im;
+    position -= ONE;
+    step = ONE - sfo;
+    repeat (2) begin
+      if (position < ONE) begin
+        mu = (position >> 14) & 'hFFFF;
+        out_re.push_back(kernel(history_re, mu));
+        out_im.push_back(kernel(history_im, mu));
+        position += step;
+      end
+    end
+  endfunction
+
   // One accepted input gives zero, one or two corrected samples
   function void push(cplx12_t sample, int cfo, longint sfo, ref cplx12_t outputs[$]);
     longint step;

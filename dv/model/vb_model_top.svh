@@ -75,6 +75,12 @@ class vb_probes;
   static vb_unit_job jobs[$];
   static int late;
 
+  // Corrected samples of the front end checked against its model, and the
+  // corrected stream of each branch by probe path, for the capture check
+  static longint corrected_checked;
+  static longint corrected_mismatches;
+  static cplx12_t corrected[string][$];
+
   static function vb_unit_job open(vb_job_kind_e kind, string path, longint cycle);
     vb_unit_job job = new();
     job.kind = kind;
@@ -176,6 +182,8 @@ class vb_top_model;
   bit spectrum_written[MAX_BRANCHES][2];
   int spectrum_checked;
   int spectrum_mismatches;
+  int windows_checked;
+  int window_mismatches;
 
   vb_model_symbol expected[$];
   int last_mer = 0;
@@ -294,6 +302,38 @@ class vb_top_model;
       captured_im[b][job.half][t] = job.sample_im[t];
     end
     captured[b][job.half] = 1'b1;
+    check_window(job, b);
+  endfunction
+
+  // A captured window must be a run of consecutive corrected samples of its
+  // branch. Where it starts is the loops' decision and is not predicted.
+  function void check_window(vb_unit_job job, int b);
+    string source = "";
+    int size = job.sample_re.size();
+    int found = -1;
+    bit same;
+    foreach (vb_probes::corrected[path]) if (branch(path) == b) source = path;
+    if (source.len() == 0) return;
+    windows_checked++;
+    for (
+        int start = vb_probes::corrected[source].size() - size; start >= 0 && found < 0; start--
+    ) begin
+      same = 1'b1;
+      for (int t = 0; t < size && same; t++) begin
+        same = vb_probes::corrected[source][start+t].re == job.sample_re[t] &&
+            vb_probes::corrected[source][start+t].im == job.sample_im[t];
+      end
+      if (same) found = start;
+    end
+    if (found < 0) begin
+      window_mismatches++;
+      if (window_mismatches <= SHOWN)
+        $display(
+            "MODEL MISMATCH: %s: the window is no run of corrected samples of branch %0d",
+            job.describe(),
+            b
+        );
+    end
   endfunction
 
   // Forward transforms of a captured window are predicted; any other job
@@ -700,7 +740,11 @@ class vb_top_model;
     text = {
       text,
       $sformatf(
-          "transform read by extraction %0d jobs, %0d mismatched; %0d transform-memory responses without a read, %0d pilots stored late; ",
+          "corrected samples %0d, %0d mismatched; windows as runs of them %0d, %0d not; transform read by extraction %0d jobs, %0d mismatched; %0d transform-memory responses without a read, %0d pilots stored late; ",
+          vb_probes::corrected_checked,
+          vb_probes::corrected_mismatches,
+          windows_checked,
+          window_mismatches,
           spectrum_checked,
           spectrum_mismatches,
           vb_read_tracker::unmatched,
@@ -725,7 +769,7 @@ class vb_top_model;
 
   function int errors();
     int total = delay_mismatches + estimate_mismatches + vb_read_tracker::unmatched + vb_probes::late +
-        spectrum_mismatches +
+        spectrum_mismatches + window_mismatches + int'(vb_probes::corrected_mismatches) +
         invariant_violations;
     foreach (mismatches[kind]) total += mismatches[kind];
     return total;

@@ -356,6 +356,78 @@ module vb_fft_probe
   end
 endmodule
 
+module vb_ingress_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_valid,
+    input cplx12_t                   i_sample,
+    input logic signed [PHASE_W-1:0] i_cfo,
+    input logic signed [       31:0] i_sfo,
+    input logic                      o_valid,
+    input cplx12_t                   o_sample
+);
+  vb_ingress_model model = new();
+  longint pending_re[$];
+  longint pending_im[$];
+  string path = $sformatf("%m");
+
+  // The resampler takes the rate offset with each input. The derotator adds
+  // six cycles, and its phase takes the carrier offset as a resampled sample
+  // enters it, so an output is turned with the carrier offset of six cycles
+  // before it leaves.
+  localparam int DEROTATOR_CYCLES = 6;
+  int cfo_line[$];
+
+  always @(posedge i_clk) begin
+    cplx12_t expected;
+    if (!i_rst_n) begin
+      model.reset();
+      pending_re.delete();
+      pending_im.delete();
+      cfo_line.delete();
+    end else begin
+      if (o_valid) begin
+        vb_probes::corrected[path].push_back(o_sample);
+        vb_probes::corrected_checked++;
+        if (pending_re.size() == 0) begin
+          vb_probes::corrected_mismatches++;
+          if (vb_probes::corrected_mismatches <= 4)
+            $display(
+                "MODEL MISMATCH: %s: corrected sample at cycle %0d that the model did not give",
+                path,
+                $time / 2
+            );
+        end else begin
+          expected = model.derotate(
+            pending_re.pop_front(),
+            pending_im.pop_front(),
+            (cfo_line.size() > 0) ? cfo_line[0] : int'(i_cfo)
+          );
+          if (o_sample !== expected) begin
+            vb_probes::corrected_mismatches++;
+            if (vb_probes::corrected_mismatches <= 4)
+              $display(
+                  "MODEL MISMATCH: %s: corrected sample (%0d, %0d) at cycle %0d, model (%0d, %0d)",
+                  path,
+                  o_sample.re,
+                  o_sample.im,
+                  $time / 2,
+                  expected.re,
+                  expected.im
+              );
+          end
+        end
+      end
+      if (i_valid) model.resample(i_sample, longint'(i_sfo), pending_re, pending_im);
+      cfo_line.push_back(int'(i_cfo));
+      if (cfo_line.size() > DEROTATOR_CYCLES) void'(cfo_line.pop_front());
+    end
+  end
+endmodule
+
 // Probes of every instance, both builds
 module vb_probe_binds;
   bind vb_eq vb_eq_probe #(
@@ -420,6 +492,17 @@ module vb_probe_binds;
       .o_grid_valid(o_grid_valid),
       .i_grid_ready(i_grid_ready),
       .o_grid(o_grid)
+  );
+
+  bind vb_ingress vb_ingress_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_sample(i_sample),
+      .i_cfo(i_cfo),
+      .i_sfo(i_sfo),
+      .o_valid(o_valid),
+      .o_sample(o_sample)
   );
 
   bind vb_fft vb_fft_probe u_probe (
