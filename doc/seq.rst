@@ -8,10 +8,28 @@ keeps the order of the three-slot data delay, copies the shadowed estimation
 registers, measures occupancy and carries out enable, stop and lock-loss
 flush. It does no arithmetic on samples or carriers.
 
-The unit is built from ``vb_seq`` (step engine, data delay, shadows, stop),
-``vb_seq_halves`` (grants, drops and capture order) and one ``vb_seq_tm_mux``
-per branch. Step names, tap-estimator operations and the client indices are in
-``vb_seq_pkg``.
+The unit is built from these modules. Step names, tap-estimator operations
+and the client indices are in ``vb_seq_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``vb_seq``
+     - Step engine, start pulses and job parameters, enable, stop and flush
+   * - ``vb_seq_jobs``
+     - Jobs of the current step that are not done yet, and draining
+   * - ``vb_seq_halves``
+     - Grants, drops and capture order of the sample-buffer halves
+   * - ``vb_seq_delay``
+     - Slot ring of the data delay and the output descriptor
+   * - ``vb_seq_shadow``
+     - Copies of the shadowed fields and of the interpolation centre
+   * - ``vb_seq_occ``
+     - Occupancy
+   * - ``vb_seq_tm_mux``
+     - Client port of one branch's transform memory
 
 Windows and halves
 ------------------
@@ -34,6 +52,19 @@ has pulsed ``i_cap_done``. Captured halves enter the job list in grant order.
 The drop ends the epoch. ``vb_loops`` sees it as a jump in the raw window
 count of the next measured symbol, so ``o_drop`` itself only feeds the
 counter and the interrupt.
+
+``o_fft_mode`` gives the size of every transform job and, because ``vb_fft``
+samples it with ``o_cap_start``, the length of every capture. While a symbol
+is held in a half or a job runs, it is the mode of the symbols in the list
+(taken from the head descriptor when a symbol starts). While no half is owned
+and no job runs, it is ``i_win_desc.mode``. ``vb_loops`` keeps that field at
+the receiver mode, which changes only at a detection, so the first window
+after reset, a stop or a flush is captured at its own length.
+A window granted with another mode than ``o_fft_mode`` is reported by an
+assertion. Note that the mode of the last symbol in the list is not good
+enough here, because it is random after reset and stale after a mode change,
+and a 2K window captured at 8K length spans 3.2 symbol periods and drops the
+three windows that start during it.
 
 Job list
 --------
@@ -183,11 +214,13 @@ owner of each step at issue and clears it when the step ends, and
 ``vb_seq_tm_mux`` forwards the owner's request in the same cycle (AND-OR
 select of the owners, so the valid bit of a non-owner never passes). A client
 therefore sees its read data exactly ``TM_RD_LAT`` cycles after its request.
-The response goes to every client of the branch unchanged, so a client must
-ignore responses outside its own jobs. In ``EQ_FIRST`` both ``vb_eq`` and
-``vb_dd`` own the port. They must not request in the same cycle. Two
-assertions catch a request outside the owner's step and two requests in one
-cycle.
+The mux remembers which client made each forwarded read for ``TM_RD_LAT``
+cycles and raises the response valid of that client only, so a client sees
+responses to its own reads and nothing else. Read data goes to every client
+unchanged. Frequency interpolation only writes and gets no response port. In
+``EQ_FIRST`` both ``vb_eq`` and ``vb_dd`` own the port. They must not request
+in the same cycle. Assertions catch a request outside the owner's step, two
+requests in one cycle, and a response without a forwarded read.
 
 Data delay and output order
 ---------------------------
@@ -305,6 +338,9 @@ Ports
    * - ``i_pilot_tm_req[b]`` ... ``i_eq_tm_req[b]``, ``o_fft_tm_req[b]``
      - in, out
      - Client requests of the five clients, request to ``vb_fft``
+   * - ``i_fft_tm_rsp[b]``, ``o_pilot_tm_rsp[b]``, ``o_tapest_tm_rsp[b]``, ``o_dd_tm_rsp[b]``, ``o_eq_tm_rsp[b]``
+     - in, out
+     - Response of ``vb_fft``, and the same response with its valid routed to the reading client
    * - ``o_tm_rd_set[b]``, ``o_tm_wr_set[b]``
      - out
      - Set to read and set to write for the client jobs
@@ -366,15 +402,20 @@ the run. An independent model in the testbench, written from this document,
 predicts every grant, drop, ignored window, released half, step, mask,
 transform source set, data slot, output descriptor, shadow copy and occupancy
 value, and the testbench compares the requests at each ``vb_fft`` port with
-the owner's request of the same cycle. The run covers about 400 output
-symbols and 20 to 35 drops, a flush in mid-symbol, a flush during a
-3,000-cycle tap job with windows arriving while it drains, a stop with a symbol
-on the output, a stop with the signal gone and a window open (stopped within
-four cycles, one capture abort), a stop during a 2,000-cycle tap job (stopped
-within four cycles, no step started until it drains), a reset in mid-symbol,
-and ``i_enable`` set in the first cycle after reset. It runs in about one
-second after a build of about 20 seconds. CI uses seed 1, and seeds 2 to 13
-were also run and pass.
+the owner's request of the same cycle. A memory model answers every forwarded
+read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
+its own read of ``TM_RD_LAT`` cycles before. The capture model takes its
+length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
+grant must carry the window's mode and every transform the mode of its symbol.
+The run covers about 440 output symbols and 40 to 100 drops, a flush in
+mid-symbol, a flush during a 3,000-cycle tap job with windows arriving while
+it drains, a stop with a symbol on the output, a stop with the signal gone and
+a window open (stopped within four cycles, one capture abort), a stop during a
+2,000-cycle tap job (stopped within four cycles, no step started until it
+drains), a stop and restart with 2K windows and back to 8K, a reset in
+mid-symbol, and ``i_enable`` set in the first cycle after reset. It runs in
+a few seconds after a build of about a minute. CI uses seed 1, and seeds 2 to
+13 were also run and pass.
 
 Fourteen one-line faults were put into a copy of the RTL by hand. Twelve made
 the test fail (grant half, step order, writer mask, shadow condition, capture

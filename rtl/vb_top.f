@@ -4,6 +4,7 @@ rtl/common/vb_ram_sp.sv
 rtl/common/vb_ram_1r1w.sv
 rtl/common/vb_fifo.sv
 rtl/front/vb_atan_table_pkg.sv
+rtl/front/vb_farrow_coef_pkg.sv
 rtl/front/vb_farrow.sv
 rtl/front/vb_nco.sv
 rtl/front/vb_ingress.sv
@@ -53,6 +54,10 @@ rtl/loops/vb_loops.sv
 rtl/seq/vb_seq_pkg.sv
 rtl/seq/vb_seq_tm_mux.sv
 rtl/seq/vb_seq_halves.sv
+rtl/seq/vb_seq_delay.sv
+rtl/seq/vb_seq_shadow.sv
+rtl/seq/vb_seq_occ.sv
+rtl/seq/vb_seq_jobs.sv
 rtl/seq/vb_seq.sv
 rtl/regs/vb_regs_pkg.sv
 rtl/regs/vb_regs_tables.sv
