@@ -1,6 +1,6 @@
 // Job-list occupancy of the last symbol and its peak
 module vb_seq_occ
-  import vb_seq_pkg::*;
+  import vb_pkg::*;
 (
     input  logic             i_clk,
     input  logic             i_rst_n,
