@@ -158,6 +158,7 @@ package vb_env_pkg;
       add_table("tps", TBL_TPS_BASE, TBL_TPS_WORDS, 32'h1FFF, 1'b0);
       add_table("coefficient", TBL_COEF_BASE, TBL_COEF_WORDS, 32'hFFFF, 1'b0);
       add_table("kernel", TBL_KERNEL_BASE, TBL_KERNEL_WORDS, 32'h3_FFFF, 1'b0);
+      add_table("gain", TBL_GAIN_BASE, TBL_GAIN_WORDS, 32'hFFFF, 1'b0);
       for (int b = 0; b < branches; b++) begin
         add_table($sformatf("snapshot%0d", b), TBL_SNAP_BASE + 16'(b * TBL_SNAP_STRIDE),
                   TBL_SNAP_WORDS, 32'hFFFF_FFFF, 1'b1);

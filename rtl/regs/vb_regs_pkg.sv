@@ -33,7 +33,8 @@ package vb_regs_pkg;
     TABLE_CP     = 3'd1,
     TABLE_TPS    = 3'd2,
     TABLE_COEF   = 3'd3,
-    TABLE_KERNEL = 3'd4
+    TABLE_KERNEL = 3'd4,
+    TABLE_GAIN   = 3'd5
   } table_e;
 
   typedef struct packed {

@@ -1,9 +1,9 @@
-// Firmware tables: reference signs, pilot positions, coefficients and kernel
+// Firmware tables: reference signs, pilot positions, coefficients, kernel and gains
 //
 // The reference-sign and coefficient tables are RAMs with one replica per
 // receiver read port, all written together from APB, so every reader gets its
 // own port without arbitration. Coefficients sit in four column RAMs so that
-// frequency interpolation reads a whole row of four taps per cycle. The position tables and the kernel are flops
+// frequency interpolation reads a whole row of four taps per cycle. The position tables, the kernel and the gains are flops
 // because the receiver needs every entry at once. APB reads return data the
 // cycle after the read strobe, from replica 0 or from the registered flop mux.
 module vb_regs_tables
@@ -29,6 +29,7 @@ module vb_regs_tables
     output logic [          CP_MAX-1:0][CARRIER_W-1:0] o_cp_table,
     output logic [         TPS_MAX-1:0][CARRIER_W-1:0] o_tps_table,
     output logic [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] o_kernel,
+    output logic [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] o_gain,
     input  logic [     SIGN_ADDR_W-1:0]                i_sign_addr    [  SIGN_PORTS],
     output logic [                31:0]                o_sign_word    [  SIGN_PORTS],
     input  logic [ COEF_ROW_ADDR_W-1:0]                i_coef_row_addr[NUM_BRANCHES],
@@ -44,6 +45,7 @@ module vb_regs_tables
   logic   [          CP_MAX-1:0][CARRIER_W-1:0] cp_r;
   logic   [         TPS_MAX-1:0][CARRIER_W-1:0] tps_r;
   logic   [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] kernel_r;
+  logic   [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] gain_r;
 
   assign sign_access = (i_wr || i_rd) && (i_table == TABLE_SIGN);
   assign coef_access = (i_wr || i_rd) && (i_table == TABLE_COEF);
@@ -95,6 +97,7 @@ module vb_regs_tables
         TABLE_CP: cp_r[i_index] <= i_wdata[CARRIER_W-1:0];
         TABLE_TPS: tps_r[i_index] <= i_wdata[CARRIER_W-1:0];
         TABLE_KERNEL: kernel_r[i_index] <= i_wdata[MANT_W-1:0];
+        TABLE_GAIN: gain_r[i_index] <= i_wdata[TBL_GAIN_W-1:0];
         default: ;
       endcase
     end
@@ -107,6 +110,7 @@ module vb_regs_tables
       TABLE_CP: flop_rdata_nxt = 32'(cp_r[i_index]);
       TABLE_TPS: flop_rdata_nxt = 32'(tps_r[i_index]);
       TABLE_KERNEL: flop_rdata_nxt = 32'(kernel_r[i_index]);
+      TABLE_GAIN: flop_rdata_nxt = 32'(gain_r[i_index]);
       default: ;
     endcase
   end
@@ -138,6 +142,7 @@ module vb_regs_tables
   assign o_cp_table  = cp_r;
   assign o_tps_table = tps_r;
   assign o_kernel    = kernel_r;
+  assign o_gain      = gain_r;
 
   // Checks
 `ifndef SYNTHESIS
@@ -155,7 +160,8 @@ module vb_regs_tables
       || (i_table == TABLE_CP && int'(i_index) < CP_MAX)
       || (i_table == TABLE_TPS && int'(i_index) < TPS_MAX)
       || (i_table == TABLE_COEF)
-      || (i_table == TABLE_KERNEL && int'(i_index) < TBL_KERNEL_WORDS))
+      || (i_table == TABLE_KERNEL && int'(i_index) < TBL_KERNEL_WORDS)
+      || (i_table == TABLE_GAIN && int'(i_index) < TBL_GAIN_WORDS))
   else $error("vb_regs_tables: index %0d out of range", i_index);
 `endif
 

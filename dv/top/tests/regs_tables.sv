@@ -114,7 +114,7 @@ class regs_tables_test extends vb_test;
 
     // Random rewrites, first and last words included
     repeat (200) begin
-      vb_table_spec table_spec = env.map.tables[$urandom_range(0, 4)];
+      vb_table_spec table_spec = env.map.tables[$urandom_range(0, 5)];
       index = $urandom_range(0, 3) == 0 ? table_spec.words - 1 :
           $urandom_range(0, table_spec.words - 1);
       value = table_spec.random_entry();
