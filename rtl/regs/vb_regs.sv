@@ -108,17 +108,17 @@ module vb_regs
     input  logic [ COEF_ROW_ADDR_W-1:0]                i_coef_row_addr[NUM_BRANCHES],
     output logic [        4*COEF_W-1:0]                o_coef_row     [NUM_BRANCHES],
     output logic [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] o_kernel,
+    output logic [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] o_gain,
 
-    // Snapshot
-    input  logic                       i_snap_wr,
-    input  logic    [    BRANCH_W-1:0] i_snap_branch,
-    input  logic    [SNAP_INDEX_W-1:0] i_snap_index,
-    input  logic    [SNAP_DELAY_W-1:0] i_snap_delay,
-    input  cplx18_t                    i_snap_value,
-    input  logic    [       TAP_W-1:0] i_snap_count,
-    input  logic    [       TAG_W-1:0] i_snap_tag,
-    input  logic                       i_snap_done,
-    output logic                       o_snap_req
+    // Snapshot, one tap-list port per branch
+    input  logic    [NUM_BRANCHES-1:0]                   i_snap_wr,
+    input  logic    [NUM_BRANCHES-1:0][SNAP_INDEX_W-1:0] i_snap_index,
+    input  logic    [NUM_BRANCHES-1:0][SNAP_DELAY_W-1:0] i_snap_delay,
+    input  cplx18_t [NUM_BRANCHES-1:0]                   i_snap_value,
+    input  logic    [NUM_BRANCHES-1:0][       TAP_W-1:0] i_snap_count,
+    input  logic    [       TAG_W-1:0]                   i_snap_tag,
+    input  logic    [NUM_BRANCHES-1:0]                   i_snap_done,
+    output logic    [NUM_BRANCHES-1:0]                   o_snap_req
 );
 
   localparam logic [31:0] BUILD_VALUE = {8'd0, 8'(ITER_MAX), 8'(TAP_MAX), 4'd0, 4'(NUM_BRANCHES)};
@@ -128,6 +128,7 @@ module vb_regs
   localparam logic [5:0] WINDOW_TPS = 6'(TBL_TPS_BASE >> 10);
   localparam logic [5:0] WINDOW_COEF = 6'(TBL_COEF_BASE >> 10);
   localparam logic [5:0] WINDOW_KERNEL = 6'(TBL_KERNEL_BASE >> 10);
+  localparam logic [5:0] WINDOW_GAIN = 6'(TBL_GAIN_BASE >> 10);
   localparam logic [7:0] WINDOW_SNAP = 8'(TBL_SNAP_BASE >> 8);
 
   // APB response
@@ -398,6 +399,10 @@ module vb_regs
         table_hit = (int'(table_index) < TBL_KERNEL_WORDS);
         table_sel = TABLE_KERNEL;
       end
+      WINDOW_GAIN: begin
+        table_hit = (int'(table_index) < TBL_GAIN_WORDS);
+        table_sel = TABLE_GAIN;
+      end
       default: ;
     endcase
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
@@ -612,6 +617,7 @@ module vb_regs
       .o_cp_table     (o_cp_table),
       .o_tps_table    (o_tps_table),
       .o_kernel       (o_kernel),
+      .o_gain         (o_gain),
       .i_sign_addr    (i_sign_addr),
       .o_sign_word    (o_sign_word),
       .i_coef_row_addr(i_coef_row_addr),
@@ -626,8 +632,8 @@ module vb_regs
       .i_req        (snap_req),
       .o_pending    (snap_pending),
       .o_ready      (snap_ready),
+      .o_need       (o_snap_req),
       .i_snap_wr    (i_snap_wr),
-      .i_snap_branch(i_snap_branch),
       .i_snap_index (i_snap_index),
       .i_snap_delay (i_snap_delay),
       .i_snap_value (i_snap_value),
@@ -646,7 +652,6 @@ module vb_regs
   assign o_pslverr = pslverr_r;
   assign o_prdata = table_rd_r ? table_rdata : (snap_rd_r ? snap_rdata : prdata_r);
   assign o_irq = |(irq_status_r & irq_enable_r);
-  assign o_snap_req = snap_pending;
 
   assign o_cfg_enable = ctrl_r.enable;
   assign o_cfg_force_mode = ctrl_r.force_mode;

@@ -1,9 +1,10 @@
 // Channel snapshot, double-buffered per branch
 //
-// The tap estimator writes its tap list into the bank that APB does not read,
-// and the banks swap only when every branch has reported its list complete, so
-// a read never sees a half-written list. Values are rounded from 18 to 16 bits
-// as they are written.
+// Each branch's tap estimator writes its tap list into the bank that APB does
+// not read, and the banks swap only when every branch has reported its list
+// complete, so a read never sees a half-written list. A branch that has
+// reported is not asked again for the same request. Values are rounded from 18
+// to 16 bits as they are written.
 module vb_regs_snap
   import vb_pkg::*;
   import vb_regs_pkg::*;
@@ -15,19 +16,19 @@ module vb_regs_snap
     input logic i_rst_n,
 
     // Request and status
-    input  logic i_req,
-    output logic o_pending,
-    output logic o_ready,
+    input  logic                    i_req,
+    output logic                    o_pending,
+    output logic                    o_ready,
+    output logic [NUM_BRANCHES-1:0] o_need,
 
-    // Tap lists from the estimator
-    input logic                       i_snap_wr,
-    input logic    [    BRANCH_W-1:0] i_snap_branch,
-    input logic    [SNAP_INDEX_W-1:0] i_snap_index,
-    input logic    [SNAP_DELAY_W-1:0] i_snap_delay,
-    input cplx18_t                    i_snap_value,
-    input logic    [       TAP_W-1:0] i_snap_count,
-    input logic    [       TAG_W-1:0] i_snap_tag,
-    input logic                       i_snap_done,
+    // Tap lists from the estimators
+    input logic    [NUM_BRANCHES-1:0]                   i_snap_wr,
+    input logic    [NUM_BRANCHES-1:0][SNAP_INDEX_W-1:0] i_snap_index,
+    input logic    [NUM_BRANCHES-1:0][SNAP_DELAY_W-1:0] i_snap_delay,
+    input cplx18_t [NUM_BRANCHES-1:0]                   i_snap_value,
+    input logic    [NUM_BRANCHES-1:0][       TAP_W-1:0] i_snap_count,
+    input logic    [       TAG_W-1:0]                   i_snap_tag,
+    input logic    [NUM_BRANCHES-1:0]                   i_snap_done,
 
     // APB read, data the cycle after the strobe
     input  logic                          i_rd,
@@ -55,6 +56,7 @@ module vb_regs_snap
   logic   [NUM_BRANCHES-1:0]            done_r;
   logic   [NUM_BRANCHES-1:0]            done_nxt;
   logic   [NUM_BRANCHES-1:0]            done_set;
+  logic   [NUM_BRANCHES-1:0]            report;
   logic   [NUM_BRANCHES-1:0][TAP_W-1:0] count_r;
   logic   [NUM_BRANCHES-1:0][TAG_W-1:0] tag_r;
   logic   [NUM_BRANCHES-1:0][TAP_W-1:0] shown_count_r;
@@ -62,7 +64,7 @@ module vb_regs_snap
   logic                                 swap;
   logic                                 value_half_r;
   logic   [    BRANCH_W-1:0]            rd_branch_r;
-  entry_t                               wr_entry;
+  entry_t [NUM_BRANCHES-1:0]            wr_entry;
   entry_t [NUM_BRANCHES-1:0]            rd_entry;
   entry_t                               rd_sel;
 
@@ -82,17 +84,16 @@ module vb_regs_snap
     return rounded;
   endfunction
 
-  assign wr_entry.delay = i_snap_delay;
-  assign wr_entry.re = round_value(i_snap_value.re);
-  assign wr_entry.im = round_value(i_snap_value.im);
+  for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_entry
+    assign wr_entry[branch].delay = i_snap_delay[branch];
+    assign wr_entry[branch].re = round_value(i_snap_value[branch].re);
+    assign wr_entry[branch].im = round_value(i_snap_value[branch].im);
+  end
 
   // Request, completion and bank swap
-  always_comb begin
-    done_set = done_r;
-    if (pending_r && i_snap_done) begin
-      done_set[i_snap_branch] = 1'b1;
-    end
-  end
+  assign o_need = pending_r ? ~done_r : '0;
+  assign report = o_need & i_snap_done;
+  assign done_set = done_r | report;
 
   assign swap = pending_r && (done_set == '1);
 
@@ -131,16 +132,20 @@ module vb_regs_snap
       ready_r   <= ready_nxt;
       bank_r    <= bank_nxt;
       done_r    <= done_nxt;
-      if (pending_r && i_snap_done) begin
-        count_r[i_snap_branch] <= i_snap_count;
-        tag_r[i_snap_branch]   <= i_snap_tag;
+      for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+        if (report[branch]) begin
+          count_r[branch] <= i_snap_count[branch];
+          tag_r[branch]   <= i_snap_tag;
+        end
       end
       if (swap && !i_req) begin
         shown_count_r <= count_r;
         shown_tag_r   <= tag_r;
-        if (i_snap_done) begin
-          shown_count_r[i_snap_branch] <= i_snap_count;
-          shown_tag_r[i_snap_branch]   <= i_snap_tag;
+        for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+          if (report[branch]) begin
+            shown_count_r[branch] <= i_snap_count[branch];
+            shown_tag_r[branch]   <= i_snap_tag;
+          end
         end
       end
     end
@@ -153,9 +158,9 @@ module vb_regs_snap
         .WIDTH(ENTRY_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (pending_r && i_snap_wr && (i_snap_branch == BRANCH_W'(branch))),
-        .i_wr_addr({!bank_r, i_snap_index}),
-        .i_wr_data(wr_entry),
+        .i_wr_en  (o_need[branch] && i_snap_wr[branch]),
+        .i_wr_addr({!bank_r, i_snap_index[branch]}),
+        .i_wr_data(wr_entry[branch]),
         .i_rd_en  (i_rd),
         .i_rd_addr({bank_r, i_rd_word[SNAP_INDEX_W:1]}),
         .o_rd_data(rd_entry[branch])
@@ -183,15 +188,18 @@ module vb_regs_snap
 
   // Checks
 `ifndef SYNTHESIS
-  ap_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pending_r && i_snap_done && !i_req |-> !done_r[i_snap_branch])
-  else $error("vb_regs_snap: branch %0d reported its list twice", i_snap_branch);
+  for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_check
+    ap_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report[branch] |-> int'(i_snap_count[branch]) <= TAP_MAX)
+    else $error("vb_regs_snap: branch %0d tap count %0d above the limit", branch,
+                i_snap_count[branch]);
 
-  ap_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pending_r && i_snap_done |-> int'(i_snap_count) <= TAP_MAX)
-  else $error("vb_regs_snap: tap count %0d above the limit", i_snap_count);
+    ap_write_in_list :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_need[branch] && i_snap_wr[branch] |-> int'(i_snap_index[branch]) < TAP_MAX)
+    else $error("vb_regs_snap: branch %0d snapshot index out of range", branch);
+  end
 
   ap_ready_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ready_r && pending_r))
