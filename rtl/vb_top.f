@@ -62,6 +62,14 @@ rtl/seq/vb_seq_shadow.sv
 rtl/seq/vb_seq_occ.sv
 rtl/seq/vb_seq_jobs.sv
 rtl/seq/vb_seq.sv
+rtl/tapest/vb_tapest_pkg.sv
+rtl/tapest/vb_tapest_mul.sv
+rtl/tapest/vb_tapest_recip.sv
+rtl/tapest/vb_tapest_scan.sv
+rtl/tapest/vb_tapest_update.sv
+rtl/tapest/vb_tapest_vector.sv
+rtl/tapest/vb_tapest_guard.sv
+rtl/tapest/vb_tapest.sv
 rtl/regs/vb_regs_pkg.sv
 rtl/regs/vb_regs_tables.sv
 rtl/regs/vb_regs_snap.sv

@@ -98,7 +98,7 @@ module vb_top
   logic [4:0] cfg_sfo_kp;
   logic [4:0] cfg_sfo_ki;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Window margin, kernel and snapshot request serve the tap estimator, not built yet
+  // Window margin serves tap-based window placement, not built yet
   logic [11:0] cfg_margin;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [11:0] cfg_backoff;
@@ -114,10 +114,15 @@ module vb_top
   logic [31:0] sign_word[SIGN_PORTS];
   logic [5:0] coef_row_addr[NUM_BRANCHES];
   logic [4*COEF_W-1:0] coef_row[NUM_BRANCHES];
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [TBL_KERNEL_WORDS-1:0][MANT_W-1:0] kernel;
-  logic snap_req;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] gain;
+  logic [NUM_BRANCHES-1:0] snap_req;
+  logic [NUM_BRANCHES-1:0] snap_wr;
+  logic [NUM_BRANCHES-1:0][vb_regs_pkg::SNAP_INDEX_W-1:0] snap_index;
+  logic [NUM_BRANCHES-1:0][vb_regs_pkg::SNAP_DELAY_W-1:0] snap_delay;
+  cplx18_t [NUM_BRANCHES-1:0] snap_value;
+  logic [NUM_BRANCHES-1:0] snap_done;
+  logic [NUM_BRANCHES-1:0][TAP_W-1:0] snap_count;
   logic regs_pready;
 
   // Front end
@@ -177,16 +182,16 @@ module vb_top
   est_mode_e est_mode;
   logic dd_active;
   constellation_e constellation;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Copied estimator settings, for the tap estimator and decision-directed unit
   logic [TAP_W-1:0] tap_cap;
   logic [ITER_W-1:0] iter_cap;
   logic [13:0] search_win;
   logic [31:0] tap_thresh;
   logic [31:0] lse_thresh;
-  logic [11:0] dd_ctrl;
   vb_seq_pkg::tap_op_e tapest_op;
   tm_rsp_t [NUM_BRANCHES-1:0] tapest_tm_rsp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Copied settings and responses of the decision-directed unit, not built yet
+  logic [11:0] dd_ctrl;
   tm_rsp_t [NUM_BRANCHES-1:0] dd_tm_rsp;
   logic [23:0] occ_peak;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -197,10 +202,7 @@ module vb_top
   logic drop;
   logic meas_valid;
   sym_desc_t seq_meas_desc;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The interpolation centre stays within ±N/2, so 13 bits carry it
   logic signed [13:0] fint_tau_c;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_BRANCHES-1:0] fft_start;
   logic fft_inverse;
   fft_mode_e fft_mode;
@@ -238,7 +240,7 @@ module vb_top
   logic [NUM_BRANCHES-1:0] fint_start;
   logic [NUM_BRANCHES-1:0] fint_done;
   logic [NUM_BRANCHES-1:0] tapest_start;
-  logic [NUM_BRANCHES-1:0] tapest_done_r;
+  logic [NUM_BRANCHES-1:0] tapest_done;
   logic [NUM_BRANCHES-1:0][TAP_W-1:0] tapest_taps;
   logic [NUM_BRANCHES-1:0] dd_start;
   logic [NUM_BRANCHES-1:0] dd_done_r;
@@ -353,14 +355,14 @@ module vb_top
       .i_coef_row_addr    (coef_row_addr),
       .o_coef_row         (coef_row),
       .o_kernel           (kernel),
-      .i_snap_wr          (1'b0),
-      .i_snap_branch      ('0),
-      .i_snap_index       ('0),
-      .i_snap_delay       ('0),
-      .i_snap_value       ('0),
-      .i_snap_count       ('0),
-      .i_snap_tag         ('0),
-      .i_snap_done        (1'b0),
+      .o_gain             (gain),
+      .i_snap_wr          (snap_wr),
+      .i_snap_index       (snap_index),
+      .i_snap_delay       (snap_delay),
+      .i_snap_value       (snap_value),
+      .i_snap_count       (snap_count),
+      .i_snap_tag         (out_desc.tag),
+      .i_snap_done        (snap_done),
       .o_snap_req         (snap_req)
   );
 
@@ -544,7 +546,7 @@ module vb_top
       .i_fint_done        (fint_done),
       .o_tapest_start     (tapest_start),
       .o_tapest_op        (tapest_op),
-      .i_tapest_done      (tapest_done_r),
+      .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
       .o_dd_start         (dd_start),
       .i_dd_done          (dd_done_r),
@@ -559,20 +561,16 @@ module vb_top
       .o_occ_peak         (occ_peak)
   );
 
-  // The tap estimator and the decision-directed unit are not built yet. Their
-  // jobs finish in one cycle with no tap, so every branch keeps H_interp.
+  // The decision-directed unit is not built yet. Its job finishes one cycle
+  // after the start and leaves the first estimate in place.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tapest_done_r <= '0;
       dd_done_r <= '0;
     end else begin
-      tapest_done_r <= tapest_start;
       dd_done_r <= dd_start;
     end
   end
 
-  assign tapest_taps = '0;
-  assign tapest_tm_req = '0;
   assign dd_tm_req = '0;
   assign sign_addr[NUM_BRANCHES] = '0;
 
@@ -595,6 +593,18 @@ module vb_top
     logic write_busy;
     logic read_busy;
     logic fint_busy;
+    logic tapest_busy;
+    logic [ITER_W-1:0] tapest_iterations;
+    vb_tapest_pkg::stop_e tapest_stop;
+    logic [vb_tapest_pkg::LSE_W-1:0] tapest_lse;
+    logic iter_valid;
+    logic iter_commit;
+    logic [vb_tapest_pkg::DELAY_W-1:0] iter_delay;
+    cplx18_t iter_value;
+    logic [vb_tapest_pkg::LSE_W-1:0] iter_lse;
+    logic [TAP_W-1:0] tap_count;
+    logic [vb_tapest_pkg::DELAY_W-1:0] tap_delay;
+    cplx18_t tap_value;
     /* verilator lint_on UNUSEDSIGNAL */
     vb_pilot_pkg::corr_t pilot_cpe_corr;
     vb_pilot_pkg::corr_t pilot_slope_corr;
@@ -749,6 +759,49 @@ module vb_top
         .o_coef_addr  (coef_row_addr[branch]),
         .i_coef_row   (coef_row[branch]),
         .o_tm_req     (fint_tm_req[branch])
+    );
+
+    vb_tapest u_tapest (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (tapest_start[branch]),
+        .i_op          (tapest_op),
+        .i_mode        (out_desc.mode),
+        .i_tau_c       (fint_tau_c),
+        .i_tap_cap     (tap_cap),
+        .i_iter_cap    (iter_cap),
+        .i_search_win  (search_win),
+        .i_thresh_start(tap_thresh[15:0]),
+        .i_thresh_fall (tap_thresh[31:16]),
+        .i_lse_thresh  (lse_thresh),
+        .i_kernel      (kernel),
+        .i_gain        (gain),
+        .i_tm_rd_set   (tm_rd_set[branch]),
+        .i_tm_wr_set   (tm_wr_set[branch]),
+        .o_busy        (tapest_busy),
+        .o_done        (tapest_done[branch]),
+        .o_tm_req      (tapest_tm_req[branch]),
+        .i_tm_rsp      (tapest_tm_rsp[branch]),
+        .o_search_taps (tapest_taps[branch]),
+        .o_iterations  (tapest_iterations),
+        .o_stop        (tapest_stop),
+        .o_lse         (tapest_lse),
+        .o_iter_valid  (iter_valid),
+        .o_iter_commit (iter_commit),
+        .o_iter_delay  (iter_delay),
+        .o_iter_value  (iter_value),
+        .o_iter_lse    (iter_lse),
+        .o_tap_count   (tap_count),
+        .i_tap_index   ('0),
+        .o_tap_delay   (tap_delay),
+        .o_tap_value   (tap_value),
+        .i_snap_req    (snap_req[branch]),
+        .o_snap_wr     (snap_wr[branch]),
+        .o_snap_index  (snap_index[branch]),
+        .o_snap_delay  (snap_delay[branch]),
+        .o_snap_value  (snap_value[branch]),
+        .o_snap_done   (snap_done[branch]),
+        .o_snap_count  (snap_count[branch])
     );
   end
 
