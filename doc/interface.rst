@@ -8,8 +8,8 @@ configures it and loads its tables over APB, and reads status, TPS bits, the
 channel snapshot and statistics there. This document defines everything that
 can be seen at the ports and registers. The exact arithmetic of each unit is
 given in the unit chapters (``fft.rst``, ``front.rst``, ``pilot.rst``,
-``tint.rst``, ``fint.rst``, ``eq.rst``, ``seq.rst``, ``loops.rst``), which are
-part of this specification.
+``tint.rst``, ``fint.rst``, ``tapest.rst``, ``eq.rst``, ``seq.rst``,
+``loops.rst``), which are part of this specification.
 
 The whole block runs on one clock ``i_clk`` (533 MHz in the reference flow)
 with one synchronous active-low reset ``i_rst_n``. There is exactly one clock
@@ -444,6 +444,15 @@ clear in the cycle of a new ``OCC_LAST`` leaves ``OCC_PEAK`` at the new value.
 ``SNAP_INFO1`` reads zero in a one-branch build, and snapshot words of a tap
 index at or above the tap count hold older data.
 
+A snapshot is the tap list of the first tap-vector write (``WRITE_GRID`` or
+``WRITE_DD`` of the job list in ``seq.rst``) that starts on a branch after the
+request, written whole. Each branch takes exactly one list per request, and
+the snapshot becomes readable, with ``READY`` set, only when every branch has
+taken its list. It then stays frozen until the next request. The tag in
+``SNAP_INFO`` is the output symbol whose estimate the list built. With
+``TAP_CAP`` at 0, or on a branch whose searches commit no tap, no tap vector
+is written, so ``REQ`` stays pending.
+
 Tables
 ~~~~~~
 
@@ -477,6 +486,11 @@ firmware loads them after power-up. They are read and written only while
    * - 0x2000
      - 33
      - Subtraction kernel, bits 17:0 signed, centre at word 16
+   * - 0x2400
+     - 64
+     - Inverse interpolator gain, bits 15:0 unsigned Q2.14. Word ``k`` serves
+       taps whose distance from τc falls in bin ``k`` (``tapest.rst``, gain
+       correction).
    * - 0x3000, 0x3100
      - 64 each
      - Snapshot of branch 0 and 1 (read-only). Word ``2i`` holds tap ``i``'s

@@ -49,6 +49,9 @@ Tables
    * - Subtraction kernel (33 x 18)
      - Flops
      - ``o_kernel``, every entry at once
+   * - Inverse interpolator gain (64 x 16)
+     - Flops
+     - ``o_gain``, every entry at once
    * - Snapshot (per branch 2 x 32 x 45)
      - One ``vb_ram_1r1w`` per branch, 2,880 bits, flops
      - Written by the tap estimator
@@ -65,15 +68,26 @@ entry width are ignored, and reads return them as zero.
 Snapshot
 --------
 
-Writing ``SNAP_CTRL.REQ`` raises ``o_snap_req``. The tap estimator decides at
-the start of a tap list whether to capture it, so a request that arrives in the
-middle of a list waits for the next one. While the request is pending it
-writes each tap (``i_snap_wr`` with branch, index, delay and value) and then
-reports the list complete (``i_snap_done`` with branch, tap count and symbol
-tag). Writes go to the bank that APB does not read. When every branch has
+Every branch has its own snapshot port. Writing ``SNAP_CTRL.REQ`` raises
+``o_snap_req[b]`` on every branch, and it stays high on a branch until that
+branch has reported a list for the request. The tap estimator decides at the
+start of a tap-vector write whether to capture it, so a request that arrives
+in the middle of a write waits for the next one. A captured write presents
+each tap (``i_snap_wr[b]`` with index, delay and value) and then reports the
+list complete (``i_snap_done[b]`` with the tap count). The symbol tag is
+``i_snap_tag``, the output symbol whose estimate is being built, taken at the
+report. Writes go to the bank that APB does not read. When every branch has
 reported, the banks swap, ``SNAP_INFO`` takes the new counts and tags, ``REQ``
 falls and ``READY`` rises. A read therefore always sees one complete list per
-branch. Values are rounded from 18 to 16 bits as they are written:
+branch.
+
+A branch that has reported ignores its port until the swap, so a second
+tap-vector write of the same symbol (``WRITE_DD`` after ``WRITE_GRID``) or of
+a later symbol, while the other branch has not reported yet, does not touch
+the captured list. In a two-branch build the lists of the two branches can
+therefore come from different symbols, and each ``SNAP_INFO`` word gives the
+tag of its own list. A branch whose searches commit no tap writes no tap
+vector, so the request stays pending until it does. Values are rounded from 18 to 16 bits as they are written:
 ``(v + 2) >> 2``, saturated to ±32,767.
 
 A new request while one is pending restarts the capture. A request in the cycle
