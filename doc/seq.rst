@@ -384,10 +384,9 @@ Ports
 Every start pulse is registered. Job parameters are registers that change only
 when a step is issued, so they are stable from the start to the done.
 ``o_tint_wr_slot`` and ``o_tint_rd_slot`` change only when ``EQ_OUT`` or
-``EXT_DATA`` ends. Until ``vb_tapest`` and ``vb_dd`` exist, their ports are
-tied off at the top (done one cycle after start, no taps). The list then keeps
-``H_interp`` as the estimate, but a non-zero tap cap still costs an inverse
-transform and a second interpolation per symbol.
+``EXT_DATA`` ends. Until ``vb_dd`` exists, its ports are tied off at the top
+(done one cycle after start, no memory access), so ``EQ_FIRST`` leaves the
+estimate of the tap steps in place.
 
 Verification
 ------------
