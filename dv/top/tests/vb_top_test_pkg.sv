@@ -15,6 +15,7 @@ package vb_top_test_pkg;
   `include "vb_datapath_test.sv"
   `include "datapath_tests.sv"
   `include "mainpath_tests.sv"
+  `include "tap_echo.sv"
 
   function automatic vb_test create_test(string name, vb_env env);
     regs_reset_test regs_reset;
@@ -29,6 +30,7 @@ package vb_top_test_pkg;
     stop_running_test stop_running;
     path_test path;
     step_test step;
+    tap_echo_test tap_echo;
     int paths;
     int divisor;
     guard_e guard;
@@ -58,6 +60,10 @@ package vb_top_test_pkg;
       "step_2k": begin
         step = new(env, GUARD_1_8, 1'b0);
         return step;
+      end
+      "tap_echo_2k": begin
+        tap_echo = new(env);
+        return tap_echo;
       end
       "step_2k_1d": begin
         step = new(env, GUARD_1_32, 1'b1);

@@ -1,0 +1,155 @@
+// One echo at 2K with the tap search on, checked through the channel snapshot
+
+// The search runs on the grid response of every symbol with TAP_CAP = 8. We
+// request a snapshot after the first outputs and check that its list starts
+// with the main path inside the grid span around τc and holds the echo at the
+// channel's own spacing. The resampler moves both paths by the same fraction
+// of a sample, so a spacing one sample off the channel's is accepted where
+// that fraction rounds the two peaks apart.
+class tap_echo_test extends path_test;
+  localparam int TAP_CAP = 8;
+  localparam int ITER_CAP = 8;
+  localparam logic [15:0] THRESH_START = 16'd2048;
+  localparam logic [15:0] THRESH_FALL = 16'hE000;
+  localparam int ACTIVE_2K = 1705;
+  localparam int GRID_HALF_SPAN_2K = 341;
+  localparam int GAIN_ONE = 16384;
+
+  function new(vb_env env);
+    super.new(env, MODE_2K, GUARD_1_4, 2);
+    salt = 71;
+    echo_fixed = 1'b1;
+    echo_db = -3.0;
+
+    // Output quality with taps on is not judged here, and a longer job list
+    // may cost windows, which we count instead of failing on
+    drops_allowed = 1'b1;
+  endfunction
+
+  virtual function string name();
+    return {super.name(), " tap search"};
+  endfunction
+
+  // Unit tap through the guard-band null over N, in 2^16 units
+  function int kernel_word(int j);
+    real value;
+    if (j == 0) value = real'(ACTIVE_2K) / real'(tx.fft_size);
+    else
+      value = $sin(PI * real'(ACTIVE_2K) * real'(j) / real'(tx.fft_size)) /
+          (real'(tx.fft_size) * $sin(PI * real'(j) / real'(tx.fft_size)));
+    return $rtoi($floor(value * 65536.0 + 0.5));
+  endfunction
+
+  // Kernel, unit gains and search settings, while the receiver is stopped.
+  // Gain words only scale tap values, so unit gains leave the delays alone.
+  task load_estimator();
+    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
+      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
+    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
+    env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(ITER_CAP), 2'b0, 6'(TAP_CAP)});
+    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
+    env.write(REG_LSE_THRESH, 32'h0);
+  endtask
+
+  function int wrap_signed(int delay);
+    int wrapped = delay % tx.fft_size;
+    if (wrapped < 0) wrapped += tx.fft_size;
+    return (wrapped >= tx.fft_size / 2) ? wrapped - tx.fft_size : wrapped;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] value;
+    logic [31:0] info;
+    logic [31:0] tau_word;
+    int count;
+    int tau_c;
+    int delay[$];
+    int value_re[$];
+    int value_im[$];
+    int spacing;
+    int seen;
+    int found = -1;
+    int drops;
+    longint waited = 0;
+    longint limit;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+
+    // The chain model ends at the interpolated estimate
+    model = null;
+    load_estimator();
+    start_watch();
+    enable(ctrl_value());
+    start_signal();
+
+    while (board.items.size() < 2) begin
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out before two symbols were out", what);
+      end
+      env.cycles(poll_cycles);
+      poll();
+    end
+
+    // Snapshot of the next tap vector
+    env.write(REG_SNAP_CTRL, 32'h1);
+    env.read(REG_SNAP_CTRL, value);
+    if (value[1:0] != 2'b01) $fatal(1, "%s: SNAP_CTRL reads 0x%08h after the request", what, value);
+    limit = longint'(4.0 * period_cycles());
+    do begin
+      if (waited > limit || !signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
+      end
+      env.cycles(poll_cycles);
+      waited += poll_cycles;
+      poll();
+      env.read(REG_SNAP_CTRL, value);
+    end while (!value[1]);
+    if (value[0]) $fatal(1, "%s: SNAP_CTRL reads 0x%08h, REQ still set with READY", what, value);
+
+    env.read(REG_SNAP_INFO0, info);
+    env.read(REG_TAU_C, tau_word);
+    count = int'(info[5:0]);
+    tau_c = int'($signed(tau_word[13:0]));
+    for (int i = 0; i < count; i++) begin
+      env.read(TBL_SNAP_BASE + 16'(8 * i), value);
+      delay.push_back(int'(value[12:0]));
+      env.read(TBL_SNAP_BASE + 16'(8 * i + 4), value);
+      value_re.push_back(int'($signed(value[15:0])));
+      value_im.push_back(int'($signed(value[31:16])));
+      $display("%s: snapshot tap %0d at delay %0d, value %0d %0d", what, i, delay[i], value_re[i],
+               value_im[i]);
+    end
+
+    spacing = wrap_signed(channel.delays[1] - channel.delays[0]);
+    $display("%s: channel paths at %0d and %0d, echo %.1f dB, spacing %0d; snapshot of tag %0d holds %0d taps, tau_c %0d",
+             what, channel.delays[0], channel.delays[1], echo_db, spacing, info[31:16], count,
+             tau_c);
+
+    if (count < 2 || count > TAP_CAP) $fatal(1, "%s: snapshot holds %0d taps", what, count);
+    if (wrap_signed(delay[0] - tau_c) < -GRID_HALF_SPAN_2K ||
+        wrap_signed(delay[0] - tau_c) > GRID_HALF_SPAN_2K)
+      $fatal(1, "%s: first tap at %0d lies outside the grid span around %0d", what, delay[0], tau_c);
+
+    // The main path is committed first, the echo at its spacing later
+    for (int i = 1; i < count; i++) begin
+      seen = wrap_signed(delay[i] - delay[0]);
+      if (found < 0 && seen >= spacing - 1 && seen <= spacing + 1) found = i;
+    end
+    if (found < 0) $fatal(1, "%s: no tap at spacing %0d from the first tap", what, spacing);
+    $display("%s: echo found as tap %0d at spacing %0d", what, found,
+             wrap_signed(delay[found] - delay[0]));
+
+    settle();
+    check_counters(0, what, drops);
+    $display("%s: %0d windows dropped", what, drops);
+    env.finish();
+  endtask
+endclass
