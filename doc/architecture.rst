@@ -73,7 +73,7 @@ Units
    * - ``vb_tapest``
      - per branch
      - Tap search, LS per tap, LSE stop, time-domain subtraction and
-       re-estimation (not built yet)
+       re-estimation
    * - ``vb_dd``
      - per branch
      - Pseudo-pilots from first decisions (not built yet)
