@@ -101,13 +101,13 @@ module vb_regs
     output logic                   o_irq,
 
     // Tables
-    output logic [          CP_MAX-1:0][CARRIER_W-1:0] o_cp_table,
-    output logic [         TPS_MAX-1:0][CARRIER_W-1:0] o_tps_table,
-    input  logic [     SIGN_ADDR_W-1:0]                i_sign_addr    [  SIGN_PORTS],
-    output logic [                31:0]                o_sign_word    [  SIGN_PORTS],
-    input  logic [ COEF_ROW_ADDR_W-1:0]                i_coef_row_addr[NUM_BRANCHES],
-    output logic [        4*COEF_W-1:0]                o_coef_row     [NUM_BRANCHES],
-    output logic [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] o_kernel,
+    output logic [          CP_MAX-1:0][ CARRIER_W-1:0] o_cp_table,
+    output logic [         TPS_MAX-1:0][ CARRIER_W-1:0] o_tps_table,
+    input  logic [     SIGN_ADDR_W-1:0]                 i_sign_addr    [  SIGN_PORTS],
+    output logic [                31:0]                 o_sign_word    [  SIGN_PORTS],
+    input  logic [ COEF_ROW_ADDR_W-1:0]                 i_coef_row_addr[NUM_BRANCHES],
+    output logic [        4*COEF_W-1:0]                 o_coef_row     [NUM_BRANCHES],
+    output logic [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] o_kernel,
     output logic [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] o_gain,
 
     // Snapshot, one tap-list port per branch
@@ -627,24 +627,24 @@ module vb_regs
   vb_regs_snap #(
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_snap (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (snap_req),
-      .o_pending    (snap_pending),
-      .o_ready      (snap_ready),
-      .o_need       (o_snap_req),
-      .i_snap_wr    (i_snap_wr),
-      .i_snap_index (i_snap_index),
-      .i_snap_delay (i_snap_delay),
-      .i_snap_value (i_snap_value),
-      .i_snap_count (i_snap_count),
-      .i_snap_tag   (i_snap_tag),
-      .i_snap_done  (i_snap_done),
-      .i_rd         (snap_rd),
-      .i_rd_branch  (snap_branch),
-      .i_rd_word    (i_paddr[7:2]),
-      .o_rdata      (snap_rdata),
-      .o_info       (snap_info)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (snap_req),
+      .o_pending   (snap_pending),
+      .o_ready     (snap_ready),
+      .o_need      (o_snap_req),
+      .i_snap_wr   (i_snap_wr),
+      .i_snap_index(i_snap_index),
+      .i_snap_delay(i_snap_delay),
+      .i_snap_value(i_snap_value),
+      .i_snap_count(i_snap_count),
+      .i_snap_tag  (i_snap_tag),
+      .i_snap_done (i_snap_done),
+      .i_rd        (snap_rd),
+      .i_rd_branch (snap_branch),
+      .i_rd_word   (i_paddr[7:2]),
+      .o_rdata     (snap_rdata),
+      .o_info      (snap_info)
   );
 
   // Outputs

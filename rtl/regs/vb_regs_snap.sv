@@ -192,8 +192,10 @@ module vb_regs_snap
     ap_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       report[branch] |-> int'(i_snap_count[branch]) <= TAP_MAX)
-    else $error("vb_regs_snap: branch %0d tap count %0d above the limit", branch,
-                i_snap_count[branch]);
+    else
+      $error(
+          "vb_regs_snap: branch %0d tap count %0d above the limit", branch, i_snap_count[branch]
+      );
 
     ap_write_in_list :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

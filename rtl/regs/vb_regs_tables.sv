@@ -25,26 +25,26 @@ module vb_regs_tables
     output logic   [31:0] o_rdata,
 
     // Receiver side
-    input  logic                                       i_running,
-    output logic [          CP_MAX-1:0][CARRIER_W-1:0] o_cp_table,
-    output logic [         TPS_MAX-1:0][CARRIER_W-1:0] o_tps_table,
-    output logic [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] o_kernel,
+    input  logic                                        i_running,
+    output logic [          CP_MAX-1:0][ CARRIER_W-1:0] o_cp_table,
+    output logic [         TPS_MAX-1:0][ CARRIER_W-1:0] o_tps_table,
+    output logic [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] o_kernel,
     output logic [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] o_gain,
-    input  logic [     SIGN_ADDR_W-1:0]                i_sign_addr    [  SIGN_PORTS],
-    output logic [                31:0]                o_sign_word    [  SIGN_PORTS],
-    input  logic [ COEF_ROW_ADDR_W-1:0]                i_coef_row_addr[NUM_BRANCHES],
-    output logic [        4*COEF_W-1:0]                o_coef_row     [NUM_BRANCHES]
+    input  logic [     SIGN_ADDR_W-1:0]                 i_sign_addr    [  SIGN_PORTS],
+    output logic [                31:0]                 o_sign_word    [  SIGN_PORTS],
+    input  logic [ COEF_ROW_ADDR_W-1:0]                 i_coef_row_addr[NUM_BRANCHES],
+    output logic [        4*COEF_W-1:0]                 o_coef_row     [NUM_BRANCHES]
 );
 
-  logic                                         sign_access;
-  logic                                         coef_access;
-  table_e                                       read_table_r;
-  logic   [                31:0]                flop_rdata_r;
-  logic   [                31:0]                flop_rdata_nxt;
+  logic                                          sign_access;
+  logic                                          coef_access;
+  table_e                                        read_table_r;
+  logic   [                31:0]                 flop_rdata_r;
+  logic   [                31:0]                 flop_rdata_nxt;
 
-  logic   [          CP_MAX-1:0][CARRIER_W-1:0] cp_r;
-  logic   [         TPS_MAX-1:0][CARRIER_W-1:0] tps_r;
-  logic   [TBL_KERNEL_WORDS-1:0][   MANT_W-1:0] kernel_r;
+  logic   [          CP_MAX-1:0][ CARRIER_W-1:0] cp_r;
+  logic   [         TPS_MAX-1:0][ CARRIER_W-1:0] tps_r;
+  logic   [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] kernel_r;
   logic   [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] gain_r;
 
   assign sign_access = (i_wr || i_rd) && (i_table == TABLE_SIGN);

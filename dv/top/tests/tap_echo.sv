@@ -35,8 +35,11 @@ class tap_echo_test extends path_test;
     real value;
     if (j == 0) value = real'(ACTIVE_2K) / real'(tx.fft_size);
     else
-      value = $sin(PI * real'(ACTIVE_2K) * real'(j) / real'(tx.fft_size)) /
-          (real'(tx.fft_size) * $sin(PI * real'(j) / real'(tx.fft_size)));
+      value = $sin(
+          PI * real'(ACTIVE_2K) * real'(j) / real'(tx.fft_size)
+      ) / (real'(tx.fft_size) * $sin(
+          PI * real'(j) / real'(tx.fft_size)
+      ));
     return $rtoi($floor(value * 65536.0 + 0.5));
   endfunction
 
@@ -129,14 +132,19 @@ class tap_echo_test extends path_test;
     end
 
     spacing = wrap_signed(channel.delays[1] - channel.delays[0]);
-    $display("%s: channel paths at %0d and %0d, echo %.1f dB, spacing %0d; snapshot of tag %0d holds %0d taps, tau_c %0d",
-             what, channel.delays[0], channel.delays[1], echo_db, spacing, info[31:16], count,
-             tau_c);
+    $display(
+        "%s: channel paths at %0d and %0d, echo %.1f dB, spacing %0d; snapshot of tag %0d holds %0d taps, tau_c %0d",
+        what, channel.delays[0], channel.delays[1], echo_db, spacing, info[31:16], count, tau_c);
 
     if (count < 2 || count > TAP_CAP) $fatal(1, "%s: snapshot holds %0d taps", what, count);
-    if (wrap_signed(delay[0] - tau_c) < -GRID_HALF_SPAN_2K ||
-        wrap_signed(delay[0] - tau_c) > GRID_HALF_SPAN_2K)
-      $fatal(1, "%s: first tap at %0d lies outside the grid span around %0d", what, delay[0], tau_c);
+    if (wrap_signed(
+            delay[0] - tau_c
+        ) < -GRID_HALF_SPAN_2K || wrap_signed(
+            delay[0] - tau_c
+        ) > GRID_HALF_SPAN_2K)
+      $fatal(
+          1, "%s: first tap at %0d lies outside the grid span around %0d", what, delay[0], tau_c
+      );
 
     // The main path is committed first, the echo at its spacing later
     for (int i = 1; i < count; i++) begin
@@ -144,8 +152,8 @@ class tap_echo_test extends path_test;
       if (found < 0 && seen >= spacing - 1 && seen <= spacing + 1) found = i;
     end
     if (found < 0) $fatal(1, "%s: no tap at spacing %0d from the first tap", what, spacing);
-    $display("%s: echo found as tap %0d at spacing %0d", what, found,
-             wrap_signed(delay[found] - delay[0]));
+    $display("%s: echo found as tap %0d at spacing %0d", what, found, wrap_signed(
+             delay[found] - delay[0]));
 
     settle();
     check_counters(0, what, drops);
