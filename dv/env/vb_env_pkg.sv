@@ -148,7 +148,7 @@ package vb_env_pkg;
       add_reg("CFO", REG_CFO, ACC_RO, 32'h0, '0);
       add_reg("SFO", REG_SFO, ACC_RO, 32'h0, '0);
       add_reg("WINDOW", REG_WINDOW, ACC_RO, 32'h0, '0);
-      add_reg("TAU_C", REG_TAU_C, ACC_RO, 32'h30, '0);
+      add_reg("TAU_C", REG_TAU_C, ACC_RO, 32'h10, '0);
       add_reg("SNAP_CTRL", REG_SNAP_CTRL, ACC_RW, 32'h0, 32'h1);
       add_reg("SNAP_INFO0", REG_SNAP_INFO0, ACC_RO, 32'h0, '0);
       add_reg("SNAP_INFO1", REG_SNAP_INFO1, ACC_RO, 32'h0, '0);
