@@ -8,11 +8,10 @@ class regs_reset_test extends vb_test;
     cycle_limit = 200_000;
   endfunction
 
-  // TAU_C is BACKOFF plus half the guard, and the stopped receiver keeps
-  // the reset mode and guard (2K, 1/32, so 32 samples)
+  // TAU_C follows BACKOFF while no tap list places the window
   task check_all(string what);
     if (shadow.exists(REG_TAU_C) && shadow.exists(REG_WIN_CTRL))
-      shadow[REG_TAU_C] = 32'(shadow[REG_WIN_CTRL][27:16]) + 32'd32;
+      shadow[REG_TAU_C] = 32'(shadow[REG_WIN_CTRL][27:16]);
     foreach (env.map.regs[i]) begin
       vb_reg_spec spec = env.map.regs[i];
       if (shadow.exists(spec.addr))
