@@ -221,6 +221,74 @@ simulation and tile the macros in depth and width for synthesis (define
    * - Previous-symbol pilots
      - Continual-pilot and TPS carriers of the previous symbol
 
+The table below gives the macros that ``make synth`` counts in the one-branch
+build. The plan had about 33 macros per branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Contents
+     - Macros
+   * - Sample buffer
+     - 8 × 2,048 × 24
+     - 8 of 2048×39
+   * - Transform memory
+     - 8 × 2,048 × 36
+     - 8 of 2048×39
+   * - Pilot store, slots
+     - 4 × 2,273 × 37
+     - 8 of 2048×39
+   * - Pilot store, latest pilot
+     - 2,273 × 70
+     - 4 of 2048×39
+   * - Data delay
+     - 3 × 6,817 × 36
+     - 12 of 2048×39
+   * - Previous-symbol store
+     - 2 × 4,096 × 36
+     - 4 of 2048×39
+   * - Guard sample line (shared)
+     - 8,192 × 16
+     - 4 of 2048×39
+   * - Guard product lines (shared)
+     - 2,048 × 53 and 512 × 53
+     - 20 of 128×64 (two-port)
+   * - Reference-sign replicas (shared)
+     - 2 × 214 × 32
+     - 2 of 256×32
+
+The macro count follows from each array's depth and width against the macro
+shapes, so an array a little deeper than 2,048 words takes a second, mostly
+empty row of macros.
+
+The pilot store holds four 37-bit slot entries and a 70-bit latest-pilot entry
+per grid position. That is 495,514 bits, more than six macros hold even when
+packed perfectly. One RAM per slot is needed because a scattered pilot writes
+all four slots in one cycle, and 2,273 positions need two macro rows. The store
+can come down to 10 macros if the latest entry fits one 39-bit column (valid
+flag, 2-bit epoch and value), with tag and window offset kept per symbol in
+flops. The store must then make sure that no latest entry survives four epoch
+changes.
+
+The data delay can come down to 10 macros if its three slots are placed end to
+end in one 20,451-word space. A write job and a read job then meet only in the
+two macros that hold a slot boundary. There the read, which is credit paced
+into a FIFO, waits a cycle, because the write side has no backpressure.
+
+Each bank of the previous-symbol store holds every carrier within ±8 of a
+continual pilot plus the TPS carriers. That is 2,537 words for the DVB-T 8K
+tables and at most 3,077 for any table the registers accept, so each bank takes
+two macros. With both banks in one 6,144-word space the store takes three
+macros without a port conflict, because read and write walk the same ranks a
+few cycles apart. This needs a register check that refuses tables needing more
+than 3,072 words.
+
+The guard correlator writes one product and reads four (one per guard length)
+in every four-cycle slot, which is why its product lines use two-port macros.
+With two products per word they could sit in single-port macros, at the cost of
+a pair buffer on the write side.
+
 Verification
 ------------
 

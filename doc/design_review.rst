@@ -4,10 +4,13 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan added the
-cases marked R2. Each row gives the failing case, its severity, the fix that
+cases marked R2. The cases marked R3 were found while the main path was
+brought up at the top level, and by a second review, of the tap-estimator and
+decision-directed chapters, by a reviewer who had only the requirements, the
+plan and those chapters. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
-the known-issues list of the README.
+the known-issues list of the README. A fix that reads "None yet" is open.
 
 .. list-table::
    :header-rows: 1
@@ -44,7 +47,10 @@ the known-issues list of the README.
      - Serious
      - Committed and rejected delays are skipped by the scan. The budget is
        taken at the iteration cap, and the registers limit the cap to 48.
-     - Not covered yet: the tap estimator is not built.
+     - ``tapest`` unit test (four rejections in one case, and a rejection
+       forced by a path just outside the window) and the pick-again
+       assertion of ``vb_tapest``. The occupancy test at the largest cap is
+       not written yet.
    * - 4
      - A one-sample window move adds a ramp of ±2.6 rad across the band. It
        was read as a 118 ppm sampling offset and corrected twice, so three
@@ -110,7 +116,9 @@ the known-issues list of the README.
      - Serious
      - A search that commits nothing keeps the estimate it would have
        replaced, and the decision-directed pass needs a tap cap above 0.
-     - Not covered yet: needs the tap estimator. See also R2-4.
+     - ``tapest`` unit test (deep fade, no tap committed, previous list
+       kept) and the ``seq`` unit test. The top-level case waits for the
+       decision-directed pass. See also R2-4.
    * - 11
      - A table write accepted between clearing the enable bit and the stop can
        corrupt the symbol on the output.
@@ -204,3 +212,179 @@ the known-issues list of the README.
        again.
      - ``loops`` unit test (TPS after a gap, slip handling) and the top-level
        tests ``slip_drop`` and ``slip_insert``.
+   * - R3-1
+     - With a sampling offset the fraction of the four-point Lagrange
+       resampler drifts by ppm × (N + G) per symbol, and its band-edge
+       response (up to 8.7 dB down at a fraction of 0.5) changes faster than
+       the scattered pilots can follow. At 2K 1/32 and -86 ppm MER swings
+       between 11.3 and 16.5 dB every 5 to 6 symbols.
+     - Serious
+     - An eight-tap cubic Farrow kernel designed for a flat band up to the
+       DVB-T band edge. The part of its error that changes with the fraction
+       is -36.7 dB rms.
+     - ``ingress`` unit test (band-edge check against an ideal resampler at
+       ±100 ppm), ``acq_2k_g32`` and ``acq_2k``.
+   * - R3-2
+     - A centre delay of back-off plus half the guard leaves a single path
+       N/8 off centre at the 1/4 guard, and MER falls to about -1 dB.
+     - Serious
+     - Without a tap list the centre is the main path (``WIN_CTRL.BACKOFF``).
+       Every path that matters must lie within N/16 of it.
+     - ``fint`` unit test (MER jobs for every guard in 2K and 8K), ``acq_2k``
+       and the ``path1_*`` and ``path2_*`` tests.
+   * - R3-3
+     - After reset or a mode change the capture length came from the mode of
+       the last job descriptor. A 2K window captured at 8K length spans 3.2
+       symbol periods, and the three windows that start during it are
+       dropped.
+     - Serious
+     - The capture takes the mode of its own window while no half is held
+       and no job runs. An assertion checks the mode at every grant.
+     - ``seq`` unit test (mode at every grant, 2K and 8K phases) and
+       ``acq_2k`` (no drop).
+   * - R3-4
+     - Every transform-memory response went to every client, each filtering
+       by its own state. A ``vb_dd`` read answered while ``vb_eq`` has reads
+       in flight would enter the equalizer's channel buffer.
+     - Serious
+     - ``vb_seq`` routes the response valid to the client that made the
+       read.
+     - ``seq`` unit test (every client response against its own reads).
+   * - R3-5
+     - An echo of 0.85 to 0.95 of the main path between G/4 and G/2 turns the
+       guard-correlation peak into a plateau, the largest sample wanders
+       across it, and 8K 1/8 is never detected. At 2K 1/32 an echo late in
+       the guard adds about ±25 samples of edge jitter and an offset error
+       above the limit.
+     - Serious
+     - Peak spacing uses the leading edge of the run of good samples that
+       ends at the peak, the shortest guard has a tolerance of 3/8 of the
+       guard, and the offset angle is summed over three peaks.
+     - ``gisync_echo`` and ``gisync_echo_long``.
+   * - R3-6
+     - The 33-word subtraction kernel leaves tap tails that the search
+       commits as ghost taps. A single path at 25 dB ends 2.2 dB worse than
+       interpolation.
+     - Serious
+     - A pick is rejected unless it rises above a bound on the kernel tails
+       of the taps already found.
+     - ``tapest`` unit test (``tail_bound_*`` cases) and ``py_float_ghost_taps``.
+   * - R3-7
+     - On dense path clusters (channel-set entries ``random_d`` and
+       ``random_e``) the tap model is 5 to 11 dB worse than the interpolated
+       estimate it replaces. Paths one sample apart gain only about 0.5 dB
+       after one re-estimation pass.
+     - Serious
+     - None yet. Keeping H_interp when the final LSE stays above a fraction
+       of the starting energy, and more re-estimation passes, are proposed.
+     - ``py_float_dense`` (a known failure).
+   * - R3-8
+     - The interpolator-gain table has 64 words, so in 8K each word covers 32
+       samples. An echo 973 samples from the centre reaches only -27 dB of
+       MSE under the noise, against -42 dB with the exact gain.
+     - Minor
+     - None yet. 128 words or interpolation between words would remove most
+       of it.
+     - Not covered. The float model uses the same bins.
+   * - R3-9
+     - Tap-model estimates reach ``vb_eq`` on the mantissa scale of the
+       inverse and forward transforms, while ``vb_eq`` reads H on the carrier
+       scale. A single path of gain 0.3 in 8K gives an H1 at least 3.3 times
+       too large.
+     - Serious
+     - None yet. ``vb_seq`` must carry an estimate exponent per branch and
+       ``vb_eq`` must shift by it before combining.
+     - Not covered yet. The decision-directed pass is not wired.
+   * - R3-10
+     - ``vb_dd`` needs every active carrier with its kind, y and H1 in the
+       first equalization, but ``vb_eq`` sends decisions of data carriers
+       only. Wired as is, the step never ends and every later window is
+       dropped.
+     - Serious
+     - None yet. ``vb_eq`` must send a first-pass stream of all active
+       carriers with y and H delayed beside its datapath.
+     - Not covered yet. ``vb_dd`` is not wired.
+   * - R3-11
+     - In one-dimensional mode the grid search runs on the 1/12-density
+       response while searching N/3. At 8K 1/8 a 0 dB echo 1,000 samples
+       after the main path aliases and is committed at 333 samples, which
+       undoes finding 6.
+     - Serious
+     - None yet. The grid jobs of the one-dimensional mode should run on
+       the two-dimensional third-carrier grid.
+     - Not covered yet.
+   * - R3-12
+     - One-dimensional tap values on the output symbol's own pilots have no
+       operation and no step, and 15 sweeps of 32 taps over about 700
+       pilots at one product per cycle would take 135% of the symbol period.
+     - Serious
+     - None yet. A pilot-LS operation and its step, with a sweep limit
+       derived from the 85% budget.
+     - Not covered yet.
+   * - R3-13
+     - With the centre delay taken from the committed taps, an 8K 1/4 echo
+       1,500 samples late aliases to a pre-echo 1,215 samples early, the
+       centre follows the alias and the lock is stable, which undoes
+       finding 5.
+     - Serious
+     - None yet. The centre must not follow taps that may be aliases before
+       the alias trial of R2-3, which also has no job-list step yet.
+     - Not covered yet.
+   * - R3-14
+     - ``TAP_THRESH.START`` and ``LSE_THRESH`` act on CIR mantissas while
+       the inverse transform's exponent changes from symbol to symbol, so a
+       -22 dB echo is found on one side of an exponent step and lost on the
+       other.
+     - Serious
+     - None yet. The thresholds should be on the carrier scale, compared
+       with the exponent applied.
+     - Not covered yet.
+   * - R3-15
+     - One set of thresholds serves the grid search and the
+       decision-directed search, whose noise floors differ by more than
+       10 dB, so the second search commits noise taps up to the cap.
+     - Serious
+     - None yet. Separate thresholds for the decision-directed search.
+     - Not covered yet.
+   * - R3-16
+     - The held tap list carries no tag, epoch, window offset or mode and
+       survives flushes, lock loss and a tap cap of 0, while window
+       placement is to read it. A stale 8K list read after reacquiring in
+       2K gives a false pre-echo.
+     - Serious
+     - None yet. Tag the list and empty it at every grid search, flush and
+       restart and while the tap cap is 0.
+     - Not covered yet. Placement from the tap list is not built.
+   * - R3-17
+     - With two branches, a branch that writes no tap vector (dead antenna,
+       tap cap 0) leaves a requested snapshot pending for ever. Snapshot
+       values are mantissas without their exponent, so two branches can
+       seem 6 dB apart.
+     - Minor
+     - None yet. Report an empty list for such a branch, and add the
+       exponent to ``SNAP_INFO``.
+     - Not covered yet.
+   * - R3-18
+     - The pilot store takes 12 macros (plan 6), the data delay 12 (plan 10),
+       the previous-symbol store 4 (plan 1 to 2), and the guard correlator
+       20 two-port macros the plan does not list.
+     - Minor
+     - None yet. The reductions are described in the architecture's memory
+       section.
+     - ``make synth`` memory report.
+   * - R3-19
+     - Guard bins of the memory set that ``vb_dd`` writes keep the previous
+       transform's data and reach the decision-directed inverse transform.
+     - Serious
+     - Every ``vb_dd`` job writes all guard groups as zero.
+     - ``dd`` unit test (guard-zero assertion and the model compare).
+   * - R3-20
+     - With two branches both write jobs present their lists in the same
+       cycles on one snapshot port, so one list is lost or mixed. A branch
+       that has reported and then writes again in the decision-directed
+       pass would overwrite the captured list.
+     - Serious
+     - One snapshot port per branch, and a per-branch mask so that a branch
+       that has reported ignores its port until the swap.
+     - Not covered yet at the top level with two branches. Lint and
+       elaboration only.

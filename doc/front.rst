@@ -409,19 +409,24 @@ Verification
    * - Target
      - Checked by
      - Result
-   * - Every ``vb_ingress`` output equals the NumPy model bit for bit (eight scenarios: DC, tones
+   * - Every ``vb_ingress`` output equals the NumPy model bit for bit (ten scenarios: DC, tones
        and band-limited noise, ±200 ppm and ±488 ppm, ±8.5 carriers in 2K, a full-scale input
-       that saturates, a reset in mid-traffic, an input in the first cycle after every reset)
+       that saturates, a reset in mid-traffic, an input in the first cycle after every reset,
+       and a whole-band signal at ±100 ppm)
      - ``make test-ingress`` (tb_ingress)
-     - 46,504 outputs equal
-   * - Fixed-point error against floating-point Lagrange interpolation and an exact rotation,
-       per output, within 1.9 LSB plus π/4096 of the amplitude
+     - 70,505 outputs equal
+   * - Fixed-point error against floating-point eight-tap Farrow interpolation and an exact
+       rotation, per output, within 1.7 LSB plus π/4096 of the amplitude
      - ``make test-ingress`` (check.py)
-     - Worst 2.4 LSB against a 3.2 LSB bound
+     - Worst 2.3 LSB against a 2.9 LSB bound
    * - Error against the ideal signal within the kernel error computed for the tones present,
        plus input rounding
      - ``make test-ingress`` (check.py)
-     - -58 to -62 dB for tones, -38 dB for noise up to 0.2 fs, -18 dB up to 0.416 fs
+     - -56 to -38 dB for tones, -37 dB for noise up to 0.2 fs, -34 dB up to 0.416 fs
+   * - Whole band at ±100 ppm within 2 dB of the design figures (-32.0 dB whole, -36.7 dB for
+       the part that changes with ``mu``)
+     - ``make test-ingress`` (check.py)
+     - -32.5 and -32.9 dB whole, -36.4 and -36.8 dB changing with ``mu``
    * - Mode and guard detected for all eight combinations, automatically and with every kind of
        forcing, at 10 dB SNR with an echo of 0.3 to 0.7 amplitude at up to G/4, carrier offset
        up to ±8.45 carriers, a reset in mid-stream, two samples in one slot now and then
