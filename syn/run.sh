@@ -20,10 +20,12 @@ units=(
   vb_pilot:pilot
   vb_tint:tint
   vb_fint:fint
+  vb_tapest:tapest
   vb_eq:eq
   vb_loops:loops
   vb_seq:seq
   vb_regs:regs
+  vb_dd:dd
 )
 full=vb_top:vb_top
 
