@@ -35,6 +35,11 @@ vb_ingress
      - out
      - 1, ``cplx12_t``
      - Corrected sample, no backpressure
+   * - ``o_extra``
+     - out
+     - 1
+     - The input taken three cycles ago gives a second output. ``vb_top``
+       closes the next input slot on it.
 
 Resampler
 ~~~~~~~~~

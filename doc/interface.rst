@@ -136,9 +136,12 @@ are accepted together. A transfer happens in a cycle where every branch has
 ``tvalid`` high and the front-end slot is open. The slot opens once every four
 cycles, so ``o_s_axis_tready`` is high for at most one cycle in four, and it is
 high in an open slot whenever every branch has ``tvalid`` high (``tready``
-depends on ``tvalid`` of all branches, which AXI4-Stream allows). At 10 Msps
-and 533 MHz a sample arrives every 53.3 cycles, so the pacing never holds the
-upstream for longer than one slot. Samples are accepted and discarded while
+depends on ``tvalid`` of all branches, which AXI4-Stream allows). When the
+resampler makes two samples of one input (a positive sampling offset), the
+next slot stays closed, so the units behind it never get more than one sample
+per slot on average. At 10 Msps and 533 MHz a sample arrives every 53.3
+cycles, long after its slot and any closed slot behind it, so at that rate the
+pacing never holds the upstream. Samples are accepted and discarded while
 the receiver is stopped, so the upstream is never stalled by a stop.
 ``o_s_axis_tready`` is low while ``i_rst_n`` is low.
 

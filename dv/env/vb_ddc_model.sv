@@ -222,11 +222,12 @@ class vb_ddc_model;
           vif.s_tready
       );
 
-    // An offered sample waits for one slot at most
+    // An offered sample waits for one slot, or two when the slot after an
+    // input that the resampler turned into two samples stays closed
     if (all_valid && !any_transfer) begin
       all_valid_wait++;
       if (all_valid_wait > wait_peak) wait_peak = all_valid_wait;
-      if (all_valid_wait >= SLOT)
+      if (all_valid_wait >= 2 * SLOT)
         $fatal(
             1,
             "ddc: every branch valid for %0d cycles without a transfer at cycle %0d",

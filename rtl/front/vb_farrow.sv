@@ -21,6 +21,7 @@ module vb_farrow
     input  cplx12_t                 i_sample,
     input  logic signed [SFO_W-1:0] i_sfo,
     output logic                    o_valid,
+    output logic                    o_extra,
     output cplx12_t                 o_sample
 );
 
@@ -249,6 +250,19 @@ module vb_farrow
   end
 
   assign o_valid = valid_r[VALID_DELAY-1];
+
+  // Second output of one input, three cycles after that input was taken
+  logic extra_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extra_r <= 1'b0;
+    end else begin
+      extra_r <= (phase_r == PH_SECOND) && issue;
+    end
+  end
+
+  assign o_extra = extra_r;
   assign o_sample.re = y_r[0];
   assign o_sample.im = y_r[1];
 

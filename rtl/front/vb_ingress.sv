@@ -12,7 +12,8 @@ module vb_ingress
     input  logic signed [PHASE_W-1:0] i_cfo,
     input  logic signed [  SFO_W-1:0] i_sfo,
     output logic                      o_valid,
-    output cplx12_t                   o_sample
+    output cplx12_t                   o_sample,
+    output logic                      o_extra
 );
 
   logic resampled_valid;
@@ -27,7 +28,8 @@ module vb_ingress
       .i_sample(i_sample),
       .i_sfo   (i_sfo),
       .o_valid (resampled_valid),
-      .o_sample(resampled)
+      .o_sample(resampled),
+      .o_extra (o_extra)
   );
 
   vb_nco u_nco (

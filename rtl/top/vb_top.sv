@@ -45,19 +45,26 @@ module vb_top
 );
 
   localparam int SLOT_CYCLES = 4;
-  localparam int SLOT_CNT_W = $clog2(SLOT_CYCLES);
+  localparam int SLOT_CNT_W = $clog2(2 * SLOT_CYCLES);
   localparam int SIGN_PORTS = NUM_BRANCHES + 1;
 
   // Front-end slot
-  logic [SLOT_CNT_W-1:0] slot_r;
-  logic                  slot_open;
-  logic                  accept;
+  logic [  SLOT_CNT_W-1:0] slot_r;
+  logic                    slot_open;
+  logic                    accept;
+  logic [NUM_BRANCHES-1:0] ingress_extra;
 
+  // An input that gave two resampled outputs closes the next slot, so the
+  // units behind the resampler never see more than one sample per slot on
+  // average, whatever the input rate and the sampling offset. The flag comes
+  // three cycles after the input, while the counter still reads one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_r <= '0;
     end else if (slot_open) begin
       slot_r <= SLOT_CNT_W'(SLOT_CYCLES - 1);
+    end else if (ingress_extra[0]) begin
+      slot_r <= slot_r - 1'b1 + SLOT_CNT_W'(SLOT_CYCLES);
     end else if (slot_r != '0) begin
       slot_r <= slot_r - 1'b1;
     end
@@ -629,7 +636,8 @@ module vb_top
         .i_cfo   (loops_cfo),
         .i_sfo   (loops_sfo),
         .o_valid (ingress_valid[branch]),
-        .o_sample(ingress_sample[branch])
+        .o_sample(ingress_sample[branch]),
+        .o_extra (ingress_extra[branch])
     );
 
     vb_fft u_fft (
@@ -848,6 +856,14 @@ module vb_top
   ap_tready_pacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_open |=> !slot_open [* 3])
   else $error("vb_top: input accepted twice within one slot");
+
+  ap_extra_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ingress_extra[0] |-> slot_r == SLOT_CNT_W'(1))
+  else $error("vb_top: second resampled output outside the slot it belongs to");
+
+  ap_extra_branches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ingress_extra == '0 || &ingress_extra)
+  else $error("vb_top: branches disagree on a second resampled output");
 
   ap_tvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

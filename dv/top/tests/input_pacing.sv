@@ -7,8 +7,9 @@ class input_pacing_test extends vb_test;
   endfunction
 
   // The DDC model checks every cycle that tready opens at most one slot in
-  // four, that an offered sample waits one slot at most and that branches
-  // are accepted together. Here we also check the sample count.
+  // four, that an offered sample waits two slots at most and that branches
+  // are accepted together. Here we also check the sample count, which at a
+  // sampling offset of zero leaves no slot closed.
   task run_phase(string what, int rate_num, int rate_den, int length);
     longint produced;
     longint accepted;
