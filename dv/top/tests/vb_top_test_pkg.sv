@@ -15,6 +15,7 @@ package vb_top_test_pkg;
   `include "vb_datapath_test.sv"
   `include "datapath_tests.sv"
   `include "mainpath_tests.sv"
+  `include "status_tests.sv"
 
   function automatic vb_test create_test(string name, vb_env env);
     regs_reset_test regs_reset;
@@ -131,7 +132,7 @@ package vb_top_test_pkg;
         stop_running = new(env);
         return stop_running;
       end
-      default: return null;
+      default: return create_status_test(name, env);
     endcase
   endfunction
 
