@@ -201,25 +201,28 @@ class lock_loss_test extends status_test;
     end
   endtask
 
-  // Outputs before the cut reach the bound and step with the sent records.
-  // Outputs of windows in the cut (at most LOSS_SYMBOLS) are not judged.
-  // After the restart every output reaches the bound again, its tag is past
-  // every earlier tag by no more than the windows that fit in the input since,
-  // and tags step with the records.
-  function void check_runs(string what);
+  // Outputs before the cut step with the sent records and reach the bound,
+  // except the last three, whose estimates take pilots of symbols in the cut
+  // through the three-symbol data delay. Outputs of windows in the cut (at
+  // most LOSS_SYMBOLS) are not judged. After the restart every output reaches
+  // the bound again, its tag is past every earlier tag by no more than the
+  // windows that fit in the input since plus three per slip, and tags step
+  // with the records.
+  function void check_runs(string what, int slips);
     int offset_before = 0;
     int offset_after = 0;
     int last_record = -1;
     int last_tag = -1;
-    int first_before = -1;
     int cut_outputs = 0;
+    int spoilt_outputs = 0;
     int after_count = 0;
     int tag;
     int record;
+    int expected;
     int step;
     int windows_max;
-    int last_judged = -1;
     int last_before = -1;
+    bit have_before = 1'b0;
     bit good;
     analyse();
     foreach (board.items[i]) begin
@@ -227,35 +230,39 @@ class lock_loss_test extends status_test;
       record = out_record[i];
       good = record >= 0 && out_mer[i] >= mer_min_db;
       if (i < restart_item) begin
-        if (good && record < cut_record) begin
-          if (first_before < 0) begin
-            first_before = record;
-            offset_before = tag - record;
-          end else if (tag - record != offset_before || record != last_record + 1) begin
-            $fatal(1, "%s: tag %0d holds sent symbol %0d after tag %0d with symbol %0d", what, tag,
-                   record, last_tag, last_record);
-          end
-          last_record = record;
-          last_before = record;
-          last_judged = i;
-        end else begin
-          if (first_before < 0 || tag - offset_before < cut_record)
-            $fatal(1, "%s: tag %0d, before the cut, matches no sent symbol at %.1f dB (best %.2f dB)",
-                   what, tag, mer_min_db, out_mer[i]);
-          cut_outputs++;
-          $display("%s: tag %0d is a window in the cut, %.2f dB, not judged", what, tag,
-                   out_mer[i]);
+        if (!have_before) begin
+          if (!good || record >= cut_record - 3)
+            $fatal(1, "%s: first output tag %0d at %.2f dB, bound %.1f dB", what, tag, out_mer[i],
+                   mer_min_db);
+          offset_before = tag - record;
+          have_before = 1'b1;
         end
+        expected = tag - offset_before;
+        if (expected < cut_record - 3) begin
+          if (!good || record != expected)
+            $fatal(1, "%s: tag %0d matches sent symbol %0d at %.2f dB, symbol %0d at %.1f dB expected",
+                   what, tag, record, out_mer[i], expected, mer_min_db);
+          check_frame_fields(i, what);
+        end else if (expected < cut_record) begin
+          spoilt_outputs++;
+          $display("%s: tag %0d, sent symbol %0d, %.2f dB, estimated with pilots of the cut, not judged",
+                   what, tag, expected, data_mer(board.items[i], expected));
+        end else begin
+          cut_outputs++;
+          $display("%s: tag %0d is a window in the cut, not judged", what, tag);
+        end
+        if (expected <= last_before) $fatal(1, "%s: tag %0d does not advance", what, tag);
+        last_before = expected;
       end else begin
         if (!good || record < cut_record)
           $fatal(1, "%s: tag %0d after the restart matches sent symbol %0d at %.2f dB, bound %.1f dB",
                  what, tag, record, out_mer[i], mer_min_db);
         if (after_count == 0) begin
           step = tag - last_tag;
-          windows_max = int'((record_sample[record] - record_sample[out_record[last_judged]]) /
-                             longint'(tx.fft_size)) + 1;
-          $display("%s: tag steps by %0d across the loss, at most %0d windows fit", what, step,
-                   windows_max);
+          windows_max = int'((record_sample[record] - record_sample[last_before]) /
+                             longint'(tx.fft_size)) + 1 + 3 * slips;
+          $display("%s: tag steps by %0d across the loss, at most %0d windows and slip moves fit",
+                   what, step, windows_max);
           if (step < 1 || step > windows_max)
             $fatal(1, "%s: tag steps by %0d from %0d across the lock loss, 1 to %0d expected", what,
                    step, last_tag, windows_max);
@@ -264,11 +271,10 @@ class lock_loss_test extends status_test;
           $fatal(1, "%s: tag %0d holds sent symbol %0d after tag %0d with symbol %0d", what, tag,
                  record, last_tag, last_record);
         end
+        check_frame_fields(i, what);
         after_count++;
         last_record = record;
-        last_judged = i;
       end
-      if (good) check_frame_fields(i, what);
       last_tag = tag;
     end
     if (last_before < cut_record - 4)
@@ -278,8 +284,9 @@ class lock_loss_test extends status_test;
              loss_symbols);
     if (after_count < OUTPUTS_AFTER)
       $fatal(1, "%s: %0d outputs after the restart", what, after_count);
-    $display("%s: %0d outputs before the cut, %0d in it, %0d after the restart", what,
-             restart_item - cut_outputs, cut_outputs, after_count);
+    $display("%s: %0d outputs judged before the cut, %0d spoilt by it, %0d in it, %0d after the restart",
+             what, restart_item - cut_outputs - spoilt_outputs, spoilt_outputs, cut_outputs,
+             after_count);
   endfunction
 
   virtual task body();
@@ -287,6 +294,7 @@ class lock_loss_test extends status_test;
     logic [31:0] value;
     longint earliest;
     longint latest;
+    int slips;
     string what = name();
 
     build_signal();
@@ -358,14 +366,20 @@ class lock_loss_test extends status_test;
       $fatal(1, "%s: o_lock %0d o_mode %0d o_guard %0d after reacquisition", what, env.vif.lock,
              env.vif.mode, env.vif.guard);
     env.expect_reg(REG_CNT_LOSS, 32'h1, {what, ": CNT_LOSS at the end"});
-    env.expect_reg(REG_CNT_SLIP, 32'h0, {what, ": CNT_SLIP"});
+    // The specification checks the pilot phase of every tracked symbol, so
+    // windows of the cut may count as slips; only those can
+    env.read(REG_CNT_SLIP, value);
+    slips = int'(value);
+    $display("%s: CNT_SLIP %0d after the cut", what, slips);
+    if (slips > gap_periods) $fatal(1, "%s: CNT_SLIP %0d, the cut holds %0d windows", what, slips,
+                                    gap_periods);
     env.expect_reg(REG_CNT_DROP, 32'h0, {what, ": CNT_DROP"});
     env.expect_reg(REG_CNT_SYMBOLS, 32'(board.items.size()), {what, ": CNT_SYMBOLS"});
     if (lock_falls != 1 || irq_rises != 1)
       $fatal(1, "%s: lock fell %0d times and o_irq rose %0d times", what, lock_falls, irq_rises);
 
     check_model(what);
-    check_runs(what);
+    check_runs(what, slips);
     env.finish();
   endtask
 endclass
@@ -400,9 +414,48 @@ class tps_ready_test extends status_test;
     return tps_bits.size() >= FRAMES && frame_ends() >= FRAMES;
   endfunction
 
+  // TPS bit of a sent symbol by the interface's rule: the sign change of the
+  // TPS carriers from the symbol before. The transmitter restarts the
+  // differential chain at symbol 0 of every frame, so bit 0 is the parity of
+  // bits 1 to 67 of the frame before, not the initialization bit.
+  function bit sign_of(int index);
+    int frame = (index / SYMBOLS_PER_FRAME) % FRAMES_PER_SUPERFRAME;
+    bit sign = 1'b0;
+    for (int n = 1; n <= index % SYMBOLS_PER_FRAME; n++) sign ^= tx.tps_frame_bits[frame][n];
+    return sign;
+  endfunction
+
+  function bit sent_bit(int index);
+    return sign_of(index) ^ sign_of(index - 1);
+  endfunction
+
+  // Every latched frame against the sent frame whose received symbols give
+  // its mask. In the frame where sync is found bit 0 is not valid.
+  function int match_frame(int n, string what);
+    int sync_frames[$];
+    logic [SYMBOLS_PER_FRAME-1:0] want_mask;
+    logic [SYMBOLS_PER_FRAME-1:0] want_bits;
+    foreach (board.items[i])
+    if (board.items[i].user[16] && (i == 0 || !board.items[i-1].user[16]))
+      sync_frames.push_back(source.truth[out_record[i]].index / SYMBOLS_PER_FRAME);
+    for (int f = first_symbol / SYMBOLS_PER_FRAME;
+         f <= (first_symbol + signal_symbols) / SYMBOLS_PER_FRAME; f++) begin
+      for (int i = 0; i < SYMBOLS_PER_FRAME; i++) begin
+        int index = f * SYMBOLS_PER_FRAME + i;
+        want_bits[i] = sent_bit(index);
+        want_mask[i] = left(index) && left(index - 1) && !(f inside {sync_frames} && i == 0);
+      end
+      if (tps_mask[n] == want_mask && ((tps_bits[n] ^ want_bits) & want_mask) == 0) return f;
+    end
+    $fatal(1, "%s: latched TPS bits %h mask %h match no sent frame with the symbols received",
+           what, tps_bits[n], tps_mask[n]);
+    return -1;
+  endfunction
+
   virtual task body();
     int drops;
-    int last_frame = -1;
+    int frame;
+    logic [31:0] word;
     string what = "tps_ready 2K 1/32";
     build_signal();
     acquire_with(32'(1 << IRQ_TPS_READY));
@@ -410,7 +463,10 @@ class tps_ready_test extends status_test;
     settle();
     check_counters(0, what, drops);
     check_outputs(0, what);
-    check_tps(what);
+    foreach (tps_bits[n]) begin
+      frame = match_frame(n, what);
+      $display("%s: TPS frame %0d latched with the expected bits and mask", what, frame);
+    end
 
     // One latch and one interrupt per frame whose last symbol was received in sync
     if (tps_bits.size() != frame_ends() || irq_rises != tps_bits.size())
@@ -418,12 +474,16 @@ class tps_ready_test extends status_test;
              frame_ends(), tps_bits.size(), irq_rises);
     if (tps_mask[FRAMES-1] != '1)
       $fatal(1, "%s: mask %h of the second frame is not whole", what, tps_mask[FRAMES-1]);
-    foreach (board.items[i])
-    if (board.items[i].user[16] && int'(board.items[i].user[23:17]) == SYMBOLS_PER_FRAME - 1)
-      last_frame = source.truth[out_record[i]].frame;
-    for (int w = 0; w < 3; w++)
-      env.expect_reg(REG_TPS_BITS0 + 16'(4 * w), tx.tps_register_word(last_frame, w),
-                     {what, ": TPS_BITS of the last frame"});
+
+    // Registers of the last frame, bit s in bit s mod 32 of word s / 32
+    for (int w = 0; w < 3; w++) begin
+      word = '0;
+      for (int i = 32 * w; i < SYMBOLS_PER_FRAME && i < 32 * w + 32; i++)
+        word[i%32] = sent_bit(frame * SYMBOLS_PER_FRAME + i);
+      env.expect_reg(REG_TPS_BITS0 + 16'(4 * w), word, {what, ": TPS_BITS of the last frame"});
+      env.expect_reg(REG_TPS_MASK0 + 16'(4 * w), (w == 2) ? 32'hF : 32'hFFFF_FFFF,
+                     {what, ": TPS_MASK of the last frame"});
+    end
     $display("%s: %0d frames latched, each with one TPS_READY", what, tps_bits.size());
     env.finish();
   endtask
