@@ -526,7 +526,10 @@ class diversity_test extends path_test;
     analyse();
     if (dead_symbols == 0) return board.items.size() >= outputs_wanted;
     foreach (out_record[i]) if (out_record[i] >= DEAD_FROM + dead_symbols) return 1'b1;
-    return 1'b0;
+
+    // Outputs that match no record still count towards the run
+    return board.items.size() > 0 &&
+        board.items.size() >= DEAD_FROM + dead_symbols - out_record[0] + 1;
   endfunction
 
   // Zero-forcing MER of a perfect estimate, branch -1 for both combined
@@ -556,7 +559,6 @@ class diversity_test extends path_test;
     int drops;
     int record;
     int offset;
-    int last;
     real best;
     real bound;
     logic [31:0] status;
@@ -610,32 +612,34 @@ class diversity_test extends path_test;
     if (dead_symbols > 0 && status[13:12] != 2'b01)
       $fatal(1, "%s: STATUS.BRANCH_OK %b with branch 1 dead", what, status[13:12]);
 
-    // Records and tags, then the MER of every judged output
-    offset = 0;
-    last = -1;
+    // The sent record of every output follows from its tag, then its MER is
+    // judged and the record it matches best must be that one
+    offset = tag_of(0) - out_record[0];
     foreach (board.items[i]) begin
-      record = out_record[i];
-      if (record < 0) $fatal(1, "%s: tag %0d matches no sent symbol", what, tag_of(i));
-      if (last < 0) offset = tag_of(i) - record;
-      else if (tag_of(i) - record != offset || record != last + 1)
-        $fatal(1, "%s: tag %0d holds sent symbol %0d after symbol %0d", what, tag_of(i), record,
-               last);
-      last = record;
+      real mer;
+      record = tag_of(i) - offset;
+      if (record < 0 || record >= source.truth.size())
+        $fatal(1, "%s: tag %0d is outside the signal", what, tag_of(i));
+      mer = data_mer(board.items[i], record);
       best = ideal_mer(record, 0);
       if (dead_symbols == 0 && ideal_mer(record, 1) > best) best = ideal_mer(record, 1);
       bound = best - MRC_MARGIN_DB;
       if (bound < mer_min_db) bound = mer_min_db;
       $display(
           "%s: tag %0d, sent symbol %0d, MER %.2f dB, perfect-estimate MER %.2f and %.2f dB per branch, %.2f dB combined, bound %.2f dB",
-          what, tag_of(i), record, out_mer[i], ideal_mer(record, 0), ideal_mer(record, 1),
+          what, tag_of(i), record, mer, ideal_mer(record, 0), ideal_mer(record, 1),
           ideal_mer(record, -1), bound);
       if (dead_symbols > 0 && record >= DEAD_FROM - SETTLE && record <= DEAD_FROM + SETTLE) begin
         $display("%s: tag %0d is within %0d symbols of the death, not judged", what, tag_of(i),
                  SETTLE);
         continue;
       end
-      if (out_mer[i] < bound)
-        $fatal(1, "%s: tag %0d at %.2f dB, bound %.2f dB", what, tag_of(i), out_mer[i], bound);
+      if (mer < bound)
+        $fatal(1, "%s: tag %0d, sent symbol %0d, at %.2f dB, bound %.2f dB", what, tag_of(i), record,
+               mer, bound);
+      if (out_record[i] != record)
+        $fatal(1, "%s: tag %0d matches sent symbol %0d best, %0d expected", what, tag_of(i),
+               out_record[i], record);
       check_frame_fields(i, what);
     end
     env.finish();
