@@ -4,7 +4,8 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   acq_2k acq_2k_g32 est_1d_invariant stop_running backpressure_drop slip_drop slip_insert \
   path1_2k_g32 path1_2k_g16 path1_2k_g8 path1_2k_g4 path2_2k_g32 path2_2k_g16 path2_2k_g8 \
   path2_2k_g4 step_2k step_2k_1d path2_2k_g8_2b \
-  lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b
+  lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b \
+  regs_reset_traffic_2b
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
