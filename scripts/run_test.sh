@@ -71,7 +71,7 @@ fi
 
 (
   flock 9
-  if [ -f "$obj/stamp" ] && [ -z "$(find "$root/rtl" "$dir" "$root/dv/env" -newer "$obj/stamp" -type f | head -1)" ]; then
+  if [ -f "$obj/stamp" ] && [ -z "$(find "$root/rtl" "$dir" "$root/dv/env" "$root/dv/model" -newer "$obj/stamp" -type f | head -1)" ]; then
     exit 0
   fi
   rm -f "$obj/stamp"

@@ -587,10 +587,14 @@ class vb_top_model;
     int tag = int'(job.desc.tag);
     int set;
     int position;
+    fft_mode_e mode;
     bit delay_bad;
     bit estimate_bad;
 
-    map = new(job.desc.mode, tables.continual, tables.tps);
+    // Take the mode through a variable. Verilator 5.052 passes a packed-struct field to a
+    // constructor without masking it, so an odd window offset in the bit above read as 8K.
+    mode = job.desc.mode;
+    map  = new(mode, tables.continual, tables.tps);
     if (job.noise_clear) eq.clear();
     for (int b = 0; b < branches; b++) begin
       h[b] = new[map.carrier_count];
