@@ -1,12 +1,27 @@
-// Interrupt enable and clear logic, with window drops provoked by overload
+// Interrupt enable and clear logic, with window drops provoked by a held output
 
-class irq_test extends vb_test;
+class irq_test extends vb_datapath_test;
   localparam logic [31:0] DROP = 32'(1 << IRQ_SYM_DROP);
+  int outputs_wanted;
 
   function new(vb_env env);
     super.new(env);
-    cycle_limit = 1_000_000;
+    salt = 3;
+    first_symbol = 48;
+    signal_symbols = 36;
+    cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));
   endfunction
+
+  // One poll of the datapath, with o_irq low while nothing is enabled
+  task step(string what);
+    if (!signal_left()) begin
+      report_state(what);
+      $fatal(1, "irq: signal ran out during %s with %0d symbols out", what, board.items.size());
+    end
+    env.cycles(poll_cycles);
+    if (env.vif.irq) $fatal(1, "o_irq high with IRQ_ENABLE 0");
+    poll();
+  endtask
 
   // o_irq is the OR of the enabled status bits; allow two cycles for it to
   // follow a register write
@@ -41,33 +56,49 @@ class irq_test extends vb_test;
     env.write(REG_IRQ_STATUS, 32'h7);
     env.expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS with nothing pending");
 
-    // Guard-repeated noise in forced 2K, 1/4 guard, at one sample per slot.
-    // A window then starts every 10,240 cycles, which we expect to be shorter
-    // than the job list of a 2K symbol, so windows find no free sample-buffer
-    // half and drop. If none drops, the test fails, because SYM_DROP could not
-    // be checked.
-    env.ddc.source = SRC_GUARD;
-    env.ddc.guard_fft = 2048;
-    env.ddc.guard_len = 512;
-    env.ddc.set_rate(1, 4);
-    env.ddc.backlog_limit = 2;
-    env.ddc.on = 1'b1;
-    enable(forced(MODE_2K, GUARD_1_4));
+    // A DVB-T signal with the output held once symbols leave. Windows then
+    // find both sample-buffer halves owned and drop, and every carrier that
+    // does leave is judged against the transmitted symbols.
+    build_signal();
+    check_comparison();
+    load_tables();
+    start_watch();
+    enable(ctrl_value());
+    start_signal();
+    while (board.items.size() < 4) step("acquisition");
+
+    drops_allowed = 1'b1;
+    env.monitor.ready_percent = 0;
     start_cycle = longint'(env.vif.cycle);
     drops = 0;
-    while (drops == 0 && longint'(env.vif.cycle) - start_cycle < 600_000) begin
-      env.cycles(4000);
-      if (env.vif.irq) $fatal(1, "o_irq high with IRQ_ENABLE 0");
+    while (drops == 0 && longint'(env.vif.cycle) - start_cycle < longint'(4.0 * period_cycles()))
+    begin
+      step("output held");
       env.read(REG_CNT_DROP, drops);
     end
     if (drops == 0)
       $fatal(
           1,
-          "no window dropped in %0d cycles of overload, SYM_DROP could not be checked",
+          "no window dropped in %0d cycles with the output held, SYM_DROP could not be checked",
           longint'(env.vif.cycle) - start_cycle
       );
     env.read(REG_IRQ_STATUS, status);
     if (!status[IRQ_SYM_DROP]) $fatal(1, "CNT_DROP is %0d but IRQ_STATUS.SYM_DROP is clear", drops);
+
+    // Stopping with the output held waits for the open symbol, so we release
+    // the sink and let the output drain first
+    env.monitor.ready_percent = 70;
+    outputs_wanted = board.items.size() + 2;
+    while (board.items.size() < outputs_wanted) step("release");
+    drops_allowed = 1'b0;
+
+    // Enough symbols after the drop for it to show as a gap in the output
+    outputs_wanted = board.items.size() + 4;
+    while (board.items.size() < outputs_wanted) step("after the release");
+    settle();
+    if (env.vif.irq) $fatal(1, "o_irq high with IRQ_ENABLE 0");
+    env.read(REG_CNT_DROP, drops);
+    check_outputs(int'(drops), "irq");
 
     // Quiet receiver, so the status can only change by our writes
     env.ddc.on = 1'b0;

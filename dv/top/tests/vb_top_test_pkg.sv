@@ -10,10 +10,10 @@ package vb_top_test_pkg;
   `include "regs_reset_traffic.sv"
   `include "stop_no_signal.sv"
   `include "input_pacing.sv"
-  `include "irq.sv"
   `include "vb_truth_board.sv"
   `include "vb_datapath_test.sv"
   `include "datapath_tests.sv"
+  `include "irq.sv"
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
 
