@@ -123,6 +123,7 @@ module vb_seq
     output sym_desc_t             o_out_desc,
     output logic                  o_out_symbol,
     input  logic                  i_occ_clear,
+    output logic                  o_occ_valid,
     output logic      [OCC_W-1:0] o_occ_last,
     output logic      [OCC_W-1:0] o_occ_peak
 );
@@ -642,6 +643,7 @@ module vb_seq
       .i_abandon(occ_abandon),
       .i_end    (delay_push),
       .i_clear  (i_occ_clear),
+      .o_valid  (o_occ_valid),
       .o_last   (o_occ_last),
       .o_peak   (o_occ_peak)
   );

@@ -8,6 +8,7 @@ module vb_seq_occ
     input  logic             i_abandon,
     input  logic             i_end,
     input  logic             i_clear,
+    output logic             o_valid,
     output logic [OCC_W-1:0] o_last,
     output logic [OCC_W-1:0] o_peak
 );
@@ -18,6 +19,7 @@ module vb_seq_occ
   logic [OCC_W-1:0] count_r, count_nxt;
   logic [OCC_W-1:0] last_r, last_nxt;
   logic [OCC_W-1:0] peak_r, peak_nxt;
+  logic valid_r;
 
   always_comb begin
     active_nxt = active_r;
@@ -50,16 +52,19 @@ module vb_seq_occ
       count_r  <= '0;
       last_r   <= '0;
       peak_r   <= '0;
+      valid_r  <= 1'b0;
     end else begin
       active_r <= active_nxt;
       count_r  <= count_nxt;
       last_r   <= last_nxt;
       peak_r   <= peak_nxt;
+      valid_r  <= i_end;
     end
   end
 
-  assign o_last = last_r;
-  assign o_peak = peak_r;
+  assign o_valid = valid_r;
+  assign o_last  = last_r;
+  assign o_peak  = peak_r;
 
   // Checks
 `ifndef SYNTHESIS

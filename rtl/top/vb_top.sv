@@ -254,6 +254,7 @@ module vb_top
   sym_desc_t cur_desc;
   sym_desc_t out_desc;
   logic out_symbol;
+  logic occ_valid;
   logic [23:0] occ_last;
 
   // Data path between units
@@ -337,7 +338,7 @@ module vb_top
       .i_mer_tag          (mer_tag),
       .i_mer_valid        (mer_valid),
       .i_occ_last         (occ_last),
-      .i_occ_valid        (1'b1),
+      .i_occ_valid        (occ_valid),
       .i_cfo              (loops_cfo),
       .i_sfo              (loops_sfo),
       .i_window           (win_offset),
@@ -561,6 +562,7 @@ module vb_top
       .o_out_desc         (out_desc),
       .o_out_symbol       (out_symbol),
       .i_occ_clear        (1'b0),
+      .o_occ_valid        (occ_valid),
       .o_occ_last         (occ_last),
       .o_occ_peak         (occ_peak)
   );
