@@ -18,19 +18,7 @@ def test_cluster_2k_eighth_guard():
     compare("random_e", "noise")
 
 
-def main():
-    failures = 0
-    for name, function in sorted(globals().items()):
-        if name.startswith("test_") and callable(function):
-            try:
-                function()
-                print(f"PASS {name}")
-            except Exception as error:  # noqa: BLE001
-                failures += 1
-                print(f"FAIL {name}: {error!r}")
-    print("TEST PASSED" if failures == 0 else f"TEST FAILED ({failures})")
-    return 1 if failures else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    from checks import run_tests
+
+    sys.exit(run_tests(globals()))

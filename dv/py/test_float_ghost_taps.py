@@ -37,19 +37,7 @@ def test_adjacent_echoes_tail_registers():
     compare("adjacent_8k", "tail")
 
 
-def main():
-    failures = 0
-    for name, function in sorted(globals().items()):
-        if name.startswith("test_") and callable(function):
-            try:
-                function()
-                print(f"PASS {name}")
-            except Exception as error:  # noqa: BLE001
-                failures += 1
-                print(f"FAIL {name}: {error!r}")
-    print("TEST PASSED" if failures == 0 else f"TEST FAILED ({failures})")
-    return 1 if failures else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    from checks import run_tests
+
+    sys.exit(run_tests(globals()))
