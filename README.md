@@ -130,7 +130,7 @@ are in the architecture's memory section.
 - A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
 - In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
-- CI time: `make test` took about 7 minutes of wall time on this 8-core machine and `make mutants` about 7 more. On 2 cores the whole run is estimated at about 16 minutes, most of it in the planted-fault runs, which misses the ten-minute aim.
+- CI time: `.ci/run` took 8 minutes 23 seconds of wall time and 47.8 CPU-minutes on this 8-core machine. On 2 cores it would take about 25 minutes, which misses the ten-minute aim.
 - Timing at 533 MHz is closed unit by unit only. Each unit, synthesized alone by `make synth BLOCK=vb_<unit>` before placement and without wire load, met the slow corner after this landing's path fixes, but on RTL from before the new resampler, the sequencer split and the response routing were merged, and only `vb_eq` was timed again. The eight-tap resampler alone was timed to floorplan by hand (+27 ps on the rate-offset input before its carry fix). The full one-branch build was last timed before them, when it missed by 376.9 ps in the offset scan of `vb_loops` and by 189.6 ps on APB data into the coefficient table. `vb_tapest` (+99 ps) and `vb_dd` (+171 ps) were timed to floorplan by hand, not by a make target. Fast-corner hold is not checked before clock-tree synthesis.
 - Memories exceed the plan (44 macros per branch against about 33, and 20 two-port macros in the guard correlator that the plan does not list). The possible reductions are in the architecture's memory section and are not made.
 - `make pnr`, coverage and the netlist test from X in Icarus were not run. The two-branch build was not synthesized.
