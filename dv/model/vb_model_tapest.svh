@@ -11,6 +11,10 @@ class vb_tapest_model;
   localparam int GRID_SPAN_2K = 683;
   localparam int GRID_SPAN_8K = 2731;
   localparam longint MANT_MAX = (1 << (MANT_W - 1)) - 1;
+  localparam int THRESH_SHIFT = 8;
+  localparam int LSE_SHIFT = 32;
+  localparam longint MEASURE_LIMIT = (1 << 18) - 1;
+  localparam int LSE_BITS = 49;
 
   localparam int STOP_NO_CANDIDATE = 0;
   localparam int STOP_TAP_CAP = 1;
@@ -24,6 +28,7 @@ class vb_tapest_model;
   int tap_delay[$];
   cplx18_t tap_value[$];
   bit from_grid;
+  int list_exp;
 
   // Tables
   longint kernel[KERNEL_WORDS];
@@ -47,6 +52,7 @@ class vb_tapest_model;
     tap_delay.delete();
     tap_value.delete();
     from_grid = 1'b0;
+    list_exp  = 0;
   endfunction
 
   static function int size_of(fft_mode_e mode);
@@ -94,6 +100,30 @@ class vb_tapest_model;
     return bound;
   endfunction
 
+  // level * 2^shift, rounded up for a negative shift
+  static function longint scale_up(longint level, int shift);
+    longint low;
+    if (level == 0) return 0;
+    if (shift >= 0) return (shift + $clog2(level + 1) >= 63) ? 64'h7fff_ffff_ffff_ffff :
+        level << shift;
+    if (-shift >= 62) return 1;
+    low = level & ((longint'(1) << -shift) - 1);
+    return (level >> -shift) + ((low != 0) ? 1 : 0);
+  endfunction
+
+  // Carrier-scale thresholds against mantissas of exponent e
+  static function longint measure_threshold(longint level, int exponent);
+    longint value;
+    value = scale_up(level, THRESH_SHIFT - exponent);
+    return (value > MEASURE_LIMIT || value < 0) ? MEASURE_LIMIT : value;
+  endfunction
+
+  static function longint lse_limit(longint level, int exponent);
+    longint value;
+    value = scale_up(level, LSE_SHIFT - 2 * exponent);
+    return (value > (longint'(1) << LSE_BITS) || value < 0) ? (longint'(1) << LSE_BITS) : value;
+  endfunction
+
   function longint reciprocal();
     return (kernel[KERNEL_HALF] >= (1 << 15)) ? (longint'(1) << 34) / kernel[KERNEL_HALF] : 0;
   endfunction
@@ -112,7 +142,7 @@ class vb_tapest_model;
 
   function void search(int op, fft_mode_e mode, int tau_c, int tap_cap, int iter_cap,
                        int search_win, int thresh_start, int thresh_fall, longint lse_thresh,
-                       int rd_set);
+                       int rd_set, int exponent);
     int size;
     int length;
     int first;
@@ -125,6 +155,7 @@ class vb_tapest_model;
     bit candidate;
     bit commit;
     longint threshold;
+    longint limit;
     longint recip;
     longint measure[];
     longint best_measure;
@@ -167,6 +198,7 @@ class vb_tapest_model;
     end
     recip = reciprocal();
     threshold = thresh_start & 16'hffff;
+    limit = lse_limit(lse_thresh & 32'hffff_ffff, exponent);
     measure = new[length + 2];
 
     forever begin
@@ -179,7 +211,7 @@ class vb_tapest_model;
       best_measure = -1;
       for (int i = 0; i < length; i++) begin
         candidate = (measure[i+1] - measure[i] > 0) && (measure[i+2] - measure[i+1] <= 0) &&
-            (measure[i+1] >= threshold);
+            (measure[i+1] >= measure_threshold(threshold, exponent));
         if (!candidate) continue;
         picked = 1'b0;
         foreach (history[h]) if (history[h] == (first + i) % size) picked = 1'b1;
@@ -222,6 +254,7 @@ class vb_tapest_model;
           tap_delay.delete();
           tap_value.delete();
           from_grid = (op == OP_SEARCH_GRID);
+          list_exp  = exponent;
         end
         tap_delay.push_back(delay);
         tap_value.push_back(value);
@@ -241,7 +274,7 @@ class vb_tapest_model;
         stop = STOP_TAP_CAP;
         break;
       end
-      if (lse < (lse_thresh << 16)) begin
+      if (lse < limit) begin
         stop = STOP_LSE;
         break;
       end

@@ -25,9 +25,13 @@ module vb_tapest
     input  logic        [       TAP_W-1:0]               i_tap_cap,
     input  logic        [      ITER_W-1:0]               i_iter_cap,
     input  logic        [SEARCH_WIN_W-1:0]               i_search_win,
+    input  logic signed [       EXP_W-1:0]               i_exp,
     input  logic        [    THRESH_W-1:0]               i_thresh_start,
     input  logic        [    THRESH_W-1:0]               i_thresh_fall,
-    input  logic        [            31:0]               i_lse_thresh,
+    input  logic        [LSE_THRESH_W-1:0]               i_lse_thresh,
+    input  logic        [    THRESH_W-1:0]               i_dd_thresh_start,
+    input  logic        [    THRESH_W-1:0]               i_dd_thresh_fall,
+    input  logic        [LSE_THRESH_W-1:0]               i_dd_lse_thresh,
     input  logic        [KERNEL_WORDS-1:0][KERNEL_W-1:0] i_kernel,
     input  logic        [  GAIN_WORDS-1:0][  GAIN_W-1:0] i_gain,
     input  logic                                         i_tm_rd_set,
@@ -38,6 +42,7 @@ module vb_tapest
     output tm_req_t                                      o_tm_req,
     input  tm_rsp_t                                      i_tm_rsp,
     // Search results
+    output logic                                         o_search_done,
     output logic        [       TAP_W-1:0]               o_search_taps,
     output logic        [      ITER_W-1:0]               o_iterations,
     output stop_e                                        o_stop,
@@ -49,6 +54,7 @@ module vb_tapest
     output logic        [       LSE_W-1:0]               o_iter_lse,
     // Held list
     output logic        [       TAP_W-1:0]               o_tap_count,
+    output logic signed [       EXP_W-1:0]               o_tap_exp,
     input  logic        [ TAP_INDEX_W-1:0]               i_tap_index,
     output logic        [     DELAY_W-1:0]               o_tap_delay,
     output cplx18_t                                      o_tap_value,
@@ -59,7 +65,8 @@ module vb_tapest
     output logic        [     DELAY_W-1:0]               o_snap_delay,
     output cplx18_t                                      o_snap_value,
     output logic                                         o_snap_done,
-    output logic        [       TAP_W-1:0]               o_snap_count
+    output logic        [       TAP_W-1:0]               o_snap_count,
+    output logic signed [       EXP_W-1:0]               o_snap_exp
 );
 
   localparam int GAIN_STAGES = 5;
@@ -95,8 +102,16 @@ module vb_tapest
   logic        [         TAP_W-1:0]              tap_cap_r;
   logic        [        ITER_W-1:0]              iter_cap_r;
 
+  // Thresholds of the job, on the carrier scale
+  logic signed [         EXP_W-1:0]              exp_r;
+  logic        [      THRESH_W-1:0]              start_r;
+  logic        [      THRESH_W-1:0]              fall_r;
+  logic        [  LSE_THRESH_W-1:0]              lse_thresh_r;
+  logic        [   LSE_LIMIT_W-1:0]              lse_limit_r;
+
   // Search state
   logic        [      THRESH_W-1:0]              thresh_r;
+  logic        [         MAG_W-1:0]              thresh_mant_r;
   // The product's top bits are zero and its low half is the truncated fraction
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [    2*THRESH_W+1:0]              thresh_product;
@@ -113,6 +128,12 @@ module vb_tapest
   tap_t        [       TAP_MAX-1:0]              taps_r;
   logic        [         TAP_W-1:0]              tap_count_r;
   logic                                          list_grid_r;
+  logic signed [         EXP_W-1:0]              list_exp_r;
+  logic                                          snap_empty_req_r;
+  logic                                          snap_empty_r;
+  logic                                          vector_snap_done;
+  logic        [         TAP_W-1:0]              vector_snap_count;
+  logic                                          search_done_r;
 
   // Re-estimation order
   logic        [       TAP_MAX-1:0]              visited_r;
@@ -193,6 +214,7 @@ module vb_tapest
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       op_r       <= i_op;
+      exp_r      <= i_exp;
       span_r     <= span_nxt;
       tap_cap_r  <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
       iter_cap_r <= (i_iter_cap > ITER_W'(ITER_MAX)) ? ITER_W'(ITER_MAX) : i_iter_cap;
@@ -207,6 +229,26 @@ module vb_tapest
     if (i_start) begin
       span_start_r <= (DELAY_W'(i_tau_c) - DELAY_W'(span_nxt >> 1)) & delay_mask;
     end
+  end
+
+  // The decision-directed search has its own thresholds
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      if (i_op == TAP_OP_SEARCH_FULL) begin
+        start_r      <= i_dd_thresh_start;
+        fall_r       <= i_dd_thresh_fall;
+        lse_thresh_r <= i_dd_lse_thresh;
+      end else begin
+        start_r      <= i_thresh_start;
+        fall_r       <= i_thresh_fall;
+        lse_thresh_r <= i_lse_thresh;
+      end
+    end
+  end
+
+  // LSE limit of the job, first needed after the first scan
+  always_ff @(posedge i_clk) begin
+    lse_limit_r <= lse_limit(lse_thresh_r, exp_r);
   end
 
   // Job control
@@ -255,7 +297,8 @@ module vb_tapest
           end
         end
         STATE_NEXT: begin
-          if (search_taps_r == tap_cap_r || lse_r < LSE_W'({i_lse_thresh, 16'd0}) || iter_r == iter_cap_r) begin
+          if (search_taps_r == tap_cap_r || LSE_LIMIT_W'(lse_r) < lse_limit_r ||
+              iter_r == iter_cap_r) begin
             state_r <= STATE_FINISH;
           end else begin
             state_r <= STATE_SCAN;
@@ -319,7 +362,7 @@ module vb_tapest
       .i_first_lane    (scan_first[1:0]),
       .i_beats         (beats_r),
       .i_span          (span_r),
-      .i_thresh        (thresh_r),
+      .i_thresh        (thresh_mant_r),
       .i_hist          (hist_r),
       .i_hist_count    (hist_count_r),
       .o_tm_req        (scan_req),
@@ -428,7 +471,7 @@ module vb_tapest
     end else if (state_r == STATE_NEXT) begin
       if (search_taps_r == tap_cap_r) begin
         stop_r <= STOP_TAPS;
-      end else if (lse_r < LSE_W'({i_lse_thresh, 16'd0})) begin
+      end else if (LSE_LIMIT_W'(lse_r) < lse_limit_r) begin
         stop_r <= STOP_LSE;
       end else if (iter_r == iter_cap_r) begin
         stop_r <= STOP_ITERS;
@@ -442,18 +485,21 @@ module vb_tapest
     end
   end
 
-  // Threshold and LSE
+  // Threshold and LSE. The threshold falls on the carrier scale, and its
+  // mantissa form for the scan is taken from the job's exponent.
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_SETUP && op_r != TAP_OP_VALUES && op_r != TAP_OP_WRITE) begin
-      thresh_r <= i_thresh_start;
-      lse_r    <= '0;
+      thresh_r      <= start_r;
+      thresh_mant_r <= mantissa_threshold(start_r, exp_r);
+      lse_r         <= '0;
     end else if (state_r == STATE_SCAN_WAIT && scan_done && first_scan_r) begin
       lse_r <= scan_energy;
     end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
                  op_r != TAP_OP_VALUES) begin
       lse_r <= lse_after;
     end else if (state_r == STATE_NEXT) begin
-      thresh_r <= thresh_product[2*THRESH_W-1:THRESH_W];
+      thresh_r      <= thresh_product[2*THRESH_W-1:THRESH_W];
+      thresh_mant_r <= mantissa_threshold(thresh_product[2*THRESH_W-1:THRESH_W], exp_r);
     end
   end
 
@@ -464,7 +510,7 @@ module vb_tapest
   ) u_fall (
       .i_clk    (i_clk),
       .i_a      ($signed({1'b0, thresh_r})),
-      .i_b      ($signed({1'b0, i_thresh_fall})),
+      .i_b      ($signed({1'b0, fall_r})),
       .o_product(thresh_product)
   );
 
@@ -491,11 +537,13 @@ module vb_tapest
     if (!i_rst_n) begin
       tap_count_r <= '0;
       list_grid_r <= 1'b0;
+      list_exp_r  <= '0;
     end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
                  op_r != TAP_OP_VALUES) begin
       if (search_taps_r == '0) begin
         tap_count_r <= TAP_W'(1);
         list_grid_r <= (op_r == TAP_OP_SEARCH_GRID);
+        list_exp_r  <= exp_r;
       end else begin
         tap_count_r <= tap_count_r + 1'b1;
       end
@@ -668,9 +716,30 @@ module vb_tapest
       .o_snap_index(o_snap_index),
       .o_snap_delay(o_snap_delay),
       .o_snap_value(o_snap_value),
-      .o_snap_done (o_snap_done),
-      .o_snap_count(o_snap_count)
+      .o_snap_done (vector_snap_done),
+      .o_snap_count(vector_snap_count)
   );
+
+  // A grid search that commits nothing writes no vector, so it reports an
+  // empty list to a snapshot request taken at its start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_empty_req_r <= 1'b0;
+      snap_empty_r     <= 1'b0;
+      search_done_r    <= 1'b0;
+    end else begin
+      if (i_start) begin
+        snap_empty_req_r <= i_snap_req && (i_op == TAP_OP_SEARCH_GRID);
+      end
+      snap_empty_r  <= (state_r == STATE_FINISH) && snap_empty_req_r && (search_taps_r == '0);
+      search_done_r <= (state_r == STATE_FINISH) &&
+          (op_r == TAP_OP_SEARCH_GRID || op_r == TAP_OP_SEARCH_FULL);
+    end
+  end
+
+  assign o_snap_done  = vector_snap_done || snap_empty_r;
+  assign o_snap_count = snap_empty_r ? '0 : vector_snap_count;
+  assign o_snap_exp   = list_exp_r;
 
   // Client port, one requester at a time
   always_comb begin
@@ -683,6 +752,7 @@ module vb_tapest
     end
   end
 
+  assign o_search_done = search_done_r;
   assign o_search_taps = search_taps_r;
   assign o_iterations  = iter_r;
   assign o_stop        = stop_r;
@@ -693,6 +763,7 @@ module vb_tapest
   assign o_iter_value  = iter_value_r;
   assign o_iter_lse    = iter_lse_r;
   assign o_tap_count   = tap_count_r;
+  assign o_tap_exp     = list_exp_r;
 
   // Invariants
 `ifndef SYNTHESIS

@@ -26,6 +26,11 @@ package vb_tapest_pkg;
   localparam int GAIN_SHIFT_8K = 5;
   localparam int GAIN_SHIFT_2K = 3;
   localparam int BOUND_W = MAG_W + TAP_W;
+  // Thresholds are on the carrier scale, in units of 2^8 for START and 2^32 for LSE_THRESH
+  localparam int THRESH_SHIFT = 8;
+  localparam int LSE_SHIFT = 32;
+  localparam int LSE_THRESH_W = 32;
+  localparam int LSE_LIMIT_W = LSE_W + 1;
 
   localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
 
@@ -66,6 +71,49 @@ package vb_tapest_pkg;
     larger  = (abs_re >= abs_im) ? abs_re : abs_im;
     smaller = (abs_re >= abs_im) ? abs_im : abs_re;
     return larger + (smaller >> 1);
+  endfunction
+
+  // Smallest measure m with m * 2^exponent >= level * 2^THRESH_SHIFT. The
+  // measure never exceeds 196,608, so a saturated 2^18 - 1 admits nothing.
+  function automatic logic [MAG_W-1:0] mantissa_threshold(input logic [THRESH_W-1:0] level,
+                                                          input logic signed [EXP_W-1:0] exponent);
+    logic signed [EXP_W+1:0] shift;
+    logic [THRESH_W+MAG_W-1:0] wide;
+    logic [THRESH_W-1:0] dropped;
+    logic [THRESH_W-1:0] quotient;
+    shift = (EXP_W + 2)'(THRESH_SHIFT) - (EXP_W + 2)'(exponent);
+    if (level == '0) return '0;
+    if (shift >= 0) begin
+      if (shift >= (EXP_W + 2)'(MAG_W)) return '1;
+      wide = (THRESH_W + MAG_W)'(level) << shift;
+      return (wide > (THRESH_W + MAG_W)'({MAG_W{1'b1}})) ? '1 : wide[MAG_W-1:0];
+    end
+    if (-shift >= (EXP_W + 2)'(THRESH_W)) return MAG_W'(1);
+    quotient = level >> (-shift);
+    dropped  = level & ~({THRESH_W{1'b1}} << (-shift));
+    return MAG_W'(quotient) + MAG_W'(dropped != '0);
+  endfunction
+
+  // Smallest LSE that does not stop the search, LSE * 2^(2 exponent) >= level * 2^LSE_SHIFT.
+  // A limit of 2^LSE_W stops every search because the LSE has LSE_W bits.
+  function automatic logic [LSE_LIMIT_W-1:0] lse_limit(input logic [LSE_THRESH_W-1:0] level,
+                                                       input logic signed [EXP_W-1:0] exponent);
+    logic signed [EXP_W+2:0] shift;
+    logic [LSE_THRESH_W+LSE_W-1:0] wide;
+    logic [LSE_THRESH_W-1:0] dropped;
+    logic [LSE_THRESH_W-1:0] quotient;
+    shift = (EXP_W + 3)'(LSE_SHIFT) - ((EXP_W + 3)'(exponent) <<< 1);
+    if (level == '0) return '0;
+    if (shift >= 0) begin
+      if (shift >= (EXP_W + 3)'(LSE_W)) return LSE_LIMIT_W'(1) << LSE_W;
+      wide = (LSE_THRESH_W + LSE_W)'(level) << shift;
+      return (wide >= ((LSE_THRESH_W + LSE_W)'(1) << LSE_W)) ? LSE_LIMIT_W'(1) << LSE_W :
+                                                                LSE_LIMIT_W'(wide);
+    end
+    if (-shift >= (EXP_W + 3)'(LSE_THRESH_W)) return LSE_LIMIT_W'(1);
+    quotient = level >> (-shift);
+    dropped  = level & ~({LSE_THRESH_W{1'b1}} << (-shift));
+    return LSE_LIMIT_W'(quotient) + LSE_LIMIT_W'(dropped != '0);
   endfunction
 
 endpackage

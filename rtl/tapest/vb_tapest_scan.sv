@@ -20,7 +20,7 @@ module vb_tapest_scan
     input  logic      [           1:0]              i_first_lane,
     input  logic      [     GROUP_W:0]              i_beats,
     input  logic      [    SPAN_W-1:0]              i_span,
-    input  logic      [  THRESH_W-1:0]              i_thresh,
+    input  logic      [     MAG_W-1:0]              i_thresh,
     input  logic      [  HIST_MAX-1:0][DELAY_W-1:0] i_hist,
     input  logic      [HIST_INDEX_W:0]              i_hist_count,
     // Transform memory
@@ -267,7 +267,7 @@ module vb_tapest_scan
       right = (lane == 3) ? a2_r.magnitude[0] : cur_r.magnitude[(lane+1)%4];
       cand_r[lane] <= cur_r.eligible[lane] && !cur_r.used[lane] &&
           (cur_r.magnitude[lane] > left) && (right <= cur_r.magnitude[lane]) &&
-          (cur_r.magnitude[lane] >= MAG_W'(i_thresh));
+          (cur_r.magnitude[lane] >= i_thresh);
     end
     eval_group_r <= cur_r.group;
     eval_mag_r   <= cur_r.magnitude;

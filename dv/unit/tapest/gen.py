@@ -20,6 +20,8 @@ FALL_HALF = 1 << 15
 # A tap value whose LS estimate from its own kernel image returns it exactly
 TAIL_TAP = (70001, 20000)
 SYMBOLS = 8
+# Thresholds of the set a search does not take: they would commit a tap at every peak
+OTHER_SET = dict(start=1, fall=65535, lse=0)
 
 
 def quantize_cir(response, layout, peak_bits=16, with_exponent=False):
@@ -93,29 +95,43 @@ def spikes(mode, samples):
 
 
 def registers(cir, mode, span_start, span_length, start_fraction=0.05, fall=int(0.9 * 65536),
-              lse_fraction=3e-3):
-    """Threshold start from the span's peak measure, LSE threshold as a fraction of its energy."""
+              lse_fraction=3e-3, exponent=tm.THRESH_SHIFT):
+    """Threshold start from the span's peak measure, LSE threshold as a fraction of its energy.
+
+    Both are taken to the carrier scale with the CIR's exponent, as firmware sets them.
+    """
     size = tm.FFT_SIZE[mode]
     span = (span_start + np.arange(span_length)) % size
     peak = int(np.max(tm.magnitude(cir[span, 0], cir[span, 1])))
     energy = int(np.sum(cir[span] ** 2))
-    return dict(thresh_start=min(65535, int(peak * start_fraction)), thresh_fall=fall,
-                lse_thresh=int(energy * lse_fraction) >> 16)
+    start = int(peak * start_fraction * 2.0 ** (exponent - tm.THRESH_SHIFT))
+    lse = int(energy * lse_fraction * 2.0 ** (2 * exponent - tm.LSE_SHIFT))
+    return dict(thresh_start=min(65535, start), thresh_fall=fall, lse_thresh=min(lse, 2**32 - 1))
 
 
 def case(name, mode, op, tau_c, cir, **fields):
+    """One case. Thresholds are given as thresh_*, and a full-density search gets them in its
+    own dd_thresh_* set while the grid set holds OTHER_SET, and the other way round."""
     entry = dict(name=name, reset_before=0, mode=MODE[mode], search_op=op, tau_c=tau_c, tap_cap=32,
                  iter_cap=48, search_win=0, thresh_start=0, thresh_fall=0, lse_thresh=0,
-                 run_values=1, run_write=1, snap_req=0, load_cir=int(cir is not None), cir=cir,
-                 kernel=tm.kernel_table(MODE[mode]), gain=gain_table(MODE[mode]))
+                 exp=tm.THRESH_SHIFT, run_values=1, run_write=1, snap_req=0,
+                 load_cir=int(cir is not None), cir=cir, kernel=tm.kernel_table(MODE[mode]),
+                 gain=gain_table(MODE[mode]))
     if cir is not None and "thresh_start" not in fields and op != tm.OP_NONE:
         size = tm.FFT_SIZE[MODE[mode]]
         if op == tm.OP_SEARCH_GRID:
             length = tm.GRID_SPAN[MODE[mode]]
         else:
             length = min(fields.get("search_win", 0), size)
-        entry.update(registers(cir, MODE[mode], (tau_c - (length >> 1)) % size, length))
+        entry.update(registers(cir, MODE[mode], (tau_c - (length >> 1)) % size, length,
+                               exponent=fields.get("exp", tm.THRESH_SHIFT)))
     entry.update(fields)
+    given = [entry["thresh_start"], entry["thresh_fall"], entry["lse_thresh"]]
+    other = [OTHER_SET["start"], OTHER_SET["fall"], OTHER_SET["lse"]]
+    own, unused = (("dd_", ""), ("", "dd_"))[op != tm.OP_SEARCH_FULL]
+    for key, taken, left in zip(("thresh_start", "thresh_fall", "lse_thresh"), given, other):
+        entry[own + key] = taken
+        entry[unused + key] = left
     return entry
 
 
@@ -126,19 +142,21 @@ def build_cases(seed):
     # Two echoes one sample apart, and a third at 40
     drawn = channel_set.draw(channel_set.case("adjacent_8k"))
     response, layout, tau_c = grid_response(drawn, 30.0, rng)
-    cases.append(case("adjacent_8k", "8k", tm.OP_SEARCH_GRID, tau_c, quantize_cir(response, layout),
-                      snap_req=1, reset_before=1))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("adjacent_8k", "8k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp, snap_req=1,
+                      reset_before=1))
 
     # Pre-echo 48 samples early, searched at the end of the buffer
     drawn = channel_set.draw(channel_set.case("wrapped_pre_echo_8k"))
     response, layout, tau_c = grid_response(drawn, 30.0, rng)
-    cases.append(case("wrapped_pre_echo_8k", "8k", tm.OP_SEARCH_GRID, tau_c,
-                      quantize_cir(response, layout)))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("wrapped_pre_echo_8k", "8k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp))
 
     # Echo at 1,946 samples in a 1/4 guard, 973 samples from the centre, with gain correction
     drawn = channel_set.draw(channel_set.case("guard_end_8k"))
     response, layout, tau_c = grid_response(drawn, 30.0, rng)
-    cases.append(case("guard_end_8k", "8k", tm.OP_SEARCH_GRID, tau_c, quantize_cir(response, layout)))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("guard_end_8k", "8k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp))
 
     # The sparse vector just written, searched again at full density
     cases.append(case("rewritten_vector_8k", "8k", tm.OP_SEARCH_FULL, tau_c, None, search_win=8192,
@@ -148,9 +166,9 @@ def build_cases(seed):
     drawn = channel_set.draw(channel_set.case("dense32_8k"))
     delays = list(drawn.effective_delays())
     response, layout = full_response(delays, drawn.channel.gains, "8k", 35.0, rng)
-    cir = quantize_cir(response, layout)
-    cases.append(case("dense32_8k", "8k", tm.OP_SEARCH_FULL, 900, cir, search_win=2400,
-                      **registers(cir, 1, 900 - 1200, 2400, 0.3, int(0.97 * 65536), 0.0)))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("dense32_8k", "8k", tm.OP_SEARCH_FULL, 900, cir, search_win=2400, exp=exp,
+                      **registers(cir, 1, 900 - 1200, 2400, 0.3, int(0.97 * 65536), 0.0, exp)))
 
     # Close echoes of mixed phase at 100 and 102 with a strong path just past the window.
     # Its sidelobe peaks inside the window, and the kernel cut at 16 samples
@@ -158,13 +176,15 @@ def build_cases(seed):
     # at 200 and 300 must still be found after it.
     response, layout = full_response([100, 102, 200, 300, 378], [0.5, -0.4j, 0.2, 0.15j, 1.0],
                                      "2k", None, rng)
-    cases.append(case("mixed_phase_2k", "2k", tm.OP_SEARCH_FULL, 160, quantize_cir(response, layout),
-                      search_win=400, reset_before=1, snap_req=1))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("mixed_phase_2k", "2k", tm.OP_SEARCH_FULL, 160, cir, exp=exp, search_win=400,
+                      reset_before=1, snap_req=1))
 
     # Pre-echoes in 2K through the grid estimate
     drawn = channel_set.draw(channel_set.case("pre_echo_2k"))
     response, layout, tau_c = grid_response(drawn, 25.0, rng)
-    cases.append(case("pre_echo_2k", "2k", tm.OP_SEARCH_GRID, tau_c, quantize_cir(response, layout)))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("pre_echo_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp))
 
     # Deep fade: nothing reaches the threshold, the list of the case before is kept and written
     response, layout = full_response([40], [1.0], "2k", 20.0, rng)
@@ -198,10 +218,11 @@ def build_cases(seed):
     # Stops by the iteration cap and by the LSE threshold
     drawn = channel_set.draw(channel_set.case("pre_echo_2k"))
     response, layout, tau_c = grid_response(drawn, 30.0, rng)
-    cir = quantize_cir(response, layout)
-    cases.append(case("iteration_cap_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, iter_cap=3))
-    cases.append(case("lse_stop_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir,
-                      **registers(cir, 0, (tau_c - 341) % 2048, 683, 0.05, int(0.9 * 65536), 0.05)))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("iteration_cap_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp, iter_cap=3))
+    cases.append(case("lse_stop_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp,
+                      **registers(cir, 0, (tau_c - 341) % 2048, 683, 0.05, int(0.9 * 65536), 0.05,
+                                  exp)))
 
     # No scan at zero caps and window, then a reset that empties the list
     cases.append(case("tap_cap_zero_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, tap_cap=0))
@@ -213,8 +234,9 @@ def build_cases(seed):
 
     # A negative centre: the span lies mostly at the end of the buffer
     response, layout = full_response([-300, -180, -20, 60], [0.6j, 1.0, -0.5, 0.3], "2k", 30.0, rng)
-    cases.append(case("negative_centre_2k", "2k", tm.OP_SEARCH_FULL, -120,
-                      quantize_cir(response, layout), search_win=512))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("negative_centre_2k", "2k", tm.OP_SEARCH_FULL, -120, cir, exp=exp,
+                      search_win=512))
 
     # Synthetic responses for the exact comparisons of the search. Two equal
     # neighbours: the first difference is zero after the first, which still
@@ -251,11 +273,38 @@ def build_cases(seed):
         cases.append(case(name, "2k", tm.OP_SEARCH_FULL, 200, spikes("2k", samples), search_win=400,
                           thresh_start=1, thresh_fall=65535, lse_thresh=0, iter_cap=2))
 
+    # One channel with a -22 dB echo on both sides of an exponent step: the same response
+    # read with one more bit of headroom. The thresholds are on the carrier scale and stay
+    # put, so the echo is found in both, where a threshold on the mantissa would lose it
+    # in the second.
+    response, layout = full_response([0, 300], [1.0, 10.0 ** (-22.0 / 20.0)], "8k", 40.0, rng)
+    before, exp_before = quantize_cir(response, layout, with_exponent=True)
+    after, exp_after = quantize_cir(response, layout, peak_bits=15, with_exponent=True)
+    echo = int(tm.magnitude(before[300, 0], before[300, 1]))
+    if not int(tm.magnitude(after[300, 0], after[300, 1])) < int(0.8 * echo):
+        sys.exit("gen.py: the exponent step case does not cross a mantissa threshold")
+    step = dict(thresh_start=int(0.8 * echo * 2.0 ** (exp_before - tm.THRESH_SHIFT)),
+                thresh_fall=int(0.9 * 65536), lse_thresh=0, snap_req=1)
+    cases.append(case("exponent_step_before_8k", "8k", tm.OP_SEARCH_GRID, 100, before,
+                      exp=exp_before, **step))
+    cases.append(case("exponent_step_after_8k", "8k", tm.OP_SEARCH_GRID, 100, after, exp=exp_after,
+                      **step))
+
+    # Exponents at both ends of the 6-bit range: at -32 every LSE threshold above zero stops
+    # after one iteration, at 31 the largest START admits every peak
+    extremes = spikes("2k", [(100, 20000, 0), (180, 9000, 0), (250, 0, -4000)])
+    cases.append(case("exponent_min_2k", "2k", tm.OP_SEARCH_FULL, 200, extremes, exp=-32,
+                      search_win=400, thresh_start=0, thresh_fall=65535, lse_thresh=1))
+    cases.append(case("exponent_max_2k", "2k", tm.OP_SEARCH_FULL, 200, extremes, exp=31,
+                      search_win=400, thresh_start=65535, thresh_fall=65535,
+                      lse_thresh=2**32 - 1, iter_cap=3))
+
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
-    cir = quantize_cir(response, layout)
-    cases.append(case("caps_over_2k", "2k", tm.OP_SEARCH_FULL, 200, cir, tap_cap=63, iter_cap=63,
-                      search_win=16383, **registers(cir, 0, 0, 2048, 0.3, int(0.98 * 65536), 0.0)))
+    cir, exp = quantize_cir(response, layout, with_exponent=True)
+    cases.append(case("caps_over_2k", "2k", tm.OP_SEARCH_FULL, 200, cir, exp=exp, tap_cap=63,
+                      iter_cap=63, search_win=16383,
+                      **registers(cir, 0, 0, 2048, 0.3, int(0.98 * 65536), 0.0, exp)))
     return cases
 
 
@@ -303,6 +352,10 @@ PURPOSES = {
     "tail_bound_none_2k": lambda r, m: bound_pick(r, 116, 0, 1),
     "small_kernel_2k": lambda r, m: r.taps == 0 and len(rejected(r)) == 3 and r.stop == tm.STOP_ITER_CAP,
     "negative_centre_2k": lambda r, m: {2048 - 300, 2048 - 180, 2048 - 20, 60} <= committed(r),
+    "exponent_step_before_8k": lambda r, m: {0, 300} <= committed(r),
+    "exponent_step_after_8k": lambda r, m: {0, 300} <= committed(r),
+    "exponent_min_2k": lambda r, m: r.stop == tm.STOP_LSE and r.iterations == 1,
+    "exponent_max_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and committed(r) == {100, 180, 250},
 }
 
 

@@ -18,6 +18,12 @@ MANTISSA_MAX = (1 << 17) - 1
 
 STOP_NO_CANDIDATE, STOP_TAP_CAP, STOP_LSE, STOP_ITER_CAP = 0, 1, 2, 3
 
+# Carrier-scale units of TAP_THRESH.START and LSE_THRESH
+THRESH_SHIFT = 8
+LSE_SHIFT = 32
+MEASURE_LIMIT = (1 << 18) - 1
+LSE_BITS = 49
+
 
 def sat18(value):
     return np.clip(value, -MANTISSA_MAX, MANTISSA_MAX)
@@ -31,6 +37,28 @@ def magnitude(re, im):
     """max + min/2 of the exact absolute values, elementwise."""
     a, b = np.abs(re), np.abs(im)
     return np.maximum(a, b) + (np.minimum(a, b) >> 1)
+
+
+def ceil_shift(value, shift):
+    """value * 2^shift rounded up, for a non-negative value and either sign of shift."""
+    if shift >= 0:
+        return value << shift
+    return -((-value) >> -shift)
+
+
+def measure_threshold(level, exponent):
+    """Smallest measure m with m * 2^exponent >= level * 2^8, limited to 2^18 - 1."""
+    return min(ceil_shift(level, THRESH_SHIFT - exponent), MEASURE_LIMIT)
+
+
+def lse_limit(level, exponent):
+    """The search stops while LSE * 2^(2 exponent) < level * 2^32."""
+    return min(ceil_shift(level, LSE_SHIFT - 2 * exponent), 1 << LSE_BITS)
+
+
+def signed_exp(value):
+    value &= 0x3F
+    return value - 64 if value >= 32 else value
 
 
 def reciprocal(kernel):
@@ -95,6 +123,7 @@ class TapEstimator:
     def reset(self):
         self.taps = []
         self.from_grid = False
+        self.exponent = 0
 
     def load(self, which, samples):
         size = samples.shape[0]
@@ -104,7 +133,7 @@ class TapEstimator:
     # Search
 
     def search(self, op, mode, tau_c, tap_cap, iter_cap, search_win, start, fall, lse_thresh,
-               kernel, rd_set):
+               kernel, rd_set, exponent=THRESH_SHIFT):
         size = FFT_SIZE[mode]
         memory = self.sets[rd_set]
         assert self.known[rd_set], "search on a set with unknown contents"
@@ -125,6 +154,8 @@ class TapEstimator:
         recip = reciprocal(kernel)
         offsets = np.arange(-KERNEL_HALF, KERNEL_HALF + 1)
         threshold = start & 0xFFFF
+        exponent = signed_exp(exponent)
+        limit = lse_limit(lse_thresh & 0xFFFFFFFF, exponent)
         lse = int(np.sum(memory[span, 0] ** 2 + memory[span, 1] ** 2))
         committed = 0
 
@@ -132,7 +163,7 @@ class TapEstimator:
             measure = magnitude(memory[around, 0], memory[around, 1])
             difference = np.diff(measure)
             peak = (difference[:-1] > 0) & (difference[1:] <= 0)
-            level = measure[1:-1] >= threshold
+            level = measure[1:-1] >= measure_threshold(threshold, exponent)
             fresh = ~np.isin(span, report.history)
             candidates = peak & level & fresh
             if not np.any(candidates):
@@ -160,6 +191,7 @@ class TapEstimator:
                 if committed == 0:
                     self.taps = []
                     self.from_grid = op == OP_SEARCH_GRID
+                    self.exponent = exponent
                 self.taps.append((delay, value))
                 committed += 1
                 assert change < 0
@@ -173,7 +205,7 @@ class TapEstimator:
             if committed == tap_cap:
                 report.stop = STOP_TAP_CAP
                 break
-            if lse < (lse_thresh << 16):
+            if lse < limit:
                 report.stop = STOP_LSE
                 break
             if report.iterations == iter_cap:
@@ -257,8 +289,8 @@ def kernel_table(mode):
 # Case files of the unit testbench
 
 CASE_FIELDS = ("reset_before", "mode", "search_op", "tau_c", "tap_cap", "iter_cap", "search_win",
-               "thresh_start", "thresh_fall", "lse_thresh", "run_values", "run_write", "snap_req",
-               "load_cir")
+               "thresh_start", "thresh_fall", "lse_thresh", "dd_thresh_start", "dd_thresh_fall",
+               "dd_lse_thresh", "exp", "run_values", "run_write", "snap_req", "load_cir")
 
 
 def read_cases(path):
@@ -288,7 +320,7 @@ def read_cases(path):
 
 
 def tap_lines(model):
-    lines = [f"list {len(model.taps)}"]
+    lines = [f"list {len(model.taps)} {model.exponent}"]
     lines += [f"tap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
     return lines
 
@@ -314,16 +346,21 @@ def expected_lines(cases, model=None, first_index=0):
         start = model.sets[rd_set].copy()
         report = None
 
+        snaps = []
         if case["search_op"] in (OP_SEARCH_GRID, OP_SEARCH_FULL):
+            prefix = "dd_" if case["search_op"] == OP_SEARCH_FULL else ""
             report = model.search(case["search_op"], mode, case["tau_c"], case["tap_cap"],
-                                  case["iter_cap"], case["search_win"], case["thresh_start"],
-                                  case["thresh_fall"], case["lse_thresh"], case["kernel"], rd_set)
+                                  case["iter_cap"], case["search_win"], case[prefix + "thresh_start"],
+                                  case[prefix + "thresh_fall"], case[prefix + "lse_thresh"],
+                                  case["kernel"], rd_set, case["exp"])
             for entry in report.log:
                 out.append(f"iter {entry.index} {entry.delay} {entry.commit} "
                            f"{entry.value[0]} {entry.value[1]} {entry.lse}")
             out.append(f"search {report.taps} {report.iterations} {report.stop} {report.lse}")
             out += changed_lines("rs", start, model.sets[rd_set], size)
             out += tap_lines(model)
+            if case["search_op"] == OP_SEARCH_GRID and case["snap_req"] and report.taps == 0:
+                snaps.append(f"snapdone 0 {model.exponent}")
 
         if case["run_values"]:
             model.values(mode, case["tau_c"], case["kernel"], case["gain"], rd_set)
@@ -336,7 +373,8 @@ def expected_lines(cases, model=None, first_index=0):
             for d in np.flatnonzero(np.any(vector[:size] != 0, axis=1)):
                 out.append(f"w {d} {vector[d, 0]} {vector[d, 1]}")
             if case["snap_req"]:
-                out += [f"snap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
-                out.append(f"snapdone {len(model.taps)}")
+                snaps += [f"snap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
+                snaps.append(f"snapdone {len(model.taps)} {model.exponent}")
+        out += snaps
         reports.append(report)
     return out, reports

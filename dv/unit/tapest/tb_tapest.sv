@@ -20,9 +20,13 @@ module tb_tapest;
   logic [TAP_W-1:0] tap_cap;
   logic [ITER_W-1:0] iter_cap;
   logic [SEARCH_WIN_W-1:0] search_win;
+  logic signed [EXP_W-1:0] exponent;
   logic [THRESH_W-1:0] thresh_start;
   logic [THRESH_W-1:0] thresh_fall;
-  logic [31:0] lse_thresh;
+  logic [LSE_THRESH_W-1:0] lse_thresh;
+  logic [THRESH_W-1:0] dd_thresh_start;
+  logic [THRESH_W-1:0] dd_thresh_fall;
+  logic [LSE_THRESH_W-1:0] dd_lse_thresh;
   logic [KERNEL_WORDS-1:0][KERNEL_W-1:0] kernel;
   logic [GAIN_WORDS-1:0][GAIN_W-1:0] gain;
   logic tm_rd_set;
@@ -35,6 +39,7 @@ module tb_tapest;
   logic done;
   tm_req_t tm_req;
   tm_rsp_t tm_rsp;
+  logic search_done;
   logic [TAP_W-1:0] search_taps;
   logic [ITER_W-1:0] iterations;
   stop_e stop;
@@ -45,6 +50,7 @@ module tb_tapest;
   cplx18_t iter_value;
   logic [LSE_W-1:0] iter_lse;
   logic [TAP_W-1:0] tap_count;
+  logic signed [EXP_W-1:0] tap_exp;
   logic [DELAY_W-1:0] tap_delay;
   cplx18_t tap_value;
   logic snap_wr;
@@ -53,6 +59,7 @@ module tb_tapest;
   cplx18_t snap_value;
   logic snap_done;
   logic [TAP_W-1:0] snap_count;
+  logic signed [EXP_W-1:0] snap_exp;
 
   vb_tapest dut (
       .i_clk         (clk),
@@ -64,9 +71,13 @@ module tb_tapest;
       .i_tap_cap     (tap_cap),
       .i_iter_cap    (iter_cap),
       .i_search_win  (search_win),
-      .i_thresh_start(thresh_start),
-      .i_thresh_fall (thresh_fall),
-      .i_lse_thresh  (lse_thresh),
+      .i_exp            (exponent),
+      .i_thresh_start   (thresh_start),
+      .i_thresh_fall    (thresh_fall),
+      .i_lse_thresh     (lse_thresh),
+      .i_dd_thresh_start(dd_thresh_start),
+      .i_dd_thresh_fall (dd_thresh_fall),
+      .i_dd_lse_thresh  (dd_lse_thresh),
       .i_kernel      (kernel),
       .i_gain        (gain),
       .i_tm_rd_set   (tm_rd_set),
@@ -75,6 +86,7 @@ module tb_tapest;
       .o_done        (done),
       .o_tm_req      (tm_req),
       .i_tm_rsp      (tm_rsp),
+      .o_search_done (search_done),
       .o_search_taps (search_taps),
       .o_iterations  (iterations),
       .o_stop        (stop),
@@ -85,6 +97,7 @@ module tb_tapest;
       .o_iter_value  (iter_value),
       .o_iter_lse    (iter_lse),
       .o_tap_count   (tap_count),
+      .o_tap_exp     (tap_exp),
       .i_tap_index   (tap_index),
       .o_tap_delay   (tap_delay),
       .o_tap_value   (tap_value),
@@ -94,7 +107,8 @@ module tb_tapest;
       .o_snap_delay  (snap_delay),
       .o_snap_value  (snap_value),
       .o_snap_done   (snap_done),
-      .o_snap_count  (snap_count)
+      .o_snap_count  (snap_count),
+      .o_snap_exp    (snap_exp)
   );
 
   // Transform memory behind the client port
@@ -147,7 +161,7 @@ module tb_tapest;
           ));
     end
     if (rst_n && snap_done) begin
-      snap_lines.push_back($sformatf("snapdone %0d", snap_count));
+      snap_lines.push_back($sformatf("snapdone %0d %0d", snap_count, snap_exp));
     end
     if (tm_req.valid && (!busy || reset_seen)) begin
       $display("ERROR: client request outside a job or in reset");
@@ -167,9 +181,23 @@ module tb_tapest;
     rst_n = 1'b1;
   endtask
 
+  // One search-done pulse per search job, in the cycle of its done
+  always @(negedge clk) begin
+    if (rst_n && search_done) begin
+      search_pulses++;
+      if (!done) begin
+        $display("ERROR: search done outside the done cycle");
+        errors++;
+      end
+    end
+  end
+
+  int search_pulses;
+
   task automatic run_job(input tap_op_e job_op, input string label);
     int cycles;
     op = job_op;
+    search_pulses = 0;
     start = 1'b1;
     @(negedge clk);
     start  = 1'b0;
@@ -184,6 +212,11 @@ module tb_tapest;
     end
     $fdisplay(result, "cycles %s %0d", label, cycles);
     @(negedge clk);
+    if (search_pulses != ((job_op == TAP_OP_SEARCH_GRID || job_op == TAP_OP_SEARCH_FULL) ? 1 : 0))
+    begin
+      $display("ERROR: %0d search-done pulses in the %s job", search_pulses, label);
+      errors++;
+    end
     if (busy) begin
       $display("ERROR: busy after done of the %s job", label);
       errors++;
@@ -191,7 +224,7 @@ module tb_tapest;
   endtask
 
   task automatic dump_list();
-    $fdisplay(result, "list %0d", tap_count);
+    $fdisplay(result, "list %0d %0d", tap_count, tap_exp);
     for (int index = 0; index < int'(tap_count); index++) begin
       tap_index = TAP_INDEX_W'(index);
       @(negedge clk);
@@ -260,7 +293,15 @@ module tb_tapest;
       ok = $fscanf(file, "%d", value);
       thresh_fall = THRESH_W'(value);
       ok = $fscanf(file, "%d", value);
-      lse_thresh = 32'(value);
+      lse_thresh = LSE_THRESH_W'(value);
+      ok = $fscanf(file, "%d", value);
+      dd_thresh_start = THRESH_W'(value);
+      ok = $fscanf(file, "%d", value);
+      dd_thresh_fall = THRESH_W'(value);
+      ok = $fscanf(file, "%d", value);
+      dd_lse_thresh = LSE_THRESH_W'(value);
+      ok = $fscanf(file, "%d", value);
+      exponent = EXP_W'(value);
       ok = $fscanf(file, "%d %d %d %d", run_values, run_write, value, load_cir);
       if (ok != 4) $fatal(1, "cases.txt: bad header of case %0d", case_index);
       snap_req = value[0];

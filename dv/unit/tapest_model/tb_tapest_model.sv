@@ -33,7 +33,7 @@ module tb_tapest_model;
   endfunction
 
   function automatic void dump_list();
-    $fdisplay(out_fd, "list %0d", model.tap_delay.size());
+    $fdisplay(out_fd, "list %0d %0d", model.tap_delay.size(), model.list_exp);
     foreach (model.tap_delay[i]) dump_tap("tap", i, model.tap_delay[i], model.tap_value[i]);
   endfunction
 
@@ -58,7 +58,10 @@ module tb_tapest_model;
     string name;
     int reset_before, mode_code, op, tau_c, tap_cap, iter_cap, search_win;
     int thresh_start, thresh_fall, run_values, run_write, snap_req, load_cir;
+    int dd_thresh_start, dd_thresh_fall, exponent;
     longint lse_thresh;
+    longint dd_lse_thresh;
+    string snaps[$];
     int kernel_words[KERNEL_WORDS];
     int gain_words[GAIN_WORDS];
     int size;
@@ -90,6 +93,10 @@ module tb_tapest_model;
       thresh_start = read_int("thresh_start");
       thresh_fall = read_int("thresh_fall");
       if ($fscanf(in_fd, "%d", lse_thresh) != 1) $fatal(1, "cases.txt: lse_thresh");
+      dd_thresh_start = read_int("dd_thresh_start");
+      dd_thresh_fall = read_int("dd_thresh_fall");
+      if ($fscanf(in_fd, "%d", dd_lse_thresh) != 1) $fatal(1, "cases.txt: dd_lse_thresh");
+      exponent = read_int("exp");
       run_values = read_int("run_values");
       run_write = read_int("run_write");
       snap_req = read_int("snap_req");
@@ -114,9 +121,15 @@ module tb_tapest_model;
       for (int n = 0; n < size; n++) at_start[n] = model.memory[rd_set][n];
 
       // Search
-      if (op == 0 || op == 1) begin
+      snaps.delete();
+      if (op == 0) begin
         model.search(op, mode, tau_c, tap_cap, iter_cap, search_win, thresh_start, thresh_fall,
-                     lse_thresh, rd_set);
+                     lse_thresh, rd_set, exponent);
+      end else if (op == 1) begin
+        model.search(op, mode, tau_c, tap_cap, iter_cap, search_win, dd_thresh_start,
+                     dd_thresh_fall, dd_lse_thresh, rd_set, exponent);
+      end
+      if (op == 0 || op == 1) begin
         foreach (model.iter_delay[i]) begin
           value = model.iter_value[i];
           re = value.re;
@@ -128,6 +141,9 @@ module tb_tapest_model;
                   model.stop, model.lse);
         dump_changes("rs", at_start, rd_set, size);
         dump_list();
+        if (op == 0 && snap_req != 0 && model.search_taps == 0) begin
+          snaps.push_back($sformatf("snapdone 0 %0d", model.list_exp));
+        end
       end
 
       // Values
@@ -144,10 +160,13 @@ module tb_tapest_model;
           if (model.memory[wr_set][n] != '0) dump_sample("w", n, model.memory[wr_set][n]);
         end
         if (snap_req != 0) begin
+          foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
+          snaps.delete();
           foreach (model.tap_delay[i]) dump_tap("snap", i, model.tap_delay[i], model.tap_value[i]);
-          $fdisplay(out_fd, "snapdone %0d", model.tap_delay.size());
+          $fdisplay(out_fd, "snapdone %0d %0d", model.tap_delay.size(), model.list_exp);
         end
       end
+      foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
     end
     $fclose(out_fd);
     $display("%0d cases run through vb_tapest_model", cases);
