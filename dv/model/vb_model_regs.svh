@@ -41,13 +41,15 @@ class vb_reg_model;
     define(REG_TPS_SYNC, ACCESS_RW, 32'h0000_35EE, 32'h0000_FFFF);
     define(REG_TABLE_SIZE, ACCESS_RW, '0, 32'h007F_00FF);
     define(REG_NOISE_CTRL, ACCESS_RW, 32'h0000_0004, 32'h0000_000F);
+    define(REG_DD_TAP_THRESH, ACCESS_RW, '0, '1);
+    define(REG_DD_LSE_THRESH, ACCESS_RW, '0, '1);
     foreach (status_registers[n]) define(status_registers[n], ACCESS_RO, '0, '1);
     define(REG_CNT_CLEAR, ACCESS_WO, '0, 32'h0000_0001);
     define(REG_SNAP_CTRL, ACCESS_RW, '0, 32'h0000_0003);
     reset();
   endfunction
 
-  localparam logic [15:0] status_registers[21] = '{
+  localparam logic [15:0] status_registers[23] = '{
       REG_TPS_BITS0,
       REG_TPS_BITS1,
       REG_TPS_BITS2,
@@ -63,6 +65,8 @@ class vb_reg_model;
       REG_CNT_SLIP,
       REG_CNT_SAT,
       REG_CNT_LOSS,
+      REG_TAP_STAT0,
+      REG_TAP_STAT1,
       REG_CFO,
       REG_SFO,
       REG_WINDOW,
@@ -167,7 +171,8 @@ class vb_reg_model;
         ACCESS_RO: begin
           if (write) error = 1'b1;
           else if (address == REG_ID || address == REG_BUILD) rdata = value[address];
-          else if (address == REG_SNAP_INFO1 && num_branches == 1) rdata = '0;
+          else if ((address == REG_SNAP_INFO1 || address == REG_TAP_STAT1) && num_branches == 1)
+            rdata = '0;
           else known = 1'b0;
         end
         ACCESS_W1C: if (!write) known = 1'b0;

@@ -46,6 +46,8 @@ module vb_regs
     output logic           [            15:0] o_cfg_thresh_start,
     output logic           [            15:0] o_cfg_thresh_fall,
     output logic           [            31:0] o_cfg_lse_thresh,
+    output logic           [            31:0] o_cfg_dd_tap_thresh,
+    output logic           [            31:0] o_cfg_dd_lse_thresh,
     output logic           [       REL_W-1:0] o_cfg_rel_min,
     output logic           [             3:0] o_cfg_sweeps,
     output logic           [             3:0] o_cfg_cfo_range,
@@ -87,6 +89,13 @@ module vb_regs
     input logic signed [         SFO_W-1:0] i_sfo,
     input logic        [      WINDOW_W-1:0] i_window,
     input logic signed [         TAU_W-1:0] i_tau_c,
+    input logic        [         TAP_W-1:0] i_tap_cap_active,
+
+    // Tap statistics, one search result per branch
+    input logic [NUM_BRANCHES-1:0]             i_search_done,
+    input logic [NUM_BRANCHES-1:0]             i_search_grid,
+    input logic [NUM_BRANCHES-1:0][ TAP_W-1:0] i_search_taps,
+    input logic [NUM_BRANCHES-1:0][ITER_W-1:0] i_search_iterations,
 
     // Events
     input  logic                   i_evt_lock_loss,
@@ -116,6 +125,7 @@ module vb_regs
     input  logic    [NUM_BRANCHES-1:0][SNAP_DELAY_W-1:0] i_snap_delay,
     input  cplx18_t [NUM_BRANCHES-1:0]                   i_snap_value,
     input  logic    [NUM_BRANCHES-1:0][       TAP_W-1:0] i_snap_count,
+    input  logic    [NUM_BRANCHES-1:0][       EXP_W-1:0] i_snap_exp,
     input  logic    [       TAG_W-1:0]                   i_snap_tag,
     input  logic    [NUM_BRANCHES-1:0]                   i_snap_done,
     output logic    [NUM_BRANCHES-1:0]                   o_snap_req
@@ -132,92 +142,100 @@ module vb_regs
   localparam logic [7:0] WINDOW_SNAP = 8'(TBL_SNAP_BASE >> 8);
 
   // APB response
-  logic                                 first;
-  logic                                 pready_r;
-  logic                                 pslverr_r;
-  logic                                 pslverr_nxt;
-  logic        [  APB_DATA_W-1:0]       prdata_r;
-  logic        [  APB_DATA_W-1:0]       prdata_nxt;
-  logic                                 table_rd_r;
-  logic                                 snap_rd_r;
+  logic                                            first;
+  logic                                            pready_r;
+  logic                                            pslverr_r;
+  logic                                            pslverr_nxt;
+  logic        [  APB_DATA_W-1:0]                  prdata_r;
+  logic        [  APB_DATA_W-1:0]                  prdata_nxt;
+  logic                                            table_rd_r;
+  logic                                            snap_rd_r;
 
   // Decode
-  logic                                 aligned;
-  logic                                 reg_hit;
-  logic                                 reg_ro;
-  logic        [            31:0]       reg_rdata;
-  logic                                 table_hit;
-  table_e                               table_sel;
-  logic        [             7:0]       table_index;
-  logic                                 snap_hit;
-  logic        [    BRANCH_W-1:0]       snap_branch;
-  logic                                 access_ok;
-  logic                                 do_write;
-  logic                                 do_read;
-  logic        [            31:0]       byte_mask;
-  logic                                 cp_entry_ok;
-  logic                                 cp_multiple_r;
-  logic                                 table_wr;
-  logic                                 table_rd;
-  logic                                 snap_rd;
-  logic        [            31:0]       table_rdata;
-  logic        [            31:0]       snap_rdata;
-  logic        [NUM_BRANCHES-1:0][31:0] snap_info;
-  logic                                 snap_pending;
-  logic                                 snap_ready;
-  logic                                 snap_req;
+  logic                                            aligned;
+  logic                                            reg_hit;
+  logic                                            reg_ro;
+  logic        [            31:0]                  reg_rdata;
+  logic                                            table_hit;
+  table_e                                          table_sel;
+  logic        [             7:0]                  table_index;
+  logic                                            snap_hit;
+  logic        [    BRANCH_W-1:0]                  snap_branch;
+  logic                                            access_ok;
+  logic                                            do_write;
+  logic                                            do_read;
+  logic        [            31:0]                  byte_mask;
+  logic                                            cp_entry_ok;
+  logic                                            cp_multiple_r;
+  logic                                            table_wr;
+  logic                                            table_rd;
+  logic                                            snap_rd;
+  logic        [            31:0]                  table_rdata;
+  logic        [            31:0]                  snap_rdata;
+  logic        [NUM_BRANCHES-1:0][           31:0] snap_info;
+  logic                                            snap_pending;
+  logic                                            snap_ready;
+  logic                                            snap_req;
 
   // Read-write registers
-  ctrl_t                                ctrl_r;
-  ctrl_t                                ctrl_nxt;
-  est_ctrl_t                            est_ctrl_r;
-  est_ctrl_t                            est_ctrl_nxt;
-  tap_thresh_t                          tap_thresh_r;
-  tap_thresh_t                          tap_thresh_nxt;
-  logic        [            31:0]       lse_thresh_r;
-  logic        [            31:0]       lse_thresh_nxt;
-  dd_ctrl_t                             dd_ctrl_r;
-  dd_ctrl_t                             dd_ctrl_nxt;
-  acq_ctrl_t                            acq_ctrl_r;
-  acq_ctrl_t                            acq_ctrl_nxt;
-  lock_ctrl_t                           lock_ctrl_r;
-  lock_ctrl_t                           lock_ctrl_nxt;
-  loop_ctrl_t                           cfo_loop_r;
-  loop_ctrl_t                           cfo_loop_nxt;
-  loop_ctrl_t                           sfo_loop_r;
-  loop_ctrl_t                           sfo_loop_nxt;
-  win_ctrl_t                            win_ctrl_r;
-  win_ctrl_t                            win_ctrl_nxt;
-  logic        [            31:0]       scale_r;
-  logic        [            31:0]       scale_nxt;
-  logic        [            31:0]       tps_sync_r;
-  logic        [            31:0]       tps_sync_nxt;
-  table_size_t                          table_size_r;
-  table_size_t                          table_size_nxt;
-  logic        [            31:0]       noise_ctrl_r;
-  logic        [            31:0]       noise_ctrl_nxt;
-  logic        [       IRQ_W-1:0]       irq_enable_r;
-  logic        [       IRQ_W-1:0]       irq_enable_nxt;
+  ctrl_t                                           ctrl_r;
+  ctrl_t                                           ctrl_nxt;
+  est_ctrl_t                                       est_ctrl_r;
+  est_ctrl_t                                       est_ctrl_nxt;
+  tap_thresh_t                                     tap_thresh_r;
+  tap_thresh_t                                     tap_thresh_nxt;
+  logic        [            31:0]                  lse_thresh_r;
+  logic        [            31:0]                  lse_thresh_nxt;
+  tap_thresh_t                                     dd_tap_thresh_r;
+  tap_thresh_t                                     dd_tap_thresh_nxt;
+  logic        [            31:0]                  dd_lse_thresh_r;
+  logic        [            31:0]                  dd_lse_thresh_nxt;
+  dd_ctrl_t                                        dd_ctrl_r;
+  dd_ctrl_t                                        dd_ctrl_nxt;
+  acq_ctrl_t                                       acq_ctrl_r;
+  acq_ctrl_t                                       acq_ctrl_nxt;
+  lock_ctrl_t                                      lock_ctrl_r;
+  lock_ctrl_t                                      lock_ctrl_nxt;
+  loop_ctrl_t                                      cfo_loop_r;
+  loop_ctrl_t                                      cfo_loop_nxt;
+  loop_ctrl_t                                      sfo_loop_r;
+  loop_ctrl_t                                      sfo_loop_nxt;
+  win_ctrl_t                                       win_ctrl_r;
+  win_ctrl_t                                       win_ctrl_nxt;
+  logic        [            31:0]                  scale_r;
+  logic        [            31:0]                  scale_nxt;
+  logic        [            31:0]                  tps_sync_r;
+  logic        [            31:0]                  tps_sync_nxt;
+  table_size_t                                     table_size_r;
+  table_size_t                                     table_size_nxt;
+  logic        [            31:0]                  noise_ctrl_r;
+  logic        [            31:0]                  noise_ctrl_nxt;
+  logic        [       IRQ_W-1:0]                  irq_enable_r;
+  logic        [       IRQ_W-1:0]                  irq_enable_nxt;
 
   // Status, statistics and interrupt state
-  logic        [       IRQ_W-1:0]       irq_status_r;
-  logic        [       IRQ_W-1:0]       irq_status_nxt;
-  logic        [       IRQ_W-1:0]       irq_clear;
-  logic        [       IRQ_W-1:0]       irq_event;
-  logic        [     TPS_MAX-1:0]       tps_bits_r;
-  logic        [     TPS_MAX-1:0]       tps_mask_r;
-  logic        [            31:0]       mer_r;
-  logic        [       OCC_W-1:0]       occ_last_r;
-  logic        [       OCC_W-1:0]       occ_peak_r;
-  logic        [       OCC_W-1:0]       occ_peak_nxt;
-  logic                                 count_clear;
-  logic        [            31:0]       cnt_symbols_r;
-  logic        [            31:0]       cnt_drop_r;
-  logic        [            31:0]       cnt_slip_r;
-  logic        [            31:0]       cnt_sat_r;
-  logic        [            31:0]       cnt_loss_r;
-  logic        [TPS_WORDS*32-1:0]       tps_bits_words;
-  logic        [TPS_WORDS*32-1:0]       tps_mask_words;
+  logic        [       IRQ_W-1:0]                  irq_status_r;
+  logic        [       IRQ_W-1:0]                  irq_status_nxt;
+  logic        [       IRQ_W-1:0]                  irq_clear;
+  logic        [       IRQ_W-1:0]                  irq_event;
+  logic        [     TPS_MAX-1:0]                  tps_bits_r;
+  logic        [     TPS_MAX-1:0]                  tps_mask_r;
+  logic        [            31:0]                  mer_r;
+  logic        [       OCC_W-1:0]                  occ_last_r;
+  logic        [       OCC_W-1:0]                  occ_peak_r;
+  logic        [       OCC_W-1:0]                  occ_peak_nxt;
+  logic                                            count_clear;
+  logic        [            31:0]                  cnt_symbols_r;
+  logic        [            31:0]                  cnt_drop_r;
+  logic        [            31:0]                  cnt_slip_r;
+  logic        [            31:0]                  cnt_sat_r;
+  logic        [            31:0]                  cnt_loss_r;
+  logic        [TPS_WORDS*32-1:0]                  tps_bits_words;
+  tap_stat_t   [NUM_BRANCHES-1:0]                  tap_stat_r;
+  tap_stat_t   [NUM_BRANCHES-1:0]                  tap_stat_nxt;
+  logic        [NUM_BRANCHES-1:0][STAT_TAPS_W-1:0] stat_taps_r;
+  logic        [NUM_BRANCHES-1:0][STAT_ITER_W-1:0] stat_iter_r;
+  logic        [TPS_WORDS*32-1:0]                  tps_mask_words;
 
   function automatic logic [31:0] count_add(input logic [31:0] count, input logic clear,
                                             input logic [31:0] increment);
@@ -298,6 +316,14 @@ module vb_regs
         reg_ro = 1'b0;
         reg_rdata = lse_thresh_r;
       end
+      REG_DD_TAP_THRESH: begin
+        reg_ro = 1'b0;
+        reg_rdata = dd_tap_thresh_r;
+      end
+      REG_DD_LSE_THRESH: begin
+        reg_ro = 1'b0;
+        reg_rdata = dd_lse_thresh_r;
+      end
       REG_DD_CTRL: begin
         reg_ro = 1'b0;
         reg_rdata = dd_ctrl_r;
@@ -358,6 +384,8 @@ module vb_regs
       REG_CNT_SAT: reg_rdata = cnt_sat_r;
       REG_CNT_LOSS: reg_rdata = cnt_loss_r;
       REG_CNT_CLEAR: reg_ro = 1'b0;
+      REG_TAP_STAT0: reg_rdata = tap_stat_r[0];
+      REG_TAP_STAT1: reg_rdata = (NUM_BRANCHES > 1) ? tap_stat_r[NUM_BRANCHES-1] : '0;
       REG_CFO: reg_rdata = 32'(i_cfo);
       REG_SFO: reg_rdata = 32'(i_sfo);
       REG_WINDOW: reg_rdata = 32'(i_window);
@@ -453,6 +481,8 @@ module vb_regs
     est_ctrl_nxt = est_ctrl_r;
     tap_thresh_nxt = tap_thresh_r;
     lse_thresh_nxt = lse_thresh_r;
+    dd_tap_thresh_nxt = dd_tap_thresh_r;
+    dd_lse_thresh_nxt = dd_lse_thresh_r;
     dd_ctrl_nxt = dd_ctrl_r;
     acq_ctrl_nxt = acq_ctrl_r;
     lock_ctrl_nxt = lock_ctrl_r;
@@ -488,6 +518,8 @@ module vb_regs
         end
         REG_TAP_THRESH: tap_thresh_nxt = merge(tap_thresh_r, '1, byte_mask, i_pwdata);
         REG_LSE_THRESH: lse_thresh_nxt = merge(lse_thresh_r, '1, byte_mask, i_pwdata);
+        REG_DD_TAP_THRESH: dd_tap_thresh_nxt = merge(dd_tap_thresh_r, '1, byte_mask, i_pwdata);
+        REG_DD_LSE_THRESH: dd_lse_thresh_nxt = merge(dd_lse_thresh_r, '1, byte_mask, i_pwdata);
         REG_DD_CTRL: begin
           dd_ctrl_nxt = merge(dd_ctrl_r, DD_CTRL_MASK, byte_mask, i_pwdata);
           if (dd_ctrl_nxt.sweeps == '0) begin
@@ -537,61 +569,110 @@ module vb_regs
     end
   end
 
+  // Tap statistics. A grid search starts the sum of a symbol and the
+  // decision-directed search adds to it, and the sum is taken when the symbol
+  // leaves. Peaks follow the rule of OCC_PEAK.
+  always_comb begin
+    for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+      tap_stat_nxt[branch] = tap_stat_r[branch];
+      if (count_clear) begin
+        tap_stat_nxt[branch].taps_peak = '0;
+        tap_stat_nxt[branch].iter_peak = '0;
+      end
+      if (i_evt_symbol_out) begin
+        tap_stat_nxt[branch].taps = stat_taps_r[branch];
+        tap_stat_nxt[branch].iterations = stat_iter_r[branch];
+        if (stat_taps_r[branch] > tap_stat_nxt[branch].taps_peak) begin
+          tap_stat_nxt[branch].taps_peak = stat_taps_r[branch];
+        end
+        if (stat_iter_r[branch] > tap_stat_nxt[branch].iter_peak) begin
+          tap_stat_nxt[branch].iter_peak = stat_iter_r[branch];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r      <= 1'b0;
-      pslverr_r     <= 1'b0;
-      prdata_r      <= '0;
-      table_rd_r    <= 1'b0;
-      snap_rd_r     <= 1'b0;
-      ctrl_r        <= '0;
-      est_ctrl_r    <= EST_CTRL_RESET;
-      tap_thresh_r  <= '0;
-      lse_thresh_r  <= '0;
-      dd_ctrl_r     <= DD_CTRL_RESET;
-      acq_ctrl_r    <= ACQ_CTRL_RESET;
-      lock_ctrl_r   <= LOCK_CTRL_RESET;
-      cfo_loop_r    <= CFO_LOOP_RESET;
-      sfo_loop_r    <= SFO_LOOP_RESET;
-      win_ctrl_r    <= WIN_CTRL_RESET;
-      scale_r       <= '0;
-      tps_sync_r    <= TPS_SYNC_RESET;
-      table_size_r  <= '0;
-      noise_ctrl_r  <= NOISE_CTRL_RESET;
-      irq_enable_r  <= '0;
-      irq_status_r  <= '0;
-      tps_bits_r    <= '0;
-      tps_mask_r    <= '0;
-      mer_r         <= '0;
-      occ_last_r    <= '0;
-      occ_peak_r    <= '0;
-      cnt_symbols_r <= '0;
-      cnt_drop_r    <= '0;
-      cnt_slip_r    <= '0;
-      cnt_sat_r     <= '0;
-      cnt_loss_r    <= '0;
+      tap_stat_r  <= '0;
+      stat_taps_r <= '0;
+      stat_iter_r <= '0;
     end else begin
-      pready_r     <= first;
-      pslverr_r    <= pslverr_nxt;
-      prdata_r     <= prdata_nxt;
-      table_rd_r   <= table_rd;
-      snap_rd_r    <= snap_rd;
-      ctrl_r       <= ctrl_nxt;
-      est_ctrl_r   <= est_ctrl_nxt;
-      tap_thresh_r <= tap_thresh_nxt;
-      lse_thresh_r <= lse_thresh_nxt;
-      dd_ctrl_r    <= dd_ctrl_nxt;
-      acq_ctrl_r   <= acq_ctrl_nxt;
-      lock_ctrl_r  <= lock_ctrl_nxt;
-      cfo_loop_r   <= cfo_loop_nxt;
-      sfo_loop_r   <= sfo_loop_nxt;
-      win_ctrl_r   <= win_ctrl_nxt;
-      scale_r      <= scale_nxt;
-      tps_sync_r   <= tps_sync_nxt;
-      table_size_r <= table_size_nxt;
-      noise_ctrl_r <= noise_ctrl_nxt;
-      irq_enable_r <= irq_enable_nxt;
-      irq_status_r <= irq_status_nxt;
+      tap_stat_r <= tap_stat_nxt;
+      for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+        if (i_evt_symbol_out) begin
+          stat_taps_r[branch] <= '0;
+          stat_iter_r[branch] <= '0;
+        end else if (i_search_done[branch] && i_search_grid[branch]) begin
+          stat_taps_r[branch] <= STAT_TAPS_W'(i_search_taps[branch]);
+          stat_iter_r[branch] <= STAT_ITER_W'(i_search_iterations[branch]);
+        end else if (i_search_done[branch]) begin
+          stat_taps_r[branch] <= stat_taps_r[branch] + STAT_TAPS_W'(i_search_taps[branch]);
+          stat_iter_r[branch] <= stat_iter_r[branch] + STAT_ITER_W'(i_search_iterations[branch]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r        <= 1'b0;
+      pslverr_r       <= 1'b0;
+      prdata_r        <= '0;
+      table_rd_r      <= 1'b0;
+      snap_rd_r       <= 1'b0;
+      ctrl_r          <= '0;
+      est_ctrl_r      <= EST_CTRL_RESET;
+      tap_thresh_r    <= '0;
+      lse_thresh_r    <= '0;
+      dd_tap_thresh_r <= '0;
+      dd_lse_thresh_r <= '0;
+      dd_ctrl_r       <= DD_CTRL_RESET;
+      acq_ctrl_r      <= ACQ_CTRL_RESET;
+      lock_ctrl_r     <= LOCK_CTRL_RESET;
+      cfo_loop_r      <= CFO_LOOP_RESET;
+      sfo_loop_r      <= SFO_LOOP_RESET;
+      win_ctrl_r      <= WIN_CTRL_RESET;
+      scale_r         <= '0;
+      tps_sync_r      <= TPS_SYNC_RESET;
+      table_size_r    <= '0;
+      noise_ctrl_r    <= NOISE_CTRL_RESET;
+      irq_enable_r    <= '0;
+      irq_status_r    <= '0;
+      tps_bits_r      <= '0;
+      tps_mask_r      <= '0;
+      mer_r           <= '0;
+      occ_last_r      <= '0;
+      occ_peak_r      <= '0;
+      cnt_symbols_r   <= '0;
+      cnt_drop_r      <= '0;
+      cnt_slip_r      <= '0;
+      cnt_sat_r       <= '0;
+      cnt_loss_r      <= '0;
+    end else begin
+      pready_r        <= first;
+      pslverr_r       <= pslverr_nxt;
+      prdata_r        <= prdata_nxt;
+      table_rd_r      <= table_rd;
+      snap_rd_r       <= snap_rd;
+      ctrl_r          <= ctrl_nxt;
+      est_ctrl_r      <= est_ctrl_nxt;
+      tap_thresh_r    <= tap_thresh_nxt;
+      lse_thresh_r    <= lse_thresh_nxt;
+      dd_tap_thresh_r <= dd_tap_thresh_nxt;
+      dd_lse_thresh_r <= dd_lse_thresh_nxt;
+      dd_ctrl_r       <= dd_ctrl_nxt;
+      acq_ctrl_r      <= acq_ctrl_nxt;
+      lock_ctrl_r     <= lock_ctrl_nxt;
+      cfo_loop_r      <= cfo_loop_nxt;
+      sfo_loop_r      <= sfo_loop_nxt;
+      win_ctrl_r      <= win_ctrl_nxt;
+      scale_r         <= scale_nxt;
+      tps_sync_r      <= tps_sync_nxt;
+      table_size_r    <= table_size_nxt;
+      noise_ctrl_r    <= noise_ctrl_nxt;
+      irq_enable_r    <= irq_enable_nxt;
+      irq_status_r    <= irq_status_nxt;
       if (i_tps_valid) begin
         tps_bits_r <= i_tps_bits;
         tps_mask_r <= i_tps_mask;
@@ -648,8 +729,10 @@ module vb_regs
       .i_snap_delay(i_snap_delay),
       .i_snap_value(i_snap_value),
       .i_snap_count(i_snap_count),
+      .i_snap_exp  (i_snap_exp),
       .i_snap_tag  (i_snap_tag),
       .i_snap_done (i_snap_done),
+      .i_no_taps   (i_evt_symbol_out && (i_tap_cap_active == '0)),
       .i_rd        (snap_rd),
       .i_rd_branch (snap_branch),
       .i_rd_word   (i_paddr[7:2]),
@@ -678,6 +761,8 @@ module vb_regs
   assign o_cfg_thresh_start = tap_thresh_r.start;
   assign o_cfg_thresh_fall = tap_thresh_r.fall;
   assign o_cfg_lse_thresh = lse_thresh_r;
+  assign o_cfg_dd_tap_thresh = dd_tap_thresh_r;
+  assign o_cfg_dd_lse_thresh = dd_lse_thresh_r;
   assign o_cfg_rel_min = dd_ctrl_r.rel_min;
   assign o_cfg_sweeps = dd_ctrl_r.sweeps;
   assign o_cfg_cfo_range = acq_ctrl_r.cfo_range;
@@ -717,6 +802,10 @@ module vb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && !i_penable |=> i_psel && i_penable)
   else $error("vb_regs: setup phase not followed by an access phase");
+
+  ap_search_not_at_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_symbol_out |-> (i_search_done == '0))
+  else $error("vb_regs: a search ended in the cycle a symbol left");
 
   ap_table_needs_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (table_wr || table_rd) |-> i_stopped)

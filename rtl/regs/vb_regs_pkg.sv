@@ -11,6 +11,9 @@ package vb_regs_pkg;
   localparam int SNAP_DELAY_W = 13;
   localparam int SNAP_VALUE_W = 16;
   localparam int TPS_WORDS = (TPS_MAX + 31) / 32;
+  // Taps and iterations summed over the two searches of a symbol
+  localparam int STAT_TAPS_W = TAP_W + 1;
+  localparam int STAT_ITER_W = ITER_W + 1;
 
   // Field limits
   localparam int SEARCH_WIN_MAX = FFT_N_MAX;
@@ -52,6 +55,17 @@ package vb_regs_pkg;
     logic [15:0] fall;
     logic [15:0] start;
   } tap_thresh_t;
+
+  typedef struct packed {
+    logic                   reserved_iter_peak;
+    logic [STAT_ITER_W-1:0] iter_peak;
+    logic                   reserved_taps_peak;
+    logic [STAT_TAPS_W-1:0] taps_peak;
+    logic                   reserved_iter;
+    logic [STAT_ITER_W-1:0] iterations;
+    logic                   reserved_taps;
+    logic [STAT_TAPS_W-1:0] taps;
+  } tap_stat_t;
 
   typedef struct packed {
     logic [19:0] reserved;

@@ -3,8 +3,9 @@
 // Each branch's tap estimator writes its tap list into the bank that APB does
 // not read, and the banks swap only when every branch has reported its list
 // complete, so a read never sees a half-written list. A branch that has
-// reported is not asked again for the same request. Values are rounded from 18
-// to 16 bits as they are written.
+// reported is not asked again for the same request. A symbol that leaves
+// without a tap search counts as an empty report from every branch. Values are
+// rounded from 18 to 16 bits as they are written.
 module vb_regs_snap
   import vb_pkg::*;
   import vb_regs_pkg::*;
@@ -27,8 +28,10 @@ module vb_regs_snap
     input logic    [NUM_BRANCHES-1:0][SNAP_DELAY_W-1:0] i_snap_delay,
     input cplx18_t [NUM_BRANCHES-1:0]                   i_snap_value,
     input logic    [NUM_BRANCHES-1:0][       TAP_W-1:0] i_snap_count,
+    input logic    [NUM_BRANCHES-1:0][       EXP_W-1:0] i_snap_exp,
     input logic    [       TAG_W-1:0]                   i_snap_tag,
     input logic    [NUM_BRANCHES-1:0]                   i_snap_done,
+    input logic                                         i_no_taps,
 
     // APB read, data the cycle after the strobe
     input  logic                          i_rd,
@@ -58,8 +61,12 @@ module vb_regs_snap
   logic   [NUM_BRANCHES-1:0]            done_set;
   logic   [NUM_BRANCHES-1:0]            report;
   logic   [NUM_BRANCHES-1:0][TAP_W-1:0] count_r;
+  logic   [NUM_BRANCHES-1:0][TAP_W-1:0] count_in;
+  logic   [NUM_BRANCHES-1:0][EXP_W-1:0] exp_r;
+  logic   [NUM_BRANCHES-1:0][EXP_W-1:0] exp_in;
   logic   [NUM_BRANCHES-1:0][TAG_W-1:0] tag_r;
   logic   [NUM_BRANCHES-1:0][TAP_W-1:0] shown_count_r;
+  logic   [NUM_BRANCHES-1:0][EXP_W-1:0] shown_exp_r;
   logic   [NUM_BRANCHES-1:0][TAG_W-1:0] shown_tag_r;
   logic                                 swap;
   logic                                 value_half_r;
@@ -92,7 +99,15 @@ module vb_regs_snap
 
   // Request, completion and bank swap
   assign o_need = pending_r ? ~done_r : '0;
-  assign report = o_need & i_snap_done;
+  assign report = o_need & (i_snap_done | {NUM_BRANCHES{i_no_taps}});
+
+  // An empty list reads exponent 0
+  always_comb begin
+    for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+      count_in[branch] = i_snap_done[branch] ? i_snap_count[branch] : '0;
+      exp_in[branch]   = (count_in[branch] != '0) ? i_snap_exp[branch] : '0;
+    end
+  end
   assign done_set = done_r | report;
 
   assign swap = pending_r && (done_set == '1);
@@ -124,8 +139,10 @@ module vb_regs_snap
       bank_r        <= 1'b0;
       done_r        <= '0;
       count_r       <= '0;
+      exp_r         <= '0;
       tag_r         <= '0;
       shown_count_r <= '0;
+      shown_exp_r   <= '0;
       shown_tag_r   <= '0;
     end else begin
       pending_r <= pending_nxt;
@@ -134,16 +151,19 @@ module vb_regs_snap
       done_r    <= done_nxt;
       for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
         if (report[branch]) begin
-          count_r[branch] <= i_snap_count[branch];
+          count_r[branch] <= count_in[branch];
+          exp_r[branch]   <= exp_in[branch];
           tag_r[branch]   <= i_snap_tag;
         end
       end
       if (swap && !i_req) begin
         shown_count_r <= count_r;
+        shown_exp_r   <= exp_r;
         shown_tag_r   <= tag_r;
         for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
           if (report[branch]) begin
-            shown_count_r[branch] <= i_snap_count[branch];
+            shown_count_r[branch] <= count_in[branch];
+            shown_exp_r[branch]   <= exp_in[branch];
             shown_tag_r[branch]   <= i_snap_tag;
           end
         end
@@ -179,7 +199,9 @@ module vb_regs_snap
 
   always_comb begin
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
-      o_info[branch] = {shown_tag_r[branch], 10'd0, shown_count_r[branch]};
+      o_info[branch] = {
+        shown_tag_r[branch], 2'd0, shown_exp_r[branch], 2'd0, shown_count_r[branch]
+      };
     end
   end
 
@@ -191,7 +213,7 @@ module vb_regs_snap
   for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_check
     ap_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      report[branch] |-> int'(i_snap_count[branch]) <= TAP_MAX)
+      report[branch] |-> int'(count_in[branch]) <= TAP_MAX)
     else
       $error(
           "vb_regs_snap: branch %0d tap count %0d above the limit", branch, i_snap_count[branch]

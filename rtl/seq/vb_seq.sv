@@ -30,6 +30,8 @@ module vb_seq
     input  logic           [SEARCH_WIN_W-1:0] i_search_win,
     input  logic           [            31:0] i_tap_thresh,
     input  logic           [            31:0] i_lse_thresh,
+    input  logic           [            31:0] i_dd_tap_thresh,
+    input  logic           [            31:0] i_dd_lse_thresh,
     input  logic           [   DD_CTRL_W-1:0] i_dd_ctrl,
     output est_mode_e                         o_est_mode,
     output logic                              o_dd_active,
@@ -39,6 +41,8 @@ module vb_seq
     output logic           [SEARCH_WIN_W-1:0] o_search_win,
     output logic           [            31:0] o_tap_thresh,
     output logic           [            31:0] o_lse_thresh,
+    output logic           [            31:0] o_dd_tap_thresh,
+    output logic           [            31:0] o_dd_lse_thresh,
     output logic           [   DD_CTRL_W-1:0] o_dd_ctrl,
 
     // Windows and capture
@@ -622,6 +626,8 @@ module vb_seq
       .i_search_win   (i_search_win),
       .i_tap_thresh   (i_tap_thresh),
       .i_lse_thresh   (i_lse_thresh),
+      .i_dd_tap_thresh(i_dd_tap_thresh),
+      .i_dd_lse_thresh(i_dd_lse_thresh),
       .i_dd_ctrl      (i_dd_ctrl),
       .i_tau_c        (i_tau_c),
       .o_est_mode     (o_est_mode),
@@ -632,6 +638,8 @@ module vb_seq
       .o_search_win   (o_search_win),
       .o_tap_thresh   (o_tap_thresh),
       .o_lse_thresh   (o_lse_thresh),
+      .o_dd_tap_thresh(o_dd_tap_thresh),
+      .o_dd_lse_thresh(o_dd_lse_thresh),
       .o_dd_ctrl      (o_dd_ctrl),
       .o_tau_c        (o_fint_tau_c)
   );

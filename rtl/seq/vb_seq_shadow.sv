@@ -16,6 +16,8 @@ module vb_seq_shadow
     input  logic           [  SEARCH_WIN_W-1:0] i_search_win,
     input  logic           [              31:0] i_tap_thresh,
     input  logic           [              31:0] i_lse_thresh,
+    input  logic           [              31:0] i_dd_tap_thresh,
+    input  logic           [              31:0] i_dd_lse_thresh,
     input  logic           [     DD_CTRL_W-1:0] i_dd_ctrl,
     input  logic signed    [         TAU_W-1:0] i_tau_c,
     output est_mode_e                           o_est_mode,
@@ -26,6 +28,8 @@ module vb_seq_shadow
     output logic           [  SEARCH_WIN_W-1:0] o_search_win,
     output logic           [              31:0] o_tap_thresh,
     output logic           [              31:0] o_lse_thresh,
+    output logic           [              31:0] o_dd_tap_thresh,
+    output logic           [              31:0] o_dd_lse_thresh,
     output logic           [     DD_CTRL_W-1:0] o_dd_ctrl,
     output logic signed    [         TAU_W-1:0] o_tau_c
 );
@@ -38,6 +42,8 @@ module vb_seq_shadow
   logic [SEARCH_WIN_W-1:0] search_win_r;
   logic [31:0] tap_thresh_r;
   logic [31:0] lse_thresh_r;
+  logic [31:0] dd_tap_thresh_r;
+  logic [31:0] dd_lse_thresh_r;
   logic [DD_CTRL_W-1:0] dd_ctrl_r;
   logic signed [TAU_W-1:0] tau_c_r;
   logic apply;
@@ -56,6 +62,8 @@ module vb_seq_shadow
       search_win_r <= '0;
       tap_thresh_r <= '0;
       lse_thresh_r <= '0;
+      dd_tap_thresh_r <= '0;
+      dd_lse_thresh_r <= '0;
       dd_ctrl_r <= '0;
       tau_c_r <= '0;
     end else begin
@@ -68,6 +76,8 @@ module vb_seq_shadow
         search_win_r <= i_search_win;
         tap_thresh_r <= i_tap_thresh;
         lse_thresh_r <= i_lse_thresh;
+        dd_tap_thresh_r <= i_dd_tap_thresh;
+        dd_lse_thresh_r <= i_dd_lse_thresh;
         dd_ctrl_r <= i_dd_ctrl;
       end
       if (i_copy) begin
@@ -84,6 +94,8 @@ module vb_seq_shadow
   assign o_search_win = search_win_r;
   assign o_tap_thresh = tap_thresh_r;
   assign o_lse_thresh = lse_thresh_r;
+  assign o_dd_tap_thresh = dd_tap_thresh_r;
+  assign o_dd_lse_thresh = dd_lse_thresh_r;
   assign o_dd_ctrl = dd_ctrl_r;
   assign o_tau_c = tau_c_r;
 

@@ -43,6 +43,7 @@ module vb_tapest
     input  tm_rsp_t                                      i_tm_rsp,
     // Search results
     output logic                                         o_search_done,
+    output logic                                         o_search_grid,
     output logic        [       TAP_W-1:0]               o_search_taps,
     output logic        [      ITER_W-1:0]               o_iterations,
     output stop_e                                        o_stop,
@@ -134,16 +135,17 @@ module vb_tapest
   logic                                          vector_snap_done;
   logic        [         TAP_W-1:0]              vector_snap_count;
   logic                                          search_done_r;
+  logic                                          search_grid_r;
 
   // Re-estimation order
   logic        [       TAP_MAX-1:0]              visited_r;
   logic        [         TAP_W-1:0]              visits_r;
   logic        [         TAP_W-1:0]              pick_next_r;
   logic        [     PICK_STAGES:1]              pick_valid_r;
-  logic        [   TAP_INDEX_W-1:0]              pick_index_r     [PICK_STAGES+1];
+  logic        [   TAP_INDEX_W-1:0]              pick_index_r      [PICK_STAGES+1];
   logic        [        MANT_W-1:0]              pick_abs_re_r;
   logic        [        MANT_W-1:0]              pick_abs_im_r;
-  logic                                          pick_open_r      [PICK_STAGES+1];
+  logic                                          pick_open_r       [PICK_STAGES+1];
   logic        [         MAG_W-1:0]              pick_mag_r;
   logic                                          chosen_valid_r;
   logic        [   TAP_INDEX_W-1:0]              chosen_r;
@@ -152,8 +154,8 @@ module vb_tapest
   // Gain pass
   logic        [         TAP_W-1:0]              gain_next_r;
   logic        [     GAIN_STAGES:1]              gain_valid_r;
-  logic        [   TAP_INDEX_W-1:0]              gain_index_r     [GAIN_STAGES+1];
-  cplx18_t                                       gain_value_r     [GAIN_STAGES+1];
+  logic        [   TAP_INDEX_W-1:0]              gain_index_r      [GAIN_STAGES+1];
+  cplx18_t                                       gain_value_r      [GAIN_STAGES+1];
   logic        [  GAIN_INDEX_W-1:0]              gain_word_r;
   logic        [        GAIN_W-1:0]              gain_r;
   logic signed [GAIN_PRODUCT_W-1:0]              gain_re;
@@ -731,10 +733,14 @@ module vb_tapest
       if (i_start) begin
         snap_empty_req_r <= i_snap_req && (i_op == TAP_OP_SEARCH_GRID);
       end
-      snap_empty_r  <= (state_r == STATE_FINISH) && snap_empty_req_r && (search_taps_r == '0);
+      snap_empty_r <= (state_r == STATE_FINISH) && snap_empty_req_r && (search_taps_r == '0);
       search_done_r <= (state_r == STATE_FINISH) &&
           (op_r == TAP_OP_SEARCH_GRID || op_r == TAP_OP_SEARCH_FULL);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_FINISH) search_grid_r <= (op_r == TAP_OP_SEARCH_GRID);
   end
 
   assign o_snap_done  = vector_snap_done || snap_empty_r;
@@ -753,6 +759,7 @@ module vb_tapest
   end
 
   assign o_search_done = search_done_r;
+  assign o_search_grid = search_grid_r;
   assign o_search_taps = search_taps_r;
   assign o_iterations  = iter_r;
   assign o_stop        = stop_r;

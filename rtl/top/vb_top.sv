@@ -90,6 +90,8 @@ module vb_top
   logic [15:0] cfg_thresh_start;
   logic [15:0] cfg_thresh_fall;
   logic [31:0] cfg_lse_thresh;
+  logic [31:0] cfg_dd_tap_thresh;
+  logic [31:0] cfg_dd_lse_thresh;
   logic [REL_W-1:0] cfg_rel_min;
   logic [3:0] cfg_sweeps;
   logic [3:0] cfg_cfo_range;
@@ -127,6 +129,10 @@ module vb_top
   cplx18_t [NUM_BRANCHES-1:0] snap_value;
   logic [NUM_BRANCHES-1:0] snap_done;
   logic [NUM_BRANCHES-1:0][TAP_W-1:0] snap_count;
+  logic [NUM_BRANCHES-1:0][EXP_W-1:0] snap_exp;
+  logic [NUM_BRANCHES-1:0] search_done;
+  logic [NUM_BRANCHES-1:0] search_grid;
+  logic [NUM_BRANCHES-1:0][ITER_W-1:0] search_iterations;
   logic regs_pready;
 
   // Front end
@@ -191,6 +197,8 @@ module vb_top
   logic [13:0] search_win;
   logic [31:0] tap_thresh;
   logic [31:0] lse_thresh;
+  logic [31:0] dd_tap_thresh;
+  logic [31:0] dd_lse_thresh;
   vb_seq_pkg::tap_op_e tapest_op;
   tm_rsp_t [NUM_BRANCHES-1:0] tapest_tm_rsp;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -304,6 +312,8 @@ module vb_top
       .o_cfg_thresh_start (cfg_thresh_start),
       .o_cfg_thresh_fall  (cfg_thresh_fall),
       .o_cfg_lse_thresh   (cfg_lse_thresh),
+      .o_cfg_dd_tap_thresh(cfg_dd_tap_thresh),
+      .o_cfg_dd_lse_thresh(cfg_dd_lse_thresh),
       .o_cfg_rel_min      (cfg_rel_min),
       .o_cfg_sweeps       (cfg_sweeps),
       .o_cfg_cfo_range    (cfg_cfo_range),
@@ -366,6 +376,12 @@ module vb_top
       .i_snap_delay       (snap_delay),
       .i_snap_value       (snap_value),
       .i_snap_count       (snap_count),
+      .i_snap_exp         (snap_exp),
+      .i_tap_cap_active   (tap_cap),
+      .i_search_done      (search_done),
+      .i_search_grid      (search_grid),
+      .i_search_taps      (tapest_taps),
+      .i_search_iterations(search_iterations),
       .i_snap_tag         (out_desc.tag),
       .i_snap_done        (snap_done),
       .o_snap_req         (snap_req)
@@ -487,6 +503,8 @@ module vb_top
       .i_search_win       (cfg_search_win),
       .i_tap_thresh       ({cfg_thresh_fall, cfg_thresh_start}),
       .i_lse_thresh       (cfg_lse_thresh),
+      .i_dd_tap_thresh    (cfg_dd_tap_thresh),
+      .i_dd_lse_thresh    (cfg_dd_lse_thresh),
       .i_dd_ctrl          ({cfg_sweeps, cfg_rel_min}),
       .o_est_mode         (est_mode),
       .o_dd_active        (dd_active),
@@ -496,6 +514,8 @@ module vb_top
       .o_search_win       (search_win),
       .o_tap_thresh       (tap_thresh),
       .o_lse_thresh       (lse_thresh),
+      .o_dd_tap_thresh    (dd_tap_thresh),
+      .o_dd_lse_thresh    (dd_lse_thresh),
       .o_dd_ctrl          (dd_ctrl),
       .i_win_start        (win_start),
       .i_win_desc         (win_desc),
@@ -600,7 +620,6 @@ module vb_top
     logic read_busy;
     logic fint_busy;
     logic tapest_busy;
-    logic [ITER_W-1:0] tapest_iterations;
     vb_tapest_pkg::stop_e tapest_stop;
     logic [vb_tapest_pkg::LSE_W-1:0] tapest_lse;
     logic iter_valid;
@@ -609,6 +628,7 @@ module vb_top
     cplx18_t iter_value;
     logic [vb_tapest_pkg::LSE_W-1:0] iter_lse;
     logic [TAP_W-1:0] tap_count;
+    logic signed [EXP_W-1:0] tap_exp;
     logic [vb_tapest_pkg::DELAY_W-1:0] tap_delay;
     cplx18_t tap_value;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -769,46 +789,54 @@ module vb_top
     );
 
     vb_tapest u_tapest (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_start       (tapest_start[branch]),
-        .i_op          (tapest_op),
-        .i_mode        (out_desc.mode),
-        .i_tau_c       (fint_tau_c),
-        .i_tap_cap     (tap_cap),
-        .i_iter_cap    (iter_cap),
-        .i_search_win  (search_win),
-        .i_thresh_start(tap_thresh[15:0]),
-        .i_thresh_fall (tap_thresh[31:16]),
-        .i_lse_thresh  (lse_thresh),
-        .i_kernel      (kernel),
-        .i_gain        (gain),
-        .i_tm_rd_set   (tm_rd_set[branch]),
-        .i_tm_wr_set   (tm_wr_set[branch]),
-        .o_busy        (tapest_busy),
-        .o_done        (tapest_done[branch]),
-        .o_tm_req      (tapest_tm_req[branch]),
-        .i_tm_rsp      (tapest_tm_rsp[branch]),
-        .o_search_taps (tapest_taps[branch]),
-        .o_iterations  (tapest_iterations),
-        .o_stop        (tapest_stop),
-        .o_lse         (tapest_lse),
-        .o_iter_valid  (iter_valid),
-        .o_iter_commit (iter_commit),
-        .o_iter_delay  (iter_delay),
-        .o_iter_value  (iter_value),
-        .o_iter_lse    (iter_lse),
-        .o_tap_count   (tap_count),
-        .i_tap_index   ('0),
-        .o_tap_delay   (tap_delay),
-        .o_tap_value   (tap_value),
-        .i_snap_req    (snap_req[branch]),
-        .o_snap_wr     (snap_wr[branch]),
-        .o_snap_index  (snap_index[branch]),
-        .o_snap_delay  (snap_delay[branch]),
-        .o_snap_value  (snap_value[branch]),
-        .o_snap_done   (snap_done[branch]),
-        .o_snap_count  (snap_count[branch])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_start          (tapest_start[branch]),
+        .i_op             (tapest_op),
+        .i_mode           (out_desc.mode),
+        .i_tau_c          (fint_tau_c),
+        .i_tap_cap        (tap_cap),
+        .i_iter_cap       (iter_cap),
+        .i_search_win     (search_win),
+        .i_exp            (fft_exp),
+        .i_thresh_start   (tap_thresh[15:0]),
+        .i_thresh_fall    (tap_thresh[31:16]),
+        .i_lse_thresh     (lse_thresh),
+        .i_dd_thresh_start(dd_tap_thresh[15:0]),
+        .i_dd_thresh_fall (dd_tap_thresh[31:16]),
+        .i_dd_lse_thresh  (dd_lse_thresh),
+        .i_kernel         (kernel),
+        .i_gain           (gain),
+        .i_tm_rd_set      (tm_rd_set[branch]),
+        .i_tm_wr_set      (tm_wr_set[branch]),
+        .o_busy           (tapest_busy),
+        .o_done           (tapest_done[branch]),
+        .o_tm_req         (tapest_tm_req[branch]),
+        .i_tm_rsp         (tapest_tm_rsp[branch]),
+        .o_search_done    (search_done[branch]),
+        .o_search_grid    (search_grid[branch]),
+        .o_search_taps    (tapest_taps[branch]),
+        .o_iterations     (search_iterations[branch]),
+        .o_stop           (tapest_stop),
+        .o_lse            (tapest_lse),
+        .o_iter_valid     (iter_valid),
+        .o_iter_commit    (iter_commit),
+        .o_iter_delay     (iter_delay),
+        .o_iter_value     (iter_value),
+        .o_iter_lse       (iter_lse),
+        .o_tap_count      (tap_count),
+        .o_tap_exp        (tap_exp),
+        .i_tap_index      ('0),
+        .o_tap_delay      (tap_delay),
+        .o_tap_value      (tap_value),
+        .i_snap_req       (snap_req[branch]),
+        .o_snap_wr        (snap_wr[branch]),
+        .o_snap_index     (snap_index[branch]),
+        .o_snap_delay     (snap_delay[branch]),
+        .o_snap_value     (snap_value[branch]),
+        .o_snap_done      (snap_done[branch]),
+        .o_snap_count     (snap_count[branch]),
+        .o_snap_exp       (snap_exp[branch])
     );
   end
 

@@ -40,6 +40,7 @@ module tb_tapest;
   tm_req_t tm_req;
   tm_rsp_t tm_rsp;
   logic search_done;
+  logic search_grid;
   logic [TAP_W-1:0] search_taps;
   logic [ITER_W-1:0] iterations;
   stop_e stop;
@@ -87,6 +88,7 @@ module tb_tapest;
       .o_tm_req      (tm_req),
       .i_tm_rsp      (tm_rsp),
       .o_search_done (search_done),
+      .o_search_grid (search_grid),
       .o_search_taps (search_taps),
       .o_iterations  (iterations),
       .o_stop        (stop),
@@ -185,8 +187,8 @@ module tb_tapest;
   always @(negedge clk) begin
     if (rst_n && search_done) begin
       search_pulses++;
-      if (!done) begin
-        $display("ERROR: search done outside the done cycle");
+      if (!done || search_grid != (op == TAP_OP_SEARCH_GRID)) begin
+        $display("ERROR: search done outside the done cycle or with the wrong operation");
         errors++;
       end
     end
