@@ -13,7 +13,6 @@ class tap_echo_test extends path_test;
   localparam logic [15:0] THRESH_FALL = 16'hE000;
   localparam int ACTIVE_2K = 1705;
   localparam int GRID_HALF_SPAN_2K = 341;
-  localparam int GAIN_ONE = 16384;
 
   function new(vb_env env);
     super.new(env, MODE_2K, GUARD_1_4, 2);
@@ -43,12 +42,18 @@ class tap_echo_test extends path_test;
     return $rtoi($floor(value * 65536.0 + 0.5));
   endfunction
 
-  // Kernel, unit gains and search settings, while the receiver is stopped.
-  // Gain words only scale tap values, so unit gains leave the delays alone.
+  // Kernel, gain table and search settings, while the receiver is stopped. The
+  // gain words come from scripts/gen_tapest_gain.py for the Lagrange
+  // coefficients that the datapath test loads.
   task load_estimator();
+    logic [15:0] gain_words[TBL_GAIN_WORDS];
+    gain_words[TBL_GAIN_WORDS-1] = 'x;
+    $readmemh("tapest_gain.txt", gain_words);
+    if ($isunknown(gain_words[TBL_GAIN_WORDS-1])) $fatal(1, "tapest_gain.txt is short or missing");
     for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
       env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
-    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
+    for (int k = 0; k < TBL_GAIN_WORDS; k++)
+      env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(gain_words[k]));
     env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(ITER_CAP), 2'b0, 6'(TAP_CAP)});
     env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
     env.write(REG_LSE_THRESH, 32'h0);
@@ -154,6 +159,18 @@ class tap_echo_test extends path_test;
     if (found < 0) $fatal(1, "%s: no tap at spacing %0d from the first tap", what, spacing);
     $display("%s: echo found as tap %0d at spacing %0d", what, found, wrap_signed(
              delay[found] - delay[0]));
+
+    // Tap statistics: one grid search a symbol within the caps, peaks cleared
+    env.read(REG_TAP_STAT0, value);
+    $display("%s: TAP_STAT0 0x%08h", what, value);
+    if (value[6:0] == 0 || value[6:0] > TAP_CAP || value[14:8] < value[6:0] ||
+        value[14:8] > ITER_CAP || value[22:16] < value[6:0] || value[22:16] > TAP_CAP ||
+        value[30:24] < value[14:8] || value[30:24] > ITER_CAP)
+      $fatal(1, "%s: TAP_STAT0 reads 0x%08h", what, value);
+    env.write(REG_CNT_CLEAR, 32'h1);
+    env.read(REG_TAP_STAT0, value);
+    if (!(value[30:16] == '0 || value[30:16] == value[14:0]))
+      $fatal(1, "%s: TAP_STAT0 reads 0x%08h after a counter clear", what, value);
 
     settle();
     check_counters(0, what, drops);
