@@ -336,16 +336,20 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        -22 dB echo is found on one side of an exponent step and lost on the
        other.
      - Serious
-     - None yet. The thresholds should be on the carrier scale, compared
-       with the exponent applied.
-     - Not covered yet.
+     - The thresholds are on the carrier scale. Each search turns them into
+       mantissa limits with the inverse transform's exponent.
+     - ``tapest`` and ``tapest_model`` unit tests (``exponent_step_*`` and
+       ``exponent_min_2k``, ``exponent_max_2k``).
    * - R3-15
      - One set of thresholds serves the grid search and the
        decision-directed search, whose noise floors differ by more than
        10 dB, so the second search commits noise taps up to the cap.
      - Serious
-     - None yet. Separate thresholds for the decision-directed search.
-     - Not covered yet.
+     - ``DD_TAP_THRESH`` and ``DD_LSE_THRESH``, shadowed like the other
+       estimation fields, serve the decision-directed search.
+     - ``tapest`` unit test (every case loads the unused set with values that
+       would change its result) and ``regs_reset`` (reset values and masks).
+       Not yet run at the top level with the pass on.
    * - R3-16
      - The held tap list carries no tag, epoch, window offset or mode and
        survives flushes, lock loss and a tap cap of 0, while window
@@ -361,9 +365,11 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        values are mantissas without their exponent, so two branches can
        seem 6 dB apart.
      - Minor
-     - None yet. Report an empty list for such a branch, and add the
-       exponent to ``SNAP_INFO``.
-     - Not covered yet.
+     - A grid search that commits nothing reports an empty list, a symbol
+       that leaves with the tap cap at 0 completes the request with empty
+       lists, and ``SNAP_INFO`` carries the exponent.
+     - ``tapest`` unit test (``deep_fade_2k`` under a request). The tap cap 0
+       path and the exponent field are not yet checked at the top level.
    * - R3-18
      - The pilot store takes 12 macros (plan 6), the data delay 12 (plan 10),
        the previous-symbol store 4 (plan 1 to 2), and the guard correlator

@@ -276,13 +276,15 @@ point described under `Mode changes`_.
      - ``TAP_THRESH``
      - RW, *shadowed*
      - 0
-     - 15:0 ``START`` (first search threshold on the CIR magnitude), 31:16
-       ``FALL`` (threshold factor per iteration, unsigned Q0.16)
+     - Grid search: 15:0 ``START`` (first threshold on the CIR magnitude,
+       units of 2^8 on the carrier scale), 31:16 ``FALL`` (threshold factor
+       per iteration, unsigned Q0.16)
    * - 0x0028
      - ``LSE_THRESH``
      - RW, *shadowed*
      - 0
-     - 31:0 residual-energy stop threshold
+     - 31:0 residual-energy stop threshold of the grid search, units of 2^32
+       on the carrier scale
    * - 0x002C
      - ``DD_CTRL``
      - RW, *shadowed*
@@ -342,6 +344,18 @@ point described under `Mode changes`_.
      - RW
      - 0x0000_0004
      - 3:0 ``AVG_SHIFT`` (noise estimate smoothing)
+   * - 0x0054
+     - ``DD_TAP_THRESH``
+     - RW, *shadowed*
+     - 0
+     - Decision-directed search: 15:0 ``START``, 31:16 ``FALL``, as in
+       ``TAP_THRESH``
+   * - 0x0058
+     - ``DD_LSE_THRESH``
+     - RW, *shadowed*
+     - 0
+     - 31:0 residual-energy stop threshold of the decision-directed search,
+       as in ``LSE_THRESH``
    * - 0x0060 to 0x0068
      - ``TPS_BITS0`` to ``TPS_BITS2``
      - RO
@@ -404,7 +418,16 @@ point described under `Mode changes`_.
      - ``CNT_CLEAR``
      - WO
      - 0
-     - Writing bit 0 as 1 clears every counter and ``OCC_PEAK``
+     - Writing bit 0 as 1 clears every counter, ``OCC_PEAK`` and the peak
+       fields of ``TAP_STAT``
+   * - 0x00A8, 0x00AC
+     - ``TAP_STAT0``, ``TAP_STAT1``
+     - RO
+     - 0
+     - Branch 0 and 1: 6:0 ``TAPS`` and 14:8 ``ITERATIONS`` (taps committed
+       and iterations of the tap searches of the last output symbol), 22:16
+       ``TAPS_PEAK`` and 30:24 ``ITERATIONS_PEAK`` (largest since reset or
+       counter clear)
    * - 0x00B0
      - ``CFO``
      - RO
@@ -439,22 +462,47 @@ point described under `Mode changes`_.
      - ``SNAP_INFO0``, ``SNAP_INFO1``
      - RO
      - 0
-     - Branch 0 and 1: 5:0 tap count, 31:16 symbol tag of the snapshot
+     - Branch 0 and 1: 5:0 tap count, 13:8 ``EXP`` (signed block exponent of
+       the list's tap values, 0 for an empty list), 31:16 symbol tag of the
+       snapshot
 
 Counters are 32 bits and saturate at their maximum. When ``CNT_CLEAR`` and a
 counted event fall in the same cycle, the counter restarts from the event. A
-clear in the cycle of a new ``OCC_LAST`` leaves ``OCC_PEAK`` at the new value.
-``SNAP_INFO1`` reads zero in a one-branch build, and snapshot words of a tap
+clear in the cycle of a new ``OCC_LAST`` leaves ``OCC_PEAK`` at the new value,
+and the same holds for the ``TAP_STAT`` peaks. ``SNAP_INFO1`` and
+``TAP_STAT1`` read zero in a one-branch build, and snapshot words of a tap
 index at or above the tap count hold older data.
+
+The tap thresholds are compared on the carrier scale, where a CIR sample of
+mantissa ``r`` and inverse-transform exponent ``e`` is worth ``r · 2^e`` and a
+unit path reads 8,192 times the number of active carriers. A tap is a
+candidate when its magnitude on that scale reaches ``START`` · 2^8, and a
+search stops when its residual energy on that scale falls below
+``LSE_THRESH`` · 2^32. The exact rounding is given in ``tapest.rst``. So a
+setting holds for every symbol whatever exponent its transform took. The
+decision-directed thresholds reset to 0, as the grid thresholds do, and are
+used only once firmware has set ``CTRL.DD_ENABLE``, which also resets to 0.
+
+``TAP_STAT`` is taken when a symbol leaves the output. ``TAPS`` and
+``ITERATIONS`` add the grid search and the decision-directed search of that
+symbol, so they reach at most 64 and 96, and read 0 for a symbol with
+``TAP_CAP`` at 0. Note that a symbol discarded after its grid search leaves
+its figures to the next symbol that leaves, if that symbol runs no search.
 
 A snapshot is the tap list of the first tap-vector write (``WRITE_GRID`` or
 ``WRITE_DD`` of the job list in ``seq.rst``) that starts on a branch after the
 request, written whole. Each branch takes exactly one list per request, and
 the snapshot becomes readable, with ``READY`` set, only when every branch has
 taken its list. It then stays frozen until the next request. The tag in
-``SNAP_INFO`` is the output symbol whose estimate the list built. With
-``TAP_CAP`` at 0, or on a branch whose searches commit no tap, no tap vector
-is written, so ``REQ`` stays pending.
+``SNAP_INFO`` is the output symbol whose estimate the list built. A branch
+whose grid search commits no tap, under a request taken when that search
+started, takes an empty list (tap count 0) instead. When a symbol leaves with
+``TAP_CAP`` at 0, every branch that has not taken a list takes an empty one
+with that symbol's tag. So a request completes within a few symbols whenever
+the receiver delivers symbols, and stays pending only while none leave. With
+the exponent ``e`` of ``SNAP_INFO`` a snapshot value ``v`` (16 bits, so 2^2
+times coarser than the estimator's value) is the path gain
+``v · 2^(e + 2) / (8,192 N)``.
 
 Tables
 ~~~~~~
@@ -538,7 +586,7 @@ Mode changes
 
 Shadowed fields (``CTRL.EST_MODE``, ``CTRL.DD_ENABLE``,
 ``CTRL.CONSTELLATION``, ``EST_CTRL``, ``TAP_THRESH``, ``LSE_THRESH``,
-``DD_CTRL``) may be written at any time. The receiver copies them when it
+``DD_TAP_THRESH``, ``DD_LSE_THRESH``, ``DD_CTRL``) may be written at any time. The receiver copies them when it
 starts to estimate an output symbol that is the first symbol of a frame
 (symbol index 0), or, while frame sync is not established, the next output
 symbol. ``STATUS.EST_MODE`` and ``STATUS.DD_ACTIVE`` show the copied values.

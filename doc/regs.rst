@@ -74,7 +74,8 @@ branch has reported a list for the request. The tap estimator decides at the
 start of a tap-vector write whether to capture it, so a request that arrives
 in the middle of a write waits for the next one. A captured write presents
 each tap (``i_snap_wr[b]`` with index, delay and value) and then reports the
-list complete (``i_snap_done[b]`` with the tap count). The symbol tag is
+list complete (``i_snap_done[b]`` with the tap count and ``i_snap_exp[b]``, the
+list's exponent). The symbol tag is
 ``i_snap_tag``, the output symbol whose estimate is being built, taken at the
 report. Writes go to the bank that APB does not read. When every branch has
 reported, the banks swap, ``SNAP_INFO`` takes the new counts and tags, ``REQ``
@@ -86,8 +87,12 @@ tap-vector write of the same symbol (``WRITE_DD`` after ``WRITE_GRID``) or of
 a later symbol, while the other branch has not reported yet, does not touch
 the captured list. In a two-branch build the lists of the two branches can
 therefore come from different symbols, and each ``SNAP_INFO`` word gives the
-tag of its own list. A branch whose searches commit no tap writes no tap
-vector, so the request stays pending until it does. Values are rounded from 18 to 16 bits as they are written:
+tag of its own list. A branch whose grid search commits nothing reports an
+empty list from the tap estimator (``i_snap_done[b]`` with a count of 0). With
+the copied tap cap ``i_tap_cap_active`` at 0 no search runs, so ``vb_regs``
+counts ``i_evt_symbol_out`` as an empty report from every branch still
+needed, with the tag of the symbol that left. An empty list is shown with
+exponent 0. Values are rounded from 18 to 16 bits as they are written:
 ``(v + 2) >> 2``, saturated to ±32,767.
 
 A new request while one is pending restarts the capture. A request in the cycle
@@ -105,6 +110,14 @@ Counters saturate at 2^32 - 1. ``CNT_SAT`` adds ``i_sat_count`` on every
 counter restarts from the event, so it reads 1 (or the saturation count)
 afterwards. In the same way a clear in the cycle of a new ``OCC_LAST`` leaves
 ``OCC_PEAK`` at the new value.
+
+Each branch has a sum of taps and iterations for the symbol in progress.
+``i_search_done[b]`` with ``i_search_grid[b]`` loads it with that search's
+``i_search_taps[b]`` and ``i_search_iterations[b]``, a search-done without it
+adds them, and ``i_evt_symbol_out`` copies the sums into ``TAP_STAT``, updates
+the peaks and clears the sums. A search never ends in the cycle a symbol
+leaves, because the output step follows the searches, and an assertion checks
+it.
 
 ``IRQ_STATUS`` bits are set by ``i_evt_lock_loss``, ``i_evt_drop`` and
 ``i_tps_valid``. An event wins over a clearing write in the same cycle.

@@ -31,8 +31,9 @@ others removed.
        transform-memory set
 
 All arithmetic is exact integer arithmetic on the 18-bit mantissas of the
-transform memory. The unit never looks at the block exponent, and the tap
-values it writes back keep the scale of the CIR it read (see `Scale`_).
+transform memory. The block exponent of the CIR enters only where the
+thresholds are compared (see `Thresholds`_), and the tap values the unit writes
+back keep the scale of the CIR it read (see `Scale`_).
 Rounding is round half up, ``(x + 2^(s-1)) >>> s``, and ``sat18`` limits a
 value to ±131,071. Both apply to the real and imaginary parts separately.
 
@@ -74,14 +75,21 @@ Ports
      - in
      - 14
      - ``EST_CTRL.SEARCH_WIN``
-   * - ``i_thresh_start``, ``i_thresh_fall``
+   * - ``i_exp``
      - in
-     - 16, 16
-     - ``TAP_THRESH.START`` and ``FALL``
-   * - ``i_lse_thresh``
+     - 6, signed
+     - Block exponent of the CIR in ``i_tm_rd_set``, as ``vb_fft`` reports it
+       for the inverse transform
+   * - ``i_thresh_start``, ``i_thresh_fall``, ``i_lse_thresh``
      - in
-     - 32
-     - ``LSE_THRESH``
+     - 16, 16, 32
+     - ``TAP_THRESH.START``, ``FALL`` and ``LSE_THRESH``, used by
+       ``TAP_OP_SEARCH_GRID``
+   * - ``i_dd_thresh_start``, ``i_dd_thresh_fall``, ``i_dd_lse_thresh``
+     - in
+     - 16, 16, 32
+     - ``DD_TAP_THRESH.START``, ``FALL`` and ``DD_LSE_THRESH``, used by
+       ``TAP_OP_SEARCH_FULL``
    * - ``i_kernel``
      - in
      - 33 × 18
@@ -102,6 +110,11 @@ Ports
      - out
      - 1, 1
      - Busy from the cycle after ``i_start`` through the one-cycle ``o_done``
+   * - ``o_search_done``, ``o_search_grid``
+     - out
+     - 1, 1
+     - Pulse with ``o_done`` of a search job, and whether that search was
+       ``TAP_OP_SEARCH_GRID``
    * - ``o_search_taps``
      - out
      - 6
@@ -112,10 +125,11 @@ Ports
      - 6, 2, 49
      - Iterations, stop reason and final LSE of the last search, valid like
        ``o_search_taps``
-   * - ``o_tap_count``
+   * - ``o_tap_count``, ``o_tap_exp``
      - out
-     - 6
-     - Entries of the held tap list
+     - 6, 6 signed
+     - Entries of the held tap list and the block exponent of the CIR they
+       were found in
    * - ``i_tap_index``, ``o_tap_delay``, ``o_tap_value``
      - in, out, out
      - 5, 13, ``cplx18_t``
@@ -133,10 +147,11 @@ Ports
      - out
      - 1, 5, 13, ``cplx18_t``
      - One write per tap of the list being written
-   * - ``o_snap_done``, ``o_snap_count``
+   * - ``o_snap_done``, ``o_snap_count``, ``o_snap_exp``
      - out
-     - 1, 6
-     - Pulse after the last snapshot write, with the tap count
+     - 1, 6, 6 signed
+     - Pulse after the last snapshot write, with the tap count and the
+       list's exponent. Also an empty report (see `Tap vector`_)
 
 Job parameters (``i_op`` to ``i_tm_wr_set``) must be stable from ``i_start``
 to ``o_done``. Cap and window values above their limits (32 taps, 48
@@ -172,6 +187,36 @@ on to delay 1,413, so a path 200 samples before the window start is
 searched at delay 7,992.
 We call ``i`` (0 to ``L - 1``) the span index of delay ``(S + i) mod N``.
 
+Thresholds
+~~~~~~~~~~
+
+The inverse transform picks its block exponent ``e`` (``i_exp``) from the
+data, so the same channel can leave mantissas twice as large in one symbol as
+in the next. The thresholds are therefore set on the carrier scale, where the
+CIR sample ``r`` is worth ``r · 2^e`` and a unit path reads 8,192 K at its
+delay (K active carriers). ``START`` counts units of 2^8 on that scale and
+``LSE_THRESH`` units of 2^32, so with ``e`` = 8 both reduce to plain mantissa
+values. Each search turns them into mantissa limits with exact integer
+arithmetic:
+
+``M(T) = min(ceil(T · 2^(8 - e)), 2^18 - 1)``, the smallest measure ``m``
+with ``m · 2^e >= T · 2^8``,
+
+``Λ = min(ceil(LSE_THRESH · 2^(32 - 2e)), 2^49)``, the smallest LSE with
+``LSE · 2^(2e) >= LSE_THRESH · 2^32``.
+
+A value of 0 gives 0. The measure never exceeds 196,608, so a limit saturated
+to 2^18 - 1 admits no candidate, and the LSE has 49 bits, so ``Λ`` = 2^49 stops
+every search at its first check. For example, with ``START`` = 1,000 a search
+at ``e`` = 9 needs ``m >= 500`` and one at ``e`` = 10 needs ``m >= 250``,
+both 256,000 on the carrier scale.
+
+``TAP_OP_SEARCH_GRID`` takes ``TAP_THRESH`` and ``LSE_THRESH``, and
+``TAP_OP_SEARCH_FULL`` takes ``DD_TAP_THRESH`` and ``DD_LSE_THRESH``. The
+decision-directed response has a pseudo-pilot on every carrier and a noise
+floor more than 10 dB under that of the grid response, so one threshold set
+for both searches either commits noise in one or misses echoes in the other.
+
 Magnitude and candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -189,7 +234,7 @@ read only as neighbours), the first difference is ``D_i = m_i - m_(i-1)``.
 Delay ``i`` is a candidate when all of these hold:
 
 * ``D_i > 0`` and ``D_(i+1) <= 0`` (a peak of the magnitude),
-* ``m_i >= T``, the current threshold (16 bits, zero-extended),
+* ``m_i >= M(T)``, with ``T`` the current threshold,
 * the delay has not been picked before in this search, committed or
   rejected.
 
@@ -301,7 +346,7 @@ truncated), and the stop rules are checked in this order:
    * - 1
      - The list holds ``TAP_CAP`` taps committed by this search
    * - 2
-     - ``LSE < LSE_THRESH · 2^16``
+     - ``LSE < Λ``
    * - 3
      - The iteration count equals ``ITER_CAP``
    * - 0
@@ -377,8 +422,16 @@ is 1.0):
 ``k = min(|δ| >> G, 63)`` with ``G`` = 5 in 8K and 3 in 2K,
 ``v = sat18((v · g_k + 2^13) >>> 14)``.
 
-Firmware computes the table from the coefficient sets it loads into
-``vb_fint``. A list from ``TAP_OP_SEARCH_FULL`` is not corrected. The flag
+The table depends only on the coefficient sets that ``vb_fint`` uses, and not
+on the mode, because a bin covers N/256 samples in both sizes. Firmware
+obtains it from ``scripts/gen_tapest_gain.py``, which takes the coefficient
+table as loaded at 0x1C00 (cubic Lagrange when none is given), evaluates the
+inner two-dimensional set for a path at the middle of each bin, averages the
+three phases and writes ``round(16,384 / g)``. A gain at or below 1/4 gives
+65,535, which happens only past the span a grid search covers (bin 43 and up
+is never reached). With the Lagrange rows word 0 is 16,384 and word 42 is
+35,192 (a gain of 0.466). A list from ``TAP_OP_SEARCH_FULL`` is not
+corrected. The flag
 stays with the list, so a second values job on the same list would correct it
 again. The job list never runs one.
 
@@ -393,15 +446,24 @@ estimate at every carrier.
 
 If ``i_snap_req`` is high when the job starts, the job also presents every
 list entry on the snapshot port in list order (``o_snap_wr`` with the index,
-delay and value), then pulses ``o_snap_done`` with the count. ``vb_regs``
-rounds the values to 16 bits.
+delay and value), then pulses ``o_snap_done`` with the count and the list's
+exponent. ``vb_regs`` rounds the values to 16 bits.
+
+A grid search that commits nothing leaves no new list, and the job list then
+writes no vector for it. So that a pending snapshot still completes, such a
+search reports an empty list: if ``i_snap_req`` is high when a
+``TAP_OP_SEARCH_GRID`` job starts and the search commits no tap, ``o_snap_done``
+pulses with ``o_done`` and a count of 0. This covers a dead antenna and a
+channel below the thresholds. A search with ``TAP_CAP`` = 0 is never started,
+and ``vb_regs`` completes the request itself in that case.
 
 Scale
 ~~~~~
 
 A tap of real value h at delay d reads ``h · K`` in the CIR before block
 scaling, so with ``κ`` scaled by 1/N the tap value is ``h · N`` times the
-CIR's block scale. The forward transform of the vector therefore returns H on
+CIR's block scale. On the carrier scale a tap value ``v`` of exponent ``e``
+(``o_tap_exp``) is therefore the path gain ``h = v · 2^e / (8,192 N)``. The forward transform of the vector therefore returns H on
 the scale of the estimate that went into the inverse transform, times
 ``2^(e_inv + e_fwd) / N``, with ``e_inv`` and ``e_fwd`` the two block
 exponents. ``vb_eq`` must apply that factor, which is a power of two.
@@ -501,7 +563,8 @@ the held list after each job, the written vector and the snapshot. The unit is
 not reset between cases, so the held list carries over as it does between
 symbols. The testbench itself checks that the write job writes every group of
 the other set exactly once and none of the CIR set, that no request leaves
-outside a job or during reset, and that ``o_busy`` falls with ``o_done``. For
+outside a job or during reset, that ``o_busy`` falls with ``o_done``, and that
+every search job and no other pulses ``o_search_done`` once, with its done. For
 every case that starts with a reset it first cuts a search by reset part way
 and then runs the case from the first cycle after the reset.
 
@@ -514,5 +577,9 @@ list, saturating full-scale samples, stops by the iteration cap and by the LSE
 threshold, an LSE exactly at the threshold, zero caps and window, caps above
 their limits, a negative τc, a values job far from τc that reaches the last
 gain word, a kernel centre below and exactly at 2^15, two equal neighbours, a
-threshold that truncates onto a peak, a tap just inside the window start, and
-both sizes.
+threshold that truncates onto a peak, a tap just inside the window start, a
+-22 dB echo on both sides of an exponent step with the same carrier-scale
+thresholds, exponents of -32 and 31, and both sizes. Every case also loads
+the threshold set that its search does not take, with values that would
+change its result, and a grid search that commits nothing under a snapshot
+request checks the empty report.

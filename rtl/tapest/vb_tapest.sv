@@ -840,6 +840,10 @@ module vb_tapest
   ))
   else $error("vb_tapest: two client requests in one cycle");
 
+  ap_one_snapshot_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(vector_snap_done && snap_empty_r))
+  else $error("vb_tapest: empty and written snapshot reports together");
+
   ap_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tm_req.valid |-> o_busy)
   else $error("vb_tapest: client request outside a job");
