@@ -140,6 +140,15 @@ byte strobes are merged, so a partial write is clamped on the merged value.
 Verification
 ------------
 
-The register map is verified at the top level from ``interface.rst``. There is
-no unit testbench in ``dv/unit``. The unit is linted with Verilator ``-Wall``
-and slang in both builds.
+The register map is verified at the top level from ``interface.rst``.
+``make test-regs_stat`` runs ``dv/unit/regs_stat``, a two-branch testbench of
+the tap statistics and of snapshot completion. Its model follows the register
+map and the snapshot rules above, cycle by cycle, and every APB read of
+``TAP_STAT``, ``SNAP_INFO`` and ``SNAP_CTRL`` and every cycle of
+``o_snap_req`` is compared with it. The stimulus is random: search results
+(a grid search, then at most one more, per symbol), symbols leaving, counter
+clears, requests, reports with random counts and exponents, and ``TAP_CAP``
+switching between 0 and 8. The run must reach 100 swaps, 20 empty reports by
+``TAP_CAP`` 0 and 20 new peaks, and it ends with a reset in traffic and reads
+from the first cycle after it. The unit is linted with Verilator ``-Wall`` and
+slang in both builds.
