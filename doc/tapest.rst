@@ -209,7 +209,8 @@ A value of 0 gives 0. The measure never exceeds 196,608, so a limit saturated
 to 2^18 - 1 admits no candidate, and the LSE has 49 bits, so ``Λ`` = 2^49 stops
 every search at its first check. For example, with ``START`` = 1,000 a search
 at ``e`` = 9 needs ``m >= 500`` and one at ``e`` = 10 needs ``m >= 250``,
-both 256,000 on the carrier scale.
+both 256,000 on the carrier scale. To admit paths down to 1% of a unit path
+in 8K, firmware sets ``START`` = 0.01 · 8,192 · 6,817 / 2^8 = 2,181.
 
 ``TAP_OP_SEARCH_GRID`` takes ``TAP_THRESH`` and ``LSE_THRESH``, and
 ``TAP_OP_SEARCH_FULL`` takes ``DD_TAP_THRESH`` and ``DD_LSE_THRESH``. The
