@@ -164,13 +164,13 @@ module tb_regs_stat;
 
     first = psel && penable && setup_seen;
     setup_seen <= psel && !penable && rst_n;
-    clear = first && pwrite && paddr == REG_CNT_CLEAR && pstrb[0] && pwdata[0];
+    clear   = first && pwrite && paddr == REG_CNT_CLEAR && pstrb[0] && pwdata[0];
     request = first && pwrite && paddr == REG_SNAP_CTRL && pstrb[0] && pwdata[0];
 
     if (!rst_n) begin
       foreach (stat[b]) stat[b] = '{0, 0, 0, 0, 0, 0};
       pending = 0;
-      ready = 0;
+      ready   = 0;
       foreach (taken[b]) begin
         taken[b] = 0;
         captured_count[b] = 0;
@@ -213,8 +213,7 @@ module tb_regs_stat;
       // new request wins over the swap of its own cycle
       all_taken = 1;
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        report[b] = pending && !taken[b] &&
-            (snap_done[b] || (symbol_out && tap_cap_active == '0));
+        report[b] = pending && !taken[b] && (snap_done[b] || (symbol_out && tap_cap_active == '0));
         if (report[b]) begin
           count_in = snap_done[b] ? int'(snap_count[b]) : 0;
           captured_count[b] = count_in;
@@ -226,11 +225,11 @@ module tb_regs_stat;
       end
       if (request) begin
         pending = 1;
-        ready = 0;
+        ready   = 0;
         foreach (taken[b]) taken[b] = 0;
       end else if (pending && all_taken) begin
         pending = 0;
-        ready = 1;
+        ready   = 1;
         foreach (taken[b]) begin
           taken[b] = 0;
           shown_count[b] = captured_count[b];
@@ -259,7 +258,7 @@ module tb_regs_stat;
 
   // APB master, one access at a time, values compared with the model at the
   // first access cycle
-  task automatic access(input bit write, input logic [15:0] address, input logic [31:0] data);
+  task automatic access (input bit write, input logic [15:0] address, input logic [31:0] data);
     logic [31:0] want;
     psel   = 1'b1;
     pwrite = write;
@@ -294,9 +293,9 @@ module tb_regs_stat;
   int searches_since_grid[NUM_BRANCHES];
 
   always @(negedge clk) begin
-    symbol_out <= 1'b0;
+    symbol_out  <= 1'b0;
     search_done <= '0;
-    snap_done <= '0;
+    snap_done   <= '0;
     if (rst_n) begin
       if ($urandom_range(99) < 2) begin
         symbol_out <= 1'b1;
@@ -326,8 +325,13 @@ module tb_regs_stat;
   end
 
   initial begin
-    logic [15:0] readable[5] = '{REG_TAP_STAT0, REG_TAP_STAT1, REG_SNAP_INFO0, REG_SNAP_INFO1,
-                                 REG_SNAP_CTRL};
+    logic [15:0] readable[5] = '{
+        REG_TAP_STAT0,
+        REG_TAP_STAT1,
+        REG_SNAP_INFO0,
+        REG_SNAP_INFO1,
+        REG_SNAP_CTRL
+    };
     int cycles;
     psel = 1'b0;
     penable = 1'b0;
@@ -347,13 +351,15 @@ module tb_regs_stat;
     rst_n = 1'b1;
 
     // Reset values, then random traffic with reads, clears and requests
-    foreach (readable[r]) access(1'b0, readable[r], '0);
+    foreach (readable[r]) access (1'b0, readable[r], '0);
     cycles = 0;
     while (cycles < CYCLES) begin
-      case ($urandom_range(19))
-        0: access(1'b1, REG_CNT_CLEAR, 32'h1);
-        1, 2: access(1'b1, REG_SNAP_CTRL, 32'h1);
-        default: access(1'b0, readable[$urandom_range(4)], '0);
+      case ($urandom_range(
+          19
+      ))
+        0: access (1'b1, REG_CNT_CLEAR, 32'h1);
+        1, 2: access (1'b1, REG_SNAP_CTRL, 32'h1);
+        default: access (1'b0, readable[$urandom_range(4)], '0);
       endcase
       repeat ($urandom_range(6)) @(negedge clk);
       cycles += 8;
@@ -363,10 +369,11 @@ module tb_regs_stat;
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
-    foreach (readable[r]) access(1'b0, readable[r], '0);
+    foreach (readable[r]) access (1'b0, readable[r], '0);
 
-    $display("%0d reads checked, %0d swaps, %0d empty reports at TAP_CAP 0, %0d peak rises, %0d clears",
-             checks, swaps, empty_by_cap, peak_rises, clears);
+    $display(
+        "%0d reads checked, %0d swaps, %0d empty reports at TAP_CAP 0, %0d peak rises, %0d clears",
+        checks, swaps, empty_by_cap, peak_rises, clears);
     if (swaps < 100 || empty_by_cap < 20 || peak_rises < 20 || clears < 100) begin
       $display("ERROR: the run did not reach every case");
       errors++;

@@ -94,7 +94,7 @@ module tb_tapest_model;
       thresh_fall = read_int("thresh_fall");
       if ($fscanf(in_fd, "%d", lse_thresh) != 1) $fatal(1, "cases.txt: lse_thresh");
       dd_thresh_start = read_int("dd_thresh_start");
-      dd_thresh_fall = read_int("dd_thresh_fall");
+      dd_thresh_fall  = read_int("dd_thresh_fall");
       if ($fscanf(in_fd, "%d", dd_lse_thresh) != 1) $fatal(1, "cases.txt: dd_lse_thresh");
       exponent = read_int("exp");
       run_values = read_int("run_values");
