@@ -160,6 +160,10 @@ class tap_echo_test extends path_test;
     $display("%s: echo found as tap %0d at spacing %0d", what, found, wrap_signed(
              delay[found] - delay[0]));
 
+    settle();
+    check_counters(0, what, drops);
+    $display("%s: %0d windows dropped", what, drops);
+
     // Tap statistics: one grid search a symbol within the caps, peaks cleared
     env.read(REG_TAP_STAT0, value);
     $display("%s: TAP_STAT0 0x%08h", what, value);
@@ -171,10 +175,6 @@ class tap_echo_test extends path_test;
     env.read(REG_TAP_STAT0, value);
     if (!(value[30:16] == '0 || value[30:16] == value[14:0]))
       $fatal(1, "%s: TAP_STAT0 reads 0x%08h after a counter clear", what, value);
-
-    settle();
-    check_counters(0, what, drops);
-    $display("%s: %0d windows dropped", what, drops);
     env.finish();
   endtask
 endclass
