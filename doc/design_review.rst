@@ -283,9 +283,12 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        samples. An echo 973 samples from the centre reaches only -27 dB of
        MSE under the noise, against -42 dB with the exact gain.
      - Minor
-     - None yet. 128 words or interpolation between words would remove most
-       of it.
-     - Not covered. The float model uses the same bins.
+     - Words are the inverse gain at the start of each bin, and the gain
+       pass interpolates linearly between neighbouring words. The float
+       model does the same.
+     - ``py_tapest_gain`` (corrected gain within -55 dB of unity over the
+       grid span, -61.1 dB seen) and the ``tapest`` unit test (taps between
+       rising and falling words and past the last word).
    * - R3-9
      - Tap-model estimates reach ``vb_eq`` on the mantissa scale of the
        inverse and forward transforms, while ``vb_eq`` reads H on the carrier

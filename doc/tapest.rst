@@ -420,18 +420,30 @@ an inverse gain from the table ``i_gain`` (unsigned 16 bits, Q2.14, so 16,384
 is 1.0):
 
 ``δ = (d - τc) mod N`` taken as a signed value of log2 N bits,
-``k = min(|δ| >> G, 63)`` with ``G`` = 5 in 8K and 3 in 2K,
-``v = sat18((v · g_k + 2^13) >>> 14)``.
+``k = min(|δ| >> G, 63)`` and ``f = |δ| mod 2^G`` with ``G`` = 5 in 8K and 3
+in 2K,
+``g = w_k + (((w_(k+1) - w_k) · f + 2^(G-1)) >> G)`` for ``k < 63`` and
+``g = w_63`` otherwise,
+``v = sat18((v · g + 2^13) >>> 14)``.
+
+Word ``w_k`` is the inverse gain at distance ``k · 2^G``, and the pass
+interpolates linearly between neighbouring words, because one word for a whole
+bin of 32 samples in 8K leaves too much error in the corrected tap far from
+τc. With the interpolation the error stays under -61 dB over the grid span (``make
+test-py_tapest_gain``). The interpolated ``g`` always lies between the two
+words, so it needs no saturation. For example, a tap 973 samples from τc in
+8K has ``k`` = 30 and ``f`` = 13, and with the Lagrange table (words 20,687
+and 21,278) it gets ``g`` = 20,687 + round(591 · 13 / 32) = 20,927.
 
 The table depends only on the coefficient sets that ``vb_fint`` uses, and not
 on the mode, because a bin covers N/256 samples in both sizes. Firmware
 obtains it from ``scripts/gen_tapest_gain.py``, which takes the coefficient
 table as loaded at 0x1C00 (cubic Lagrange when none is given), evaluates the
-inner two-dimensional set for a path at the middle of each bin, averages the
+inner two-dimensional set for a path at the start of each bin, averages the
 three phases and writes ``round(16,384 / g)``. A gain at or below 1/4 gives
-65,535, which happens only past the span a grid search covers (bin 43 and up
-is never reached). With the Lagrange rows word 0 is 16,384 and word 42 is
-35,192 (a gain of 0.466). A list from ``TAP_OP_SEARCH_FULL`` is not
+65,535, which happens only past the span a grid search covers (words 44 and up
+are never read). With the Lagrange rows word 0 is 16,384 and word 43 is 36,282
+(a gain of 0.452). A list from ``TAP_OP_SEARCH_FULL`` is not
 corrected. The flag
 stays with the list, so a second values job on the same list would correct it
 again. The job list never runs one.
@@ -538,7 +550,7 @@ search that ends because a scan finds nothing spends one more scan.
    * - Search of 32 taps over a 2,400-sample window
      - 22,243
      - ``make test-tapest`` (``dense32_8k``)
-   * - Re-estimation of 32 taps with the gain pass
+   * - Re-estimation of 32 taps of a full-density list
      - 3,619
      - ``make test-tapest`` (``dense32_8k``)
    * - Tap vector
@@ -577,7 +589,7 @@ forces a rejection, a deep fade that commits nothing and keeps the previous
 list, saturating full-scale samples, stops by the iteration cap and by the LSE
 threshold, an LSE exactly at the threshold, zero caps and window, caps above
 their limits, a negative τc, a values job far from τc that reaches the last
-gain word, a kernel centre below and exactly at 2^15, two equal neighbours, a
+gain word and one between falling words, a kernel centre below and exactly at 2^15, two equal neighbours, a
 threshold that truncates onto a peak, a tap just inside the window start, a
 -22 dB echo on both sides of an exponent step with the same carrier-scale
 thresholds, exponents of -32 and 31, and both sizes. Every case also loads

@@ -60,11 +60,12 @@ def gain(coefficients, fraction):
 
 
 def gain_words(coefficients):
-    """Inverse gain at the middle of each bin. Where the gain is below 1/4 the word saturates,
-    which happens only past the span a grid search covers."""
+    """Inverse gain at the start of each bin, between which the estimator interpolates. Where
+    the gain is below 1/4 the word saturates, which happens only past the span a grid search
+    covers."""
     words = []
     for k in range(GAIN_WORDS):
-        g = gain(coefficients, (k + 0.5) * BIN_FRACTION)
+        g = gain(coefficients, k * BIN_FRACTION)
         words.append(GAIN_MAX if g * GAIN_MAX <= GAIN_ONE else math.floor(GAIN_ONE / g + 0.5))
     return words
 

@@ -292,6 +292,8 @@ class vb_tapest_model;
     int where;
     int distance;
     int bin;
+    int shift;
+    longint inverse;
     longint strength[$];
     longint recip;
     longint a_re;
@@ -354,10 +356,16 @@ class vb_tapest_model;
       if (delta < 0) delta += size;
       if (delta >= size / 2) delta -= size;
       distance = int'((delta < 0) ? -delta : delta);
-      bin = distance >> ((mode == MODE_8K) ? 5 : 3);
-      if (bin > GAIN_WORDS - 1) bin = GAIN_WORDS - 1;
-      tap_value[i].re = sat18(round_shift(longint'(tap_value[i].re) * gain[bin], 14));
-      tap_value[i].im = sat18(round_shift(longint'(tap_value[i].im) * gain[bin], 14));
+      shift = (mode == MODE_8K) ? 5 : 3;
+      bin = distance >> shift;
+      if (bin >= GAIN_WORDS - 1) begin
+        inverse = gain[GAIN_WORDS-1];
+      end else begin
+        inverse = gain[bin] + round_shift((gain[bin+1] - gain[bin]) * (distance % (1 << shift)),
+                                          shift);
+      end
+      tap_value[i].re = sat18(round_shift(longint'(tap_value[i].re) * inverse, 14));
+      tap_value[i].im = sat18(round_shift(longint'(tap_value[i].im) * inverse, 14));
     end
   endfunction
 

@@ -410,10 +410,11 @@ class FloatReceiver:
         return span_indices(round(self.config.tau_c) - (length >> 1), length, size)
 
     def write_taps(self, search, compensate):
-        """Tap list as written, grid taps divided by the interpolator gain of their distance bin.
+        """Tap list as written, grid taps divided by the interpolator gain at their distance.
 
-        The gain comes from a 64-entry table over bins of 2^G samples of distance
-        from tau_c (G = 5 in 8K, 3 in 2K), each taken at the middle of its bin.
+        The inverse gain comes from a 64-entry table over bins of 2^G samples of
+        distance from tau_c (G = 5 in 8K, 3 in 2K), taken at the start of each bin
+        and interpolated linearly between neighbouring entries.
         """
         delays, values = list(search.delays), list(search.values)
         if compensate:
@@ -421,8 +422,12 @@ class FloatReceiver:
             shift = 5 if size == 8192 else 3
             for index, delay in enumerate(delays):
                 distance = abs(signed_delay((delay - round(self.config.tau_c)) % size, size))
-                bin_centre = (min(distance >> shift, 63) + 0.5) * (1 << shift)
-                values[index] /= interpolator_gain(bin_centre, 3, size)
+                word = min(distance >> shift, 63)
+                inverse = 1.0 / interpolator_gain(word << shift, 3, size)
+                if word < 63:
+                    following = 1.0 / interpolator_gain((word + 1) << shift, 3, size)
+                    inverse += (following - inverse) * (distance % (1 << shift)) / (1 << shift)
+                values[index] *= inverse
         return delays, values
 
     def estimate(self, carriers, phases, target):

@@ -70,7 +70,9 @@ module vb_tapest
     output logic signed [       EXP_W-1:0]               o_snap_exp
 );
 
-  localparam int GAIN_STAGES = 5;
+  localparam int GAIN_STAGES = 7;
+  localparam int GAIN_STEP_W = GAIN_SHIFT_8K;
+  localparam int GAIN_SLOPE_W = GAIN_W + GAIN_STEP_W + 2;
   localparam int PICK_STAGES = 2;
   localparam int GAIN_PRODUCT_W = MANT_W + GAIN_W + 1;
 
@@ -157,6 +159,11 @@ module vb_tapest
   logic        [   TAP_INDEX_W-1:0]              gain_index_r      [GAIN_STAGES+1];
   cplx18_t                                       gain_value_r      [GAIN_STAGES+1];
   logic        [  GAIN_INDEX_W-1:0]              gain_word_r;
+  logic        [  GAIN_INDEX_W-1:0]              gain_after_r;
+  logic        [   GAIN_STEP_W-1:0]              gain_step_r       [            2];
+  logic        [        GAIN_W-1:0]              gain_base_r       [            2];
+  logic signed [          GAIN_W:0]              gain_diff_r;
+  logic signed [  GAIN_SLOPE_W-1:0]              gain_slope_r;
   logic        [        GAIN_W-1:0]              gain_r;
   logic signed [GAIN_PRODUCT_W-1:0]              gain_re;
   logic signed [GAIN_PRODUCT_W-1:0]              gain_im;
@@ -647,31 +654,59 @@ module vb_tapest
     end
   end
 
+  // Bin and position in the bin of the tap's distance from the centre. The
+  // last word holds for every distance past it.
   always_ff @(posedge i_clk) begin
     logic [DELAY_W-1:0] distance;
     logic [DELAY_W-1:0] magnitude;
     logic [DELAY_W-1:0] word;
+    logic [GAIN_STEP_W-1:0] step;
     distance = (taps_r[gain_next_r[TAP_INDEX_W-1:0]].delay - DELAY_W'(i_tau_c)) & delay_mask;
     if (i_mode == MODE_8K) begin
       magnitude = distance[DELAY_W-1] ? DELAY_W'(-distance) : distance;
       word = magnitude >> GAIN_SHIFT_8K;
+      step = GAIN_STEP_W'(magnitude);
     end else begin
       magnitude = distance[DELAY_W-3] ? (DELAY_W'(-distance) & delay_mask) : distance;
       word = magnitude >> GAIN_SHIFT_2K;
+      step = GAIN_STEP_W'(magnitude[GAIN_SHIFT_2K-1:0]);
     end
-    gain_word_r <= (word > DELAY_W'(GAIN_WORDS - 1)) ? GAIN_INDEX_W'(GAIN_WORDS - 1) :
-                                                        GAIN_INDEX_W'(word);
+    if (word >= DELAY_W'(GAIN_WORDS - 1)) begin
+      gain_word_r    <= GAIN_INDEX_W'(GAIN_WORDS - 1);
+      gain_after_r   <= GAIN_INDEX_W'(GAIN_WORDS - 1);
+      gain_step_r[0] <= '0;
+    end else begin
+      gain_word_r    <= GAIN_INDEX_W'(word);
+      gain_after_r   <= GAIN_INDEX_W'(word) + 1'b1;
+      gain_step_r[0] <= step;
+    end
     gain_index_r[1] <= gain_next_r[TAP_INDEX_W-1:0];
     gain_value_r[1] <= taps_r[gain_next_r[TAP_INDEX_W-1:0]].value;
-    gain_r <= i_gain[gain_word_r];
     for (int stage = 2; stage <= GAIN_STAGES; stage++) begin
       gain_index_r[stage] <= gain_index_r[stage-1];
     end
-    gain_value_r[2] <= gain_value_r[1];
-    gain_value_r[3] <= gain_value_r[2];
-    gain_value_r[4] <= gain_value_r[3];
+    // The value waits for its gain, then the product replaces it
+    for (int stage = 2; stage <= GAIN_STAGES - 3; stage++) begin
+      gain_value_r[stage] <= gain_value_r[stage-1];
+    end
     gain_value_r[GAIN_STAGES].re <= sat18(round_shift(48'(gain_re), 14));
     gain_value_r[GAIN_STAGES].im <= sat18(round_shift(48'(gain_im), 14));
+  end
+
+  // Inverse gain between the two words around the distance, rounded half up
+  always_ff @(posedge i_clk) begin
+    logic signed [GAIN_SLOPE_W-1:0] rounded;
+    gain_base_r[0] <= i_gain[gain_word_r];
+    gain_diff_r    <= $signed({1'b0, i_gain[gain_after_r]}) - $signed({1'b0, i_gain[gain_word_r]});
+    gain_step_r[1] <= gain_step_r[0];
+    gain_base_r[1] <= gain_base_r[0];
+    gain_slope_r   <= GAIN_SLOPE_W'(gain_diff_r * $signed({1'b0, gain_step_r[1]}));
+    if (i_mode == MODE_8K) begin
+      rounded = (gain_slope_r + GAIN_SLOPE_W'(1 << (GAIN_SHIFT_8K - 1))) >>> GAIN_SHIFT_8K;
+    end else begin
+      rounded = (gain_slope_r + GAIN_SLOPE_W'(1 << (GAIN_SHIFT_2K - 1))) >>> GAIN_SHIFT_2K;
+    end
+    gain_r <= GAIN_W'($signed({1'b0, gain_base_r[1]}) + rounded);
   end
 
   vb_tapest_mul #(
@@ -679,7 +714,7 @@ module vb_tapest
       .B_W(GAIN_W + 1)
   ) u_gain_re (
       .i_clk    (i_clk),
-      .i_a      (gain_value_r[2].re),
+      .i_a      (gain_value_r[GAIN_STAGES-3].re),
       .i_b      ($signed({1'b0, gain_r})),
       .o_product(gain_re)
   );
@@ -689,7 +724,7 @@ module vb_tapest
       .B_W(GAIN_W + 1)
   ) u_gain_im (
       .i_clk    (i_clk),
-      .i_a      (gain_value_r[2].im),
+      .i_a      (gain_value_r[GAIN_STAGES-3].im),
       .i_b      ($signed({1'b0, gain_r})),
       .o_product(gain_im)
   );

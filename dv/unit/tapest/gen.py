@@ -45,11 +45,11 @@ def quantize_cir(response, layout, peak_bits=16, with_exponent=False):
 
 
 def gain_table(mode):
-    """Inverse gain of the inner cubic Lagrange set at the middle of each distance bin, Q2.14."""
+    """Inverse gain of the inner cubic Lagrange set at the start of each distance bin, Q2.14."""
     size = tm.FFT_SIZE[mode]
     words = []
     for k in range(64):
-        distance = (k + 0.5) * (1 << tm.GAIN_SHIFT[mode])
+        distance = k * (1 << tm.GAIN_SHIFT[mode])
         gain = float_model.interpolator_gain(distance, 3, size)
         # A grid search never reaches the words past its span, so they are made distinct to
         # show the clamp at word 63

@@ -261,6 +261,9 @@ class TapEstimator:
                 k = min(abs(delta) >> GAIN_SHIFT[mode], 63)
                 assert bits in (11, 13)
                 g = int(gain[k])
+                if k < 63:
+                    step = abs(delta) & ((1 << GAIN_SHIFT[mode]) - 1)
+                    g += round_shift((int(gain[k + 1]) - g) * step, GAIN_SHIFT[mode])
                 self.taps[index] = (delay, (int(sat18(round_shift(value[0] * g, 14))),
                                             int(sat18(round_shift(value[1] * g, 14)))))
 
