@@ -429,8 +429,8 @@ in 2K,
 Word ``w_k`` is the inverse gain at distance ``k · 2^G``, and the pass
 interpolates linearly between neighbouring words, because one word for a whole
 bin of 32 samples in 8K leaves too much error in the corrected tap far from
-τc. With the interpolation the error stays under -61 dB over the grid span (``make
-test-py_tapest_gain``). The interpolated ``g`` always lies between the two
+τc. With the interpolation the error stays under -61 dB over the grid span
+(``make test-py_tapest_gain``). The interpolated ``g`` always lies between the two
 words, so it needs no saturation. For example, a tap 973 samples from τc in
 8K has ``k`` = 30 and ``f`` = 13, and with the Lagrange table (words 20,687
 and 21,278) it gets ``g`` = 20,687 + round(591 · 13 / 32) = 20,927.
@@ -443,10 +443,9 @@ inner two-dimensional set for a path at the start of each bin, averages the
 three phases and writes ``round(16,384 / g)``. A gain at or below 1/4 gives
 65,535, which happens only past the span a grid search covers (words 44 and up
 are never read). With the Lagrange rows word 0 is 16,384 and word 43 is 36,282
-(a gain of 0.452). A list from ``TAP_OP_SEARCH_FULL`` is not
-corrected. The flag
-stays with the list, so a second values job on the same list would correct it
-again. The job list never runs one.
+(a gain of 0.452). A list from ``TAP_OP_SEARCH_FULL`` is not corrected. The
+flag stays with the list, so a second values job on the same list would
+correct it again. The job list never runs one.
 
 Tap vector
 ----------
@@ -476,7 +475,8 @@ Scale
 A tap of real value h at delay d reads ``h · K`` in the CIR before block
 scaling, so with ``κ`` scaled by 1/N the tap value is ``h · N`` times the
 CIR's block scale. On the carrier scale a tap value ``v`` of exponent ``e``
-(``o_tap_exp``) is therefore the path gain ``h = v · 2^e / (8,192 N)``. The forward transform of the vector therefore returns H on
+(``o_tap_exp``) is the path gain ``h = v · 2^e / (8,192 N)``. The forward
+transform of the vector therefore returns H on
 the scale of the estimate that went into the inverse transform, times
 ``2^(e_inv + e_fwd) / N``, with ``e_inv`` and ``e_fwd`` the two block
 exponents. ``vb_eq`` must apply that factor, which is a power of two.
@@ -589,10 +589,10 @@ forces a rejection, a deep fade that commits nothing and keeps the previous
 list, saturating full-scale samples, stops by the iteration cap and by the LSE
 threshold, an LSE exactly at the threshold, zero caps and window, caps above
 their limits, a negative τc, a values job far from τc that reaches the last
-gain word and one between falling words, a kernel centre below and exactly at 2^15, two equal neighbours, a
-threshold that truncates onto a peak, a tap just inside the window start, a
--22 dB echo on both sides of an exponent step with the same carrier-scale
-thresholds, exponents of -32 and 31, and both sizes. Every case also loads
+gain word and one between falling words, a kernel centre below and exactly at
+2^15, two equal neighbours, a threshold that truncates onto a peak, a tap just
+inside the window start, a -22 dB echo on both sides of an exponent step with
+the same carrier-scale thresholds, exponents of -32 and 31, and both sizes. Every case also loads
 the threshold set that its search does not take, with values that would
 change its result, and a grid search that commits nothing under a snapshot
 request checks the empty report.
