@@ -67,6 +67,7 @@ rtl/tapest/vb_tapest_update.sv
 rtl/tapest/vb_tapest_vector.sv
 rtl/tapest/vb_tapest_guard.sv
 rtl/tapest/vb_tapest.sv
+rtl/tapest/vb_tapest_pilot_ls.sv
 rtl/regs/vb_regs_pkg.sv
 rtl/regs/vb_regs_tables.sv
 rtl/regs/vb_regs_snap.sv
