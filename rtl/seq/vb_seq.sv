@@ -106,10 +106,12 @@ module vb_seq
     input  logic [NUM_BRANCHES-1:0] i_fint_done,
 
     // Tap estimator
-    output logic    [NUM_BRANCHES-1:0]            o_tapest_start,
-    output tap_op_e                               o_tapest_op,
-    input  logic    [NUM_BRANCHES-1:0]            i_tapest_done,
-    input  logic    [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_taps,
+    output logic      [NUM_BRANCHES-1:0]            o_tapest_start,
+    output tap_op_e                                 o_tapest_op,
+    input  logic      [NUM_BRANCHES-1:0]            i_tapest_done,
+    input  logic      [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_taps,
+    output logic                                    o_tapest_values_1d,
+    output est_mode_e                               o_grid_est_mode,
 
     // Decision-directed pass and equalizer
     output logic [NUM_BRANCHES-1:0] o_dd_start,
@@ -266,7 +268,8 @@ module vb_seq
       STEP_EXT_PILOT: step_after = delay_full ? STEP_INTERP : STEP_FFT_SECOND;
       STEP_INTERP: step_after = (tap_cap != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
-      STEP_SEARCH_GRID: step_after = STEP_VALUES_GRID;
+      STEP_SEARCH_GRID: step_after = (o_est_mode == EST_1D) ? STEP_VALUES_1D : STEP_VALUES_GRID;
+      STEP_VALUES_1D: step_after = STEP_WRITE_GRID;
       STEP_VALUES_GRID: step_after = STEP_WRITE_GRID;
       STEP_WRITE_GRID: step_after = STEP_FFT_H1;
       STEP_FFT_H1: step_after = STEP_REINTERP;
@@ -430,6 +433,12 @@ module vb_seq
         STEP_VALUES_GRID: begin
           tap_start_nxt = taps_grid_r;
           tap_op_nxt = TAP_OP_VALUES;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
+        end
+        // Tap values on the pilots that the store streams in one-dimensional mode
+        STEP_VALUES_1D: begin
+          tint_start_nxt = taps_grid_r;
+          tap_start_nxt = taps_grid_r;
           owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
         end
         STEP_VALUES_DD: begin
@@ -728,6 +737,11 @@ module vb_seq
   assign o_fint_start = fint_start_r;
   assign o_tapest_start = tap_start_r;
   assign o_tapest_op = tap_op_r;
+  assign o_tapest_values_1d = (step_r == STEP_VALUES_1D);
+
+  // The grid search of the one-dimensional mode runs on the two-dimensional
+  // grid, so that an echo beyond Tu/12 is found at its own delay
+  assign o_grid_est_mode = ((step_r == STEP_INTERP) && (tap_cap != '0)) ? EST_2D : o_est_mode;
   assign o_dd_start = dd_start_r;
   assign o_eq_start = eq_start_r;
   assign o_eq_final = eq_final_r;

@@ -15,6 +15,7 @@ package vb_seq_pkg;
     STEP_IFFT_GRID,
     STEP_SEARCH_GRID,
     STEP_VALUES_GRID,
+    STEP_VALUES_1D,
     STEP_WRITE_GRID,
     STEP_FFT_H1,
     STEP_REINTERP,

@@ -52,6 +52,9 @@ module vb_tapest
     input  logic        [ TAP_INDEX_W-1:0]               i_tap_index,
     output logic        [     DELAY_W-1:0]               o_tap_delay,
     output cplx18_t                                      o_tap_value,
+    input  logic                                         i_value_wr,
+    input  logic        [ TAP_INDEX_W-1:0]               i_value_index,
+    input  cplx18_t                                      i_value,
     // Snapshot
     input  logic                                         i_snap_req,
     output logic                                         o_snap_wr,
@@ -515,6 +518,8 @@ module vb_tapest
       end
     end else if (gain_valid_r[GAIN_STAGES]) begin
       taps_r[gain_index_r[GAIN_STAGES]].value <= gain_value_r[GAIN_STAGES];
+    end else if (i_value_wr) begin
+      taps_r[i_value_index].value <= i_value;
     end
   end
 
@@ -732,6 +737,11 @@ module vb_tapest
       (state_r != STATE_IDLE && state_r != STATE_SETUP && op_r != TAP_OP_VALUES &&
        op_r != TAP_OP_WRITE) |-> (search_taps_r <= tap_cap_r))
   else $error("vb_tapest: tap count above the cap");
+
+  // Values from the pilot job arrive only while this unit is idle
+  ap_value_write_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_value_wr |-> !o_busy)
+  else $error("vb_tapest: list value written during a job");
 
   ap_list_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_count_r <= TAP_W'(TAP_MAX))

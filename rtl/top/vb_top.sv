@@ -192,6 +192,8 @@ module vb_top
   logic [31:0] tap_thresh;
   logic [31:0] lse_thresh;
   vb_seq_pkg::tap_op_e tapest_op;
+  logic tapest_values_1d;
+  est_mode_e grid_est_mode;
   tm_rsp_t [NUM_BRANCHES-1:0] tapest_tm_rsp;
   /* verilator lint_off UNUSEDSIGNAL */
   // Copied settings and responses of the decision-directed unit, not built yet
@@ -553,6 +555,8 @@ module vb_top
       .o_tapest_op        (tapest_op),
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
+      .o_tapest_values_1d (tapest_values_1d),
+      .o_grid_est_mode    (grid_est_mode),
       .o_dd_start         (dd_start),
       .i_dd_done          (dd_done_r),
       .o_eq_start         (eq_start),
@@ -624,6 +628,19 @@ module vb_top
     logic grid_valid;
     logic grid_ready;
     grid_value_t grid;
+    logic fint_grid_ready;
+    logic tapest_main_done;
+    logic [vb_tapest_pkg::TAP_INDEX_W-1:0] list_index;
+    logic value_wr;
+    logic [vb_tapest_pkg::TAP_INDEX_W-1:0] value_index;
+    cplx18_t value_1d;
+    logic pilot_ls_grid_ready;
+    logic pilot_ls_done;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Pilot count and busy of the one-dimensional job are for debug and the testbench
+    logic pilot_ls_busy;
+    logic [9:0] pilot_ls_count;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign in_sample.re = i_s_axis_tdata[branch][SAMPLE_W-1:0];
     assign in_sample.im = i_s_axis_tdata[branch][16+SAMPLE_W-1:16];
@@ -723,7 +740,7 @@ module vb_top
         .o_init_busy     (init_busy),
         .i_start_interp  (tint_interp_start[branch]),
         .i_target_desc   (out_desc),
-        .i_est_mode      (est_mode),
+        .i_est_mode      (grid_est_mode),
         .i_cp_table      (cp_table),
         .i_cp_count      (cfg_cp_count),
         .o_interp_busy   (interp_busy),
@@ -754,14 +771,14 @@ module vb_top
         .i_rst_n      (i_rst_n),
         .i_start      (fint_start[branch]),
         .i_mode       (out_desc.mode),
-        .i_est_mode   (est_mode),
+        .i_est_mode   (grid_est_mode),
         .i_pilot_phase(out_desc.pilot_phase),
         .i_tau_c      (FFT_LOG2_MAX'(fint_tau_c)),
         .i_tm_set     (tm_wr_set[branch]),
         .o_busy       (fint_busy),
         .o_done       (fint_done[branch]),
         .i_grid_valid (grid_valid),
-        .o_grid_ready (grid_ready),
+        .o_grid_ready (fint_grid_ready),
         .i_grid       (grid),
         .o_coef_addr  (coef_row_addr[branch]),
         .i_coef_row   (coef_row[branch]),
@@ -771,7 +788,7 @@ module vb_top
     vb_tapest u_tapest (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_start       (tapest_start[branch]),
+        .i_start       (tapest_start[branch] && !tapest_values_1d),
         .i_op          (tapest_op),
         .i_mode        (out_desc.mode),
         .i_tau_c       (fint_tau_c),
@@ -786,7 +803,7 @@ module vb_top
         .i_tm_rd_set   (tm_rd_set[branch]),
         .i_tm_wr_set   (tm_wr_set[branch]),
         .o_busy        (tapest_busy),
-        .o_done        (tapest_done[branch]),
+        .o_done        (tapest_main_done),
         .o_tm_req      (tapest_tm_req[branch]),
         .i_tm_rsp      (tapest_tm_rsp[branch]),
         .o_search_taps (tapest_taps[branch]),
@@ -799,9 +816,12 @@ module vb_top
         .o_iter_value  (iter_value),
         .o_iter_lse    (iter_lse),
         .o_tap_count   (tap_count),
-        .i_tap_index   ('0),
+        .i_tap_index   (list_index),
         .o_tap_delay   (tap_delay),
         .o_tap_value   (tap_value),
+        .i_value_wr    (value_wr),
+        .i_value_index (value_index),
+        .i_value       (value_1d),
         .i_snap_req    (snap_req[branch]),
         .o_snap_wr     (snap_wr[branch]),
         .o_snap_index  (snap_index[branch]),
@@ -810,6 +830,31 @@ module vb_top
         .o_snap_done   (snap_done[branch]),
         .o_snap_count  (snap_count[branch])
     );
+
+    // One-dimensional tap values, fed by the pilot store in place of vb_fint
+    vb_tapest_pilot_ls u_pilot_ls (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_start      (tapest_start[branch] && tapest_values_1d),
+        .i_mode       (out_desc.mode),
+        .i_sweeps     (dd_ctrl[11:8]),
+        .i_cir_exp    (fft_exp),
+        .i_tap_count  (tap_count),
+        .o_busy       (pilot_ls_busy),
+        .o_done       (pilot_ls_done),
+        .o_tap_index  (list_index),
+        .i_tap_delay  (tap_delay),
+        .i_grid_valid (grid_valid),
+        .o_grid_ready (pilot_ls_grid_ready),
+        .i_grid       (grid),
+        .o_value_wr   (value_wr),
+        .o_value_index(value_index),
+        .o_value      (value_1d),
+        .o_pilot_count(pilot_ls_count)
+    );
+
+    assign grid_ready = fint_grid_ready || pilot_ls_grid_ready;
+    assign tapest_done[branch] = tapest_main_done || pilot_ls_done;
   end
 
   // Equalizer and output

@@ -23,6 +23,7 @@ module tb_seq;
     K_SEARCH_GRID,
     K_SEARCH_FULL,
     K_VALUES,
+    K_VALUES_1D,
     K_WRITE,
     K_EQ_FIRST,
     K_EQ_OUT,
@@ -38,6 +39,7 @@ module tb_seq;
     POS_IFFT_GRID,
     POS_SEARCH_GRID,
     POS_VALUES_GRID,
+    POS_VALUES_1D,
     POS_WRITE_GRID,
     POS_FFT_H1,
     POS_REINTERP,
@@ -135,6 +137,8 @@ module tb_seq;
   logic [NB-1:0] fint_done;
   logic [NB-1:0] tap_start;
   tap_op_e tap_op;
+  logic tapest_values_1d;
+  est_mode_e grid_est_mode;
   logic [NB-1:0] tap_done;
   logic [NB-1:0][TAP_W-1:0] tap_count;
   logic [NB-1:0] dd_start;
@@ -229,6 +233,8 @@ module tb_seq;
       .i_fint_done        (fint_done),
       .o_tapest_start     (tap_start),
       .o_tapest_op        (tap_op),
+      .o_tapest_values_1d (tapest_values_1d),
+      .o_grid_est_mode    (grid_est_mode),
       .i_tapest_done      (tap_done),
       .i_tapest_taps      (tap_count),
       .o_dd_start         (dd_start),
@@ -331,6 +337,7 @@ module tb_seq;
   int measured_only;
   int max_occ;
   int shadow_checks;
+  int values_1d_steps = 0;
   int stop_present_checks;
   int stop_absent_checks;
   int stop_job_checks;
@@ -412,6 +419,10 @@ module tb_seq;
         kind = K_VALUES;
         mask = ref_taps1;
       end
+      POS_VALUES_1D: begin
+        kind = K_VALUES_1D;
+        mask = ref_taps1;
+      end
       POS_WRITE_GRID: begin
         kind = K_WRITE;
         mask = ref_taps1;
@@ -453,6 +464,8 @@ module tb_seq;
     case (pos)
       POS_EXT_PILOT: return ref_out_due ? POS_INTERP : POS_FFT_SECOND;
       POS_INTERP: return (ref_tap_cap != 0) ? POS_IFFT_GRID : POS_EQ_OUT;
+      POS_SEARCH_GRID: return (ref_est_mode == EST_1D) ? POS_VALUES_1D : POS_VALUES_GRID;
+      POS_VALUES_GRID, POS_VALUES_1D: return POS_WRITE_GRID;
       POS_REINTERP: return ref_dd ? POS_EQ_FIRST : POS_EQ_OUT;
       POS_EXT_DATA: return POS_END;
       default: return pos_e'(int'(pos) + 1);
@@ -479,12 +492,17 @@ module tb_seq;
       mask = ext_start;
       kind = ext_data ? K_EXT_DATA : K_EXT_PILOT;
     end
-    if ((tint_start != '0) || (fint_start != '0)) begin
+    // The one-dimensional values step streams the pilot store to the tap unit
+    if (tapest_values_1d && (tap_start != '0)) begin
+      count++;
+      mask = tap_start;
+      kind = (tint_start == tap_start && fint_start == '0) ? K_VALUES_1D : K_BAD;
+    end else if ((tint_start != '0) || (fint_start != '0)) begin
       count++;
       mask = tint_start;
       kind = (tint_start == fint_start) ? K_INTERP : K_BAD;
     end
-    if (tap_start != '0) begin
+    if (tap_start != '0 && !tapest_values_1d) begin
       count++;
       mask = tap_start;
       case (tap_op)
@@ -988,6 +1006,12 @@ module tb_seq;
         if (kind == K_EQ_OUT && tint_rd_slot !== 2'(ref_head)) begin
           $fatal(1, "output read from slot %0d, expected %0d", tint_rd_slot, ref_head);
         end
+        if (kind == K_VALUES_1D) values_1d_steps++;
+        if (kind == K_INTERP && grid_est_mode !=
+            ((ref_pos == POS_INTERP && ref_tap_cap != 0) ? EST_2D : ref_est_mode)) begin
+          $fatal(1, "grid jobs of output tag %0d in estimation mode %0d", out_desc.tag,
+                 grid_est_mode);
+        end
         if (kind == K_INTERP && ref_pos == POS_INTERP) begin
           shadow_checks++;
           if (tap_cap_out != ref_tap_cap || iter_cap_out != ref_iter_cap ||
@@ -1294,6 +1318,8 @@ module tb_seq;
     $display("seq: %0d windows ignored while a discarded job drained", ignored_windows);
     $display("seq: %0d windows, %0d granted, %0d dropped, %0d kept, %0d measurement-only", windows,
              grants, drops, kept, measured_only);
+    $display("seq: %0d one-dimensional tap-value steps", values_1d_steps);
+    if (values_1d_steps == 0) $fatal(1, "no one-dimensional tap-value step was run");
     $display("seq: %0d outputs, %0d discarded, %0d slips, %0d shadow checks, peak occupancy %0d",
              outputs, discarded, slips, shadow_checks, max_occ);
     $display(
