@@ -516,3 +516,159 @@ their limits, a negative τc, a values job far from τc that reaches the last
 gain word, a kernel centre below and exactly at 2^15, two equal neighbours, a
 threshold that truncates onto a peak, a tap just inside the window start, and
 both sizes.
+
+One-dimensional tap values
+--------------------------
+
+In one-dimensional mode the grid search still finds the tap delays on the
+third-carrier grid, because delays change slowly even when tap phases do not.
+The values of those taps then come from the output symbol's own scattered and
+continual pilots, which the two-dimensional grid does not represent once the
+channel moves between symbols. ``vb_tapest_pilot_ls`` does this as a job of its
+own, started by ``vb_seq`` in the ``VALUES_1D`` step in place of
+``TAP_OP_VALUES``. It runs next to ``vb_tapest``, reads the delays of the held
+list through its read port and writes the new values back through a value
+port, so the list that ``TAP_OP_WRITE`` writes is the one-dimensional one. No
+gain correction applies, because the values do not pass through the
+interpolator.
+
+The method is single-tap LS with the other taps removed, as in "Joint time and
+frequency channel estimation for DVB-T", section 3.2.4, carried out on the
+pilots instead of on the impulse response. With unit-magnitude phasors the LS
+value of one tap is the mean of the residual turned back by that tap's phasor,
+so no matrix is formed. An echo beyond Tu/12 is then placed and valued at its
+own delay. For example, at 8K the 1,000-sample echo of the ``echo_1000_8k``
+case comes out within 5·10^-5 of its true value in a noiseless run, and a tap
+added at its 333-sample alias is valued at zero (``echo_alias_8k``).
+
+Pilots
+~~~~~~
+
+In the ``VALUES_1D`` step ``vb_tint`` runs an interpolation job in
+one-dimensional mode, and its grid stream goes to this job instead of
+``vb_fint``. Every grid value with ``own_pilot`` and ``valid`` set is a pilot
+``p`` with the value ``P_p`` as stored (the LS value on the carrier scale, in
+the symbol's own window timing) and the bin ``b_p = (3g - (K - 1)/2) mod N``.
+Other values are ignored. At most 746 pilots are taken (569 scattered and 177
+continual), in stream order, and ``M`` is their count.
+
+Sweeps
+~~~~~~
+
+``S`` is ``DD_CTRL.SWEEPS`` limited to 1 to 12 (0 acts as 1, larger values as
+12). ``T`` is the list count. All values ``h_t`` start at zero, and the
+residual ``E_p`` starts at ``P_p``. The job visits the taps in list order, which
+is the order in which the search committed them, strongest first, ``S`` times
+over. A visit of tap ``t`` with the correction ``(δ', d')`` of the previous
+visit (zero before the first visit) does, for every pilot,
+
+* ``u_p = rot(δ', -α(b_p, d'))`` and ``E_p = sat18(E_p - u_p)``,
+* ``y_p = rot(E_p, +α(b_p, d_t))``,
+
+and then
+
+* ``A = Σ y_p`` (exact, 28 bits per part),
+* ``δ = sat18((A · R + 2^19) >>> 20)`` with ``R = floor(2^20 / M)``,
+* ``h_t = sat18(h_t + δ)``, and ``(δ, d_t)`` becomes the correction of the next
+  visit.
+
+``rot(x, a)`` is ``vb_rotate``, which turns ``x`` by ``exp(+j 2π a / 8192)``
+with rounding half up and saturation to ±131,071. The angle
+``α(b, d)`` is ``(b · d) mod 8192`` in 8K and ``4 · ((b · d) mod 2048)`` in 2K,
+taken mod 8192 after negation, so ``rot(δ, -α)`` is ``δ`` times the tap's
+phasor ``exp(-j 2π b d / N)`` and ``rot(E, +α)`` is the residual turned back.
+The correction of the last visit is added to its tap but not removed from the
+residual. ``R`` is formed by restoring division over 21 cycles after the load.
+
+Scale
+~~~~~
+
+The values ``h_t`` are on the carrier scale, while the list holds taps on the
+scale of the grid CIR (see `Scale`_). A tap of ``h`` reads ``h · N`` times the
+CIR's block scale, so each value is written as ``v_t = h_t · 2^s`` with
+``s = log2 N - e``, where ``e`` is the block exponent of the grid's inverse
+transform (``vb_fft`` keeps it until the next transform starts). A positive
+``s`` shifts left and saturates (any nonzero value saturates from ``s = 18``
+on), and a negative ``s`` shifts right with rounding half up. The entries are
+written in list order, one per cycle, after the last visit. A job with ``M = 0``
+or ``T = 0`` writes nothing and leaves the list as it was.
+
+Implementation
+~~~~~~~~~~~~~~
+
+The pilots are held four to a row in a 187 × 196-bit two-port RAM (bin and
+residual per lane). A visit reads every row once and writes it back with the
+new residual, and both rotations of a lane run in the same pass, so a visit
+costs one cycle per row plus the pipeline. The stages are the RAM read, the
+two bin-times-delay products, the rotation of the correction (five stages),
+the subtraction and write-back, the rotation of the residual (five stages), the
+lane sum, the accumulator, the two partial products of ``A · R``, their sum,
+and the shift. The next visit starts when its correction is known, so the
+pipeline is not overlapped between visits.
+
+.. list-table:: ``vb_tapest_pilot_ls`` ports besides clock and reset
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_start``, ``o_busy``, ``o_done``
+     - in, out, out
+     - Job start while idle, busy from the next cycle through the one-cycle done
+   * - ``i_mode``, ``i_sweeps``, ``i_cir_exp``, ``i_tap_count``
+     - in
+     - 2K or 8K, ``DD_CTRL.SWEEPS``, exponent ``e``, list count, sampled at the start
+   * - ``o_tap_index``, ``i_tap_delay``
+     - out, in
+     - List read port, data one cycle after the index
+   * - ``i_grid_valid``, ``o_grid_ready``, ``i_grid``
+     - in, out, in
+     - Grid stream of the pilot store, ready only while pilots are loaded
+   * - ``o_value_wr``, ``o_value_index``, ``o_value``
+     - out
+     - List value writes
+   * - ``o_pilot_count``
+     - out
+     - ``M`` of the last job
+
+Timing and sweep limit
+~~~~~~~~~~~~~~~~~~~~~~
+
+After the last grid value the job takes ``25 + S · T · (ceil(M/4) + 18) + T``
+cycles, or 25 cycles when ``M`` or ``T`` is 0. The unit testbench checks this
+count on every case. With the DVB-T continual pilots an 8K symbol has 701
+pilots (176 rows), so one visit takes 194 cycles and a sweep of 32 taps 6,208
+(``make test-pilot_ls``, ``dense32_8k_one_sweep``). At the largest pilot count,
+746, a sweep of 32 taps takes 6,560 cycles. The pilot load adds the 2,273-cycle
+grid job of ``vb_tint``.
+
+The sweep limit comes from the 85% budget at 8K, 1/32 guard, 10 Msps, with 32
+taps and one decision-directed pass (382,736 cycles). The other steps of the
+one-dimensional job list take 277,010 cycles: the plan's figures, with the
+measured figures of this chapter for both searches at the iteration cap and
+for the decision-directed re-estimation. That leaves 105,726 cycles, of which
+about 2,330 go to the pilot load, so at most 15 sweeps of 6,560 cycles fit. We
+limit the job to 12 sweeps (81,050 cycles, 80% of the period in total) to keep
+three sweeps in hand for the steps whose plan figures are not yet measured at
+the top level. At one pilot per cycle 15 sweeps would take about 359,000
+cycles on their own, which is why a visit handles four pilots per cycle.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-pilot_ls`` runs ``dv/unit/pilot_ls``. ``gen.py`` builds grid
+streams from channels with known taps and writes the expected list writes of
+``pls_model.py``, a model written from this section. On the noiseless cases it
+also checks the model's values against the true taps (within 0.002 to 0.01 of a
+unit tap), which tests the phasor sign and the scale independently of the
+model. The testbench drives each stream with random gaps, answers the list
+read port like ``vb_tapest``, and compares the pilot count, every list write,
+the untouched entries and the cycle count. Two jobs are cut by a reset part
+way, and the next case starts in the first cycle after it.
+
+The cases cover a 0 dB echo 1,000 samples late at 8K, a tap at its alias,
+32 taps with noise for one sweep and for twelve, sweeps above the limit and 0,
+two taps one sample apart, full-scale pilots that saturate the residual and the
+values, scale shifts to the right and into saturation, stray values and an own
+pilot without a value, no pilots, an empty list, and scattered pilots only with
+a pre-echo at the end of the buffer.
