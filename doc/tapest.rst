@@ -533,8 +533,9 @@ gain correction applies, because the values do not pass through the
 interpolator.
 
 The method is single-tap LS with the other taps removed, as in "Joint time and
-frequency channel estimation for DVB-T", section 3.2.4, carried out on the
-pilots instead of on the impulse response. With unit-magnitude phasors the LS
+frequency channel estimation for DVB-T", sections 3.2.2 and 3.2.4, carried
+out on the pilots instead of on the impulse response, and repeated over
+several sweeps as section 3.2.4 allows. With unit-magnitude phasors the LS
 value of one tap is the mean of the residual turned back by that tap's phasor,
 so no matrix is formed. An echo beyond Tu/12 is then placed and valued at its
 own delay. For example, at 8K the 1,000-sample echo of the ``echo_1000_8k``
@@ -648,10 +649,11 @@ one-dimensional job list take 277,010 cycles: the plan's figures, with the
 measured figures of this chapter for both searches at the iteration cap and
 for the decision-directed re-estimation. That leaves 105,726 cycles, of which
 about 2,330 go to the pilot load, so at most 15 sweeps of 6,560 cycles fit. We
-limit the job to 12 sweeps (81,050 cycles, 80% of the period in total) to keep
-three sweeps in hand for the steps whose plan figures are not yet measured at
-the top level. At one pilot per cycle 15 sweeps would take about 359,000
-cycles on their own, which is why a visit handles four pilots per cycle.
+limit the job to 12 sweeps (81,050 cycles, 79.5% of the period in total) to
+keep three sweeps in hand for the steps whose plan figures are not yet measured
+at the top level. At one pilot per cycle 15 sweeps over 701 pilots would take
+about 345,000 cycles on their own, 135% of the period with the other steps,
+which is why a visit handles four pilots per cycle.
 
 Verification
 ~~~~~~~~~~~~
