@@ -200,6 +200,13 @@ Every value goes through the rotator, a zero angle included. The stream is
 credit paced into a 16-entry FIFO because the RAM pipeline cannot stall, and it
 keeps one value per cycle while ``i_grid_ready`` is high.
 
+The job runs twice for an output symbol whose grid search commits a tap in
+one-dimensional mode. The interpolation step runs it in two-dimensional mode,
+because the search needs the third-carrier grid, and the one-dimensional
+values step runs it again in one-dimensional mode, with the stream going to
+``vb_tapest_pilot_ls`` instead of ``vb_fint`` (see the tap-estimator chapter).
+``vb_seq`` chooses the mode of each job (``o_grid_est_mode``).
+
 Epochs
 ------
 

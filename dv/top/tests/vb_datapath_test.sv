@@ -23,6 +23,8 @@ class vb_datapath_test extends vb_test;
   bit zero_ppm = 1'b0;
   bit echo_fixed = 1'b0;
   real echo_db = -3.0;
+  // A fixed echo delay in samples after the main path, 0 to draw one
+  int echo_delay = 0;
   real echo_step_degrees = 0.0;
   int snr_centi = 2500;
   int dropped[$];
@@ -136,6 +138,8 @@ class vb_datapath_test extends vb_test;
                                  (channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2)
         );
     end while (paths > 1 && !echo_fixed && drawn_db > echo_db_max);
+
+    if (paths > 1 && echo_delay > 0) channel.delays[paths-1] = channel.delays[0] + echo_delay;
 
     // A fixed echo keeps its drawn phase and the total power stays one
     if (paths > 1 && echo_fixed) begin
