@@ -312,9 +312,16 @@ module vb_tapest_pilot_ls
   // Correction of the previous visit, removed during this visit's pass
   cplx18_t correction_r;
   logic [DELAY_W-1:0] correction_delay_r;
-  logic [DELAY_W-1:0] visit_delay;
+  logic [DELAY_W-1:0] visit_delay_r;
 
-  assign visit_delay = delays_r[tap_r];
+  // The visited delay is registered when the visit changes, off the product path
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_RECIP) begin
+      visit_delay_r <= delays_r[0];
+    end else if ((state_r == STATE_QUOT) && quot_done) begin
+      visit_delay_r <= delays_r[(TAP_W'(tap_r)==tap_count_r-1'b1)?'0 : tap_r+1'b1];
+    end
+  end
 
   // Residual RAM, one row of four pilots per word
   logic ram_wr;
@@ -393,7 +400,7 @@ module vb_tapest_pilot_ls
     s2_entry_r <= s1_entry;
     for (int lane = 0; lane < LANES; lane++) begin
       s2_remove_product_r[lane] <= s1_entry[lane].bin * correction_delay_r;
-      s2_visit_product_r[lane]  <= s1_entry[lane].bin * visit_delay;
+      s2_visit_product_r[lane]  <= s1_entry[lane].bin * visit_delay_r;
     end
   end
 
@@ -551,7 +558,10 @@ module vb_tapest_pilot_ls
     end
   end
 
-  // Quotient stages: partial products, sum, shift and tap update
+  // Quotient stages: partial products, sum, shift and tap update. The rounding
+  // half rides on the low partial product to keep the sum at two operands.
+  localparam int ROUND_HALF = 1 << (RECIP_FRAC - 1);
+
   logic signed [PROD_LO_W-1:0] prod_lo_re_r;
   logic signed [PROD_LO_W-1:0] prod_lo_im_r;
   logic signed [PROD_HI_W-1:0] prod_hi_re_r;
@@ -567,14 +577,12 @@ module vb_tapest_pilot_ls
   assign recip_hi = recip_r[LS_RECIP_W-1:RECIP_LO_W];
 
   always_ff @(posedge i_clk) begin
-    prod_lo_re_r <= PROD_LO_W'(acc_re_r) * $signed({1'b0, recip_lo});
-    prod_lo_im_r <= PROD_LO_W'(acc_im_r) * $signed({1'b0, recip_lo});
+    prod_lo_re_r <= PROD_LO_W'(acc_re_r) * $signed({1'b0, recip_lo}) + PROD_LO_W'(ROUND_HALF);
+    prod_lo_im_r <= PROD_LO_W'(acc_im_r) * $signed({1'b0, recip_lo}) + PROD_LO_W'(ROUND_HALF);
     prod_hi_re_r <= PROD_HI_W'(acc_re_r) * $signed({1'b0, recip_hi});
     prod_hi_im_r <= PROD_HI_W'(acc_im_r) * $signed({1'b0, recip_hi});
-    quot_re_r <= (QUOT_SUM_W'(prod_hi_re_r) <<< RECIP_LO_W) + QUOT_SUM_W'(prod_lo_re_r) +
-        QUOT_SUM_W'(1 << (RECIP_FRAC - 1));
-    quot_im_r <= (QUOT_SUM_W'(prod_hi_im_r) <<< RECIP_LO_W) + QUOT_SUM_W'(prod_lo_im_r) +
-        QUOT_SUM_W'(1 << (RECIP_FRAC - 1));
+    quot_re_r <= (QUOT_SUM_W'(prod_hi_re_r) <<< RECIP_LO_W) + QUOT_SUM_W'(prod_lo_re_r);
+    quot_im_r <= (QUOT_SUM_W'(prod_hi_im_r) <<< RECIP_LO_W) + QUOT_SUM_W'(prod_lo_im_r);
     delta_r.re <= sat18(48'(quot_re_r >>> RECIP_FRAC));
     delta_r.im <= sat18(48'(quot_im_r >>> RECIP_FRAC));
   end
@@ -595,7 +603,7 @@ module vb_tapest_pilot_ls
       correction_delay_r <= '0;
     end else if (quot_done) begin
       correction_r <= delta_r;
-      correction_delay_r <= visit_delay;
+      correction_delay_r <= visit_delay_r;
     end
   end
 
