@@ -777,7 +777,7 @@ module vb_top
         .i_tm_set     (tm_wr_set[branch]),
         .o_busy       (fint_busy),
         .o_done       (fint_done[branch]),
-        .i_grid_valid (grid_valid),
+        .i_grid_valid (grid_valid && !tapest_values_1d),
         .o_grid_ready (fint_grid_ready),
         .i_grid       (grid),
         .o_coef_addr  (coef_row_addr[branch]),
@@ -831,7 +831,9 @@ module vb_top
         .o_snap_count  (snap_count[branch])
     );
 
-    // One-dimensional tap values, fed by the pilot store in place of vb_fint
+    // One-dimensional tap values, fed by the pilot store in place of vb_fint.
+    // Each of the two sees the grid stream only in its own step, because both
+    // check that a stalled stream holds its payload.
     vb_tapest_pilot_ls u_pilot_ls (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -844,7 +846,7 @@ module vb_top
         .o_done       (pilot_ls_done),
         .o_tap_index  (list_index),
         .i_tap_delay  (tap_delay),
-        .i_grid_valid (grid_valid),
+        .i_grid_valid (grid_valid && tapest_values_1d),
         .o_grid_ready (pilot_ls_grid_ready),
         .i_grid       (grid),
         .o_value_wr   (value_wr),
