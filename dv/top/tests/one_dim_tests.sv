@@ -108,18 +108,21 @@ class echo_1d_test extends tap_echo_test;
     for (int i = 1; i < count; i++) begin
       seen = wrap_signed(delay[i] - main_delay);
       if (seen >= ALIAS_SAMPLES - 2 && seen <= ALIAS_SAMPLES + 2)
-        $fatal(1, "%s: tap %0d at spacing %0d, the echo's alias on the twelve-carrier grid", what,
-               i, seen);
+        $fatal(
+            1,
+            "%s: tap %0d at spacing %0d, the echo's alias on the twelve-carrier grid",
+            what,
+            i,
+            seen
+        );
     end
     main_power = power_near(delay, value_re, value_im, main_delay);
     echo_power = power_near(delay, value_re, value_im, main_delay + ECHO_SAMPLES);
     if (echo_power == 0.0)
       $fatal(1, "%s: no tap within one sample of spacing %0d", what, ECHO_SAMPLES);
     got_db = 10.0 * $log10(echo_power / main_power);
-    want_db = 10.0 * $log10(
-        (channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2) /
-        (channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2)
-    );
+    want_db = 10.0 * $log10((channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2) /
+        (channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2));
     $display("%s: echo at spacing %0d reads %.2f dB against the main path, channel %.2f dB", what,
              ECHO_SAMPLES, got_db, want_db);
     if (got_db < want_db - RATIO_TOLERANCE_DB || got_db > want_db + RATIO_TOLERANCE_DB)
@@ -132,17 +135,30 @@ class echo_1d_test extends tap_echo_test;
     analyse();
     foreach (board.items[i]) begin
       if (out_record[i] < 0 || out_mer[i] < mer_min_db)
-        $fatal(1, "%s: output tag %0d reaches %.2f dB against the sent symbols, bound %.1f dB",
-               what, tag_of(i), out_mer[i], mer_min_db);
+        $fatal(
+            1,
+            "%s: output tag %0d reaches %.2f dB against the sent symbols, bound %.1f dB",
+            what,
+            tag_of(
+                i
+            ),
+            out_mer[i],
+            mer_min_db
+        );
       if (i > 0 && board.item_segment[i] == board.item_segment[i-1]) begin
         step = int'(16'(board.items[i].tag() - board.items[i-1].tag()));
         if (step != out_record[i] - out_record[i-1])
-          $fatal(1, "%s: tag steps by %0d while the sent symbols step by %0d", what, step,
-                 out_record[i] - out_record[i-1]);
+          $fatal(
+              1,
+              "%s: tag steps by %0d while the sent symbols step by %0d",
+              what,
+              step,
+              out_record[i] - out_record[i-1]
+          );
       end
     end
-    $display("%s: %0d symbols out at the MER bound, %0d windows dropped", what,
-             board.items.size(), drops);
+    $display("%s: %0d symbols out at the MER bound, %0d windows dropped", what, board.items.size(),
+             drops);
     env.finish();
   endtask
 endclass
@@ -186,14 +202,15 @@ class mode_change_test extends path_test;
     if (!user[16] || int'(user[23:17]) < WRITE_AT || int'(user[23:17]) > WRITE_AT + 8) return;
     if (write_cycle.size() > 0 && env.vif.cycle < write_cycle[$] + 70 * longint'(period_cycles()))
       return;
-    next = (written.size() % 2 == 0) ? EST_1D : EST_2D;
+    next   = (written.size() % 2 == 0) ? EST_1D : EST_2D;
     est_1d = (next == EST_1D);
     enable(ctrl_value());
     write_cycle.push_back(longint'(env.vif.cycle));
     written.push_back(next);
     outputs_at_last_write = board.items.size();
-    $display("%s: CTRL.EST_MODE %0d written at cycle %0d after output tag %0d (symbol %0d of its frame)",
-             name(), next, env.vif.cycle, tag_of(board.items.size() - 1), user[23:17]);
+    $display(
+        "%s: CTRL.EST_MODE %0d written at cycle %0d after output tag %0d (symbol %0d of its frame)",
+        name(), next, env.vif.cycle, tag_of(board.items.size() - 1), user[23:17]);
   endtask
 
   virtual task body();
@@ -242,9 +259,18 @@ class mode_change_test extends path_test;
         $display("%s: output tag %0d starts a frame in mode %0d", what, tag_of(i), expected);
       end
       if (used != expected)
-        $fatal(1, "%s: output tag %0d (symbol %0d of its frame, sync %0d) used mode %0d, expected %0d",
-               what, tag_of(i), board.items[i].user[23:17], board.items[i].user[16], used,
-               expected);
+        $fatal(
+            1,
+            "%s: output tag %0d (symbol %0d of its frame, sync %0d) used mode %0d, expected %0d",
+            what,
+            tag_of(
+                i
+            ),
+            board.items[i].user[23:17],
+            board.items[i].user[16],
+            used,
+            expected
+        );
     end
     if (switched != changes_wanted)
       $fatal(1, "%s: %0d of %0d mode changes reached the output", what, switched, changes_wanted);
