@@ -291,7 +291,8 @@ point described under `Mode changes`_.
      - 0x0000_0100
      - 7:0 ``REL_MIN`` (reliability below which a decision is not used as a
        pseudo-pilot), 11:8 ``SWEEPS`` (single-tap LS sweeps in
-       one-dimensional mode, 1 to 15; 0 is stored as 1)
+       one-dimensional mode, 1 to 12; 0 is stored as 1 and larger
+       values as 12)
    * - 0x0030
      - ``ACQ_CTRL``
      - RW

@@ -37,7 +37,9 @@ package vb_env_pkg;
           if (value[13:8] > 6'(ITER_MAX)) value[13:8] = 6'(ITER_MAX);
           if (value[29:16] > 14'(FFT_N_MAX)) value[29:16] = 14'(FFT_N_MAX);
         end
-        REG_DD_CTRL: if (value[11:8] == 0) value[11:8] = 1;
+        REG_DD_CTRL:
+          if (value[11:8] == 0) value[11:8] = 1;
+          else if (value[11:8] > 12) value[11:8] = 12;
         REG_ACQ_CTRL: if (value[3:0] > 8) value[3:0] = 8;
         REG_TABLE_SIZE: begin
           if (value[7:0] > 8'(CP_MAX)) value[7:0] = 8'(CP_MAX);

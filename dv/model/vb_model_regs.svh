@@ -140,7 +140,9 @@ class vb_reg_model;
         if (data[13:8] > ITER_MAX) data[13:8] = 6'(ITER_MAX);
         if (data[29:16] > FFT_N_MAX) data[29:16] = 14'(FFT_N_MAX);
       end
-      REG_DD_CTRL: if (data[11:8] == 0) data[11:8] = 4'd1;
+      REG_DD_CTRL:
+        if (data[11:8] == 0) data[11:8] = 4'd1;
+        else if (data[11:8] > 12) data[11:8] = 4'd12;
       REG_ACQ_CTRL: if (data[3:0] > 8) data[3:0] = 4'd8;
       REG_TABLE_SIZE: begin
         if (data[7:0] > CP_MAX) data[7:0] = 8'(CP_MAX);

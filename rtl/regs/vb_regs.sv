@@ -524,6 +524,8 @@ module vb_regs
           dd_ctrl_nxt = merge(dd_ctrl_r, DD_CTRL_MASK, byte_mask, i_pwdata);
           if (dd_ctrl_nxt.sweeps == '0) begin
             dd_ctrl_nxt.sweeps = 4'(SWEEPS_MIN);
+          end else if (int'(dd_ctrl_nxt.sweeps) > SWEEPS_MAX) begin
+            dd_ctrl_nxt.sweeps = 4'(SWEEPS_MAX);
           end
         end
         REG_ACQ_CTRL: begin

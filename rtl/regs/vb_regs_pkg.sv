@@ -18,6 +18,7 @@ package vb_regs_pkg;
   // Field limits
   localparam int SEARCH_WIN_MAX = FFT_N_MAX;
   localparam int SWEEPS_MIN = 1;
+  localparam int SWEEPS_MAX = 12;
 
   // Table windows
   typedef enum logic [2:0] {
