@@ -55,7 +55,18 @@ module vb_loops
     input logic [ 4:0] i_sfo_kp_shift,
     input logic [ 4:0] i_sfo_ki_shift,
     input logic [11:0] i_backoff,
+    input logic [11:0] i_margin,
     input logic [15:0] i_tps_sync,
+
+    // Grid searches of the tap estimators
+    input logic                                             i_taps_on,
+    input logic        [NUM_BRANCHES-1:0]                   i_search_start,
+    input logic                                             i_search_grid,
+    input logic        [NUM_BRANCHES-1:0]                   i_search_done,
+    input sym_desc_t                                        i_search_desc,
+    input logic signed [       TAU_W-1:0]                   i_search_tau_c,
+    input logic        [NUM_BRANCHES-1:0]                   i_commit,
+    input logic        [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] i_commit_delay,
 
     // Front end and interpolation centre
     output logic signed [PHASE_W-1:0] o_cfo,
@@ -175,10 +186,22 @@ module vb_loops
   logic loops_clear;
   logic [3:0] cfo_base_shift;
 
-  // Window timing
+  // Window timing and the tap list
   logic win_armed;
   logic win_start;
   logic [FFT_LOG2_MAX-1:0] win_offset;
+  logic list_new;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The tag, epoch, latest tap and count identify the list in simulation only
+  logic list_valid;
+  logic [TAG_W-1:0] list_tag;
+  logic [EPOCH_W-1:0] list_epoch;
+  logic signed [TAU_W-1:0] list_latest;
+  logic [TAP_W-1:0] list_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fft_mode_e list_mode;
+  logic [FFT_LOG2_MAX-1:0] list_offset;
+  logic signed [TAU_W-1:0] list_earliest;
 
   // TPS outputs
   logic frame_sync;
@@ -672,18 +695,56 @@ module vb_loops
   );
 
   vb_loops_window u_window (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_arm       (arm_r),
-      .i_disarm    (loops_clear),
-      .i_valid     (i_valid),
-      .i_sym_start (i_sym_start),
-      .i_mode      (mode_r),
-      .i_guard     (guard_r),
-      .i_backoff   (i_backoff),
-      .o_armed     (win_armed),
-      .o_win_start (win_start),
-      .o_win_offset(win_offset)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_arm          (arm_r),
+      .i_disarm       (loops_clear),
+      .i_valid        (i_valid),
+      .i_sym_start    (i_sym_start),
+      .i_mode         (mode_r),
+      .i_guard        (guard_r),
+      .i_backoff      (i_backoff),
+      .i_margin       (i_margin),
+      .i_taps_on      (i_taps_on),
+      .i_list_new     (list_new),
+      .i_list_mode    (list_mode),
+      .i_list_offset  (list_offset),
+      .i_list_earliest(list_earliest),
+      .o_armed        (win_armed),
+      .o_win_start    (win_start),
+      .o_win_offset   (win_offset)
+  );
+
+  vb_loops_place #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_place (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (loops_clear),
+      .i_taps_on      (i_taps_on),
+      .i_backoff      (i_backoff),
+      .i_mode         (mode_r),
+      .i_guard        (guard_r),
+      .i_search_start (i_search_start),
+      .i_search_grid  (i_search_grid),
+      .i_search_done  (i_search_done),
+      .i_search_desc  (i_search_desc),
+      .i_search_tau_c (i_search_tau_c),
+      .i_commit       (i_commit),
+      .i_commit_delay (i_commit_delay),
+      .i_branch_ok    (branch_ok),
+      .i_keep         (meas_ack_r && meas_keep_r),
+      .i_keep_offset  (meas_desc_r.win_offset),
+      .o_list_new     (list_new),
+      .o_list_valid   (list_valid),
+      .o_list_tag     (list_tag),
+      .o_list_epoch   (list_epoch),
+      .o_list_mode    (list_mode),
+      .o_list_offset  (list_offset),
+      .o_list_earliest(list_earliest),
+      .o_list_latest  (list_latest),
+      .o_list_count   (list_count),
+      .o_tau_c        (o_tau_c)
   );
 
   vb_loops_tps u_tps (
@@ -722,9 +783,6 @@ module vb_loops
   assign o_meas_keep = meas_keep_r;
   assign o_meas_desc = meas_desc_r;
   assign o_flush = flush_r;
-  // Window placement holds the main path at the back-off, so that is the
-  // interpolation centre until a tap list gives the span of the channel
-  assign o_tau_c = signed'(14'(i_backoff));
   assign o_lock = lock_r;
   assign o_mode = mode_r;
   assign o_guard = guard_r;

@@ -14,6 +14,10 @@ package vb_loops_pkg;
   localparam logic [3:0][GAIN_W-1:0] SLOPE_GAIN_2K = {13'd4398, 13'd4886, 13'd5174, 13'd5331};
   localparam logic [3:0][GAIN_W-1:0] SLOPE_GAIN_8K = {13'd973, 13'd1082, 13'd1145, 13'd1180};
 
+  // Span of the grid search, N/3 rounded up, as the tap estimator scans it
+  localparam int GRID_SPAN_2K = 683;
+  localparam int GRID_SPAN_8K = 2731;
+
   // Measured symbols allowed from detection to tracking
   localparam int ACQ_SYMBOLS_MAX = 32;
 

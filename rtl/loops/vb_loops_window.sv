@@ -2,27 +2,40 @@
 //
 // Once armed, the first symbol start from the guard correlator fixes the
 // window so that it opens the back-off before the useful part, and a window
-// start is then given every symbol period. Each later symbol start moves the
-// window by at most one sample towards that placement, applied when the
-// current period ends, and the accumulated move is kept modulo N.
+// start is then given every symbol period. Until a tap list arrives, each
+// later symbol start moves the window by at most one sample towards that
+// placement. A tap list sets a target offset that puts its earliest tap the
+// margin after the window start, and the window then steps towards it by at
+// most a quarter guard per period. Moves are applied when a period ends, and
+// the accumulated move is kept modulo N.
 module vb_loops_window
   import vb_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_arm,
-    input  logic                         i_disarm,
-    input  logic                         i_valid,
-    input  logic                         i_sym_start,
-    input  fft_mode_e                    i_mode,
-    input  guard_e                       i_guard,
-    input  logic      [            11:0] i_backoff,
-    output logic                         o_armed,
-    output logic                         o_win_start,
-    output logic      [FFT_LOG2_MAX-1:0] o_win_offset
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_arm,
+    input  logic                           i_disarm,
+    input  logic                           i_valid,
+    input  logic                           i_sym_start,
+    input  fft_mode_e                      i_mode,
+    input  guard_e                         i_guard,
+    input  logic        [            11:0] i_backoff,
+    input  logic        [            11:0] i_margin,
+    input  logic                           i_taps_on,
+    input  logic                           i_list_new,
+    input  fft_mode_e                      i_list_mode,
+    input  logic        [FFT_LOG2_MAX-1:0] i_list_offset,
+    // Only the delay modulo N moves the window
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic signed [       TAU_W-1:0] i_list_earliest,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           o_armed,
+    output logic                           o_win_start,
+    output logic        [FFT_LOG2_MAX-1:0] o_win_offset
 );
 
   localparam int COUNT_W = FFT_LOG2_MAX + 1;
+  localparam int MOVE_W = FFT_LOG2_MAX;
   localparam logic [COUNT_W-1:0] USEFUL_8K = COUNT_W'(1 << FFT_LOG2_MAX);
   localparam logic [COUNT_W-1:0] USEFUL_2K = COUNT_W'(1 << FFT_LOG2_2K);
 
@@ -34,7 +47,7 @@ module vb_loops_window
 
   win_state_e state_r, state_nxt;
   logic [COUNT_W-1:0] count_r, count_nxt;
-  logic signed [1:0] move_r, move_nxt;
+  logic signed [MOVE_W-1:0] move_r, move_nxt;
   logic [FFT_LOG2_MAX-1:0] offset_r, offset_nxt;
   logic [COUNT_W-1:0] period_r;
   logic [COUNT_W-1:0] last_r;
@@ -44,13 +57,62 @@ module vb_loops_window
   logic [COUNT_W-1:0] sym_pos_r, sym_pos_nxt;
   logic decide_r;
 
+  // Placement from the tap list
+  logic tap_mode_r;
+  logic [2:0] tap_arm_r;
+  logic [FFT_LOG2_MAX-1:0] target_r;
+  logic [FFT_LOG2_MAX-1:0] planned_r;
+  logic signed [MOVE_W-1:0] error_r;
+  logic signed [MOVE_W-1:0] step_r;
+  logic signed [MOVE_W-1:0] step_max_r;
+
   // Symbol period N + G, the last sample index of this period and the mask N - 1
   always_ff @(posedge i_clk) begin
     logic [COUNT_W-1:0] useful;
     useful = (i_mode == MODE_8K) ? USEFUL_8K : USEFUL_2K;
     period_r <= useful + (useful >> (3'd5 - {1'b0, i_guard}));
-    last_r   <= period_r + unsigned'(COUNT_W'(move_r)) - 1'b1;
-    mask_r   <= (i_mode == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1);
+    last_r <= period_r + unsigned'(COUNT_W'(move_r)) - 1'b1;
+    mask_r <= (i_mode == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1);
+    step_max_r <= MOVE_W'(useful >> (3'd7 - {1'b0, i_guard}));
+  end
+
+  // Target offset of the list, and the next step towards it, three stages
+  always_ff @(posedge i_clk) begin
+    logic [FFT_LOG2_MAX-1:0] error;
+    if (i_list_new && (i_list_mode == i_mode)) begin
+      target_r <= (i_list_offset + FFT_LOG2_MAX'(i_list_earliest) - FFT_LOG2_MAX'(i_margin)) & mask_r;
+    end
+    planned_r <= (offset_r + unsigned'(FFT_LOG2_MAX'(move_r))) & mask_r;
+    error = (target_r - planned_r) & mask_r;
+    if (mask_r[FFT_LOG2_MAX-1]) begin
+      error_r <= signed'(error);
+    end else begin
+      error_r <= MOVE_W'(signed'(error[FFT_LOG2_2K-1:0]));
+    end
+    if (error_r > step_max_r) begin
+      step_r <= step_max_r;
+    end else if (error_r < -step_max_r) begin
+      step_r <= -step_max_r;
+    end else begin
+      step_r <= error_r;
+    end
+  end
+
+  // The tap list takes over once its step is through the stages above, and
+  // gives way to the guard correlator at a disarm or a tap cap of 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_arm_r  <= '0;
+      tap_mode_r <= 1'b0;
+    end else if (i_disarm || !i_taps_on || (state_r == WIN_OFF)) begin
+      tap_arm_r  <= '0;
+      tap_mode_r <= 1'b0;
+    end else begin
+      tap_arm_r <= {tap_arm_r[1:0], i_list_new && (i_list_mode == i_mode) && (state_r == WIN_RUN)};
+      if (tap_arm_r[2]) begin
+        tap_mode_r <= 1'b1;
+      end
+    end
   end
 
   // Placement error of a symbol start, judged over two cycles
@@ -87,20 +149,21 @@ module vb_loops_window
         end
 
         // A start past half a period belongs to the next window
-        if (decide_r) begin
+        if (decide_r && !tap_mode_r) begin
           if (diff_r == '0) begin
-            move_nxt = 2'sd0;
+            move_nxt = '0;
           end else if ((diff_r < 0) || (diff_r >= signed'({2'b00, period_r[COUNT_W-1:1]}))) begin
-            move_nxt = -2'sd1;
+            move_nxt = -MOVE_W'(1);
           end else begin
-            move_nxt = 2'sd1;
+            move_nxt = MOVE_W'(1);
           end
         end
 
+        // The step of a new period is known before its last sample
         if (i_valid) begin
           if (count_r >= last_r) begin
             count_nxt  = '0;
-            move_nxt   = '0;
+            move_nxt   = tap_mode_r ? step_r : '0;
             offset_nxt = (offset_r + unsigned'(FFT_LOG2_MAX'(move_r))) & mask_r;
           end else begin
             count_nxt = count_r + 1'b1;
@@ -141,9 +204,15 @@ module vb_loops_window
 
   // Checks
 `ifndef SYNTHESIS
-  ap_move_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_r != -2'sd2)
-  else $error("vb_loops_window: illegal move");
+  ap_move_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (move_r <= step_max_r) && (move_r >= -step_max_r) || !o_armed)
+  else $error("vb_loops_window: move %0d beyond a quarter guard", move_r);
+
+  ap_list_same_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_list_new && (state_r == WIN_RUN) |-> i_list_mode == i_mode)
+  else $error("vb_loops_window: tap list of the other mode");
 `endif
 
 endmodule

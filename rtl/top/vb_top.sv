@@ -101,10 +101,7 @@ module vb_top
   logic [4:0] cfg_cfo_ki;
   logic [4:0] cfg_sfo_kp;
   logic [4:0] cfg_sfo_ki;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Window margin serves tap-based window placement, not built yet
   logic [11:0] cfg_margin;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [11:0] cfg_backoff;
   logic signed [5:0] cfg_ref_scale;
   logic [15:0] cfg_tps_sync;
@@ -245,6 +242,8 @@ module vb_top
   logic [NUM_BRANCHES-1:0] fint_done;
   logic [NUM_BRANCHES-1:0] tapest_start;
   logic [NUM_BRANCHES-1:0] tapest_done;
+  logic [NUM_BRANCHES-1:0] tap_commit;
+  logic [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] tap_commit_delay;
   logic [NUM_BRANCHES-1:0][TAP_W-1:0] tapest_taps;
   logic [NUM_BRANCHES-1:0] dd_start;
   logic [NUM_BRANCHES-1:0] dd_done_r;
@@ -446,7 +445,16 @@ module vb_top
       .i_sfo_kp_shift   (cfg_sfo_kp),
       .i_sfo_ki_shift   (cfg_sfo_ki),
       .i_backoff        (cfg_backoff),
+      .i_margin         (cfg_margin),
       .i_tps_sync       (cfg_tps_sync),
+      .i_taps_on        (tap_cap != '0),
+      .i_search_start   (tapest_start),
+      .i_search_grid    (tapest_op == vb_seq_pkg::TAP_OP_SEARCH_GRID),
+      .i_search_done    (tapest_done),
+      .i_search_desc    (out_desc),
+      .i_search_tau_c   (fint_tau_c),
+      .i_commit         (tap_commit),
+      .i_commit_delay   (tap_commit_delay),
       .o_cfo            (loops_cfo),
       .o_sfo            (loops_sfo),
       .o_tau_c          (loops_tau_c),
@@ -768,6 +776,9 @@ module vb_top
         .o_tm_req     (fint_tm_req[branch])
     );
 
+    assign tap_commit[branch] = iter_valid && iter_commit;
+    assign tap_commit_delay[branch] = iter_delay;
+
     vb_tapest u_tapest (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
@@ -854,6 +865,11 @@ module vb_top
   assign o_m_axis_tvalid = i_rst_n && eq_tvalid;
 
   // Checks
+  if (vb_loops_pkg::GRID_SPAN_2K != vb_tapest_pkg::SPAN_GRID_2K ||
+      vb_loops_pkg::GRID_SPAN_8K != vb_tapest_pkg::SPAN_GRID_8K) begin : g_span_check
+    $error("vb_top: the loops read tap delays over another grid span than the search");
+  end
+
 `ifndef SYNTHESIS
   ap_tready_pacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_open |=> !slot_open [* 3])

@@ -1,0 +1,328 @@
+// Tap list for window placement, and the interpolation centre
+//
+// Every commit of a grid search is turned into a delay after the window start
+// of the searched symbol, and each branch keeps its earliest and latest one.
+// When the search ends on every branch, the branches whose pilot quality
+// passes are merged into one list, tagged with the searched symbol's
+// descriptor, and its centre is clamped so that the grid span always covers a
+// guard interval from the earliest tap. The centre is handed on in the timing
+// of the oldest symbol in the data delay, which is interpolated next.
+module vb_loops_place
+  import vb_pkg::*;
+  import vb_loops_pkg::*;
+#(
+    parameter int NUM_BRANCHES = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_taps_on,
+    input logic [11:0] i_backoff,
+    input fft_mode_e i_mode,
+    input guard_e i_guard,
+
+    // Grid search of every branch
+    input logic        [NUM_BRANCHES-1:0]                   i_search_start,
+    input logic                                             i_search_grid,
+    input logic        [NUM_BRANCHES-1:0]                   i_search_done,
+    input sym_desc_t                                        i_search_desc,
+    input logic signed [       TAU_W-1:0]                   i_search_tau_c,
+    input logic        [NUM_BRANCHES-1:0]                   i_commit,
+    input logic        [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] i_commit_delay,
+    input logic        [NUM_BRANCHES-1:0]                   i_branch_ok,
+
+    // Kept symbols in ack order
+    input logic                    i_keep,
+    input logic [FFT_LOG2_MAX-1:0] i_keep_offset,
+
+    // Merged list
+    output logic                           o_list_new,
+    output logic                           o_list_valid,
+    output logic        [       TAG_W-1:0] o_list_tag,
+    output logic        [     EPOCH_W-1:0] o_list_epoch,
+    output fft_mode_e                      o_list_mode,
+    output logic        [FFT_LOG2_MAX-1:0] o_list_offset,
+    output logic signed [       TAU_W-1:0] o_list_earliest,
+    output logic signed [       TAU_W-1:0] o_list_latest,
+    output logic        [       TAP_W-1:0] o_list_count,
+    output logic signed [       TAU_W-1:0] o_tau_c
+);
+
+  localparam int COUNT_SUM_W = TAP_W + 1;
+  localparam int HISTORY = 4;
+  localparam logic signed [TAU_W-1:0] POS_MAX = TAU_W'((1 << (TAU_W - 1)) - 1);
+  localparam logic signed [TAU_W-1:0] POS_MIN = -POS_MAX - 1'b1;
+
+  // Search in progress
+  logic [NUM_BRANCHES-1:0] pend_r;
+  logic [NUM_BRANCHES-1:0] done_d1_r;
+  logic [NUM_BRANCHES-1:0] done_d2_r;
+  logic [NUM_BRANCHES-1:0] done_d3_r;
+  logic finish;
+  logic [FFT_LOG2_MAX-1:0] mask_r;
+  logic signed [TAU_W-1:0] span_first_r;
+  // Only the identity and timing fields of the searched symbol are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  sym_desc_t search_desc_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Commit pipeline and branch lists
+  logic [NUM_BRANCHES-1:0] rel_valid_r;
+  logic [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] rel_r;
+  logic [NUM_BRANCHES-1:0] pos_valid_r;
+  logic signed [TAU_W-1:0] pos_r[NUM_BRANCHES];
+  logic signed [TAU_W-1:0] first_r[NUM_BRANCHES];
+  logic signed [TAU_W-1:0] last_r[NUM_BRANCHES];
+  logic [TAP_W-1:0] count_r[NUM_BRANCHES];
+
+  // Merge over the passing branches
+  logic [NUM_BRANCHES-1:0] included;
+  logic signed [TAU_W-1:0] merged_first;
+  logic signed [TAU_W-1:0] merged_last;
+  logic [COUNT_SUM_W-1:0] merged_count;
+
+  // Held list
+  logic list_valid_r;
+  logic list_new_r;
+  logic [TAG_W-1:0] list_tag_r;
+  logic [EPOCH_W-1:0] list_epoch_r;
+  fft_mode_e list_mode_r;
+  guard_e list_guard_r;
+  logic [FFT_LOG2_MAX-1:0] list_offset_r;
+  logic signed [TAU_W-1:0] list_first_r;
+  logic signed [TAU_W-1:0] list_last_r;
+  logic [TAP_W-1:0] list_count_r;
+
+  // Centre
+  logic [2:0] centre_step_r;
+  logic signed [TAU_W:0] mid_r;
+  logic signed [TAU_W:0] low_r;
+  logic signed [TAU_W:0] high_r;
+  // Only the centre modulo N is handed on
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [TAU_W:0] centre_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic centre_valid_r;
+  logic [FFT_LOG2_MAX-1:0] centre_abs_r;
+  logic [FFT_LOG2_MAX-1:0] history_r[HISTORY];
+  logic signed [TAU_W-1:0] tau_c_r;
+
+  // Guard length and half the grid span of a mode
+  function automatic logic signed [TAU_W:0] guard_length(fft_mode_e mode, guard_e guard);
+    int useful;
+    useful = (mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
+    return (TAU_W + 1)'(useful >> (5 - int'(guard)));
+  endfunction
+
+  function automatic logic signed [TAU_W:0] half_span(fft_mode_e mode);
+    return (mode == MODE_8K) ? (TAU_W + 1)'(GRID_SPAN_8K / 2) : (TAU_W + 1)'(GRID_SPAN_2K / 2);
+  endfunction
+
+  function automatic logic signed [TAU_W-1:0] saturate(logic signed [TAU_W:0] value);
+    if (value > (TAU_W + 1)'(POS_MAX)) return POS_MAX;
+    if (value < (TAU_W + 1)'(POS_MIN)) return POS_MIN;
+    return value[TAU_W-1:0];
+  endfunction
+
+  // A search starts on every branch in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+      done_d1_r <= '0;
+      done_d2_r <= '0;
+      done_d3_r <= '0;
+    end else begin
+      done_d1_r <= i_search_done & pend_r;
+      done_d2_r <= done_d1_r;
+      done_d3_r <= done_d2_r;
+      if (i_clear || !i_taps_on) begin
+        pend_r <= '0;
+      end else if ((i_search_start != '0) && i_search_grid) begin
+        pend_r <= i_search_start;
+      end else begin
+        pend_r <= pend_r & ~done_d3_r;
+      end
+    end
+  end
+
+  assign finish = (pend_r != '0) && ((pend_r & ~done_d3_r) == '0) && !i_clear && i_taps_on;
+
+  always_ff @(posedge i_clk) begin
+    if ((i_search_start != '0) && i_search_grid) begin
+      search_desc_r <= i_search_desc;
+      mask_r <= (i_search_desc.mode == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1);
+      span_first_r <= saturate((TAU_W + 1)'(i_search_tau_c) - half_span(i_search_desc.mode));
+    end
+  end
+
+  // Delay within the span, then the delay after the window start
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rel_valid_r[b] <= 1'b0;
+        pos_valid_r[b] <= 1'b0;
+        count_r[b] <= '0;
+      end else begin
+        rel_valid_r[b] <= i_commit[b] && pend_r[b];
+        pos_valid_r[b] <= rel_valid_r[b];
+        if (i_clear || ((i_search_start[b]) && i_search_grid)) begin
+          count_r[b] <= '0;
+        end else if (pos_valid_r[b] && (count_r[b] != TAP_W'(TAP_MAX))) begin
+          count_r[b] <= count_r[b] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      rel_r[b] <= (i_commit_delay[b] - FFT_LOG2_MAX'(span_first_r)) & mask_r;
+      pos_r[b] <= span_first_r + TAU_W'(rel_r[b]);
+      if (pos_valid_r[b]) begin
+        if ((count_r[b] == '0) || (pos_r[b] < first_r[b])) first_r[b] <= pos_r[b];
+        if ((count_r[b] == '0) || (pos_r[b] > last_r[b])) last_r[b] <= pos_r[b];
+      end
+    end
+  end
+
+  // Branches below the lock threshold are left out unless every branch is
+  always_comb begin
+    included = '0;
+    merged_first = POS_MAX;
+    merged_last = POS_MIN;
+    merged_count = '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      included[b] = ((i_branch_ok == '0) || i_branch_ok[b]) && (count_r[b] != '0);
+      if (included[b]) begin
+        if (first_r[b] < merged_first) merged_first = first_r[b];
+        if (last_r[b] > merged_last) merged_last = last_r[b];
+        merged_count = merged_count + COUNT_SUM_W'(count_r[b]);
+      end
+    end
+  end
+
+  // The list is emptied by every grid search, flush, restart and a tap cap of 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_valid_r <= 1'b0;
+      list_new_r   <= 1'b0;
+    end else begin
+      list_new_r <= finish && (included != '0);
+      if (i_clear || !i_taps_on || ((i_search_start != '0) && i_search_grid)) begin
+        list_valid_r <= 1'b0;
+      end else if (finish) begin
+        list_valid_r <= (included != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish) begin
+      list_tag_r <= search_desc_r.tag;
+      list_epoch_r <= search_desc_r.epoch;
+      list_mode_r <= search_desc_r.mode;
+      list_guard_r <= search_desc_r.guard;
+      list_offset_r <= search_desc_r.win_offset;
+      list_first_r <= merged_first;
+      list_last_r <= merged_last;
+      list_count_r <= (merged_count > COUNT_SUM_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : TAP_W'(merged_count);
+    end
+  end
+
+  // Centre of the list, kept where the grid span still holds a guard
+  // interval from the earliest tap, so that an echo inside the guard is never
+  // seen as its alias before the earliest tap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      centre_step_r  <= '0;
+      centre_valid_r <= 1'b0;
+    end else begin
+      centre_step_r <= {centre_step_r[1:0], list_new_r};
+      if (i_clear || !i_taps_on) begin
+        centre_valid_r <= 1'b0;
+      end else if (centre_step_r[2]) begin
+        centre_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mid_r <= ((TAU_W + 1)'(list_first_r) + (TAU_W + 1)'(list_last_r)) >>> 1;
+    low_r <= (TAU_W + 1)'(list_first_r) + guard_length(
+        list_mode_r, list_guard_r
+    ) - half_span(
+        list_mode_r
+    ) + 1'b1;
+    high_r <= (TAU_W + 1)'(list_first_r) + half_span(list_mode_r) - 1'b1;
+    if (mid_r < low_r) begin
+      centre_r <= low_r;
+    end else if (mid_r > high_r) begin
+      centre_r <= high_r;
+    end else begin
+      centre_r <= mid_r;
+    end
+    if (centre_step_r[2]) begin
+      centre_abs_r <= (list_offset_r + FFT_LOG2_MAX'(centre_r)) &
+          ((list_mode_r == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1));
+    end
+  end
+
+  // Window offsets of the last four kept symbols. When the next symbol is
+  // interpolated, the newest is the symbol whose pilots were just extracted
+  // and the oldest is the one being interpolated.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < HISTORY; i++) history_r[i] <= '0;
+    end else if (i_clear) begin
+      for (int i = 0; i < HISTORY; i++) history_r[i] <= '0;
+    end else if (i_keep) begin
+      history_r[0] <= i_keep_offset;
+      for (int i = 1; i < HISTORY; i++) history_r[i] <= history_r[i-1];
+    end
+  end
+
+  // With taps on and no list yet, the same clamp as for a list whose only
+  // tap sits at the back-off
+  always_ff @(posedge i_clk) begin
+    logic signed [TAU_W:0] backoff;
+    logic signed [TAU_W:0] raise;
+    logic [FFT_LOG2_MAX-1:0] relative;
+    backoff = (TAU_W + 1)'(i_backoff);
+    raise = guard_length(i_mode, i_guard) - half_span(i_mode) + 1'b1;
+    relative = centre_abs_r - history_r[HISTORY-1];
+    if (!centre_valid_r) begin
+      tau_c_r <= TAU_W'((raise > 0) ? backoff + raise : backoff);
+    end else if (list_mode_r == MODE_8K) begin
+      tau_c_r <= TAU_W'(signed'(relative));
+    end else begin
+      tau_c_r <= TAU_W'(signed'(relative[FFT_LOG2_2K-1:0]));
+    end
+  end
+
+  // Without taps the back-off is the centre, as the guard correlator holds
+  // the main path there
+  assign o_tau_c = i_taps_on ? tau_c_r : signed'(TAU_W'(i_backoff));
+
+  assign o_list_new = list_new_r;
+  assign o_list_valid = list_valid_r;
+  assign o_list_tag = list_tag_r;
+  assign o_list_epoch = list_epoch_r;
+  assign o_list_mode = list_mode_r;
+  assign o_list_offset = list_offset_r;
+  assign o_list_earliest = list_first_r;
+  assign o_list_latest = list_last_r;
+  assign o_list_count = list_count_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  ap_list_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_valid_r |-> list_first_r <= list_last_r)
+  else $error("vb_loops_place: earliest tap after the latest");
+
+  ap_list_in_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   list_new_r |-> (list_last_r - list_first_r) < 2 * half_span(
+      list_mode_r
+  ) + 1)
+  else $error("vb_loops_place: list wider than the grid span");
+`endif
+
+endmodule
