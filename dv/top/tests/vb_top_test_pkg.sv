@@ -16,6 +16,7 @@ package vb_top_test_pkg;
   `include "irq.sv"
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
+  `include "place_tests.sv"
   `include "status_tests.sv"
 
   function automatic vb_test create_test(string name, vb_env env);
@@ -138,7 +139,11 @@ package vb_top_test_pkg;
         stop_running = new(env);
         return stop_running;
       end
-      default: return create_status_test(name, env);
+      default: begin
+        vb_test place = create_place_test(name, env);
+        if (place != null) return place;
+        return create_status_test(name, env);
+      end
     endcase
   endfunction
 

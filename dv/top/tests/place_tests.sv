@@ -1,0 +1,378 @@
+// Window placement from the tap list, on fixed channels with the tap search on
+
+// Each test sends a fixed channel at 30 dB SNR with integer path delays and
+// no sampling offset, so every path falls on one sample. After the first
+// outputs we take a snapshot of the tap list and check it against the
+// channel: the earliest path must sit exactly MARGIN after the window start,
+// every path must be found at its own delay, no strong tap may lie off the
+// paths, and TAU_C must follow the centre rule. The later output symbols are then
+// judged against the transmitted points.
+class place_test extends path_test;
+  localparam int BACKOFF = 16;
+  localparam int MARGIN = 24;
+  localparam logic [15:0] THRESH_START = 16'd2048;
+  localparam logic [15:0] THRESH_FALL = 16'hE000;
+  localparam int GAIN_ONE = 16384;
+  localparam int GRID_SPAN_2K = 683;
+  localparam int GRID_SPAN_8K = 2731;
+  localparam real STRAY_DB = 10.0;
+
+  string corner;
+  int relative[$];
+  real powers_db[$];
+  int tap_cap = 8;
+  int iter_cap = 16;
+
+  // Paths that must be in the list, strongest first up to this count
+  int paths_wanted;
+
+  // Output symbols before the snapshot, and after it for the MER check
+  int before_snapshot = 6;
+  int after_snapshot = 4;
+
+  function new(vb_env env, string corner, fft_mode_e mode, guard_e guard);
+    super.new(env, mode, guard, 2);
+    this.corner = corner;
+    salt = 91;
+    snr_centi = 3000;
+    zero_ppm = 1'b1;
+
+    // The job list with 48 iterations takes more than a 2K symbol at the
+    // usual test rate, so the input comes at one sample every 20 cycles. 8K
+    // runs at 10 Msps, as the path tests do.
+    if (mode == MODE_2K) rate_den = 20;
+    case (corner)
+      "close_echoes": begin
+        relative  = '{0, 1, 40};
+        powers_db = '{0.0, -1.0, -6.0};
+      end
+      "wrapped_pre_echo": begin
+        relative  = '{0, -48, 100};
+        powers_db = '{0.0, -3.0, -10.0};
+      end
+      "guard_end": begin
+        relative  = '{0, 230};
+        powers_db = '{0.0, -3.0};
+      end
+      "late_echo": begin
+        relative  = '{0, 1500};
+        powers_db = '{0.0, -3.0};
+      end
+      "taps32": begin
+        // Thirty-two paths 13 samples apart over 403 samples, from 0 dB down
+        // to -9.3 dB in steps of 0.3 dB, so the earliest is the strongest
+        for (int t = 0; t < 32; t++) begin
+          relative.push_back(13 * t);
+          powers_db.push_back(-0.3 * real'(t));
+        end
+        tap_cap  = 32;
+        iter_cap = 48;
+      end
+      default: $fatal(1, "place_test: unknown channel %s", corner);
+    endcase
+    paths = relative.size();
+    paths_wanted = paths;
+    signal_symbols = before_snapshot + after_snapshot + 20;
+    cycle_limit = longint'(real'(signal_symbols + 8) * ((mode == MODE_8K) ? 8192.0 : 2048.0) *
+                           (1.0 + 1.0 / real'(32 >> guard)) *
+                           real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {
+      "placement ", (mode == MODE_8K) ? "8K" : "2K", $sformatf(" 1/%0d, ", 32 >> guard), corner
+    };
+  endfunction
+
+  virtual function bit enough();
+    return board.items.size() >= before_snapshot;
+  endfunction
+
+  // The fixed paths, a random carrier offset and phase, no sampling offset
+  // and a start on a whole sample
+  virtual function void build_signal();
+    real total = 0.0;
+    real amplitude;
+    real phase;
+    int  earliest = 0;
+    tx = new();
+    tx.mode = mode;
+    tx.guard = guard;
+    tx.constellation = CONST_64QAM;
+    tx.first_symbol = first_symbol;
+    tx.pattern_data = 1'b0;
+    tx.pattern_seed = 1;
+    tx.configure();
+    period_samples = tx.fft_size + tx.guard_length;
+
+    repeat (salt) void'($urandom());
+    channel = new();
+    channel.fft_size = tx.fft_size;
+    channel.tap_count = paths;
+    channel.doppler_micro = 0;
+    channel.cfo_micro = int'($urandom_range(0, 16_000_000)) - 8_000_000;
+    channel.ppm_milli = 0;
+    channel.start_micro = 0;
+    channel.snr_centi = snr_centi;
+    channel.noise_on = 1'b1;
+    channel.pre_echo = 1'b0;
+    channel.max_delay = 2;
+    channel.post_randomize();
+
+    foreach (relative[t]) if (relative[t] < earliest) earliest = relative[t];
+    foreach (powers_db[t]) total += 10.0 ** (powers_db[t] / 10.0);
+    channel.delays  = new[paths];
+    channel.gain_re = new[paths];
+    channel.gain_im = new[paths];
+    channel.angles  = new[paths];
+    channel.phases  = new[paths];
+    foreach (relative[t]) begin
+      channel.delays[t] = relative[t] - earliest;
+      amplitude = $sqrt(10.0 ** (powers_db[t] / 10.0) / total);
+      phase = 2.0 * PI * vb_channel::uniform();
+      channel.gain_re[t] = amplitude * $cos(phase);
+      channel.gain_im[t] = amplitude * $sin(phase);
+    end
+    channel.adc_gain = (mode == MODE_8K) ? 32768.0 : 16384.0;
+    ref_scale = channel.ref_scale();
+
+    source = new(tx, channel);
+    source.run(signal_symbols);
+    env.ddc.queued[0].delete();
+    source.append_to(0, env.ddc.queued[0]);
+    for (int b = 1; b < env.branches; b++) begin
+      env.ddc.queued[b].delete();
+      source.append_to(0, env.ddc.queued[b]);
+    end
+
+    $display(
+        "signal: %s guard 1/%0d, %0d symbols, %0d paths, carrier offset %.3f carriers, SNR %.1f dB, %0d ADC clips",
+        (mode == MODE_8K) ? "8K" : "2K", tx.guard_divisor(), signal_symbols, paths, channel.cfo,
+        channel.snr_db, channel.clip_count);
+    foreach (relative[t])
+    $display(
+        "signal: path %0d at %0d samples from the main path, %.1f dB", t, relative[t], powers_db[t]
+    );
+  endfunction
+
+  // Unit tap through the guard-band null over N, in 2^16 units
+  function int kernel_word(int j);
+    real value;
+    real active = real'((mode == MODE_8K) ? CARRIERS_8K : CARRIERS_2K);
+    if (j == 0) value = active / real'(tx.fft_size);
+    else
+      value = $sin(
+          PI * active * real'(j) / real'(tx.fft_size)
+      ) / (real'(tx.fft_size) * $sin(
+          PI * real'(j) / real'(tx.fft_size)
+      ));
+    return $rtoi($floor(value * 65536.0 + 0.5));
+  endfunction
+
+  // Unit gains only scale the tap values, so the delays are those of the
+  // specified search
+  task load_estimator();
+    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
+      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
+    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
+    env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
+    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
+    env.write(REG_LSE_THRESH, 32'h0);
+    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(MARGIN)});
+  endtask
+
+  function int wrap_signed(int delay);
+    int wrapped = delay % tx.fft_size;
+    if (wrapped < 0) wrapped += tx.fft_size;
+    return (wrapped >= tx.fft_size / 2) ? wrapped - tx.fft_size : wrapped;
+  endfunction
+
+  // Snapshot of branch 0, delays as signed samples after the window start
+  task take_snapshot(string what, output int delay[$], output real power[$], output int tag);
+    logic [31:0] value;
+    logic [31:0] info;
+    longint waited = 0;
+    longint limit = longint'(4.0 * period_cycles());
+    int count;
+    env.write(REG_SNAP_CTRL, 32'h1);
+    do begin
+      if (waited > limit || !signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
+      end
+      env.cycles(poll_cycles);
+      waited += poll_cycles;
+      poll();
+      env.read(REG_SNAP_CTRL, value);
+    end while (!value[1]);
+    env.read(REG_SNAP_INFO0, info);
+    count = int'(info[5:0]);
+    tag   = int'(info[31:16]);
+    delay.delete();
+    power.delete();
+    for (int i = 0; i < count; i++) begin
+      env.read(TBL_SNAP_BASE + 16'(8 * i), value);
+      delay.push_back(wrap_signed(int'(value[12:0])));
+      env.read(TBL_SNAP_BASE + 16'(8 * i + 4), value);
+      power.push_back(real'(int'($signed(value[15:0]))) ** 2 + real'(int'($signed(value[31:16]
+                      ))) ** 2);
+    end
+  endtask
+
+  // The list against the channel. A path is found when a tap sits exactly at
+  // its delay. A tap at no path is a stray, which fails the test when it lies
+  // before the earliest path (it would place the window) or comes within
+  // STRAY_DB of the strongest tap.
+  function void check_list(string what, int delay[$], real power[$], int tag);
+    int expected[$];
+    int found[$];
+    int earliest = 1 << 20;
+    int latest = -(1 << 20);
+    int wanted = 0;
+    int stray = 0;
+    int bad = 0;
+    int hit;
+    real strongest = 0.0;
+    real relative_db;
+    foreach (power[i]) if (power[i] > strongest) strongest = power[i];
+    foreach (channel.delays[t]) expected.push_back(MARGIN + channel.delays[t]);
+    foreach (expected[t]) found.push_back(0);
+    foreach (delay[i]) begin
+      hit = -1;
+      foreach (expected[t]) if (delay[i] == expected[t]) hit = t;
+      relative_db = (power[i] > 0.0) ? 10.0 * $log10(power[i] / strongest) : -100.0;
+      if (hit < 0) begin
+        stray++;
+        if (delay[i] < MARGIN || relative_db > -STRAY_DB) bad++;
+        $display("%s: tap at %0d, %.1f dB, lies on no path", what, delay[i], relative_db);
+      end else begin
+        found[hit]++;
+      end
+      if (delay[i] < earliest) earliest = delay[i];
+      if (delay[i] > latest) latest = delay[i];
+    end
+    foreach (expected[t]) begin
+      $display("%s: path %0d expected at %0d, %0s", what, t, expected[t],
+               found[t] != 0 ? "found" : "missing");
+      if (found[t] != 0) wanted++;
+    end
+    $display(
+        "%s: snapshot of tag %0d holds %0d taps from %0d to %0d, %0d of %0d paths found, %0d stray (%0d failing)",
+        what, tag, delay.size(), earliest, latest, wanted, paths, stray, bad);
+    if (delay.size() == 0) $fatal(1, "%s: empty tap list", what);
+    if (earliest != MARGIN)
+      $fatal(
+          1, "%s: earliest tap at %0d, the window places it at MARGIN %0d", what, earliest, MARGIN
+      );
+    if (wanted < paths_wanted)
+      $fatal(1, "%s: %0d of %0d paths in the list, %0d wanted", what, wanted, paths, paths_wanted);
+    if (bad != 0)
+      $fatal(
+          1,
+          "%s: %0d stray taps before the channel or within %.0f dB of the strongest",
+          what,
+          bad,
+          STRAY_DB
+      );
+  endfunction
+
+  // Centre of the list, clamped so that the grid span holds a guard
+  // interval from the earliest tap
+  function int centre_of(int delay[$]);
+    int earliest = delay[0];
+    int latest = delay[0];
+    int middle;
+    int half = ((mode == MODE_8K) ? GRID_SPAN_8K : GRID_SPAN_2K) / 2;
+    int low;
+    int high;
+    foreach (delay[i]) begin
+      if (delay[i] < earliest) earliest = delay[i];
+      if (delay[i] > latest) latest = delay[i];
+    end
+    middle = (earliest + latest) >>> 1;
+    low = earliest + tx.guard_length - half + 1;
+    high = earliest + half - 1;
+    return (middle < low) ? low : (middle > high) ? high : middle;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    int delay[$];
+    real power[$];
+    int tag;
+    int first_judged;
+    int low_count = 0;
+    int centre;
+    int tau_c;
+    int drops;
+    logic [31:0] value;
+    real mer_low = 1000.0;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+
+    // The chain model ends at the interpolated estimate
+    model = null;
+    load_estimator();
+    start_watch();
+    enable(ctrl_value());
+    start_signal();
+    run_until_enough(what);
+
+    take_snapshot(what, delay, power, tag);
+    env.read(REG_TAU_C, value);
+    tau_c  = int'($signed(value[13:0]));
+    centre = centre_of(delay);
+    env.read(REG_WINDOW, value);
+    $display("%s: TAU_C %0d, centre of the snapshot's list %0d, window offset %0d", what, tau_c,
+             centre, value[12:0]);
+    check_list(what, delay, power, tag);
+    if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
+
+    // Output after the snapshot against the transmitted points
+    first_judged = board.items.size();
+    while (board.items.size() < first_judged + after_snapshot) begin
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out with %0d symbols out", what, board.items.size());
+      end
+      env.cycles(poll_cycles);
+      poll();
+    end
+    settle();
+    check_counters(0, what, drops);
+    $display("%s: %0d windows dropped", what, drops);
+    for (int i = first_judged; i < board.items.size(); i++) begin
+      if (out_mer[i] < mer_low) mer_low = out_mer[i];
+      if (out_record[i] < 0 || out_mer[i] < mer_min_db) low_count++;
+    end
+    $display("%s: %0d symbols judged after the snapshot, lowest MER %.2f dB, bound %.1f dB", what,
+             board.items.size() - first_judged, mer_low, mer_min_db);
+    if (low_count != 0)
+      $fatal(
+          1,
+          "%s: %0d output symbols below %.1f dB against the transmitted points",
+          what,
+          low_count,
+          mer_min_db
+      );
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_place_test(string name, vb_env env);
+  place_test place;
+  case (name)
+    "place_close_2k": place = new(env, "close_echoes", MODE_2K, GUARD_1_8);
+    "place_pre_echo_2k": place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
+    "place_guard_end_2k": place = new(env, "guard_end", MODE_2K, GUARD_1_8);
+    "place_taps32_2k": place = new(env, "taps32", MODE_2K, GUARD_1_4);
+    "place_late_echo_8k": place = new(env, "late_echo", MODE_8K, GUARD_1_4);
+    default: return null;
+  endcase
+  return place;
+endfunction

@@ -1,0 +1,493 @@
+// Tap list, interpolation centre and window placement against a model of the loops chapter
+module tb_place;
+
+  import vb_pkg::*;
+  import vb_loops_pkg::*;
+
+  localparam int NB = 2;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int BACKOFF = 16;
+  localparam int MARGIN = 24;
+  localparam int SAMPLE_SPACING = 2;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  // Window timing
+  logic arm;
+  logic disarm;
+  logic valid;
+  logic sym_start;
+  fft_mode_e mode;
+  guard_e guard;
+  logic armed;
+  logic win_start;
+  logic [FFT_LOG2_MAX-1:0] win_offset;
+
+  // Tap list
+  logic taps_on;
+  logic [NB-1:0] search_start;
+  logic search_grid;
+  logic [NB-1:0] search_done;
+  sym_desc_t search_desc;
+  logic signed [TAU_W-1:0] search_tau_c;
+  logic [NB-1:0] commit;
+  logic [NB-1:0][FFT_LOG2_MAX-1:0] commit_delay;
+  logic [NB-1:0] branch_ok;
+  logic keep;
+  logic [FFT_LOG2_MAX-1:0] keep_offset;
+  logic list_new;
+  logic list_valid;
+  logic [TAG_W-1:0] list_tag;
+  logic [EPOCH_W-1:0] list_epoch;
+  fft_mode_e list_mode;
+  logic [FFT_LOG2_MAX-1:0] list_offset;
+  logic signed [TAU_W-1:0] list_earliest;
+  logic signed [TAU_W-1:0] list_latest;
+  logic [TAP_W-1:0] list_count;
+  logic signed [TAU_W-1:0] tau_c;
+
+  vb_loops_place #(
+      .NUM_BRANCHES(NB)
+  ) u_place (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (disarm),
+      .i_taps_on      (taps_on),
+      .i_backoff      (12'(BACKOFF)),
+      .i_mode         (mode),
+      .i_guard        (guard),
+      .i_search_start (search_start),
+      .i_search_grid  (search_grid),
+      .i_search_done  (search_done),
+      .i_search_desc  (search_desc),
+      .i_search_tau_c (search_tau_c),
+      .i_commit       (commit),
+      .i_commit_delay (commit_delay),
+      .i_branch_ok    (branch_ok),
+      .i_keep         (keep),
+      .i_keep_offset  (keep_offset),
+      .o_list_new     (list_new),
+      .o_list_valid   (list_valid),
+      .o_list_tag     (list_tag),
+      .o_list_epoch   (list_epoch),
+      .o_list_mode    (list_mode),
+      .o_list_offset  (list_offset),
+      .o_list_earliest(list_earliest),
+      .o_list_latest  (list_latest),
+      .o_list_count   (list_count),
+      .o_tau_c        (tau_c)
+  );
+
+  vb_loops_window u_window (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_arm          (arm),
+      .i_disarm       (disarm),
+      .i_valid        (valid),
+      .i_sym_start    (sym_start),
+      .i_mode         (mode),
+      .i_guard        (guard),
+      .i_backoff      (12'(BACKOFF)),
+      .i_margin       (12'(MARGIN)),
+      .i_taps_on      (taps_on),
+      .i_list_new     (list_new),
+      .i_list_mode    (list_mode),
+      .i_list_offset  (list_offset),
+      .i_list_earliest(list_earliest),
+      .o_armed        (armed),
+      .o_win_start    (win_start),
+      .o_win_offset   (win_offset)
+  );
+
+  // Model state
+  int useful;
+  int guard_samples;
+  int half_span;
+  int kept_offsets[$];
+  int target = -1;
+  int centre_abs = -1;
+  int errors = 0;
+
+  // Samples since the last window start, window periods and their moves
+  int sample_count = 0;
+  int windows = 0;
+  int period_seen[$];
+  int offset_seen[$];
+
+  function automatic int wrap(int value);
+    int m = value % useful;
+    if (m < 0) m += useful;
+    return (m >= useful / 2) ? m - useful : m;
+  endfunction
+
+  function automatic int modn(int value);
+    int m = value % useful;
+    return (m < 0) ? m + useful : m;
+  endfunction
+
+  task automatic fail(string text);
+    $display("ERROR: %s", text);
+    errors++;
+    if (errors >= 4) $fatal(1, "tb_place: too many errors");
+  endtask
+
+  task automatic set_mode(fft_mode_e new_mode, guard_e new_guard);
+    mode = new_mode;
+    guard = new_guard;
+    useful = (new_mode == MODE_8K) ? 8192 : 2048;
+    guard_samples = useful >> (5 - int'(new_guard));
+    half_span = ((new_mode == MODE_8K) ? 2731 : 683) / 2;
+  endtask
+
+  // A sample every other cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= 1'b0;
+      sample_count = 0;
+    end else begin
+      valid <= !valid;
+      if (win_start) begin
+        if (windows > 0) period_seen.push_back(sample_count);
+        offset_seen.push_back(int'(win_offset));
+        windows++;
+        sample_count = 0;
+      end
+      if (valid) sample_count++;
+    end
+  end
+
+  // The guard correlator gives only the start that fixes the first window,
+  // so it never asks for a move
+  logic start_sent = 1'b0;
+
+  always @(posedge clk) begin
+    if (!armed) start_sent <= 1'b0;
+    else if (sym_start) start_sent <= 1'b1;
+  end
+
+  assign sym_start = valid && armed && !start_sent;
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_windows(int n);
+    int last_window = windows + n;
+    while (windows < last_window) @(posedge clk);
+  endtask
+
+  // One grid search on both branches; delays[b] are the committed indices of branch b
+  task automatic search(int tag, int offset, int centre, int delays0[$], int delays1[$],
+                        bit clear_midway = 1'b0);
+    @(posedge clk);
+    search_desc <= '0;
+    search_desc.tag <= 16'(tag);
+    search_desc.epoch <= 4'(tag % 16);
+    search_desc.win_offset <= 13'(offset);
+    search_desc.mode <= mode;
+    search_desc.guard <= guard;
+    search_tau_c <= 14'(centre);
+    search_grid <= 1'b1;
+    search_start <= '1;
+    @(posedge clk);
+    search_start <= '0;
+    wait_cycles(5);
+    for (int i = 0; i < 32; i++) begin
+      if (i >= delays0.size() && i >= delays1.size()) break;
+      commit <= {i < delays1.size(), i < delays0.size()};
+      commit_delay[0] <= (i < delays0.size()) ? 13'(delays0[i]) : '0;
+      commit_delay[1] <= (i < delays1.size()) ? 13'(delays1[i]) : '0;
+      @(posedge clk);
+      commit <= '0;
+      wait_cycles(7);
+    end
+    if (clear_midway) begin
+      disarm <= 1'b1;
+      @(posedge clk);
+      disarm <= 1'b0;
+    end
+    search_done <= 2'b01;
+    @(posedge clk);
+    search_done <= '0;
+    wait_cycles(3);
+    search_done <= 2'b10;
+    @(posedge clk);
+    search_done <= '0;
+    wait_cycles(12);
+  endtask
+
+  // Expected list of one search, from the loops chapter
+  task automatic expect_list(int offset, int centre, int delays0[$], int delays1[$], bit use0,
+                             bit use1, int tag);
+    int first = 1 << 20;
+    int last = -(1 << 20);
+    int count = 0;
+    int s = centre - half_span;
+    int p;
+    int mid;
+    int low;
+    int high;
+    int c;
+    if (use0)
+      foreach (delays0[i]) begin
+        p = s + modn(delays0[i] - s);
+        if (p < first) first = p;
+        if (p > last) last = p;
+        count++;
+      end
+    if (use1)
+      foreach (delays1[i]) begin
+        p = s + modn(delays1[i] - s);
+        if (p < first) first = p;
+        if (p > last) last = p;
+        count++;
+      end
+    if (!list_valid) begin
+      fail($sformatf("no list after the search of tag %0d", tag));
+      return;
+    end
+    if (int'(list_earliest) != first || int'(list_latest) != last || int'(list_count) != count ||
+        int'(list_tag) != tag || int'(list_offset) != offset || list_mode != mode)
+      fail($sformatf(
+           "list of tag %0d: earliest %0d latest %0d count %0d offset %0d, expected %0d %0d %0d %0d",
+           list_tag,
+           list_earliest,
+           list_latest,
+           list_count,
+           list_offset,
+           first,
+           last,
+           count,
+           offset
+           ));
+    target = modn(offset + first - MARGIN);
+    mid = (first + last) >>> 1;
+    low = first + guard_samples - half_span + 1;
+    high = first + half_span - 1;
+    c = (mid < low) ? low : (mid > high) ? high : mid;
+    centre_abs = modn(offset + c);
+    $display("list of tag %0d: taps %0d to %0d, centre %0d, target offset %0d", tag, first, last,
+             c, target);
+  endtask
+
+  task automatic kept(int offset);
+    @(posedge clk);
+    keep <= 1'b1;
+    keep_offset <= 13'(offset);
+    @(posedge clk);
+    keep <= 1'b0;
+    kept_offsets.push_front(offset);
+    wait_cycles(8);
+  endtask
+
+  task automatic expect_tau_c(string what);
+    int want;
+    int raise = guard_samples - half_span + 1;
+    wait_cycles(8);
+    if (!taps_on) want = BACKOFF;
+    else if (centre_abs < 0) want = (raise > 0) ? BACKOFF + raise : BACKOFF;
+    else want = wrap(centre_abs - ((kept_offsets.size() >= 4) ? kept_offsets[3] : 0));
+    if (int'(tau_c) != want) fail($sformatf("%s: tau_c %0d, expected %0d", what, tau_c, want));
+    else $display("%s: tau_c %0d", what, tau_c);
+  endtask
+
+  // Every period after the list: its move is the error to the target clipped
+  // to a quarter guard, and the offset follows
+  task automatic expect_moves(string what, int periods);
+    int step_max = guard_samples / 4;
+    int first = offset_seen.size();
+    int offset;
+    int error;
+    int move;
+    wait_windows(periods);
+    for (int w = first; w < offset_seen.size() - 1; w++) begin
+      offset = offset_seen[w];
+      error  = wrap(target - offset);
+      move   = (error > step_max) ? step_max : (error < -step_max) ? -step_max : error;
+      if (period_seen[w] != useful + guard_samples + move)
+        fail($sformatf(
+             "%s: window %0d lasts %0d samples, expected %0d",
+             what,
+             w,
+             period_seen[w],
+             useful + guard_samples + move
+             ));
+      if (offset_seen[w+1] != modn(offset + move))
+        fail($sformatf(
+             "%s: window %0d offset %0d, expected %0d",
+             what,
+             w + 1,
+             offset_seen[w+1],
+             modn(
+                 offset + move
+             )
+             ));
+    end
+    if (offset_seen[$] != target)
+      fail($sformatf(
+           "%s: window offset %0d after %0d periods, target %0d",
+           what,
+           offset_seen[$],
+           periods,
+           target
+           ));
+    else $display("%s: window offset %0d reached", what, offset_seen[$]);
+  endtask
+
+  initial begin
+    int none[$];
+    int list0[$];
+    int list1[$];
+    int offset;
+    int target_kept;
+
+    rst_n = 1'b0;
+    arm = 1'b0;
+    disarm = 1'b0;
+    taps_on = 1'b0;
+    search_start = '0;
+    search_grid = 1'b0;
+    search_done = '0;
+    search_desc = '0;
+    search_tau_c = '0;
+    commit = '0;
+    commit_delay = '0;
+    branch_ok = '1;
+    keep = 1'b0;
+    keep_offset = '0;
+    set_mode(MODE_2K, GUARD_1_8);
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    // Tap cap 0: the back-off is the centre
+    expect_tau_c("tap cap 0");
+    @(posedge clk);
+    arm <= 1'b1;
+    @(posedge clk);
+    arm <= 1'b0;
+    wait_windows(3);
+    taps_on = 1'b1;
+    expect_tau_c("taps on, no list");
+
+    // Pre-echo 48 samples before the main path at the back-off, found at the end of the buffer
+    for (int k = 0; k < 4; k++) kept(int'(win_offset));
+    offset = int'(win_offset);
+    list0  = '{16, 2048 - 32, 116};
+    list1  = '{16, 2048 - 30};
+    search(7, offset, BACKOFF, list0, list1);
+    expect_list(offset, BACKOFF, list0, list1, 1, 1, 7);
+    expect_tau_c("pre-echo list, symbol interpolated in the list's own timing");
+    expect_moves("pre-echo", 4);
+
+    // The same channel, seen from a window captured before the move and
+    // from one after it: the target stays
+    search(8, offset, BACKOFF, list0, none);
+    if (target != modn(offset - 32 - MARGIN)) fail("target of an older window differs");
+    list0 = '{MARGIN + 48, MARGIN, MARGIN + 148};
+    search(9, modn(offset - 56), BACKOFF, list0, none);
+    if (target != modn(offset - 32 - MARGIN)) fail("target of a moved window differs");
+    expect_moves("lists of older and moved windows", 2);
+    kept(offset);
+    for (int k = 0; k < 3; k++) kept(int'(win_offset));
+    expect_tau_c("oldest kept symbol from before the move");
+    kept(int'(win_offset));
+    expect_tau_c("four kept symbols at the new offset");
+
+    // A branch below the lock threshold is left out of the list
+    branch_ok = 2'b01;
+    offset = int'(win_offset);
+    list0 = '{MARGIN, MARGIN + 100};
+    list1 = '{2048 - 30};
+    search(10, offset, 300, list0, list1);
+    expect_list(offset, 300, list0, list1, 1, 0, 10);
+    branch_ok = 2'b00;
+    search(11, offset, 300, list0, list1);
+    expect_list(offset, 300, list0, list1, 1, 1, 11);
+    branch_ok = 2'b11;
+
+    // A pre-echo 150 samples early takes three periods at a quarter guard each
+    offset = int'(win_offset);
+    list0 = '{16, 2048 - 134};
+    search(12, offset, BACKOFF, list0, none);
+    expect_list(offset, BACKOFF, list0, none, 1, 0, 12);
+    expect_moves("pre-echo beyond a quarter guard", 4);
+
+    // A wide list keeps the centre where the span covers a guard from the earliest tap
+    set_mode(MODE_2K, GUARD_1_4);
+    wait_windows(2);
+    offset = int'(win_offset);
+    list0  = '{2048 - 41, 641};
+    search(13, offset, 300, list0, none);
+    expect_list(offset, 300, list0, none, 1, 0, 13);
+    for (int k = 0; k < 4; k++) kept(offset);
+    expect_tau_c("wide list in 1/4, clamped from above");
+    list0 = '{MARGIN};
+    search(14, offset, 200, list0, none);
+    expect_list(offset, 200, list0, none, 1, 0, 14);
+    expect_tau_c("single path in 1/4, clamped from below");
+
+    // Every grid search empties the list, and a search without taps leaves it empty
+    search_grid  <= 1'b1;
+    search_start <= '1;
+    @(posedge clk);
+    search_start <= '0;
+    @(posedge clk);
+    if (list_valid) fail("list still valid after a grid search started");
+    wait_cycles(10);
+    search_done <= '1;
+    @(posedge clk);
+    search_done <= '0;
+    wait_cycles(10);
+    if (list_valid || list_new) fail("a search without taps gave a list");
+
+    // A restart empties the list, and a search running through it is ignored
+    list0 = '{MARGIN, MARGIN + 40};
+    search(15, offset, 200, list0, none);
+    if (!list_valid) fail("no list before the restart");
+    target_kept = target;
+    list0 = '{2048 - 100};
+    search(16, offset, 200, list0, none, 1'b1);
+    if (list_valid) fail("a search running through a restart gave a list");
+    if (int'(tau_c) != BACKOFF + guard_samples - half_span + 1)
+      fail($sformatf("centre %0d after the restart, no-list rule expected", tau_c));
+    if (target_kept != target) fail("model target changed");
+
+    // The window timing restarts from a fresh arm; a list from before can not move it
+    @(posedge clk);
+    arm <= 1'b1;
+    @(posedge clk);
+    arm <= 1'b0;
+    windows = 0;
+    period_seen.delete();
+    offset_seen.delete();
+    kept_offsets.delete();
+    centre_abs = -1;
+    wait_windows(4);
+    foreach (period_seen[w])
+    if (period_seen[w] != useful + guard_samples)
+      fail($sformatf("window %0d after the restart lasts %0d samples", w, period_seen[w]));
+
+    // A tap cap of 0 empties the list and hands back the centre
+    list0 = '{MARGIN};
+    search(17, int'(win_offset), 200, list0, none);
+    if (!list_valid) fail("no list after the restart");
+    taps_on = 1'b0;
+    wait_cycles(4);
+    if (list_valid) fail("list still valid with the tap cap at 0");
+    expect_tau_c("tap cap back to 0");
+
+    if (errors != 0) $fatal(1, "tb_place: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait_cycles(WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: tb_place still running after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule
