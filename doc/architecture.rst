@@ -167,9 +167,11 @@ rotated by e^(+j2πkτc/N) before the filter and outputs by e^(-j2πkτc/N) afte
 it. For example, in 8K with τc = 1,024, an echo at 2,000 samples reaches the
 filter at 976, well inside the ±1,365 samples that the third-carrier grid
 passes.
-Without a tap list, τc is the main path's position in the window, which
-window placement holds at ``WIN_CTRL.BACKOFF``. With one, it is the middle of
-the committed taps' span.
+With the tap search off, τc is the main path's position in the window, which
+the guard correlator holds at ``WIN_CTRL.BACKOFF``. With it on, τc is the
+middle of the committed taps' span, kept where the grid span still covers a
+guard interval from the earliest tap, so that no path inside the guard is
+searched at its alias (the loops chapter gives the rule).
 
 Cubic interpolation attenuates a path far from τc: in 8K at 1,024 samples
 from the centre, the two carriers between grid points keep an in-phase gain of
@@ -181,8 +183,9 @@ the true channel as well as against the float model.
 
 On the third-carrier grid a pre-echo at τ cannot be told from a late echo at
 τ + N/3. Where a committed tap's alias also fits the guard span, one symbol is
-equalized with each delay and the delay with the smaller decision error places
-the window.
+to be equalized with each delay, and the delay with the smaller decision error
+places the window. This alias trial is not built, so such a pre-echo is taken
+as the late echo and the window stays.
 
 Stored pilots and data keep the timing of their own window. A window move of
 d samples rotates carrier bin k by 2πkd/N, and only the pilot store corrects

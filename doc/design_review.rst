@@ -180,8 +180,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Where a tap's alias also fits the guard span, one symbol is equalized
        with each delay and the one with the smaller decision error places the
        window.
-     - Not covered yet: needs the tap estimator. The rule is in the
-       architecture's Estimation section.
+     - Not covered. The trial is specified in the loops chapter but not
+       built, so such a pre-echo is taken as a late echo.
    * - R2-4
      - When a search commits no tap, the estimate to be kept (H_interp or H1)
        has already been overwritten by the IFFT passes, so the output symbol
@@ -327,9 +327,11 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        centre follows the alias and the lock is stable, which undoes
        finding 5.
      - Serious
-     - None yet. The centre must not follow taps that may be aliases before
-       the alias trial of R2-3, which also has no job-list step yet.
-     - Not covered yet.
+     - The centre is the middle of the tap list only where the grid span
+       still covers a guard interval from the earliest tap, so a path inside
+       the guard is always searched at its own delay and the window stays.
+     - ``place_late_echo_8k`` (long run). The centre rule is checked against
+       the snapshot's list in every ``place_*`` test.
    * - R3-14
      - ``TAP_THRESH.START`` and ``LSE_THRESH`` act on CIR mantissas while
        the inverse transform's exponent changes from symbol to symbol, so a
@@ -352,9 +354,13 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        placement is to read it. A stale 8K list read after reacquiring in
        2K gives a false pre-echo.
      - Serious
-     - None yet. Tag the list and empty it at every grid search, flush and
-       restart and while the tap cap is 0.
-     - Not covered yet. Placement from the tap list is not built.
+     - The list that placement reads carries the searched symbol's tag,
+       epoch, window offset, mode and guard, and is emptied at every grid
+       search, restart and stop and while the tap cap is 0. A search running
+       at a restart is ignored. The estimator's own held list, which the
+       snapshot reads, is still untagged.
+     - ``place_*`` tests (list against the channel). No test yet reacquires
+       in the other mode with the tap search on.
    * - R3-17
      - With two branches, a branch that writes no tap vector (dead antenna,
        tap cap 0) leaves a requested snapshot pending for ever. Snapshot

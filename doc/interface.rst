@@ -425,8 +425,9 @@ point described under `Mode changes`_.
      - RO
      - 0x0000_0010
      - 13:0 interpolation centre delay, signed samples after the window
-       start. It is ``WIN_CTRL.BACKOFF``, where window placement holds the
-       main path, so it reads 16 after reset.
+       start of the next symbol to be interpolated. With the tap cap at 0 it
+       is ``WIN_CTRL.BACKOFF``, so it reads 16 after reset. With the tap
+       search on it follows the tap list as the loops chapter specifies.
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW

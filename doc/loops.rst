@@ -12,7 +12,8 @@ The unit is built from ``vb_loops`` (acquisition, descriptors, lock),
 ``vb_loops_meas`` (reduction of the metrics over the branches),
 ``vb_loops_cordic`` (vectoring, one micro-rotation per cycle),
 ``vb_loops_pi`` (one loop filter, instantiated for carrier and sampling
-offset), ``vb_loops_window`` (window timing) and ``vb_loops_tps``. Widths,
+offset), ``vb_loops_window`` (window timing), ``vb_loops_place`` (the tap
+list and the interpolation centre) and ``vb_loops_tps``. Widths,
 gains and the state codes are in ``vb_loops_pkg``.
 
 Normal operation
@@ -225,31 +226,149 @@ is ``P = N + G`` with ``G = N >> (5 - guard)``. When the timing is armed, the
 first ``i_sym_start`` from the guard correlator is taken as sample
 ``BACKOFF`` of a window, so the first window starts ``P - BACKOFF`` samples
 later and every window opens ``WIN_CTRL.BACKOFF`` samples before the useful
-part, inside the guard interval. ``o_win_start`` is asserted with the ``i_valid`` of the first sample
-of a window.
+part, inside the guard interval. ``o_win_start`` is asserted with the
+``i_valid`` of the first sample of a window.
 
-Each later ``i_sym_start`` at window sample ``c`` gives ``d = c - BACKOFF``.
-The window moves by ``+1`` when ``0 < d < P/2``, by ``-1`` when ``d < 0`` or
-``d >= P/2`` (``P/2`` rounded down), and not at all when ``d = 0``. The move is
-applied when the current period ends, which then lasts ``P + move`` samples,
-so windows only move at symbol boundaries and by one sample per symbol. The
-window offset ``o_win_offset`` starts at 0 when the timing is armed and adds
-every move modulo N (a later window reads positive). It goes into each window
-descriptor.
+Every period carries a move ``m``, and the period lasts ``P + m`` samples, so
+the next window starts ``m`` samples later. The window offset
+``o_win_offset`` starts at 0 when the timing is armed and adds every move
+modulo N when its period ends (a later window reads positive). It goes into
+each window descriptor. Moves are whole samples and change only at symbol
+boundaries. Two rules choose ``m``: the guard correlator until the first tap
+list arrives, and the tap list from then on.
 
-Until the tap estimator exists, placement follows the guard correlator only.
-Placement from the tap list with ``WIN_CTRL.MARGIN`` is not built.
+Guard-correlator tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ``i_sym_start`` at window sample ``c`` gives ``d = c - BACKOFF``. The
+current period's move becomes ``+1`` when ``0 < d < P/2``, ``-1`` when
+``d < 0`` or ``d >= P/2`` (``P/2`` rounded down), and 0 when ``d = 0``. This
+rule is in charge after arming, and again whenever the tap cap is 0.
+
+The tap list
+~~~~~~~~~~~~
+
+Every grid search (step 5 of the job list) reports its committed taps one at
+a time on ``i_commit`` with the delay ``d``, an index of the inverse transform.
+The search covers ``S`` samples around the centre ``τc`` it was given
+(``S`` = 683 in 2K and 2,731 in 8K), so we turn ``d`` into a delay after the
+window start of the searched symbol:
+
+.. code-block:: text
+
+   s = τc - floor(S/2)
+   p = s + ((d - s) mod N)
+
+A pre-echo therefore reads negative even though the transform holds it at the
+end of its buffer. Each branch keeps its earliest and latest ``p`` and a count.
+When the search has ended on every branch, the branches whose pilot quality
+passes ``LOCK_CTRL.THRESH`` (all of them when none passes, as in the
+measurement reduction) and that committed a tap are merged into one list: the
+earliest tap ``e``, the latest tap ``l`` and the number of taps. The list is
+tagged with the searched symbol's tag, epoch, window offset ``W``, mode and
+guard.
+
+The list is empty after reset and is emptied at the start of every grid
+search, at every restart (lock loss or an acquisition that gives up), when the
+receiver stops, and for as long as the tap cap that the job list uses is 0. A
+search that commits no tap leaves it empty. A search that was running when the
+list was emptied by a restart is ignored when it ends, so a list can never
+describe a symbol of an earlier acquisition or of the other mode.
+
+Placement from the list
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A new list sets the target offset
+
+.. code-block:: text
+
+   T = (W + e - MARGIN) mod N
+
+which is the window offset at which the list's earliest tap falls
+``WIN_CTRL.MARGIN`` samples after the window start. Because ``W`` is the
+offset of the symbol that the list came from, moves made since that symbol
+are not counted twice. When a period ends, the move of the next period is
+
+.. code-block:: text
+
+   error = T - (offset of the window that now starts), wrapped into [-N/2, N/2)
+   m     = error clipped to ±G/4
+
+A quarter guard per symbol keeps consecutive windows from overlapping, so
+the sample buffer never holds two captures at once. The list takes over three
+cycles after it arrives and keeps the target until the next list, a restart or
+a tap cap of 0, so one search without taps does not hand the window back to
+the guard correlator.
+
+For example, in 2K with a 1/8 guard, ``BACKOFF`` = 16, ``MARGIN`` = 24 and a
+pre-echo 48 samples before a stronger main path, the guard correlator holds
+the main path at 16. The pre-echo sits at -32, which the grid search finds at
+index 2,016. The list gives ``e = -32``, so ``T = W - 56`` and, with
+``G/4`` = 64, the next window moves 56 samples earlier in one step. The lists
+of later symbols then give ``e = 24`` and the window stays.
+
+Interpolation centre
+~~~~~~~~~~~~~~~~~~~~
 
 The interpolation centre ``o_tau_c`` is the delay, in samples after the
-window start, around which frequency interpolation works. The guard correlator
-locks on the strongest path and placement holds that path ``BACKOFF`` samples
-into the window, so while there is no tap list we set ``o_tau_c = BACKOFF``.
-An echo then reaches the interpolator at its distance from the main path, and
-the third-carrier grid passes ±N/6 around it (±341 samples in 2K, ±1,365 in
-8K). We do not centre on the middle of the guard, because a channel with a
-single path would then sit G/2 away from the centre (256 samples in 2K 1/4),
-where cubic interpolation is poor. Once the tap estimator exists, the centre
-becomes the middle of the span of its committed taps.
+window start, around which frequency interpolation and the grid search work.
+The third-carrier grid passes ``S`` samples around it, and a path outside
+that span is seen ``S`` samples away, at its alias.
+
+* With the tap cap at 0 it is ``BACKOFF``, where the guard correlator holds
+  the strongest path. The interpolated estimate is used as it is, so it
+  should be centred on the channel.
+* With the tap cap above 0 and no list since the last restart, it is
+  ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
+  only tap sits at ``BACKOFF``.
+* With a list it is the middle of the list, kept where the span still holds
+  a whole guard interval from the earliest tap:
+
+.. code-block:: text
+
+   mid  = (e + l) >> 1                     (arithmetic)
+   low  = e + G - floor(S/2) + 1
+   high = e + floor(S/2) - 1
+   c    = min(max(mid, low), high)
+
+Every path within a guard interval after the earliest tap is therefore
+searched at its own delay and never at its alias, so the centre cannot follow
+an alias. Take 8K with a 1/4 guard, ``BACKOFF`` = 16 and an echo 1,500
+samples after the main path. Before the first list the centre is
+16 + 2,048 - 1,365 + 1 = 700 and the span reaches from -665 to 2,065, so the
+echo is found at 1,516 and not at its alias, 1,215 samples before the main
+path. The list (``e`` = 16, ``l`` = 1,516) gives ``mid`` = 766 inside
+[700, 1,380], and the window stays. For guards up to 1/8 the clamp never
+acts on a channel that fits the guard, and the centre is the middle of
+the channel. For 1/4 it keeps a single path up to ``G - floor(S/2) + 1``
+samples before the centre (172 in 2K, 684 in 8K), where the interpolator's
+gain is corrected by the gain table.
+
+The centre of a list is held as ``W + c`` modulo N and handed out in the
+timing of the symbol that is interpolated next. That is the oldest of the
+last four kept symbols: when the job list of symbol n copies the centre, n has
+just been acknowledged and n-3 is the oldest symbol in the data delay. We keep
+the window offsets of the last four kept symbols for this, cleared at every
+restart, and output ``W + c`` minus the oldest, wrapped into [-N/2, N/2).
+
+Aliases the rule cannot tell apart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pre-echo more than ``c - floor(S/2)`` before the window start is seen ``S``
+samples later. When that alias also lands within a guard interval of the
+other taps, the grid cannot tell a late echo from a pre-echo (the plan's
+example is a pre-echo 1,000 samples early in 8K with a 1/4 guard, which looks
+like an echo at 1,731). We take the late echo, which keeps the window where
+it is. The specified way to settle it is an alias trial: when the latest tap
+of a list lies at least ``S - G`` after every other tap, the next symbol's
+first equalization is made twice, once with the list as it is and once with
+that tap moved to ``l - S``, and the one with the smaller decision error
+places the window and the centre. It needs a step after the first forward
+transform (write the trial tap vector, transform, equalize without output) and
+a decision-error result from ``vb_eq``, about 24,800 cycles in 8K (5.5% of the
+8K 1/32 symbol period), taken only on symbols whose list is ambiguous. The trial is not built. Until it is, such a pre-echo
+leaves the window where the guard correlator put it, and the taps off the
+grid carry the wrong phase.
 
 Lock
 ----
@@ -335,9 +454,21 @@ Ports
    * - ``i_cfo_kp_shift``, ``i_cfo_ki_shift``, ``i_sfo_kp_shift``, ``i_sfo_ki_shift``
      - in
      - ``CFO_LOOP`` and ``SFO_LOOP`` fields
-   * - ``i_backoff``, ``i_tps_sync``
+   * - ``i_backoff``, ``i_margin``, ``i_tps_sync``
      - in
-     - ``WIN_CTRL.BACKOFF`` and ``TPS_SYNC``
+     - ``WIN_CTRL.BACKOFF``, ``WIN_CTRL.MARGIN`` and ``TPS_SYNC``
+   * - ``i_taps_on``
+     - in
+     - The tap cap that the job list uses is above 0
+   * - ``i_search_start[b]``, ``i_search_grid``, ``i_search_done[b]``
+     - in
+     - Tap-estimator job start, grid-search operation, job done
+   * - ``i_search_desc``, ``i_search_tau_c``
+     - in
+     - Descriptor of the searched (output) symbol and the centre the search used
+   * - ``i_commit[b]``, ``i_commit_delay[b]``
+     - in
+     - A committed tap of the running search and its delay (13 bits)
    * - ``o_cfo``, ``o_sfo``
      - out
      - NCO step (24 bits, 2π/2^24) and rate offset (32 bits, 2^-30) for every ``vb_ingress``
@@ -389,3 +520,73 @@ acquisition limit) and each made the test fail.
 
 Not covered: the 8K gains other than 1/16, and the closed loop with the real
 front end and pilot unit, which the top-level acquisition test has to provide.
+
+Placement
+~~~~~~~~~
+
+``make test-place`` runs ``dv/unit/place``, which connects ``vb_loops_place``
+and ``vb_loops_window`` as ``vb_loops`` does and drives two-branch grid
+searches, kept symbols and the sample stream. A model of the rules above
+gives every expected value. It checks each list (earliest and latest tap,
+count, tag, window offset and mode), the centre with the tap cap at 0, before
+the first list, clamped from above and from below and for a target symbol
+whose window has moved since the list, and the length and offset of every
+window after a list. The script includes a pre-echo that wraps to the end of
+the search span, one that needs a move clipped to a quarter guard, lists of
+windows captured before and after a move (the target must not change), a
+branch below the lock threshold (left out, and taken again when no branch
+passes), and the list being emptied by a grid search, by a search without
+taps, by a restart in mid-search and by a tap cap of 0. Four faults planted
+in a copy of the RTL (a half-guard step, the centre taken in the timing of
+the wrong kept symbol, no emptying at a grid search and branch quality
+ignored) each made it fail.
+
+The top-level placement tests send a fixed channel at 30 dB SNR in 2K with
+integer path delays, the tap search on and ``MARGIN`` = 24 against
+``BACKOFF`` = 16. After six output symbols they take a snapshot and require
+every path at its own delay, the earliest tap of all branches exactly at
+``MARGIN``, no stray tap before the channel or within 10 dB of the strongest
+tap, and ``TAU_C`` equal to the centre rule applied to the snapshot's list.
+The four output symbols after the snapshot must then reach 15 dB of MER
+against the transmitted points.
+
+.. list-table:: Placement tests
+   :header-rows: 1
+
+   * - Test
+     - Channel (delay in samples, power)
+     - List, window and centre
+     - MER after the snapshot
+   * - ``place_close_2k``
+     - 1/8 guard: 0 (0 dB), 1 (-1 dB), 40 (-6 dB)
+     - All three paths; four stray taps at 26 to 29, -27 to -34 dB
+     - 16.1 dB lowest
+   * - ``place_pre_echo_2k``
+     - 1/8 guard: -48 (-3 dB), 0 (0 dB), 100 (-10 dB)
+     - All three paths, the window moved 50 samples earlier
+     - 19.8 dB lowest
+   * - ``place_guard_end_2k``
+     - 1/8 guard: 0 (0 dB), 230 (-3 dB), which falls at 254 of 256
+     - Both paths
+     - 6.1 dB, fails (estimate scale)
+   * - ``place_taps32_2k``
+     - 1/4 guard: 32 paths 13 samples apart, 0 to -9.3 dB
+     - All 32 paths, no stray tap
+     - 6.1 dB, fails (estimate scale)
+   * - ``place_union_2k_2b``
+     - 1/8 guard: branch 0 without the pre-echo, branch 1 as
+       ``place_pre_echo_2k``
+     - RESULT_UNION
+     - RESULT_UNION_MER
+   * - ``place_late_echo_8k``
+     - 8K, 1/4 guard: 0 (0 dB), 1,500 (-3 dB), a long run
+     - RESULT_LATE
+     - RESULT_LATE_MER
+
+Where the MER fails, the output comes out at about half the sent amplitude
+(best-fit gain 0.51) and reaches 25 dB (``place_guard_end_2k``) and 16 dB
+(``place_taps32_2k``) once that gain is fitted out, so the placement is sound
+and the fault is the scale of the tap-model estimate. Both tests are known
+failures until the estimate scale is fixed. Not covered: a reacquisition in
+the other mode with the tap search on, placement with the decision-directed
+pass on, and window moves in one-dimensional mode.
