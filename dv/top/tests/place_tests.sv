@@ -20,11 +20,14 @@ class place_test extends path_test;
   string corner;
   int relative[$];
   real powers_db[$];
+
+  // Paths of branch 1 when they differ from branch 0's, and the delays of
+  // every branch after the earliest path of all branches
+  int relative_other[$];
+  real powers_other_db[$];
+  int branch_delays[$][$];
   int tap_cap = 8;
   int iter_cap = 16;
-
-  // Paths that must be in the list, strongest first up to this count
-  int paths_wanted;
 
   // Output symbols before the snapshot, and after it for the MER check
   int before_snapshot = 6;
@@ -50,6 +53,13 @@ class place_test extends path_test;
         relative  = '{0, -48, 100};
         powers_db = '{0.0, -3.0, -10.0};
       end
+      "pre_echo_one_branch": begin
+        // Only branch 1 has the pre-echo, so the window must follow the union
+        relative = '{0, 100};
+        powers_db = '{0.0, -10.0};
+        relative_other = '{0, -48, 100};
+        powers_other_db = '{0.0, -3.0, -10.0};
+      end
       "guard_end": begin
         relative  = '{0, 230};
         powers_db = '{0.0, -3.0};
@@ -71,7 +81,6 @@ class place_test extends path_test;
       default: $fatal(1, "place_test: unknown channel %s", corner);
     endcase
     paths = relative.size();
-    paths_wanted = paths;
     signal_symbols = before_snapshot + after_snapshot + 20;
     cycle_limit = longint'(real'(signal_symbols + 8) * ((mode == MODE_8K) ? 8192.0 : 2048.0) *
                            (1.0 + 1.0 / real'(32 >> guard)) *
@@ -120,29 +129,61 @@ class place_test extends path_test;
     channel.post_randomize();
 
     foreach (relative[t]) if (relative[t] < earliest) earliest = relative[t];
-    foreach (powers_db[t]) total += 10.0 ** (powers_db[t] / 10.0);
-    channel.delays  = new[paths];
-    channel.gain_re = new[paths];
-    channel.gain_im = new[paths];
-    channel.angles  = new[paths];
-    channel.phases  = new[paths];
-    foreach (relative[t]) begin
-      channel.delays[t] = relative[t] - earliest;
-      amplitude = $sqrt(10.0 ** (powers_db[t] / 10.0) / total);
-      phase = 2.0 * PI * vb_channel::uniform();
-      channel.gain_re[t] = amplitude * $cos(phase);
-      channel.gain_im[t] = amplitude * $sin(phase);
+    foreach (relative_other[t]) if (relative_other[t] < earliest) earliest = relative_other[t];
+    source = null;
+    for (int b = 0; b < env.branches; b++) begin
+      vb_channel own;
+      int own_relative[$];
+      real own_db[$];
+      int own_delays[$];
+      int count;
+      if (b == 0) own = channel;
+      else own = new();
+      own_relative = relative;
+      own_db = powers_db;
+      if (b == 1 && relative_other.size() != 0) begin
+        own_relative = relative_other;
+        own_db = powers_other_db;
+      end
+      count = own_relative.size();
+      total = 0.0;
+      foreach (own_db[t]) total += 10.0 ** (own_db[t] / 10.0);
+      if (b != 0) begin
+        own.fft_size = tx.fft_size;
+        own.tap_count = count;
+        own.doppler_micro = 0;
+        own.snr_centi = snr_centi;
+        own.noise_on = 1'b1;
+        own.pre_echo = 1'b0;
+        own.max_delay = 2;
+        own.post_randomize();
+      end
+      own.delays  = new[count];
+      own.gain_re = new[count];
+      own.gain_im = new[count];
+      own.angles  = new[count];
+      own.phases  = new[count];
+      foreach (own_relative[t]) begin
+        own.delays[t] = own_relative[t] - earliest;
+        own_delays.push_back(own.delays[t]);
+        amplitude = $sqrt(10.0 ** (own_db[t] / 10.0) / total);
+        phase = 2.0 * PI * vb_channel::uniform();
+        own.gain_re[t] = amplitude * $cos(phase);
+        own.gain_im[t] = amplitude * $sin(phase);
+      end
+      branch_delays.push_back(own_delays);
+      own.adc_gain = (mode == MODE_8K) ? 32768.0 : 16384.0;
+      if (b == 0) begin
+        ref_scale = channel.ref_scale();
+        source = new(tx, channel);
+      end else begin
+        source.add_branch(own);
+      end
     end
-    channel.adc_gain = (mode == MODE_8K) ? 32768.0 : 16384.0;
-    ref_scale = channel.ref_scale();
-
-    source = new(tx, channel);
     source.run(signal_symbols);
-    env.ddc.queued[0].delete();
-    source.append_to(0, env.ddc.queued[0]);
-    for (int b = 1; b < env.branches; b++) begin
+    for (int b = 0; b < env.branches; b++) begin
       env.ddc.queued[b].delete();
-      source.append_to(0, env.ddc.queued[b]);
+      source.append_to(b, env.ddc.queued[b]);
     end
 
     $display(
@@ -187,8 +228,9 @@ class place_test extends path_test;
     return (wrapped >= tx.fft_size / 2) ? wrapped - tx.fft_size : wrapped;
   endfunction
 
-  // Snapshot of branch 0, delays as signed samples after the window start
-  task take_snapshot(string what, output int delay[$], output real power[$], output int tag);
+  // Snapshot of every branch, delays as signed samples after the window start
+  task take_snapshot(string what, output int delays[$][$], output real powers[$][$],
+                     output int tags[$]);
     logic [31:0] value;
     logic [31:0] info;
     longint waited = 0;
@@ -205,17 +247,24 @@ class place_test extends path_test;
       poll();
       env.read(REG_SNAP_CTRL, value);
     end while (!value[1]);
-    env.read(REG_SNAP_INFO0, info);
-    count = int'(info[5:0]);
-    tag   = int'(info[31:16]);
-    delay.delete();
-    power.delete();
-    for (int i = 0; i < count; i++) begin
-      env.read(TBL_SNAP_BASE + 16'(8 * i), value);
-      delay.push_back(wrap_signed(int'(value[12:0])));
-      env.read(TBL_SNAP_BASE + 16'(8 * i + 4), value);
-      power.push_back(real'(int'($signed(value[15:0]))) ** 2 + real'(int'($signed(value[31:16]
-                      ))) ** 2);
+    delays.delete();
+    powers.delete();
+    tags.delete();
+    for (int b = 0; b < env.branches; b++) begin
+      int  delay[$];
+      real power[$];
+      env.read(REG_SNAP_INFO0 + 16'(4 * b), info);
+      count = int'(info[5:0]);
+      tags.push_back(int'(info[31:16]));
+      for (int i = 0; i < count; i++) begin
+        env.read(TBL_SNAP_BASE + 16'(b * TBL_SNAP_STRIDE + 8 * i), value);
+        delay.push_back(wrap_signed(int'(value[12:0])));
+        env.read(TBL_SNAP_BASE + 16'(b * TBL_SNAP_STRIDE + 8 * i + 4), value);
+        power.push_back(real'(int'($signed(value[15:0]))) ** 2 + real'(int'($signed(value[31:16]
+                        ))) ** 2);
+      end
+      delays.push_back(delay);
+      powers.push_back(power);
     end
   endtask
 
@@ -223,8 +272,9 @@ class place_test extends path_test;
   // its delay. A tap at no path is a stray, which fails the test when it lies
   // before the earliest path (it would place the window) or comes within
   // STRAY_DB of the strongest tap.
-  function void check_list(string what, int delay[$], real power[$], int tag);
+  function void check_list(string what, int delay[$], real power[$], int tag, int path_delays[$]);
     int expected[$];
+    int earliest_path;
     int found[$];
     int earliest = 1 << 20;
     int latest = -(1 << 20);
@@ -235,15 +285,17 @@ class place_test extends path_test;
     real strongest = 0.0;
     real relative_db;
     foreach (power[i]) if (power[i] > strongest) strongest = power[i];
-    foreach (channel.delays[t]) expected.push_back(MARGIN + channel.delays[t]);
+    foreach (path_delays[t]) expected.push_back(MARGIN + path_delays[t]);
     foreach (expected[t]) found.push_back(0);
+    earliest_path = 1 << 20;
+    foreach (expected[t]) if (expected[t] < earliest_path) earliest_path = expected[t];
     foreach (delay[i]) begin
       hit = -1;
       foreach (expected[t]) if (delay[i] == expected[t]) hit = t;
       relative_db = (power[i] > 0.0) ? 10.0 * $log10(power[i] / strongest) : -100.0;
       if (hit < 0) begin
         stray++;
-        if (delay[i] < MARGIN || relative_db > -STRAY_DB) bad++;
+        if (delay[i] < earliest_path || relative_db > -STRAY_DB) bad++;
         $display("%s: tap at %0d, %.1f dB, lies on no path", what, delay[i], relative_db);
       end else begin
         found[hit]++;
@@ -258,14 +310,18 @@ class place_test extends path_test;
     end
     $display(
         "%s: snapshot of tag %0d holds %0d taps from %0d to %0d, %0d of %0d paths found, %0d stray (%0d failing)",
-        what, tag, delay.size(), earliest, latest, wanted, paths, stray, bad);
+        what, tag, delay.size(), earliest, latest, wanted, expected.size(), stray, bad);
     if (delay.size() == 0) $fatal(1, "%s: empty tap list", what);
-    if (earliest != MARGIN)
+    if (earliest != earliest_path)
       $fatal(
-          1, "%s: earliest tap at %0d, the window places it at MARGIN %0d", what, earliest, MARGIN
+          1,
+          "%s: earliest tap at %0d, the earliest path of this branch is at %0d",
+          what,
+          earliest,
+          earliest_path
       );
-    if (wanted < paths_wanted)
-      $fatal(1, "%s: %0d of %0d paths in the list, %0d wanted", what, wanted, paths, paths_wanted);
+    if (wanted < expected.size())
+      $fatal(1, "%s: %0d of %0d paths in the list", what, wanted, expected.size());
     if (bad != 0)
       $fatal(
           1,
@@ -297,9 +353,11 @@ class place_test extends path_test;
 
   virtual task body();
     string what = name();
-    int delay[$];
-    real power[$];
-    int tag;
+    int delays[$][$];
+    real powers[$][$];
+    int tags[$];
+    int merged[$];
+    int earliest_all = 1 << 20;
     int first_judged;
     int low_count = 0;
     int centre;
@@ -323,14 +381,22 @@ class place_test extends path_test;
     start_signal();
     run_until_enough(what);
 
-    take_snapshot(what, delay, power, tag);
+    take_snapshot(what, delays, powers, tags);
     env.read(REG_TAU_C, value);
-    tau_c  = int'($signed(value[13:0]));
-    centre = centre_of(delay);
+    tau_c = int'($signed(value[13:0]));
+    foreach (delays[b]) foreach (delays[b][i]) merged.push_back(delays[b][i]);
+    centre = centre_of(merged);
     env.read(REG_WINDOW, value);
     $display("%s: TAU_C %0d, centre of the snapshot's list %0d, window offset %0d", what, tau_c,
              centre, value[12:0]);
-    check_list(what, delay, power, tag);
+    foreach (delays[b])
+      check_list($sformatf("%s, branch %0d", what, b), delays[b], powers[b], tags[b],
+                 branch_delays[b]);
+    foreach (merged[i]) if (merged[i] < earliest_all) earliest_all = merged[i];
+    if (earliest_all != MARGIN)
+      $fatal(
+          1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, MARGIN
+      );
     if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
 
     // Output after the snapshot against the transmitted points
@@ -371,6 +437,7 @@ function automatic vb_test create_place_test(string name, vb_env env);
     "place_pre_echo_2k": place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
     "place_guard_end_2k": place = new(env, "guard_end", MODE_2K, GUARD_1_8);
     "place_taps32_2k": place = new(env, "taps32", MODE_2K, GUARD_1_4);
+    "place_union_2k": place = new(env, "pre_echo_one_branch", MODE_2K, GUARD_1_8);
     "place_late_echo_8k": place = new(env, "late_echo", MODE_8K, GUARD_1_4);
     default: return null;
   endcase
