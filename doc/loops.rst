@@ -315,12 +315,17 @@ window start, around which frequency interpolation and the grid search work.
 The third-carrier grid passes ``S`` samples around it, and a path outside
 that span is seen ``S`` samples away, at its alias.
 
-* With the tap cap at 0 it is ``BACKOFF``, where the guard correlator holds
+* With the tap cap at 0, both the one the job list uses and the programmed
+  ``EST_CTRL.TAP_CAP``, it is ``BACKOFF``, where the guard correlator holds
   the strongest path. The interpolated estimate is used as it is, so it
   should be centred on the channel.
-* With the tap cap above 0 and no list since the last restart, it is
+* With either cap above 0 and no list since the last restart, it is
   ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
-  only tap sits at ``BACKOFF``.
+  only tap sits at ``BACKOFF``. The programmed cap counts because the
+  sequencer copies the centre in the same cycle as the new cap. If only the
+  cap in use counted, the first search would run around ``BACKOFF``, and in
+  8K with a 1/4 guard an echo 1,500 samples late would enter the first list
+  as a pre-echo at -1,231, which every later list then confirms.
 * With a list it is the middle of the list, kept where the span still holds
   a whole guard interval from the earliest tap:
 
@@ -576,17 +581,19 @@ against the transmitted points.
    * - ``place_union_2k_2b``
      - 1/8 guard: branch 0 without the pre-echo, branch 1 as
        ``place_pre_echo_2k``
-     - RESULT_UNION
-     - RESULT_UNION_MER
+     - Each branch its own paths, the pre-echo of branch 1 at ``MARGIN``
+     - 7.4 dB, fails (estimate scale)
    * - ``place_late_echo_8k``
      - 8K, 1/4 guard: 0 (0 dB), 1,500 (-3 dB), a long run
      - RESULT_LATE
      - RESULT_LATE_MER
 
 Where the MER fails, the output comes out at about half the sent amplitude
-(best-fit gain 0.51) and reaches 25 dB (``place_guard_end_2k``) and 16 dB
-(``place_taps32_2k``) once that gain is fitted out, so the placement is sound
+(best-fit gain 0.51, 0.58 with two branches) and reaches 25 dB
+(``place_guard_end_2k``), 16 dB (``place_taps32_2k``) and 19 dB
+(``place_union_2k_2b``) once that gain is fitted out, so the placement is sound
 and the fault is the scale of the tap-model estimate. Both tests are known
-failures until the estimate scale is fixed. Not covered: a reacquisition in
+failures until the estimate scale is fixed. The results are from single runs
+at seed 1. Not covered: a reacquisition in
 the other mode with the tap search on, placement with the decision-directed
 pass on, and window moves in one-dimensional mode.

@@ -60,6 +60,7 @@ module vb_loops
 
     // Grid searches of the tap estimators
     input logic                                             i_taps_on,
+    input logic                                             i_taps_next,
     input logic        [NUM_BRANCHES-1:0]                   i_search_start,
     input logic                                             i_search_grid,
     input logic        [NUM_BRANCHES-1:0]                   i_search_done,
@@ -722,6 +723,7 @@ module vb_loops
       .i_rst_n        (i_rst_n),
       .i_clear        (loops_clear),
       .i_taps_on      (i_taps_on),
+      .i_taps_next    (i_taps_next),
       .i_backoff      (i_backoff),
       .i_mode         (mode_r),
       .i_guard        (guard_r),

@@ -17,6 +17,7 @@ module vb_loops_place
     input logic i_rst_n,
     input logic i_clear,
     input logic i_taps_on,
+    input logic i_taps_next,
     input logic [11:0] i_backoff,
     input fft_mode_e i_mode,
     input guard_e i_guard,
@@ -298,8 +299,11 @@ module vb_loops_place
   end
 
   // Without taps the back-off is the centre, as the guard correlator holds
-  // the main path there
-  assign o_tau_c = i_taps_on ? tau_c_r : signed'(TAU_W'(i_backoff));
+  // the main path there. The centre is copied in the same cycle as a new tap
+  // cap, so the programmed cap counts too. Otherwise the first search after
+  // the tap search is turned on runs around the back-off and may commit an
+  // alias, which later lists would keep.
+  assign o_tau_c = (i_taps_on || i_taps_next) ? tau_c_r : signed'(TAU_W'(i_backoff));
 
   assign o_list_new = list_new_r;
   assign o_list_valid = list_valid_r;

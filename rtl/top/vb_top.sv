@@ -448,6 +448,7 @@ module vb_top
       .i_margin         (cfg_margin),
       .i_tps_sync       (cfg_tps_sync),
       .i_taps_on        (tap_cap != '0),
+      .i_taps_next      (cfg_tap_cap != '0),
       .i_search_start   (tapest_start),
       .i_search_grid    (tapest_op == vb_seq_pkg::TAP_OP_SEARCH_GRID),
       .i_search_done    (tapest_done),

@@ -109,6 +109,7 @@ module tb_loops;
       .i_backoff        (12'(BACKOFF)),
       .i_margin         (12'(BACKOFF)),
       .i_taps_on        (1'b0),
+      .i_taps_next      (1'b0),
       .i_search_start   ('0),
       .i_search_grid    (1'b0),
       .i_search_done    ('0),

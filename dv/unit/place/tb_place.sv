@@ -28,6 +28,7 @@ module tb_place;
 
   // Tap list
   logic taps_on;
+  logic taps_next;
   logic [NB-1:0] search_start;
   logic search_grid;
   logic [NB-1:0] search_done;
@@ -56,6 +57,7 @@ module tb_place;
       .i_rst_n        (rst_n),
       .i_clear        (disarm),
       .i_taps_on      (taps_on),
+      .i_taps_next    (taps_next),
       .i_backoff      (12'(BACKOFF)),
       .i_mode         (mode),
       .i_guard        (guard),
@@ -287,7 +289,7 @@ module tb_place;
     int want;
     int raise = guard_samples - half_span + 1;
     wait_cycles(8);
-    if (!taps_on) want = BACKOFF;
+    if (!taps_on && !taps_next) want = BACKOFF;
     else if (centre_abs < 0) want = (raise > 0) ? BACKOFF + raise : BACKOFF;
     else want = wrap(centre_abs - ((kept_offsets.size() >= 4) ? kept_offsets[3] : 0));
     if (int'(tau_c) != want) fail($sformatf("%s: tau_c %0d, expected %0d", what, tau_c, want));
@@ -348,6 +350,7 @@ module tb_place;
     arm = 1'b0;
     disarm = 1'b0;
     taps_on = 1'b0;
+    taps_next = 1'b0;
     search_start = '0;
     search_grid = 1'b0;
     search_done = '0;
@@ -370,6 +373,8 @@ module tb_place;
     @(posedge clk);
     arm <= 1'b0;
     wait_windows(3);
+    taps_next = 1'b1;
+    expect_tau_c("tap cap programmed, not yet applied");
     taps_on = 1'b1;
     expect_tau_c("taps on, no list");
 
@@ -476,9 +481,19 @@ module tb_place;
     search(17, int'(win_offset), 200, list0, none);
     if (!list_valid) fail("no list after the restart");
     taps_on = 1'b0;
+    centre_abs = -1;
     wait_cycles(4);
     if (list_valid) fail("list still valid with the tap cap at 0");
+    expect_tau_c("tap cap at 0, still programmed above 0");
+    taps_next = 1'b0;
     expect_tau_c("tap cap back to 0");
+
+    // In 1/4 a programmed cap already moves the centre off the back-off, so
+    // that the first search does not run around it
+    set_mode(MODE_2K, GUARD_1_4);
+    taps_next = 1'b1;
+    expect_tau_c("1/4, tap cap programmed, not yet applied");
+    if (int'(tau_c) == BACKOFF) fail("centre at the back-off with a tap cap programmed in 1/4");
 
     if (errors != 0) $fatal(1, "tb_place: %0d errors", errors);
     $display("TEST PASSED");
