@@ -425,9 +425,10 @@ point described under `Mode changes`_.
      - RO
      - 0x0000_0010
      - 13:0 interpolation centre delay, signed samples after the window
-       start of the next symbol to be interpolated. With the tap cap at 0 it
-       is ``WIN_CTRL.BACKOFF``, so it reads 16 after reset. With the tap
-       search on it follows the tap list as the loops chapter specifies.
+       start of the next symbol to be interpolated. While ``TAP_CAP`` and
+       the cap in use are both 0 it is ``WIN_CTRL.BACKOFF``, so it reads 16
+       after reset. Otherwise it follows the tap list as the loops chapter
+       specifies.
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW
