@@ -330,8 +330,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The centre is the middle of the tap list only where the grid span
        still covers a guard interval from the earliest tap, so a path inside
        the guard is always searched at its own delay and the window stays.
-     - ``place_late_echo_8k`` (long run). The centre rule is checked against
-       the snapshot's list in every ``place_*`` test.
+     - ``place_late_echo_8k`` (long run): both paths at their own delay and
+       the centre at their middle. The centre rule is checked against the
+       snapshot's list in every ``place_*`` test.
    * - R3-14
      - ``TAP_THRESH.START`` and ``LSE_THRESH`` act on CIR mantissas while
        the inverse transform's exponent changes from symbol to symbol, so a
@@ -394,3 +395,14 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        that has reported ignores its port until the swap.
      - Not covered yet at the top level with two branches. Lint and
        elaboration only.
+   * - R3-21
+     - The sequencer copies the interpolation centre in the same cycle as a
+       new tap cap. With the centre chosen by the cap in use, the first grid
+       search after the tap search is turned on runs around ``BACKOFF``, and
+       in 8K with a 1/4 guard an echo 1,500 samples late enters the first
+       list as a pre-echo at -1,231. The window moves 1,245 samples early
+       and every later list confirms the alias.
+     - Serious
+     - The centre follows the tap rule when either the cap in use or the
+       programmed ``TAP_CAP`` is above 0.
+     - ``place_late_echo_8k`` (long run) and the ``place`` unit test.

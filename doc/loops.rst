@@ -533,8 +533,8 @@ Placement
 and ``vb_loops_window`` as ``vb_loops`` does and drives two-branch grid
 searches, kept symbols and the sample stream. A model of the rules above
 gives every expected value. It checks each list (earliest and latest tap,
-count, tag, window offset and mode), the centre with the tap cap at 0, before
-the first list, clamped from above and from below and for a target symbol
+count, tag, window offset and mode), the centre with the tap cap at 0, with a
+cap programmed but not yet in use, before the first list, clamped from above and from below and for a target symbol
 whose window has moved since the list, and the length and offset of every
 window after a list. The script includes a pre-echo that wraps to the end of
 the search span, one that needs a move clipped to a quarter guard, lists of
@@ -585,14 +585,14 @@ against the transmitted points.
      - 7.4 dB, fails (estimate scale)
    * - ``place_late_echo_8k``
      - 8K, 1/4 guard: 0 (0 dB), 1,500 (-3 dB), a long run
-     - RESULT_LATE
-     - RESULT_LATE_MER
+     - Both paths at their own delay, centre 774
+     - 6.9 dB, fails (estimate scale)
 
 Where the MER fails, the output comes out at about half the sent amplitude
-(best-fit gain 0.51, 0.58 with two branches) and reaches 25 dB
-(``place_guard_end_2k``), 16 dB (``place_taps32_2k``) and 19 dB
+(best-fit gain 0.51 to 0.58) and reaches 25 dB (``place_guard_end_2k`` and
+``place_late_echo_8k``), 16 dB (``place_taps32_2k``) and 19 dB
 (``place_union_2k_2b``) once that gain is fitted out, so the placement is sound
-and the fault is the scale of the tap-model estimate. Both tests are known
+and the fault is the scale of the tap-model estimate. These tests are known
 failures until the estimate scale is fixed. The results are from single runs
 at seed 1. Not covered: a reacquisition in
 the other mode with the tap search on, placement with the decision-directed

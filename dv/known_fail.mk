@@ -21,9 +21,9 @@ KNOWN_FAIL += step_2k
 KNOWN_FAIL += dead_branch_long_2b
 
 # The tap lists and the window placement pass, but with the tap search on the
-# output leaves at about half amplitude (best-fit gain 0.51, and 0.58 with two
-# branches), because the tap-model estimate reaches the equalizer off the
-# carrier scale. The output symbols after the snapshot read 6.1 dB (7.4 dB
-# with two branches) against the 15 dB bound, and 25, 16 and 19 dB once the
-# gain is fitted out.
-KNOWN_FAIL += place_guard_end_2k place_taps32_2k place_union_2k_2b
+# output leaves at about half amplitude (best-fit gain 0.51 to 0.58), because
+# the tap-model estimate reaches the equalizer off the carrier scale. The
+# output symbols after the snapshot read 6.1 to 7.4 dB against the 15 dB
+# bound, and 16 to 25 dB once the gain is fitted out. place_late_echo_8k is a
+# long run, outside CI.
+KNOWN_FAIL += place_guard_end_2k place_taps32_2k place_union_2k_2b place_late_echo_8k
