@@ -593,7 +593,11 @@ Where the MER fails, the output comes out at about half the sent amplitude
 ``place_late_echo_8k``), 16 dB (``place_taps32_2k``) and 19 dB
 (``place_union_2k_2b``) once that gain is fitted out, so the placement is sound
 and the fault is the scale of the tap-model estimate. These tests are known
-failures until the estimate scale is fixed. The results are from single runs
-at seed 1. Not covered: a reacquisition in
+failures until the estimate scale is fixed. The table gives seed 1, which CI
+uses. ``place_close_2k``, ``place_pre_echo_2k`` and ``place_taps32_2k`` were
+also run at seeds 2 and 3, with the same list, window and centre results. At
+seed 2 one output symbol of ``place_close_2k`` reached only 14.7 dB (best-fit
+gain 0.99), so the estimate of the one-sample pair leaves little margin over
+the bound even at the right scale. Not covered: a reacquisition in
 the other mode with the tap search on, placement with the decision-directed
 pass on, and window moves in one-dimensional mode.
