@@ -326,6 +326,12 @@ that span is seen ``S`` samples away, at its alias.
   cap in use counted, the first search would run around ``BACKOFF``, and in
   8K with a 1/4 guard an echo 1,500 samples late would enter the first list
   as a pre-echo at -1,231, which every later list then confirms.
+  The price is paid while frame sync holds: a cap programmed in mid-frame is
+  applied only at the next frame start, and until then symbols without the
+  tap search are interpolated around the clamped centre (with a 1/4 guard,
+  172 samples after the main path in 2K and 684 in 8K). Letting the
+  sequencer's copy choose between the two centres with the cap it copies
+  would remove that window.
 * With a list it is the middle of the list, kept where the span still holds
   a whole guard interval from the earliest tap:
 
