@@ -180,8 +180,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Where a tap's alias also fits the guard span, one symbol is equalized
        with each delay and the one with the smaller decision error places the
        window.
-     - Not covered yet: needs the tap estimator. The rule is in the
-       architecture's Estimation section.
+     - Not covered. The trial is specified in the loops chapter but not
+       built, so such a pre-echo is taken as a late echo.
    * - R2-4
      - When a search commits no tap, the estimate to be kept (H_interp or H1)
        has already been overwritten by the IFFT passes, so the output symbol
@@ -330,9 +330,12 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        centre follows the alias and the lock is stable, which undoes
        finding 5.
      - Serious
-     - None yet. The centre must not follow taps that may be aliases before
-       the alias trial of R2-3, which also has no job-list step yet.
-     - Not covered yet.
+     - The centre is the middle of the tap list only where the grid span
+       still covers a guard interval from the earliest tap, so a path inside
+       the guard is always searched at its own delay and the window stays.
+     - ``place_late_echo_8k`` (long run): both paths at their own delay and
+       the centre at their middle. The centre rule is checked against the
+       snapshot's list in every ``place_*`` test.
    * - R3-14
      - ``TAP_THRESH.START`` and ``LSE_THRESH`` act on CIR mantissas while
        the inverse transform's exponent changes from symbol to symbol, so a
@@ -359,9 +362,13 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        placement is to read it. A stale 8K list read after reacquiring in
        2K gives a false pre-echo.
      - Serious
-     - None yet. Tag the list and empty it at every grid search, flush and
-       restart and while the tap cap is 0.
-     - Not covered yet. Placement from the tap list is not built.
+     - The list that placement reads carries the searched symbol's tag,
+       epoch, window offset, mode and guard, and is emptied at every grid
+       search, restart and stop and while the tap cap is 0. A search running
+       at a restart is ignored. The estimator's own held list, which the
+       snapshot reads, is still untagged.
+     - ``place_*`` tests (list against the channel). No test yet reacquires
+       in the other mode with the tap search on.
    * - R3-17
      - With two branches, a branch that writes no tap vector (dead antenna,
        tap cap 0) leaves a requested snapshot pending for ever. Snapshot
@@ -397,3 +404,14 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        that has reported ignores its port until the swap.
      - Not covered yet at the top level with two branches. Lint and
        elaboration only.
+   * - R3-21
+     - The sequencer copies the interpolation centre in the same cycle as a
+       new tap cap. With the centre chosen by the cap in use, the first grid
+       search after the tap search is turned on runs around ``BACKOFF``, and
+       in 8K with a 1/4 guard an echo 1,500 samples late enters the first
+       list as a pre-echo at -1,231. The window moves 1,245 samples early
+       and every later list confirms the alias.
+     - Serious
+     - The centre follows the tap rule when either the cap in use or the
+       programmed ``TAP_CAP`` is above 0.
+     - ``place_late_echo_8k`` (long run) and the ``place`` unit test.

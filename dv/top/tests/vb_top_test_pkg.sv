@@ -16,6 +16,7 @@ package vb_top_test_pkg;
   `include "irq.sv"
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
+  `include "place_tests.sv"
   `include "status_tests.sv"
   `include "one_dim_tests.sv"
 
@@ -141,7 +142,9 @@ package vb_top_test_pkg;
       end
       default: begin
         vb_test one_dim = create_one_dim_test(name, env);
+        vb_test place = create_place_test(name, env);
         if (one_dim != null) return one_dim;
+        if (place != null) return place;
         return create_status_test(name, env);
       end
     endcase
