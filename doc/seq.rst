@@ -26,6 +26,8 @@ and the client indices are in ``vb_seq_pkg``.
      - Slot ring of the data delay and the output descriptor
    * - ``vb_seq_shadow``
      - Copies of the shadowed fields and of the interpolation centre
+   * - ``vb_seq_exp``
+     - Estimate exponent of every branch
    * - ``vb_seq_occ``
      - Occupancy
    * - ``vb_seq_tm_mux``
@@ -206,6 +208,27 @@ writes a new estimate (``INTERP``, ``REINTERP``, ``REINTERP_DD``, ``WRITE_GRID``
 flips it for the branches in its mask when the step ends. ``vb_eq`` reads
 ``o_tm_rd_set`` as its ``i_h_set``.
 
+Estimate exponent
+~~~~~~~~~~~~~~~~~
+
+``o_est_exp[b]`` is the exponent ``E`` of the estimate that branch ``b`` holds,
+by the rule of the interface specification's estimate-scale section, and
+``vb_eq`` reads it as its ``i_est_exp``. ``vb_seq_exp`` keeps three values per
+branch, all 0 after reset:
+
+* the CIR exponent, taken from ``i_fft_exp[b]`` at the done of an
+  ``IFFT_GRID`` or ``IFFT_DD`` transform,
+* the list exponent, which takes the CIR exponent at the done of a
+  ``SEARCH_GRID`` or ``SEARCH_DD`` job that committed at least one tap (a
+  search that commits nothing leaves the list and its exponent alone),
+* the estimate exponent, set to the list exponent plus ``i_fft_exp[b]``
+  minus log2 N at the done of an ``FFT_H1`` or ``FFT_H2`` transform, and to 0
+  when an ``INTERP``, ``REINTERP`` or ``REINTERP_DD`` step ends for the branch.
+
+A done that arrives while a discarded job drains belongs to no step and is
+ignored. For example, in 2K a grid inverse transform with exponent 8 and a
+tap-vector transform with exponent 0 give ``E = 8 + 0 - 11 = -3``.
+
 Client port ownership
 ---------------------
 
@@ -344,6 +367,10 @@ Ports
    * - ``o_tm_rd_set[b]``, ``o_tm_wr_set[b]``
      - out
      - Set to read and set to write for the client jobs
+   * - ``i_fft_exp[b]``, ``o_est_exp[b]``
+     - in, out
+     - Block exponent of each transform, valid at its done, and the estimate
+       exponent of the branch
    * - ``o_pilot_meas_start[b]``, ``i_pilot_meas_done[b]``
      - out, in
      - Measurement job
@@ -384,9 +411,7 @@ Ports
 Every start pulse is registered. Job parameters are registers that change only
 when a step is issued, so they are stable from the start to the done.
 ``o_tint_wr_slot`` and ``o_tint_rd_slot`` change only when ``EQ_OUT`` or
-``EXT_DATA`` ends. Until ``vb_dd`` exists, its ports are tied off at the top
-(done one cycle after start, no memory access), so ``EQ_FIRST`` leaves the
-estimate of the tap steps in place.
+``EXT_DATA`` ends.
 
 Verification
 ------------
@@ -400,7 +425,9 @@ forward by 1 to 3 now and then, and sets frame fields in the second half of
 the run. An independent model in the testbench, written from this document,
 predicts every grant, drop, ignored window, released half, step, mask,
 transform source set, data slot, output descriptor, shadow copy and occupancy
-value, and the testbench compares the requests at each ``vb_fft`` port with
+value and the estimate exponent of every branch at every equalizer start
+(the transform model reports a random exponent from -14 to 20 with each done),
+and the testbench compares the requests at each ``vb_fft`` port with
 the owner's request of the same cycle. A memory model answers every forwarded
 read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
 its own read of ``TM_RD_LAT`` cycles before. The capture model takes its

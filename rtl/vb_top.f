@@ -44,6 +44,9 @@ rtl/eq/vb_eq_log2.sv
 rtl/eq/vb_eq_dp.sv
 rtl/eq/vb_eq_stats.sv
 rtl/eq/vb_eq.sv
+rtl/dd/vb_dd_pkg.sv
+rtl/dd/vb_dd_calc.sv
+rtl/dd/vb_dd.sv
 rtl/loops/vb_loops_pkg.sv
 rtl/loops/vb_loops_cordic.sv
 rtl/loops/vb_loops_pi.sv
@@ -58,6 +61,7 @@ rtl/seq/vb_seq_delay.sv
 rtl/seq/vb_seq_shadow.sv
 rtl/seq/vb_seq_occ.sv
 rtl/seq/vb_seq_jobs.sv
+rtl/seq/vb_seq_exp.sv
 rtl/seq/vb_seq.sv
 rtl/tapest/vb_tapest_pkg.sv
 rtl/tapest/vb_tapest_mul.sv

@@ -12,6 +12,7 @@ package vb_pkg;
   localparam int SAMPLE_W = 12;
   localparam int MANT_W = 18;
   localparam int EXP_W = 6;
+  localparam int EST_EXP_W = 7;
   localparam int OUT_W = 12;
   localparam int REL_W = 8;
   localparam int COEF_W = 16;

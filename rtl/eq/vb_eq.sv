@@ -6,8 +6,9 @@
 // every data carrier goes through a fixed-latency datapath into an output FIFO.
 // A carrier enters only when the FIFO is sure to have room for it, so output
 // backpressure holds the input side instead of stalling the pipeline. The final
-// pass feeds the output stream and updates noise and MER, and the first pass
-// sends its decisions to the decision-directed unit instead.
+// pass feeds the output stream and updates noise and MER. The first pass sends
+// every active carrier with its decision, received values and estimate to the
+// decision-directed unit instead.
 module vb_eq
   import vb_pkg::*;
   import vb_eq_pkg::*;
@@ -18,18 +19,19 @@ module vb_eq
     input logic i_rst_n,
 
     // Job
-    input  logic                              i_start,
-    input  logic                              i_final,
+    input  logic                                             i_start,
+    input  logic                                             i_final,
     /* verilator lint_off UNUSEDSIGNAL */
     // Epoch, window offset and guard of the descriptor do not affect equalization
-    input  sym_desc_t                         i_desc,
+    input  sym_desc_t                                        i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  constellation_e                    i_constellation,
-    input  logic           [NUM_BRANCHES-1:0] i_h_set,
-    input  logic           [ AVG_SHIFT_W-1:0] i_avg_shift,
-    input  logic                              i_noise_clear,
-    output logic                              o_busy,
-    output logic                              o_done,
+    input  constellation_e                                   i_constellation,
+    input  logic           [NUM_BRANCHES-1:0]                i_h_set,
+    input  logic           [NUM_BRANCHES-1:0][EST_EXP_W-1:0] i_est_exp,
+    input  logic           [ AVG_SHIFT_W-1:0]                i_avg_shift,
+    input  logic                                             i_noise_clear,
+    output logic                                             o_busy,
+    output logic                                             o_done,
 
     // Carrier map tables
     input logic [     CP_MAX-1:0][CARRIER_W-1:0] i_cp_table,
@@ -53,12 +55,15 @@ module vb_eq
     output logic [31:0] o_m_tuser,
     output logic        o_m_tlast,
 
-    // Decisions of the first pass
-    output logic                         o_dec_valid,
-    input  logic                         i_dec_ready,
-    output out_carrier_t                 o_dec_data,
-    output logic         [CARRIER_W-1:0] o_dec_carrier,
-    output logic                         o_dec_last,
+    // Carriers of the first pass
+    output logic                             o_dec_valid,
+    input  logic                             i_dec_ready,
+    output out_carrier_t                     o_dec_data,
+    output logic          [   CARRIER_W-1:0] o_dec_carrier,
+    output carrier_kind_e                    o_dec_kind,
+    output logic                             o_dec_last,
+    output cplx18_t       [NUM_BRANCHES-1:0] o_dec_y,
+    output cplx18_t       [NUM_BRANCHES-1:0] o_dec_h,
 
     // Symbol MER
     output logic [MER_W-1:0] o_mer,
@@ -74,7 +79,10 @@ module vb_eq
   localparam int DATA_COUNT_W = $clog2(DATA_CARRIERS_8K + 1);
   localparam int GROUP_COUNT_W = GROUP_W + 1;
   localparam int DRAIN_W = 5;
-  localparam int DRAIN_CYCLES = DP_STAT_LAT + 3;
+  localparam int DRAIN_CYCLES = DP_STAT_LAT + 4;
+  localparam int SHIFT_MAX = MANT_W;
+  localparam int SCALED_W = 2 * MANT_W + 1;
+  localparam logic signed [SCALED_W-1:0] MANT_MAX = SCALED_W'((1 << (MANT_W - 1)) - 1);
 
   typedef enum logic [2:0] {
     EQ_IDLE,
@@ -86,9 +94,12 @@ module vb_eq
   } eq_state_e;
 
   typedef struct packed {
-    out_carrier_t         carrier;
-    logic [CARRIER_W-1:0] index;
-    logic                 last;
+    out_carrier_t               carrier;
+    logic [CARRIER_W-1:0]       index;
+    carrier_kind_e              kind;
+    logic                       last;
+    cplx18_t [NUM_BRANCHES-1:0] y;
+    cplx18_t [NUM_BRANCHES-1:0] h;
   } out_entry_t;
 
   // Job state
@@ -101,6 +112,7 @@ module vb_eq
   out_user_t                                              user_r;
   constellation_e                                         constellation_r;
   logic           [ NUM_BRANCHES-1:0]                     h_set_r;
+  logic           [ NUM_BRANCHES-1:0][     EST_EXP_W-1:0] est_exp_r;
   logic           [ DATA_COUNT_W-1:0]                     data_count_r;
   logic           [ DATA_COUNT_W-1:0]                     data_count_nxt;
   logic           [ DATA_COUNT_W-1:0]                     data_expected;
@@ -147,6 +159,16 @@ module vb_eq
   cplx18_t        [ NUM_BRANCHES-1:0]                     entry_y_r;
   logic           [    CARRIER_W-1:0]                     entry_carrier_r;
   logic                                                   entry_last_r;
+  carrier_kind_e                                          entry_kind_r;
+  logic                                                   entry_last;
+
+  // Estimate scaling
+  logic                                                   scaled_valid_r;
+  cplx18_t        [ NUM_BRANCHES-1:0]                     scaled_h_r;
+  cplx18_t        [ NUM_BRANCHES-1:0]                     scaled_y_r;
+  logic           [    CARRIER_W-1:0]                     scaled_carrier_r;
+  carrier_kind_e                                          scaled_kind_r;
+  logic                                                   scaled_last_r;
   logic           [  OUT_COUNT_W-1:0]                     in_flight_nxt;
 
   // Datapath and statistics
@@ -157,7 +179,10 @@ module vb_eq
   cplx_out_t                                              dp_out_decision;
   logic           [        REL_W-1:0]                     dp_out_rel;
   logic           [    CARRIER_W-1:0]                     dp_out_carrier;
+  carrier_kind_e                                          dp_out_kind;
   logic                                                   dp_out_last;
+  cplx18_t        [ NUM_BRANCHES-1:0]                     dp_out_h;
+  cplx18_t        [ NUM_BRANCHES-1:0]                     dp_out_y;
   logic                                                   dp_stat_valid;
   logic           [      POWER_W-1:0]                     dp_stat_signal;
   logic           [      POWER_W-1:0]                     dp_stat_error;
@@ -176,14 +201,17 @@ module vb_eq
   logic                                                   out_pop;
   logic                                                   m_valid;
   logic                                                   dec_valid;
+  logic           [ DATA_COUNT_W-1:0]                     beats_expected;
 
   // Mode constants
   always_comb begin
     if (mode_r == MODE_8K) begin
       data_expected = DATA_COUNT_W'(DATA_CARRIERS_8K);
+      beats_expected = final_r ? DATA_COUNT_W'(DATA_CARRIERS_8K) : DATA_COUNT_W'(CARRIERS_8K);
       group_mask = GROUP_W'(FFT_N_MAX / 4 - 1);
     end else begin
       data_expected = DATA_COUNT_W'(DATA_CARRIERS_2K);
+      beats_expected = final_r ? DATA_COUNT_W'(DATA_CARRIERS_2K) : DATA_COUNT_W'(CARRIERS_2K);
       group_mask = GROUP_W'((1 << FFT_LOG2_2K) / 4 - 1);
     end
   end
@@ -320,8 +348,11 @@ module vb_eq
   assign inputs_valid = (state_r == EQ_RUN) && map_valid && !hbuf_empty && (&i_rd_valid);
   assign is_data = (map_kind == CARRIER_DATA);
   assign room = (32'(out_count) + 32'(in_flight_r) < OUT_DEPTH);
-  assign take = inputs_valid && (!is_data || room);
-  assign enter = take && is_data && (data_count_r < data_expected);
+
+  // The final pass passes data carriers only, the first pass every active carrier
+  assign take = inputs_valid && ((!is_data && final_r) || room);
+  assign enter = take && (!final_r || (is_data && (data_count_r < data_expected)));
+  assign entry_last = final_r ? (data_count_r == data_expected - 1'b1) : map_last;
   assign map_ready = take;
   assign o_rd_ready = {NUM_BRANCHES{take}};
   // Bin 0 is carrier (K - 1) / 2, a multiple of four, so the lane is the carrier's low bits
@@ -338,7 +369,7 @@ module vb_eq
     data_count_nxt = data_count_r;
     if (map_start) begin
       data_count_nxt = '0;
-    end else if (enter) begin
+    end else if (enter && is_data) begin
       data_count_nxt = data_count_r + 1'b1;
     end
   end
@@ -348,7 +379,42 @@ module vb_eq
     entry_h_r       <= entry_h;
     entry_y_r       <= i_rd_data;
     entry_carrier_r <= map_carrier;
-    entry_last_r    <= (data_count_r == data_expected - 1'b1);
+    entry_kind_r    <= map_kind;
+    entry_last_r    <= entry_last;
+  end
+
+  // Estimate to the carrier scale, H * 2^e rounded half up and saturated.
+  // From a shift of 18 on every 18-bit mantissa reads 0 or saturates, so the
+  // shift is limited there.
+  function automatic logic signed [MANT_W-1:0] scale(input logic signed [MANT_W-1:0] value,
+                                                     input logic signed [EST_EXP_W-1:0] exponent);
+    logic signed [SCALED_W-1:0] wide;
+    int shift;
+    wide = SCALED_W'(value);
+    if (exponent < 0) begin
+      shift = (-int'(exponent) > SHIFT_MAX) ? SHIFT_MAX : -int'(exponent);
+      wide  = (wide + (SCALED_W'(1) <<< (shift - 1))) >>> shift;
+    end else begin
+      shift = (int'(exponent) > SHIFT_MAX) ? SHIFT_MAX : int'(exponent);
+      wide  = wide <<< shift;
+    end
+    if (wide > MANT_MAX) begin
+      wide = MANT_MAX;
+    end else if (wide < -MANT_MAX) begin
+      wide = -MANT_MAX;
+    end
+    return wide[MANT_W-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+      scaled_h_r[branch].re <= scale(entry_h_r[branch].re, est_exp_r[branch]);
+      scaled_h_r[branch].im <= scale(entry_h_r[branch].im, est_exp_r[branch]);
+    end
+    scaled_y_r       <= entry_y_r;
+    scaled_carrier_r <= entry_carrier_r;
+    scaled_kind_r    <= entry_kind_r;
+    scaled_last_r    <= entry_last_r;
   end
 
   assign in_flight_nxt = in_flight_r + OUT_COUNT_W'(enter) - OUT_COUNT_W'(dp_out_valid);
@@ -361,17 +427,21 @@ module vb_eq
       .i_weight       (weight),
       .i_log_noise    (log_noise),
       .i_constellation(constellation_r),
-      .i_valid        (enter_r),
-      .i_h            (entry_h_r),
-      .i_y            (entry_y_r),
-      .i_carrier      (entry_carrier_r),
-      .i_last         (entry_last_r),
+      .i_valid        (scaled_valid_r),
+      .i_h            (scaled_h_r),
+      .i_y            (scaled_y_r),
+      .i_carrier      (scaled_carrier_r),
+      .i_kind         (scaled_kind_r),
+      .i_last         (scaled_last_r),
       .o_out_valid    (dp_out_valid),
       .o_out_z        (dp_out_z),
       .o_out_decision (dp_out_decision),
       .o_out_rel      (dp_out_rel),
       .o_out_carrier  (dp_out_carrier),
+      .o_out_kind     (dp_out_kind),
       .o_out_last     (dp_out_last),
+      .o_out_h        (dp_out_h),
+      .o_out_y        (dp_out_y),
       .o_stat_valid   (dp_stat_valid),
       .o_stat_signal  (dp_stat_signal),
       .o_stat_error   (dp_stat_error),
@@ -410,7 +480,10 @@ module vb_eq
       out_push_data.carrier.q = dp_out_decision.im;
     end
     out_push_data.index = dp_out_carrier;
+    out_push_data.kind  = dp_out_kind;
     out_push_data.last  = dp_out_last;
+    out_push_data.y     = dp_out_y;
+    out_push_data.h     = dp_out_h;
   end
 
   vb_fifo #(
@@ -440,6 +513,7 @@ module vb_eq
       user_r          <= '0;
       constellation_r <= CONST_QPSK;
       h_set_r         <= '0;
+      est_exp_r       <= '0;
       data_count_r    <= '0;
       drain_r         <= '0;
       done_r          <= 1'b0;
@@ -448,19 +522,21 @@ module vb_eq
       outstanding_r   <= '0;
       in_flight_r     <= '0;
       enter_r         <= 1'b0;
+      scaled_valid_r  <= 1'b0;
       signal_sum_r    <= '0;
       error_sum_r     <= '0;
       noise_sum_r     <= '0;
     end else begin
-      state_r       <= state_nxt;
-      data_count_r  <= data_count_nxt;
-      drain_r       <= drain_nxt;
-      done_r        <= done_nxt;
-      group_r       <= group_nxt;
-      groups_left_r <= groups_left_nxt;
-      outstanding_r <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(i_tm_rsp[0].valid);
-      in_flight_r   <= in_flight_nxt;
-      enter_r       <= enter;
+      state_r        <= state_nxt;
+      data_count_r   <= data_count_nxt;
+      drain_r        <= drain_nxt;
+      done_r         <= done_nxt;
+      group_r        <= group_nxt;
+      groups_left_r  <= groups_left_nxt;
+      outstanding_r  <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(i_tm_rsp[0].valid);
+      in_flight_r    <= in_flight_nxt;
+      enter_r        <= enter;
+      scaled_valid_r <= enter_r;
       if (map_start) begin
         final_r             <= i_final;
         mode_r              <= i_desc.mode;
@@ -470,6 +546,7 @@ module vb_eq
         user_r.frame_cnt    <= i_desc.frame_sync ? i_desc.frame_cnt : '0;
         constellation_r     <= i_constellation;
         h_set_r             <= i_h_set;
+        est_exp_r           <= i_est_exp;
         signal_sum_r        <= '0;
         error_sum_r         <= '0;
         noise_sum_r         <= '0;
@@ -495,7 +572,10 @@ module vb_eq
   assign o_dec_valid = dec_valid;
   assign o_dec_data = out_head.carrier;
   assign o_dec_carrier = out_head.index;
+  assign o_dec_kind = out_head.kind;
   assign o_dec_last = out_head.last;
+  assign o_dec_y = out_head.y;
+  assign o_dec_h = out_head.h;
 
   assign o_mer_tag = user_r.tag;
 
@@ -525,18 +605,18 @@ module vb_eq
   ap_dec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dec_valid && !i_dec_ready |=> o_dec_valid && $stable(
-      {o_dec_data, o_dec_carrier, o_dec_last}
+      {o_dec_data, o_dec_carrier, o_dec_kind, o_dec_last, o_dec_y, o_dec_h}
   ))
   else $error("vb_eq: decision changed while stalled");
 
   ap_tlast_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_pop |-> (out_head.last == (beats_r == data_expected - 1'b1)))
-  else $error("vb_eq: last flag on beat %0d of %0d", beats_r, data_expected);
+    out_pop |-> (out_head.last == (beats_r == beats_expected - 1'b1)))
+  else $error("vb_eq: last flag on beat %0d of %0d", beats_r, beats_expected);
 
   ap_symbol_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (beats_r == data_expected))
-  else $error("vb_eq: symbol ended after %0d of %0d carriers", beats_r, data_expected);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (beats_r == beats_expected))
+  else $error("vb_eq: symbol ended after %0d of %0d carriers", beats_r, beats_expected);
 
   ap_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,19 +22,23 @@ module vb_eq_dp
     input constellation_e                                  i_constellation,
 
     // Carrier in
-    input logic                       i_valid,
-    input cplx18_t [NUM_BRANCHES-1:0] i_h,
-    input cplx18_t [NUM_BRANCHES-1:0] i_y,
-    input logic    [   CARRIER_W-1:0] i_carrier,
-    input logic                       i_last,
+    input logic                             i_valid,
+    input cplx18_t       [NUM_BRANCHES-1:0] i_h,
+    input cplx18_t       [NUM_BRANCHES-1:0] i_y,
+    input logic          [   CARRIER_W-1:0] i_carrier,
+    input carrier_kind_e                    i_kind,
+    input logic                             i_last,
 
     // Equalized carrier and decision
-    output logic                      o_out_valid,
-    output cplx_out_t                 o_out_z,
-    output cplx_out_t                 o_out_decision,
-    output logic      [    REL_W-1:0] o_out_rel,
-    output logic      [CARRIER_W-1:0] o_out_carrier,
-    output logic                      o_out_last,
+    output logic                             o_out_valid,
+    output cplx_out_t                        o_out_z,
+    output cplx_out_t                        o_out_decision,
+    output logic          [       REL_W-1:0] o_out_rel,
+    output logic          [   CARRIER_W-1:0] o_out_carrier,
+    output carrier_kind_e                    o_out_kind,
+    output logic                             o_out_last,
+    output cplx18_t       [NUM_BRANCHES-1:0] o_out_h,
+    output cplx18_t       [NUM_BRANCHES-1:0] o_out_y,
 
     // Decision-error powers
     output logic                                        o_stat_valid,
@@ -65,6 +69,7 @@ module vb_eq_dp
 
   typedef struct packed {
     logic [CARRIER_W-1:0] carrier;
+    carrier_kind_e        kind;
     logic                 last;
   } tag_t;
 
@@ -227,6 +232,7 @@ module vb_eq_dp
 
   always_ff @(posedge i_clk) begin
     tag_r[1].carrier <= i_carrier;
+    tag_r[1].kind <= i_kind;
     tag_r[1].last <= i_last;
     h_r[1] <= i_h;
     y_r[1] <= i_y;
@@ -461,7 +467,10 @@ module vb_eq_dp
   assign o_out_decision.im = OUT_W'(decision_r.im);
   assign o_out_rel         = rel_s15_r;
   assign o_out_carrier     = tag_r[OUT_LAT].carrier;
+  assign o_out_kind        = tag_r[OUT_LAT].kind;
   assign o_out_last        = tag_r[OUT_LAT].last;
+  assign o_out_h           = h_r[OUT_LAT];
+  assign o_out_y           = y_r[OUT_LAT];
   assign o_stat_valid      = valid_r[STAT_LAT];
   assign o_stat_noise      = noise_r;
 

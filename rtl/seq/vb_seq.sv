@@ -60,14 +60,15 @@ module vb_seq
     output logic signed [TAU_W-1:0] o_fint_tau_c,
 
     // Transform jobs
-    output logic      [NUM_BRANCHES-1:0] o_fft_start,
-    output logic                         o_fft_inverse,
-    output fft_mode_e                    o_fft_mode,
-    output logic                         o_fft_src_sample,
-    output logic                         o_fft_src_half,
-    output logic      [NUM_BRANCHES-1:0] o_fft_src_set,
-    input  logic      [NUM_BRANCHES-1:0] i_fft_done,
-    input  logic      [NUM_BRANCHES-1:0] i_fft_result_set,
+    output logic      [NUM_BRANCHES-1:0]            o_fft_start,
+    output logic                                    o_fft_inverse,
+    output fft_mode_e                               o_fft_mode,
+    output logic                                    o_fft_src_sample,
+    output logic                                    o_fft_src_half,
+    output logic      [NUM_BRANCHES-1:0]            o_fft_src_set,
+    input  logic      [NUM_BRANCHES-1:0]            i_fft_done,
+    input  logic      [NUM_BRANCHES-1:0]            i_fft_result_set,
+    input  logic      [NUM_BRANCHES-1:0][EXP_W-1:0] i_fft_exp,
 
     // Transform-memory ownership
     input  tm_req_t [NUM_BRANCHES-1:0] i_pilot_tm_req,
@@ -83,6 +84,7 @@ module vb_seq
     output tm_rsp_t [NUM_BRANCHES-1:0] o_eq_tm_rsp,
     output logic    [NUM_BRANCHES-1:0] o_tm_rd_set,
     output logic    [NUM_BRANCHES-1:0] o_tm_wr_set,
+    output logic    [NUM_BRANCHES-1:0][EST_EXP_W-1:0] o_est_exp,
 
     // Pilot unit
     output logic [NUM_BRANCHES-1:0] o_pilot_meas_start,
@@ -212,6 +214,9 @@ module vb_seq
   // Occupancy
   logic occ_start;
   logic occ_abandon;
+
+  // Estimate exponent
+  logic [NUM_BRANCHES-1:0] interp_end;
 
   // Step completion
   assign job_start = {
@@ -634,6 +639,25 @@ module vb_seq
       .o_lse_thresh   (o_lse_thresh),
       .o_dd_ctrl      (o_dd_ctrl),
       .o_tau_c        (o_fint_tau_c)
+  );
+
+  // Frequency interpolation leaves its estimate on the carrier scale
+  assign interp_end = (step_complete && ((step_r == STEP_INTERP) || (step_r == STEP_REINTERP) ||
+                                         (step_r == STEP_REINTERP_DD))) ? writer_mask : '0;
+
+  vb_seq_exp #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_exp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_step       (step_r),
+      .i_mode       (fft_mode_r),
+      .i_fft_done   (i_fft_done),
+      .i_fft_exp    (i_fft_exp),
+      .i_tapest_done(i_tapest_done),
+      .i_tapest_taps(i_tapest_taps),
+      .i_interp_end (interp_end),
+      .o_est_exp    (o_est_exp)
   );
 
   vb_seq_occ u_occ (

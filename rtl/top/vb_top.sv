@@ -194,10 +194,12 @@ module vb_top
   vb_seq_pkg::tap_op_e tapest_op;
   tm_rsp_t [NUM_BRANCHES-1:0] tapest_tm_rsp;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Copied settings and responses of the decision-directed unit, not built yet
+  // The decision-directed unit only writes, and the sweep count of DD_CTRL
+  // serves the one-dimensional refinement
   logic [11:0] dd_ctrl;
   tm_rsp_t [NUM_BRANCHES-1:0] dd_tm_rsp;
   logic [23:0] occ_peak;
+  logic dd_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cap_start;
   logic cap_half;
@@ -215,6 +217,8 @@ module vb_top
   logic [NUM_BRANCHES-1:0] fft_src_set;
   logic [NUM_BRANCHES-1:0] fft_done;
   logic [NUM_BRANCHES-1:0] fft_result_set;
+  logic [NUM_BRANCHES-1:0][EXP_W-1:0] fft_exp;
+  logic [NUM_BRANCHES-1:0][EST_EXP_W-1:0] est_exp;
   tm_req_t [NUM_BRANCHES-1:0] pilot_tm_req;
   tm_req_t [NUM_BRANCHES-1:0] fint_tm_req;
   tm_req_t [NUM_BRANCHES-1:0] tapest_tm_req;
@@ -247,7 +251,8 @@ module vb_top
   logic [NUM_BRANCHES-1:0] tapest_done;
   logic [NUM_BRANCHES-1:0][TAP_W-1:0] tapest_taps;
   logic [NUM_BRANCHES-1:0] dd_start;
-  logic [NUM_BRANCHES-1:0] dd_done_r;
+  logic [NUM_BRANCHES-1:0] dd_done;
+  logic [NUM_BRANCHES-1:0] eq_port_busy;
   logic eq_start;
   logic eq_final;
   logic eq_done;
@@ -263,13 +268,17 @@ module vb_top
   cplx18_t [NUM_BRANCHES-1:0] tint_rd_data;
   logic eq_tvalid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // First-pass decisions go to the decision-directed unit, not built yet
+  // Job state of the equalizer is tracked by vb_seq from its done
   logic eq_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic dec_valid;
+  logic dec_ready;
   out_carrier_t dec_data;
   logic [CARRIER_W-1:0] dec_carrier;
+  carrier_kind_e dec_kind;
   logic dec_last;
-  /* verilator lint_on UNUSEDSIGNAL */
+  cplx18_t [NUM_BRANCHES-1:0] dec_y;
+  cplx18_t [NUM_BRANCHES-1:0] dec_h;
   logic [15:0] mer;
   logic [TAG_W-1:0] mer_tag;
   logic mer_valid;
@@ -519,6 +528,7 @@ module vb_top
       .o_fft_src_set      (fft_src_set),
       .i_fft_done         (fft_done),
       .i_fft_result_set   (fft_result_set),
+      .i_fft_exp          (fft_exp),
       .i_pilot_tm_req     (pilot_tm_req),
       .i_fint_tm_req      (fint_tm_req),
       .i_tapest_tm_req    (tapest_tm_req),
@@ -532,6 +542,7 @@ module vb_top
       .o_eq_tm_rsp        (eq_tm_rsp),
       .o_tm_rd_set        (tm_rd_set),
       .o_tm_wr_set        (tm_wr_set),
+      .o_est_exp          (est_exp),
       .o_pilot_meas_start (pilot_meas_start),
       .i_pilot_meas_done  (pilot_meas_done),
       .o_pilot_ext_start  (pilot_ext_start),
@@ -554,7 +565,7 @@ module vb_top
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
       .o_dd_start         (dd_start),
-      .i_dd_done          (dd_done_r),
+      .i_dd_done          (dd_done),
       .o_eq_start         (eq_start),
       .o_eq_final         (eq_final),
       .i_eq_done          (eq_done),
@@ -567,23 +578,41 @@ module vb_top
       .o_occ_peak         (occ_peak)
   );
 
-  // The decision-directed unit is not built yet. Its job finishes one cycle
-  // after the start and leaves the first estimate in place.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dd_done_r <= '0;
-    end else begin
-      dd_done_r <= dd_start;
-    end
-  end
+  // Decision-directed pseudo-pilots, fed by the first equalizer pass
+  vb_dd #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_dd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (dd_start),
+      .i_mode         (out_desc.mode),
+      .i_constellation(constellation),
+      .i_rel_min      (dd_ctrl[REL_W-1:0]),
+      .i_wr_set       (tm_wr_set),
+      .o_busy         (dd_busy),
+      .o_done         (dd_done),
+      .i_car_valid    (dec_valid),
+      .o_car_ready    (dec_ready),
+      .i_car_carrier  (dec_carrier),
+      .i_car_kind     (dec_kind),
+      .i_car_last     (dec_last),
+      .i_car_decision ({dec_data.q, dec_data.i}),
+      .i_car_rel      (dec_data.reliability),
+      .i_car_y        (dec_y),
+      .i_car_h        (dec_h),
+      .o_sign_addr    (sign_addr[NUM_BRANCHES]),
+      .i_sign_word    (sign_word[NUM_BRANCHES]),
+      .i_port_busy    (eq_port_busy),
+      .o_tm_req       (dd_tm_req)
+  );
 
-  assign dd_tm_req = '0;
-  assign sign_addr[NUM_BRANCHES] = '0;
+  for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_port_busy
+    assign eq_port_busy[branch] = eq_tm_req[branch].valid;
+  end
 
   // Branches
   for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_branch
     cplx12_t in_sample;
-    logic signed [EXP_W-1:0] fft_exp;
     logic [3:0][31:0] pilot_energy;
     /* verilator lint_off UNUSEDSIGNAL */
     // Job state is tracked by vb_seq from the done pulses, and the loops
@@ -659,7 +688,7 @@ module vb_top
         .i_src_set   (fft_src_set[branch]),
         .o_done      (fft_done[branch]),
         .o_busy      (fft_busy),
-        .o_exp       (fft_exp),
+        .o_exp       (fft_exp[branch]),
         .o_result_set(fft_result_set[branch]),
         .i_tm_req    (fft_tm_req[branch]),
         .o_tm_rsp    (fft_tm_rsp[branch])
@@ -674,7 +703,7 @@ module vb_top
         .o_ext_done      (pilot_ext_done[branch]),
         .o_busy          (pilot_busy),
         .i_set           (tm_rd_set[branch]),
-        .i_exp           (fft_exp),
+        .i_exp           (fft_exp[branch]),
         .i_ref_scale     (cfg_ref_scale),
         .i_desc          (cur_desc),
         .i_ext_phase     (cur_desc.pilot_phase),
@@ -823,6 +852,7 @@ module vb_top
       .i_desc         (out_desc),
       .i_constellation(constellation),
       .i_h_set        (tm_rd_set),
+      .i_est_exp      (est_exp),
       .i_avg_shift    (cfg_avg_shift),
       .i_noise_clear  (flush),
       .o_busy         (eq_busy),
@@ -842,10 +872,13 @@ module vb_top
       .o_m_tuser      (o_m_axis_tuser),
       .o_m_tlast      (o_m_axis_tlast),
       .o_dec_valid    (dec_valid),
-      .i_dec_ready    (1'b1),
+      .i_dec_ready    (dec_ready),
       .o_dec_data     (dec_data),
       .o_dec_carrier  (dec_carrier),
+      .o_dec_kind     (dec_kind),
       .o_dec_last     (dec_last),
+      .o_dec_y        (dec_y),
+      .o_dec_h        (dec_h),
       .o_mer          (mer),
       .o_mer_tag      (mer_tag),
       .o_mer_valid    (mer_valid)

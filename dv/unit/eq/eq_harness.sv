@@ -18,6 +18,7 @@ module eq_harness
   sym_desc_t                                       desc;
   constellation_e                                  constellation;
   logic           [         NB-1:0]                h_set;
+  logic           [         NB-1:0][EST_EXP_W-1:0] est_exp;
   logic           [            3:0]                avg_shift;
   logic                                            noise_clear;
   logic                                            busy;
@@ -41,7 +42,10 @@ module eq_harness
   logic                                            dec_ready;
   out_carrier_t                                    dec_data;
   logic           [  CARRIER_W-1:0]                dec_carrier;
+  carrier_kind_e                                   dec_kind;
   logic                                            dec_last;
+  cplx18_t        [         NB-1:0]                dec_y;
+  cplx18_t        [         NB-1:0]                dec_h;
   logic           [           15:0]                mer;
   logic           [      TAG_W-1:0]                mer_tag;
   logic                                            mer_valid;
@@ -56,6 +60,7 @@ module eq_harness
       .i_desc         (desc),
       .i_constellation(constellation),
       .i_h_set        (h_set),
+      .i_est_exp      (est_exp),
       .i_avg_shift    (avg_shift),
       .i_noise_clear  (noise_clear),
       .o_busy         (busy),
@@ -78,7 +83,10 @@ module eq_harness
       .i_dec_ready    (dec_ready),
       .o_dec_data     (dec_data),
       .o_dec_carrier  (dec_carrier),
+      .o_dec_kind     (dec_kind),
       .o_dec_last     (dec_last),
+      .o_dec_y        (dec_y),
+      .o_dec_h        (dec_h),
       .o_mer          (mer),
       .o_mer_tag      (mer_tag),
       .o_mer_valid    (mer_valid)
@@ -177,6 +185,24 @@ module eq_harness
                  job.exp_carrier[out_index], dec_data, dec_carrier, job.exp_tdata[out_index],
                  job.exp_carrier[out_index]);
         end
+        if (int'(dec_kind) != job.exp_kind[out_index]) begin
+          $fatal(1, "eq_harness nb%0d: carrier %0d has kind %0d, expected %0d", NB,
+                 job.exp_carrier[out_index], dec_kind, job.exp_kind[out_index]);
+        end
+        for (int branch = 0; branch < NB; branch++) begin
+          if (int'(dec_y[branch].re) != job.exp_y_re[branch][out_index] ||
+              int'(dec_y[branch].im) != job.exp_y_im[branch][out_index] ||
+              int'(dec_h[branch].re) != job.exp_h_re[branch][out_index] ||
+              int'(dec_h[branch].im) != job.exp_h_im[branch][out_index]) begin
+            $fatal(
+                1,
+                "eq_harness nb%0d: carrier %0d branch %0d y (%0d, %0d) H (%0d, %0d), expected y (%0d, %0d) H (%0d, %0d)",
+                NB, job.exp_carrier[out_index], branch, dec_y[branch].re, dec_y[branch].im,
+                dec_h[branch].re, dec_h[branch].im, job.exp_y_re[branch][out_index],
+                job.exp_y_im[branch][out_index], job.exp_h_re[branch][out_index],
+                job.exp_h_im[branch][out_index]);
+          end
+        end
         out_index = out_index + 1;
         o_checked = o_checked + 1;
       end
@@ -210,6 +236,7 @@ module eq_harness
     desc = '0;
     constellation = CONST_QPSK;
     h_set = '0;
+    est_exp = '0;
     avg_shift = '0;
     o_finished = 0;
     o_checked = 0;
@@ -248,6 +275,8 @@ module eq_harness
       final_pass <= job.final_pass[0];
       constellation <= constellation_e'(job.constellation[1:0]);
       h_set <= NB'(job.h_set);
+      for (int branch = 0; branch < NB; branch++)
+      est_exp[branch] <= EST_EXP_W'(job.est_exp[branch]);
       avg_shift <= 4'(job.avg_shift);
       desc <= '{
           tag: TAG_W'(job.tag),

@@ -20,6 +20,7 @@ package eq_job_pkg;
     int ready_pct;
     int valid_pct;
     int reset_after;
+    int est_exp[NB];
     int h_re[NB][BINS];
     int h_im[NB][BINS];
     int y_re[NB][$];
@@ -27,6 +28,11 @@ package eq_job_pkg;
     int exp_tdata[$];
     int exp_carrier[$];
     int exp_last[$];
+    int exp_kind[$];
+    int exp_y_re[NB][$];
+    int exp_y_im[NB][$];
+    int exp_h_re[NB][$];
+    int exp_h_im[NB][$];
     int exp_mer;
     int exp_noise_valid;
     longint exp_noise[NB];
@@ -61,6 +67,10 @@ package eq_job_pkg;
       );
       if (code != 14) $fatal(1, "eq_job: bad job line (%0d fields)", code);
       for (int branch = 0; branch < NB; branch++) begin
+        code = $fscanf(jobs_fd, "%d", est_exp[branch]);
+        if (code != 1) $fatal(1, "eq_job: no estimate exponent for branch %0d", branch);
+      end
+      for (int branch = 0; branch < NB; branch++) begin
         for (int index = 0; index < BINS; index++) begin
           h_re[branch][index] = 0;
           h_im[branch][index] = 0;
@@ -87,12 +97,34 @@ package eq_job_pkg;
       exp_tdata.delete();
       exp_carrier.delete();
       exp_last.delete();
+      exp_kind.delete();
+      for (int branch = 0; branch < NB; branch++) begin
+        exp_y_re[branch].delete();
+        exp_y_im[branch].delete();
+        exp_h_re[branch].delete();
+        exp_h_im[branch].delete();
+      end
       for (int index = 0; index < count; index++) begin
         code = $fscanf(expect_fd, "%d %d %d", value[0], value[1], value[2]);
         if (code != 3) $fatal(1, "eq_job: bad expectation %0d", index);
         exp_tdata.push_back(value[0]);
         exp_carrier.push_back(value[1]);
         exp_last.push_back(value[2]);
+
+        // A first pass also gives the kind, y and the scaled estimate of every branch
+        if (final_pass == 0) begin
+          code = $fscanf(expect_fd, "%d", value[0]);
+          if (code != 1) $fatal(1, "eq_job: no kind in expectation %0d", index);
+          exp_kind.push_back(value[0]);
+          for (int branch = 0; branch < NB; branch++) begin
+            code = $fscanf(expect_fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);
+            if (code != 4) $fatal(1, "eq_job: bad first-pass values in expectation %0d", index);
+            exp_y_re[branch].push_back(value[0]);
+            exp_y_im[branch].push_back(value[1]);
+            exp_h_re[branch].push_back(value[2]);
+            exp_h_im[branch].push_back(value[3]);
+          end
+        end
       end
     endfunction
   endclass

@@ -24,6 +24,16 @@ def saturate(value, limit):
     return max(-limit, min(limit, value))
 
 
+def scale_estimate(value, exponent):
+    """A transform-memory component brought to the carrier scale, value * 2^exponent."""
+    if exponent < 0:
+        shift = -exponent
+        scaled = (value + (1 << (shift - 1))) >> shift
+    else:
+        scaled = value << exponent
+    return saturate(scaled, (1 << 17) - 1)
+
+
 def recip(mantissa):
     """2^31 / mantissa for a 16-bit mantissa with its top bit set."""
     seed = RECIP_SEED[(mantissa >> 8) & 127]
@@ -153,7 +163,12 @@ class EqModel:
         return 0 if product < 0 else min((product + (1 << 15)) >> 16, 65535)
 
     def symbol(self, job, kinds):
-        """Run one job; returns (outputs, mer) with outputs as (tdata, carrier, last)."""
+        """Run one job; returns (outputs, mer).
+
+        A final pass gives (tdata, carrier, last) per data carrier. A first pass
+        gives (tdata, carrier, last, kind, ys, hs) per active carrier, with hs on
+        the carrier scale.
+        """
         if job["noise_clear"]:
             self.noise_valid = False
         weights, log_noise = self.prepare(job["mode"])
@@ -162,14 +177,21 @@ class EqModel:
         noise_sums = [0] * self.branches
         data_index = 0
         for k, kind in enumerate(kinds):
-            if kind != 0:
+            if kind != 0 and job["final"]:
                 continue
-            hs = [job["h"][b][k] for b in range(self.branches)]
+            hs = []
+            for b in range(self.branches):
+                h_re, h_im = job["h"][b][k]
+                exponent = job.get("est_exp", [0] * self.branches)[b]
+                hs.append((scale_estimate(h_re, exponent), scale_estimate(h_im, exponent)))
             ys = [job["y"][b][k] for b in range(self.branches)]
             z, x, rel, sig, err, noise = self.carrier(hs, ys, weights, log_noise,
                                                       job["constellation"])
             point = z if job["final"] else x
             tdata = (rel << 24) | ((point[1] & 0xFFF) << 12) | (point[0] & 0xFFF)
+            if not job["final"]:
+                outputs.append((tdata, k, int(k == len(kinds) - 1), kind, ys, hs))
+                continue
             data_index += 1
             outputs.append((tdata, k, int(data_index == DATA_CARRIERS[job["mode"]])))
             signal += sig

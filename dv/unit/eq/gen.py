@@ -21,36 +21,42 @@ AXIS = {
 
 # mode, phase, constellation, final, avg_shift, noise_clear, frame_sync, snr per branch,
 # gain per branch, special carriers, ready and valid percentages, and the output beat
-# after which the job is cut by a reset and run again (0 for none). Without an SNR the
+# after which the job is cut by a reset and run again (0 for none), and the estimate
+# exponent per branch (None for a random one from -5 to 2). Without an SNR the
 # received carrier is exactly the rounded product of the channel and the decided level.
 # The job after it keeps the noise term below one carrier's worth, so a zero channel
 # would read a positive reliability without its own rule.
 JOBS = {
     1: [
-        (0, 0, 2, 1, 4, 1, 0, (25,), (1.0,), False, 100, 100, 0),
-        (0, 1, 2, 0, 4, 0, 0, (25,), (1.0,), False, 60, 90, 0),
-        (0, 1, 2, 1, 4, 0, 1, (25,), (1.0,), False, 40, 70, 0),
-        (0, 2, 1, 1, 0, 0, 1, (10,), (0.5,), True, 75, 100, 0),
-        (0, 3, 0, 1, 2, 0, 0, (18,), (2.0,), True, 20, 50, 0),
-        (1, 0, 3, 1, 4, 1, 1, (30,), (1.0,), False, 70, 95, 0),
-        (0, 1, 2, 1, 15, 0, 0, (45,), (3.5,), True, 90, 60, 0),
-        (0, 2, 2, 1, 4, 0, 1, (20,), (1.0,), False, 50, 80, 700),
-        (0, 3, 2, 1, 4, 0, 0, (20,), (1.0,), False, 100, 100, 0),
-        (0, 0, 1, 1, 4, 1, 0, None, (1.0,), False, 100, 100, 0),
-        (0, 1, 2, 1, 15, 0, 0, (60,), (1.0,), True, 100, 100, 0),
+        (0, 0, 2, 1, 4, 1, 0, (25,), (1.0,), False, 100, 100, 0, None),
+        (0, 1, 2, 0, 4, 0, 0, (25,), (1.0,), False, 60, 90, 0, None),
+        (0, 1, 2, 1, 4, 0, 1, (25,), (1.0,), False, 40, 70, 0, None),
+        (0, 2, 1, 1, 0, 0, 1, (10,), (0.5,), True, 75, 100, 0, None),
+        (0, 3, 0, 1, 2, 0, 0, (18,), (2.0,), True, 20, 50, 0, None),
+        (1, 0, 3, 1, 4, 1, 1, (30,), (1.0,), False, 70, 95, 0, None),
+        (0, 1, 2, 1, 15, 0, 0, (45,), (3.5,), True, 90, 60, 0, None),
+        (0, 2, 2, 1, 4, 0, 1, (20,), (1.0,), False, 50, 80, 700, None),
+        (0, 3, 2, 1, 4, 0, 0, (20,), (1.0,), False, 100, 100, 0, None),
+        (0, 0, 1, 1, 4, 1, 0, None, (1.0,), False, 100, 100, 0, (-2,)),
+        (0, 1, 2, 1, 15, 0, 0, (60,), (1.0,), True, 100, 100, 0, None),
+        (0, 2, 1, 0, 4, 0, 0, (25,), (1.0,), True, 80, 90, 0, (-19,)),
+        (0, 3, 2, 0, 4, 0, 0, (25,), (1.0,), True, 90, 80, 0, (18,)),
+        (1, 1, 2, 0, 4, 0, 1, (25,), (1.0,), False, 100, 100, 0, (-4,)),
     ],
     2: [
-        (0, 0, 2, 1, 4, 1, 0, (25, 18), (1.0, 0.7), False, 100, 100, 0),
-        (0, 1, 2, 0, 4, 0, 0, (25, 18), (1.0, 0.7), False, 50, 80, 0),
-        (0, 1, 2, 1, 3, 0, 1, (22, 22), (1.0, 1.0), True, 35, 65, 0),
-        (0, 2, 1, 1, 0, 0, 1, (12, 30), (0.4, 1.5), True, 80, 100, 0),
-        (1, 3, 2, 1, 4, 1, 0, (28, 20), (1.0, 0.9), False, 70, 90, 0),
-        (0, 0, 0, 1, 1, 0, 0, (15, -5), (1.0, 0.05), False, 55, 75, 0),
-        (0, 3, 3, 1, 15, 0, 1, (40, 35), (3.0, 2.0), True, 95, 60, 0),
-        (0, 0, 2, 0, 4, 0, 0, (20, 20), (1.0, 1.0), False, 60, 60, 300),
-        (0, 1, 2, 1, 4, 0, 1, (24, 16), (1.0, 0.8), False, 100, 100, 0),
-        (0, 2, 2, 1, 4, 1, 0, None, (1.0, 0.6), False, 90, 90, 0),
-        (0, 3, 2, 1, 15, 0, 0, (60, 60), (1.0, 1.0), True, 100, 100, 0),
+        (0, 0, 2, 1, 4, 1, 0, (25, 18), (1.0, 0.7), False, 100, 100, 0, None),
+        (0, 1, 2, 0, 4, 0, 0, (25, 18), (1.0, 0.7), False, 50, 80, 0, None),
+        (0, 1, 2, 1, 3, 0, 1, (22, 22), (1.0, 1.0), True, 35, 65, 0, None),
+        (0, 2, 1, 1, 0, 0, 1, (12, 30), (0.4, 1.5), True, 80, 100, 0, None),
+        (1, 3, 2, 1, 4, 1, 0, (28, 20), (1.0, 0.9), False, 70, 90, 0, None),
+        (0, 0, 0, 1, 1, 0, 0, (15, -5), (1.0, 0.05), False, 55, 75, 0, None),
+        (0, 3, 3, 1, 15, 0, 1, (40, 35), (3.0, 2.0), True, 95, 60, 0, None),
+        (0, 0, 2, 0, 4, 0, 0, (20, 20), (1.0, 1.0), False, 60, 60, 300, None),
+        (0, 1, 2, 1, 4, 0, 1, (24, 16), (1.0, 0.8), False, 100, 100, 0, None),
+        (0, 2, 2, 1, 4, 1, 0, None, (1.0, 0.6), False, 90, 90, 0, (-2, -2)),
+        (0, 3, 2, 1, 15, 0, 0, (60, 60), (1.0, 1.0), True, 100, 100, 0, None),
+        (0, 0, 2, 0, 4, 0, 0, (25, 20), (1.0, 0.8), True, 85, 95, 0, (-18, 19)),
+        (0, 1, 1, 0, 4, 0, 1, (25, 25), (1.0, 1.0), False, 100, 100, 0, (-4, 1)),
     ],
 }
 
@@ -84,9 +90,14 @@ def to_int(values):
     return list(zip(re.tolist(), im.tolist()))
 
 
+def to_memory(value, exponent):
+    """Carrier-scale estimate as the transform memory holds it for an exponent."""
+    return tuple(max(-MANT_MAX, min(MANT_MAX, round(part * 2.0**-exponent))) for part in value)
+
+
 def make_job(rng, spec, branches):
     (mode, phase, constellation, final, avg_shift, noise_clear, frame_sync, snrs, gains,
-     special, ready_pct, valid_pct, reset_after) = spec
+     special, ready_pct, valid_pct, reset_after, exponents) = spec
     count = eq_model.CARRIERS[mode]
     size = 8192 if mode == 1 else 2048
     axis = AXIS[eq_model.constellation_of(constellation)]
@@ -97,7 +108,10 @@ def make_job(rng, spec, branches):
            "frame_cnt": int(rng.integers(0, 256)),
            "h_set": int(rng.integers(0, 1 << branches)),
            "ready_pct": ready_pct, "valid_pct": valid_pct, "reset_after": reset_after,
-           "h": [], "y": []}
+           "h": [], "y": [], "est_exp": []}
+    for branch in range(branches):
+        exponent = int(rng.integers(-5, 3)) if exponents is None else exponents[branch]
+        job["est_exp"].append(exponent)
     if snrs is None:
         levels = eq_model.LEVELS[eq_model.constellation_of(constellation)][0]
         axis_int = np.array([-v for v in levels] + list(levels))
@@ -109,6 +123,9 @@ def make_job(rng, spec, branches):
                  for (hr, hi), xr, xi in zip(h, x_re, x_im)]
             job["h"].append(h)
             job["y"].append(y)
+        for branch in range(branches):
+            job["h"][branch] = [to_memory(value, job["est_exp"][branch])
+                                for value in job["h"][branch]]
         return job
     for branch in range(branches):
         h = channel(rng, count, size, gains[branch])
@@ -117,6 +134,8 @@ def make_job(rng, spec, branches):
         y = h * x + noise
         job["h"].append(to_int(h))
         job["y"].append(to_int(y))
+    for branch in range(branches):
+        job["h"][branch] = [to_memory(value, job["est_exp"][branch]) for value in job["h"][branch]]
     if special:
         picks = rng.choice(count, 40, replace=False)
         for index, k in enumerate(picks.tolist()):
@@ -164,7 +183,8 @@ def main():
                 fields = ["mode", "phase", "constellation", "final", "avg_shift", "noise_clear",
                           "tag", "frame_sync", "sym_in_frame", "frame_cnt", "h_set",
                           "ready_pct", "valid_pct", "reset_after"]
-                jobs_file.write(" ".join(str(job[f]) for f in fields) + "\n")
+                jobs_file.write(" ".join([str(job[f]) for f in fields]
+                                         + [str(e) for e in job["est_exp"]]) + "\n")
                 for k in range(eq_model.CARRIERS[job["mode"]]):
                     values = []
                     for branch in range(branches):
@@ -174,8 +194,15 @@ def main():
                 noise = " ".join(str(v) for v in model.noise)
                 expect_file.write(f"{len(outputs)} {-1 if mer is None else mer} "
                                   f"{int(model.noise_valid)} {noise}\n")
-                for tdata, carrier, last in outputs:
-                    expect_file.write(f"{tdata} {carrier} {last}\n")
+                for output in outputs:
+                    tdata, carrier, last = output[:3]
+                    line = f"{tdata} {carrier} {last}"
+                    if not job["final"]:
+                        kind, ys, hs = output[3:]
+                        line += f" {kind}"
+                        for y, h in zip(ys, hs):
+                            line += f" {y[0]} {y[1]} {h[0]} {h[1]}"
+                    expect_file.write(line + "\n")
 
 
 if __name__ == "__main__":

@@ -249,7 +249,8 @@ def write_eq_jobs(out, rng):
                 for (h_re, h_im), (y_re, y_im) in zip(h[b], y[b]):
                     f.write(f"{h_re} {h_im} {y_re} {y_im}\n")
             f.write(f"{len(outputs)} {-1 if mer is None else mer}\n")
-            for tdata, carrier, last in outputs:
+            for output in outputs:
+                tdata, carrier, last = output[:3]
                 f.write(f"{tdata:08x} {carrier} {last}\n")
 
 

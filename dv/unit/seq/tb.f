@@ -6,5 +6,6 @@ rtl/seq/vb_seq_delay.sv
 rtl/seq/vb_seq_shadow.sv
 rtl/seq/vb_seq_occ.sv
 rtl/seq/vb_seq_jobs.sv
+rtl/seq/vb_seq_exp.sv
 rtl/seq/vb_seq.sv
 dv/unit/seq/tb_seq.sv

@@ -102,6 +102,8 @@ module tb_seq;
   logic fft_src_half;
   logic [NB-1:0] fft_src_set;
   logic [NB-1:0] fft_done;
+  logic [NB-1:0][EXP_W-1:0] fft_exp;
+  logic [NB-1:0][EST_EXP_W-1:0] est_exp;
   logic [NB-1:0] fft_result_set;
   tm_req_t [NB-1:0] pilot_req;
   tm_req_t [NB-1:0] fint_req;
@@ -197,6 +199,7 @@ module tb_seq;
       .o_fft_src_set      (fft_src_set),
       .i_fft_done         (fft_done),
       .i_fft_result_set   (fft_result_set),
+      .i_fft_exp          (fft_exp),
       .i_pilot_tm_req     (pilot_req),
       .i_fint_tm_req      (fint_req),
       .i_tapest_tm_req    (tapest_req),
@@ -210,6 +213,7 @@ module tb_seq;
       .o_eq_tm_rsp        (eq_rsp),
       .o_tm_rd_set        (tm_rd_set),
       .o_tm_wr_set        (tm_wr_set),
+      .o_est_exp          (est_exp),
       .o_pilot_meas_start (meas_start),
       .i_pilot_meas_done  (meas_done),
       .o_pilot_ext_start  (ext_start),
@@ -355,6 +359,10 @@ module tb_seq;
   bit [NB-1:0] ref_taps1;
   bit [NB-1:0] ref_taps2;
   bit [NB-1:0] ref_set;
+  int ref_cir_exp[NB];
+  int ref_list_exp[NB];
+  int ref_est_exp[NB];
+  int exp_checks;
   logic [TAP_W-1:0] ref_tap_cap;
   bit ref_dd;
   est_mode_e ref_est_mode;
@@ -518,6 +526,9 @@ module tb_seq;
     ref_wait_ack = 0;
     ref_delay.delete();
     ref_set = '0;
+    ref_cir_exp = '{default: 0};
+    ref_list_exp = '{default: 0};
+    ref_est_exp = '{default: 0};
     ref_occ_check = 0;
     ref_peak_check = 0;
     ack_countdown = 0;
@@ -664,6 +675,7 @@ module tb_seq;
         ended = fft_unit[b].tick(fft_start[b]);
         fft_done[b] <= ended;
         fft_result_set[b] <= 1'($urandom);
+        fft_exp[b] <= EXP_W'($urandom_range(20 + 14, 0) - 14);
         meas_done[b] <= meas_unit[b].tick(meas_start[b]);
         ext_done[b] <= ext_unit[b].tick(ext_start[b]);
         tint_done[b] <= tint_unit[b].tick(tint_start[b]);
@@ -870,6 +882,16 @@ module tb_seq;
         if (fft_done[b]) ref_set[b] = fft_result_set[b];
         if (tap_done[b] && step_kind == K_SEARCH_GRID) ref_taps1[b] = (tap_count[b] != 0);
         if (tap_done[b] && step_kind == K_SEARCH_FULL) ref_taps2[b] = (tap_count[b] != 0);
+
+        // Estimate exponent: the inverse transform, the list it gave and the vector transform
+        if (fft_done[b] && step_kind == K_IFFT) ref_cir_exp[b] = int'($signed(fft_exp[b]));
+        if (tap_done[b] && (step_kind == K_SEARCH_GRID || step_kind == K_SEARCH_FULL) &&
+            tap_count[b] != 0)
+          ref_list_exp[b] = ref_cir_exp[b];
+        if (fft_done[b] && step_kind == K_FFT_SET)
+          ref_est_exp[b] = ref_list_exp[b] + int'($signed(
+              fft_exp[b]
+          )) - ((ref_cur_desc.mode == MODE_8K) ? 13 : 11);
       end
 
       // Completion of the running step, from the done pulses
@@ -891,7 +913,7 @@ module tb_seq;
       if (step_pending && outstanding == 0 && (step_kind != K_EXT_PILOT || store_idle == ALL)) begin
         step_pending = 0;
         case (step_kind)
-          K_MEAS: ref_wait_ack = 1;
+          K_MEAS:  ref_wait_ack = 1;
           K_EXT_PILOT: begin
             ref_out_due = (ref_delay.size() == DELAY_SLOTS);
             if (ref_out_due && (!ref_delay[0].frame_sync || ref_delay[0].sym_in_frame == 0)) begin
@@ -902,7 +924,12 @@ module tb_seq;
               ref_dd = dd_enable_in;
             end
           end
-          K_INTERP, K_WRITE, K_EQ_FIRST: ref_set ^= step_mask;
+          K_INTERP, K_WRITE, K_EQ_FIRST: begin
+            ref_set ^= step_mask;
+            if (step_kind == K_INTERP) begin
+              for (int b = 0; b < NB; b++) if (step_mask[b]) ref_est_exp[b] = 0;
+            end
+          end
           K_EQ_OUT: begin
             void'(ref_delay.pop_front());
             ref_head = (ref_head + 1) % 3;
@@ -984,6 +1011,15 @@ module tb_seq;
         end
         if (kind == K_EXT_DATA && tint_wr_slot !== 2'((ref_head + ref_delay.size()) % 3)) begin
           $fatal(1, "data written to slot %0d", tint_wr_slot);
+        end
+        if (kind == K_EQ_FIRST || kind == K_EQ_OUT) begin
+          exp_checks++;
+          for (int b = 0; b < NB; b++) begin
+            if (int'($signed(est_exp[b])) != ref_est_exp[b]) begin
+              $fatal(1, "%s on branch %0d with estimate exponent %0d, expected %0d", kind.name(),
+                     b, $signed(est_exp[b]), ref_est_exp[b]);
+            end
+          end
         end
         if (kind == K_EQ_OUT && tint_rd_slot !== 2'(ref_head)) begin
           $fatal(1, "output read from slot %0d, expected %0d", tint_rd_slot, ref_head);
@@ -1301,8 +1337,9 @@ module tb_seq;
         stop_present_checks, stop_absent_checks, stop_job_checks, flushes, resets_mid);
     $display("seq: %0d capture modes checked, %0d client responses routed", mode_checks,
              responses_checked);
+    $display("seq: %0d estimate exponents checked at equalizer starts", exp_checks);
     if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100 ||
-        responses_checked < 1000) begin
+        responses_checked < 1000 || exp_checks < 300) begin
       $fatal(1, "test did not reach its coverage goals");
     end
     $display("TEST PASSED");
