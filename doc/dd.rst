@@ -34,6 +34,13 @@ reliability come from the combined carrier and are shared, while ``y`` and
 ``H1`` are per branch, so each branch gets its own LS values and its own
 writes. All branches write in the same cycle.
 
+In ``vb_top`` the carrier stream is the first-pass stream of ``vb_eq``
+(``o_dec_*``), ``i_start`` is ``vb_seq``'s ``o_dd_start`` of step
+``EQ_FIRST``, ``i_wr_set`` is ``o_tm_wr_set``, the settings are the shadowed
+copies, and the sign reads use the last sign port of ``vb_regs``. ``vb_eq``
+sends ``H1`` already on the carrier scale, so the pseudo-pilot image is on
+the carrier scale whatever the exponent of ``H1`` was.
+
 No divide is done on signals. The decided point is an odd multiple of the
 constellation's base level, so ``1 / x̂`` is ``conj(x̂)`` times a constant that
 depends only on the constellation and the point's energy, and that constant
@@ -369,6 +376,10 @@ takes about K plus the guard groups plus ten cycles from ``i_start`` to
 ``o_done`` inclusive. ``make test-dd`` prints the count of every job. At seed 1
 its jobs with no gaps and the port busy only for eight cycles in every 400
 took 7,177 cycles in 8K and 1,799 in 2K.
+
+At the top level the pass is run by ``dd_echo_2k`` and ``dd_no_tap_2k``, where
+the reference model checks the stream and every write of every job, and by
+the occupancy tests of ``make long``.
 
 In the system the carriers come at the rate of ``vb_eq``'s first pass
 (about 6,866 cycles in 8K), and the guard groups then add about 350 cycles,

@@ -4,24 +4,34 @@ Equalizer (vb_eq)
 ``vb_eq`` equalizes one output symbol per job. It walks the carrier map of the
 symbol, reads the channel estimate of every branch from that branch's
 transform memory, four bins per beat, and takes the received carriers of every
-branch from the data delay of ``vb_tint``. Each data carrier goes through a
-join register and a fixed 15-cycle datapath that combines the branches,
+branch from the data delay of ``vb_tint``. Each carrier goes through a join
+register, a scaling stage that brings the estimate to the carrier scale, and a
+fixed 15-cycle datapath that combines the branches,
 divides through a table reciprocal with one Newton step and forms an 8-bit
 reliability. The result
 lands in a 32-entry output FIFO. A carrier only enters the datapath when the
 FIFO is sure to have room for it, so output backpressure holds the inputs and
-never has to stall the pipeline. Pilot and TPS carriers are read and dropped
-without entering the datapath.
+never has to stall the pipeline.
 
 A job is either a final pass or a first pass. The final pass (step 12 of the
 symbol) sends equalized carriers on the output stream, then updates the noise
-estimate of every branch and reports the symbol MER. The first pass (step 8)
-sends the hard decision of every data carrier to the decision-directed unit on
-a separate stream and leaves noise and MER alone.
+estimate of every branch and reports the symbol MER. Pilot and TPS carriers
+are read and dropped there without entering the datapath. The first pass (step
+8) feeds the decision-directed unit. Every active carrier enters the datapath,
+and the carrier stream gives each one with its kind, the received value and
+the scaled estimate of every branch, the hard decision and the reliability.
+The decision and reliability are formed the same way for every kind, and the
+receiver uses them for data carriers only. The first pass leaves noise and MER
+alone.
 
-Without backpressure a job takes the active carrier count plus 49 cycles
-(1,754 cycles in 2K, measured by ``make test-eq``). By the same count an 8K job
-needs about 6,866 cycles against the 8,200 budgeted for its step.
+The received value and the estimate travel beside the datapath in its
+delay registers and enter the output FIFO with the decision, so the stream
+needs no memory of its own and no search.
+
+Without backpressure a final pass takes the active carrier count plus 50
+cycles (1,755 cycles in 2K) and a first pass the carrier count plus 39
+(1,744 in 2K, 6,856 in 8K), measured by ``make test-eq``. An 8K final pass
+therefore needs about 6,867 cycles against the 8,200 budgeted for its step.
 
 Ports
 -----
@@ -47,6 +57,9 @@ Ports
    * - ``i_h_set[b]``
      - in
      - Transform-memory set that holds the estimate of branch ``b``
+   * - ``i_est_exp[b]``
+     - in
+     - Estimate exponent ``E`` of branch ``b`` (7-bit signed), from ``vb_seq``
    * - ``i_avg_shift``
      - in
      - ``NOISE_CTRL.AVG_SHIFT``
@@ -69,11 +82,15 @@ Ports
    * - ``o_m_tvalid``, ``i_m_tready``, ``o_m_tdata``, ``o_m_tuser``, ``o_m_tlast``
      - out/in/out
      - Output stream of the final pass, as in ``interface.rst``
-   * - ``o_dec_valid``, ``i_dec_ready``, ``o_dec_data``, ``o_dec_carrier``, ``o_dec_last``
+   * - ``o_dec_valid``, ``i_dec_ready``, ``o_dec_data``, ``o_dec_carrier``, ``o_dec_kind``, ``o_dec_last``
      - out/in/out
-     - Decisions of the first pass: the decided point on the output scale
-       and the reliability (``out_carrier_t``), the carrier index, and the
-       flag of the last data carrier
+     - Carrier stream of the first pass: the decided point on the output
+       scale and the reliability (``out_carrier_t``), the carrier index, its
+       kind, and the flag of the last active carrier
+   * - ``o_dec_y[b]``, ``o_dec_h[b]``
+     - out
+     - Received value and scaled estimate of branch ``b`` for the same
+       carrier, both on the carrier scale
    * - ``o_mer``, ``o_mer_tag``, ``o_mer_valid``
      - out
      - Symbol MER and the low 16 bits of its tag, with a one-cycle valid
@@ -103,9 +120,10 @@ A job runs through five phases:
 4. Final pass only (11 cycles): noise update over four steps, then MER.
 5. Flush: ``o_done`` follows once the output FIFO is empty.
 
-The data-carrier count is fixed by the mode (1,512 or 6,048). The last flag is
-set on the carrier with that number, so exactly one ``tlast`` leaves per
-symbol. A carrier map that marks more data carriers than that (an inconsistent
+The data-carrier count is fixed by the mode (1,512 or 6,048). In the final
+pass the last flag is set on the carrier with that number, so exactly one
+``tlast`` leaves per symbol. In the first pass it is set on the last active
+carrier (1,705 or 6,817 carriers). A carrier map that marks more data carriers than that (an inconsistent
 continual-pilot or TPS table) has the extra carriers dropped; one that marks
 fewer ends the symbol without ``tlast``, and an assertion fires.
 
@@ -117,12 +135,22 @@ saturation is symmetric to ±(2^(w-1) - 1), as everywhere in the block. The
 places where a value is truncated instead of rounded are named below. ``>>``
 is an arithmetic shift.
 
+Estimate scale
+~~~~~~~~~~~~~~
+
+The word read from the transform memory is brought to the carrier scale with
+the branch's exponent ``E`` (``i_est_exp``, sampled at the start) by the rule
+of the interface specification's estimate-scale section, before anything
+else uses it. A shift by 18 or more gives 0 or a saturated value for every
+18-bit word, so the hardware limits the shift to 18. ``H_b`` below is the
+scaled estimate.
+
 Combining
 ~~~~~~~~~
 
 Each branch ``b`` has a weight ``a_b`` (unsigned, 2^16 = 1) fixed for the job.
-For every data carrier, with ``H_b`` the channel estimate and ``y_b`` the
-received carrier (18-bit signed, carrier scale):
+For every carrier that enters the datapath, with ``H_b`` the channel estimate
+and ``y_b`` the received carrier (18-bit signed, carrier scale):
 
 .. code-block:: text
 
@@ -313,6 +341,8 @@ Pipeline
      - Work
    * - 0
      - Join register after the carrier map, channel buffer and data inputs
+   * - S
+     - Estimate scaling, one stage between the join register and stage 1
    * - 1, 2
      - Weight products and their rounding
    * - 3, 4, 5
@@ -340,9 +370,13 @@ Verification
 configuration side by side. ``gen.py`` makes random channels of one to four
 taps, random QAM carriers and Gaussian noise, including carriers with a zero
 channel, a channel of one LSB, full-scale channels and full-scale received
-values. The expected outputs come from ``eq_model.py``, a NumPy model written
+values. Every job has an estimate exponent per branch, random from -5 to 2
+or fixed at -19, -18, -4, 1, 18 or 19 in the jobs that check saturation and
+the shift limit, and the memory holds the channel scaled by 2^-E. The expected outputs come from ``eq_model.py``, a NumPy model written
 from this chapter, and every output word, last flag, tag, decision and MER is
-compared exactly. After every job the smoothed noise sums inside
+compared exactly, and in a first pass also the kind, received value and
+scaled estimate of every branch for every active carrier. After every job
+the smoothed noise sums inside
 ``vb_eq_stats`` are compared with the model too, because the outputs show them
 only through the weights. The jobs cover 2K and 8K, QPSK, 16-QAM, 64-QAM and
 the reserved constellation code, first and final passes, ``AVG_SHIFT`` of 0 to
@@ -358,12 +392,12 @@ with NumPy's 2^31 / M within 2 LSB.
 
    * - Check
      - Result (``make test-eq``, seed 1)
-   * - Carriers compared, one and two branches
-     - 21,168 each, all equal to the model
+   * - Carriers compared, one branch and two branches
+     - 31,588 and 24,964, all equal to the model
    * - Reciprocal, worst error against 2^31 / M
      - 1.703 LSB (mantissa 33,789)
-   * - 2K job without backpressure
-     - 1,754 cycles
+   * - 2K final pass without backpressure
+     - 1,755 cycles
 
 The test does not check the MER or the reliability against a floating-point
 reference, and it does not run the equalizer against ``vb_tint`` or
