@@ -235,7 +235,11 @@ Client port ownership
 Each branch's transform memory has one client port. ``vb_seq`` registers the
 owner of each step at issue and clears it when the step ends, and
 ``vb_seq_tm_mux`` forwards the owner's request in the same cycle (AND-OR
-select of the owners, so the valid bit of a non-owner never passes). A client
+select of the owners, so the valid bit of a non-owner never passes). Each
+request enters the select only with its own valid bit, because in
+``EQ_FIRST`` two owners share the port and the idle one may leave its set,
+group and write bit standing, which would otherwise turn a read of ``vb_eq``
+into a write or move a write of ``vb_dd`` to another group. A client
 therefore sees its read data exactly ``TM_RD_LAT`` cycles after its request.
 The mux remembers which client made each forwarded read for ``TM_RD_LAT``
 cycles and raises the response valid of that client only, so a client sees

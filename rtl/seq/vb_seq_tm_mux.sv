@@ -27,11 +27,14 @@ module vb_seq_tm_mux
 
   // AND-OR select of the owning clients. Client requests leave registers, and
   // the select is two gate levels, so the mux adds no cycle and every client
-  // sees read data exactly TM_RD_LAT cycles after its request.
+  // sees read data exactly TM_RD_LAT cycles after its request. The select
+  // takes each request's own valid too, because two owners share the port in
+  // EQ_FIRST and an idle client may leave its set, group and write bit
+  // standing.
   always_comb begin
     o_tm_req = '0;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      if (i_owner[client]) begin
+      if (i_owner[client] && i_client_req[client].valid) begin
         o_tm_req = o_tm_req | i_client_req[client];
       end
     end

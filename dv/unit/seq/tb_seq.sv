@@ -574,6 +574,17 @@ module tb_seq;
     return req;
   endfunction
 
+  // An idle client leaves random fields standing beside its low valid
+  function automatic tm_req_t idle_req();
+    tm_req_t req = random_req();
+    req.valid = 1'b0;
+    return req;
+  endfunction
+
+  function automatic tm_req_t valid_only(tm_req_t req);
+    return req.valid ? req : '0;
+  endfunction
+
   // Shadowed inputs change only while no extraction runs
   task automatic shuffle_shadow();
     bit ext_busy = 0;
@@ -696,11 +707,17 @@ module tb_seq;
 
         pilot_req[b] <= ((meas_unit[b].busy || ext_unit[b].busy) && $urandom_range(
             3, 0
-        ) == 0) ? random_req() : '0;
-        fint_req[b] <= (fint_unit[b].busy && $urandom_range(3, 0) == 0) ? random_req() : '0;
-        tapest_req[b] <= (tap_unit[b].busy && $urandom_range(3, 0) == 0) ? random_req() : '0;
-        dd_req[b] <= (dd_unit[b].busy && cycle[0] && $urandom_range(1, 0) == 0) ? random_req() : '0;
-        eq_req[b] <= (eq_unit.busy && !cycle[0] && $urandom_range(1, 0) == 0) ? random_req() : '0;
+        ) == 0) ? random_req() : idle_req();
+        fint_req[b] <= (fint_unit[b].busy && $urandom_range(3, 0) == 0) ? random_req() : idle_req();
+        tapest_req[b] <= (tap_unit[b].busy && $urandom_range(
+            3, 0
+        ) == 0) ? random_req() : idle_req();
+        dd_req[b] <= (dd_unit[b].busy && cycle[0] && $urandom_range(
+            1, 0
+        ) == 0) ? random_req() : idle_req();
+        eq_req[b] <= (eq_unit.busy && !cycle[0] && $urandom_range(
+            1, 0
+        ) == 0) ? random_req() : idle_req();
       end
     end
   end
@@ -785,7 +802,8 @@ module tb_seq;
     end else begin
       // The owner's request appears in the same cycle
       for (int b = 0; b < NB; b++) begin
-        exp_req[b] = pilot_req[b] | fint_req[b] | tapest_req[b] | dd_req[b] | eq_req[b];
+        exp_req[b] = valid_only(pilot_req[b]) | valid_only(fint_req[b]) |
+            valid_only(tapest_req[b]) | valid_only(dd_req[b]) | valid_only(eq_req[b]);
         if (fft_req[b].valid !== exp_req[b].valid ||
             (exp_req[b].valid && fft_req[b] !== exp_req[b])) begin
           $fatal(1, "branch %0d transform-memory request mismatch at cycle %0d", b, cycle);
