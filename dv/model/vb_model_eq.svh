@@ -14,9 +14,15 @@ class vb_eq_model;
   longint noise[MAX_BRANCHES];
   bit noise_valid;
 
-  // Results of the last job
+  // Estimate exponent of each branch for the next job
+  int est_exp[MAX_BRANCHES];
+
+  // Results of the last job. A first pass gives every active carrier, with
+  // its kind and the estimate on the carrier scale.
   out_carrier_t outputs[$];
   int carriers[$];
+  carrier_kind_e kinds[$];
+  cplx18_t scaled[MAX_BRANCHES][$];
   int mer;
 
   function new(int branches);
@@ -25,7 +31,22 @@ class vb_eq_model;
       recip_seed[i] = $rtoi($floor(65536.0 / (1.0 + (real'(i) + 0.5) / 128.0) + 0.5));
       log2_frac[i]  = $rtoi($floor(256.0 * $ln(1.0 + (real'(i) + 0.5) / 128.0) / $ln(2.0) + 0.5));
     end
+    foreach (est_exp[b]) est_exp[b] = 0;
     clear();
+  endfunction
+
+  // Estimate word to the carrier scale, value * 2^exponent
+  static function logic signed [MANT_W-1:0] scale_estimate(longint value, int exponent);
+    longint scaled;
+    int shift;
+    if (exponent < 0) begin
+      shift  = (-exponent > 40) ? 40 : -exponent;
+      scaled = (value + (longint'(1) <<< (shift - 1))) >>> shift;
+    end else begin
+      shift  = (exponent > 40) ? 40 : exponent;
+      scaled = value <<< shift;
+    end
+    return MANT_W'(saturate(scaled, (1 << 17) - 1));
   endfunction
 
   function void clear();
@@ -143,6 +164,8 @@ class vb_eq_model;
     longint measured;
     longint offset;
     out_carrier_t point;
+    cplx18_t hk[MAX_BRANCHES];
+    carrier_kind_e kind;
     int zeros;
     int data_index;
 
@@ -150,22 +173,33 @@ class vb_eq_model;
     prepare(map.mode, weights, log_noise);
     outputs.delete();
     carriers.delete();
+    kinds.delete();
+    foreach (scaled[b]) scaled[b].delete();
     signal = 0;
     error  = 0;
     foreach (noise_sums[b]) noise_sums[b] = 0;
     data_index = 0;
 
     for (int k = 0; k < map.carrier_count; k++) begin
-      if (map.kind(k, phase) != CARRIER_DATA) continue;
+      kind = carrier_kind_e'(map.kind(k, phase));
+      if (kind != CARRIER_DATA && final_pass) continue;
+
+      // estimate scale
+      for (int b = 0; b < branches; b++) begin
+        hk[b].re = scale_estimate(longint'(h[b][k].re), est_exp[b]);
+        hk[b].im = scale_estimate(longint'(h[b][k].im), est_exp[b]);
+        if (!final_pass) scaled[b].push_back(hk[b]);
+      end
+      kinds.push_back(kind);
 
       // combining
       den = 0;
       num_re = 0;
       num_im = 0;
       for (int b = 0; b < branches; b++) begin
-        g_re = (weights[b] * h[b][k].re + (1 << 15)) >>> 16;
-        g_im = (weights[b] * h[b][k].im + (1 << 15)) >>> 16;
-        den += g_re * h[b][k].re + g_im * h[b][k].im;
+        g_re = (weights[b] * hk[b].re + (1 << 15)) >>> 16;
+        g_im = (weights[b] * hk[b].im + (1 << 15)) >>> 16;
+        den += g_re * hk[b].re + g_im * hk[b].im;
         num_re += wide_t'(g_re * y[b][k].re + g_im * y[b][k].im);
         num_im += wide_t'(g_re * y[b][k].im - g_im * y[b][k].re);
       end
@@ -200,8 +234,8 @@ class vb_eq_model;
       signal += x_re * x_re + x_im * x_im;
       error += (z_re - x_re) * (z_re - x_re) + (z_im - x_im) * (z_im - x_im);
       for (int b = 0; b < branches; b++) begin
-        p_re = h[b][k].re * x_re - h[b][k].im * x_im;
-        p_im = h[b][k].re * x_im + h[b][k].im * x_re;
+        p_re = hk[b].re * x_re - hk[b].im * x_im;
+        p_im = hk[b].re * x_im + hk[b].im * x_re;
         e_re = saturate(y[b][k].re - ((p_re + 256) >>> 9), (1 << 17) - 1);
         e_im = saturate(y[b][k].im - ((p_im + 256) >>> 9), (1 << 17) - 1);
         noise_sums[b] += e_re * e_re + e_im * e_im;

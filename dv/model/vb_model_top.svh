@@ -8,7 +8,9 @@ typedef enum {
   JOB_INTERP,
   JOB_FINT,
   JOB_CAPTURE,
-  JOB_FFT
+  JOB_FFT,
+  JOB_TAPEST,
+  JOB_DD
 } vb_job_kind_e;
 
 // One job of one unit instance, with what went in and what came out
@@ -36,6 +38,26 @@ class vb_unit_job;
   int tau_c;
   int pilot_phase;
   fft_mode_e mode;
+  int est_exp[MAX_BRANCHES];
+
+  // Tap-estimator job
+  int tap_op;
+  int tap_cap;
+  int iter_cap;
+  int search_win;
+  int thresh_start;
+  int thresh_fall;
+  longint lse_thresh;
+  int kernel[TBL_KERNEL_WORDS];
+  int gain[TBL_GAIN_WORDS];
+  int wr_set;
+  int search_taps;
+
+  // Decision-directed job and the first-pass stream it took
+  int rel_min;
+  carrier_kind_e stream_kinds[$];
+  out_carrier_t stream_decisions[$];
+  cplx18_t stream_h[MAX_BRANCHES][$];
 
   // Streams and memory traffic
   cplx18_t carriers[MAX_BRANCHES][$];
@@ -185,6 +207,35 @@ class vb_top_model;
   int windows_checked;
   int window_mismatches;
 
+  // Scale of every set image, so that the carrier-scale value of an estimate
+  // word is the word times 2^scale. A tap vector has the scale of the
+  // estimate it will transform into.
+  int image_scale[MAX_BRANCHES][2];
+
+  // Tap estimator per branch, the scale of its held list, and whether the
+  // list is known
+  vb_tapest_model tapest[MAX_BRANCHES];
+  int list_scale[MAX_BRANCHES];
+  bit list_known[MAX_BRANCHES];
+
+  // Decision-directed pass: the first equalizer pass and its job meet here,
+  // whichever the probes report first
+  vb_dd_model dd;
+  vb_unit_job dd_pending;
+  bit first_ready;
+  carrier_kind_e first_kinds[$];
+  out_carrier_t first_outputs[$];
+  cplx18_t first_y[MAX_BRANCHES][];
+  cplx18_t first_h[MAX_BRANCHES][$];
+  int exponent_checked;
+  int exponent_mismatches;
+
+  // Jobs on sets the model knows, and those it could not predict
+  int set_transforms;
+  int tap_jobs;
+  int dd_jobs;
+  int unknown_jobs;
+
   vb_model_symbol expected[$];
   int last_mer = 0;
   int last_mer_tag = -1;
@@ -209,9 +260,12 @@ class vb_top_model;
       tint[b] = new();
       fint[b] = new();
       fint[b].load_apb_words(coefficient_words);
+      tapest[b] = new();
+      list_known[b] = 1'b1;
     end
     eq  = new(branches);
     fft = new();
+    dd  = new();
   endfunction
 
   // Branch from the last index in brackets of the instance path, 0 without one
@@ -266,6 +320,10 @@ class vb_top_model;
           tint[branch(job.path)].reset();
           eq.clear();
           image_written[branch(job.path)] = '{1'b0, 1'b0};
+          tapest[branch(job.path)].reset();
+          list_known[branch(job.path)] = 1'b1;
+          dd_pending = null;
+          first_ready = 1'b0;
           spectrum_written[branch(job.path)] = '{1'b0, 1'b0};
           captured[branch(job.path)] = '{1'b0, 1'b0};
         end
@@ -277,6 +335,11 @@ class vb_top_model;
       JOB_EQ: run_eq(job);
       JOB_CAPTURE: run_capture(job);
       JOB_FFT: run_fft(job);
+      JOB_TAPEST: run_tapest(job);
+      JOB_DD: begin
+        dd_pending = job;
+        run_dd();
+      end
       default: ;
     endcase
   endfunction
@@ -336,14 +399,49 @@ class vb_top_model;
     end
   endfunction
 
-  // Forward transforms of a captured window are predicted; any other job
-  // leaves its result set unknown
+  // Transforms of a captured window give a spectrum, transforms of a set
+  // whose image is known give a new image with the scale moved by the
+  // exponent. Any other job leaves its result set unknown.
   function void run_fft(vb_unit_job job);
     int b = branch(job.path);
     int log2_points = (job.mode == MODE_8K) ? FFT_LOG2_MAX : FFT_LOG2_2K;
+    longint source_re[];
+    longint source_im[];
+    bit source_known;
+    int source_scale;
+
+    // The result can land in the source set, so the source is looked at first
+    source_known = !job.src_sample && image_written[b][job.src_set];
+    source_scale = image_scale[b][job.src_set];
     spectrum_written[b][job.result_set] = 1'b0;
     image_written[b][job.result_set] = 1'b0;
-    if (job.inverse || !job.src_sample) return;
+    if (!job.src_sample) begin
+      if (!source_known) begin
+        unknown_jobs++;
+        return;
+      end
+      set_transforms++;
+      source_re = new[1 << log2_points];
+      source_im = new[1 << log2_points];
+      foreach (source_re[n]) begin
+        source_re[n] = image[b][job.src_set][n].re;
+        source_im[n] = image[b][job.src_set][n].im;
+      end
+      fft.transform(source_re, source_im, log2_points, job.inverse);
+      if (fft.exponent != job.exponent) begin
+        mismatch(JOB_FFT, $sformatf(
+                 "%s: exponent %0d, model %0d", job.describe(), job.exponent, fft.exponent));
+        return;
+      end
+      image[b][job.result_set] = new[fft.result_re.size()];
+      foreach (fft.result_re[n]) begin
+        image[b][job.result_set][n].re = MANT_W'(fft.result_re[n]);
+        image[b][job.result_set][n].im = MANT_W'(fft.result_im[n]);
+      end
+      image_scale[b][job.result_set]   = source_scale + fft.exponent;
+      image_written[b][job.result_set] = 1'b1;
+      return;
+    end
     if (!captured[b][job.half]) begin
       mismatch(JOB_FFT, $sformatf(
                "%s: transform of half %0d, which holds no complete window", job.describe(), job.half
@@ -516,6 +614,7 @@ class vb_top_model;
     int set = int'(job.set[0]);
     fint[b].interpolate(job.mode, job.est_mode, job.pilot_phase, job.tau_c, job.grid);
     image[b][set] = fint[b].image;
+    image_scale[b][set] = 0;
     image_written[b][set] = 1'b1;
     spectrum_written[b][set] = 1'b0;
     if (job.est_mode == EST_1D) check_invariant(job, b);
@@ -662,9 +761,38 @@ class vb_top_model;
       if (estimate_bad) estimate_mismatches++;
     end
 
+    // Estimate exponent from the scale of the image read
+    for (int b = 0; b < branches; b++) begin
+      set = int'(job.set[b]);
+      eq.est_exp[b] = image_written[b][set] ? image_scale[b][set] : job.est_exp[b];
+      if (!image_written[b][set]) continue;
+      exponent_checked++;
+      if (job.est_exp[b] != image_scale[b][set]) begin
+        exponent_mismatches++;
+        if (exponent_mismatches <= SHOWN)
+          $display(
+              "MODEL MISMATCH: %s: branch %0d estimate exponent %0d, model %0d",
+              job.describe(),
+              b,
+              job.est_exp[b],
+              image_scale[b][set]
+          );
+      end
+    end
+
     eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,
                 h, y);
-    if (!job.final_pass) return;
+    if (!job.final_pass) begin
+      first_kinds   = eq.kinds;
+      first_outputs = eq.outputs;
+      for (int b = 0; b < branches; b++) begin
+        first_y[b] = y[b];
+        first_h[b] = eq.scaled[b];
+      end
+      first_ready = 1'b1;
+      run_dd();
+      return;
+    end
     symbol = new();
     symbol.user = '0;
     symbol.user[TAG_W-1:0] = job.desc.tag;
@@ -688,6 +816,163 @@ class vb_top_model;
                job.mer_seen,
                eq.mer
                ));
+  endfunction
+
+  // Tap jobs on the image of the set they read. A search or values job
+  // rewrites the residual, a write job the tap vector of the other set,
+  // whose scale is that of the list's CIR over N.
+  function void run_tapest(vb_unit_job job);
+    int b = branch(job.path);
+    int rd = int'(job.set[0]);
+    int size = vb_tapest_model::size_of(job.mode);
+    int log2_points = (job.mode == MODE_8K) ? FFT_LOG2_MAX : FFT_LOG2_2K;
+    int target;
+    bit bad = 1'b0;
+    tapest[b].load_tables(job.kernel, job.gain);
+    if (job.tap_op == 3) begin
+      target = job.wr_set;
+      image_written[b][target] = 1'b0;
+      spectrum_written[b][target] = 1'b0;
+      if (!list_known[b]) begin
+        unknown_jobs++;
+        return;
+      end
+      tap_jobs++;
+      tapest[b].write(job.mode, target);
+      image[b][target] = new[size];
+      foreach (image[b][target][n]) image[b][target][n] = tapest[b].memory[target][n];
+      image_scale[b][target]   = list_scale[b] - log2_points;
+      image_written[b][target] = 1'b1;
+    end else begin
+      target = rd;
+      spectrum_written[b][rd] = 1'b0;
+      if (!image_written[b][rd]) begin
+        if (job.tap_op != 2) list_known[b] = (job.search_taps == 0) && list_known[b];
+        else list_known[b] = 1'b0;
+        unknown_jobs++;
+        return;
+      end
+      tap_jobs++;
+      for (int n = 0; n < size; n++) tapest[b].memory[rd][n] = image[b][rd][n];
+      if (job.tap_op == 2) begin
+        tapest[b].values(job.mode, job.tau_c, rd);
+      end else begin
+        tapest[b].search(job.tap_op, job.mode, job.tau_c, job.tap_cap, job.iter_cap, job.search_win,
+                         job.thresh_start, job.thresh_fall, job.lse_thresh, rd);
+        if (tapest[b].search_taps != job.search_taps)
+          mismatch(JOB_TAPEST, $sformatf(
+                   "%s: search committed %0d taps, model %0d",
+                   job.describe(),
+                   job.search_taps,
+                   tapest[b].search_taps
+                   ));
+        if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd];
+      end
+      foreach (image[b][rd][n]) image[b][rd][n] = tapest[b].memory[rd][n];
+    end
+
+    // Every word the job wrote, at its last write
+    foreach (job.memory[0][n]) begin
+      if (bad) break;
+      if (n >= size || job.memory[0][n] !== tapest[b].memory[target][n]) begin
+        bad = 1'b1;
+        mismatch(JOB_TAPEST, $sformatf(
+                 "%s: operation %0d wrote (%0d, %0d) at %0d, model (%0d, %0d)",
+                 job.describe(),
+                 job.tap_op,
+                 job.memory[0][n].re,
+                 job.memory[0][n].im,
+                 n,
+                 tapest[b].memory[target][n%FFT_N_MAX].re,
+                 tapest[b].memory[target][n%FFT_N_MAX].im
+                 ));
+      end
+    end
+    if (job.tap_op == 3 && job.memory[0].size() != size)
+      mismatch(JOB_TAPEST, $sformatf(
+               "%s: %0d words of the tap vector written, %0d expected",
+               job.describe(),
+               job.memory[0].size(),
+               size
+               ));
+  endfunction
+
+  // The decision-directed job against the first pass it took its carriers
+  // from: the stream itself, then every word written on every branch
+  function void run_dd();
+    vb_unit_job job = dd_pending;
+    int size;
+    bit bad = 1'b0;
+    if (job == null || !first_ready) return;
+    dd_pending = null;
+    first_ready = 1'b0;
+    size = (job.mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
+    if (job.stream_kinds.size() != first_kinds.size()) begin
+      mismatch(JOB_DD, $sformatf(
+               "%s: %0d carriers in the first-pass stream, model %0d",
+               job.describe(),
+               job.stream_kinds.size(),
+               first_kinds.size()
+               ));
+      return;
+    end
+    foreach (first_kinds[k]) begin
+      if (bad) break;
+      if (job.stream_kinds[k] != first_kinds[k] || job.stream_decisions[k] !== first_outputs[k])
+        bad = 1'b1;
+      for (int b = 0; b < branches; b++)
+      if (job.carriers[b][k] !== first_y[b][k] || job.stream_h[b][k] !== first_h[b][k]) bad = 1'b1;
+      if (bad)
+        mismatch(JOB_DD, $sformatf(
+                 "%s: first-pass carrier %0d kind %0d decision %h H0 (%0d, %0d), model kind %0d decision %h H0 (%0d, %0d)",
+                 job.describe(),
+                 k,
+                 job.stream_kinds[k],
+                 job.stream_decisions[k],
+                 job.stream_h[0][k].re,
+                 job.stream_h[0][k].im,
+                 first_kinds[k],
+                 first_outputs[k],
+                 first_h[0][k].re,
+                 first_h[0][k].im
+                 ));
+    end
+    if (bad) return;
+    dd_jobs++;
+    dd.run(job.mode, job.constellation, job.rel_min, tables, first_kinds, first_outputs, first_y,
+           first_h, branches);
+    for (int b = 0; b < branches; b++) begin
+      int set = int'(job.set[b]);
+      image[b][set] = dd.image[b];
+      image_scale[b][set] = 0;
+      image_written[b][set] = 1'b1;
+      spectrum_written[b][set] = 1'b0;
+      if (job.memory[b].size() != size) begin
+        mismatch(JOB_DD, $sformatf(
+                 "%s: branch %0d wrote %0d words, %0d expected",
+                 job.describe(),
+                 b,
+                 job.memory[b].size(),
+                 size
+                 ));
+        continue;
+      end
+      foreach (dd.image[b][n]) begin
+        if (job.memory[b][n] !== dd.image[b][n]) begin
+          mismatch(JOB_DD, $sformatf(
+                   "%s: branch %0d bin %0d written (%0d, %0d), model (%0d, %0d)",
+                   job.describe(),
+                   b,
+                   n,
+                   job.memory[b][n].re,
+                   job.memory[b][n].im,
+                   dd.image[b][n].re,
+                   dd.image[b][n].im
+                   ));
+          break;
+        end
+      end
+    end
   endfunction
 
   // Compares one output symbol with the next expected one; returns 0 and
@@ -758,11 +1043,17 @@ class vb_top_model;
     text = {
       text,
       $sformatf(
-          "data delay %0d symbols, %0d mismatched; estimate read %0d symbols, %0d mismatched; %0d grid values not predicted; one-dimensional pilot invariant %0d symbols, %0d violated",
+          "data delay %0d symbols, %0d mismatched; estimate read %0d symbols, %0d mismatched; estimate exponent %0d reads, %0d mismatched; %0d set transforms, %0d tap jobs and %0d decision-directed jobs predicted, %0d jobs on unknown sets; %0d grid values not predicted; one-dimensional pilot invariant %0d symbols, %0d violated",
           delay_checked,
           delay_mismatches,
           estimate_checked,
           estimate_mismatches,
+          exponent_checked,
+          exponent_mismatches,
+          set_transforms,
+          tap_jobs,
+          dd_jobs,
+          unknown_jobs,
           unknown_grid,
           invariant_checked,
           invariant_violations
@@ -774,7 +1065,7 @@ class vb_top_model;
   function int errors();
     int total = delay_mismatches + estimate_mismatches + vb_read_tracker::unmatched + vb_probes::late +
         spectrum_mismatches + window_mismatches + int'(vb_probes::corrected_mismatches) +
-        invariant_violations;
+        invariant_violations + exponent_mismatches;
     foreach (mismatches[kind]) total += mismatches[kind];
     return total;
   endfunction

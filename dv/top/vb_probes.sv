@@ -6,25 +6,26 @@ module vb_eq_probe
 #(
     parameter int NUM_BRANCHES = 1
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_start,
-    input logic                              i_final,
-    input sym_desc_t                         i_desc,
-    input constellation_e                    i_constellation,
-    input logic           [NUM_BRANCHES-1:0] i_h_set,
-    input logic           [             3:0] i_avg_shift,
-    input logic                              i_noise_clear,
-    input logic                              o_busy,
-    input logic                              o_done,
-    input tm_req_t        [NUM_BRANCHES-1:0] o_tm_req,
-    input tm_rsp_t        [NUM_BRANCHES-1:0] i_tm_rsp,
-    input logic           [NUM_BRANCHES-1:0] i_rd_valid,
-    input logic           [NUM_BRANCHES-1:0] o_rd_ready,
-    input cplx18_t        [NUM_BRANCHES-1:0] i_rd_data,
-    input logic           [            15:0] o_mer,
-    input logic           [       TAG_W-1:0] o_mer_tag,
-    input logic                              o_mer_valid
+    input logic                                             i_clk,
+    input logic                                             i_rst_n,
+    input logic                                             i_start,
+    input logic                                             i_final,
+    input sym_desc_t                                        i_desc,
+    input constellation_e                                   i_constellation,
+    input logic           [NUM_BRANCHES-1:0]                i_h_set,
+    input logic           [NUM_BRANCHES-1:0][EST_EXP_W-1:0] i_est_exp,
+    input logic           [             3:0]                i_avg_shift,
+    input logic                                             i_noise_clear,
+    input logic                                             o_busy,
+    input logic                                             o_done,
+    input tm_req_t        [NUM_BRANCHES-1:0]                o_tm_req,
+    input tm_rsp_t        [NUM_BRANCHES-1:0]                i_tm_rsp,
+    input logic           [NUM_BRANCHES-1:0]                i_rd_valid,
+    input logic           [NUM_BRANCHES-1:0]                o_rd_ready,
+    input cplx18_t        [NUM_BRANCHES-1:0]                i_rd_data,
+    input logic           [            15:0]                o_mer,
+    input logic           [       TAG_W-1:0]                o_mer_tag,
+    input logic                                             o_mer_valid
 );
   vb_unit_job job;
   vb_unit_job last;
@@ -55,7 +56,10 @@ module vb_eq_probe
         job.constellation = int'(i_constellation);
         job.avg_shift = int'(i_avg_shift);
         job.noise_clear = clear_pending;
-        for (int b = 0; b < NUM_BRANCHES; b++) job.set[b] = i_h_set[b];
+        for (int b = 0; b < NUM_BRANCHES; b++) begin
+          job.set[b] = i_h_set[b];
+          job.est_exp[b] = int'($signed(i_est_exp[b]));
+        end
         clear_pending = 1'b0;
       end
       for (int b = 0; b < NUM_BRANCHES; b++) begin
@@ -428,6 +432,147 @@ module vb_ingress_probe
   end
 endmodule
 
+module vb_tapest_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic                                               i_clk,
+    input logic                                               i_rst_n,
+    input logic                                               i_start,
+    input logic        [                 1:0]                 i_op,
+    input fft_mode_e                                          i_mode,
+    input logic signed [           TAU_W-1:0]                 i_tau_c,
+    input logic        [           TAP_W-1:0]                 i_tap_cap,
+    input logic        [          ITER_W-1:0]                 i_iter_cap,
+    input logic        [    SEARCH_WIN_W-1:0]                 i_search_win,
+    input logic        [                15:0]                 i_thresh_start,
+    input logic        [                15:0]                 i_thresh_fall,
+    input logic        [                31:0]                 i_lse_thresh,
+    input logic        [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] i_kernel,
+    input logic        [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] i_gain,
+    input logic                                               i_tm_rd_set,
+    input logic                                               i_tm_wr_set,
+    input logic                                               o_done,
+    input tm_req_t                                            o_tm_req,
+    input logic        [           TAP_W-1:0]                 o_search_taps
+);
+  vb_unit_job job;
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      job = null;
+    end else begin
+      in_reset = 1'b0;
+      if (i_start) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_TAPEST, $sformatf("%m"), cycle);
+        job.tap_op = int'(i_op);
+        job.mode = i_mode;
+        job.tau_c = int'(i_tau_c);
+        job.tap_cap = int'(i_tap_cap);
+        job.iter_cap = int'(i_iter_cap);
+        job.search_win = int'(i_search_win);
+        job.thresh_start = int'(i_thresh_start);
+        job.thresh_fall = int'(i_thresh_fall);
+        job.lse_thresh = longint'(i_lse_thresh);
+        foreach (job.kernel[j]) job.kernel[j] = int'($signed(i_kernel[j]));
+        foreach (job.gain[k]) job.gain[k] = int'(i_gain[k]);
+        job.set[0] = i_tm_rd_set;
+        job.wr_set = int'(i_tm_wr_set);
+      end
+      if (job != null && o_tm_req.valid && o_tm_req.write) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          job.memory[0][4*(job.mode == MODE_8K ? int'(o_tm_req.group) : int'(o_tm_req.group) % 512)+lane]
+              = o_tm_req.wdata[lane];
+        end
+      end
+      if (job != null && o_done) begin
+        job.search_taps = int'(o_search_taps);
+        vb_probes::close(job, cycle);
+        job = null;
+      end
+    end
+  end
+endmodule
+
+module vb_dd_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+#(
+    parameter int NUM_BRANCHES = 1
+) (
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic           [NUM_BRANCHES-1:0] i_start,
+    input fft_mode_e                         i_mode,
+    input constellation_e                    i_constellation,
+    input logic           [       REL_W-1:0] i_rel_min,
+    input logic           [NUM_BRANCHES-1:0] i_wr_set,
+    input logic           [NUM_BRANCHES-1:0] o_done,
+    input logic                              i_car_valid,
+    input logic                              o_car_ready,
+    input logic           [   CARRIER_W-1:0] i_car_carrier,
+    input carrier_kind_e                     i_car_kind,
+    input logic           [     2*OUT_W-1:0] i_car_decision,
+    input logic           [       REL_W-1:0] i_car_rel,
+    input cplx18_t        [NUM_BRANCHES-1:0] i_car_y,
+    input cplx18_t        [NUM_BRANCHES-1:0] i_car_h,
+    input tm_req_t        [NUM_BRANCHES-1:0] o_tm_req
+);
+  vb_unit_job job;
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    out_carrier_t decision;
+    cplx18_t values[MAX_BRANCHES];
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      job = null;
+    end else begin
+      in_reset = 1'b0;
+      if (i_start[0]) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_DD, $sformatf("%m"), cycle);
+        job.mode = i_mode;
+        job.constellation = int'(i_constellation);
+        job.rel_min = int'(i_rel_min);
+        for (int b = 0; b < NUM_BRANCHES; b++) job.set[b] = i_wr_set[b];
+      end
+      if (job != null && i_car_valid && o_car_ready) begin
+        decision.i = i_car_decision[OUT_W-1:0];
+        decision.q = i_car_decision[2*OUT_W-1:OUT_W];
+        decision.reliability = i_car_rel;
+        job.stream_kinds.push_back(i_car_kind);
+        job.stream_decisions.push_back(decision);
+        for (int b = 0; b < NUM_BRANCHES; b++) begin
+          job.carriers[b].push_back(i_car_y[b]);
+          job.stream_h[b].push_back(i_car_h[b]);
+        end
+      end
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        if (job != null && o_tm_req[b].valid && o_tm_req[b].write) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            job.memory[b][4*(job.mode == MODE_8K ? int'(o_tm_req[b].group) : int'(o_tm_req[b].group) % 512)+lane]
+                = o_tm_req[b].wdata[lane];
+          end
+        end
+      end
+      if (job != null && o_done[0]) begin
+        vb_probes::close(job, cycle);
+        job = null;
+      end
+    end
+  end
+endmodule
+
 // Probes of every instance, both builds
 module vb_probe_binds;
   bind vb_eq vb_eq_probe #(
@@ -440,6 +585,7 @@ module vb_probe_binds;
       .i_desc(i_desc),
       .i_constellation(i_constellation),
       .i_h_set(i_h_set),
+      .i_est_exp(i_est_exp),
       .i_avg_shift(i_avg_shift),
       .i_noise_clear(i_noise_clear),
       .o_busy(o_busy),
@@ -523,6 +669,50 @@ module vb_probe_binds;
       .o_done(o_done),
       .o_exp(o_exp),
       .o_result_set(o_result_set)
+  );
+
+  bind vb_tapest vb_tapest_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_op(i_op),
+      .i_mode(i_mode),
+      .i_tau_c(i_tau_c),
+      .i_tap_cap(i_tap_cap),
+      .i_iter_cap(i_iter_cap),
+      .i_search_win(i_search_win),
+      .i_thresh_start(i_thresh_start),
+      .i_thresh_fall(i_thresh_fall),
+      .i_lse_thresh(i_lse_thresh),
+      .i_kernel(i_kernel),
+      .i_gain(i_gain),
+      .i_tm_rd_set(i_tm_rd_set),
+      .i_tm_wr_set(i_tm_wr_set),
+      .o_done(o_done),
+      .o_tm_req(o_tm_req),
+      .o_search_taps(o_search_taps)
+  );
+
+  bind vb_dd vb_dd_probe #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_mode(i_mode),
+      .i_constellation(i_constellation),
+      .i_rel_min(i_rel_min),
+      .i_wr_set(i_wr_set),
+      .o_done(o_done),
+      .i_car_valid(i_car_valid),
+      .o_car_ready(o_car_ready),
+      .i_car_carrier(i_car_carrier),
+      .i_car_kind(i_car_kind),
+      .i_car_decision(i_car_decision),
+      .i_car_rel(i_car_rel),
+      .i_car_y(i_car_y),
+      .i_car_h(i_car_h),
+      .o_tm_req(o_tm_req)
   );
 
   bind vb_fint vb_fint_probe u_probe (

@@ -349,7 +349,10 @@ module tb_refmodel;
           if (n < models[branches].outputs.size()) begin
             expect_equal("eq job carrier word", models[branches].outputs[n], tdata);
             expect_equal("eq job carrier index", models[branches].carriers[n], carrier);
-            expect_equal("eq job carrier last", (n == map.data_count() - 1), last);
+            // A first pass marks the last active carrier, a final pass the last data carrier
+            expect_equal("eq job carrier last",
+                         (n == ((final_pass != 0) ? map.data_count() : map.carrier_count) - 1),
+                         last);
           end
         end
       end
