@@ -292,18 +292,24 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        scale. A single path of gain 0.3 in 8K gives an H1 at least 3.3 times
        too large.
      - Serious
-     - None yet. ``vb_seq`` must carry an estimate exponent per branch and
-       ``vb_eq`` must shift by it before combining.
-     - Not covered yet. The decision-directed pass is not wired.
+     - ``vb_seq`` carries an estimate exponent per branch (``e_inv + e_fwd -
+       log2 N`` for a tap-model estimate, 0 for an interpolated one) and
+       ``vb_eq`` scales the estimate to the carrier scale before combining.
+     - ``eq`` and ``seq`` unit tests, and ``tap_echo_2k``, whose model
+       comparison covers the tap jobs, the transforms and the exponent.
    * - R3-10
      - ``vb_dd`` needs every active carrier with its kind, y and H1 in the
        first equalization, but ``vb_eq`` sends decisions of data carriers
        only. Wired as is, the step never ends and every later window is
        dropped.
      - Serious
-     - None yet. ``vb_eq`` must send a first-pass stream of all active
-       carriers with y and H delayed beside its datapath.
-     - Not covered yet. ``vb_dd`` is not wired.
+     - The first pass of ``vb_eq`` sends every active carrier with its kind,
+       decision, reliability, and y and scaled H1 of every branch, delayed
+       beside its datapath. ``vb_dd`` is wired at the top. The port mux
+       selects a request only with its own valid bit, because the idle one of
+       the two owners left its fields standing.
+     - ``eq`` and ``seq`` unit tests, ``dd_echo_2k`` and ``dd_no_tap_2k``
+       (the model checks the stream and every write of ``vb_dd``).
    * - R3-11
      - In one-dimensional mode the grid search runs on the 1/12-density
        response while searching N/3. At 8K 1/8 a 0 dB echo 1,000 samples

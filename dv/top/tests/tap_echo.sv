@@ -5,15 +5,25 @@
 // with the main path inside the grid span around τc and holds the echo at the
 // channel's own spacing. The resampler moves both paths by the same fraction
 // of a sample, so a spacing one sample off the channel's is accepted where
-// that fraction rounds the two peaks apart.
+// that fraction rounds the two peaks apart. Every output symbol is then
+// compared with the model bit for bit and with the transmitted points.
 class tap_echo_test extends path_test;
   localparam int TAP_CAP = 8;
   localparam int ITER_CAP = 8;
   localparam logic [15:0] THRESH_START = 16'd2048;
   localparam logic [15:0] THRESH_FALL = 16'hE000;
   localparam int ACTIVE_2K = 1705;
+  localparam int ACTIVE_8K = 6817;
   localparam int GRID_HALF_SPAN_2K = 341;
   localparam int GAIN_ONE = 16384;
+
+  // Estimator settings of the run
+  logic [15:0] thresh_start = THRESH_START;
+  int tap_cap = TAP_CAP;
+  int iter_cap = ITER_CAP;
+  int search_win = -1;
+  bit dd_enable = 1'b0;
+  int rel_min = 0;
 
   function new(vb_env env);
     super.new(env, MODE_2K, GUARD_1_4, 2);
@@ -21,9 +31,17 @@ class tap_echo_test extends path_test;
     echo_fixed = 1'b1;
     echo_db = -3.0;
 
-    // Output quality with taps on is not judged here, and a longer job list
-    // may cost windows, which we count instead of failing on
-    drops_allowed = 1'b1;
+    // The tap jobs take longer than the period at a sample every 10 cycles,
+    // so the input runs at one sample every 20 cycles
+    rate_num = 1;
+    rate_den = 20;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2560.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  function logic [31:0] tap_ctrl_value();
+    logic [31:0] ctrl = ctrl_value();
+    ctrl[9] = dd_enable;
+    return ctrl;
   endfunction
 
   virtual function string name();
@@ -33,10 +51,11 @@ class tap_echo_test extends path_test;
   // Unit tap through the guard-band null over N, in 2^16 units
   function int kernel_word(int j);
     real value;
-    if (j == 0) value = real'(ACTIVE_2K) / real'(tx.fft_size);
+    real active = real'((mode == MODE_8K) ? ACTIVE_8K : ACTIVE_2K);
+    if (j == 0) value = active / real'(tx.fft_size);
     else
       value = $sin(
-          PI * real'(ACTIVE_2K) * real'(j) / real'(tx.fft_size)
+          PI * active * real'(j) / real'(tx.fft_size)
       ) / (real'(tx.fft_size) * $sin(
           PI * real'(j) / real'(tx.fft_size)
       ));
@@ -49,9 +68,31 @@ class tap_echo_test extends path_test;
     for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
       env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
     for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
-    env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(ITER_CAP), 2'b0, 6'(TAP_CAP)});
-    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
+    env.write(REG_EST_CTRL, {
+              2'b0,
+              14'((search_win >= 0) ? search_win : tx.fft_size),
+              2'b0,
+              6'(iter_cap),
+              2'b0,
+              6'(tap_cap)
+              });
+    env.write(REG_TAP_THRESH, {THRESH_FALL, thresh_start});
     env.write(REG_LSE_THRESH, 32'h0);
+    env.write(REG_DD_CTRL, {20'h0, 4'h1, 8'(rel_min)});
+  endtask
+
+  // Acquisition from cold with the estimator loaded before the enable
+  task acquire_with_estimator();
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    load_estimator();
+    start_watch();
+    enable(tap_ctrl_value());
+    start_signal();
   endtask
 
   function int wrap_signed(int delay);
@@ -77,19 +118,7 @@ class tap_echo_test extends path_test;
     longint waited = 0;
     longint limit;
 
-    build_signal();
-    check_comparison();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
-    load_tables();
-
-    // The chain model ends at the interpolated estimate
-    model = null;
-    load_estimator();
-    start_watch();
-    enable(ctrl_value());
-    start_signal();
+    acquire_with_estimator();
 
     while (board.items.size() < 2) begin
       if (!signal_left()) begin
@@ -155,9 +184,24 @@ class tap_echo_test extends path_test;
     $display("%s: echo found as tap %0d at spacing %0d", what, found, wrap_signed(
              delay[found] - delay[0]));
 
+    run_until_enough(what);
     settle();
     check_counters(0, what, drops);
-    $display("%s: %0d windows dropped", what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
+    check_passes(what);
     env.finish();
   endtask
+
+  // Checks of the two equalizer passes, for tests with the decision-directed pass
+  virtual function void check_passes(string what);
+  endfunction
 endclass

@@ -16,6 +16,7 @@ package vb_top_test_pkg;
   `include "irq.sv"
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
+  `include "dd_tests.sv"
   `include "status_tests.sv"
 
   function automatic vb_test create_test(string name, vb_env env);
@@ -32,6 +33,9 @@ package vb_top_test_pkg;
     path_test path;
     step_test step;
     tap_echo_test tap_echo;
+    dd_echo_test dd_echo;
+    dd_no_tap_test dd_no_tap;
+    occupancy_test occupancy;
     int paths;
     int divisor;
     guard_e guard;
@@ -65,6 +69,22 @@ package vb_top_test_pkg;
       "tap_echo_2k": begin
         tap_echo = new(env);
         return tap_echo;
+      end
+      "dd_echo_2k": begin
+        dd_echo = new(env);
+        return dd_echo;
+      end
+      "dd_no_tap_2k": begin
+        dd_no_tap = new(env);
+        return dd_no_tap;
+      end
+      "occupancy_8k": begin
+        occupancy = new(env, 1'b0);
+        return occupancy;
+      end
+      "occupancy_8k_1d": begin
+        occupancy = new(env, 1'b1);
+        return occupancy;
       end
       "step_2k_1d": begin
         step = new(env, GUARD_1_32, 1'b1);

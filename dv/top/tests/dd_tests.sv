@@ -1,0 +1,205 @@
+// Decision-directed pass at the top level, and the occupancy target
+
+// The pass on at 2K with one echo. The model takes in the first-pass stream,
+// the pseudo-pilot image, the full-density search and the estimate exponent,
+// so the bit-for-bit comparison covers the whole pass, and the output must
+// reach the datapath bound against the transmitted points.
+class dd_echo_test extends tap_echo_test;
+  localparam int REL_MIN = 20;
+
+  function new(vb_env env);
+    super.new(env);
+    salt = 73;
+    dd_enable = 1'b1;
+    rel_min = REL_MIN;
+  endfunction
+
+  virtual function string name();
+    return {super.name(), ", decision-directed pass"};
+  endfunction
+
+  // First and final equalizer pass of every output symbol, by tag
+  function void passes(ref vb_model_pkg::vb_unit_job first[int],
+                       ref vb_model_pkg::vb_unit_job final_pass[int]);
+    vb_model_pkg::vb_unit_job job;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_EQ || job.aborted || !job.closed) continue;
+      if (job.final_pass) final_pass[int'(job.desc.tag)] = job;
+      else first[int'(job.desc.tag)] = job;
+    end
+  endfunction
+
+  virtual function void check_passes(string what);
+    vb_model_pkg::vb_unit_job first[int];
+    vb_model_pkg::vb_unit_job final_pass[int];
+    passes(first, final_pass);
+    foreach (board.items[i]) begin
+      if (!first.exists(tag_of(i)))
+        $fatal(1, "%s: output tag %0d had no first equalizer pass", what, tag_of(i));
+    end
+    if (model.dd_jobs < board.items.size())
+      $fatal(
+          1,
+          "%s: the model predicted %0d decision-directed jobs for %0d output symbols",
+          what,
+          model.dd_jobs,
+          board.items.size()
+      );
+    $display("%s: every one of %0d output symbols had a first pass", what, board.items.size());
+  endfunction
+endclass
+
+// With an empty decision-directed span the second search commits nothing, so
+// the output pass must read H1 again, rebuilt from the grid list. The two
+// passes of every symbol must read the same estimate words with the same
+// exponent.
+class dd_no_tap_test extends dd_echo_test;
+  function new(vb_env env);
+    super.new(env);
+    salt = 79;
+    search_win = 0;
+  endfunction
+
+  virtual function string name();
+    return {super.name(), " with an empty second search"};
+  endfunction
+
+  virtual function void check_passes(string what);
+    vb_model_pkg::vb_unit_job first[int];
+    vb_model_pkg::vb_unit_job final_pass[int];
+    vb_model_pkg::vb_unit_job one;
+    vb_model_pkg::vb_unit_job two;
+    int compared = 0;
+    super.check_passes(what);
+    passes(first, final_pass);
+    foreach (board.items[i]) begin
+      one = first[tag_of(i)];
+      if (!final_pass.exists(tag_of(i)))
+        $fatal(1, "%s: output tag %0d had no final equalizer pass", what, tag_of(i));
+      two = final_pass[tag_of(i)];
+      for (int b = 0; b < env.branches; b++) begin
+        if (one.est_exp[b] != two.est_exp[b])
+          $fatal(
+              1,
+              "%s: tag %0d read exponent %0d in the first pass and %0d in the output pass",
+              what,
+              tag_of(
+                  i
+              ),
+              one.est_exp[b],
+              two.est_exp[b]
+          );
+        if (one.memory[b].size() != two.memory[b].size())
+          $fatal(
+              1,
+              "%s: tag %0d read %0d and %0d estimate words",
+              what,
+              tag_of(
+                  i
+              ),
+              one.memory[b].size(),
+              two.memory[b].size()
+          );
+        foreach (one.memory[b][n]) begin
+          if (!two.memory[b].exists(n) || two.memory[b][n] !== one.memory[b][n])
+            $fatal(
+                1,
+                "%s: tag %0d estimate word %0d changed from the first pass to the output",
+                what,
+                tag_of(
+                    i
+                ),
+                n
+            );
+        end
+      end
+      compared++;
+    end
+    if (compared == 0) $fatal(1, "%s: no symbol to compare", what);
+    $display("%s: %0d symbols read the same estimate in both passes", what, compared);
+  endfunction
+endclass
+
+// Occupancy at 8K, 1/32 guard and 10 Msps with 32 paths, TAP_CAP 32, the
+// largest iteration cap and the decision-directed pass. With the LSE stop off
+// and a low threshold every search runs to its cap, which is the worst case
+// of the job list. No window may be dropped and OCC_PEAK must stay under 85%
+// of the symbol period. The random 32-path channel is not held to the MER
+// bound of two paths, so the output is compared with the model only.
+class occupancy_test extends tap_echo_test;
+  localparam int OCC_TAP_CAP = 32;
+  localparam int OCC_ITER_CAP = 48;
+
+  function new(vb_env env, bit est_1d);
+    super.new(env);
+    this.est_1d = est_1d;
+    salt = est_1d ? 83 : 89;
+    mode = MODE_8K;
+    guard = GUARD_1_32;
+    paths = 32;
+    echo_fixed = 1'b0;
+    echo_db_max = 100.0;
+    echo_delay_max = 8192 / 32 / 2;
+    tap_cap = OCC_TAP_CAP;
+    iter_cap = OCC_ITER_CAP;
+    thresh_start = 16'd16;
+    dd_enable = 1'b1;
+    rel_min = dd_echo_test::REL_MIN;
+    rate_num = 10;
+    rate_den = 533;
+    poll_cycles = 20_000;
+    outputs_wanted = 4;
+    signal_symbols = 30;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 8448.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {super.name(), ", occupancy"};
+  endfunction
+
+  virtual task body();
+    string what = name();
+    int drops;
+    logic [31:0] peak;
+    real budget;
+    acquire_with_estimator();
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
+    check_passes(what);
+    env.read(REG_OCC_PEAK, peak);
+    budget = BUDGET_SHARE * real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS;
+    $display(
+        "%s: peak occupancy %0d cycles, %.1f%% of the 10 Msps symbol period, limit %.0f (85%%)",
+        what, peak, 100.0 * real'(peak) / (real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS),
+        budget);
+    if (real'(peak) >= budget) $fatal(1, "%s: OCC_PEAK above 85%% of the symbol period", what);
+    env.finish();
+  endtask
+
+  virtual function void check_passes(string what);
+    int first = 0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      if (vb_model_pkg::vb_probes::jobs[n].kind == vb_model_pkg::JOB_DD) first++;
+    end
+    if (first < board.items.size())
+      $fatal(
+          1,
+          "%s: %0d decision-directed jobs for %0d output symbols",
+          what,
+          first,
+          board.items.size()
+      );
+  endfunction
+endclass
