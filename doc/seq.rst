@@ -282,8 +282,8 @@ and all caps and thresholds 0, until the first output symbol copies them.
 Enable, stop and flush
 ----------------------
 
-``o_stopped`` is high after reset. ``i_enable`` high while stopped starts the
-receiver, and ``o_stopped`` falls in the next cycle.
+``o_stopped`` is high during and after reset. ``i_enable`` high while stopped
+starts the receiver, and ``o_stopped`` falls in the next cycle.
 
 ``i_enable`` low while running, or an ``i_flush`` pulse from the loops, asks
 for a discard. The request is registered, and in the next cycle no window is
@@ -432,7 +432,8 @@ transform source set, data slot, output descriptor, shadow copy and occupancy
 value and the estimate exponent of every branch at every equalizer start
 (the transform model reports a random exponent from -14 to 20 with each done),
 and the testbench compares the requests at each ``vb_fft`` port with
-the owner's request of the same cycle. A memory model answers every forwarded
+the owner's request of the same cycle. An idle client drives random set,
+group, write bit and data beside its low valid bit. A memory model answers every forwarded
 read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
 its own read of ``TM_RD_LAT`` cycles before. The capture model takes its
 length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
@@ -457,7 +458,8 @@ due. A mux that ignores the owner passes the same requests in this test,
 because the client models never request outside their own step. A client that
 does is reported by an assertion, which is not exercised here either.
 
-Not covered here: the timing of the real units, the ``vb_eq`` and ``vb_dd``
-interleaving on one client port in ``EQ_FIRST`` (the models simply alternate
-cycles), and the occupancy target, which needs the real units at 8K and is
-measured by the top-level test.
+Not covered here: the timing of the real units and the occupancy target,
+which needs the real units at 8K and is measured by the top-level test. The
+``vb_eq`` and ``vb_dd`` interleaving on one client port in ``EQ_FIRST`` is
+only modelled here (the models alternate cycles) and is run for real by the
+top-level tests ``dd_echo_2k`` and ``dd_no_tap_2k``.

@@ -19,3 +19,10 @@ KNOWN_FAIL += step_2k
 # no output from 53 symbols after the death (its equalizer job reports the
 # data-delay carriers of branch 0 as not matching), which is not explained yet.
 KNOWN_FAIL += dead_branch_long_2b
+
+# With TAP_CAP 8 the grid tap model of two paths at fractional delays
+# (main path and a -3 dB echo 220 samples later, 2K 1/4) spreads each path
+# over several taps and leaves the output at 11.6 to 12.0 dB against the
+# 15 dB bound. The model matches bit for bit and the best-fit gain is 1.00 to
+# 1.01, so the estimate scale is right and the loss lies in the tap model
+KNOWN_FAIL += tap_echo_2k

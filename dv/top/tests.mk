@@ -5,7 +5,7 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   path1_2k_g32 path1_2k_g16 path1_2k_g8 path1_2k_g4 path2_2k_g32 path2_2k_g16 path2_2k_g8 \
   path2_2k_g4 step_2k step_2k_1d path2_2k_g8_2b tap_echo_2k \
   lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b \
-  regs_reset_traffic_2b dd_echo_2k dd_no_tap_2k
+  regs_reset_traffic_2b dd_echo_2k dd_no_tap_2k dd_echo_2k_2b
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \

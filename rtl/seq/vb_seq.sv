@@ -731,7 +731,9 @@ module vb_seq
   end
 
   // Outputs
-  assign o_stopped = !run_r;
+  // Stopped during reset too, so that no table RAM is enabled for the units
+  // while their address registers still hold their power-up values
+  assign o_stopped = !run_r || !i_rst_n;
   assign o_meas_valid = meas_valid_r;
   assign o_meas_desc = cur_desc_r;
   assign o_fft_start = fft_start_r;

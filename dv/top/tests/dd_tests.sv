@@ -53,12 +53,15 @@ endclass
 // With an empty decision-directed span the second search commits nothing, so
 // the output pass must read H1 again, rebuilt from the grid list. The two
 // passes of every symbol must read the same estimate words with the same
-// exponent.
+// exponent. The grid search runs with the largest caps, because H1 is the
+// output estimate here.
 class dd_no_tap_test extends dd_echo_test;
   function new(vb_env env);
     super.new(env);
     salt = 79;
     search_win = 0;
+    tap_cap = 32;
+    iter_cap = 48;
   endfunction
 
   virtual function string name();

@@ -165,7 +165,7 @@ class tap_echo_test extends path_test;
         "%s: channel paths at %0d and %0d, echo %.1f dB, spacing %0d; snapshot of tag %0d holds %0d taps, tau_c %0d",
         what, channel.delays[0], channel.delays[1], echo_db, spacing, info[31:16], count, tau_c);
 
-    if (count < 2 || count > TAP_CAP) $fatal(1, "%s: snapshot holds %0d taps", what, count);
+    if (count < 2 || count > tap_cap) $fatal(1, "%s: snapshot holds %0d taps", what, count);
     if (wrap_signed(
             delay[0] - tau_c
         ) < -GRID_HALF_SPAN_2K || wrap_signed(
