@@ -25,6 +25,10 @@ class tap_echo_test extends path_test;
   bit dd_enable = 1'b0;
   int rel_min = 0;
 
+  // Output symbols are held to the datapath MER bound unless the test is
+  // about something else and another test covers the quality of its estimate
+  bit mer_bound = 1'b1;
+
   function new(vb_env env);
     super.new(env, MODE_2K, GUARD_1_4, 2);
     salt = 71;
@@ -188,7 +192,7 @@ class tap_echo_test extends path_test;
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_outputs(0, what);
+    check_model(what);
     if (model.tap_jobs == 0 || model.unknown_jobs != 0)
       $fatal(
           1,
@@ -198,6 +202,7 @@ class tap_echo_test extends path_test;
           model.unknown_jobs
       );
     check_passes(what);
+    if (mer_bound) check_outputs(0, what);
     env.finish();
   endtask
 
