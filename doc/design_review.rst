@@ -49,8 +49,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        taken at the iteration cap, and the registers limit the cap to 48.
      - ``tapest`` unit test (four rejections in one case, and a rejection
        forced by a path just outside the window) and the pick-again
-       assertion of ``vb_tapest``. The occupancy test at the largest cap is
-       not written yet.
+       assertion of ``vb_tapest``. ``occupancy_8k`` and ``occupancy_8k_1d``
+       (``make long``) run at the largest caps with the LSE stop off.
    * - 4
      - A one-sample window move adds a ramp of ±2.6 rad across the band. It
        was read as a 118 ppm sampling offset and corrected twice, so three
