@@ -320,6 +320,31 @@ inclusive. It is measured only for symbols that run the whole list.
 at 2^24 - 1. ``i_occ_clear`` clears the peak in the next cycle. If a symbol
 ends in the same cycle, the peak takes its value.
 
+The top-level tests ``occupancy_8k`` and ``occupancy_8k_1d`` measure the
+requirement at 8K, 1/32 guard and 10 Msps, where 85% of the symbol period is
+382,737 cycles. They run 32 paths with ``TAP_CAP`` 32, ``ITER_CAP`` 48, the
+LSE stop off, a low start threshold and the decision-directed pass, so every
+search runs to a cap. They take about 15 minutes each and run under ``make
+long``.
+
+.. list-table:: Peak occupancy at seed 1
+   :header-rows: 1
+
+   * - Test
+     - ``OCC_PEAK``
+     - Share of the symbol period
+   * - ``occupancy_8k`` (two-dimensional)
+     - 269,709 cycles
+     - 59.9%
+   * - ``occupancy_8k_1d`` (one-dimensional)
+     - 275,839 cycles
+     - 61.3%
+
+No window was dropped in either run. The one-dimensional list does not yet
+contain the tap values on the symbol's own pilots, which the architecture
+budgets at 48,000 cycles, so its figure will rise by about that much when
+that step is added.
+
 Ports
 -----
 
