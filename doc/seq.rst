@@ -324,8 +324,8 @@ The top-level tests ``occupancy_8k`` and ``occupancy_8k_1d`` measure the
 requirement at 8K, 1/32 guard and 10 Msps, where 85% of the symbol period is
 382,737 cycles. They run 32 paths with ``TAP_CAP`` 32, ``ITER_CAP`` 48, the
 LSE stop off, a low start threshold and the decision-directed pass, so every
-search runs to a cap. They take about 15 minutes each and run under ``make
-long``.
+search runs to a cap. They take about 300 s of CPU time each and run under
+``make long``.
 
 .. list-table:: Peak occupancy at seed 1
    :header-rows: 1
