@@ -25,8 +25,10 @@ receiver uses them for data carriers only. The first pass leaves noise and MER
 alone.
 
 The received value and the estimate travel beside the datapath in its
-delay registers and enter the output FIFO with the decision, so the stream
-needs no memory of its own and no search.
+delay registers and then wait in one FIFO per branch, pushed and popped with
+the output FIFO, so the stream needs no search. The FIFOs are separate
+because one FIFO for two branches would hold 4,608 bits, above the 4,096 bits
+at which an array must become a RAM macro.
 
 Without backpressure a final pass takes the active carrier count plus 50
 cycles (1,755 cycles in 2K) and a first pass the carrier count plus 39

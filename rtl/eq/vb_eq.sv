@@ -94,13 +94,16 @@ module vb_eq
   } eq_state_e;
 
   typedef struct packed {
-    out_carrier_t               carrier;
-    logic [CARRIER_W-1:0]       index;
-    carrier_kind_e              kind;
-    logic                       last;
-    cplx18_t [NUM_BRANCHES-1:0] y;
-    cplx18_t [NUM_BRANCHES-1:0] h;
+    out_carrier_t         carrier;
+    logic [CARRIER_W-1:0] index;
+    carrier_kind_e        kind;
+    logic                 last;
   } out_entry_t;
+
+  typedef struct packed {
+    cplx18_t y;
+    cplx18_t h;
+  } side_entry_t;
 
   // Job state
   eq_state_e                                              state_r;
@@ -196,6 +199,7 @@ module vb_eq
   // Output FIFO
   out_entry_t                                             out_push_data;
   out_entry_t                                             out_head;
+  side_entry_t    [ NUM_BRANCHES-1:0]                     side_head;
   logic                                                   out_empty;
   logic           [  OUT_COUNT_W-1:0]                     out_count;
   logic                                                   out_pop;
@@ -482,8 +486,6 @@ module vb_eq
     out_push_data.index = dp_out_carrier;
     out_push_data.kind  = dp_out_kind;
     out_push_data.last  = dp_out_last;
-    out_push_data.y     = dp_out_y;
-    out_push_data.h     = dp_out_h;
   end
 
   vb_fifo #(
@@ -499,6 +501,31 @@ module vb_eq
       .o_empty(out_empty),
       .o_count(out_count)
   );
+
+  // Received value and estimate of each branch for the first-pass stream, in
+  // FIFOs of their own beside the output FIFO. One FIFO of all branches would
+  // pass the 4,096 bits above which an array must become a RAM macro.
+  for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_side
+    vb_fifo #(
+        .DEPTH(OUT_DEPTH),
+        .WIDTH($bits(side_entry_t))
+    ) u_side (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (dp_out_valid),
+        .i_data ({dp_out_y[branch], dp_out_h[branch]}),
+        .i_pop  (out_pop),
+        .o_data (side_head[branch]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // Fill level and empty flag are those of the output FIFO
+        .o_empty(),
+        .o_count()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign o_dec_y[branch] = side_head[branch].y;
+    assign o_dec_h[branch] = side_head[branch].h;
+  end
 
   assign m_valid   = !out_empty && final_r && i_rst_n;
   assign dec_valid = !out_empty && !final_r && i_rst_n;
@@ -574,8 +601,6 @@ module vb_eq
   assign o_dec_carrier = out_head.index;
   assign o_dec_kind = out_head.kind;
   assign o_dec_last = out_head.last;
-  assign o_dec_y = out_head.y;
-  assign o_dec_h = out_head.h;
 
   assign o_mer_tag = user_r.tag;
 
