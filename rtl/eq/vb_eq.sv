@@ -387,9 +387,9 @@ module vb_eq
     entry_last_r    <= entry_last;
   end
 
-  // Estimate to the carrier scale, H * 2^e rounded half up and saturated.
-  // From a shift of 18 on every 18-bit mantissa reads 0 or saturates, so the
-  // shift is limited there.
+  // Estimate to the carrier scale, H * 2^e rounded half up and saturated. The
+  // shift is limited to 18, because from there on every 18-bit word gives 0 or
+  // a saturated value anyway.
   function automatic logic signed [MANT_W-1:0] scale(input logic signed [MANT_W-1:0] value,
                                                      input logic signed [EST_EXP_W-1:0] exponent);
     logic signed [SCALED_W-1:0] wide;
