@@ -26,6 +26,8 @@ and the client indices are in ``vb_seq_pkg``.
      - Slot ring of the data delay and the output descriptor
    * - ``vb_seq_shadow``
      - Copies of the shadowed fields and of the interpolation centre
+   * - ``vb_seq_exp``
+     - Estimate exponent of every branch
    * - ``vb_seq_occ``
      - Occupancy
    * - ``vb_seq_tm_mux``
@@ -206,13 +208,38 @@ writes a new estimate (``INTERP``, ``REINTERP``, ``REINTERP_DD``, ``WRITE_GRID``
 flips it for the branches in its mask when the step ends. ``vb_eq`` reads
 ``o_tm_rd_set`` as its ``i_h_set``.
 
+Estimate exponent
+~~~~~~~~~~~~~~~~~
+
+``o_est_exp[b]`` is the exponent ``E`` of the estimate that branch ``b`` holds,
+by the rule of the interface specification's estimate-scale section, and
+``vb_eq`` reads it as its ``i_est_exp``. ``vb_seq_exp`` keeps three values per
+branch, all 0 after reset:
+
+* the CIR exponent, taken from ``i_fft_exp[b]`` at the done of an
+  ``IFFT_GRID`` or ``IFFT_DD`` transform,
+* the list exponent, which takes the CIR exponent at the done of a
+  ``SEARCH_GRID`` or ``SEARCH_DD`` job that committed at least one tap (a
+  search that commits nothing leaves the list and its exponent alone),
+* the estimate exponent, set to the list exponent plus ``i_fft_exp[b]``
+  minus log2 N at the done of an ``FFT_H1`` or ``FFT_H2`` transform, and to 0
+  when an ``INTERP``, ``REINTERP`` or ``REINTERP_DD`` step ends for the branch.
+
+A done that arrives while a discarded job drains belongs to no step and is
+ignored. For example, in 2K a grid inverse transform with exponent 8 and a
+tap-vector transform with exponent 0 give ``E = 8 + 0 - 11 = -3``.
+
 Client port ownership
 ---------------------
 
 Each branch's transform memory has one client port. ``vb_seq`` registers the
 owner of each step at issue and clears it when the step ends, and
 ``vb_seq_tm_mux`` forwards the owner's request in the same cycle (AND-OR
-select of the owners, so the valid bit of a non-owner never passes). A client
+select of the owners, so the valid bit of a non-owner never passes). Each
+request enters the select only with its own valid bit, because in
+``EQ_FIRST`` two owners share the port and the idle one may leave its set,
+group and write bit standing, which would otherwise turn a read of ``vb_eq``
+into a write or move a write of ``vb_dd`` to another group. A client
 therefore sees its read data exactly ``TM_RD_LAT`` cycles after its request.
 The mux remembers which client made each forwarded read for ``TM_RD_LAT``
 cycles and raises the response valid of that client only, so a client sees
@@ -255,8 +282,8 @@ and all caps and thresholds 0, until the first output symbol copies them.
 Enable, stop and flush
 ----------------------
 
-``o_stopped`` is high after reset. ``i_enable`` high while stopped starts the
-receiver, and ``o_stopped`` falls in the next cycle.
+``o_stopped`` is high during and after reset. ``i_enable`` high while stopped
+starts the receiver, and ``o_stopped`` falls in the next cycle.
 
 ``i_enable`` low while running, or an ``i_flush`` pulse from the loops, asks
 for a discard. The request is registered, and in the next cycle no window is
@@ -292,6 +319,31 @@ inclusive. It is measured only for symbols that run the whole list.
 ``o_occ_peak`` the largest since reset or since ``i_occ_clear``. Both saturate
 at 2^24 - 1. ``i_occ_clear`` clears the peak in the next cycle. If a symbol
 ends in the same cycle, the peak takes its value.
+
+The top-level tests ``occupancy_8k`` and ``occupancy_8k_1d`` measure the
+requirement at 8K, 1/32 guard and 10 Msps, where 85% of the symbol period is
+382,737 cycles. They run 32 paths with ``TAP_CAP`` 32, ``ITER_CAP`` 48, the
+LSE stop off, a low start threshold and the decision-directed pass, so every
+search runs to a cap. They take about 300 s of CPU time each and run under
+``make long``.
+
+.. list-table:: Peak occupancy at seed 1
+   :header-rows: 1
+
+   * - Test
+     - ``OCC_PEAK``
+     - Share of the symbol period
+   * - ``occupancy_8k`` (two-dimensional)
+     - 269,709 cycles
+     - 59.9%
+   * - ``occupancy_8k_1d`` (one-dimensional)
+     - 275,839 cycles
+     - 61.3%
+
+No window was dropped in either run. The one-dimensional list does not yet
+contain the tap values on the symbol's own pilots, which the architecture
+budgets at 48,000 cycles, so its figure will rise by about that much when
+that step is added.
 
 Ports
 -----
@@ -344,6 +396,10 @@ Ports
    * - ``o_tm_rd_set[b]``, ``o_tm_wr_set[b]``
      - out
      - Set to read and set to write for the client jobs
+   * - ``i_fft_exp[b]``, ``o_est_exp[b]``
+     - in, out
+     - Block exponent of each transform, valid at its done, and the estimate
+       exponent of the branch
    * - ``o_pilot_meas_start[b]``, ``i_pilot_meas_done[b]``
      - out, in
      - Measurement job
@@ -384,9 +440,7 @@ Ports
 Every start pulse is registered. Job parameters are registers that change only
 when a step is issued, so they are stable from the start to the done.
 ``o_tint_wr_slot`` and ``o_tint_rd_slot`` change only when ``EQ_OUT`` or
-``EXT_DATA`` ends. Until ``vb_dd`` exists, its ports are tied off at the top
-(done one cycle after start, no memory access), so ``EQ_FIRST`` leaves the
-estimate of the tap steps in place.
+``EXT_DATA`` ends.
 
 Verification
 ------------
@@ -400,8 +454,11 @@ forward by 1 to 3 now and then, and sets frame fields in the second half of
 the run. An independent model in the testbench, written from this document,
 predicts every grant, drop, ignored window, released half, step, mask,
 transform source set, data slot, output descriptor, shadow copy and occupancy
-value, and the testbench compares the requests at each ``vb_fft`` port with
-the owner's request of the same cycle. A memory model answers every forwarded
+value and the estimate exponent of every branch at every equalizer start
+(the transform model reports a random exponent from -14 to 20 with each done),
+and the testbench compares the requests at each ``vb_fft`` port with
+the owner's request of the same cycle. An idle client drives random set,
+group, write bit and data beside its low valid bit. A memory model answers every forwarded
 read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
 its own read of ``TM_RD_LAT`` cycles before. The capture model takes its
 length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
@@ -426,7 +483,8 @@ due. A mux that ignores the owner passes the same requests in this test,
 because the client models never request outside their own step. A client that
 does is reported by an assertion, which is not exercised here either.
 
-Not covered here: the timing of the real units, the ``vb_eq`` and ``vb_dd``
-interleaving on one client port in ``EQ_FIRST`` (the models simply alternate
-cycles), and the occupancy target, which needs the real units at 8K and is
-measured by the top-level test.
+Not covered here: the timing of the real units and the occupancy target,
+which needs the real units at 8K and is measured by the top-level test. The
+``vb_eq`` and ``vb_dd`` interleaving on one client port in ``EQ_FIRST`` is
+only modelled here (the models alternate cycles) and is run for real by the
+top-level tests ``dd_echo_2k`` and ``dd_no_tap_2k``.
