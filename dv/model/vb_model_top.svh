@@ -858,7 +858,8 @@ class vb_top_model;
         tapest[b].values(job.mode, job.tau_c, rd);
       end else begin
         tapest[b].search(job.tap_op, job.mode, job.tau_c, job.tap_cap, job.iter_cap, job.search_win,
-                         job.thresh_start, job.thresh_fall, job.lse_thresh, rd);
+                         job.thresh_start, job.thresh_fall, job.lse_thresh, rd,
+                         image_scale[b][rd]);
         if (tapest[b].search_taps != job.search_taps)
           mismatch(JOB_TAPEST, $sformatf(
                    "%s: search committed %0d taps, model %0d",

@@ -448,6 +448,9 @@ module vb_tapest_probe
     input logic        [                15:0]                 i_thresh_start,
     input logic        [                15:0]                 i_thresh_fall,
     input logic        [                31:0]                 i_lse_thresh,
+    input logic        [                15:0]                 i_dd_thresh_start,
+    input logic        [                15:0]                 i_dd_thresh_fall,
+    input logic        [                31:0]                 i_dd_lse_thresh,
     input logic        [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] i_kernel,
     input logic        [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] i_gain,
     input logic                                               i_tm_rd_set,
@@ -477,9 +480,16 @@ module vb_tapest_probe
         job.tap_cap = int'(i_tap_cap);
         job.iter_cap = int'(i_iter_cap);
         job.search_win = int'(i_search_win);
-        job.thresh_start = int'(i_thresh_start);
-        job.thresh_fall = int'(i_thresh_fall);
-        job.lse_thresh = longint'(i_lse_thresh);
+        // The full-density search takes the decision-directed threshold set
+        if (i_op == 2'd1) begin
+          job.thresh_start = int'(i_dd_thresh_start);
+          job.thresh_fall = int'(i_dd_thresh_fall);
+          job.lse_thresh = longint'(i_dd_lse_thresh);
+        end else begin
+          job.thresh_start = int'(i_thresh_start);
+          job.thresh_fall = int'(i_thresh_fall);
+          job.lse_thresh = longint'(i_lse_thresh);
+        end
         foreach (job.kernel[j]) job.kernel[j] = int'($signed(i_kernel[j]));
         foreach (job.gain[k]) job.gain[k] = int'(i_gain[k]);
         job.set[0] = i_tm_rd_set;
@@ -684,6 +694,9 @@ module vb_probe_binds;
       .i_thresh_start(i_thresh_start),
       .i_thresh_fall(i_thresh_fall),
       .i_lse_thresh(i_lse_thresh),
+      .i_dd_thresh_start(i_dd_thresh_start),
+      .i_dd_thresh_fall(i_dd_thresh_fall),
+      .i_dd_lse_thresh(i_dd_lse_thresh),
       .i_kernel(i_kernel),
       .i_gain(i_gain),
       .i_tm_rd_set(i_tm_rd_set),
