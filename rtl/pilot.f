@@ -1,5 +1,6 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_ram_sp.sv
+rtl/common/vb_ram_pool.sv
 rtl/pilot/vb_pilot_pkg.sv
 rtl/common/vb_sine_pkg.sv
 rtl/pilot/vb_cmap.sv

@@ -1,5 +1,6 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_ram_sp.sv
+rtl/common/vb_ram_pool.sv
 rtl/tint/vb_tint_pkg.sv
 rtl/common/vb_sine_pkg.sv
 rtl/tint/vb_rotate.sv

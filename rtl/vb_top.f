@@ -1,6 +1,7 @@
 rtl/common/vb_pkg.sv
 rtl/common/vb_sine_pkg.sv
 rtl/common/vb_ram_sp.sv
+rtl/common/vb_ram_pool.sv
 rtl/common/vb_ram_1r1w.sv
 rtl/common/vb_fifo.sv
 rtl/front/vb_atan_table_pkg.sv

@@ -562,7 +562,7 @@ module vb_pilot
   else $error("vb_pilot: gap in the measurement carrier stream");
 
   ap_rank_range :
-  assert property (fire && tag_0.in_store |-> rank_r != '1)
+  assert property (fire && tag_0.in_store |-> int'(rank_r) < PREV_DEPTH)
   else $error("vb_pilot: previous-symbol store overflow");
 
   ap_inflight_range :

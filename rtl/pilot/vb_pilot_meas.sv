@@ -54,10 +54,10 @@ module vb_pilot_meas
   localparam logic [3:0] QUALITY_DROP_8K = 4'(unsigned'(QUALITY_SHIFT_8K));
 
   // Previous-symbol store
-  logic         [                1:0]               bank_en;
-  logic         [                1:0]               bank_we;
-  logic         [    PREV_ADDR_W-1:0]               bank_addr        [2];
-  logic         [       CPLX18_W-1:0]               bank_rdata       [2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Port 0 only writes
+  logic         [                1:0][CPLX18_W-1:0] bank_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                             read_en;
   logic                                             write_en;
   cplx18_t                                          previous;
@@ -128,29 +128,33 @@ module vb_pilot_meas
   logic                                             mismatch_r;
   logic         [                1:0]               best;
 
-  // Store access, one bank read and the other written in a pass
+  // Store access, one bank read and the other written in a pass. Both banks
+  // share one pool of three macros. The read at stage 3 and the write at stage
+  // 6 are at most three ranks apart and the banks start PREV_SPACING words
+  // apart, so the two never meet in one macro.
   assign read_en  = i_active && i_read;
   assign write_en = i_active && i_valid_6 && i_tag_6.in_store;
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    assign bank_we[bank]   = (bank == 0) ? !i_bank : i_bank;
-    assign bank_en[bank]   = bank_we[bank] ? write_en : read_en;
-    assign bank_addr[bank] = bank_we[bank] ? i_tag_6.rank : i_read_rank;
+  vb_ram_pool #(
+      .PORTS  (2),
+      .REGIONS(2),
+      .DEPTH  (PREV_DEPTH),
+      .SPACING(PREV_SPACING),
+      .WIDTH  (CPLX18_W)
+  ) u_store (
+      .i_clk   (i_clk),
+      .i_en    ({read_en, write_en}),
+      .i_we    (2'b01),
+      .i_region({!i_bank, i_bank}),
+      .i_addr  ({i_read_rank, i_tag_6.rank}),
+      .i_wdata ({CPLX18_W'(0), i_value_6}),
+      .o_rdata (bank_rdata),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_bank  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
-    vb_ram_sp #(
-        .DEPTH(PREV_DEPTH),
-        .WIDTH(CPLX18_W)
-    ) u_store (
-        .i_clk  (i_clk),
-        .i_en   (bank_en[bank]),
-        .i_we   (bank_we[bank]),
-        .i_addr (bank_addr[bank]),
-        .i_wdata(i_value_6),
-        .o_rdata(bank_rdata[bank])
-    );
-  end
-
-  assign previous = i_bank ? bank_rdata[0] : bank_rdata[1];
+  assign previous = bank_rdata[1];
 
   // Window-move ramp onto the previous value
   vb_pilot_rot u_ramp (

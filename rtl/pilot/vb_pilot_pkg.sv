@@ -18,8 +18,11 @@ package vb_pilot_pkg;
   localparam int QUALITY_SHIFT_8K = 10;
   localparam int SLOPE_IN_W = 16;
 
-  // Previous-symbol store, sized for every table the registers accept
-  localparam int PREV_DEPTH = 4096;
+  // Previous-symbol store, sized for every table the registers accept: each
+  // continual pilot with the carriers within the offset range on either side,
+  // and the TPS carriers. Ranks from PREV_SPACING on are kept in flops.
+  localparam int PREV_DEPTH = CP_MAX * (2 * CFO_RANGE_MAX + 1) + TPS_MAX;
+  localparam int PREV_SPACING = 3072;
   localparam int PREV_ADDR_W = $clog2(PREV_DEPTH);
 
   // Carrier attributes carried down the pipeline

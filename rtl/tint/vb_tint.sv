@@ -112,37 +112,69 @@ module vb_tint
       .o_grid          (o_grid)
   );
 
-  // Latest scattered pilot per grid position
-  vb_ram_sp #(
-      .DEPTH(GRID_8K),
-      .WIDTH(LATEST_W)
+  // Latest scattered pilot per grid position, as two half records placed end
+  // to end in one pool, so 2,273 positions take three macros instead of four
+  localparam int LATEST_HALF_W = (LATEST_W + 1) / 2;
+
+  logic [1:0][LATEST_HALF_W-1:0] latest_halves_wdata;
+  logic [1:0][LATEST_HALF_W-1:0] latest_halves_rdata;
+  logic latest_port_en;
+
+  assign latest_port_en = i_rst_n && (latest_en || read_en);
+  assign latest_halves_wdata = (2 * LATEST_HALF_W)'(latest_wdata);
+  assign latest_rdata = LATEST_W'(latest_halves_rdata);
+
+  vb_ram_pool #(
+      .PORTS  (2),
+      .REGIONS(2),
+      .DEPTH  (GRID_8K),
+      .WIDTH  (LATEST_HALF_W)
   ) u_latest_ram (
-      .i_clk  (i_clk),
-      .i_en   (i_rst_n && (latest_en || read_en)),
-      .i_we   (latest_we),
-      .i_addr (latest_en ? latest_addr : read_addr),
-      .i_wdata(latest_wdata),
-      .o_rdata(latest_rdata)
+      .i_clk   (i_clk),
+      .i_en    ({2{latest_port_en}}),
+      .i_we    ({2{latest_we}}),
+      .i_region({1'b1, 1'b0}),
+      .i_addr  ({2{latest_en ? latest_addr : read_addr}}),
+      .i_wdata (latest_halves_wdata),
+      .o_rdata (latest_halves_rdata),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Both halves share an address, so they never meet in a bank
+      .o_bank  ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // One RAM per slot, so a scattered pilot writes all four in one cycle
-  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
-    logic read_here;
+  // Slot entries, one pool port per slot. A scattered pilot writes every slot
+  // at one grid position, and the slots lie 2,273 words apart in the pool, more
+  // than a bank, so the four writes always fall in four different banks.
+  logic [SLOT_COUNT-1:0] slot_en;
+  logic [SLOT_COUNT-1:0][SLOT_W-1:0] slot_region;
+  logic [SLOT_COUNT-1:0][GRID_W-1:0] slot_port_addr;
 
-    assign read_here = read_en && (read_slot == SLOT_W'(slot));
-
-    vb_ram_sp #(
-        .DEPTH(GRID_8K),
-        .WIDTH(SLOT_ENTRY_W)
-    ) u_slot_ram (
-        .i_clk  (i_clk),
-        .i_en   (i_rst_n && (slot_we[slot] || read_here)),
-        .i_we   (slot_we[slot]),
-        .i_addr (slot_we[slot] ? slot_addr : read_addr),
-        .i_wdata(slot_wdata[slot]),
-        .o_rdata(slot_rdata[slot])
-    );
+  always_comb begin
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      slot_en[slot] = i_rst_n && (slot_we[slot] || (read_en && (read_slot == SLOT_W'(slot))));
+      slot_region[slot] = SLOT_W'(slot);
+      slot_port_addr[slot] = slot_we[slot] ? slot_addr : read_addr;
+    end
   end
+
+  vb_ram_pool #(
+      .PORTS  (SLOT_COUNT),
+      .REGIONS(SLOT_COUNT),
+      .DEPTH  (GRID_8K),
+      .WIDTH  (SLOT_ENTRY_W)
+  ) u_slot_ram (
+      .i_clk   (i_clk),
+      .i_en    (slot_en),
+      .i_we    (slot_we),
+      .i_region(slot_region),
+      .i_addr  (slot_port_addr),
+      .i_wdata (slot_wdata),
+      .o_rdata (slot_rdata),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_bank  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   vb_tint_delay u_delay (
       .i_clk        (i_clk),

@@ -1,9 +1,10 @@
 // Three-slot data delay of one branch
 //
-// Each slot holds every active carrier of one symbol in carrier order, in a
-// single-port RAM of its own, so a write job on one slot and a read job on
-// another can run at the same time. The read side is credit paced into a small
-// FIFO because the RAM cannot stall.
+// Each slot holds every active carrier of one symbol in carrier order. The
+// three slots lie end to end in one pool of single-port banks, and a write job
+// on one slot and a read job on another can run at the same time. The read
+// side is credit paced into a small FIFO because the RAM cannot stall, and it
+// also waits while the write takes the bank it wants.
 module vb_tint_delay
   import vb_pkg::*;
 (
@@ -32,6 +33,8 @@ module vb_tint_delay
   localparam int ADDR_W = $clog2(CARRIERS_8K);
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int BANKS = (SLOTS * CARRIERS_8K + 2047) / 2048;
+  localparam int BANK_W = $clog2(BANKS);
 
   logic [ADDR_W-1:0] last_carrier;
 
@@ -83,15 +86,19 @@ module vb_tint_delay
   logic issue_all_r;
   logic issue;
   logic issue_r;
-  logic [1:0] issue_slot_r;
+  logic bank_busy;
   logic fifo_pop;
   logic [FIFO_COUNT_W-1:0] fifo_count;
   logic [CPLX18_W-1:0] fifo_data;
   logic fifo_empty;
-  // Slot 3 does not exist and reads as zero
-  logic [3:0][CPLX18_W-1:0] slot_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Port 0 only writes
+  logic [1:0][CPLX18_W-1:0] pool_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][BANK_W-1:0] pool_bank;
 
-  assign issue = read_active_r && !issue_all_r
+  assign bank_busy = wr_fire && (pool_bank[0] == pool_bank[1]);
+  assign issue = read_active_r && !issue_all_r && !bank_busy
       && ((FIFO_COUNT_W + 1)'(fifo_count) + (FIFO_COUNT_W + 1)'(issue_r) < (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
   assign fifo_pop = o_rd_valid && i_rd_ready;
 
@@ -104,11 +111,9 @@ module vb_tint_delay
       rd_addr_r <= '0;
       pop_count_r <= '0;
       issue_r <= 1'b0;
-      issue_slot_r <= '0;
     end else begin
       read_done_r <= 1'b0;
       issue_r <= issue;
-      issue_slot_r <= rd_slot_r;
       if (i_start_read) begin
         read_active_r <= 1'b1;
         issue_all_r <= 1'b0;
@@ -136,28 +141,22 @@ module vb_tint_delay
   assign o_read_busy = read_active_r || read_done_r;
   assign o_read_done = read_done_r;
 
-  // Slot RAMs
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic wr_here;
-    logic rd_here;
-
-    assign wr_here = wr_fire && (wr_slot_r == 2'(slot));
-    assign rd_here = issue && (rd_slot_r == 2'(slot));
-
-    vb_ram_sp #(
-        .DEPTH(CARRIERS_8K),
-        .WIDTH(CPLX18_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (i_rst_n && (wr_here || rd_here)),
-        .i_we   (wr_here),
-        .i_addr (wr_here ? wr_addr_r : rd_addr_r),
-        .i_wdata(i_data),
-        .o_rdata(slot_rdata[slot])
-    );
-  end
-
-  assign slot_rdata[3] = '0;
+  // Slot pool, port 0 writes and port 1 reads
+  vb_ram_pool #(
+      .PORTS  (2),
+      .REGIONS(SLOTS),
+      .DEPTH  (CARRIERS_8K),
+      .WIDTH  (CPLX18_W)
+  ) u_pool (
+      .i_clk   (i_clk),
+      .i_en    ({issue, wr_fire} & {2{i_rst_n}}),
+      .i_we    (2'b01),
+      .i_region({rd_slot_r, wr_slot_r}),
+      .i_addr  ({rd_addr_r, wr_addr_r}),
+      .i_wdata ({CPLX18_W'(0), i_data}),
+      .o_rdata (pool_rdata),
+      .o_bank  (pool_bank)
+  );
 
   // Output FIFO
   vb_fifo #(
@@ -167,7 +166,7 @@ module vb_tint_delay
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (issue_r),
-      .i_data (slot_rdata[issue_slot_r]),
+      .i_data (pool_rdata[1]),
       .i_pop  (fifo_pop),
       .o_empty(fifo_empty),
       .o_data (fifo_data),
