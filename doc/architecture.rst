@@ -203,6 +203,29 @@ Arrays over 4,096 bits sit in ASAP7 ``fakeram7`` macros behind
 simulation and tile the macros in depth and width for synthesis (define
 ``VB_MACROS``). Smaller arrays stay in flops.
 
+A memory a little deeper than a macro would take a second, mostly empty row
+of macros, so the pilot store, the data delay and the previous-symbol store
+use ``vb_ram_pool`` instead. It places several equal regions (slots, banks or
+halves of a record) end to end in one linear space and cuts that space into
+single-port banks of 2,048 words, each a ``vb_ram_sp``. Every port reaches one
+word of its own region per cycle, and ports that are active together must fall
+in different banks. We get that from the access patterns:
+
+- When ports use the same address in different regions and the regions start
+  more than 2,048 words apart, they always fall in different banks. A
+  scattered pilot writes all four slots of the pilot store at one grid
+  position, and the two halves of a latest-pilot record share an address.
+- The previous-symbol store reads one bank at pipeline stage 3 and writes the
+  other at stage 6, at most three ranks apart. With the banks 3,072 words
+  apart the two accesses are always more than 2,048 words apart.
+- The data delay can run a write job and a read job on different slots. They
+  can meet only in a bank that holds a slot boundary, and there the read, which
+  is credit paced into a FIFO, waits a cycle. In the job list the two never
+  overlap (steps 12 and 13), so this costs nothing.
+
+``vb_ram_pool`` checks the rule with an assertion in simulation, where it is
+built from the same banks as in synthesis.
+
 .. list-table::
    :header-rows: 1
 
@@ -214,15 +237,18 @@ simulation and tile the macros in depth and width for synthesis (define
      - 2 sets × 4 banks × 2,048 × 36 bits, each pass reading one set and
        writing the other; bank is the base-4 digit sum modulo 4
    * - Data delay
-     - 3 slots × 6,817 × 36 bits
+     - 3 slots × 6,817 × 36 bits, end to end in 10 banks
    * - Pilot store
      - 2,273 grid positions, four newest symbols and the latest scattered
-       pilot
+       pilot, in 5 and 3 banks
    * - Previous-symbol pilots
-     - Continual-pilot and TPS carriers of the previous symbol
+     - 2 banks × 3,077 × 36 bits for the continual-pilot neighbourhoods and
+       TPS carriers, in 3 banks with the top 5 words of each bank in flops
 
-The table below gives the macros that ``make synth`` counts in the one-branch
-build. The plan had about 33 macros per branch.
+The table below gives the macros of the one-branch build. The rows of the
+units changed here were measured by ``make synth BLOCK=vb_tint`` and
+``make synth BLOCK=vb_pilot``, the others by the last ``make synth`` of the
+whole block. The plan had about 33 macros per branch.
 
 .. list-table::
    :header-rows: 1
@@ -238,16 +264,16 @@ build. The plan had about 33 macros per branch.
      - 8 of 2048×39
    * - Pilot store, slots
      - 4 × 2,273 × 37
-     - 8 of 2048×39
+     - 5 of 2048×39
    * - Pilot store, latest pilot
      - 2,273 × 70
-     - 4 of 2048×39
+     - 3 of 2048×39
    * - Data delay
      - 3 × 6,817 × 36
-     - 12 of 2048×39
+     - 10 of 2048×39
    * - Previous-symbol store
-     - 2 × 4,096 × 36
-     - 4 of 2048×39
+     - 2 × 3,077 × 36
+     - 3 of 2048×39
    * - Guard sample line (shared)
      - 8,192 × 16
      - 4 of 2048×39
@@ -258,36 +284,33 @@ build. The plan had about 33 macros per branch.
      - 2 × 214 × 32
      - 2 of 256×32
 
-The macro count follows from each array's depth and width against the macro
-shapes, so an array a little deeper than 2,048 words takes a second, mostly
-empty row of macros.
+That is 37 macros per branch. Three memories stay above the plan, and the
+contents are the reason in each case.
 
-The pilot store holds four 37-bit slot entries and a 70-bit latest-pilot entry
-per grid position. That is 495,514 bits, more than six macros hold even when
-packed perfectly. One RAM per slot is needed because a scattered pilot writes
-all four slots in one cycle, and 2,273 positions need two macro rows. The store
-can come down to 10 macros if the latest entry fits one 39-bit column (valid
-flag, 2-bit epoch and value), with tag and window offset kept per symbol in
-flops. The store must then make sure that no latest entry survives four epoch
-changes.
+The pilot store holds four 37-bit slot entries and a 70-bit latest-pilot record
+per grid position, 495,514 bits in all, which is more than six macros hold
+even when packed perfectly. The record must stay apart from the slots,
+because the store reads the record of one grid position in the same cycle as
+it writes the slots of an earlier one, so the two need 5 and 3 banks. A
+smaller store needs a smaller record. Tag and window offset could be kept per
+symbol instead of per position, but the tag is what tells a stale record from
+the partner four symbols back after the 4-bit epoch has wrapped, so dropping
+it changes what the store decides, and we have not done it.
 
-The data delay can come down to 10 macros if its three slots are placed end to
-end in one 20,451-word space. A write job and a read job then meet only in the
-two macros that hold a slot boundary. There the read, which is credit paced
-into a FIFO, waits a cycle, because the write side has no backpressure.
-
-Each bank of the previous-symbol store holds every carrier within ±8 of a
-continual pilot plus the TPS carriers. That is 2,537 words for the DVB-T 8K
-tables and at most 3,077 for any table the registers accept, so each bank takes
-two macros. With both banks in one 6,144-word space the store takes three
-macros without a port conflict, because read and write walk the same ranks a
-few cycles apart. This needs a register check that refuses tables needing more
-than 3,072 words.
+The previous-symbol store is read and written in every cycle of a
+measurement, which single-port macros can only serve from two banks. The
+tables that the registers accept need up to 3,077 words per bank, just over
+one and a half macros each, so the store takes three macros and keeps the 5
+words per bank past 3,072 in flops. One or two macros would need a store that
+reads and writes in one cycle, or a register check that refuses larger tables.
 
 The guard correlator writes one product and reads four (one per guard length)
-in every four-cycle slot, which is why its product lines use two-port macros.
-With two products per word they could sit in single-port macros, at the cost of
-a pair buffer on the write side.
+in every four-cycle slot. That is five accesses in four cycles, so its
+product lines use the two-port ``fakeregfile_128x64``. Their 20 macros hold
+135,680 bits in 5,618 µm², which is the area of about 1.7 macros of 2048×39.
+Single-port macros would need the products split by address parity into two
+banks of half the depth, which takes four 2048×39 macros (13,548 µm²) for the
+8K line alone, so we keep the two-port macros.
 
 Verification
 ------------
@@ -299,4 +322,6 @@ SystemVerilog under Verilator: a transmitter and channel, a down-converter
 model that honours ``tready`` pacing, an APB driver, an output monitor with
 random backpressure and a scoreboard. NumPy checks the transmitter and the FFT.
 SymbiYosys proves at 64 and 128 points that the FFT bank addressing never
-conflicts.
+conflicts. It also checks the output order of ``vb_eq`` built at 64 and 32
+points, as the equalizer chapter describes. Only part of that check is
+unbounded.

@@ -369,9 +369,12 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        the previous-symbol store 4 (plan 1 to 2), and the guard correlator
        20 two-port macros the plan does not list.
      - Minor
-     - None yet. The reductions are described in the architecture's memory
-       section.
-     - ``make synth`` memory report.
+     - ``vb_ram_pool`` packs each memory end to end into shared banks: the
+       pilot store takes 8 macros, the data delay 10 and the previous-symbol
+       store 3. The architecture's memory section gives the reason for each
+       remaining excess and for keeping the two-port guard lines.
+     - ``make synth BLOCK=vb_tint`` and ``BLOCK=vb_pilot`` memory reports,
+       ``tint`` and ``pilot`` unit tests.
    * - R3-19
      - Guard bins of the memory set that ``vb_dd`` writes keep the previous
        transform's data and reach the decision-directed inverse transform.

@@ -275,10 +275,10 @@ rank in ``S``. Because the tables and the mode are the same in both symbols,
 the same address holds the same carrier in both. A second walker pointer,
 trailing the carrier counter by 8, decides membership without a search.
 
-The store is two banks of 4,096 × 36 bits behind ``vb_ram_sp``. A measurement
-reads the previous symbol from one bank and writes the current symbol into
-the other, and the banks swap when the measurement finishes. Extraction never
-touches the store.
+The store is two banks of 3,077 × 36 bits in one ``vb_ram_pool``. A
+measurement reads the previous symbol from one bank and writes the current
+symbol into the other, and the banks swap when the measurement finishes.
+Extraction never touches the store.
 
 ``o_prev_valid`` is set when a measurement has finished since reset and it
 was in the same mode as this one. When it is low, the differential results

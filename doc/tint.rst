@@ -50,10 +50,10 @@ the tag, epoch and window offset of its symbol.
      - Notes
    * - Slot RAMs
      - 4 × 2,273 × 37 bits
-     - One ``vb_ram_sp`` per slot, so that one scattered pilot writes all four slots in one cycle
+     - One ``vb_ram_pool`` port per slot, so that one scattered pilot writes all four slots in one cycle
    * - Latest pilot
      - 2,273 × 70 bits
-     - ``vb_ram_sp``, cleared once after reset
+     - Two 35-bit halves in one ``vb_ram_pool``, cleared once after reset
    * - Descriptors
      - 4 registers
      - Reset to not present
@@ -225,8 +225,10 @@ It is then sent invalid, and ``vb_fint`` fills it.
 Data delay
 ----------
 
-The data delay has three slots of 6,817 × 36 bits, one ``vb_ram_sp`` each, so
+The data delay has three slots of 6,817 × 36 bits in one ``vb_ram_pool``, and
 a write job on one slot and a read job on another can run at the same time.
+Where both jobs reach the same bank in one cycle, which is possible only near
+a slot boundary, the read waits a cycle.
 A write job (``i_start_write``, ``i_wr_slot``) stores the next ``K`` carriers of
 the data port in carrier order. A read job (``i_start_read``, ``i_rd_slot``)
 sends ``K`` carriers in carrier order, one per cycle while ``i_rd_ready`` is
