@@ -103,6 +103,9 @@ A job runs through five phases:
 4. Final pass only (11 cycles): noise update over four steps, then MER.
 5. Flush: ``o_done`` follows once the output FIFO is empty.
 
+The descriptor must stay unchanged from ``i_start`` until ``o_done``, because
+the carrier map reads the mode and pilot phase from it while it walks.
+
 The data-carrier count is fixed by the mode (1,512 or 6,048). The last flag is
 set on the carrier with that number, so exactly one ``tlast`` leaves per
 symbol. A carrier map that marks more data carriers than that (an inconsistent
@@ -368,3 +371,36 @@ with NumPy's 2^31 / M within 2 LSB.
 The test does not check the MER or the reliability against a floating-point
 reference, and it does not run the equalizer against ``vb_tint`` or
 ``vb_seq``.
+
+``make formal`` checks the output order with SymbiYosys on ``formal/out_order``.
+For this the unit and its carrier map take the transform size and the active
+and data carrier counts of each mode as parameters (``LOG2_8K``,
+``LOG2_2K``, ``ACTIVE_8K``, ``ACTIVE_2K``, ``DATA_8K``, ``DATA_2K``), which
+default to the DVB-T values. The harness builds 17 active carriers on a
+64-point and on a 32-point transform, with a continual pilot at carriers 0 and
+15 and a TPS carrier at 5, so that every pilot phase leaves 13 data carriers.
+The transform memory answers after its fixed latency, every other input is
+free, resets may come at any time, and the descriptor is held during a job.
+Every final-pass transfer is checked against a count of the data carriers
+worked out from the tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Result
+   * - A carrier leaves only while a job runs, with that job's tag, and a
+       final pass sends no decision
+     - Proved, unbounded (abc pdr, ``out_order_prove``)
+   * - Each carrier that leaves is the next data carrier of the symbol in
+       carrier order, ``tlast`` marks the last one, and ``o_done`` comes only
+       after all of them
+     - Bounded at 46 cycles from reset (abc bmc3, ``out_order``)
+
+The bound is short. A symbol started right after reset sends its first carrier
+32 cycles later and ends after about 66, so the bounded check covers at most
+the first ten or so carriers of the first symbol, and the last flag and the end
+of a symbol lie beyond it. Each further cycle roughly doubles the solver's
+time, and PDR did not converge on these properties within 15 minutes. In
+simulation the same order is checked at full size by ``ap_out_ascending``,
+``ap_tlast_count`` and ``ap_symbol_complete``.

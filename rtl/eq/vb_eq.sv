@@ -12,7 +12,14 @@ module vb_eq
   import vb_pkg::*;
   import vb_eq_pkg::*;
 #(
-    parameter int NUM_BRANCHES = 1
+    parameter int NUM_BRANCHES = 1,
+    // Transform size, active and data carriers of each mode, shrunk only by proofs
+    parameter int LOG2_8K      = FFT_LOG2_MAX,
+    parameter int LOG2_2K      = FFT_LOG2_2K,
+    parameter int ACTIVE_8K    = CARRIERS_8K,
+    parameter int ACTIVE_2K    = CARRIERS_2K,
+    parameter int DATA_8K      = DATA_CARRIERS_8K,
+    parameter int DATA_2K      = DATA_CARRIERS_2K
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -180,11 +187,11 @@ module vb_eq
   // Mode constants
   always_comb begin
     if (mode_r == MODE_8K) begin
-      data_expected = DATA_COUNT_W'(DATA_CARRIERS_8K);
-      group_mask = GROUP_W'(FFT_N_MAX / 4 - 1);
+      data_expected = DATA_COUNT_W'(DATA_8K);
+      group_mask = GROUP_W'((1 << LOG2_8K) / 4 - 1);
     end else begin
-      data_expected = DATA_COUNT_W'(DATA_CARRIERS_2K);
-      group_mask = GROUP_W'((1 << FFT_LOG2_2K) / 4 - 1);
+      data_expected = DATA_COUNT_W'(DATA_2K);
+      group_mask = GROUP_W'((1 << LOG2_2K) / 4 - 1);
     end
   end
 
@@ -233,7 +240,12 @@ module vb_eq
     endcase
   end
 
-  vb_cmap u_cmap (
+  vb_cmap #(
+      .LOG2_8K  (LOG2_8K),
+      .LOG2_2K  (LOG2_2K),
+      .ACTIVE_8K(ACTIVE_8K),
+      .ACTIVE_2K(ACTIVE_2K)
+  ) u_cmap (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (map_start),
@@ -274,11 +286,11 @@ module vb_eq
   // First group and group count of the new job's mode
   always_comb begin
     if (i_desc.mode == MODE_8K) begin
-      start_group  = GROUP_W'((FFT_N_MAX - (CARRIERS_8K - 1) / 2) / 4);
-      start_groups = GROUP_COUNT_W'((CARRIERS_8K + 3) / 4);
+      start_group  = GROUP_W'(((1 << LOG2_8K) - (ACTIVE_8K - 1) / 2) / 4);
+      start_groups = GROUP_COUNT_W'((ACTIVE_8K + 3) / 4);
     end else begin
-      start_group  = GROUP_W'(((1 << FFT_LOG2_2K) - (CARRIERS_2K - 1) / 2) / 4);
-      start_groups = GROUP_COUNT_W'((CARRIERS_2K + 3) / 4);
+      start_group  = GROUP_W'(((1 << LOG2_2K) - (ACTIVE_2K - 1) / 2) / 4);
+      start_groups = GROUP_COUNT_W'((ACTIVE_2K + 3) / 4);
     end
   end
 
@@ -537,6 +549,20 @@ module vb_eq
   ap_symbol_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (beats_r == data_expected))
   else $error("vb_eq: symbol ended after %0d of %0d carriers", beats_r, data_expected);
+
+  // Output order, also checked formally at 64 and 32 points
+  logic [CARRIER_W-1:0] sent_carrier_r;
+
+  always_ff @(posedge i_clk) begin
+    if (out_pop) begin
+      sent_carrier_r <= out_head.index;
+    end
+  end
+
+  ap_out_ascending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_pop && (beats_r != '0) |-> (out_head.index > sent_carrier_r))
+  else $error("vb_eq: carrier %0d left after carrier %0d", out_head.index, sent_carrier_r);
 
   ap_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

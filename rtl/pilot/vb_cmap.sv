@@ -10,6 +10,11 @@ module vb_cmap
   import vb_pkg::*;
 #(
     parameter  bit GRID_ONLY = 1'b0,
+    // Transform size and active carriers of each mode, shrunk only by proofs
+    parameter  int LOG2_8K   = FFT_LOG2_MAX,
+    parameter  int LOG2_2K   = FFT_LOG2_2K,
+    parameter  int ACTIVE_8K = CARRIERS_8K,
+    parameter  int ACTIVE_2K = CARRIERS_2K,
     localparam int CP_PTR_W  = $clog2(CP_MAX),
     localparam int TPS_PTR_W = $clog2(TPS_MAX)
 ) (
@@ -97,13 +102,13 @@ module vb_cmap
   // Mode constants
   always_comb begin
     if (i_mode == MODE_8K) begin
-      last_carrier = CARRIER_W'(CARRIERS_8K - 1);
-      first_bin    = FFT_LOG2_MAX'(FFT_N_MAX - (CARRIERS_8K - 1) / 2);
-      bin_mask     = FFT_LOG2_MAX'(FFT_N_MAX - 1);
+      last_carrier = CARRIER_W'(ACTIVE_8K - 1);
+      first_bin    = FFT_LOG2_MAX'((1 << LOG2_8K) - (ACTIVE_8K - 1) / 2);
+      bin_mask     = FFT_LOG2_MAX'((1 << LOG2_8K) - 1);
     end else begin
-      last_carrier = CARRIER_W'(CARRIERS_2K - 1);
-      first_bin    = FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - (CARRIERS_2K - 1) / 2);
-      bin_mask     = FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1);
+      last_carrier = CARRIER_W'(ACTIVE_2K - 1);
+      first_bin    = FFT_LOG2_MAX'((1 << LOG2_2K) - (ACTIVE_2K - 1) / 2);
+      bin_mask     = FFT_LOG2_MAX'((1 << LOG2_2K) - 1);
     end
   end
 
