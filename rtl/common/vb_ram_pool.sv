@@ -5,7 +5,8 @@
 // a bank does not cost a second, mostly empty row of macros. Every port reaches
 // one region word per cycle with the timing of vb_ram_sp. Ports active in the
 // same cycle must fall in different banks, which o_bank lets a user check.
-// Words of a region from SPACING on sit in flops.
+// Words of a region from SPACING on sit in flops, where a read and a write of
+// the same word in one cycle return the old contents.
 module vb_ram_pool #(
     parameter  int PORTS      = 2,
     parameter  int REGIONS    = 2,
