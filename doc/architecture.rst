@@ -215,16 +215,19 @@ in different banks. We get that from the access patterns:
   more than 2,048 words apart, they always fall in different banks. A
   scattered pilot writes all four slots of the pilot store at one grid
   position, and the two halves of a latest-pilot record share an address.
-- The previous-symbol store reads one bank at pipeline stage 3 and writes the
-  other at stage 6, at most three ranks apart. With the banks 3,072 words
-  apart the two accesses are always more than 2,048 words apart.
+- The previous-symbol store reads one of its two banks at pipeline stage 3
+  and writes the other at stage 6, at most three ranks apart. With the store
+  banks 3,072 words apart the two accesses are always more than 2,048 words
+  apart.
 - The data delay can run a write job and a read job on different slots. They
   can meet only in a bank that holds a slot boundary, and there the read, which
-  is credit paced into a FIFO, waits a cycle. In the job list the two never
-  overlap (steps 12 and 13), so this costs nothing.
+  is credit paced into a FIFO, waits while the write uses that bank. In the
+  job list the two never overlap (steps 12 and 13), so this costs nothing.
 
 ``vb_ram_pool`` checks the rule with an assertion in simulation, where it is
-built from the same banks as in synthesis.
+built from the same banks as in synthesis. ``make test-ram_pool`` checks it
+against a plain model in the three shapes above, and ``make test-tint_delay``
+starts the two data-delay jobs so that they meet in a bank.
 
 .. list-table::
    :header-rows: 1
@@ -245,10 +248,10 @@ built from the same banks as in synthesis.
      - 2 banks × 3,077 × 36 bits for the continual-pilot neighbourhoods and
        TPS carriers, in 3 banks with the top 5 words of each bank in flops
 
-The table below gives the macros of the one-branch build. The rows of the
-units changed here were measured by ``make synth BLOCK=vb_tint`` and
-``make synth BLOCK=vb_pilot``, the others by the last ``make synth`` of the
-whole block. The plan had about 33 macros per branch.
+The table below gives the macros of the one-branch build. The pilot store,
+data delay and previous-symbol store were measured by ``make synth
+BLOCK=vb_tint`` and ``make synth BLOCK=vb_pilot``, the others by the last
+``make synth`` of the whole block. The plan had about 33 macros per branch.
 
 .. list-table::
    :header-rows: 1
