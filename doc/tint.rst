@@ -227,8 +227,8 @@ Data delay
 
 The data delay has three slots of 6,817 × 36 bits in one ``vb_ram_pool``, and
 a write job on one slot and a read job on another can run at the same time.
-Where both jobs reach the same bank in one cycle, which is possible only near
-a slot boundary, the read waits a cycle.
+Where both jobs reach the same bank, which is possible only near a slot
+boundary, the read waits while the write uses that bank.
 A write job (``i_start_write``, ``i_wr_slot``) stores the next ``K`` carriers of
 the data port in carrier order. A read job (``i_start_read``, ``i_rd_slot``)
 sends ``K`` carriers in carrier order, one per cycle while ``i_rd_ready`` is
