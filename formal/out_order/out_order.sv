@@ -11,8 +11,7 @@ module out_order
   import vb_pkg::*;
 #(
     parameter int LARGE_LOG2 = 6,
-    parameter int SMALL_LOG2 = 5,
-    parameter int ACTIVE = 17
+    parameter int SMALL_LOG2 = 5
 ) (
     input logic                             i_clk,
     input logic                             i_rst_n,
@@ -31,9 +30,10 @@ module out_order
 
   typedef logic [CARRIER_W-1:0] carrier_t;
 
-  // Pilot tables. The continual pilots take one more scattered position at
-  // phase 0 than at any other phase, which has one scattered pilot more, and
-  // the TPS carriers lie off the scattered positions.
+  // Carriers and pilot tables. Phases 0 and 1 have two scattered pilots and
+  // phases 2 and 3 one, and a continual pilot sits on one scattered position
+  // of each of phases 0 and 1, so every phase has 4 pilot and TPS carriers.
+  localparam int ACTIVE = 17;
   localparam int CP_USED = 2;
   localparam int TPS_USED = 1;
   localparam int DATA = 13;
