@@ -400,8 +400,8 @@ worked out from the tables.
 The bound is short. A symbol started right after reset sends its first carrier
 32 cycles later and ends after about 66, so the bounded check covers at most
 the first ten or so carriers of the first symbol, and the last flag and the end
-of a symbol lie beyond it. The bounded run took 10 minutes on a shared 8-core
-machine, each further cycle roughly doubles the solver's time, and PDR did not
-converge on these properties within 15 minutes. In
-simulation the same order is checked at full size by ``ap_out_ascending``,
-``ap_tlast_count`` and ``ap_symbol_complete``.
+of a symbol lie beyond it. The bounded run took 4 to 10 minutes on a shared
+8-core machine, each further cycle roughly doubles the solver's time, and PDR
+did not converge on these properties within 15 minutes. In simulation the same
+order is checked at full size by ``ap_out_ascending``, ``ap_tlast_count`` and
+``ap_symbol_complete``.
