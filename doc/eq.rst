@@ -53,6 +53,10 @@ Ports
    * - ``i_noise_clear``
      - in
      - Forget the noise estimates, honoured only between jobs
+   * - ``i_branch_ok[b]``
+     - in
+     - Branch ``b`` passed the lock-quality threshold (``o_branch_ok`` of
+       ``vb_loops``), sampled at ``i_start``
    * - ``o_busy``, ``o_done``
      - out
      - Busy from the cycle after ``i_start`` through the one-cycle ``o_done``
@@ -264,6 +268,15 @@ log of a noise power of 2^20 per carrier. Afterwards, with one branch,
 ``Ln`` is the log of the harmonic combination ``s_0 s_1 / (s_0 + s_1)`` per
 carrier, which is the noise that goes with ``D`` when the weights are
 ``s_other / (s_0 + s_1)``.
+
+A branch below the lock-quality threshold is left out of combining. When
+``i_branch_ok`` is set for exactly one branch ``o``, that branch gets
+``a_o = 2^16`` and the other 0, and ``Ln = L(s_o) - C``, both before and after
+the first noise update (``Ln`` stays 5,120 before it). When both or neither
+are set the rules above apply. We need this because a silent branch gives no
+decision error, so its ``s_b`` falls towards 1 and, by the rule above, would
+take the whole weight from the live branch. Its noise sum is still updated, so
+it takes part again from the first job after its bit returns.
 
 MER
 ~~~
