@@ -14,6 +14,9 @@ class vb_eq_model;
   longint noise[MAX_BRANCHES];
   bit noise_valid;
 
+  // Lock-quality decision of each branch, taken at the start of a job
+  bit branch_ok[MAX_BRANCHES];
+
   // Results of the last job
   out_carrier_t outputs[$];
   int carriers[$];
@@ -25,6 +28,7 @@ class vb_eq_model;
       recip_seed[i] = $rtoi($floor(65536.0 / (1.0 + (real'(i) + 0.5) / 128.0) + 0.5));
       log2_frac[i]  = $rtoi($floor(256.0 * $ln(1.0 + (real'(i) + 0.5) / 128.0) / $ln(2.0) + 0.5));
     end
+    foreach (branch_ok[b]) branch_ok[b] = 1'b1;
     clear();
   endfunction
 
@@ -95,7 +99,12 @@ class vb_eq_model;
     int zeros;
     count_log  = (mode == MODE_8K) ? 3216 : 2704;
     weights[1] = 0;
-    if (!noise_valid) begin
+    if (branches == 2 && branch_ok[0] != branch_ok[1]) begin
+      int live = branch_ok[0] ? 0 : 1;
+      weights[live]   = WEIGHT_ONE;
+      weights[1-live] = 0;
+      log_noise = noise_valid ? log2_fixed(noise[live]) - count_log : LOG_NOISE_INIT;
+    end else if (!noise_valid) begin
       weights[0] = (branches == 1) ? WEIGHT_ONE : WEIGHT_ONE / 2;
       weights[1] = WEIGHT_ONE / 2;
       log_noise  = LOG_NOISE_INIT;

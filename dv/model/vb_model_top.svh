@@ -27,6 +27,7 @@ class vb_unit_job;
   int avg_shift;
   bit noise_clear;
   bit set[MAX_BRANCHES];
+  bit branch_ok[MAX_BRANCHES];
   bit ext_data;
   int ext_phase;
   int cpe;
@@ -662,6 +663,7 @@ class vb_top_model;
       if (estimate_bad) estimate_mismatches++;
     end
 
+    foreach (eq.branch_ok[b]) eq.branch_ok[b] = job.branch_ok[b];
     eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,
                 h, y);
     if (!job.final_pass) return;

@@ -15,6 +15,7 @@ module vb_eq_probe
     input logic           [NUM_BRANCHES-1:0] i_h_set,
     input logic           [             3:0] i_avg_shift,
     input logic                              i_noise_clear,
+    input logic           [NUM_BRANCHES-1:0] i_branch_ok,
     input logic                              o_busy,
     input logic                              o_done,
     input tm_req_t        [NUM_BRANCHES-1:0] o_tm_req,
@@ -56,6 +57,7 @@ module vb_eq_probe
         job.avg_shift = int'(i_avg_shift);
         job.noise_clear = clear_pending;
         for (int b = 0; b < NUM_BRANCHES; b++) job.set[b] = i_h_set[b];
+        for (int b = 0; b < NUM_BRANCHES; b++) job.branch_ok[b] = i_branch_ok[b];
         clear_pending = 1'b0;
       end
       for (int b = 0; b < NUM_BRANCHES; b++) begin
@@ -442,6 +444,7 @@ module vb_probe_binds;
       .i_h_set(i_h_set),
       .i_avg_shift(i_avg_shift),
       .i_noise_clear(i_noise_clear),
+      .i_branch_ok(i_branch_ok),
       .o_busy(o_busy),
       .o_done(o_done),
       .o_tm_req(o_tm_req),
