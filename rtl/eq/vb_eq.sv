@@ -28,6 +28,7 @@ module vb_eq
     input  logic           [NUM_BRANCHES-1:0] i_h_set,
     input  logic           [ AVG_SHIFT_W-1:0] i_avg_shift,
     input  logic                              i_noise_clear,
+    input  logic           [NUM_BRANCHES-1:0] i_branch_ok,
     output logic                              o_busy,
     output logic                              o_done,
 
@@ -101,6 +102,7 @@ module vb_eq
   out_user_t                                              user_r;
   constellation_e                                         constellation_r;
   logic           [ NUM_BRANCHES-1:0]                     h_set_r;
+  logic           [ NUM_BRANCHES-1:0]                     branch_ok_r;
   logic           [ DATA_COUNT_W-1:0]                     data_count_r;
   logic           [ DATA_COUNT_W-1:0]                     data_count_nxt;
   logic           [ DATA_COUNT_W-1:0]                     data_expected;
@@ -386,6 +388,7 @@ module vb_eq
       .i_prep       (map_start),
       .i_final      ((state_r == EQ_DRAIN) && (state_nxt == EQ_FINAL)),
       .i_noise_clear(i_noise_clear),
+      .i_branch_ok  (branch_ok_r),
       .i_mode       (mode_r),
       .i_avg_shift  (i_avg_shift),
       .o_prep_done  (prep_done),
@@ -440,6 +443,7 @@ module vb_eq
       user_r          <= '0;
       constellation_r <= CONST_QPSK;
       h_set_r         <= '0;
+      branch_ok_r     <= '0;
       data_count_r    <= '0;
       drain_r         <= '0;
       done_r          <= 1'b0;
@@ -470,6 +474,7 @@ module vb_eq
         user_r.frame_cnt    <= i_desc.frame_sync ? i_desc.frame_cnt : '0;
         constellation_r     <= i_constellation;
         h_set_r             <= i_h_set;
+        branch_ok_r         <= i_branch_ok;
         signal_sum_r        <= '0;
         error_sum_r         <= '0;
         noise_sum_r         <= '0;

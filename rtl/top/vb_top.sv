@@ -825,6 +825,7 @@ module vb_top
       .i_h_set        (tm_rd_set),
       .i_avg_shift    (cfg_avg_shift),
       .i_noise_clear  (flush),
+      .i_branch_ok    (branch_ok),
       .o_busy         (eq_busy),
       .o_done         (eq_done),
       .i_cp_table     (cp_table),

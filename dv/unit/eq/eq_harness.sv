@@ -58,6 +58,7 @@ module eq_harness
       .i_h_set        (h_set),
       .i_avg_shift    (avg_shift),
       .i_noise_clear  (noise_clear),
+      .i_branch_ok    ('1),
       .o_busy         (busy),
       .o_done         (done),
       .i_cp_table     (cp_table),
