@@ -160,6 +160,33 @@ phase of the epoch's first symbol. A kept symbol that follows a gap sets it to
 0, and a kept symbol that is not clean leaves it unchanged. It changes before
 the ack, so it is stable for the whole extraction.
 
+Timing ramp
+-----------
+
+``o_ramp`` is the phase slope across the band that the extraction of the
+acknowledged symbol removes along with ``o_cpe``, in units of 2^-28 of a turn
+per carrier (28 bits, wrapping). It turns every symbol of an epoch back to the
+sample timing of the epoch's first symbol, as ``o_cpe`` does for the phase.
+We need it because the sampling loop leaves a small rate error for many
+symbols after acquisition, and the pilot store then combines pilots whose
+timing drifts apart. In 8K a residual of 5 ppm turns the band edge by 0.1 rad
+per symbol, so the first output symbol of an epoch, which holds pilots of the
+three symbols after it, lost about 8 dB.
+
+It follows the rules of ``o_cpe``. A kept symbol that follows a gap sets it to
+0, a kept symbol that is not clean leaves it unchanged, and every other kept
+symbol adds
+
+.. code-block:: text
+
+   step = (a * INV_D[mode] + 128) >> 8        INV_D = 1374 in 2K, 304 in 8K
+
+where ``a`` is its slope angle. ``INV_D`` is ``round(2^20 / D)`` with the
+centroid distance ``D`` above, so ``step`` is the measured change of phase per
+carrier. The slope angle already excludes the window moves, which the pilot
+store handles with ``win_offset``, so the two corrections never count a move
+twice. It changes before the ack, like ``o_cpe``.
+
 Carrier and sampling loops
 --------------------------
 
@@ -341,6 +368,9 @@ Ports
    * - ``o_cfo``, ``o_sfo``
      - out
      - NCO step (24 bits, 2π/2^24) and rate offset (32 bits, 2^-30) for every ``vb_ingress``
+   * - ``o_cpe``, ``o_ramp``
+     - out
+     - Common phase (16 bits, 2π/2^16) and timing ramp (28 bits, 2^-28 turn per carrier) for the extraction
    * - ``o_tau_c``
      - out
      - Interpolation centre, 14-bit signed samples

@@ -148,6 +148,9 @@ until the next extraction starts.
    * - ``i_cpe``
      - in
      - Common phase error removed by the extraction, 16 bits, 2π/2^16 per LSB
+   * - ``i_ramp``
+     - in
+     - Timing ramp removed by the extraction, 28 bits, 2^-28 of a turn per carrier
    * - ``i_cp_table``, ``i_cp_count``, ``i_tps_table``, ``i_tps_count``
      - in
      - Firmware tables, passed to ``vb_cmap``
@@ -382,11 +385,17 @@ Extraction job
 --------------
 
 An extraction normalizes each carrier it walks again (the same ``y_k``) and
-removes the common phase error,
+removes the common phase error and the timing ramp of ``vb_loops``,
 
 .. code-block:: text
 
-   x_k = rot(y_k, (-i_cpe) mod 2^16)
+   R_k = (-(i_cpe * 2^12) - (k - c) * i_ramp) mod 2^28
+   x_k = rot(y_k, R_k >> 12)
+
+so with ``i_ramp`` = 0 the angle is ``(-i_cpe) mod 2^16`` on every carrier.
+The top 16 bits of ``R_k`` are taken without rounding. In hardware ``R_k`` is
+an accumulator that starts at carrier 0 and steps by ``-i_ramp`` per carrier,
+or by ``-3 i_ramp`` in the grid walk of a pilot extraction.
 
 In a data extraction (``i_ext_data`` = 1) ``x_k`` of every active carrier goes
 to the carrier stream in carrier order and the pilot stream stays idle. In a
