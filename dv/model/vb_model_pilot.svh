@@ -29,6 +29,9 @@ class vb_pilot_model;
   bit prev_valid;
   int grid_sat_count;
 
+  // Timing ramp of the next extraction, 2^-28 turn per carrier
+  int ramp = 0;
+
   int coarse_cos[32];
   int coarse_sin[32];
   int fine_cos[64];
@@ -230,12 +233,15 @@ class vb_pilot_model;
 
     map = new(mode, continual_table, tps_table);
     normalize_all(map, spectrum, exponent, ref_scale, values, saturated);
-    sincos((-cpe) & 'hFFFF, cosine, sine);
     data = new[map.carrier_count];
     pilots.delete();
     sat_count = 0;
     grid_sat_count = 0;
     foreach (values[k]) begin
+      longint angle;
+      angle = (-(longint'(cpe) << 12) - longint'(k - (map.carrier_count - 1) / 2) * longint'(ramp))
+          & 64'hFFF_FFFF;
+      sincos(int'(angle >> 12), cosine, sine);
       data[k] = rot(values[k], cosine, sine, rotation_saturated);
       if (saturated[k] || rotation_saturated) begin
         sat_count++;

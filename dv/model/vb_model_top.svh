@@ -31,6 +31,7 @@ class vb_unit_job;
   bit ext_data;
   int ext_phase;
   int cpe;
+  int ramp;
   int exponent;
   int ref_scale;
   est_mode_e est_mode;
@@ -413,6 +414,7 @@ class vb_top_model;
     check_spectrum(job, b);
     read_bins = new[size];
     foreach (read_bins[n]) read_bins[n] = job.memory[0].exists(n) ? job.memory[0][n] : '0;
+    pilot.ramp = job.ramp;
     pilot.extract(job.desc.mode, job.ext_phase, job.cpe, job.exponent, job.ref_scale, read_bins,
                   data, pilots, sat_count);
     if (job.ext_data) begin

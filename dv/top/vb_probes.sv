@@ -108,6 +108,7 @@ module vb_pilot_probe
     input logic        [      1:0] i_ext_phase,
     input logic                    i_ext_data,
     input logic        [     15:0] i_cpe,
+    input logic        [     27:0] i_ramp,
     input tm_req_t                 o_tm_req,
     input tm_rsp_t                 i_tm_rsp,
     input logic                    o_pilot_valid,
@@ -138,6 +139,7 @@ module vb_pilot_probe
         job.ext_data = i_ext_data;
         job.ext_phase = int'(i_ext_phase);
         job.cpe = int'(i_cpe);
+        job.ramp = int'(i_ramp);
         job.exponent = int'(i_exp);
         job.ref_scale = int'(i_ref_scale);
       end
@@ -468,6 +470,7 @@ module vb_probe_binds;
       .i_ext_phase(i_ext_phase),
       .i_ext_data(i_ext_data),
       .i_cpe(i_cpe),
+      .i_ramp(i_ramp),
       .o_tm_req(o_tm_req),
       .i_tm_rsp(i_tm_rsp),
       .o_pilot_valid(o_pilot_valid),
