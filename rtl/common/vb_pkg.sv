@@ -56,6 +56,8 @@ package vb_pkg;
   localparam int METRIC_W = 32;
   localparam int QUALITY_W = 16;
   localparam int ANGLE_W = 16;
+  // Timing ramp across the band, 2^-28 of a turn per carrier
+  localparam int RAMP_W = 28;
   localparam int SFO_W = 32;
   localparam int CFO_RANGE_MAX = 8;
   localparam int CFO_OFFSETS = 2 * CFO_RANGE_MAX + 1;

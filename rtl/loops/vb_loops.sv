@@ -62,6 +62,7 @@ module vb_loops
     output logic signed [  SFO_W-1:0] o_sfo,
     output logic signed [       13:0] o_tau_c,
     output logic        [ANGLE_W-1:0] o_cpe,
+    output logic        [ RAMP_W-1:0] o_ramp,
 
     // Status and events
     output logic                          o_lock,
@@ -200,6 +201,10 @@ module vb_loops
   logic signed [SFO_W-1:0] first_sfo;
   logic signed [PRODUCT_W-1:0] cfo_product_r;
   logic signed [PRODUCT_W-1:0] slope_product_r;
+  logic signed [ANGLE_W+INV_D_W:0] ramp_product_r;
+  logic [RAMP_W-1:0] ramp_step;
+  logic [RAMP_W-1:0] ramp_acc_r;
+  logic [RAMP_W-1:0] ramp_acc_nxt;
 
   assign cfo_base_shift = (mode_r == MODE_8K) ? SHIFT_8K : SHIFT_2K;
   assign loops_clear = restart_r || (acq_r == ACQ_COLD);
@@ -247,6 +252,14 @@ module vb_loops
     slope_gain = (mode_r == MODE_8K) ? SLOPE_GAIN_8K[guard_r] : SLOPE_GAIN_2K[guard_r];
     cfo_product_r   <= PRODUCT_W'(cpe_angle) * PRODUCT_W'(signed'({1'b0, CFO_GAIN[guard_r]}));
     slope_product_r <= PRODUCT_W'(slope_angle) * PRODUCT_W'(signed'({1'b0, slope_gain}));
+    ramp_product_r <= (ANGLE_W + INV_D_W + 1)'(slope_angle) *
+        (ANGLE_W + INV_D_W + 1)'(signed'({1'b0, (mode_r == MODE_8K) ? INV_D_8K : INV_D_2K}));
+  end
+
+  always_comb begin
+    logic signed [ANGLE_W+INV_D_W:0] rounded;
+    rounded   = (ramp_product_r + (ANGLE_W + INV_D_W + 1)'(1 << (RAMP_SHIFT - 1))) >>> RAMP_SHIFT;
+    ramp_step = RAMP_W'(rounded);
   end
 
   always_comb begin
@@ -290,6 +303,7 @@ module vb_loops
     sym_epoch_nxt = sym_epoch_r;
     keep_nxt = keep_r;
     cpe_acc_nxt = cpe_acc_r;
+    ramp_acc_nxt = ramp_acc_r;
     meas_ack_nxt = 1'b0;
     meas_keep_nxt = meas_keep_r;
     meas_desc_nxt = meas_desc_r;
@@ -418,9 +432,11 @@ module vb_loops
 
             // Common phase of the epoch, removed by the extraction that follows the ack
             if (gap) begin
-              cpe_acc_nxt = '0;
+              cpe_acc_nxt  = '0;
+              ramp_acc_nxt = '0;
             end else if (clean_r) begin
-              cpe_acc_nxt = cpe_acc_r + cpe_angle;
+              cpe_acc_nxt  = cpe_acc_r + cpe_angle;
+              ramp_acc_nxt = ramp_acc_r + ramp_step;
             end
 
             // Loops run on clean symbols with a differential reference
@@ -542,6 +558,7 @@ module vb_loops
       sym_epoch_r <= '0;
       keep_r <= 1'b0;
       cpe_acc_r <= '0;
+      ramp_acc_r <= '0;
       meas_ack_r <= 1'b0;
       meas_keep_r <= 1'b0;
       cfo_update_r <= 1'b0;
@@ -584,6 +601,7 @@ module vb_loops
       sym_epoch_r <= sym_epoch_nxt;
       keep_r <= keep_nxt;
       cpe_acc_r <= cpe_acc_nxt;
+      ramp_acc_r <= ramp_acc_nxt;
       meas_ack_r <= meas_ack_nxt;
       meas_keep_r <= meas_keep_nxt;
       cfo_update_r <= cfo_update_nxt;
@@ -719,6 +737,7 @@ module vb_loops
   assign o_gisync_restart = restart_r;
   assign o_meas_ack = meas_ack_r;
   assign o_cpe = cpe_acc_r;
+  assign o_ramp = ramp_acc_r;
   assign o_meas_keep = meas_keep_r;
   assign o_meas_desc = meas_desc_r;
   assign o_flush = flush_r;

@@ -14,6 +14,12 @@ package vb_loops_pkg;
   localparam logic [3:0][GAIN_W-1:0] SLOPE_GAIN_2K = {13'd4398, 13'd4886, 13'd5174, 13'd5331};
   localparam logic [3:0][GAIN_W-1:0] SLOPE_GAIN_8K = {13'd973, 13'd1082, 13'd1145, 13'd1180};
 
+  // Timing-ramp step per slope angle, round(2^20 / D), used as (a * INV_D + 128) >> 8
+  localparam int INV_D_W = 11;
+  localparam int RAMP_SHIFT = 8;
+  localparam logic [INV_D_W-1:0] INV_D_2K = 11'd1374;
+  localparam logic [INV_D_W-1:0] INV_D_8K = 11'd304;
+
   // Measured symbols allowed from detection to tracking
   localparam int ACQ_SYMBOLS_MAX = 32;
 

@@ -31,6 +31,7 @@ module vb_pilot
     input  logic        [            1:0]                i_ext_phase,
     input  logic                                         i_ext_data,
     input  logic        [    ANGLE_W-1:0]                i_cpe,
+    input  logic        [     RAMP_W-1:0]                i_ramp,
     input  logic        [     CP_MAX-1:0][CARRIER_W-1:0] i_cp_table,
     input  logic        [ CP_COUNT_W-1:0]                i_cp_count,
     input  logic        [    TPS_MAX-1:0][CARRIER_W-1:0] i_tps_table,
@@ -102,8 +103,10 @@ module vb_pilot
   logic                                               bank_r;
   logic                                               prev_valid_out_r;
   logic          [FFT_LOG2_MAX-1:0]                   window_move;
-  logic          [     ANGLE_W-1:0]                   ramp_step_r;
-  logic          [     ANGLE_W-1:0]                   ramp_first_r;
+  logic          [      RAMP_W-1:0]                   unit_step_r;
+  logic          [      RAMP_W-1:0]                   ramp_step_r;
+  logic          [      RAMP_W-1:0]                   times_213_r;
+  logic          [      RAMP_W-1:0]                   ramp_first_r;
 
   // Carrier-map walker
   logic                                               grid_walk;
@@ -137,7 +140,7 @@ module vb_pilot
   logic                                               near_pass;
   logic                                               near;
   logic          [ PREV_ADDR_W-1:0]                   rank_r;
-  logic          [     ANGLE_W-1:0]                   ramp_r;
+  logic          [      RAMP_W-1:0]                   ramp_r;
   logic          [             3:0]                   offset_r;
   logic          [             1:0]                   offset_class;
   carrier_tag_t                                       tag_0;
@@ -157,8 +160,6 @@ module vb_pilot
   logic          [     ANGLE_W-1:0]                   cpe_angle_r;
   logic signed   [      TRIG_W-1:0]                   trig_cos;
   logic signed   [      TRIG_W-1:0]                   trig_sin;
-  logic signed   [      TRIG_W-1:0]                   cpe_cos_r;
-  logic signed   [      TRIG_W-1:0]                   cpe_sin_r;
   logic          [  INFLIGHT_W-1:0]                   inflight_r;
   logic                                               ext_pop;
   logic                                               ext_last_done;
@@ -247,19 +248,26 @@ module vb_pilot
   always_ff @(posedge i_clk) begin
     if (start) begin
       left_shift_r <= $unsigned(SHIFT_W'(clamped_shift - (EXP_W + 1)'(SHIFT_MIN)));
-      cpe_angle_r  <= -i_cpe;
-      if (i_desc.mode == MODE_8K) begin
-        ramp_step_r <= ANGLE_W'(window_move) << (ANGLE_W - FFT_LOG2_MAX);
+      cpe_angle_r  <= i_start_ext ? i_cpe : '0;
+      if (i_start_ext) begin
+        unit_step_r <= -i_ramp;
+        ramp_step_r <= i_ext_data ? -i_ramp : -(i_ramp + (i_ramp << 1));
+      end else if (i_desc.mode == MODE_8K) begin
+        unit_step_r <= RAMP_W'(window_move) << (RAMP_W - FFT_LOG2_MAX);
+        ramp_step_r <= RAMP_W'(window_move) << (RAMP_W - FFT_LOG2_MAX);
       end else begin
-        ramp_step_r <= ANGLE_W'(window_move) << (ANGLE_W - FFT_LOG2_2K);
+        unit_step_r <= RAMP_W'(window_move) << (RAMP_W - FFT_LOG2_2K);
+        ramp_step_r <= RAMP_W'(window_move) << (RAMP_W - FFT_LOG2_2K);
       end
     end
+
+    // The centre carrier is 213 times 4 in 2K and 213 times 16 in 8K, so the
+    // ramp start takes shifts and adds over two of the preparation cycles
     if (state_r == STATE_PREP) begin
-      ramp_first_r <= -(ANGLE_W'(center) * ramp_step_r);
-    end
-    if (cmap_start) begin
-      cpe_cos_r <= trig_cos;
-      cpe_sin_r <= trig_sin;
+      times_213_r <= (unit_step_r << 7) + (unit_step_r << 6) + (unit_step_r << 4) +
+          (unit_step_r << 2) + unit_step_r;
+      ramp_first_r <= -(RAMP_W'(cpe_angle_r) << (RAMP_W - ANGLE_W)) -
+          (times_213_r << ((i_desc.mode == MODE_8K) ? 4 : 2));
     end
   end
 
@@ -393,7 +401,7 @@ module vb_pilot
     tag_0.in_store     = near || (cmap_kind == CARRIER_TPS);
     tag_0.rank         = rank_r;
     tag_0.relative     = $signed(KREL_W'(cmap_carrier) - KREL_W'(center));
-    tag_0.ramp         = ramp_r;
+    tag_0.ramp         = ramp_r[RAMP_W-1-:ANGLE_W];
     tag_0.sign         = 1'b0;
     tag_0.last         = cmap_last;
   end
@@ -461,8 +469,9 @@ module vb_pilot
       .o_sat  (sat_6)
   );
 
-  // One angle unit serves the common phase error during preparation and the ramp after it
-  assign trig_angle = (state_r == STATE_PREP) ? cpe_angle_r : tag_r[1].ramp;
+  // One angle unit serves the window-move ramp of a measurement and the common
+  // phase with the timing ramp of an extraction
+  assign trig_angle = tag_r[1].ramp;
 
   vb_pilot_sincos u_sincos (
       .i_clk  (i_clk),
@@ -508,8 +517,8 @@ module vb_pilot
       .i_clear      (start && i_start_ext),
       .i_active     (extract_r),
       .i_send_data  (i_ext_data),
-      .i_cpe_cos    (cpe_cos_r),
-      .i_cpe_sin    (cpe_sin_r),
+      .i_cos_4      (trig_cos),
+      .i_sin_4      (trig_sin),
       .i_valid_6    (valid_r[6]),
       .i_tag_6      (tag_r[6]),
       .i_value_6    (value_6),

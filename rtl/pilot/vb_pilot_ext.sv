@@ -1,6 +1,7 @@
 // Extraction datapath of the pilot unit
 //
-// Each normalized carrier is derotated by the common phase error, and at pilot
+// Each normalized carrier is derotated by the common phase error and the
+// timing ramp, whose angle arrives per carrier from the ramp walker, and at pilot
 // positions on the third-carrier grid its LS value is formed. A job sends
 // either the pilots or every carrier, as i_send_data selects. Carriers wait in
 // a small FIFO until their stream has taken them, and the caller only issues a
@@ -18,8 +19,8 @@ module vb_pilot_ext
     input  logic                           i_clear,
     input  logic                           i_active,
     input  logic                           i_send_data,
-    input  logic signed  [     TRIG_W-1:0] i_cpe_cos,
-    input  logic signed  [     TRIG_W-1:0] i_cpe_sin,
+    input  logic signed  [     TRIG_W-1:0] i_cos_4,
+    input  logic signed  [     TRIG_W-1:0] i_sin_4,
     input  logic                           i_valid_6,
     input  carrier_tag_t                   i_tag_6,
     input  cplx18_t                        i_value_6,
@@ -68,13 +69,25 @@ module vb_pilot_ext
   logic                            pilot_done;
   logic                            pop;
   logic         [ SAT_COUNT_W-1:0] sat_count_r;
+  logic signed  [      TRIG_W-1:0] cos_5_r;
+  logic signed  [      TRIG_W-1:0] sin_5_r;
+  logic signed  [      TRIG_W-1:0] cos_6_r;
+  logic signed  [      TRIG_W-1:0] sin_6_r;
 
-  // Rotation by the negated common phase error
+  // Derotation angle of each carrier, two stages behind its value
+  always_ff @(posedge i_clk) begin
+    cos_5_r <= i_cos_4;
+    sin_5_r <= i_sin_4;
+    cos_6_r <= cos_5_r;
+    sin_6_r <= sin_5_r;
+  end
+
+  // Rotation by the negated common phase error and timing ramp
   vb_pilot_rot u_derotate (
       .i_clk  (i_clk),
       .i_value(i_value_6),
-      .i_cos  (i_cpe_cos),
-      .i_sin  (i_cpe_sin),
+      .i_cos  (cos_6_r),
+      .i_sin  (sin_6_r),
       .o_value(derotated),
       .o_sat  (derotate_sat)
   );

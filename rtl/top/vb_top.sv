@@ -155,6 +155,7 @@ module vb_top
   logic signed [31:0] loops_sfo;
   logic signed [13:0] loops_tau_c;
   logic [15:0] loops_cpe;
+  logic [RAMP_W-1:0] loops_ramp;
   logic loops_lock;
   fft_mode_e loops_mode;
   guard_e loops_guard;
@@ -451,6 +452,7 @@ module vb_top
       .o_sfo            (loops_sfo),
       .o_tau_c          (loops_tau_c),
       .o_cpe            (loops_cpe),
+      .o_ramp           (loops_ramp),
       .o_lock           (loops_lock),
       .o_mode           (loops_mode),
       .o_guard          (loops_guard),
@@ -680,6 +682,7 @@ module vb_top
         .i_ext_phase     (cur_desc.pilot_phase),
         .i_ext_data      (pilot_ext_data),
         .i_cpe           (loops_cpe),
+        .i_ramp          (loops_ramp),
         .i_cp_table      (cp_table),
         .i_cp_count      (cfg_cp_count),
         .i_tps_table     (tps_table),

@@ -23,6 +23,7 @@ module tb_pilot;
   logic        [ CP_COUNT_W-1:0]                cp_count;
   logic        [TPS_COUNT_W-1:0]                tps_count;
   logic        [    ANGLE_W-1:0]                cpe;
+  logic        [     RAMP_W-1:0]                ramp = '0;
   logic        [     CP_MAX-1:0][CARRIER_W-1:0] cp_table;
   logic        [    TPS_MAX-1:0][CARRIER_W-1:0] tps_table;
   logic        [SIGN_ADDR_W-1:0]                sign_addr;
@@ -63,6 +64,7 @@ module tb_pilot;
       .i_ext_phase     (ext_phase),
       .i_ext_data      (ext_data),
       .i_cpe           (cpe),
+      .i_ramp          (ramp),
       .i_cp_table      (cp_table),
       .i_cp_count      (cp_count),
       .i_tps_table     (tps_table),
