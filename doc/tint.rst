@@ -213,6 +213,33 @@ partner, so they were written into the slot of ``e`` unchanged, in their own
 timing, and the reader rotates them into the timing of ``e``. The same holds
 for ``e + 1`` and ``e + 2``.
 
+Holding a later pilot is exact only while the channel stays the same from
+symbol to symbol. The extraction removes the common phase and the timing ramp
+of ``vb_loops``, so a residual carrier or sampling offset does not make the
+symbols of an epoch differ. A channel that really changes (an echo that turns
+between symbols) still does, and the first symbol loses most because it holds
+pilots up to three symbols away. Estimating those symbols from their own
+scattered pilots alone, as the one-dimensional mode does, would follow such a
+channel but reaches only ``N/64`` from ``τc``, so it fails for any echo later
+than that (32 samples in 2K), which holding handles exactly. We keep holding.
+``make test-py_epoch_start`` compares the two in floating point at 25 dB SNR.
+
+.. list-table:: MER of the first four symbols of an epoch, floating point
+   :header-rows: 1
+
+   * - Channel
+     - Holding
+     - Own pilots
+   * - 2K, -3 dB echo at 26 samples turning 10° per symbol
+     - 9.4, 13.0, 16.8, 18.4 dB
+     - 18.3 to 18.5 dB
+   * - 2K, static -3.1 dB echo at 76 samples
+     - 18.7 to 19.2 dB
+     - 4.9 to 5.1 dB
+   * - 8K, static -3 dB echo at 500 samples
+     - 18.5 to 18.8 dB
+     - -2.8 to -2.7 dB
+
 After a dropped window, say ``n + 1``, the symbols ``n - 2`` to ``n`` of the
 old epoch are still to be output while ``n + 2`` starts a new one. A position
 whose writer was ``n + 1`` is read from the latest pilot, which is still the
