@@ -16,14 +16,14 @@ module vb_eq_stats
     input logic i_rst_n,
 
     // Control
-    input  logic                        i_prep,
-    input  logic                        i_final,
-    input  logic                        i_noise_clear,
-    input  logic     [NUM_BRANCHES-1:0] i_branch_ok,
-    input  fft_mode_e                   i_mode,
-    input  logic      [AVG_SHIFT_W-1:0] i_avg_shift,
-    output logic                        o_prep_done,
-    output logic                        o_final_done,
+    input  logic                         i_prep,
+    input  logic                         i_final,
+    input  logic                         i_noise_clear,
+    input  logic      [NUM_BRANCHES-1:0] i_branch_ok,
+    input  fft_mode_e                    i_mode,
+    input  logic      [ AVG_SHIFT_W-1:0] i_avg_shift,
+    output logic                         o_prep_done,
+    output logic                         o_final_done,
 
     // Symbol sums
     input logic [     POWER_W-1:0]              i_signal,
@@ -103,7 +103,7 @@ module vb_eq_stats
   logic signed  [  MER_PROD_W-1:0]               mer_prod_r;
   logic signed  [  MER_PROD_W-1:0]               mer_round;
   logic signed  [       LOG_W+1:0]               log_noise_full;
-  logic signed  [       LOG_W+1:0]               log_noise_one;
+  logic signed  [       LOG_W-1:0]               log_noise_one;
   logic                                          one_live;
   logic                                          last_live;
   logic signed  [       SUM_W-1:0]               smooth_offset;
@@ -202,8 +202,8 @@ module vb_eq_stats
   // A branch below the lock threshold gives no decision error, so its noise sum
   // falls towards one and would take the whole weight. With exactly one branch
   // passing, that branch alone is used.
-  assign one_live  = (NUM_BRANCHES > 1) && (i_branch_ok[0] != i_branch_ok[NUM_BRANCHES-1]);
-  assign last_live = one_live && i_branch_ok[NUM_BRANCHES-1];
+  assign one_live   = (NUM_BRANCHES > 1) && (i_branch_ok[0] != i_branch_ok[NUM_BRANCHES-1]);
+  assign last_live  = one_live && i_branch_ok[NUM_BRANCHES-1];
 
   // Log table input per step
   always_comb begin
@@ -237,8 +237,8 @@ module vb_eq_stats
     end
     log_noise_full = log_noise_full - ((i_mode == MODE_8K) ? (LOG_W + 2)'(LOG_COUNT_8K) :
                                        (LOG_W + 2)'(LOG_COUNT_2K));
-    log_noise_one = $signed({2'b00, log_first_r}) - ((i_mode == MODE_8K) ?
-        (LOG_W + 2)'(LOG_COUNT_8K) : (LOG_W + 2)'(LOG_COUNT_2K));
+    log_noise_one = LOG_W'(log_first_r - ((i_mode == MODE_8K) ? LOG_W'(LOG_COUNT_8K) :
+                                          LOG_W'(LOG_COUNT_2K)));
   end
 
   assign mer_round = mer_prod_r + MER_PROD_W'(1 << 15);
@@ -264,7 +264,7 @@ module vb_eq_stats
         if (one_live) begin
           weight_r[0] <= last_live ? '0 : WEIGHT_FULL;
           weight_r[NUM_BRANCHES-1] <= last_live ? WEIGHT_FULL : '0;
-          log_noise_r <= noise_valid_r ? LOG_W'(log_noise_one) : LOG_W'(LOG_NOISE_INIT);
+          log_noise_r <= noise_valid_r ? log_noise_one : LOG_W'(LOG_NOISE_INIT);
         end else if (!noise_valid_r) begin
           for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
             weight_r[branch] <= (NUM_BRANCHES > 1) ? WEIGHT_HALF : WEIGHT_FULL;

@@ -250,7 +250,7 @@ module vb_loops
   always_ff @(posedge i_clk) begin
     logic [GAIN_W-1:0] slope_gain;
     slope_gain = (mode_r == MODE_8K) ? SLOPE_GAIN_8K[guard_r] : SLOPE_GAIN_2K[guard_r];
-    cfo_product_r   <= PRODUCT_W'(cpe_angle) * PRODUCT_W'(signed'({1'b0, CFO_GAIN[guard_r]}));
+    cfo_product_r <= PRODUCT_W'(cpe_angle) * PRODUCT_W'(signed'({1'b0, CFO_GAIN[guard_r]}));
     slope_product_r <= PRODUCT_W'(slope_angle) * PRODUCT_W'(signed'({1'b0, slope_gain}));
     ramp_product_r <= (ANGLE_W + INV_D_W + 1)'(slope_angle) *
         (ANGLE_W + INV_D_W + 1)'(signed'({1'b0, (mode_r == MODE_8K) ? INV_D_8K : INV_D_2K}));
