@@ -213,12 +213,16 @@ Both loops use the same filter. An update with error ``e`` and base shift
 
    rs(e, s)   = e                          if s = 0
               = (e + 2^(s-1)) >> s          otherwise (arithmetic)
-   integrator = sat(integrator + rs(e, b + KI_SHIFT))
-   output     = sat(integrator + rs(e, b + KP_SHIFT))
+              = e << -s                     if s < 0
+   integrator = sat(integrator + rs(e, b + KI_SHIFT - 16), 2^16 L)
+   output     = sat(rs(integrator, 16) + rs(e, b + KP_SHIFT), L)
 
-where the new integrator is used for the output and ``sat`` clips
-symmetrically to ±(2^(W-1) - 1). ``W`` is 24 for the carrier loop (``o_cfo``)
-and 32 for the sampling loop (``o_sfo``). The carrier loop takes ``e = Pc`` and
+where the new integrator is used for the output, ``sat(x, m)`` clips
+symmetrically to ±m and ``L = 2^(W-1) - 1``. The integrator keeps 16 bits
+below the output LSB, so an error too small to move the output still adds up.
+Without them the sampling loop ignored any residual below about 0.5 ppm for
+good, and the timing ramp grew without bound. ``W`` is 24 for the carrier
+loop (``o_cfo``) and 32 for the sampling loop (``o_sfo``). The carrier loop takes ``e = Pc`` and
 ``b = log2 N`` (11 or 13), the sampling loop ``e = Ps`` and ``b = 8``. The
 hardware computes ``rs`` as ``((e >> (s - 1)) + 1) >> 1``, which is the same.
 The gains are ``CFO_LOOP`` and ``SFO_LOOP``. With ``KP_SHIFT`` = 0 a
@@ -227,7 +231,8 @@ discriminator step is corrected in full by the next symbol.
 A loop is updated by a tracked symbol that is clean, does not follow a gap and
 does not end in a lock loss. The outputs change within eight cycles of the ack.
 
-The acquisition loads set the integrator and the output to one value:
+The acquisition loads set the output to one value and the integrator to that
+value times 2^16:
 
 .. code-block:: text
 
