@@ -24,6 +24,8 @@ module tb_loops;
   localparam longint SLOPE_GAINS_8K[4] = '{1180, 1145, 1082, 973};
   localparam int CFO_MAX = (1 << (PHASE_W - 1)) - 1;
   localparam longint SFO_MAX = (longint'(1) << (SFO_W - 1)) - 1;
+  // Fraction bits of the loop integrators below the output LSB
+  localparam int INTEG_FRAC = 16;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -156,6 +158,7 @@ module tb_loops;
     endfunction
 
     static function longint round_shift(longint value, int shift);
+      if (shift < 0) return value <<< -shift;
       if (shift == 0) return value;
       return (value + (longint'(1) <<< (shift - 1))) >>> shift;
     endfunction
@@ -583,14 +586,17 @@ module tb_loops;
           end
           error = longint'(loops_model::cordic_angle(cpe_re, cpe_im)) * CFO_GAINS[guard_code];
           cfo_integ = loops_model::saturate(
-              cfo_integ + loops_model::round_shift(error, log2n + CFO_KI), CFO_MAX);
-          cfo_expect = loops_model::saturate(
-              cfo_integ + loops_model::round_shift(error, log2n + CFO_KP), CFO_MAX);
+              cfo_integ + loops_model::round_shift(error, log2n + CFO_KI - INTEG_FRAC),
+              longint'(CFO_MAX) <<< INTEG_FRAC);
+          cfo_expect = loops_model::saturate(loops_model::round_shift(cfo_integ, INTEG_FRAC) +
+                                             loops_model::round_shift(error, log2n + CFO_KP),
+                                             CFO_MAX);
           error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
-          sfo_integ = loops_model::saturate(sfo_integ + loops_model::round_shift(error, 8 + SFO_KI),
-                                            SFO_MAX);
-          sfo_expect = loops_model::saturate(
-              sfo_integ + loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
+          sfo_integ = loops_model::saturate(
+              sfo_integ + loops_model::round_shift(error, 8 + SFO_KI - INTEG_FRAC),
+              longint'(SFO_MAX) <<< INTEG_FRAC);
+          sfo_expect = loops_model::saturate(loops_model::round_shift(sfo_integ, INTEG_FRAC) +
+                                             loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
           pi_check_at = cycle + 8;
         end
 
@@ -715,10 +721,10 @@ module tb_loops;
     if (longint'(sfo) != sfo_first_expect) begin
       $fatal(1, "first sampling offset %0d, expected %0d", sfo, sfo_first_expect);
     end
-    cfo_integ  = longint'(cfo);
-    cfo_expect = cfo_integ;
-    sfo_integ  = longint'(sfo);
-    sfo_expect = sfo_integ;
+    cfo_integ  = longint'(cfo) <<< INTEG_FRAC;
+    cfo_expect = longint'(cfo);
+    sfo_integ  = longint'(sfo) <<< INTEG_FRAC;
+    sfo_expect = longint'(sfo);
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
     end
