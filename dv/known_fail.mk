@@ -8,7 +8,9 @@ KNOWN_FAIL += py_float_dense
 
 # In two-dimensional mode the first symbols of an epoch hold pilots of later
 # symbols, so with an echo that turns between symbols the first two output
-# symbols after lock reach 8.7 and 13.0 dB against the 15 dB bound
+# symbols after lock reach 8.7 and 13.1 dB against the 15 dB bound. Their own
+# pilots alone would follow the turn but alias any echo beyond N/64 of the
+# centre (make test-py_epoch_start), so holding is kept
 KNOWN_FAIL += step_2k
 
 # With one branch silent, its noise sum decays towards 1 while the live
