@@ -231,6 +231,13 @@ discriminator step is corrected in full by the next symbol.
 A loop is updated by a tracked symbol that is clean, does not follow a gap and
 does not end in a lock loss. The outputs change within eight cycles of the ack.
 
+The first update of the sampling loop after its acquisition load uses
+``KI_SHIFT`` = 0, so the whole measured rate error goes into the integrator.
+The load is measured at the full offset, where the phase spread within each
+half of the band makes the slope metric read several percent off (11% low at
+-86 ppm in 8K, 7% high in 2K), and at the normal gains that residual took
+hundreds of symbols to go, while the timing ramp followed it.
+
 The acquisition loads set the output to one value and the integrator to that
 value times 2^16:
 
