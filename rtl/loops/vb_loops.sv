@@ -162,6 +162,7 @@ module vb_loops
   logic signed [  SFO_W-1:0] sfo_load_value;
   logic cfo_update_r, cfo_update_nxt;
   logic sfo_update_r, sfo_update_nxt;
+  logic sfo_full_r;
   logic signed [ERR_W-1:0] cfo_error_r, cfo_error_nxt;
   logic signed [ERR_W-1:0] sfo_error_r, sfo_error_nxt;
   logic cfo_load_r, cfo_load_nxt;
@@ -672,6 +673,19 @@ module vb_loops
       .o_value     (o_cfo)
   );
 
+  // The acquisition load is taken at the full offset, where the slope metric
+  // reads several percent off, so the first update after it goes into the
+  // integrator whole
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sfo_full_r <= 1'b1;
+    end else if (loops_clear || sfo_load) begin
+      sfo_full_r <= 1'b1;
+    end else if (sfo_update_r) begin
+      sfo_full_r <= 1'b0;
+    end
+  end
+
   vb_loops_pi #(
       .ERR_W(ERR_W),
       .OUT_W(SFO_W)
@@ -685,7 +699,7 @@ module vb_loops
       .i_error     (sfo_error_r),
       .i_base_shift(4'(SLOPE_SHIFT)),
       .i_kp_shift  (i_sfo_kp_shift),
-      .i_ki_shift  (i_sfo_ki_shift),
+      .i_ki_shift  (sfo_full_r ? '0 : i_sfo_ki_shift),
       .o_value     (o_sfo)
   );
 

@@ -189,6 +189,8 @@ module tb_loops;
   longint cfo_integ;
   longint cfo_expect;
   longint sfo_integ;
+  // The first sampling-loop update after the acquisition load integrates in full
+  bit sfo_full;
   longint sfo_expect;
   int windows_seen;
   int clean_from;
@@ -593,10 +595,11 @@ module tb_loops;
                                              CFO_MAX);
           error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
           sfo_integ = loops_model::saturate(
-              sfo_integ + loops_model::round_shift(error, 8 + SFO_KI - INTEG_FRAC),
+              sfo_integ + loops_model::round_shift(error, 8 + (sfo_full ? 0 : SFO_KI) - INTEG_FRAC),
               longint'(SFO_MAX) <<< INTEG_FRAC);
           sfo_expect = loops_model::saturate(loops_model::round_shift(sfo_integ, INTEG_FRAC) +
                                              loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
+          sfo_full = 1'b0;
           pi_check_at = cycle + 8;
         end
 
@@ -724,6 +727,7 @@ module tb_loops;
     cfo_integ  = longint'(cfo) <<< INTEG_FRAC;
     cfo_expect = longint'(cfo);
     sfo_integ  = longint'(sfo) <<< INTEG_FRAC;
+    sfo_full   = 1'b1;
     sfo_expect = longint'(sfo);
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
