@@ -167,11 +167,12 @@ Timing ramp
 acknowledged symbol removes along with ``o_cpe``, in units of 2^-28 of a turn
 per carrier (28 bits, wrapping). It turns every symbol of an epoch back to the
 sample timing of the epoch's first symbol, as ``o_cpe`` does for the phase.
-We need it because the sampling loop leaves a small rate error for many
-symbols after acquisition, and the pilot store then combines pilots whose
-timing drifts apart. In 8K a residual of 5 ppm turns the band edge by 0.1 rad
-per symbol, so the first output symbol of an epoch, which holds pilots of the
-three symbols after it, lost about 8 dB.
+We need it because the sampling loop leaves a rate error for some symbols
+after acquisition, and the pilot store then combines pilots whose timing
+drifts apart. For example, ``acq_8k`` at -86 ppm was left with 9.5 ppm, which
+turns the band edge by 0.2 rad per symbol, and its first output symbol, which
+holds pilots of the three symbols after it, reached 12.4 dB instead of about
+20 dB.
 
 It follows the rules of ``o_cpe``. A kept symbol that follows a gap sets it to
 0, a kept symbol that is not clean leaves it unchanged, and every other kept
