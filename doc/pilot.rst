@@ -473,6 +473,10 @@ measurement and one in a data extraction, the unit must be idle in the first
 cycle after each, and the next job starts in that cycle. The differential
 results are compared only where the model says ``o_prev_valid`` is set.
 
+The unit test holds ``i_ramp`` at 0. A nonzero timing ramp is compared
+only at the top level, where the model checks every extracted carrier
+(``make test-acq_2k_g32`` and the other datapath tests).
+
 Not covered yet: a table change between two measurements of one mode,
 non-ascending tables (only the assertion checks them), the unit inside
 ``vb_seq``'s job list, and timing after placement. The unit has only been
