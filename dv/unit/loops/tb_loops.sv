@@ -55,6 +55,8 @@ module tb_loops;
   logic [NB-1:0][METRIC_W-1:0] tps_metric;
   logic [NB-1:0][QUALITY_W-1:0] quality;
   logic signed [PHASE_W-1:0] cfo;
+  logic [ANGLE_W-1:0] cpe;
+  logic [RAMP_W-1:0] ramp;
   logic signed [SFO_W-1:0] sfo;
   logic signed [13:0] tau_c;
   logic lock;
@@ -111,6 +113,8 @@ module tb_loops;
       .i_backoff        (12'(BACKOFF)),
       .i_tps_sync       (SYNC_WORD),
       .o_cfo            (cfo),
+      .o_cpe            (cpe),
+      .o_ramp           (ramp),
       .o_sfo            (sfo),
       .o_tau_c          (tau_c),
       .o_lock           (lock),
@@ -218,6 +222,7 @@ module tb_loops;
   int measured;
   int kept;
   int pi_checks;
+  int cpe_ramp_checks;
   int frames_checked;
   int slips_seen;
   int losses_seen;
@@ -240,6 +245,11 @@ module tb_loops;
   int log2n;
   int carrier_step;
   longint slope_gain;
+  // Timing-ramp step per slope angle, round(2^20 / D)
+  longint inv_d;
+  // Common phase and timing ramp of the epoch, checked at every kept ack
+  longint cpe_expect;
+  longint ramp_expect;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -573,6 +583,19 @@ module tb_loops;
         // Loop updates on clean symbols with a reference
         included_sums(cpe_re, cpe_im, slope_re, slope_im, tps_sum);
         clean = int'(meas_desc.tag) >= clean_from;
+        if (gap) begin
+          cpe_expect  = 0;
+          ramp_expect = 0;
+        end else if (clean) begin
+          cpe_expect = (cpe_expect + longint'(loops_model::cordic_angle(cpe_re, cpe_im))) & 'hFFFF;
+          ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
+                                         inv_d + 128) >>> 8)) & 'hFFF_FFFF;
+        end
+        if (longint'(cpe) != cpe_expect || longint'(ramp) != ramp_expect) begin
+          $fatal(1, "common phase %0d and timing ramp %0d at the ack, expected %0d and %0d", cpe,
+                 ramp, cpe_expect, ramp_expect);
+        end
+        cpe_ramp_checks++;
         if (clean && !gap) begin
           longint error;
           int exact;
@@ -695,6 +718,7 @@ module tb_loops;
     useful = 1 << log2n;
     carrier_step = 1 << (PHASE_W - log2n);
     slope_gain = mode_8k ? SLOPE_GAINS_8K[guard_index] : SLOPE_GAINS_2K[guard_index];
+    inv_d = mode_8k ? 304 : 1374;
     frac_load = (frac_value + (1 << (log2n - 9))) >>> (log2n - 8);
     period = useful + (useful >> (5 - guard_index));
     wait_cycles(period * SAMPLE_SPACING * 2);
@@ -930,6 +954,8 @@ module tb_loops;
     $display("loops: %0d measured, %0d kept, %0d loop checks, %0d TPS frames, %0d gaps", measured,
              kept, pi_checks, frames_checked, gaps_seen);
     if (lock_checks < 300) $fatal(1, "only %0d lock checks", lock_checks);
+    $display("loops: %0d common-phase and timing-ramp checks", cpe_ramp_checks);
+    if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
     if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin
