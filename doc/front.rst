@@ -352,6 +352,16 @@ the schedule modulo P. If it is off by more than a quarter of the guard length, 
 moved by that amount. A move that puts the next start before the current sample skips one
 start, so that period reads as 2P less the move.
 
+Note that the schedule follows the detecting peak, not the edge. With an echo the top of the
+correlation falls by only (1 - g^2) per sample after the direct path, and the noise of the sum
+over G samples moves the peak anywhere along it, so the schedule can start up to the echo
+delay late and no tracked peak corrects it within a quarter of the guard. The window then
+takes the first samples of the direct path's next symbol. In ``path2_8k_g32`` (seed 1, 8K
+1/32, an echo at -3 dB and 57 samples) the window opened 41 samples after the direct path,
+and every output symbol stayed at 13.0 to 13.9 dB. The same run with ``WIN_CTRL.BACKOFF`` at
+80 gave 18.6 to 18.9 dB. Timing from the edge plus a fixed part of the guard, or window
+placement from the tap list, would remove this. Neither is built.
+
 Each accepted peak (the detecting one and the tracked ones) is measured:
 
 * ``o_frac_cfo`` is the angle of the vector V by 18 CORDIC vectoring steps on 34-bit x and y. V
