@@ -358,8 +358,9 @@ over G samples moves the peak anywhere along it, so the schedule can start up to
 delay late and no tracked peak corrects it within a quarter of the guard. The window then
 takes the first samples of the direct path's next symbol. In ``path2_8k_g32`` (seed 1, 8K
 1/32, an echo at -3 dB and 57 samples) the window opened 41 samples after the direct path,
-and every output symbol stayed at 13.0 to 13.9 dB. The same run with ``WIN_CTRL.BACKOFF`` at
-80 gave 18.6 to 18.9 dB. Timing from the edge plus a fixed part of the guard, or window
+and every output symbol stayed at 13.0 to 13.9 dB (``make long``). A scratch copy of the test
+that wrote 80 to ``WIN_CTRL.BACKOFF`` before enabling gave 18.6 to 18.9 dB on its first six
+symbols. Timing from the edge plus a fixed part of the guard, or window
 placement from the tap list, would remove this. Neither is built.
 
 Each accepted peak (the detecting one and the tracked ones) is measured:
