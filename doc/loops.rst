@@ -161,6 +161,34 @@ phase of the epoch's first symbol. A kept symbol that follows a gap sets it to
 0, and a kept symbol that is not clean leaves it unchanged. It changes before
 the ack, so it is stable for the whole extraction.
 
+Timing ramp
+-----------
+
+``o_ramp`` is the phase slope across the band that the extraction of the
+acknowledged symbol removes along with ``o_cpe``, in units of 2^-28 of a turn
+per carrier (28 bits, wrapping). It turns every symbol of an epoch back to the
+sample timing of the epoch's first symbol, as ``o_cpe`` does for the phase.
+We need it because the sampling loop leaves a rate error for some symbols
+after acquisition, and the pilot store then combines pilots whose timing
+drifts apart. For example, ``acq_8k`` at -86 ppm was left with 9.5 ppm, which
+turns the band edge by 0.2 rad per symbol, and its first output symbol, which
+holds pilots of the three symbols after it, reached 12.4 dB instead of about
+20 dB.
+
+It follows the rules of ``o_cpe``. A kept symbol that follows a gap sets it to
+0, a kept symbol that is not clean leaves it unchanged, and every other kept
+symbol adds
+
+.. code-block:: text
+
+   step = (a * INV_D[mode] + 128) >> 8        INV_D = 1374 in 2K, 304 in 8K
+
+where ``a`` is its slope angle. ``INV_D`` is ``round(2^20 / D)`` with the
+centroid distance ``D`` above, so ``step`` is the measured change of phase per
+carrier. The slope angle already excludes the window moves, which the pilot
+store handles with ``win_offset``, so the two corrections never count a move
+twice. It changes before the ack, like ``o_cpe``.
+
 Carrier and sampling loops
 --------------------------
 
@@ -187,12 +215,16 @@ Both loops use the same filter. An update with error ``e`` and base shift
 
    rs(e, s)   = e                          if s = 0
               = (e + 2^(s-1)) >> s          otherwise (arithmetic)
-   integrator = sat(integrator + rs(e, b + KI_SHIFT))
-   output     = sat(integrator + rs(e, b + KP_SHIFT))
+              = e << -s                     if s < 0
+   integrator = sat(integrator + rs(e, b + KI_SHIFT - 16), 2^16 L)
+   output     = sat(rs(integrator, 16) + rs(e, b + KP_SHIFT), L)
 
-where the new integrator is used for the output and ``sat`` clips
-symmetrically to ±(2^(W-1) - 1). ``W`` is 24 for the carrier loop (``o_cfo``)
-and 32 for the sampling loop (``o_sfo``). The carrier loop takes ``e = Pc`` and
+where the new integrator is used for the output, ``sat(x, m)`` clips
+symmetrically to ±m and ``L = 2^(W-1) - 1``. The integrator keeps 16 bits
+below the output LSB, so an error too small to move the output still adds up.
+Without them the sampling loop ignored any residual below about 0.5 ppm for
+good, and the timing ramp grew without bound. ``W`` is 24 for the carrier
+loop (``o_cfo``) and 32 for the sampling loop (``o_sfo``). The carrier loop takes ``e = Pc`` and
 ``b = log2 N`` (11 or 13), the sampling loop ``e = Ps`` and ``b = 8``. The
 hardware computes ``rs`` as ``((e >> (s - 1)) + 1) >> 1``, which is the same.
 The gains are ``CFO_LOOP`` and ``SFO_LOOP``. With ``KP_SHIFT`` = 0 a
@@ -201,7 +233,15 @@ discriminator step is corrected in full by the next symbol.
 A loop is updated by a tracked symbol that is clean, does not follow a gap and
 does not end in a lock loss. The outputs change within eight cycles of the ack.
 
-The acquisition loads set the integrator and the output to one value:
+The first update of the sampling loop after its acquisition load uses
+``KI_SHIFT`` = 0, so the whole measured rate error goes into the integrator.
+The load is measured at the full offset, where the phase spread within each
+half of the band makes the slope metric read several percent off (11% low at
+-86 ppm in 8K, 7% high in 2K), and at the normal gains that residual took
+hundreds of symbols to go, while the timing ramp followed it.
+
+The acquisition loads set the output to one value and the integrator to that
+value times 2^16:
 
 .. code-block:: text
 
@@ -483,6 +523,9 @@ Ports
    * - ``o_cfo``, ``o_sfo``
      - out
      - NCO step (24 bits, 2π/2^24) and rate offset (32 bits, 2^-30) for every ``vb_ingress``
+   * - ``o_cpe``, ``o_ramp``
+     - out
+     - Common phase (16 bits, 2π/2^16) and timing ramp (28 bits, 2^-28 turn per carrier) for the extraction
    * - ``o_tau_c``
      - out
      - Interpolation centre, 14-bit signed samples

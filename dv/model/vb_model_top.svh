@@ -29,9 +29,11 @@ class vb_unit_job;
   int avg_shift;
   bit noise_clear;
   bit set[MAX_BRANCHES];
+  bit branch_ok[MAX_BRANCHES];
   bit ext_data;
   int ext_phase;
   int cpe;
+  int ramp;
   int exponent;
   int ref_scale;
   est_mode_e est_mode;
@@ -510,6 +512,7 @@ class vb_top_model;
     check_spectrum(job, b);
     read_bins = new[size];
     foreach (read_bins[n]) read_bins[n] = job.memory[0].exists(n) ? job.memory[0][n] : '0;
+    pilot.ramp = job.ramp;
     pilot.extract(job.desc.mode, job.ext_phase, job.cpe, job.exponent, job.ref_scale, read_bins,
                   data, pilots, sat_count);
     if (job.ext_data) begin
@@ -780,6 +783,7 @@ class vb_top_model;
       end
     end
 
+    foreach (eq.branch_ok[b]) eq.branch_ok[b] = job.branch_ok[b];
     eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,
                 h, y);
     if (!job.final_pass) begin

@@ -16,6 +16,7 @@ module vb_eq_probe
     input logic           [NUM_BRANCHES-1:0][EST_EXP_W-1:0] i_est_exp,
     input logic           [             3:0]                i_avg_shift,
     input logic                                             i_noise_clear,
+    input logic           [NUM_BRANCHES-1:0]                i_branch_ok,
     input logic                                             o_busy,
     input logic                                             o_done,
     input tm_req_t        [NUM_BRANCHES-1:0]                o_tm_req,
@@ -59,6 +60,7 @@ module vb_eq_probe
         for (int b = 0; b < NUM_BRANCHES; b++) begin
           job.set[b] = i_h_set[b];
           job.est_exp[b] = int'($signed(i_est_exp[b]));
+          job.branch_ok[b] = i_branch_ok[b];
         end
         clear_pending = 1'b0;
       end
@@ -110,6 +112,7 @@ module vb_pilot_probe
     input logic        [      1:0] i_ext_phase,
     input logic                    i_ext_data,
     input logic        [     15:0] i_cpe,
+    input logic        [     27:0] i_ramp,
     input tm_req_t                 o_tm_req,
     input tm_rsp_t                 i_tm_rsp,
     input logic                    o_pilot_valid,
@@ -140,6 +143,7 @@ module vb_pilot_probe
         job.ext_data = i_ext_data;
         job.ext_phase = int'(i_ext_phase);
         job.cpe = int'(i_cpe);
+        job.ramp = int'(i_ramp);
         job.exponent = int'(i_exp);
         job.ref_scale = int'(i_ref_scale);
       end
@@ -483,12 +487,12 @@ module vb_tapest_probe
         // The full-density search takes the decision-directed threshold set
         if (i_op == 2'd1) begin
           job.thresh_start = int'(i_dd_thresh_start);
-          job.thresh_fall = int'(i_dd_thresh_fall);
-          job.lse_thresh = longint'(i_dd_lse_thresh);
+          job.thresh_fall  = int'(i_dd_thresh_fall);
+          job.lse_thresh   = longint'(i_dd_lse_thresh);
         end else begin
           job.thresh_start = int'(i_thresh_start);
-          job.thresh_fall = int'(i_thresh_fall);
-          job.lse_thresh = longint'(i_lse_thresh);
+          job.thresh_fall  = int'(i_thresh_fall);
+          job.lse_thresh   = longint'(i_lse_thresh);
         end
         foreach (job.kernel[j]) job.kernel[j] = int'($signed(i_kernel[j]));
         foreach (job.gain[k]) job.gain[k] = int'(i_gain[k]);
@@ -598,6 +602,7 @@ module vb_probe_binds;
       .i_est_exp(i_est_exp),
       .i_avg_shift(i_avg_shift),
       .i_noise_clear(i_noise_clear),
+      .i_branch_ok(i_branch_ok),
       .o_busy(o_busy),
       .o_done(o_done),
       .o_tm_req(o_tm_req),
@@ -621,6 +626,7 @@ module vb_probe_binds;
       .i_ext_phase(i_ext_phase),
       .i_ext_data(i_ext_data),
       .i_cpe(i_cpe),
+      .i_ramp(i_ramp),
       .o_tm_req(o_tm_req),
       .i_tm_rsp(i_tm_rsp),
       .o_pilot_valid(o_pilot_valid),

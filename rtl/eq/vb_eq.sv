@@ -37,6 +37,7 @@ module vb_eq
     input  logic           [NUM_BRANCHES-1:0][EST_EXP_W-1:0] i_est_exp,
     input  logic           [ AVG_SHIFT_W-1:0]                i_avg_shift,
     input  logic                                             i_noise_clear,
+    input  logic           [NUM_BRANCHES-1:0]                i_branch_ok,
     output logic                                             o_busy,
     output logic                                             o_done,
 
@@ -123,6 +124,7 @@ module vb_eq
   constellation_e                                         constellation_r;
   logic           [ NUM_BRANCHES-1:0]                     h_set_r;
   logic           [ NUM_BRANCHES-1:0][     EST_EXP_W-1:0] est_exp_r;
+  logic           [ NUM_BRANCHES-1:0]                     branch_ok_r;
   logic           [ DATA_COUNT_W-1:0]                     data_count_r;
   logic           [ DATA_COUNT_W-1:0]                     data_count_nxt;
   logic           [ DATA_COUNT_W-1:0]                     data_expected;
@@ -472,6 +474,7 @@ module vb_eq
       .i_prep       (map_start),
       .i_final      ((state_r == EQ_DRAIN) && (state_nxt == EQ_FINAL)),
       .i_noise_clear(i_noise_clear),
+      .i_branch_ok  (branch_ok_r),
       .i_mode       (mode_r),
       .i_avg_shift  (i_avg_shift),
       .o_prep_done  (prep_done),
@@ -553,6 +556,7 @@ module vb_eq
       constellation_r <= CONST_QPSK;
       h_set_r         <= '0;
       est_exp_r       <= '0;
+      branch_ok_r     <= '0;
       data_count_r    <= '0;
       drain_r         <= '0;
       done_r          <= 1'b0;
@@ -586,6 +590,7 @@ module vb_eq
         constellation_r     <= i_constellation;
         h_set_r             <= i_h_set;
         est_exp_r           <= i_est_exp;
+        branch_ok_r         <= i_branch_ok;
         signal_sum_r        <= '0;
         error_sum_r         <= '0;
         noise_sum_r         <= '0;

@@ -17,6 +17,11 @@ package vb_loops_pkg;
   // Span of the grid search, N/3 rounded up, as the tap estimator scans it
   localparam int GRID_SPAN_2K = 683;
   localparam int GRID_SPAN_8K = 2731;
+  // Timing-ramp step per slope angle, round(2^20 / D), used as (a * INV_D + 128) >> 8
+  localparam int INV_D_W = 11;
+  localparam int RAMP_SHIFT = 8;
+  localparam logic [INV_D_W-1:0] INV_D_2K = 11'd1374;
+  localparam logic [INV_D_W-1:0] INV_D_8K = 11'd304;
 
   // Measured symbols allowed from detection to tracking
   localparam int ACQ_SYMBOLS_MAX = 32;

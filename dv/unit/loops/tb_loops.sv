@@ -24,6 +24,8 @@ module tb_loops;
   localparam longint SLOPE_GAINS_8K[4] = '{1180, 1145, 1082, 973};
   localparam int CFO_MAX = (1 << (PHASE_W - 1)) - 1;
   localparam longint SFO_MAX = (longint'(1) << (SFO_W - 1)) - 1;
+  // Fraction bits of the loop integrators below the output LSB
+  localparam int INTEG_FRAC = 16;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -53,6 +55,8 @@ module tb_loops;
   logic [NB-1:0][METRIC_W-1:0] tps_metric;
   logic [NB-1:0][QUALITY_W-1:0] quality;
   logic signed [PHASE_W-1:0] cfo;
+  logic [ANGLE_W-1:0] cpe;
+  logic [RAMP_W-1:0] ramp;
   logic signed [SFO_W-1:0] sfo;
   logic signed [13:0] tau_c;
   logic lock;
@@ -119,6 +123,8 @@ module tb_loops;
       .i_commit_delay   ('0),
       .i_tps_sync       (SYNC_WORD),
       .o_cfo            (cfo),
+      .o_cpe            (cpe),
+      .o_ramp           (ramp),
       .o_sfo            (sfo),
       .o_tau_c          (tau_c),
       .o_lock           (lock),
@@ -166,6 +172,7 @@ module tb_loops;
     endfunction
 
     static function longint round_shift(longint value, int shift);
+      if (shift < 0) return value <<< -shift;
       if (shift == 0) return value;
       return (value + (longint'(1) <<< (shift - 1))) >>> shift;
     endfunction
@@ -196,6 +203,8 @@ module tb_loops;
   longint cfo_integ;
   longint cfo_expect;
   longint sfo_integ;
+  // The first sampling-loop update after the acquisition load integrates in full
+  bit sfo_full;
   longint sfo_expect;
   int windows_seen;
   int clean_from;
@@ -223,6 +232,7 @@ module tb_loops;
   int measured;
   int kept;
   int pi_checks;
+  int cpe_ramp_checks;
   int frames_checked;
   int slips_seen;
   int losses_seen;
@@ -245,6 +255,11 @@ module tb_loops;
   int log2n;
   int carrier_step;
   longint slope_gain;
+  // Timing-ramp step per slope angle, round(2^20 / D)
+  longint inv_d;
+  // Common phase and timing ramp of the epoch, checked at every kept ack
+  longint cpe_expect;
+  longint ramp_expect;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -578,6 +593,19 @@ module tb_loops;
         // Loop updates on clean symbols with a reference
         included_sums(cpe_re, cpe_im, slope_re, slope_im, tps_sum);
         clean = int'(meas_desc.tag) >= clean_from;
+        if (gap) begin
+          cpe_expect  = 0;
+          ramp_expect = 0;
+        end else if (clean) begin
+          cpe_expect = (cpe_expect + longint'(loops_model::cordic_angle(cpe_re, cpe_im))) & 'hFFFF;
+          ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
+                                         inv_d + 128) >>> 8)) & 'hFFF_FFFF;
+        end
+        if (longint'(cpe) != cpe_expect || longint'(ramp) != ramp_expect) begin
+          $fatal(1, "common phase %0d and timing ramp %0d at the ack, expected %0d and %0d", cpe,
+                 ramp, cpe_expect, ramp_expect);
+        end
+        cpe_ramp_checks++;
         if (clean && !gap) begin
           longint error;
           int exact;
@@ -593,14 +621,18 @@ module tb_loops;
           end
           error = longint'(loops_model::cordic_angle(cpe_re, cpe_im)) * CFO_GAINS[guard_code];
           cfo_integ = loops_model::saturate(
-              cfo_integ + loops_model::round_shift(error, log2n + CFO_KI), CFO_MAX);
-          cfo_expect = loops_model::saturate(
-              cfo_integ + loops_model::round_shift(error, log2n + CFO_KP), CFO_MAX);
+              cfo_integ + loops_model::round_shift(error, log2n + CFO_KI - INTEG_FRAC),
+              longint'(CFO_MAX) <<< INTEG_FRAC);
+          cfo_expect = loops_model::saturate(loops_model::round_shift(cfo_integ, INTEG_FRAC) +
+                                             loops_model::round_shift(error, log2n + CFO_KP),
+                                             CFO_MAX);
           error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
-          sfo_integ = loops_model::saturate(sfo_integ + loops_model::round_shift(error, 8 + SFO_KI),
-                                            SFO_MAX);
-          sfo_expect = loops_model::saturate(
-              sfo_integ + loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
+          sfo_integ = loops_model::saturate(
+              sfo_integ + loops_model::round_shift(error, 8 + (sfo_full ? 0 : SFO_KI) - INTEG_FRAC),
+              longint'(SFO_MAX) <<< INTEG_FRAC);
+          sfo_expect = loops_model::saturate(loops_model::round_shift(sfo_integ, INTEG_FRAC) +
+                                             loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
+          sfo_full = 1'b0;
           pi_check_at = cycle + 8;
         end
 
@@ -696,6 +728,7 @@ module tb_loops;
     useful = 1 << log2n;
     carrier_step = 1 << (PHASE_W - log2n);
     slope_gain = mode_8k ? SLOPE_GAINS_8K[guard_index] : SLOPE_GAINS_2K[guard_index];
+    inv_d = mode_8k ? 304 : 1374;
     frac_load = (frac_value + (1 << (log2n - 9))) >>> (log2n - 8);
     period = useful + (useful >> (5 - guard_index));
     wait_cycles(period * SAMPLE_SPACING * 2);
@@ -725,10 +758,11 @@ module tb_loops;
     if (longint'(sfo) != sfo_first_expect) begin
       $fatal(1, "first sampling offset %0d, expected %0d", sfo, sfo_first_expect);
     end
-    cfo_integ  = longint'(cfo);
-    cfo_expect = cfo_integ;
-    sfo_integ  = longint'(sfo);
-    sfo_expect = sfo_integ;
+    cfo_integ  = longint'(cfo) <<< INTEG_FRAC;
+    cfo_expect = longint'(cfo);
+    sfo_integ  = longint'(sfo) <<< INTEG_FRAC;
+    sfo_full   = 1'b1;
+    sfo_expect = longint'(sfo);
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
     end
@@ -930,6 +964,8 @@ module tb_loops;
     $display("loops: %0d measured, %0d kept, %0d loop checks, %0d TPS frames, %0d gaps", measured,
              kept, pi_checks, frames_checked, gaps_seen);
     if (lock_checks < 300) $fatal(1, "only %0d lock checks", lock_checks);
+    $display("loops: %0d common-phase and timing-ramp checks", cpe_ramp_checks);
+    if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
     if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin
