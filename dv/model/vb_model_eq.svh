@@ -14,18 +14,13 @@ class vb_eq_model;
   longint noise[MAX_BRANCHES];
   bit noise_valid;
 
-<<<<<<< HEAD
-  // Estimate exponent of each branch for the next job
+  // Estimate exponent and lock-quality decision of each branch, taken at
+  // the start of a job
   int est_exp[MAX_BRANCHES];
+  bit branch_ok[MAX_BRANCHES];
 
   // Results of the last job. A first pass gives every active carrier, with
   // its kind and the estimate on the carrier scale.
-=======
-  // Lock-quality decision of each branch, taken at the start of a job
-  bit branch_ok[MAX_BRANCHES];
-
-  // Results of the last job
->>>>>>> mainpath
   out_carrier_t outputs[$];
   int carriers[$];
   carrier_kind_e kinds[$];
@@ -38,11 +33,8 @@ class vb_eq_model;
       recip_seed[i] = $rtoi($floor(65536.0 / (1.0 + (real'(i) + 0.5) / 128.0) + 0.5));
       log2_frac[i]  = $rtoi($floor(256.0 * $ln(1.0 + (real'(i) + 0.5) / 128.0) / $ln(2.0) + 0.5));
     end
-<<<<<<< HEAD
     foreach (est_exp[b]) est_exp[b] = 0;
-=======
     foreach (branch_ok[b]) branch_ok[b] = 1'b1;
->>>>>>> mainpath
     clear();
   endfunction
 
