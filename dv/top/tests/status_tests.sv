@@ -414,21 +414,6 @@ class tps_ready_test extends status_test;
     return tps_bits.size() >= FRAMES && frame_ends() >= FRAMES;
   endfunction
 
-  // TPS bit of a sent symbol by the interface's rule: the sign change of the
-  // TPS carriers from the symbol before. The transmitter restarts the
-  // differential chain at symbol 0 of every frame, so bit 0 is the parity of
-  // bits 1 to 67 of the frame before, not the initialization bit.
-  function bit sign_of(int index);
-    int frame = (index / SYMBOLS_PER_FRAME) % FRAMES_PER_SUPERFRAME;
-    bit sign = 1'b0;
-    for (int n = 1; n <= index % SYMBOLS_PER_FRAME; n++) sign ^= tx.tps_frame_bits[frame][n];
-    return sign;
-  endfunction
-
-  function bit sent_bit(int index);
-    return sign_of(index) ^ sign_of(index - 1);
-  endfunction
-
   // Every latched frame against the sent frame whose received symbols give
   // its mask. In the frame where sync is found bit 0 is not valid.
   function int match_frame(int n, string what);
@@ -442,7 +427,7 @@ class tps_ready_test extends status_test;
          f <= (first_symbol + signal_symbols) / SYMBOLS_PER_FRAME; f++) begin
       for (int i = 0; i < SYMBOLS_PER_FRAME; i++) begin
         int index = f * SYMBOLS_PER_FRAME + i;
-        want_bits[i] = sent_bit(index);
+        want_bits[i] = sent_tps_bit(index);
         want_mask[i] = left(index) && left(index - 1) && !(f inside {sync_frames} && i == 0);
       end
       if (tps_mask[n] == want_mask && ((tps_bits[n] ^ want_bits) & want_mask) == 0) return f;
@@ -479,7 +464,7 @@ class tps_ready_test extends status_test;
     for (int w = 0; w < 3; w++) begin
       word = '0;
       for (int i = 32 * w; i < SYMBOLS_PER_FRAME && i < 32 * w + 32; i++)
-        word[i%32] = sent_bit(frame * SYMBOLS_PER_FRAME + i);
+        word[i%32] = sent_tps_bit(frame * SYMBOLS_PER_FRAME + i);
       env.expect_reg(REG_TPS_BITS0 + 16'(4 * w), word, {what, ": TPS_BITS of the last frame"});
       env.expect_reg(REG_TPS_MASK0 + 16'(4 * w), (w == 2) ? 32'hF : 32'hFFFF_FFFF,
                      {what, ": TPS_MASK of the last frame"});

@@ -712,6 +712,22 @@ class vb_datapath_test extends vb_test;
     return 1'b0;
   endfunction
 
+  // TPS carrier sign of a sent symbol, 1 where the transmitter has inverted
+  // the frame's reference. The transmitter restarts the differential chain at
+  // symbol 0 of every frame, so the received bit 0 is the parity of bits 1 to
+  // 67 of the frame before, not the initialization bit.
+  function bit tps_sign(int index);
+    int frame = (index / SYMBOLS_PER_FRAME) % FRAMES_PER_SUPERFRAME;
+    bit sign = 1'b0;
+    for (int n = 1; n <= index % SYMBOLS_PER_FRAME; n++) sign ^= tx.tps_frame_bits[frame][n];
+    return sign;
+  endfunction
+
+  // TPS bit of a sent symbol by the interface's differential rule
+  function bit sent_tps_bit(int index);
+    return tps_sign(index) ^ tps_sign(index - 1);
+  endfunction
+
   // Every latched TPS frame against the sent frame. A bit is valid when its
   // symbol and the symbol before it were received; in the frame where sync is
   // found only bits 1 to 16 and later ones are.
@@ -730,7 +746,7 @@ class vb_datapath_test extends vb_test;
       for (int f = 0; f <= (first_symbol + signal_symbols) / SYMBOLS_PER_FRAME; f++) begin
         int base = f * SYMBOLS_PER_FRAME;
         for (int i = 0; i < SYMBOLS_PER_FRAME; i++) begin
-          want_bits[i] = tx.tps_frame_bits[f%FRAMES_PER_SUPERFRAME][i];
+          want_bits[i] = sent_tps_bit(base + i);
           want_mask[i] = left(base + i) && left(base + i - 1) &&
               !(f inside {sync_frames} && i == 0);
         end
