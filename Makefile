@@ -29,7 +29,7 @@ TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 # Every build of one build folder shares a compiler cache, the planted-fault copies included
 export CCACHE_DIR ?= $(BUILD)/ccache
 
-.PHONY: all lint elab test test-list long synth pnr formal mutants sqnr clean
+.PHONY: all lint elab test test-list long synth pnr formal mutants sqnr coverage clean
 all: lint test elab
 
 lint:
@@ -55,6 +55,18 @@ test:
 
 test-list:
 	@echo $(TESTS)
+
+# Line and branch coverage of the unit and top-level tests, run outside CI. Known failures
+# are left out, because a failed run writes no coverage data.
+COVER_BUILD := $(BUILD)/coverage
+COVER_TESTS := $(filter-out $(KNOWN_FAIL),$(filter-out $(PY_TESTS),$(TEST_ORDER)))
+
+coverage:
+	@rm -rf $(COVER_BUILD)/results && mkdir -p $(COVER_BUILD)/results
+	@VB_COVERAGE=1 $(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVER_BUILD) \
+	  $(if $(TOP_TESTS),$(COVER_BUILD)/results/tb_top_build) \
+	  $(addprefix $(COVER_BUILD)/results/,$(COVER_TESTS)) || true
+	@$(PYTHON) scripts/coverage.py $(COVER_BUILD) $(COVER_TESTS)
 
 $(TOP_BUILT):
 	@VB_BUILD_JOBS=$(JOBS) bash scripts/run_test.sh --build-only $(firstword $(TOP_TESTS)) \

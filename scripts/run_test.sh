@@ -59,6 +59,15 @@ if [ "$dir" = "$root/dv/top" ]; then
 fi
 mkdir -p "$obj"
 
+# VB_COVERAGE=1 adds line and branch coverage and writes coverage.dat into the run folder. It
+# belongs in a build folder of its own, because the stamp below does not know the flags.
+cover_build=()
+cover_run=()
+if [ "${VB_COVERAGE:-0}" = 1 ]; then
+  cover_build=(--coverage-line)
+  cover_run=(+verilator+coverage+file+"$out/coverage.dat")
+fi
+
 # The model is compiled at -O1, which takes about half the time of Verilator's -Os on the
 # top-level testbench and runs faster. With ccache the Verilator runtime and unchanged model
 # files are compiled once per cache, not once per testbench or planted fault. Verilator writes
@@ -76,7 +85,7 @@ fi
   fi
   rm -f "$obj/stamp"
   nice -n "$priority" verilator --binary --timing --assert -j "$jobs" \
-    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 "${cover_build[@]}" \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
     --Mdir "$obj" -o sim --top-module "$top" -f "$dir/tb.f" > "$obj/build.log" 2>&1 || exit 2
   touch "$obj/stamp"
@@ -89,9 +98,10 @@ fi
 
 # Exit 1 is a failed check, 2 a failed build, 3 a wall-clock time-out
 cd "$out"
+rm -f "$out/coverage.dat"
 set +e
 timeout "${VB_TEST_TIMEOUT:-900}" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +seed="$seed" +out="$out" "${extra[@]}" > "$out/sim.log" 2>&1
+  +seed="$seed" +out="$out" "${extra[@]}" "${cover_run[@]}" > "$out/sim.log" 2>&1
 status=$?
 set -e
 tail -40 "$out/sim.log"
