@@ -48,6 +48,11 @@ class vb_channel;
   // of its own symbol.
   real step_degrees[];
   int symbol_period = 0;
+
+  // Amplitude of every path for transmitted symbol s, on the same symbol
+  // clock as step_degrees, for a fade that is constant within each symbol.
+  // Symbols past the end keep unit amplitude.
+  real symbol_gain[];
   int adc_max = 2047;
   int adc_min = -2048;
   int resample_half = 16;
@@ -221,6 +226,12 @@ class vb_channel;
     im = (gain_re[tap] * sum_im + gain_im[tap] * sum_re) / $sqrt(real'(angles[tap].size()));
   endfunction
 
+  function void faded(int symbol, inout real re, inout real im);
+    if (symbol < 0 || symbol >= symbol_gain.size()) return;
+    re *= symbol_gain[symbol];
+    im *= symbol_gain[symbol];
+  endfunction
+
   function void stepped(int tap, int symbol, inout real re, inout real im);
     real angle = real'(symbol) * step_degrees[tap] * PI / 180.0;
     real turned_re = re * $cos(angle) - im * $sin(angle);
@@ -240,6 +251,7 @@ class vb_channel;
       gr = gain_re[t];
       gi = gain_im[t];
       if (t < step_degrees.size()) stepped(t, symbol, gr, gi);
+      faded(symbol, gr, gi);
       angle = -2.0 * PI * real'(bin) * real'(delays[t]) / real'(fft_size);
       re += gr * $cos(angle) - gi * $sin(angle);
       im += gr * $sin(angle) + gi * $cos(angle);
@@ -308,6 +320,7 @@ class vb_channel;
         tap_gain(t, real'(n), gr, gi);
         if (symbol_period > 0 && t < step_degrees.size())
           stepped(t, (n - delays[t]) / symbol_period, gr, gi);
+        if (symbol_period > 0) faded((n - delays[t]) / symbol_period, gr, gi);
         faded_re[n] += gr * in_re[n-delays[t]] - gi * in_im[n-delays[t]];
         faded_im[n] += gr * in_im[n-delays[t]] + gi * in_re[n-delays[t]];
       end

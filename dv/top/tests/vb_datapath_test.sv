@@ -178,6 +178,7 @@ class vb_datapath_test extends vb_test;
                paths);
     end
 
+    shape_signal();
     source.dropped  = dropped;
     source.repeated = repeated;
     source.run(signal_symbols);
@@ -197,6 +198,10 @@ class vb_datapath_test extends vb_test;
       );
     foreach (dropped[i]) $display("signal: symbol %0d of the run is lost upstream", dropped[i]);
     foreach (repeated[i]) $display("signal: symbol %0d of the run is sent twice", repeated[i]);
+  endfunction
+
+  // Changes to the transmitter or the channels before the signal is made
+  virtual function void shape_signal();
   endfunction
 
   // Firmware setup

@@ -1,0 +1,187 @@
+// Two branches, one of which fades deeply during tracking and comes back
+
+// The branch with the better channel fades by FADE_STEP_DB per symbol down
+// to FADE_DEPTH_DB, stays
+// there for FADE_HOLD symbols and rises again at the same rate. The fade is
+// constant within each symbol, so a perfect estimate of every symbol exists
+// and the combined MER is judged as in the diversity test, against the better
+// branch's zero-forcing MER less MRC_MARGIN_DB.
+//
+// Besides the 1.9 dB that the pilot noise costs, linear time interpolation
+// across four symbols misses the curvature of the fade. For an amplitude
+// exp(c s) the error in the middle of the span is 2 c^2 of the amplitude. At
+// 1 dB per symbol c is 0.115, so that error is -31.5 dB of the faded branch,
+// well below the noise at 25 dB SNR, and the diversity test's 3 dB holds.
+// Lock must hold throughout, and STATUS.BRANCH_OK must drop the branch in the
+// bottom of the fade, where its pilot quality is far below the threshold,
+// and take it back afterwards.
+class fade_test extends diversity_test;
+  localparam int FADE_FROM = 16;
+  localparam real FADE_STEP_DB = 1.0;
+  localparam real FADE_DEPTH_DB = 15.0;
+  localparam int FADE_HOLD = 3;
+  localparam int TAIL = 10;
+
+  int fade_down;
+  int fade_end;
+  int faded_branch;
+  logic [1:0] branch_ok_seen[$];
+  int branch_ok_record[$];
+
+  function new(vb_env env);
+    super.new(env, 0);
+    salt = 57;
+    fade_down = int'(FADE_DEPTH_DB / FADE_STEP_DB);
+    fade_end = FADE_FROM + 2 * fade_down + FADE_HOLD;
+    signal_symbols = fade_end + TAIL;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2304.0 * real'(rate_den) /
+                           real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return $sformatf("fade by %.0f dB at %.1f dB per symbol", FADE_DEPTH_DB, FADE_STEP_DB);
+  endfunction
+
+  function real fade_db(int record);
+    if (record < FADE_FROM || record >= fade_end) return 0.0;
+    if (record < FADE_FROM + fade_down) return -FADE_STEP_DB * real'(record - FADE_FROM + 1);
+    if (record < FADE_FROM + fade_down + FADE_HOLD) return -FADE_DEPTH_DB;
+    return -FADE_STEP_DB * real'(fade_end - record);
+  endfunction
+
+  // Mean of 1/|H|^2 over the active carriers, the noise enhancement of zero forcing
+  function real enhancement(vb_channel path);
+    real re;
+    real im;
+    real sum = 0.0;
+    for (int k = 0; k < tx.carrier_count; k++) begin
+      path.symbol_response(0, tx.bin_of(k), re, im);
+      sum += 1.0 / (re * re + im * im);
+    end
+    return sum / real'(tx.carrier_count);
+  endfunction
+
+  virtual function void shape_signal();
+    vb_channel faded;
+    faded_branch = (enhancement(source.channels[1]) < enhancement(source.channels[0])) ? 1 : 0;
+    faded = source.channels[faded_branch];
+    faded.symbol_period = period_samples;
+    faded.symbol_gain = new[signal_symbols];
+    foreach (faded.symbol_gain[s]) faded.symbol_gain[s] = 10.0 ** (fade_db(s) / 20.0);
+    $display("signal: branch %0d, the better one, fades from sent symbol %0d to -%.0f dB, back at symbol %0d",
+             faded_branch, FADE_FROM, FADE_DEPTH_DB, fade_end);
+  endfunction
+
+  virtual function bit enough();
+    analyse();
+    foreach (out_record[i]) if (out_record[i] >= fade_end + 2) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Record of the newest symbol whose measurement the status can show
+  function int input_record();
+    int record = 0;
+    foreach (source.truth[s])
+    if (longint'(source.truth[s].start_sample) + longint'(period_samples) <= env.ddc.accepted)
+      record = s;
+    return record;
+  endfunction
+
+  virtual task body();
+    int drops;
+    int record;
+    int offset;
+    int judged = 0;
+    real mer;
+    real best;
+    real bound;
+    real worst_margin = 1000.0;
+    logic [31:0] status;
+    bit dropped_out = 1'b0;
+    bit back = 1'b0;
+    bit both_before = 1'b0;
+    string what = name();
+    if (env.branches != 2) $fatal(1, "%s needs the two-branch build", what);
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    load_tables();
+    env.write(REG_LOCK_CTRL, {8'd8, 8'd4, 16'(status_test::QUALITY_THRESH)});
+    start_watch();
+    fork
+      forever begin
+        @(posedge env.vif.clk);
+        if (lock_cycle >= 0 && !env.vif.lock && lock_lost_cycle < 0)
+          lock_lost_cycle = longint'(env.vif.cycle);
+      end
+    join_none
+    enable(ctrl_value());
+    start_signal();
+
+    // BRANCH_OK shows the last measured symbol's branches
+    while (!enough()) begin
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out with %0d symbols out", what, board.items.size());
+      end
+      env.cycles(poll_cycles);
+      poll();
+      if (lock_cycle < 0) continue;
+      env.read(REG_STATUS, status);
+      record = input_record();
+      if (branch_ok_seen.size() == 0 || branch_ok_seen[$] != status[13:12]) begin
+        branch_ok_seen.push_back(status[13:12]);
+        branch_ok_record.push_back(record);
+        $display("%s: BRANCH_OK %b with sent symbol %0d measured, branch %0d at %.1f dB", what,
+                 status[13:12], record, faded_branch, fade_db(record));
+      end
+      if (record < FADE_FROM && status[13:12] == 2'b11) both_before = 1'b1;
+      if (fade_db(record) <= -FADE_DEPTH_DB && status[13:12] == 2'(2 - faded_branch))
+        dropped_out = 1'b1;
+      if (record >= fade_end + 1 && status[13:12] == 2'b11) back = 1'b1;
+    end
+    settle();
+    if (lock_lost_cycle >= 0) $fatal(1, "%s: lock fell at cycle %0d", what, lock_lost_cycle);
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_model(what);
+    if (!both_before) $fatal(1, "%s: BRANCH_OK never showed both branches before the fade", what);
+    if (!dropped_out)
+      $fatal(1, "%s: BRANCH_OK never showed branch %0d alone out in the bottom of the fade", what,
+             faded_branch);
+    if (!back) $fatal(1, "%s: BRANCH_OK did not show both branches after the fade", what);
+
+    // Every output against the better branch of its own symbol
+    offset = tag_of(0) - out_record[0];
+    foreach (board.items[i]) begin
+      record = tag_of(i) - offset;
+      if (record < 0 || record >= source.truth.size())
+        $fatal(1, "%s: tag %0d is outside the signal", what, tag_of(i));
+      mer = data_mer(board.items[i], record);
+      best = ideal_mer(record, 0);
+      if (ideal_mer(record, 1) > best) best = ideal_mer(record, 1);
+      bound = best - MRC_MARGIN_DB;
+      if (bound < mer_min_db) bound = mer_min_db;
+      $display(
+          "%s: tag %0d, sent symbol %0d, branch %0d at %.1f dB, MER %.2f dB, perfect-estimate MER %.2f and %.2f dB per branch, %.2f dB combined, bound %.2f dB",
+          what, tag_of(i), record, faded_branch, fade_db(record), mer, ideal_mer(record, 0),
+          ideal_mer(record, 1), ideal_mer(record, -1), bound);
+      if (mer < bound)
+        $fatal(1, "%s: tag %0d, sent symbol %0d, at %.2f dB, bound %.2f dB", what, tag_of(i),
+               record, mer, bound);
+      if (out_record[i] != record)
+        $fatal(1, "%s: tag %0d matches sent symbol %0d best, %0d expected", what, tag_of(i),
+               out_record[i], record);
+      if (mer - bound < worst_margin) worst_margin = mer - bound;
+      if (fade_db(record) < 0.0) judged++;
+      check_frame_fields(i, what);
+    end
+    if (judged < fade_end - FADE_FROM - 2)
+      $fatal(1, "%s: only %0d outputs inside the fade", what, judged);
+    $display("%s: %0d outputs, %0d inside the fade, lowest margin above the bound %.2f dB", what,
+             board.items.size(), judged, worst_margin);
+    env.finish();
+  endtask
+endclass
