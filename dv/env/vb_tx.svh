@@ -13,6 +13,9 @@ class vb_tx;
   constraint c_constellation {constellation != 2'd3;}
 
   string positions_path = "dvbt_positions.txt";
+
+  // Data on every active carrier, for a guard-repeated OFDM signal that is not DVB-T
+  bit pilots_off = 1'b0;
   int code_rate_hp = 1;
 
   int fft_size;
@@ -178,6 +181,7 @@ class vb_tx;
     for (int k = offset; k < carrier_count; k += SP_SPACING) kind[k] = CARRIER_SP;
     foreach (continual[n]) kind[continual[n]] = CARRIER_CP;
     foreach (tps[n]) kind[tps[n]] = CARRIER_TPS;
+    if (pilots_off) foreach (kind[k]) kind[k] = CARRIER_DATA;
 
     // pilots and TPS
     flips = 0;
