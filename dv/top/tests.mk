@@ -5,9 +5,9 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   path1_2k_g32 path1_2k_g16 path1_2k_g8 path1_2k_g4 path2_2k_g32 path2_2k_g16 path2_2k_g8 \
   path2_2k_g4 step_2k step_2k_1d path2_2k_g8_2b tap_echo_2k \
   lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b \
-  regs_reset_traffic_2b
+  regs_reset_traffic_2b mrc_fade_2k_g8_2b snapshot_2b counters no_pilots
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   path1_8k_g32 path1_8k_g16 path1_8k_g8 path1_8k_g4 path2_8k_g32 path2_8k_g16 path2_8k_g8 \
-  path2_8k_g4 tps_ready dead_branch_long_2b
+  path2_8k_g4 tps_ready dead_branch_long_2b mode_change

@@ -17,6 +17,42 @@ package vb_top_test_pkg;
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
   `include "status_tests.sv"
+  `include "diversity_fade.sv"
+  `include "snapshot.sv"
+  `include "counters.sv"
+  `include "no_pilots.sv"
+  `include "mode_change.sv"
+
+  function automatic vb_test create_event_test(string name, vb_env env);
+    fade_test fade;
+    snapshot_test snapshot;
+    counters_test counters;
+    no_pilots_test no_pilots;
+    mode_change_test mode_change;
+    case (name)
+      "mrc_fade_2k_g8": begin
+        fade = new(env);
+        return fade;
+      end
+      "snapshot": begin
+        snapshot = new(env);
+        return snapshot;
+      end
+      "counters": begin
+        counters = new(env);
+        return counters;
+      end
+      "no_pilots": begin
+        no_pilots = new(env);
+        return no_pilots;
+      end
+      "mode_change": begin
+        mode_change = new(env);
+        return mode_change;
+      end
+      default: return null;
+    endcase
+  endfunction
 
   function automatic vb_test create_test(string name, vb_env env);
     regs_reset_test regs_reset;
@@ -138,7 +174,11 @@ package vb_top_test_pkg;
         stop_running = new(env);
         return stop_running;
       end
-      default: return create_status_test(name, env);
+      default: begin
+        vb_test found = create_status_test(name, env);
+        if (found == null) found = create_event_test(name, env);
+        return found;
+      end
     endcase
   endfunction
 
