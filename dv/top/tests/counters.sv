@@ -145,8 +145,9 @@ class counters_test extends status_test;
       if (value != last)
         $fatal(1, "%s: OCC_PEAK %0d after the clear, OCC_LAST %0d", what, value, last);
     end
-    wait_record(CLEAR_FROM + 3, what);
-    check_all(0, 0, outputs_at_clear, {what, " three symbols after the clear"});
+    // Record CUT_AT - 4 leaves before the first window of the cut is measured
+    wait_record(CUT_AT - 4, what);
+    check_all(0, 0, outputs_at_clear, {what, " two symbols after the clear"});
 
     // Cut to a lock loss
     wait_lock_fall(what);

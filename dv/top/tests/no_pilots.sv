@@ -9,6 +9,7 @@
 // reset value instead, where THRESH is 0.
 class no_pilots_test extends status_test;
   localparam int SYMBOLS = 40;
+  localparam logic [2:0] ACQ_TRACK = 3'd6;
 
   bit thresh_reset = 1'b0;
   longint lock_rise_cycle = -1;
@@ -59,10 +60,11 @@ class no_pilots_test extends status_test;
       if (env.vif.lock && lock_rise_cycle < 0) lock_rise_cycle = longint'(env.vif.cycle);
       env.read(REG_STATUS, status);
       if (states.size() == 0 || states[$] != int'(status[11:9])) states.push_back(status[11:9]);
-      if (status[12] && !quality_ok_seen[0])
+      // Lock is judged on tracked symbols only, so BRANCH_OK is judged there too
+      if (status[12])
         $display("%s: BRANCH_OK set at cycle %0d in acquisition state %0d, %0d samples in", what,
                  env.vif.cycle, status[11:9], env.ddc.accepted);
-      quality_ok_seen |= 16'(status[13:12]);
+      if (status[11:9] == ACQ_TRACK) quality_ok_seen |= 16'(status[13:12]);
     end
     $display("%s: acquisition states seen %p, BRANCH_OK seen %b, %0d symbols out", what, states,
              quality_ok_seen[1:0], board.items.size());
