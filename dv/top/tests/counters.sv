@@ -36,8 +36,7 @@ class counters_test extends status_test;
     loss_symbols = 4;
     dropped.push_back(LOST_AT);
     repeated.push_back(REPEATED_AT);
-    cycle_limit = longint'(real'(signal_symbols + 24) * 2112.0 * real'(rate_den) /
-                          real'(rate_num));
+    cycle_limit = longint'(real'(signal_symbols + 24) * 2112.0 * real'(rate_den) / real'(rate_num));
   endfunction
 
   // Newest sent record on the output
@@ -73,8 +72,9 @@ class counters_test extends status_test;
     env.read(REG_CNT_SYMBOLS, value);
     high = board.items.size() - since + ((open_carriers != 0) ? 1 : 0);
     if (int'(value) < low || int'(value) > high + 1)
-      $fatal(1, "%s: CNT_SYMBOLS %0d with %0d to %0d output symbols counted", what, value, low,
-             high);
+      $fatal(
+          1, "%s: CNT_SYMBOLS %0d with %0d to %0d output symbols counted", what, value, low, high
+      );
   endtask
 
   task check_all(int drops, int losses, int since, string what);
@@ -83,8 +83,8 @@ class counters_test extends status_test;
     env.expect_reg(REG_CNT_LOSS, 32'(losses), {what, ": CNT_LOSS"});
     env.expect_reg(REG_CNT_SAT, 32'h0, {what, ": CNT_SAT"});
     check_symbols(since, what);
-    $display("%s: CNT_SLIP %0d, CNT_DROP %0d, CNT_LOSS %0d, CNT_SAT 0, CNT_SYMBOLS as counted", what,
-             slips, drops, losses);
+    $display("%s: CNT_SLIP %0d, CNT_DROP %0d, CNT_LOSS %0d, CNT_SAT 0, CNT_SYMBOLS as counted",
+             what, slips, drops, losses);
   endtask
 
   virtual task body();
@@ -154,11 +154,11 @@ class counters_test extends status_test;
     env.cycles(int'(period_cycles()));
     env.read(REG_CNT_SLIP, value);
     slips_in_cut = int'(value);
-    $display("%s: CNT_SLIP %0d after the cut of %0d windows", what, slips_in_cut,
-             loss_symbols + 6);
+    $display("%s: CNT_SLIP %0d after the cut of %0d windows", what, slips_in_cut, loss_symbols + 6);
     if (slips_in_cut > loss_symbols + 6)
-      $fatal(1, "%s: CNT_SLIP %0d, the cut holds %0d windows", what, slips_in_cut,
-             loss_symbols + 6);
+      $fatal(
+          1, "%s: CNT_SLIP %0d, the cut holds %0d windows", what, slips_in_cut, loss_symbols + 6
+      );
     slips = slips_in_cut;
     check_all(0, 1, outputs_at_clear, {what, " after the lock loss"});
     env.finish(1'b1);

@@ -34,8 +34,7 @@ class fade_test extends diversity_test;
     fade_down = int'(FADE_DEPTH_DB / FADE_STEP_DB);
     fade_end = FADE_FROM + 2 * fade_down + FADE_HOLD;
     signal_symbols = fade_end + TAIL;
-    cycle_limit = longint'(real'(signal_symbols + 6) * 2304.0 * real'(rate_den) /
-                           real'(rate_num));
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2304.0 * real'(rate_den) / real'(rate_num));
   endfunction
 
   virtual function string name();
@@ -68,8 +67,9 @@ class fade_test extends diversity_test;
     faded.symbol_period = period_samples;
     faded.symbol_gain = new[signal_symbols];
     foreach (faded.symbol_gain[s]) faded.symbol_gain[s] = 10.0 ** (fade_db(s) / 20.0);
-    $display("signal: branch %0d, the better one, fades from sent symbol %0d to -%.0f dB, back at symbol %0d",
-             faded_branch, FADE_FROM, FADE_DEPTH_DB, fade_end);
+    $display(
+        "signal: branch %0d, the better one, fades from sent symbol %0d to -%.0f dB, back at symbol %0d",
+        faded_branch, FADE_FROM, FADE_DEPTH_DB, fade_end);
   endfunction
 
   virtual function bit enough();
@@ -149,8 +149,12 @@ class fade_test extends diversity_test;
     check_model(what);
     if (!both_before) $fatal(1, "%s: BRANCH_OK never showed both branches before the fade", what);
     if (!dropped_out)
-      $fatal(1, "%s: BRANCH_OK never showed branch %0d alone out in the bottom of the fade", what,
-             faded_branch);
+      $fatal(
+          1,
+          "%s: BRANCH_OK never showed branch %0d alone out in the bottom of the fade",
+          what,
+          faded_branch
+      );
     if (!back) $fatal(1, "%s: BRANCH_OK did not show both branches after the fade", what);
 
     // Every output against the better branch of its own symbol
@@ -159,7 +163,7 @@ class fade_test extends diversity_test;
       record = tag_of(i) - offset;
       if (record < 0 || record >= source.truth.size())
         $fatal(1, "%s: tag %0d is outside the signal", what, tag_of(i));
-      mer = data_mer(board.items[i], record);
+      mer  = data_mer(board.items[i], record);
       best = ideal_mer(record, 0);
       if (ideal_mer(record, 1) > best) best = ideal_mer(record, 1);
       bound = best - MRC_MARGIN_DB;
@@ -169,11 +173,28 @@ class fade_test extends diversity_test;
           what, tag_of(i), record, faded_branch, fade_db(record), mer, ideal_mer(record, 0),
           ideal_mer(record, 1), ideal_mer(record, -1), bound);
       if (mer < bound)
-        $fatal(1, "%s: tag %0d, sent symbol %0d, at %.2f dB, bound %.2f dB", what, tag_of(i),
-               record, mer, bound);
+        $fatal(
+            1,
+            "%s: tag %0d, sent symbol %0d, at %.2f dB, bound %.2f dB",
+            what,
+            tag_of(
+                i
+            ),
+            record,
+            mer,
+            bound
+        );
       if (out_record[i] != record)
-        $fatal(1, "%s: tag %0d matches sent symbol %0d best, %0d expected", what, tag_of(i),
-               out_record[i], record);
+        $fatal(
+            1,
+            "%s: tag %0d matches sent symbol %0d best, %0d expected",
+            what,
+            tag_of(
+                i
+            ),
+            out_record[i],
+            record
+        );
       if (mer - bound < worst_margin) worst_margin = mer - bound;
       if (fade_db(record) < 0.0) judged++;
       check_frame_fields(i, what);

@@ -57,8 +57,14 @@ class mode_change_test extends lock_loss_test;
     env.read(REG_STATUS, status);
     if (status[2] != MODE_2K || status[4:3] != guard || !status[5] ||
         env.vif.mode !== MODE_2K || env.vif.guard !== guard)
-      $fatal(1, "%s: STATUS 0x%08h, o_mode %0d o_guard %0d before the cut", what, status,
-             env.vif.mode, env.vif.guard);
+      $fatal(
+          1,
+          "%s: STATUS 0x%08h, o_mode %0d o_guard %0d before the cut",
+          what,
+          status,
+          env.vif.mode,
+          env.vif.guard
+      );
 
     // The rest of the gap and the 8K run come at 10 Msps
     wait_lock_fall(what);
@@ -80,19 +86,34 @@ class mode_change_test extends lock_loss_test;
     if (!status[1] || !status[5] || status[2] != MODE_8K || status[4:3] != guard_after)
       $fatal(1, "%s: STATUS 0x%08h after reacquisition", what, status);
     if (env.vif.lock !== 1'b1 || env.vif.mode !== MODE_8K || env.vif.guard !== guard_after)
-      $fatal(1, "%s: o_lock %0d o_mode %0d o_guard %0d after reacquisition", what, env.vif.lock,
-             env.vif.mode, env.vif.guard);
+      $fatal(
+          1,
+          "%s: o_lock %0d o_mode %0d o_guard %0d after reacquisition",
+          what,
+          env.vif.lock,
+          env.vif.mode,
+          env.vif.guard
+      );
 
     // Outputs after the restart are the 8K symbols in order
     analyse();
     for (int i = restart_item; i < board.items.size(); i++) begin
       int record = out_record[i];
       if (record < first_after || out_mer[i] < mer_min_db)
-        $fatal(1, "%s: tag %0d after the restart matches sent symbol %0d at %.2f dB", what,
-               tag_of(i), record, out_mer[i]);
+        $fatal(
+            1,
+            "%s: tag %0d after the restart matches sent symbol %0d at %.2f dB",
+            what,
+            tag_of(
+                i
+            ),
+            record,
+            out_mer[i]
+        );
       if (last >= 0 && (record != last + 1 || tag_of(i) - tag_of(i - 1) != 1))
-        $fatal(1, "%s: tag %0d holds sent symbol %0d after symbol %0d", what, tag_of(i), record,
-               last);
+        $fatal(
+            1, "%s: tag %0d holds sent symbol %0d after symbol %0d", what, tag_of(i), record, last
+        );
       last = record;
       count++;
     end

@@ -62,8 +62,13 @@ class no_pilots_test extends status_test;
       if (states.size() == 0 || states[$] != int'(status[11:9])) states.push_back(status[11:9]);
       // Lock is judged on tracked symbols only, so BRANCH_OK is judged there too
       if (status[12])
-        $display("%s: BRANCH_OK set at cycle %0d in acquisition state %0d, %0d samples in", what,
-                 env.vif.cycle, status[11:9], env.ddc.accepted);
+        $display(
+            "%s: BRANCH_OK set at cycle %0d in acquisition state %0d, %0d samples in",
+            what,
+            env.vif.cycle,
+            status[11:9],
+            env.ddc.accepted
+        );
       if (status[11:9] == ACQ_TRACK) quality_ok_seen |= 16'(status[13:12]);
     end
     $display("%s: acquisition states seen %p, BRANCH_OK seen %b, %0d symbols out", what, states,

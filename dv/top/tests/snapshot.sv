@@ -96,28 +96,49 @@ class snapshot_test extends tap_echo_test;
         $fatal(1, "%s: branch %0d delay word %0d reads 0x%08h", what, branch, i, words[2*i]);
       delay.push_back(int'(words[2*i][12:0]));
       magnitude.push_back($sqrt(real'(re) ** 2 + real'(im) ** 2));
-      $display("%s: branch %0d tap %0d at delay %0d, value %0d %0d", what, branch, i, delay[i],
-               re, im);
+      $display("%s: branch %0d tap %0d at delay %0d, value %0d %0d", what, branch, i, delay[i], re,
+               im);
     end
-    if (wrap_signed(delay[0] - tau_c) < -GRID_HALF_SPAN_2K ||
-        wrap_signed(delay[0] - tau_c) > GRID_HALF_SPAN_2K)
-      $fatal(1, "%s: branch %0d first tap at %0d lies outside the grid span around %0d", what,
-             branch, delay[0], tau_c);
+    if (wrap_signed(
+            delay[0] - tau_c
+        ) < -GRID_HALF_SPAN_2K || wrap_signed(
+            delay[0] - tau_c
+        ) > GRID_HALF_SPAN_2K)
+      $fatal(
+          1,
+          "%s: branch %0d first tap at %0d lies outside the grid span around %0d",
+          what,
+          branch,
+          delay[0],
+          tau_c
+      );
     for (int i = 1; i < count; i++) begin
       seen = wrap_signed(delay[i] - delay[0]);
       if (found < 0 && seen >= spacing - 1 && seen <= spacing + 1) found = i;
     end
     if (found < 0)
-      $fatal(1, "%s: branch %0d has no tap at its spacing %0d from the first tap", what, branch,
-             spacing);
+      $fatal(
+          1,
+          "%s: branch %0d has no tap at its spacing %0d from the first tap",
+          what,
+          branch,
+          spacing
+      );
     want_db = 10.0 * $log10((path.gain_re[1] ** 2 + path.gain_im[1] ** 2) /
                             (path.gain_re[0] ** 2 + path.gain_im[0] ** 2));
     got_db = 20.0 * $log10(magnitude[found] / magnitude[0]);
-    $display("%s: branch %0d echo as tap %0d at spacing %0d, %.2f dB below the first tap, channel %.2f dB",
-             what, branch, found, wrap_signed(delay[found] - delay[0]), -got_db, -want_db);
+    $display(
+        "%s: branch %0d echo as tap %0d at spacing %0d, %.2f dB below the first tap, channel %.2f dB",
+        what, branch, found, wrap_signed(delay[found] - delay[0]), -got_db, -want_db);
     if (got_db < want_db - RATIO_TOLERANCE_DB || got_db > want_db + RATIO_TOLERANCE_DB)
-      $fatal(1, "%s: branch %0d echo at %.2f dB against the main tap, the channel's is %.2f dB",
-             what, branch, got_db, want_db);
+      $fatal(
+          1,
+          "%s: branch %0d echo at %.2f dB against the main tap, the channel's is %.2f dB",
+          what,
+          branch,
+          got_db,
+          want_db
+      );
   endfunction
 
   virtual task body();
@@ -165,15 +186,22 @@ class snapshot_test extends tap_echo_test;
     for (int b = 0; b < 2; b++) begin
       if (16'(info[b][31:16] - 16'(tag_at_request)) == 0 ||
           16'(info[b][31:16] - 16'(tag_at_request)) > 16'(REQUEST_WAIT_SYMBOLS + 4))
-        $fatal(1, "%s: branch %0d snapshot of tag %0d, the last output before the request was %0d",
-               what, b, info[b][31:16], tag_at_request);
+        $fatal(
+            1,
+            "%s: branch %0d snapshot of tag %0d, the last output before the request was %0d",
+            what,
+            b,
+            info[b][31:16],
+            tag_at_request
+        );
       if (info[b][15:6] != 0) $fatal(1, "%s: SNAP_INFO%0d reads 0x%08h", what, b, info[b]);
       read_words(b, int'(info[b][5:0]), words[b]);
       check_list(b, int'(info[b][5:0]), words[b], int'($signed(tau_word[13:0])), what);
     end
     if (16'(info[1][31:16] - info[0][31:16]) > 1 && 16'(info[0][31:16] - info[1][31:16]) > 1)
-      $fatal(1, "%s: the branches took lists of tags %0d and %0d", what, info[0][31:16],
-             info[1][31:16]);
+      $fatal(
+          1, "%s: the branches took lists of tags %0d and %0d", what, info[0][31:16], info[1][31:16]
+      );
 
     // Frozen while the receiver runs on
     while (board.items.size() < outputs_at_ready + 3) begin
@@ -182,22 +210,34 @@ class snapshot_test extends tap_echo_test;
       poll();
     end
     for (int b = 0; b < 2; b++) begin
-      env.expect_reg(b == 0 ? REG_SNAP_INFO0 : REG_SNAP_INFO1, info[b],
-                     {what, ": SNAP_INFO after three more symbols"});
+      env.expect_reg(b == 0 ? REG_SNAP_INFO0 : REG_SNAP_INFO1, info[b], {
+                     what, ": SNAP_INFO after three more symbols"});
       read_words(b, int'(info[b][5:0]), again);
       foreach (again[i])
       if (again[i] != words[b][i])
-        $fatal(1, "%s: branch %0d snapshot word %0d changed from 0x%08h to 0x%08h", what, b, i,
-               words[b][i], again[i]);
+        $fatal(
+            1,
+            "%s: branch %0d snapshot word %0d changed from 0x%08h to 0x%08h",
+            what,
+            b,
+            i,
+            words[b][i],
+            again[i]
+        );
     end
     env.expect_reg(REG_SNAP_CTRL, 32'h2, {what, ": SNAP_CTRL while frozen"});
 
     // The tags name output symbols
     foreach (board.items[i])
-    for (int b = 0; b < 2; b++) if (board.items[i].tag() == info[b][31:16]) tag_left[b] = 1'b1;
+      for (int b = 0; b < 2; b++) if (board.items[i].tag() == info[b][31:16]) tag_left[b] = 1'b1;
     if (!tag_left[0] || !tag_left[1])
-      $fatal(1, "%s: snapshot tags %0d and %0d, not both among the outputs", what,
-             info[0][31:16], info[1][31:16]);
+      $fatal(
+          1,
+          "%s: snapshot tags %0d and %0d, not both among the outputs",
+          what,
+          info[0][31:16],
+          info[1][31:16]
+      );
 
     // Second request
     tag_at_request = tag_of(board.items.size() - 1);
@@ -206,8 +246,15 @@ class snapshot_test extends tap_echo_test;
       if (16'(later[b][31:16] - info[b][31:16]) == 0 ||
           16'(later[b][31:16] - 16'(tag_at_request)) == 0 ||
           16'(later[b][31:16] - 16'(tag_at_request)) > 16'(REQUEST_WAIT_SYMBOLS + 4))
-        $fatal(1, "%s: branch %0d second snapshot of tag %0d, first %0d, last output %0d", what,
-               b, later[b][31:16], info[b][31:16], tag_at_request);
+        $fatal(
+            1,
+            "%s: branch %0d second snapshot of tag %0d, first %0d, last output %0d",
+            what,
+            b,
+            later[b][31:16],
+            info[b][31:16],
+            tag_at_request
+        );
       read_words(b, int'(later[b][5:0]), words[b]);
       check_list(b, int'(later[b][5:0]), words[b], int'($signed(tau_word[13:0])), what);
     end
