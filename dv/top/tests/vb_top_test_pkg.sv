@@ -20,6 +20,42 @@ package vb_top_test_pkg;
   `include "dd_tests.sv"
   `include "status_tests.sv"
   `include "one_dim_tests.sv"
+  `include "diversity_fade.sv"
+  `include "snapshot.sv"
+  `include "counters.sv"
+  `include "no_pilots.sv"
+  `include "mode_change.sv"
+
+  function automatic vb_test create_event_test(string name, vb_env env);
+    fade_test fade;
+    snapshot_test snapshot;
+    counters_test counters;
+    no_pilots_test no_pilots;
+    reacquire_test reacquire;
+    case (name)
+      "mrc_fade_2k_g8": begin
+        fade = new(env);
+        return fade;
+      end
+      "snapshot": begin
+        snapshot = new(env);
+        return snapshot;
+      end
+      "counters": begin
+        counters = new(env);
+        return counters;
+      end
+      "no_pilots": begin
+        no_pilots = new(env);
+        return no_pilots;
+      end
+      "mode_change": begin
+        reacquire = new(env);
+        return reacquire;
+      end
+      default: return null;
+    endcase
+  endfunction
 
   function automatic vb_test create_test(string name, vb_env env);
     regs_reset_test regs_reset;
@@ -163,9 +199,11 @@ package vb_top_test_pkg;
       default: begin
         vb_test one_dim = create_one_dim_test(name, env);
         vb_test place = create_place_test(name, env);
+        vb_test found = create_status_test(name, env);
         if (one_dim != null) return one_dim;
         if (place != null) return place;
-        return create_status_test(name, env);
+        if (found == null) found = create_event_test(name, env);
+        return found;
       end
     endcase
   endfunction
