@@ -201,6 +201,9 @@ class vb_top_model;
   int invariant_violations;
   int next_job;
 
+  // Branch 0 record for the floating-point comparison, off while 0
+  int record_fd = 0;
+
   function new(int branches, vb_tables tables, logic [31:0] coefficient_words[$]);
     this.branches = branches;
     this.tables = tables;
@@ -416,6 +419,11 @@ class vb_top_model;
                   data, pilots, sat_count);
     if (job.ext_data) begin
       extracted[b][int'(job.desc.tag)] = data;
+      if (record_fd != 0 && b == 0) begin
+        $fwrite(record_fd, "Y %0d %0d %0d %0d %0d", job.desc.tag, job.desc.mode,
+                job.desc.pilot_phase, job.desc.win_offset, job.desc.epoch);
+        record_carriers(data);
+      end
       if (job.carriers[0].size() != data.size()) begin
         mismatch(JOB_EXTRACT, $sformatf(
                  "%s: %0d carriers out, %0d expected",
@@ -517,6 +525,8 @@ class vb_top_model;
     fint[b].interpolate(job.mode, job.est_mode, job.pilot_phase, job.tau_c, job.grid);
     image[b][set] = fint[b].image;
     image_written[b][set] = 1'b1;
+    if (record_fd != 0 && b == 0)
+      $fwrite(record_fd, "F %0d %0d %0d\n", interp_tag[b], job.tau_c, job.est_mode);
     spectrum_written[b][set] = 1'b0;
     if (job.est_mode == EST_1D) check_invariant(job, b);
     if (job.memory[0].size() != fint[b].image.size()) begin
@@ -662,6 +672,10 @@ class vb_top_model;
       if (estimate_bad) estimate_mismatches++;
     end
 
+    if (record_fd != 0 && job.final_pass) begin
+      $fwrite(record_fd, "H %0d %0d %0d", tag, eq.noise_valid, eq.noise[0]);
+      record_carriers(h[0]);
+    end
     eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,
                 h, y);
     if (!job.final_pass) return;
@@ -688,6 +702,21 @@ class vb_top_model;
                job.mer_seen,
                eq.mer
                ));
+  endfunction
+
+  // Each part goes through a variable of its own width, because Verilator
+  // 5.052 prints a struct field of an array element with unmasked upper bits
+  function void record_carriers(cplx18_t values[]);
+    cplx18_t value;
+    logic signed [MANT_W-1:0] re;
+    logic signed [MANT_W-1:0] im;
+    foreach (values[k]) begin
+      value = values[k];
+      re = value.re;
+      im = value.im;
+      $fwrite(record_fd, " %0d %0d", int'(re), int'(im));
+    end
+    $fwrite(record_fd, "\n");
   endfunction
 
   // Compares one output symbol with the next expected one; returns 0 and

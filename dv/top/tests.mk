@@ -11,3 +11,22 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   path1_8k_g32 path1_8k_g16 path1_8k_g8 path1_8k_g4 path2_8k_g32 path2_8k_g16 path2_8k_g8 \
   path2_8k_g4 tps_ready dead_branch_long_2b
+
+# Float-model comparison and constrained-random runs, judged after the run by
+# dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d] on the named channel set,
+# rand_2k_NAME and rand_any_NAME on the seed that the name salts
+FLOAT_CI_TESTS := float_2k_g8_echo_20 float_2k_g4_guardend_30 float_2k_g8_preecho_10 \
+  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b
+TOP_TESTS += $(FLOAT_CI_TESTS)
+
+FLOAT_CHANNELS := flat echo guardend preecho highway
+FLOAT_SNRS := 10 20 30
+FLOAT_LONG_TESTS := $(filter-out $(FLOAT_CI_TESTS), \
+  $(foreach c,$(FLOAT_CHANNELS),$(foreach s,$(FLOAT_SNRS), \
+    float_2k_g8_$(c)_$(s) float_2k_g8_$(c)_$(s)_1d))) \
+  $(foreach c,$(FLOAT_CHANNELS),float_8k_g8_$(c)_20 float_8k_g8_$(c)_20_1d) \
+  float_8k_g4_guardend_10 float_8k_g4_guardend_30 float_8k_g8_highway_10_1d \
+  float_8k_g8_highway_30_1d \
+  rand_2k_c rand_2k_d rand_2k_e rand_2k_f rand_2k_g rand_2k_h rand_any_a rand_any_b rand_any_c \
+  rand_any_d
+TOP_LONG_TESTS += $(FLOAT_LONG_TESTS)

@@ -17,6 +17,7 @@ package vb_top_test_pkg;
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
   `include "status_tests.sv"
+  `include "float_tests.sv"
 
   function automatic vb_test create_test(string name, vb_env env);
     regs_reset_test regs_reset;
@@ -138,7 +139,11 @@ package vb_top_test_pkg;
         stop_running = new(env);
         return stop_running;
       end
-      default: return create_status_test(name, env);
+      default: begin
+        vb_test recorded = create_float_test(name, env);
+        if (recorded != null) return recorded;
+        return create_status_test(name, env);
+      end
     endcase
   endfunction
 

@@ -1,0 +1,384 @@
+"""RTL against the floating-point model on the received carriers of a recorded top-level run."""
+
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import dvbt  # noqa: E402
+import float_model  # noqa: E402
+
+CARRIER_UNIT = 8192.0
+OUTPUT_UNIT = 512.0
+MODES = {0: "2k", 1: "8k"}
+CONSTELLATIONS = {0: "qpsk", 1: "16qam", 2: "64qam", 3: "64qam"}
+
+# Data carriers per symbol that the equalizer divides the noise sum by, and the
+# noise it assumes before its first update (2^20 on the carrier scale)
+NOMINAL_DATA = {"2k": 1512, "8k": 6048}
+INITIAL_NOISE = 2.0 ** 20 / CARRIER_UNIT ** 2
+
+# The specification's bound on MSE and MER against the float model, and the
+# same 0.5 dB on reliability at 2 LSB per dB
+BOUND_DB = 0.5
+RELIABILITY_LSB_PER_DB = 2.0
+
+# The truth check of the reliability needs almost every decision right,
+# because a wrong decision hides part of its error from the noise estimate
+DECISION_ERROR_LIMIT = 0.01
+
+# Degree of the smooth correction in the truth fit
+TRUTH_DEGREE = 8
+
+
+@dataclass
+class Run:
+    name: str = ""
+    channel: str = ""
+    mode: str = "2k"
+    guard_divisor: int = 0
+    snr_db: float = 0.0
+    constellation: str = "64qam"
+    est_1d: bool = False
+    avg_shift: int = 4
+    doppler_hz: float = 0.0
+    received: dict = field(default_factory=dict)
+    centre: dict = field(default_factory=dict)
+    estimate: dict = field(default_factory=dict)
+    outputs: dict = field(default_factory=dict)
+    sent: dict = field(default_factory=dict)
+    taps: dict = field(default_factory=dict)
+
+
+def pairs(values, scale):
+    values = np.array(values, dtype=float)
+    return (values[0::2] + 1j * values[1::2]) / scale
+
+
+def read_record(path):
+    run = Run()
+    header = False
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        fields = line.split()
+        if not fields:
+            continue
+        kind, rest = fields[0], fields[1:]
+        if kind == "P":
+            run.name, run.channel = rest[0], rest[1]
+            run.mode = MODES[int(rest[2])]
+            run.guard_divisor = int(rest[3])
+            run.snr_db = float(rest[4])
+            run.constellation = CONSTELLATIONS[int(rest[5])]
+            run.est_1d = rest[6] == "1"
+            run.avg_shift = int(rest[7])
+            run.doppler_hz = float(rest[8])
+            header = True
+        elif kind == "Y":
+            tag, _, phase, window, epoch = (int(v) for v in rest[:5])
+            run.received[tag] = (phase, window, epoch, pairs(rest[5:], CARRIER_UNIT))
+        elif kind == "F":
+            tag, tau, est_mode = (int(v) for v in rest[:3])
+            tau %= 8192
+            run.centre[tag] = (tau - 8192 if tau >= 4096 else tau, est_mode)
+        elif kind == "H":
+            tag, valid, noise = int(rest[0]), rest[1] == "1", int(rest[2])
+            run.estimate[tag] = (valid, noise, pairs(rest[3:], CARRIER_UNIT))
+        elif kind == "O":
+            tag, record, count = (int(v) for v in rest[:3])
+            words = np.array(rest[3:], dtype=int).reshape(-1, 3)
+            if words.shape[0] != count:
+                raise ValueError(f"{path}:{number}: {words.shape[0]} output carriers, {count} announced")
+            run.outputs[tag] = (record, (words[:, 0] + 1j * words[:, 1]) / OUTPUT_UNIT, words[:, 2])
+        elif kind == "X":
+            record, count = int(rest[0]), int(rest[1])
+            values = pairs(rest[2:], 1.0)
+            if values.size != count:
+                raise ValueError(f"{path}:{number}: {values.size} sent carriers, {count} announced")
+            run.sent[record] = values
+        elif kind == "C":
+            record, count = int(rest[0]), int(rest[1])
+            values = np.array(rest[2:], dtype=float).reshape(count, 3)
+            run.taps[record] = (values[:, 0].astype(int), values[:, 1] + 1j * values[:, 2])
+        else:
+            raise ValueError(f"{path}:{number}: unknown line kind {kind}")
+    if not header:
+        raise ValueError(f"{path}: no parameter line")
+    return run
+
+
+def fitted_truth(received, sent, delays, gains, layout):
+    """Channel that the window saw: the recorded taps, turned by one timing and one complex gain.
+
+    The timing (window position and fractional sampling phase) and the gain
+    (common phase, front-end scale) are fitted by least squares over every
+    active carrier, and so is a smooth correction of degree TRUTH_DEGREE
+    across the band, which takes up the response of the resampler. The nine
+    complex coefficients cost about 9/K of the noise (-23 dB in 2K).
+    """
+    size = layout.fft_size
+    offsets = layout.offsets
+    shape = np.exp(-2j * np.pi * np.outer(offsets, delays) / size) @ gains
+    product = received * np.conj(sent * shape)
+    weight = np.abs(sent * shape) ** 2
+
+    # Coarse timing from a zero-padded transform, then a parabolic step
+    points = 16 * size
+    spread = np.zeros(points, dtype=complex)
+    np.add.at(spread, offsets % points, product)
+    score = np.abs(np.fft.fft(spread))
+    peak = int(np.argmax(score))
+    left, middle, right = score[(peak - 1) % points], score[peak], score[(peak + 1) % points]
+    curve = left - 2.0 * middle + right
+    step = 0.5 * (left - right) / curve if curve else 0.0
+    tau = (peak + step) * size / points
+    turn = np.exp(-2j * np.pi * offsets * tau / size)
+    fitted = np.sum(product * turn) / np.sum(weight) * np.conj(turn) * shape
+
+    # Smooth correction, weighted by the carrier amplitude through the fit
+    band = np.vander(offsets / (layout.count / 2.0), TRUTH_DEGREE + 1)
+    amplitude = np.abs(sent * fitted)
+    usable = amplitude > 0
+    coefficients = np.linalg.lstsq(band[usable] * amplitude[usable, None],
+                                   received[usable] / (sent[usable] * fitted[usable]) * amplitude[usable],
+                                   rcond=None)[0]
+    return fitted * (band @ coefficients)
+
+
+def decibels(value):
+    return 10.0 * np.log10(max(value, 1e-30))
+
+
+def reliability_lsb(power, noise):
+    """Reliability words of the log scale for channel powers over one noise value."""
+    ratio = np.where(power > 0, power / noise, 1e-30)
+    return np.clip(np.floor(RELIABILITY_LSB_PER_DB * 10.0 * np.log10(ratio) + 0.5), 0, 255)
+
+
+def rotate_into(values, window_from, window_to, layout):
+    shift = (window_to - window_from) % layout.fft_size
+    return values * np.exp(2j * np.pi * layout.offsets * shift / layout.fft_size)
+
+
+@dataclass
+class Figures:
+    targets: list = field(default_factory=list)
+    genie_mer_db: float = 0.0
+    residual_db: float = 0.0
+    mse_rtl_db: float = 0.0
+    mse_float_db: float = 0.0
+    mer_rtl_db: float = 0.0
+    mer_float_db: float = 0.0
+    reliability_float_lsb: float = 0.0
+    reliability_truth_lsb: float = 0.0
+    reliability_expected_lsb: float = 0.0
+    noise_low_db: float = 0.0
+    noise_awgn_db: float = 0.0
+    decision_errors: float = 0.0
+    problems: list = field(default_factory=list)
+
+
+def targets_of(run):
+    """Output tags whose estimate the float model can form from recorded carriers.
+
+    Two-dimensional mode needs the three symbols on each side in the same
+    epoch, because pilots from another epoch are never interpolated.
+    """
+    chosen = []
+    for tag in sorted(run.outputs):
+        if tag not in run.received or tag not in run.estimate or tag not in run.centre:
+            continue
+        record = run.outputs[tag][0]
+        if record < 0 or record not in run.sent or record not in run.taps:
+            continue
+        if not run.est_1d:
+            epoch = run.received[tag][2]
+            neighbours = [tag + d for d in range(-3, 4)]
+            if any(n not in run.received or run.received[n][2] != epoch for n in neighbours):
+                continue
+        chosen.append(tag)
+    return chosen
+
+
+def compare(run):
+    layout = float_model.Layout(run.mode)
+    variance = 10.0 ** (-run.snr_db / 10.0)
+    figures = Figures(targets=targets_of(run))
+    if not figures.targets:
+        figures.problems.append("no output symbol has the recorded neighbours the float model needs")
+        return figures
+
+    config = float_model.EstimatorConfig(est_mode="1d" if run.est_1d else "2d", tap_cap=0,
+                                         constellation=run.constellation,
+                                         noise_avg_shift=run.avg_shift)
+    receiver = float_model.FloatReceiver(run.mode, config)
+    totals = dict.fromkeys(("signal", "genie", "rtl", "float", "mse_rtl", "mse_float", "carriers",
+                            "rel_float", "rel_truth", "rel_expected", "noise_low", "noise_awgn",
+                            "wrong", "symbols", "residual"), 0.0)
+    noise_state = None
+    previous = None
+
+    for tag in figures.targets:
+        phase, window, _, received = run.received[tag]
+        record, output, reliability = run.outputs[tag]
+        valid, noise_sum, estimate_rtl = run.estimate[tag]
+        tau, est_mode = run.centre[tag]
+        if est_mode != int(run.est_1d):
+            figures.problems.append(f"tag {tag}: estimation mode {est_mode} in the run, "
+                                    f"{int(run.est_1d)} requested")
+        data = layout.data(phase)
+        if output.size != np.count_nonzero(data):
+            figures.problems.append(f"tag {tag}: {output.size} output carriers, "
+                                    f"{np.count_nonzero(data)} data carriers")
+            continue
+
+        # Float estimate on the same received carriers, turned into this window
+        receiver.config.tau_c = tau
+        span = [tag] if run.est_1d else [tag + d for d in range(-3, 4)]
+        carriers = [rotate_into(run.received[s][3], run.received[s][1], window, layout) for s in span]
+        phases = [run.received[s][0] for s in span]
+        estimate_float = receiver.estimate(carriers, phases, span.index(tag))[0]
+
+        # Truth
+        sent = run.sent[record]
+        truth = fitted_truth(received, sent, *run.taps[record], layout)
+        x = sent[data]
+        y = received[data]
+        totals["signal"] += np.sum(np.abs(x) ** 2)
+        totals["genie"] += np.sum(np.abs(y / truth[data] - x) ** 2)
+        effective = float(np.mean(np.abs(y - truth[data] * x) ** 2))
+
+        # Estimates and outputs
+        h_rtl, h_float = estimate_rtl[data], estimate_float[data]
+        safe = np.where(h_float == 0, 1, h_float)
+        z_float = np.where(h_float == 0, 0, y / safe)
+        totals["rtl"] += np.sum(np.abs(output - x) ** 2)
+        totals["float"] += np.sum(np.abs(z_float - x) ** 2)
+        totals["mse_rtl"] += np.sum(np.abs(h_rtl - truth[data]) ** 2)
+        totals["mse_float"] += np.sum(np.abs(h_float - truth[data]) ** 2)
+        totals["carriers"] += x.size
+        totals["symbols"] += 1
+
+        # Noise of the float equalizer, taken over from the RTL's at the start
+        # of every run of consecutive targets
+        noise_rtl = noise_sum / CARRIER_UNIT ** 2 / NOMINAL_DATA[run.mode] if valid else INITIAL_NOISE
+        if previous is None or tag != previous + 1:
+            noise_state = noise_rtl * NOMINAL_DATA[run.mode]
+            noise_first = not valid
+        decided = float_model.slice_points(z_float, run.constellation)
+        noise_float = INITIAL_NOISE if noise_first else noise_state / NOMINAL_DATA[run.mode]
+        errors = float(np.sum(np.abs(y - h_float * decided) ** 2))
+        if noise_first:
+            noise_state = errors
+            noise_first = False
+        else:
+            noise_state += (errors - noise_state) / 2.0 ** run.avg_shift
+        previous = tag
+
+        # Reliability against the float equalizer's and against the truth
+        rel_float = reliability_lsb(np.abs(h_float) ** 2, noise_float)
+        rel_truth = reliability_lsb(np.abs(truth[data]) ** 2, effective)
+        mse_here = float(np.mean(np.abs(h_rtl - truth[data]) ** 2))
+        rel_expected = reliability_lsb(np.abs(truth[data]) ** 2, effective + mse_here)
+        totals["rel_float"] += np.sum(reliability - rel_float)
+        totals["rel_truth"] += np.sum(reliability - rel_truth)
+        totals["rel_expected"] += np.sum(reliability - rel_expected)
+        totals["wrong"] += np.count_nonzero(float_model.slice_points(output, run.constellation) !=
+                                            float_model.slice_points(x, run.constellation))
+        totals["residual"] += effective * x.size
+        if valid:
+            totals["noise_low"] += decibels(noise_rtl / (effective + mse_here))
+            totals["noise_awgn"] += decibels(noise_rtl / variance)
+        else:
+            totals["noise_low"] += np.nan
+            totals["noise_awgn"] += np.nan
+
+    count = totals["carriers"]
+    if count == 0:
+        figures.problems.append("no target could be compared")
+        return figures
+    figures.genie_mer_db = decibels(totals["signal"] / totals["genie"])
+    figures.residual_db = decibels(totals["residual"] / count / variance)
+    figures.mer_rtl_db = decibels(totals["signal"] / totals["rtl"])
+    figures.mer_float_db = decibels(totals["signal"] / totals["float"])
+    figures.mse_rtl_db = decibels(totals["mse_rtl"] / count / variance)
+    figures.mse_float_db = decibels(totals["mse_float"] / count / variance)
+    figures.reliability_float_lsb = totals["rel_float"] / count
+    figures.reliability_truth_lsb = totals["rel_truth"] / count
+    figures.reliability_expected_lsb = totals["rel_expected"] / count
+    figures.noise_low_db = totals["noise_low"] / totals["symbols"]
+    figures.noise_awgn_db = totals["noise_awgn"] / totals["symbols"]
+    figures.decision_errors = totals["wrong"] / count
+    return figures
+
+
+def judge(run, figures):
+    """Failures of the specification's bounds, one line each."""
+    failures = list(figures.problems)
+    if figures.problems:
+        return failures
+    mse = figures.mse_rtl_db - figures.mse_float_db
+    mer = figures.mer_rtl_db - figures.mer_float_db
+    if abs(mse) > BOUND_DB:
+        failures.append(f"channel-estimate MSE {mse:+.2f} dB against the float model")
+    if abs(mer) > BOUND_DB:
+        failures.append(f"output MER {mer:+.2f} dB against the float model")
+    if abs(figures.reliability_float_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
+        failures.append(f"reliability {figures.reliability_float_lsb:+.2f} LSB against the float "
+                        "equalizer")
+
+    # With almost every decision right the noise estimate measures the noise
+    # plus the estimate's own error, and the reliability must follow
+    if figures.decision_errors < DECISION_ERROR_LIMIT and \
+            abs(figures.reliability_expected_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
+        failures.append(f"reliability {figures.reliability_expected_lsb:+.2f} LSB against the "
+                        "truth with the estimate's error counted as noise")
+    return failures
+
+
+HEADER = ("test channel mode guard estimation snr_db symbols residual_db genie_mer_db mse_rtl_db mse_float_db "
+          "mse_delta_db mer_rtl_db mer_float_db mer_delta_db rel_vs_float_lsb rel_vs_truth_lsb "
+          "rel_vs_expected_lsb noise_low_db noise_over_awgn_db decision_errors")
+
+
+def summary_line(run, figures):
+    return " ".join([
+        run.name, run.channel, run.mode, f"1/{run.guard_divisor}", "1d" if run.est_1d else "2d",
+        f"{run.snr_db:.2f}", str(len(figures.targets)), f"{figures.residual_db:+.2f}",
+        f"{figures.genie_mer_db:.2f}",
+        f"{figures.mse_rtl_db:.2f}", f"{figures.mse_float_db:.2f}",
+        f"{figures.mse_rtl_db - figures.mse_float_db:+.2f}", f"{figures.mer_rtl_db:.2f}",
+        f"{figures.mer_float_db:.2f}", f"{figures.mer_rtl_db - figures.mer_float_db:+.2f}",
+        f"{figures.reliability_float_lsb:+.2f}", f"{figures.reliability_truth_lsb:+.2f}",
+        f"{figures.reliability_expected_lsb:+.2f}", f"{figures.noise_low_db:+.2f}",
+        f"{figures.noise_awgn_db:+.2f}", f"{figures.decision_errors:.4f}"])
+
+
+def main(folder):
+    folder = Path(folder)
+    path = folder / "float_record.txt"
+    if not path.exists():
+        print(f"FAIL: {path} missing")
+        return 1
+    run = read_record(path)
+    figures = compare(run)
+    line = summary_line(run, figures)
+    (folder / "float_summary.txt").write_text(HEADER + "\n" + line + "\n")
+    print(HEADER)
+    print(line)
+    print(f"MSE is over the carrier noise {run.snr_db:.2f} dB down, on data carriers, "
+          f"tags {figures.targets[0] if figures.targets else '-'} to "
+          f"{figures.targets[-1] if figures.targets else '-'}")
+    failures = judge(run, figures)
+    for failure in failures:
+        print(f"FAIL: {run.name}: {failure}")
+    if failures:
+        return 1
+    print(f"float comparison passed: {run.name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1]))

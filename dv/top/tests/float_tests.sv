@@ -1,0 +1,362 @@
+// Runs recorded for the floating-point comparison, on named and random channels
+
+// A DVB-T signal from cold through one channel, checked bit for bit against
+// the model. The model records what the equalizer of branch 0 took in
+// (received carriers after the transform, centre delay, estimate, noise sum),
+// and this class adds the output carriers, the transmitted carriers and the
+// channel taps of every output symbol. dv/top/check.py then runs the float
+// model on the same received carriers and judges MSE, MER and reliability.
+class float_test extends vb_datapath_test;
+  localparam real USEFUL_US_PER_SAMPLE = 7.0 / 64.0;
+  localparam real HIGHWAY_HZ = 100.0;
+  localparam int GAIN_POINTS = 16;
+
+  // A wrong record reads about -3 dB (check_comparison), so 3 dB tells the
+  // sent symbol apart at any SNR of the set. The MER bound itself comes from
+  // the float model.
+  localparam real MATCH_MIN_DB = 3.0;
+
+  string test_name;
+  string channel_name;
+  int outputs_wanted = 16;
+  real doppler_hz = 0.0;
+  constellation_e constellation = CONST_64QAM;
+  int record_fd;
+
+  function new(vb_env env, string test_name);
+    super.new(env);
+    this.test_name = test_name;
+    mer_min_db = MATCH_MIN_DB;
+    first_symbol = 48;
+    signal_symbols = 40;
+    for (int i = 0; i < test_name.len(); i++) salt += int'(test_name[i]) * (i + 1);
+  endfunction
+
+  function void set_limits();
+    int fft_size = (mode == MODE_8K) ? 8192 : 2048;
+    if (mode == MODE_8K) begin
+      rate_num = 10;
+      rate_den = 533;
+      poll_cycles = 20_000;
+    end
+    cycle_limit = longint'(real'(signal_symbols + 6) * real'(fft_size) *
+                           (1.0 + 1.0 / real'(32 >> guard)) * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function bit enough();
+    return board.items.size() >= outputs_wanted;
+  endfunction
+
+  // Doppler in carrier spacings for a frequency in Hz
+  function real doppler_carriers(real hz);
+    return hz * real'(tx.fft_size) * USEFUL_US_PER_SAMPLE * 1e-6;
+  endfunction
+
+  function void make_transmitter();
+    tx = new();
+    tx.mode = mode;
+    tx.guard = guard;
+    tx.constellation = constellation;
+    tx.first_symbol = first_symbol;
+    tx.pattern_data = 1'b0;
+    tx.pattern_seed = 1;
+    tx.configure();
+    period_samples = tx.fft_size + tx.guard_length;
+  endfunction
+
+  // Paths at delays relative to the main path with powers in dB, random
+  // phases, total power one; pre-echoes move the earliest path to delay 0
+  function void set_paths(int relative[$], real powers_db[$], real doppler);
+    real total = 0.0;
+    real amplitude;
+    real phase;
+    int earliest = 0;
+    foreach (relative[t]) if (relative[t] < earliest) earliest = relative[t];
+    foreach (powers_db[t]) total += 10.0 ** (powers_db[t] / 10.0);
+    channel.tap_count = relative.size();
+    channel.delays = new[relative.size()];
+    channel.gain_re = new[relative.size()];
+    channel.gain_im = new[relative.size()];
+    channel.angles = new[relative.size()];
+    channel.phases = new[relative.size()];
+    foreach (relative[t]) begin
+      channel.delays[t] = relative[t] - earliest;
+      amplitude = $sqrt(10.0 ** (powers_db[t] / 10.0) / total);
+      phase = 2.0 * PI * vb_channel::uniform();
+      channel.gain_re[t] = amplitude * $cos(phase);
+      channel.gain_im[t] = amplitude * $sin(phase);
+      channel.angles[t] = new[channel.sinusoids];
+      channel.phases[t] = new[channel.sinusoids];
+      foreach (channel.angles[t][m]) begin
+        channel.angles[t][m] = 2.0 * PI * vb_channel::uniform();
+        channel.phases[t][m] = 2.0 * PI * vb_channel::uniform();
+      end
+    end
+    channel.doppler = doppler;
+  endfunction
+
+  // Channels of the named set, delays in fractions of the guard length G
+  function void named_channel();
+    int g = tx.guard_length;
+    int relative[$];
+    real powers_db[$];
+    doppler_hz = 0.0;
+    case (channel_name)
+      "flat": begin
+        relative  = '{0};
+        powers_db = '{0.0};
+      end
+      "echo": begin
+        relative  = '{0, g / 4};
+        powers_db = '{0.0, -3.0};
+      end
+      "guardend": begin
+        relative  = '{0, g * 9 / 10};
+        powers_db = '{0.0, -3.0};
+      end
+      "preecho": begin
+        relative  = '{0, -g / 8, g / 3};
+        powers_db = '{0.0, -6.0, -10.0};
+      end
+      "highway": begin
+        relative = '{0, g / 16, g / 8, g / 4, g * 3 / 8, g / 2};
+        powers_db = '{0.0, -2.0, -4.0, -8.0, -12.0, -16.0};
+        doppler_hz = HIGHWAY_HZ;
+      end
+      default: $fatal(1, "float test: unknown channel %s", channel_name);
+    endcase
+    set_paths(relative, powers_db, doppler_carriers(doppler_hz));
+  endfunction
+
+  // Offsets and noise from the base limits, channel from the subclass
+  virtual function void draw_channel();
+    channel.cfo_micro = int'($urandom_range(0, 16_000_000)) - 8_000_000;
+    channel.ppm_milli = int'($urandom_range(0, 200_000)) - 100_000;
+    channel.start_micro = $urandom_range(0, 999_999);
+    channel.cfo = real'(channel.cfo_micro) * 1e-6;
+    channel.cfo_phase = 2.0 * PI * vb_channel::uniform();
+    channel.ppm = real'(channel.ppm_milli) * 1e-3;
+    channel.start_time = real'(channel.start_micro) * 1e-6;
+    channel.snr_db = real'(snr_centi) * 1e-2;
+    channel.noise = 1'b1;
+    named_channel();
+  endfunction
+
+  function void build_float_signal();
+    make_transmitter();
+    repeat (salt) void'($urandom());
+    channel = new();
+    channel.fft_size = tx.fft_size;
+    draw_channel();
+    channel.adc_gain = (mode == MODE_8K) ? 32768.0 : 16384.0;
+    ref_scale = channel.ref_scale();
+    source = new(tx, channel);
+    source.run(signal_symbols);
+    env.ddc.queued[0].delete();
+    source.append_to(0, env.ddc.queued[0]);
+    $display(
+        "signal: %s %s guard 1/%0d, %0d symbols, %0d paths, Doppler %.1f Hz (%.4f carriers), carrier offset %.3f carriers, %.1f ppm, SNR %.2f dB, %0d ADC clips",
+        channel_name, mode == MODE_8K ? "8K" : "2K", tx.guard_divisor(), signal_symbols,
+        channel.delays.size(), doppler_hz, channel.doppler, channel.cfo, channel.ppm,
+        channel.snr_db, channel.clip_count);
+    foreach (channel.delays[t])
+      $display("signal: path %0d at %0d samples, power %.2f dB", t, channel.delays[t],
+               10.0 * $log10(channel.gain_re[t] ** 2 + channel.gain_im[t] ** 2));
+  endfunction
+
+  function logic [31:0] float_ctrl();
+    logic [31:0] ctrl = '0;
+    ctrl[8] = est_1d;
+    ctrl[11:10] = constellation;
+    return ctrl;
+  endfunction
+
+  task acquire_recorded();
+    build_float_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    open_record();
+    start_watch();
+    enable(float_ctrl());
+    start_signal();
+  endtask
+
+  // Record
+
+  task open_record();
+    logic [31:0] noise_ctrl;
+    env.read(REG_NOISE_CTRL, noise_ctrl);
+    record_fd = $fopen("float_record.txt", "w");
+    if (record_fd == 0) $fatal(1, "%s: cannot open float_record.txt", test_name);
+    $fwrite(record_fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f\n", test_name, channel_name,
+            int'(mode), tx.guard_divisor(), channel.snr_db, int'(constellation), int'(est_1d),
+            noise_ctrl[3:0], doppler_hz);
+    model.record_fd = record_fd;
+  endtask
+
+  // Tap gains averaged over the useful part of one transmitted symbol, as
+  // the window after the earliest path sees it
+  function void record_channel(int s);
+    vb_symbol_truth truth = source.truth[s];
+    real sum_re;
+    real sum_im;
+    real re;
+    real im;
+    real at;
+    $fwrite(record_fd, "C %0d %0d", s, channel.delays.size());
+    foreach (channel.delays[t]) begin
+      sum_re = 0.0;
+      sum_im = 0.0;
+      for (int p = 0; p < GAIN_POINTS; p++) begin
+        at = real'(truth.start_sample + tx.guard_length) +
+            (real'(p) + 0.5) * real'(tx.fft_size) / real'(GAIN_POINTS);
+        channel.tap_gain(t, at, re, im);
+        sum_re += re;
+        sum_im += im;
+      end
+      $fwrite(record_fd, " %0d %.9e %.9e", channel.delays[t], sum_re / real'(GAIN_POINTS),
+              sum_im / real'(GAIN_POINTS));
+    end
+    $fwrite(record_fd, "\n");
+  endfunction
+
+  function void record_sent(int s);
+    vb_symbol_truth truth = source.truth[s];
+    $fwrite(record_fd, "X %0d %0d", s, truth.carrier_re.size());
+    foreach (truth.carrier_re[k])
+      $fwrite(record_fd, " %.9e %.9e", truth.carrier_re[k], truth.carrier_im[k]);
+    $fwrite(record_fd, "\n");
+  endfunction
+
+  // Parts go through variables of their own width, as in the model's record
+  function void record_outputs();
+    int written[int];
+    logic [31:0] word;
+    logic signed [11:0] re;
+    logic signed [11:0] im;
+    logic [7:0] reliability;
+    foreach (board.items[i]) begin
+      $fwrite(record_fd, "O %0d %0d %0d", int'(board.items[i].tag()), out_record[i],
+              board.items[i].carriers.size());
+      foreach (board.items[i].carriers[c]) begin
+        word = board.items[i].carriers[c];
+        re = word[11:0];
+        im = word[23:12];
+        reliability = word[31:24];
+        $fwrite(record_fd, " %0d %0d %0d", int'(re), int'(im), int'(reliability));
+      end
+      $fwrite(record_fd, "\n");
+      if (out_record[i] >= 0 && !written.exists(out_record[i])) begin
+        written[out_record[i]] = 1;
+        record_sent(out_record[i]);
+        record_channel(out_record[i]);
+      end
+    end
+  endfunction
+
+  virtual function string describe();
+    return $sformatf("%s, %s %s 1/%0d%s", test_name, channel_name, mode == MODE_8K ? "8K" : "2K",
+                     32 >> guard, est_1d ? " one-dimensional" : "");
+  endfunction
+
+  virtual task body();
+    int drops;
+    string what = describe();
+    acquire_recorded();
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    record_outputs();
+    model.record_fd = 0;
+    $fclose(record_fd);
+    $display("%s: float_record.txt written for dv/top/check.py", what);
+    env.finish();
+  endtask
+endclass
+
+// Transmitter and channel drawn by randomize() on the test's seed. Mode,
+// guard and constellation come from the transmitter, tap count (1 to 32),
+// delays with pre-echoes, Doppler up to highway speed, SNR and both offsets
+// from the channel.
+class rand_float_test extends float_test;
+  bit any_mode;
+
+  function new(vb_env env, string test_name, bit any_mode);
+    super.new(env, test_name);
+    this.any_mode = any_mode;
+    channel_name = "random";
+  endfunction
+
+  // The mode decides the cycle limit, so the transmitter is drawn here
+  function void draw_transmitter();
+    vb_tx draw = new();
+    if (!draw.randomize()) $fatal(1, "%s: transmitter randomize() failed", test_name);
+    if (!any_mode) draw.mode = MODE_2K;
+    mode = draw.mode;
+    guard = draw.guard;
+    constellation = draw.constellation;
+    set_limits();
+  endfunction
+
+  virtual function void draw_channel();
+    channel.tap_limit = 32;
+    channel.max_delay = tx.guard_length;
+    channel.doppler_limit_micro = int'(1e6 * doppler_carriers(HIGHWAY_HZ));
+    if (!channel.randomize() with {noise_on == 1'b1;})
+      $fatal(1, "%s: channel randomize() failed", test_name);
+    doppler_hz = channel.doppler / (real'(tx.fft_size) * USEFUL_US_PER_SAMPLE * 1e-6);
+    snr_centi = int'(channel.snr_centi);
+  endfunction
+endclass
+
+function automatic vb_test create_float_test(string name, vb_env env);
+  float_test named;
+  rand_float_test random;
+  string parts[$];
+  int start = 0;
+  int divisor;
+
+  for (int i = 0; i <= name.len(); i++) begin
+    if (i == name.len() || name[i] == "_") begin
+      parts.push_back(name.substr(start, i - 1));
+      start = i + 1;
+    end
+  end
+
+  // rand_2k_NAME draws a 2K signal, rand_any_NAME either mode
+  if (parts.size() == 3 && parts[0] == "rand" && (parts[1] == "2k" || parts[1] == "any")) begin
+    random = new(env, name, parts[1] == "any");
+    random.draw_transmitter();
+    return random;
+  end
+
+  // float_MODE_gDIV_CHANNEL_SNR, with _1d for one-dimensional estimation
+  if ((parts.size() == 5 || parts.size() == 6) && parts[0] == "float" && parts[2][0] == "g") begin
+    named = new(env, name);
+    if (parts[1] == "2k") named.mode = MODE_2K;
+    else if (parts[1] == "8k") named.mode = MODE_8K;
+    else return null;
+    divisor = parts[2].substr(1, parts[2].len() - 1).atoi();
+    case (divisor)
+      4: named.guard = GUARD_1_4;
+      8: named.guard = GUARD_1_8;
+      16: named.guard = GUARD_1_16;
+      32: named.guard = GUARD_1_32;
+      default: return null;
+    endcase
+    named.channel_name = parts[3];
+    named.snr_centi = 100 * parts[4].atoi();
+    if (parts.size() == 6) begin
+      if (parts[5] != "1d") return null;
+      named.est_1d = 1'b1;
+    end
+    named.set_limits();
+    return named;
+  end
+  return null;
+endfunction
