@@ -13,6 +13,10 @@ import float_model  # noqa: E402
 
 CARRIER_UNIT = 8192.0
 OUTPUT_UNIT = 512.0
+
+# The float equalizer saturates I and Q where the output format does, because
+# a carrier in a deep fade would otherwise decide the MER on its own
+OUTPUT_LIMIT = 2047.0 / OUTPUT_UNIT
 MODES = {0: "2k", 1: "8k"}
 CONSTELLATIONS = {0: "qpsk", 1: "16qam", 2: "64qam", 3: "64qam"}
 
@@ -216,7 +220,7 @@ def compare(run):
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys(("signal", "genie", "rtl", "float", "mse_rtl", "mse_float", "carriers",
                             "rel_float", "rel_truth", "rel_expected", "noise_low", "noise_awgn",
-                            "wrong", "symbols", "residual"), 0.0)
+                            "wrong", "symbols", "residual", "noise_symbols"), 0.0)
     noise_state = None
     previous = None
 
@@ -250,10 +254,20 @@ def compare(run):
         totals["genie"] += np.sum(np.abs(y / truth[data] - x) ** 2)
         effective = float(np.mean(np.abs(y - truth[data] * x) ** 2))
 
+        # A wrong record leaves about the signal power, a right one the noise
+        # and interference, so half the SNR in dB separates them
+        if decibels(effective / variance) > run.snr_db / 2.0:
+            figures.problems.append(f"tag {tag}: the truth of record {record} leaves "
+                                    f"{decibels(effective / variance):+.1f} dB over the noise, "
+                                    "so the output was matched to the wrong symbol")
+            continue
+
         # Estimates and outputs
         h_rtl, h_float = estimate_rtl[data], estimate_float[data]
         safe = np.where(h_float == 0, 1, h_float)
         z_float = np.where(h_float == 0, 0, y / safe)
+        z_float = np.clip(z_float.real, -OUTPUT_LIMIT, OUTPUT_LIMIT) + \
+            1j * np.clip(z_float.imag, -OUTPUT_LIMIT, OUTPUT_LIMIT)
         totals["rtl"] += np.sum(np.abs(output - x) ** 2)
         totals["float"] += np.sum(np.abs(z_float - x) ** 2)
         totals["mse_rtl"] += np.sum(np.abs(h_rtl - truth[data]) ** 2)
@@ -291,9 +305,7 @@ def compare(run):
         if valid:
             totals["noise_low"] += decibels(noise_rtl / (effective + mse_here))
             totals["noise_awgn"] += decibels(noise_rtl / variance)
-        else:
-            totals["noise_low"] += np.nan
-            totals["noise_awgn"] += np.nan
+            totals["noise_symbols"] += 1
 
     count = totals["carriers"]
     if count == 0:
@@ -308,8 +320,9 @@ def compare(run):
     figures.reliability_float_lsb = totals["rel_float"] / count
     figures.reliability_truth_lsb = totals["rel_truth"] / count
     figures.reliability_expected_lsb = totals["rel_expected"] / count
-    figures.noise_low_db = totals["noise_low"] / totals["symbols"]
-    figures.noise_awgn_db = totals["noise_awgn"] / totals["symbols"]
+    if totals["noise_symbols"]:
+        figures.noise_low_db = totals["noise_low"] / totals["noise_symbols"]
+        figures.noise_awgn_db = totals["noise_awgn"] / totals["noise_symbols"]
     figures.decision_errors = totals["wrong"] / count
     return figures
 

@@ -1,0 +1,205 @@
+Floating-point comparison
+=========================
+
+The RTL must lose no more than 0.5 dB of channel-estimate MSE and of output
+MER against a floating-point model of the same algorithms, over a random
+channel set at input SNR from 10 to 30 dB. We measure this at the top level.
+A run from cold records what the equalizer of branch 0 took in, and
+``dv/py/top_float.py`` feeds the same received carriers to the float model of
+``dv/py/float_model.py``. Both estimators therefore see the same transform
+output, window timing, common-phase correction and centre delay, so any
+difference between them comes from the arithmetic.
+
+Recorded run
+------------
+
+Every recorded test (``float_*`` and ``rand_*``) is a normal top-level
+datapath test. Every output symbol is compared bit for bit with the top-level
+model and matched to its transmitted symbol. The model writes
+``float_record.txt`` in the run folder while it follows the RTL, and the test
+adds the output words and the truth at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Contents
+     - Written by
+   * - ``P``
+     - Test, channel name, mode, guard divisor, SNR, constellation, estimation
+       mode, ``NOISE_CTRL.AVG_SHIFT``, Doppler in Hz
+     - Test, after the tables are loaded
+   * - ``Y``
+     - Tag, mode, pilot phase, window offset and epoch of a symbol, and every
+       active carrier of its data extraction on the carrier scale
+     - Model, at each data extraction
+   * - ``F``
+     - Tag and ``τc`` of each frequency-interpolation job, and its estimation
+       mode
+     - Model
+   * - ``H``
+     - Tag, whether the noise sum is valid, the noise sum ``s_0`` that the
+       reliability of this symbol uses, and the estimate that the equalizer
+       read for every active carrier
+     - Model, at each final equalizer pass
+   * - ``O``
+     - Tag, transmitted record, and I, Q and reliability of every output
+       carrier
+     - Test, from the output monitor
+   * - ``X``
+     - Every transmitted active carrier of a record, unit amplitude
+     - Test
+   * - ``C``
+     - Delay and complex gain of every path, averaged over the useful part of
+       the record's symbol
+     - Test
+
+``dv/top/check.py`` runs after every top-level test that passed and judges
+the recorded tests. A recorded test whose record is missing, unreadable or
+without a symbol that can be compared fails.
+
+Float estimate
+~~~~~~~~~~~~~~
+
+A symbol is compared when it left the output and the float model has what
+it needs. In two-dimensional mode that is the three symbols on each side
+recorded in the same epoch, because the RTL never interpolates pilots of two
+epochs. The first outputs after lock are therefore left out. The received
+carriers of each neighbour are turned into the window timing of the target
+by ``exp(+j 2π b d / N)``, with ``d`` the difference of window offsets, as
+the pilot store does. The float model then forms pilot LS values, linear time
+interpolation and cubic frequency interpolation centred on the recorded
+``τc``, with the tap search off. It equalizes by plain division.
+
+Truth
+~~~~~
+
+The channel that a window saw is the recorded paths with their averaged
+gains, turned by one timing and one complex gain, times a smooth correction
+of degree 8 across the band. The three are fitted by weighted least squares
+to the received carriers over every active carrier of the symbol, so they take
+up the window position, the fractional sampling phase, the common phase and
+the front end's response. The fit costs about 2 % of the noise in 2K. The
+remaining noise, ``|y - H x|^2`` over data carriers, is printed as
+``residual_db`` against the channel's AWGN. It reads about 0 dB without
+Doppler and higher with it, because inter-carrier interference is noise to
+both estimators.
+
+Figures and bounds
+------------------
+
+Every figure is taken over the data carriers of all compared symbols of a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+     - Bound
+   * - ``mse_rtl_db``, ``mse_float_db``
+     - Mean ``|Ĥ - H|^2`` over the AWGN variance, in dB
+     - RTL within ±0.5 dB of float
+   * - ``mer_rtl_db``, ``mer_float_db``
+     - Transmitted power over the error of the output points against the
+       transmitted points (RTL output divided by 512)
+     - RTL within ±0.5 dB of float
+   * - ``rel_vs_float_lsb``
+     - Mean RTL reliability minus that of a float equalizer that measures
+       noise on its own decisions with the specified smoothing, started from
+       the RTL's noise sum at the first compared symbol
+     - Within ±1 LSB (0.5 dB)
+   * - ``rel_vs_expected_lsb``
+     - Mean RTL reliability minus the true ``|H|^2`` over the noise that a
+       decision-error estimate should measure (the residual noise plus the
+       estimate's own MSE), on the log scale of the interface
+     - Within ±1 LSB where fewer than 1 % of the output points are sliced
+       wrong, otherwise reported only
+   * - ``rel_vs_truth_lsb``
+     - Mean RTL reliability minus the true ``|H|^2`` over the residual noise
+     - Reported
+   * - ``noise_low_db``
+     - The RTL's noise estimate (``s_0`` over 1,512 or 6,048) against the
+       residual noise plus the estimate's MSE
+     - Reported
+   * - ``decision_errors``
+     - Share of output points sliced to a wrong point
+     - Reported
+
+A wrong decision hides part of its error, so the noise estimate reads low
+when decisions fail. This limits the truth check of the reliability to runs
+where almost every decision is right.
+
+Channel set
+-----------
+
+The named channels are given in fractions of the guard length ``G``. Path
+phases are random, the total power is one, and pre-echoes move the earliest
+path to delay 0 of the channel model. Doppler is a sum of eight sinusoids per
+path at the given maximum frequency, where 100 Hz is highway speed at about
+800 MHz (0.0224 carrier spacings in 2K, 0.0896 in 8K). Every run also has a
+random carrier offset within ±8 carriers and a sampling offset within ±100 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Paths (delay, power)
+     - Doppler
+   * - ``flat``
+     - (0, 0 dB)
+     - none
+   * - ``echo``
+     - (0, 0 dB), (G/4, -3 dB)
+     - none
+   * - ``guardend``
+     - (0, 0 dB), (0.9 G, -3 dB)
+     - none
+   * - ``preecho``
+     - (0, 0 dB), (-G/8, -6 dB), (G/3, -10 dB)
+     - none
+   * - ``highway``
+     - (0, 0 dB), (G/16, -2 dB), (G/8, -4 dB), (G/4, -8 dB), (3G/8, -12 dB),
+       (G/2, -16 dB)
+     - 100 Hz
+
+A test named ``float_<mode>_g<guard>_<channel>_<SNR>`` runs one channel at
+one SNR in dB, with ``_1d`` for one-dimensional estimation, for example
+``float_2k_g8_echo_20``.
+
+Random channels
+~~~~~~~~~~~~~~~
+
+``rand_2k_<name>`` and ``rand_any_<name>`` draw the transmitter and the
+channel with ``randomize()``, on the test seed salted by the name, so every
+name is a fixed seed. The transmitter draws the mode (2K only for
+``rand_2k``), the guard interval and the constellation. The channel draws:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Range
+   * - Paths
+     - 1 to 32, main path at 0 dB, others uniform in -20 to 0 dB
+   * - Delays
+     - Late echoes up to 0.8 G. When the drawn pre-echo bit is set, delays
+       also reach 0.2 G before the main path.
+   * - Doppler
+     - 0 to 100 Hz
+   * - SNR
+     - 10 to 30 dB
+   * - Carrier and sampling offset
+     - ±8 carriers, ±100 ppm
+
+The output must match the model bit for bit, and its MER must be within
+0.5 dB of the float model's on the same received carriers.
+
+Runs
+----
+
+CI runs a short 2K set (``FLOAT_CI_TESTS`` in ``dv/top/tests.mk``) and
+``make long`` a larger one (``FLOAT_LONG_TESTS``). The tap search and the
+decision-directed pass are not part of either yet, because ``TAP_CAP`` must
+stay 0 until the estimate of the tap path reaches the equalizer on the
+carrier scale. The float model covers both, so the runs need only the
+registers and their float equivalents to include them.
