@@ -69,7 +69,9 @@ carriers of each neighbour are turned into the window timing of the target
 by ``exp(+j 2π b d / N)``, with ``d`` the difference of window offsets, as
 the pilot store does. The float model then forms pilot LS values, linear time
 interpolation and cubic frequency interpolation centred on the recorded
-``τc``, with the tap search off. It equalizes by plain division.
+``τc``, with the tap search off. It equalizes by division and saturates I
+and Q at 2,047/512, as the output format does, because otherwise a carrier in
+a deep fade would decide the float MER on its own.
 
 Truth
 ~~~~~
@@ -83,7 +85,11 @@ the front end's response. The fit costs about 2 % of the noise in 2K. The
 remaining noise, ``|y - H x|^2`` over data carriers, is printed as
 ``residual_db`` against the channel's AWGN. It reads about 0 dB without
 Doppler and higher with it, because inter-carrier interference is noise to
-both estimators.
+both estimators. A wrong record leaves about the signal power instead, so a
+symbol whose residual is more than half the SNR (in dB) above the AWGN fails
+the run as matched to the wrong record. The testbench matches each output to
+the record that gives the best MER, at any MER, because at 10 dB SNR a
+correct output can read near 0 dB.
 
 Figures and bounds
 ------------------
@@ -108,26 +114,26 @@ Every figure is taken over the data carriers of all compared symbols of a run.
        noise on its own decisions with the specified smoothing, started from
        the RTL's noise sum at the first compared symbol
      - Within ±1 LSB (0.5 dB)
-   * - ``rel_vs_expected_lsb``
-     - Mean RTL reliability minus the true ``|H|^2`` over the noise that a
-       decision-error estimate should measure (the residual noise plus the
-       estimate's own MSE), on the log scale of the interface
-     - Within ±1 LSB where fewer than 1 % of the output points are sliced
-       wrong, otherwise reported only
    * - ``rel_vs_truth_lsb``
-     - Mean RTL reliability minus the true ``|H|^2`` over the residual noise
-     - Reported
-   * - ``noise_low_db``
+     - Mean RTL reliability minus the true ``|H|^2`` over the RTL's own noise
+       estimate, on the log scale of the interface, over unclamped carriers
+       whose true power is at least 10 dB above the estimate's MSE
+       (``strong_carriers``)
+     - Within ±1 LSB (0.5 dB)
+   * - ``noise_vs_residual_db``, ``noise_vs_awgn_db``
      - The RTL's noise estimate (``s_0`` over 1,512 or 6,048) against the
-       residual noise plus the estimate's MSE
+       residual noise of the truth and against the channel's AWGN
      - Reported
    * - ``decision_errors``
      - Share of output points sliced to a wrong point
      - Reported
 
-A wrong decision hides part of its error, so the noise estimate reads low
-when decisions fail. This limits the truth check of the reliability to runs
-where almost every decision is right.
+The truth check of the reliability takes the noise estimate from the RTL,
+because that estimate is biased by design. A wrong decision hides part of its
+error, so the estimate reads low when many decisions fail, which the two
+noise figures show. On strong carriers the estimate error leaves the mean of
+the log scale unbiased: for a complex Gaussian error of relative variance
+``v`` the mean of ``ln|1 + e|^2`` is ``E1(1/v)``, about 4·10^-6 at ``v`` = 0.1.
 
 Channel set
 -----------

@@ -30,9 +30,11 @@ INITIAL_NOISE = 2.0 ** 20 / CARRIER_UNIT ** 2
 BOUND_DB = 0.5
 RELIABILITY_LSB_PER_DB = 2.0
 
-# The truth check of the reliability needs almost every decision right,
-# because a wrong decision hides part of its error from the noise estimate
-DECISION_ERROR_LIMIT = 0.01
+# The truth check of the reliability takes carriers whose true power is this
+# far above the estimate's MSE. For a complex Gaussian error of relative
+# variance v the mean of ln|1 + e|^2 is E1(1/v), 4e-6 at v = 0.1, so the
+# estimate leaves the mean of the log scale unbiased there.
+STRONG_CARRIER_DB = 10.0
 
 # Degree of the smooth correction in the truth fit
 TRUTH_DEGREE = 8
@@ -177,11 +179,12 @@ class Figures:
     mer_float_db: float = 0.0
     reliability_float_lsb: float = 0.0
     reliability_truth_lsb: float = 0.0
-    reliability_expected_lsb: float = 0.0
+    strong_carriers: int = 0
     noise_low_db: float = 0.0
     noise_awgn_db: float = 0.0
     decision_errors: float = 0.0
     problems: list = field(default_factory=list)
+    float_reliability: dict = field(default_factory=dict)
 
 
 def targets_of(run):
@@ -219,7 +222,7 @@ def compare(run):
                                          noise_avg_shift=run.avg_shift)
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys(("signal", "genie", "rtl", "float", "mse_rtl", "mse_float", "carriers",
-                            "rel_float", "rel_truth", "rel_expected", "noise_low", "noise_awgn",
+                            "rel_float", "rel_truth", "strong", "noise_low", "noise_awgn",
                             "wrong", "symbols", "residual", "noise_symbols"), 0.0)
     noise_state = None
     previous = None
@@ -293,17 +296,22 @@ def compare(run):
 
         # Reliability against the float equalizer's and against the truth
         rel_float = reliability_lsb(np.abs(h_float) ** 2, noise_float)
-        rel_truth = reliability_lsb(np.abs(truth[data]) ** 2, effective)
+        figures.float_reliability[tag] = rel_float
+        # Against the truth, the channel power is the true one and the noise the
+        # RTL's own estimate, on unclamped strong carriers
+        power = np.abs(truth[data]) ** 2
         mse_here = float(np.mean(np.abs(h_rtl - truth[data]) ** 2))
-        rel_expected = reliability_lsb(np.abs(truth[data]) ** 2, effective + mse_here)
+        rel_truth = reliability_lsb(power, noise_rtl)
+        strong = (power > mse_here * 10.0 ** (STRONG_CARRIER_DB / 10.0)) & \
+            (reliability > 0) & (reliability < 255) & (rel_truth > 0) & (rel_truth < 255)
         totals["rel_float"] += np.sum(reliability - rel_float)
-        totals["rel_truth"] += np.sum(reliability - rel_truth)
-        totals["rel_expected"] += np.sum(reliability - rel_expected)
+        totals["rel_truth"] += np.sum(reliability[strong] - rel_truth[strong])
+        totals["strong"] += np.count_nonzero(strong)
         totals["wrong"] += np.count_nonzero(float_model.slice_points(output, run.constellation) !=
                                             float_model.slice_points(x, run.constellation))
         totals["residual"] += effective * x.size
         if valid:
-            totals["noise_low"] += decibels(noise_rtl / (effective + mse_here))
+            totals["noise_low"] += decibels(noise_rtl / effective)
             totals["noise_awgn"] += decibels(noise_rtl / variance)
             totals["noise_symbols"] += 1
 
@@ -318,8 +326,9 @@ def compare(run):
     figures.mse_rtl_db = decibels(totals["mse_rtl"] / count / variance)
     figures.mse_float_db = decibels(totals["mse_float"] / count / variance)
     figures.reliability_float_lsb = totals["rel_float"] / count
-    figures.reliability_truth_lsb = totals["rel_truth"] / count
-    figures.reliability_expected_lsb = totals["rel_expected"] / count
+    figures.strong_carriers = int(totals["strong"])
+    if figures.strong_carriers:
+        figures.reliability_truth_lsb = totals["rel_truth"] / totals["strong"]
     if totals["noise_symbols"]:
         figures.noise_low_db = totals["noise_low"] / totals["noise_symbols"]
         figures.noise_awgn_db = totals["noise_awgn"] / totals["noise_symbols"]
@@ -342,18 +351,17 @@ def judge(run, figures):
         failures.append(f"reliability {figures.reliability_float_lsb:+.2f} LSB against the float "
                         "equalizer")
 
-    # With almost every decision right the noise estimate measures the noise
-    # plus the estimate's own error, and the reliability must follow
-    if figures.decision_errors < DECISION_ERROR_LIMIT and \
-            abs(figures.reliability_expected_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
-        failures.append(f"reliability {figures.reliability_expected_lsb:+.2f} LSB against the "
-                        "truth with the estimate's error counted as noise")
+    if not figures.strong_carriers:
+        failures.append("no strong carrier to judge the reliability against the truth")
+    elif abs(figures.reliability_truth_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
+        failures.append(f"reliability {figures.reliability_truth_lsb:+.2f} LSB against the true "
+                        "channel power over the RTL's own noise estimate")
     return failures
 
 
 HEADER = ("test channel mode guard estimation snr_db symbols residual_db genie_mer_db mse_rtl_db mse_float_db "
           "mse_delta_db mer_rtl_db mer_float_db mer_delta_db rel_vs_float_lsb rel_vs_truth_lsb "
-          "rel_vs_expected_lsb noise_low_db noise_over_awgn_db decision_errors")
+          "strong_carriers noise_vs_residual_db noise_vs_awgn_db decision_errors")
 
 
 def summary_line(run, figures):
@@ -365,7 +373,7 @@ def summary_line(run, figures):
         f"{figures.mse_rtl_db - figures.mse_float_db:+.2f}", f"{figures.mer_rtl_db:.2f}",
         f"{figures.mer_float_db:.2f}", f"{figures.mer_rtl_db - figures.mer_float_db:+.2f}",
         f"{figures.reliability_float_lsb:+.2f}", f"{figures.reliability_truth_lsb:+.2f}",
-        f"{figures.reliability_expected_lsb:+.2f}", f"{figures.noise_low_db:+.2f}",
+        str(figures.strong_carriers), f"{figures.noise_low_db:+.2f}",
         f"{figures.noise_awgn_db:+.2f}", f"{figures.decision_errors:.4f}"])
 
 
