@@ -27,7 +27,8 @@ adds the output words and the truth at the end.
      - Written by
    * - ``P``
      - Test, channel name, mode, guard divisor, SNR, constellation, estimation
-       mode, ``NOISE_CTRL.AVG_SHIFT``, Doppler in Hz
+       mode, ``NOISE_CTRL.AVG_SHIFT``, Doppler in Hz, ``EST_CTRL.TAP_CAP`` and
+       ``CTRL.DD_ENABLE``
      - Test, after the tables are loaded
    * - ``Y``
      - Tag, mode, pilot phase, window offset and epoch of a symbol, and every
@@ -207,5 +208,8 @@ CI runs a short 2K set (``FLOAT_CI_TESTS`` in ``dv/top/tests.mk``) and
 ``make long`` a larger one (``FLOAT_LONG_TESTS``). The tap search and the
 decision-directed pass are not part of either yet, because ``TAP_CAP`` must
 stay 0 until the estimate of the tap path reaches the equalizer on the
-carrier scale. The float model covers both, so the runs need only the
-registers and their float equivalents to include them.
+carrier scale. The float model covers both. What is missing is the mapping
+from ``TAP_THRESH`` and ``LSE_THRESH`` to the float thresholds, which needs
+the thresholds on the carrier scale, so a record with ``TAP_CAP`` above 0 or
+the pass enabled fails the comparison instead of being judged against the
+interpolation path.

@@ -53,9 +53,9 @@ def integers(values):
 
 
 def write_record(folder, signal, estimate_gain=1.0, output_gain=1.0, reliability=None,
-                 record_shift=0):
+                 record_shift=0, name="float_record"):
     """A record as the testbench writes it, with the RTL's estimate and outputs made from the float ones."""
-    lines = ["P test_record echo 0 8 25.00 0 0 4 0.000"]
+    lines = [f"P {name} echo 0 8 25.00 0 0 4 0.000 0 0"]
     noise_sum = int(10.0 ** (-SNR_DB / 10.0) * 1512 * top_float.CARRIER_UNIT ** 2)
     for tag, values in enumerate(signal.received):
         lines.append(f"Y {tag} 0 {signal.phases[tag]} 0 1 {integers(values)}")
@@ -68,9 +68,8 @@ def write_record(folder, signal, estimate_gain=1.0, output_gain=1.0, reliability
                                   output_gain), -2047, 2047)
         rel = reliability[tag] if reliability is not None else np.zeros(points.size, dtype=int)
         words = " ".join(f"{int(a.real)} {int(a.imag)} {int(r)}" for a, r in zip(points, rel))
-        record = tag + record_shift
-        lines.append(f"O {tag} {record} {points.size} {words}")
-        sent = signal.records[record].carriers
+        lines.append(f"O {tag} {tag + record_shift} {points.size} {words}")
+    for record, sent in enumerate(r.carriers for r in signal.records):
         lines.append(f"X {record} {sent.size} " + " ".join(f"{v.real:.9e} {v.imag:.9e}" for v in sent))
         lines.append(f"C {record} {DELAYS.size} " +
                      " ".join(f"{d} {g.real:.9e} {g.imag:.9e}" for d, g in zip(DELAYS, GAINS)))
@@ -120,6 +119,15 @@ def test_output_error_fails():
     _, failures = judged(signal(), output_gain=0.9, reliability=float_reliability())
     assert any("output MER" in f for f in failures), failures
     assert not any("MSE" in f for f in failures), failures
+
+
+def test_ideal_bound_fails():
+    # A random run is also held to the float model on ideal reception, which
+    # a float run only reports
+    _, failures = judged(signal(), output_gain=0.9, reliability=float_reliability(), name="rand_x")
+    assert any("ideal reception" in f for f in failures), failures
+    _, failures = judged(signal(), output_gain=0.9, reliability=float_reliability())
+    assert not any("ideal reception" in f for f in failures), failures
 
 
 def test_reliability_error_fails():

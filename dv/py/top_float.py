@@ -39,6 +39,17 @@ STRONG_CARRIER_DB = 10.0
 # Degree of the smooth correction in the truth fit
 TRUTH_DEGREE = 8
 
+# A matched record must fit the received carriers this much better than its
+# neighbouring records do
+RECORD_MARGIN_DB = 3.0
+
+# Ideal reception adds, to the AWGN, the resampler error that changes with
+# the fractional delay (the front-end chapter's -36.7 dB rms) and an upper
+# bound on inter-carrier interference from Doppler, (pi fd)^2 / 3 of the
+# signal for a maximum Doppler of fd carrier spacings
+FRONT_END_DB = -36.7
+NOISE_SEED = 5
+
 
 @dataclass
 class Run:
@@ -51,6 +62,8 @@ class Run:
     est_1d: bool = False
     avg_shift: int = 4
     doppler_hz: float = 0.0
+    tap_cap: int = 0
+    dd_pass: bool = False
     received: dict = field(default_factory=dict)
     centre: dict = field(default_factory=dict)
     estimate: dict = field(default_factory=dict)
@@ -81,6 +94,8 @@ def read_record(path):
             run.est_1d = rest[6] == "1"
             run.avg_shift = int(rest[7])
             run.doppler_hz = float(rest[8])
+            run.tap_cap = int(rest[9])
+            run.dd_pass = rest[10] == "1"
             header = True
         elif kind == "Y":
             tag, _, phase, window, epoch = (int(v) for v in rest[:5])
@@ -115,18 +130,34 @@ def read_record(path):
     return run
 
 
-def fitted_truth(received, sent, delays, gains, layout):
-    """Channel that the window saw: the recorded taps, turned by one timing and one complex gain.
+def path_shape(delays, gains, layout):
+    return np.exp(-2j * np.pi * np.outer(layout.offsets, delays) / layout.fft_size) @ gains
 
-    The timing (window position and fractional sampling phase) and the gain
-    (common phase, front-end scale) are fitted by least squares over every
-    active carrier, and so is a smooth correction of degree TRUTH_DEGREE
-    across the band, which takes up the response of the resampler. The nine
-    complex coefficients cost about 9/K of the noise (-23 dB in 2K).
+
+@dataclass
+class Fit:
+    """Timing, gain and smooth band correction that turn the recorded paths into what a window saw."""
+
+    tau: float
+    gain: complex
+    coefficients: np.ndarray
+
+    def apply(self, shape, layout):
+        turn = np.exp(-2j * np.pi * layout.offsets * self.tau / layout.fft_size)
+        band = np.vander(layout.offsets / (layout.count / 2.0), TRUTH_DEGREE + 1)
+        return self.gain * np.conj(turn) * shape * (band @ self.coefficients)
+
+
+def fit_truth(received, sent, shape, layout):
+    """Least-squares fit over every active carrier of the window timing, the gain and the band correction.
+
+    The timing covers the window position and the fractional sampling phase,
+    the gain the common phase and the front-end scale, and the correction of
+    degree TRUTH_DEGREE the response of the resampler. The nine complex
+    coefficients cost about 9/K of the noise (-23 dB in 2K).
     """
     size = layout.fft_size
     offsets = layout.offsets
-    shape = np.exp(-2j * np.pi * np.outer(offsets, delays) / size) @ gains
     product = received * np.conj(sent * shape)
     weight = np.abs(sent * shape) ** 2
 
@@ -141,7 +172,8 @@ def fitted_truth(received, sent, delays, gains, layout):
     step = 0.5 * (left - right) / curve if curve else 0.0
     tau = (peak + step) * size / points
     turn = np.exp(-2j * np.pi * offsets * tau / size)
-    fitted = np.sum(product * turn) / np.sum(weight) * np.conj(turn) * shape
+    gain = np.sum(product * turn) / np.sum(weight)
+    fitted = gain * np.conj(turn) * shape
 
     # Smooth correction, weighted by the carrier amplitude through the fit
     band = np.vander(offsets / (layout.count / 2.0), TRUTH_DEGREE + 1)
@@ -150,7 +182,13 @@ def fitted_truth(received, sent, delays, gains, layout):
     coefficients = np.linalg.lstsq(band[usable] * amplitude[usable, None],
                                    received[usable] / (sent[usable] * fitted[usable]) * amplitude[usable],
                                    rcond=None)[0]
-    return fitted * (band @ coefficients)
+    return Fit(tau, gain, coefficients)
+
+
+def fitted_truth(received, sent, delays, gains, layout):
+    """Channel that the window saw: the recorded paths through the fitted timing, gain and band."""
+    shape = path_shape(delays, gains, layout)
+    return fit_truth(received, sent, shape, layout).apply(shape, layout)
 
 
 def decibels(value):
@@ -173,6 +211,7 @@ class Figures:
     targets: list = field(default_factory=list)
     genie_mer_db: float = 0.0
     residual_db: float = 0.0
+    mer_ideal_db: float = 0.0
     mse_rtl_db: float = 0.0
     mse_float_db: float = 0.0
     mer_rtl_db: float = 0.0
@@ -187,32 +226,50 @@ class Figures:
     float_reliability: dict = field(default_factory=dict)
 
 
+def span_of(run, tag):
+    return [0] if run.est_1d else list(range(-3, 4))
+
+
 def targets_of(run):
     """Output tags whose estimate the float model can form from recorded carriers.
 
     Two-dimensional mode needs the three symbols on each side in the same
-    epoch, because pilots from another epoch are never interpolated.
+    epoch, because pilots from another epoch are never interpolated, and the
+    ideal reception needs the transmitted carriers and paths of each.
     """
     chosen = []
     for tag in sorted(run.outputs):
         if tag not in run.received or tag not in run.estimate or tag not in run.centre:
             continue
         record = run.outputs[tag][0]
-        if record < 0 or record not in run.sent or record not in run.taps:
+        if record < 0:
             continue
-        if not run.est_1d:
-            epoch = run.received[tag][2]
-            neighbours = [tag + d for d in range(-3, 4)]
-            if any(n not in run.received or run.received[n][2] != epoch for n in neighbours):
-                continue
+        epoch = run.received[tag][2]
+        if any(tag + d not in run.received or run.received[tag + d][2] != epoch or
+               record + d not in run.sent or record + d not in run.taps for d in span_of(run, tag)):
+            continue
         chosen.append(tag)
     return chosen
+
+
+def interference(run):
+    """Noise that ideal reception adds to the AWGN, relative to a unit signal."""
+    doppler = run.doppler_hz * float_model.Layout(run.mode).fft_size * 7e-6 / 64.0
+    return 10.0 ** (FRONT_END_DB / 10.0) + (np.pi * doppler) ** 2 / 3.0
 
 
 def compare(run):
     layout = float_model.Layout(run.mode)
     variance = 10.0 ** (-run.snr_db / 10.0)
     figures = Figures(targets=targets_of(run))
+
+    # The float search takes thresholds in impulse-response units, and the
+    # registers have no fixed relation to them until the specification puts
+    # them on the carrier scale
+    if run.tap_cap != 0 or run.dd_pass:
+        figures.problems.append(f"TAP_CAP {run.tap_cap}, decision-directed pass {int(run.dd_pass)}: "
+                                "the float model has no register mapping for the tap path yet")
+        return figures
     if not figures.targets:
         figures.problems.append("no output symbol has the recorded neighbours the float model needs")
         return figures
@@ -223,7 +280,8 @@ def compare(run):
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys(("signal", "genie", "rtl", "float", "mse_rtl", "mse_float", "carriers",
                             "rel_float", "rel_truth", "strong", "noise_low", "noise_awgn",
-                            "wrong", "symbols", "residual", "noise_symbols"), 0.0)
+                            "wrong", "symbols", "residual", "noise_symbols", "ideal"), 0.0)
+    noise_rng = np.random.default_rng(NOISE_SEED)
     noise_state = None
     previous = None
 
@@ -243,27 +301,46 @@ def compare(run):
 
         # Float estimate on the same received carriers, turned into this window
         receiver.config.tau_c = tau
-        span = [tag] if run.est_1d else [tag + d for d in range(-3, 4)]
+        span = [tag + d for d in span_of(run, tag)]
         carriers = [rotate_into(run.received[s][3], run.received[s][1], window, layout) for s in span]
         phases = [run.received[s][0] for s in span]
-        estimate_float = receiver.estimate(carriers, phases, span.index(tag))[0]
+        target = span.index(tag)
+        estimate_float = receiver.estimate(carriers, phases, target)[0]
 
-        # Truth
+        # Truth, and the neighbouring records that must fit worse
         sent = run.sent[record]
         truth = fitted_truth(received, sent, *run.taps[record], layout)
         x = sent[data]
         y = received[data]
+        effective = float(np.mean(np.abs(y - truth[data] * x) ** 2))
+        for other in (record - 1, record + 1):
+            if other in run.sent and other in run.taps:
+                wrong = fitted_truth(received, run.sent[other], *run.taps[other], layout)
+                misfit = float(np.mean(np.abs(received - wrong * run.sent[other])[data] ** 2))
+                if decibels(misfit / effective) < RECORD_MARGIN_DB:
+                    figures.problems.append(
+                        f"tag {tag}: record {other} fits the received carriers within "
+                        f"{decibels(misfit / effective):.1f} dB of record {record}, so the "
+                        "output may be matched to the wrong symbol")
         totals["signal"] += np.sum(np.abs(x) ** 2)
         totals["genie"] += np.sum(np.abs(y / truth[data] - x) ** 2)
-        effective = float(np.mean(np.abs(y - truth[data] * x) ** 2))
 
-        # A wrong record leaves about the signal power, a right one the noise
-        # and interference, so half the SNR in dB separates them
-        if decibels(effective / variance) > run.snr_db / 2.0:
-            figures.problems.append(f"tag {tag}: the truth of record {record} leaves "
-                                    f"{decibels(effective / variance):+.1f} dB over the noise, "
-                                    "so the output was matched to the wrong symbol")
-            continue
+        # Float model on ideal reception of the same paths at the nominal SNR,
+        # every symbol of the span seen with the target's timing and gain
+        target_fit = fit_truth(received, sent, path_shape(*run.taps[record], layout), layout)
+        ideal = []
+        for d in span_of(run, tag):
+            channel = target_fit.apply(path_shape(*run.taps[record + d], layout), layout)
+            scale = np.sqrt((variance + interference(run)) / 2.0)
+            noise = scale * (noise_rng.standard_normal(layout.count) +
+                             1j * noise_rng.standard_normal(layout.count))
+            ideal.append(channel * run.sent[record + d] + noise)
+        estimate_ideal = receiver.estimate(ideal, phases, target)[0][data]
+        safe = np.where(estimate_ideal == 0, 1, estimate_ideal)
+        z_ideal = np.where(estimate_ideal == 0, 0, ideal[target][data] / safe)
+        z_ideal = np.clip(z_ideal.real, -OUTPUT_LIMIT, OUTPUT_LIMIT) + \
+            1j * np.clip(z_ideal.imag, -OUTPUT_LIMIT, OUTPUT_LIMIT)
+        totals["ideal"] += np.sum(np.abs(z_ideal - x) ** 2)
 
         # Estimates and outputs
         h_rtl, h_float = estimate_rtl[data], estimate_float[data]
@@ -323,6 +400,7 @@ def compare(run):
     figures.residual_db = decibels(totals["residual"] / count / variance)
     figures.mer_rtl_db = decibels(totals["signal"] / totals["rtl"])
     figures.mer_float_db = decibels(totals["signal"] / totals["float"])
+    figures.mer_ideal_db = decibels(totals["signal"] / totals["ideal"])
     figures.mse_rtl_db = decibels(totals["mse_rtl"] / count / variance)
     figures.mse_float_db = decibels(totals["mse_float"] / count / variance)
     figures.reliability_float_lsb = totals["rel_float"] / count
@@ -356,11 +434,17 @@ def judge(run, figures):
     elif abs(figures.reliability_truth_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
         failures.append(f"reliability {figures.reliability_truth_lsb:+.2f} LSB against the true "
                         "channel power over the RTL's own noise estimate")
+
+    # The random runs also hold the output to the float model on ideal
+    # reception of their channel at their SNR
+    if run.name.startswith("rand_") and figures.mer_rtl_db < figures.mer_ideal_db - BOUND_DB:
+        failures.append(f"output MER {figures.mer_rtl_db:.2f} dB, more than {BOUND_DB} dB under "
+                        f"the float model's {figures.mer_ideal_db:.2f} dB on ideal reception")
     return failures
 
 
 HEADER = ("test channel mode guard estimation snr_db symbols residual_db genie_mer_db mse_rtl_db mse_float_db "
-          "mse_delta_db mer_rtl_db mer_float_db mer_delta_db rel_vs_float_lsb rel_vs_truth_lsb "
+          "mse_delta_db mer_rtl_db mer_float_db mer_delta_db mer_ideal_db rel_vs_float_lsb rel_vs_truth_lsb "
           "strong_carriers noise_vs_residual_db noise_vs_awgn_db decision_errors")
 
 
@@ -372,6 +456,7 @@ def summary_line(run, figures):
         f"{figures.mse_rtl_db:.2f}", f"{figures.mse_float_db:.2f}",
         f"{figures.mse_rtl_db - figures.mse_float_db:+.2f}", f"{figures.mer_rtl_db:.2f}",
         f"{figures.mer_float_db:.2f}", f"{figures.mer_rtl_db - figures.mer_float_db:+.2f}",
+        f"{figures.mer_ideal_db:.2f}",
         f"{figures.reliability_float_lsb:+.2f}", f"{figures.reliability_truth_lsb:+.2f}",
         str(figures.strong_carriers), f"{figures.noise_low_db:+.2f}",
         f"{figures.noise_awgn_db:+.2f}", f"{figures.decision_errors:.4f}"])

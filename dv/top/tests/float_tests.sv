@@ -189,12 +189,15 @@ class float_test extends vb_datapath_test;
 
   task open_record();
     logic [31:0] noise_ctrl;
+    logic [31:0] est_ctrl;
+    logic [31:0] ctrl = float_ctrl();
     env.read(REG_NOISE_CTRL, noise_ctrl);
+    env.read(REG_EST_CTRL, est_ctrl);
     record_fd = $fopen("float_record.txt", "w");
     if (record_fd == 0) $fatal(1, "%s: cannot open float_record.txt", test_name);
-    $fwrite(record_fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f\n", test_name, channel_name,
+    $fwrite(record_fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f %0d %0d\n", test_name, channel_name,
             int'(mode), tx.guard_divisor(), channel.snr_db, int'(constellation), int'(est_1d),
-            noise_ctrl[3:0], doppler_hz);
+            noise_ctrl[3:0], doppler_hz, est_ctrl[5:0], ctrl[9]);
     model.record_fd = record_fd;
   endtask
 
@@ -250,10 +253,13 @@ class float_test extends vb_datapath_test;
         $fwrite(record_fd, " %0d %0d %0d", int'(re), int'(im), int'(reliability));
       end
       $fwrite(record_fd, "\n");
-      if (out_record[i] >= 0 && !written.exists(out_record[i])) begin
-        written[out_record[i]] = 1;
-        record_sent(out_record[i]);
-        record_channel(out_record[i]);
+
+      // The float model's neighbours need their own truth too
+      for (int s = out_record[i] - 3; s <= out_record[i] + 3; s++) begin
+        if (out_record[i] < 0 || s < 0 || s >= source.truth.size() || written.exists(s)) continue;
+        written[s] = 1;
+        record_sent(s);
+        record_channel(s);
       end
     end
   endfunction
