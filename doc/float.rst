@@ -48,11 +48,12 @@ adds the output words and the truth at the end.
        carrier
      - Test, from the output monitor
    * - ``X``
-     - Every transmitted active carrier of a record, unit amplitude
+     - Every transmitted active carrier of a record, unit amplitude, for the
+       record of every output symbol and the three records on each side
      - Test
    * - ``C``
      - Delay and complex gain of every path, averaged over the useful part of
-       the record's symbol
+       the record's symbol, for the same records
      - Test
 
 ``dv/top/check.py`` runs after every top-level test that passed and judges
@@ -86,11 +87,25 @@ the front end's response. The fit costs about 2 % of the noise in 2K. The
 remaining noise, ``|y - H x|^2`` over data carriers, is printed as
 ``residual_db`` against the channel's AWGN. It reads about 0 dB without
 Doppler and higher with it, because inter-carrier interference is noise to
-both estimators. A wrong record leaves about the signal power instead, so a
-symbol whose residual is more than half the SNR (in dB) above the AWGN fails
-the run as matched to the wrong record. The testbench matches each output to
-the record that gives the best MER, at any MER, because at 10 dB SNR a
-correct output can read near 0 dB.
+both estimators. The testbench matches each output to the record that gives
+the best MER, at any MER, because at 10 dB SNR a correct output can read near
+0 dB. The comparison then requires the matched record to fit the received
+carriers at least 3 dB better than the records before and after it, and a
+run that fails this fails as matched to the wrong record.
+
+Ideal reception
+~~~~~~~~~~~~~~~
+
+The float model also runs on an ideal reception of the same paths: every
+symbol of the span is the target's fitted channel (its timing, gain and band
+correction applied to that symbol's own paths) times the transmitted
+carriers, plus Gaussian noise at the nominal SNR. The noise is raised by the
+resampler error that changes with the fractional delay (-36.7 dB of the
+signal, from the front-end chapter) and by ``(π fd)^2 / 3`` of the signal for
+a maximum Doppler of ``fd`` carrier spacings, an upper bound on inter-carrier
+interference. This figure (``mer_ideal_db``) shows what the algorithms reach
+when the front end, the loops and window placement work as intended. It is
+the MER bound of the random runs and is reported for the named channels.
 
 Figures and bounds
 ------------------
@@ -110,6 +125,13 @@ Every figure is taken over the data carriers of all compared symbols of a run.
      - Transmitted power over the error of the output points against the
        transmitted points (RTL output divided by 512)
      - RTL within ±0.5 dB of float
+   * - ``mer_ideal_db``
+     - The same for the float model on ideal reception
+     - RTL at most 0.5 dB below it in the random runs, reported in the
+       named runs
+   * - ``residual_db``
+     - Noise and interference left by the truth, over the AWGN
+     - Reported
    * - ``rel_vs_float_lsb``
      - Mean RTL reliability minus that of a float equalizer that measures
        noise on its own decisions with the specified smoothing, started from
@@ -198,8 +220,9 @@ name is a fixed seed. The transmitter draws the mode (2K only for
    * - Carrier and sampling offset
      - ±8 carriers, ±100 ppm
 
-The output must match the model bit for bit, and its MER must be within
-0.5 dB of the float model's on the same received carriers.
+The output must match the model bit for bit, its MER must be within 0.5 dB
+of the float model's on the same received carriers, and at most 0.5 dB below
+the float model's on ideal reception.
 
 Runs
 ----

@@ -35,9 +35,11 @@ class float_test extends vb_datapath_test;
 
   function void set_limits();
     int fft_size = (mode == MODE_8K) ? 8192 : 2048;
+    // 8K input runs at one sample in 20 cycles, above 10 Msps, to save
+    // simulation time. The interpolation path's job list still fits a symbol.
     if (mode == MODE_8K) begin
-      rate_num = 10;
-      rate_den = 533;
+      rate_num = 1;
+      rate_den = 20;
       poll_cycles = 20_000;
     end
     cycle_limit = longint'(real'(signal_symbols + 6) * real'(fft_size) *
