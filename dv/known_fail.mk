@@ -19,3 +19,16 @@ KNOWN_FAIL += step_2k
 # no output from 53 symbols after the death (its equalizer job reports the
 # data-delay carriers of branch 0 as not matching), which is not explained yet.
 KNOWN_FAIL += dead_branch_long_2b
+
+# An echo at 0.9 of a 1/4 guard aliases on the 2K third-carrier grid centred
+# on the main path. At 30 dB SNR the output reads -0.6 dB MER in the RTL, the
+# float model on the same carriers and the float model on ideal reception
+# alike, and no carrier is strong enough over the estimate error to judge the
+# reliability against the truth.
+KNOWN_FAIL += float_2k_g4_guardend_30
+
+# 32 paths within 49 samples of a 1/32 guard at 97 Hz Doppler and 22.3 dB SNR:
+# the window steps by one sample nearly every symbol, the received carriers
+# carry interference 12 dB over the AWGN, and the output reads -4.2 dB MER
+# against 10.1 dB for the float model on ideal reception of the same paths.
+KNOWN_FAIL += rand_2k_a

@@ -3,9 +3,10 @@
 // A DVB-T signal from cold through one channel, checked bit for bit against
 // the model. The model records what the equalizer of branch 0 took in
 // (received carriers after the transform, centre delay, estimate, noise sum),
-// and this class adds the output carriers, the transmitted carriers and the
-// channel taps of every output symbol. dv/top/check.py then runs the float
-// model on the same received carriers and judges MSE, MER and reliability.
+// and this class adds the output carriers, and the transmitted carriers and
+// channel paths of every output symbol and its neighbours. dv/top/check.py
+// then runs the float model on the same received carriers and judges MSE, MER
+// and reliability.
 class float_test extends vb_datapath_test;
   localparam real USEFUL_US_PER_SAMPLE = 7.0 / 64.0;
   localparam real HIGHWAY_HZ = 100.0;
@@ -35,6 +36,7 @@ class float_test extends vb_datapath_test;
 
   function void set_limits();
     int fft_size = (mode == MODE_8K) ? 8192 : 2048;
+
     // 8K input runs at one sample in 20 cycles, above 10 Msps, to save
     // simulation time. The interpolation path's job list still fits a symbol.
     if (mode == MODE_8K) begin
