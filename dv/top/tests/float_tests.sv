@@ -75,7 +75,7 @@ class float_test extends vb_datapath_test;
     real total = 0.0;
     real amplitude;
     real phase;
-    int earliest = 0;
+    int  earliest = 0;
     foreach (relative[t]) if (relative[t] < earliest) earliest = relative[t];
     foreach (powers_db[t]) total += 10.0 ** (powers_db[t] / 10.0);
     channel.tap_count = relative.size();
@@ -124,8 +124,8 @@ class float_test extends vb_datapath_test;
         powers_db = '{0.0, -6.0, -10.0};
       end
       "highway": begin
-        relative = '{0, g / 16, g / 8, g / 4, g * 3 / 8, g / 2};
-        powers_db = '{0.0, -2.0, -4.0, -8.0, -12.0, -16.0};
+        relative   = '{0, g / 16, g / 8, g / 4, g * 3 / 8, g / 2};
+        powers_db  = '{0.0, -2.0, -4.0, -8.0, -12.0, -16.0};
         doppler_hz = HIGHWAY_HZ;
       end
       default: $fatal(1, "float test: unknown channel %s", channel_name);
@@ -165,8 +165,14 @@ class float_test extends vb_datapath_test;
         channel.delays.size(), doppler_hz, channel.doppler, channel.cfo, channel.ppm,
         channel.snr_db, channel.clip_count);
     foreach (channel.delays[t])
-      $display("signal: path %0d at %0d samples, power %.2f dB", t, channel.delays[t],
-               10.0 * $log10(channel.gain_re[t] ** 2 + channel.gain_im[t] ** 2));
+    $display(
+        "signal: path %0d at %0d samples, power %.2f dB",
+        t,
+        channel.delays[t],
+        10.0 * $log10(
+            channel.gain_re[t] ** 2 + channel.gain_im[t] ** 2
+        )
+    );
   endfunction
 
   function logic [31:0] float_ctrl();
@@ -235,7 +241,7 @@ class float_test extends vb_datapath_test;
     vb_symbol_truth truth = source.truth[s];
     $fwrite(record_fd, "X %0d %0d", s, truth.carrier_re.size());
     foreach (truth.carrier_re[k])
-      $fwrite(record_fd, " %.9e %.9e", truth.carrier_re[k], truth.carrier_im[k]);
+    $fwrite(record_fd, " %.9e %.9e", truth.carrier_re[k], truth.carrier_im[k]);
     $fwrite(record_fd, "\n");
   endfunction
 
@@ -269,8 +275,14 @@ class float_test extends vb_datapath_test;
   endfunction
 
   virtual function string describe();
-    return $sformatf("%s, %s %s 1/%0d%s", test_name, channel_name, mode == MODE_8K ? "8K" : "2K",
-                     32 >> guard, est_1d ? " one-dimensional" : "");
+    return $sformatf(
+        "%s, %s %s 1/%0d%s",
+        test_name,
+        channel_name,
+        mode == MODE_8K ? "8K" : "2K",
+        32 >> guard,
+        est_1d ? " one-dimensional" : ""
+    );
   endfunction
 
   virtual task body();
@@ -300,7 +312,7 @@ class rand_float_test extends float_test;
   function new(vb_env env, string test_name, bit any_mode);
     super.new(env, test_name);
     this.any_mode = any_mode;
-    channel_name = "random";
+    channel_name  = "random";
   endfunction
 
   // The mode decides the cycle limit, so the transmitter is drawn here
@@ -322,7 +334,7 @@ class rand_float_test extends float_test;
     if (!channel.randomize() with {noise_on == 1'b1;})
       $fatal(1, "%s: channel randomize() failed", test_name);
     doppler_hz = channel.doppler / (real'(tx.fft_size) * USEFUL_US_PER_SAMPLE * 1e-6);
-    snr_centi = int'(channel.snr_centi);
+    snr_centi  = int'(channel.snr_centi);
   endfunction
 endclass
 
