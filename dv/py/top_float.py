@@ -486,5 +486,19 @@ def main(folder):
     return 0
 
 
+def table(folders):
+    """The summaries of finished runs, one line each, for the figures in the documents."""
+    print(HEADER)
+    for folder in folders:
+        summary = Path(folder) / "float_summary.txt"
+        if summary.exists():
+            print(summary.read_text().splitlines()[1])
+        else:
+            print(f"{Path(folder).name} no summary")
+
+
 if __name__ == "__main__":
+    if len(sys.argv) > 2 and sys.argv[1] == "--table":
+        table(sys.argv[2:])
+        sys.exit(0)
     sys.exit(main(sys.argv[1]))
