@@ -137,12 +137,19 @@ Every figure is taken over the data carriers of all compared symbols of a run.
        noise on its own decisions with the specified smoothing, started from
        the RTL's noise sum at the first compared symbol
      - Within ±1 LSB (0.5 dB)
-   * - ``rel_vs_truth_lsb``
-     - Mean RTL reliability minus the true ``|H|^2`` over the RTL's own noise
-       estimate, on the log scale of the interface, over unclamped carriers
-       whose true power is at least 10 dB above the estimate's MSE
-       (``strong_carriers``)
+   * - ``rel_vs_scale_lsb``
+     - Mean RTL reliability minus the interface's log scale computed in
+       floating point from the RTL's own estimate and noise estimate, over
+       carriers that neither clamps (``unclamped_carriers``)
      - Within ±1 LSB (0.5 dB)
+   * - ``rel_vs_truth_lsb``
+     - Mean RTL reliability minus the true ``|H|^2`` over the residual noise,
+       over the same carriers
+     - Reported
+   * - ``rel_channel_part_lsb``
+     - The part of ``rel_vs_truth_lsb`` that the channel estimate's error
+       explains, ``20 log10(|Ĥ| / |H|)`` at 2 LSB per dB
+     - Reported
    * - ``noise_vs_residual_db``, ``noise_vs_awgn_db``
      - The RTL's noise estimate (``s_0`` over 1,512 or 6,048) against the
        residual noise of the truth and against the channel's AWGN
@@ -151,12 +158,12 @@ Every figure is taken over the data carriers of all compared symbols of a run.
      - Share of output points sliced to a wrong point
      - Reported
 
-The truth check of the reliability takes the noise estimate from the RTL,
-because that estimate is biased by design. A wrong decision hides part of its
-error, so the estimate reads low when many decisions fail, which the two
-noise figures show. On strong carriers the estimate error leaves the mean of
-the log scale unbiased: for a complex Gaussian error of relative variance
-``v`` the mean of ``ln|1 + e|^2`` is ``E1(1/v)``, about 4·10^-6 at ``v`` = 0.1.
+The distance of the reliability from the truth has two parts, the noise
+estimate's error (twice ``noise_vs_residual_db``, with the opposite sign) and
+the channel estimate's (``rel_channel_part_lsb``). Both belong to the
+algorithms, and the float model shares them, so only the log scale itself is
+held to a bound against floating point. A wrong decision hides part of its
+error, so the noise estimate reads low when many decisions fail.
 
 Channel set
 -----------

@@ -131,12 +131,12 @@ def test_ideal_bound_fails():
 
 
 def test_reliability_error_fails():
-    # Two LSB is one dB, against the float equalizer and against the truth
+    # Two LSB is one dB, against the float equalizer and against the log scale
 
     shifted = {tag: values + 2 for tag, values in float_reliability().items()}
     _, failures = judged(signal(), reliability=shifted)
     assert any("against the float equalizer" in f for f in failures), failures
-    assert any("against the true channel power" in f for f in failures), failures
+    assert any("against the log scale" in f for f in failures), failures
 
 
 def test_wrong_record_fails():

@@ -30,11 +30,6 @@ INITIAL_NOISE = 2.0 ** 20 / CARRIER_UNIT ** 2
 BOUND_DB = 0.5
 RELIABILITY_LSB_PER_DB = 2.0
 
-# The truth check of the reliability takes carriers whose true power is this
-# far above the estimate's MSE. For a complex Gaussian error of relative
-# variance v the mean of ln|1 + e|^2 is E1(1/v), 4e-6 at v = 0.1, so the
-# estimate leaves the mean of the log scale unbiased there.
-STRONG_CARRIER_DB = 10.0
 
 # Degree of the smooth correction in the truth fit
 TRUTH_DEGREE = 8
@@ -217,8 +212,10 @@ class Figures:
     mer_rtl_db: float = 0.0
     mer_float_db: float = 0.0
     reliability_float_lsb: float = 0.0
+    reliability_scale_lsb: float = 0.0
     reliability_truth_lsb: float = 0.0
-    strong_carriers: int = 0
+    reliability_channel_lsb: float = 0.0
+    unclamped_carriers: int = 0
     noise_low_db: float = 0.0
     noise_awgn_db: float = 0.0
     decision_errors: float = 0.0
@@ -279,7 +276,7 @@ def compare(run):
                                          noise_avg_shift=run.avg_shift)
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys(("signal", "genie", "rtl", "float", "mse_rtl", "mse_float", "carriers",
-                            "rel_float", "rel_truth", "strong", "noise_low", "noise_awgn",
+                            "rel_float", "rel_scale", "rel_truth", "rel_channel", "unclamped", "noise_low", "noise_awgn",
                             "wrong", "symbols", "residual", "noise_symbols", "ideal"), 0.0)
     noise_rng = np.random.default_rng(NOISE_SEED)
     noise_state = None
@@ -374,16 +371,21 @@ def compare(run):
         # Reliability against the float equalizer's and against the truth
         rel_float = reliability_lsb(np.abs(h_float) ** 2, noise_float)
         figures.float_reliability[tag] = rel_float
-        # Against the truth, the channel power is the true one and the noise the
-        # RTL's own estimate, on unclamped strong carriers
-        power = np.abs(truth[data]) ** 2
-        mse_here = float(np.mean(np.abs(h_rtl - truth[data]) ** 2))
-        rel_truth = reliability_lsb(power, noise_rtl)
-        strong = (power > mse_here * 10.0 ** (STRONG_CARRIER_DB / 10.0)) & \
-            (reliability > 0) & (reliability < 255) & (rel_truth > 0) & (rel_truth < 255)
+        # The interface's log scale in floating point on the RTL's own estimate
+        # and noise, and the true channel power over the true noise. The
+        # distance to the truth splits into the noise estimate's error and the
+        # channel estimate's, which is the estimator's and not the scale's.
+        rel_scale = reliability_lsb(np.abs(h_rtl) ** 2, noise_rtl)
+        rel_truth = reliability_lsb(np.abs(truth[data]) ** 2, effective)
+        unclamped = (reliability > 0) & (reliability < 255) & (rel_scale > 0) & (rel_scale < 255) & \
+            (rel_truth > 0) & (rel_truth < 255)
+        channel_part = RELIABILITY_LSB_PER_DB * 10.0 * np.log10(
+            np.abs(h_rtl[unclamped]) ** 2 / np.abs(truth[data][unclamped]) ** 2)
         totals["rel_float"] += np.sum(reliability - rel_float)
-        totals["rel_truth"] += np.sum(reliability[strong] - rel_truth[strong])
-        totals["strong"] += np.count_nonzero(strong)
+        totals["rel_scale"] += np.sum(reliability[unclamped] - rel_scale[unclamped])
+        totals["rel_truth"] += np.sum(reliability[unclamped] - rel_truth[unclamped])
+        totals["rel_channel"] += np.sum(channel_part)
+        totals["unclamped"] += np.count_nonzero(unclamped)
         totals["wrong"] += np.count_nonzero(float_model.slice_points(output, run.constellation) !=
                                             float_model.slice_points(x, run.constellation))
         totals["residual"] += effective * x.size
@@ -404,9 +406,11 @@ def compare(run):
     figures.mse_rtl_db = decibels(totals["mse_rtl"] / count / variance)
     figures.mse_float_db = decibels(totals["mse_float"] / count / variance)
     figures.reliability_float_lsb = totals["rel_float"] / count
-    figures.strong_carriers = int(totals["strong"])
-    if figures.strong_carriers:
-        figures.reliability_truth_lsb = totals["rel_truth"] / totals["strong"]
+    figures.unclamped_carriers = int(totals["unclamped"])
+    if figures.unclamped_carriers:
+        figures.reliability_scale_lsb = totals["rel_scale"] / totals["unclamped"]
+        figures.reliability_truth_lsb = totals["rel_truth"] / totals["unclamped"]
+        figures.reliability_channel_lsb = totals["rel_channel"] / totals["unclamped"]
     if totals["noise_symbols"]:
         figures.noise_low_db = totals["noise_low"] / totals["noise_symbols"]
         figures.noise_awgn_db = totals["noise_awgn"] / totals["noise_symbols"]
@@ -429,11 +433,11 @@ def judge(run, figures):
         failures.append(f"reliability {figures.reliability_float_lsb:+.2f} LSB against the float "
                         "equalizer")
 
-    if not figures.strong_carriers:
-        failures.append("no strong carrier to judge the reliability against the truth")
-    elif abs(figures.reliability_truth_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
-        failures.append(f"reliability {figures.reliability_truth_lsb:+.2f} LSB against the true "
-                        "channel power over the RTL's own noise estimate")
+    if not figures.unclamped_carriers:
+        failures.append("no unclamped carrier to judge the reliability's log scale")
+    elif abs(figures.reliability_scale_lsb) > BOUND_DB * RELIABILITY_LSB_PER_DB:
+        failures.append(f"reliability {figures.reliability_scale_lsb:+.2f} LSB against the log "
+                        "scale of the RTL's own estimate over its own noise")
 
     # The random runs also hold the output to the float model on ideal
     # reception of their channel at their SNR
@@ -445,7 +449,8 @@ def judge(run, figures):
 
 HEADER = ("test channel mode guard estimation snr_db symbols residual_db genie_mer_db mse_rtl_db mse_float_db "
           "mse_delta_db mer_rtl_db mer_float_db mer_delta_db mer_ideal_db rel_vs_float_lsb rel_vs_truth_lsb "
-          "strong_carriers noise_vs_residual_db noise_vs_awgn_db decision_errors")
+          "rel_vs_scale_lsb rel_channel_part_lsb unclamped_carriers noise_vs_residual_db "
+          "noise_vs_awgn_db decision_errors")
 
 
 def summary_line(run, figures):
@@ -458,7 +463,8 @@ def summary_line(run, figures):
         f"{figures.mer_float_db:.2f}", f"{figures.mer_rtl_db - figures.mer_float_db:+.2f}",
         f"{figures.mer_ideal_db:.2f}",
         f"{figures.reliability_float_lsb:+.2f}", f"{figures.reliability_truth_lsb:+.2f}",
-        str(figures.strong_carriers), f"{figures.noise_low_db:+.2f}",
+        f"{figures.reliability_scale_lsb:+.2f}", f"{figures.reliability_channel_lsb:+.2f}",
+        str(figures.unclamped_carriers), f"{figures.noise_low_db:+.2f}",
         f"{figures.noise_awgn_db:+.2f}", f"{figures.decision_errors:.4f}"])
 
 
