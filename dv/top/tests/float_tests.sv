@@ -317,7 +317,12 @@ class rand_float_test extends float_test;
 
   // The mode decides the cycle limit, so the transmitter is drawn here
   function void draw_transmitter();
-    vb_tx draw = new();
+    vb_tx draw;
+
+    // An object takes its seed from the thread when it is made, so the name's
+    // salt goes first, or every random test would draw the same transmitter
+    repeat (salt) void'($urandom());
+    draw = new();
     if (!draw.randomize()) $fatal(1, "%s: transmitter randomize() failed", test_name);
     if (!any_mode) draw.mode = MODE_2K;
     mode = draw.mode;
