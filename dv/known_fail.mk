@@ -20,15 +20,18 @@ KNOWN_FAIL += step_2k
 # data-delay carriers of branch 0 as not matching), which is not explained yet.
 KNOWN_FAIL += dead_branch_long_2b
 
-# An echo at 0.9 of a 1/4 guard aliases on the 2K third-carrier grid centred
-# on the main path. At 30 dB SNR the output reads -0.6 dB MER in the RTL, the
-# float model on the same carriers and the float model on ideal reception
-# alike, and no carrier is strong enough over the estimate error to judge the
-# reliability against the truth.
-KNOWN_FAIL += float_2k_g4_guardend_30
+# Random channels whose output misses the float model on ideal reception by
+# more than 0.5 dB, while the RTL matches the model bit for bit and the float
+# model on its own received carriers to 0.01 dB. In rand_2k_b (1/4 guard,
+# 28 paths over 501 samples, 26.8 dB) the window starts 80 samples after the
+# earliest path, the received carriers carry interference 10.1 dB over the
+# noise and the output reads 4.65 dB against 6.77 dB.
+KNOWN_FAIL += rand_2k_b
 
-# 32 paths within 49 samples of a 1/32 guard at 97 Hz Doppler and 22.3 dB SNR:
-# the window steps by one sample nearly every symbol, the received carriers
-# carry interference 12 dB over the AWGN, and the output reads -4.2 dB MER
-# against 10.1 dB for the float model on ideal reception of the same paths.
-KNOWN_FAIL += rand_2k_a
+# make long: rand_2k_d (1/32, 32 paths, 97 Hz, 12.6 dB) moves its window by
+# about one sample every symbol and reads -3.32 dB against 4.96 dB. rand_2k_e
+# (1/16, 32 paths, 96 Hz, 30.0 dB) starts its window 35 to 45 samples after
+# the earliest path and reads 10.08 dB against 13.51 dB. rand_2k_g (1/16,
+# 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
+# 9.61 dB.
+KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
