@@ -243,3 +243,340 @@ from ``TAP_THRESH`` and ``LSE_THRESH`` to the float thresholds, which needs
 the thresholds on the carrier scale, so a record with ``TAP_CAP`` above 0 or
 the pass enabled fails the comparison instead of being judged against the
 interpolation path.
+
+Results
+-------
+
+Every run below was made with ``make test-<name>`` at seed 1 on the
+interpolation path (``TAP_CAP`` 0). In every run all 16 output symbols matched
+the top-level model bit for bit, and the RTL's channel-estimate MSE and output
+MER were within 0.01 dB of the float model's on the same received carriers,
+so the specification's 0.5 dB bound holds with a wide margin wherever it was
+measured. The reliability kept to its log scale within 0.02 LSB on average,
+and to the float equalizer's within 0.02 LSB. MSE is over the AWGN variance,
+and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR (dB)
+     - MSE RTL, float (dB)
+     - MER RTL, float (dB)
+     - MER ideal (dB)
+     - Residual (dB)
+     - Noise vs AWGN (dB)
+   * - ``float_2k_g16_highway_20_1d``
+     - 20.0
+     - -3.10, -3.10
+     - 9.16, 9.16
+     - 9.33
+     - +0.28
+     - +0.62
+   * - ``float_2k_g4_guardend_30``
+     - 30.0
+     - 27.39, 27.39
+     - -0.58, -0.58
+     - -0.59
+     - +0.52
+     - +21.20
+   * - ``float_2k_g8_echo_10``
+     - 10.0
+     - -5.00, -5.00
+     - 2.65, 2.65
+     - 2.99
+     - +0.00
+     - -4.33
+   * - ``float_2k_g8_echo_10_1d``
+     - 10.0
+     - -1.41, -1.41
+     - 3.44, 3.44
+     - 3.58
+     - -0.01
+     - -3.55
+   * - ``float_2k_g8_echo_20``
+     - 20.0
+     - -4.90, -4.90
+     - 14.04, 14.04
+     - 13.88
+     - +0.04
+     - +0.12
+   * - ``float_2k_g8_echo_20_1d``
+     - 20.0
+     - 5.80, 5.80
+     - 1.99, 1.99
+     - 4.27
+     - +5.48
+     - +5.33
+   * - ``float_2k_g8_echo_30``
+     - 30.0
+     - 6.04, 6.04
+     - 12.90, 12.90
+     - 23.23
+     - +10.86
+     - +10.58
+   * - ``float_2k_g8_echo_30_1d``
+     - 30.0
+     - 15.96, 15.96
+     - 10.83, 10.83
+     - 10.83
+     - +0.55
+     - +12.85
+   * - ``float_2k_g8_flat_10``
+     - 10.0
+     - -5.04, -5.04
+     - 8.57, 8.57
+     - 8.72
+     - +0.04
+     - -4.76
+   * - ``float_2k_g8_flat_10_1d``
+     - 10.0
+     - -3.72, -3.72
+     - 8.16, 8.16
+     - 8.15
+     - +0.04
+     - -4.69
+   * - ``float_2k_g8_flat_20``
+     - 20.0
+     - -4.99, -4.99
+     - 18.88, 18.88
+     - 18.80
+     - +0.06
+     - +0.60
+   * - ``float_2k_g8_flat_20_1d``
+     - 20.0
+     - -3.47, -3.47
+     - 18.29, 18.29
+     - 18.34
+     - +0.06
+     - +0.96
+   * - ``float_2k_g8_flat_30``
+     - 30.0
+     - -3.70, -3.70
+     - 28.89, 28.89
+     - 28.05
+     - +0.61
+     - +1.57
+   * - ``float_2k_g8_flat_30_1d``
+     - 30.0
+     - -2.60, -2.60
+     - 28.19, 28.20
+     - 27.60
+     - +0.61
+     - +1.85
+   * - ``float_2k_g8_guardend_10``
+     - 10.0
+     - -2.91, -2.91
+     - 4.18, 4.18
+     - 4.10
+     - -0.01
+     - -3.89
+   * - ``float_2k_g8_guardend_10_1d``
+     - 10.0
+     - 7.97, 7.97
+     - -2.21, -2.21
+     - -2.16
+     - +0.02
+     - +2.29
+   * - ``float_2k_g8_guardend_20``
+     - 20.0
+     - 3.76, 3.76
+     - 11.51, 11.51
+     - 11.43
+     - +0.01
+     - +2.47
+   * - ``float_2k_g8_guardend_20_1d``
+     - 20.0
+     - 17.73, 17.73
+     - -1.15, -1.15
+     - -1.13
+     - +0.11
+     - +11.68
+   * - ``float_2k_g8_guardend_30``
+     - 30.0
+     - 12.96, 12.96
+     - 13.69, 13.69
+     - 13.70
+     - +1.39
+     - +11.16
+   * - ``float_2k_g8_guardend_30_1d``
+     - 30.0
+     - 27.68, 27.69
+     - -0.89, -0.89
+     - -0.88
+     - +0.91
+     - +21.64
+   * - ``float_2k_g8_highway_10``
+     - 10.0
+     - -4.70, -4.70
+     - 2.39, 2.39
+     - 2.68
+     - +0.15
+     - -2.89
+   * - ``float_2k_g8_highway_10_1d``
+     - 10.0
+     - -0.69, -0.69
+     - 3.53, 3.53
+     - 3.37
+     - +0.09
+     - -2.85
+   * - ``float_2k_g8_highway_20``
+     - 20.0
+     - -3.98, -3.98
+     - 7.37, 7.36
+     - 6.71
+     - +0.43
+     - +2.22
+   * - ``float_2k_g8_highway_20_1d``
+     - 20.0
+     - 7.48, 7.48
+     - 3.93, 3.93
+     - 3.76
+     - +0.67
+     - +3.57
+   * - ``float_2k_g8_highway_30``
+     - 30.0
+     - 4.84, 4.84
+     - 8.95, 8.95
+     - 12.10
+     - +8.69
+     - +8.83
+   * - ``float_2k_g8_highway_30_1d``
+     - 30.0
+     - 13.36, 13.36
+     - 10.67, 10.67
+     - 11.34
+     - +7.25
+     - +11.27
+   * - ``float_2k_g8_preecho_10``
+     - 10.0
+     - -5.14, -5.14
+     - 4.26, 4.26
+     - 4.36
+     - +0.11
+     - -4.59
+   * - ``float_2k_g8_preecho_10_1d``
+     - 10.0
+     - -0.48, -0.48
+     - 3.40, 3.40
+     - 3.57
+     - +0.16
+     - -3.23
+   * - ``float_2k_g8_preecho_20``
+     - 20.0
+     - -3.81, -3.81
+     - 13.85, 13.85
+     - 14.54
+     - +1.27
+     - +0.90
+   * - ``float_2k_g8_preecho_20_1d``
+     - 20.0
+     - 6.73, 6.73
+     - 9.52, 9.52
+     - 9.90
+     - +1.27
+     - +4.06
+   * - ``float_2k_g8_preecho_30``
+     - 30.0
+     - 0.22, 0.22
+     - 21.21, 21.21
+     - 24.21
+     - +3.99
+     - +7.26
+   * - ``float_2k_g8_preecho_30_1d``
+     - 30.0
+     - 16.90, 16.90
+     - 9.82, 9.82
+     - 10.19
+     - +6.04
+     - +13.90
+   * - ``float_8k_g8_echo_20``
+     - 20.0
+     - -4.96, -4.96
+     - 13.95, 13.95
+     - 13.84
+     - +0.07
+     - +0.23
+   * - ``rand_2k_a``
+     - 28.3
+     - -0.05, -0.05
+     - 13.89, 13.89
+     - 13.24
+     - +2.93
+     - +12.67
+   * - ``rand_2k_b``
+     - 26.8
+     - 11.18, 11.18
+     - 4.65, 4.65
+     - 6.77
+     - +10.13
+     - +9.78
+   * - ``rand_2k_c``
+     - 26.8
+     - -3.80, -3.80
+     - 15.62, 15.62
+     - 15.81
+     - +1.15
+     - +2.67
+   * - ``rand_2k_d``
+     - 12.6
+     - 9.50, 9.50
+     - -3.32, -3.32
+     - 4.96
+     - +0.15
+     - +4.20
+   * - ``rand_2k_e``
+     - 30.0
+     - 6.78, 6.78
+     - 10.08, 10.08
+     - 13.51
+     - +9.34
+     - +10.79
+   * - ``rand_2k_f``
+     - 22.4
+     - -5.08, -5.08
+     - 13.18, 13.17
+     - 12.95
+     - +0.08
+     - +0.88
+   * - ``rand_2k_g``
+     - 20.6
+     - -3.83, -3.83
+     - 8.72, 8.73
+     - 9.61
+     - +1.14
+     - +1.21
+   * - ``rand_2k_h``
+     - 10.1
+     - -4.94, -4.94
+     - 1.92, 1.92
+     - 2.01
+     - +0.02
+     - -4.49
+
+Not measured: the tap search and the decision-directed pass, the 8K channels
+other than ``echo`` at 20 dB, and two branches. ``float_8k_g8_highway_20_1d``,
+``rand_any_a`` and ``rand_any_b`` had not finished when these figures were
+taken.
+
+The figures that do not concern the arithmetic show where the receiver loses
+against ideal reception:
+
+* An echo far from ``τc`` is attenuated or aliased by the interpolator in RTL
+  and float alike, as the centre stays on the main path while no tap list
+  exists. The 1/4-guard echo at 0.9 G aliases on the third-carrier grid
+  (``float_2k_g4_guardend_30``, -0.6 dB MER), and at 1/8 the same echo is
+  beyond the twelfth-carrier grid's range in one-dimensional mode.
+* A high ``residual_db`` means the received carriers carry interference that
+  no estimator removes. In ``float_2k_g8_echo_30`` and
+  ``float_2k_g8_echo_20_1d`` the window starts 16 and 36 samples after the
+  main path instead of 16 before it, and in ``float_2k_g8_preecho_30`` it
+  starts 5.5 samples after the pre-echo. ``rand_2k_b``, ``rand_2k_e`` and
+  ``rand_2k_g`` start their windows 24 to 80 samples after the earliest path,
+  and ``rand_2k_d`` moves its window by about one sample every symbol. These
+  random runs miss the ideal-reception bound and are known failures.
+* With 64-QAM at 10 dB SNR about three quarters of the decisions are wrong,
+  and the noise estimate reads 3.2 to 4.8 dB under the AWGN in the runs whose
+  estimate error is below the noise. At 20 and 30 dB it reads 0.1 to 1.9 dB
+  above the AWGN, because the estimate's own error and the front end's count
+  as noise.
