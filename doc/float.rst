@@ -576,7 +576,7 @@ against ideal reception:
   and ``rand_2k_d`` moves its window by about one sample every symbol. These
   random runs miss the ideal-reception bound and are known failures.
 * With 64-QAM at 10 dB SNR about three quarters of the decisions are wrong,
-  and the noise estimate reads 3.2 to 4.8 dB under the AWGN in the runs whose
-  estimate error is below the noise. At 20 and 30 dB it reads 0.1 to 1.9 dB
-  above the AWGN, because the estimate's own error and the front end's count
-  as noise.
+  and the noise estimate reads 2.8 to 4.8 dB under the AWGN in the runs whose
+  estimate MSE is below the noise and whose residual is under 1 dB. In the
+  same runs at 20 to 30 dB it reads 0.1 to 2.2 dB above the AWGN, because the
+  estimate's own error and the front end's count as noise.
