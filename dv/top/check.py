@@ -4,11 +4,12 @@ import sys
 from pathlib import Path
 
 sys.dont_write_bytecode = True
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "py"))
-import top_float  # noqa: E402
 
 if __name__ == "__main__":
     folder = Path(sys.argv[1])
     if not folder.name.startswith(("float_", "rand_")):
         sys.exit(0)
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "py"))
+    import top_float
+
     sys.exit(top_float.main(folder))
