@@ -83,11 +83,12 @@ gains, turned by one timing and one complex gain, times a smooth correction
 of degree 8 across the band. The three are fitted by weighted least squares
 to the received carriers over every active carrier of the symbol, so they take
 up the window position, the fractional sampling phase, the common phase and
-the front end's response. The fit costs about 2 % of the noise in 2K. The
-remaining noise, ``|y - H x|^2`` over data carriers, is printed as
-``residual_db`` against the channel's AWGN. It reads about 0 dB without
-Doppler and higher with it, because inter-carrier interference is noise to
-both estimators. The testbench matches each output to the record that gives
+the front end's response. Its 11 complex parameters cost about 0.6 % of the
+noise over the 1,705 carriers of 2K. The remaining noise, ``|y - H x|^2`` over
+data carriers, is printed as ``residual_db`` against the channel's AWGN. It
+reads about 0 dB for a clean reception, and more with Doppler or where the
+window lets in the neighbouring symbol, because that interference is noise
+to both estimators. The testbench matches each output to the record that gives
 the best MER, at any MER, because at 10 dB SNR a correct output can read near
 0 dB. The comparison then requires the matched record to fit the received
 carriers at least 3 dB better than the records before and after it, and a

@@ -148,8 +148,8 @@ def fit_truth(received, sent, shape, layout):
 
     The timing covers the window position and the fractional sampling phase,
     the gain the common phase and the front-end scale, and the correction of
-    degree TRUTH_DEGREE the response of the resampler. The nine complex
-    coefficients cost about 9/K of the noise (-23 dB in 2K).
+    degree TRUTH_DEGREE the response of the resampler. The 11 complex
+    parameters cost about 11/K of the noise (-22 dB in 2K).
     """
     size = layout.fft_size
     offsets = layout.offsets
