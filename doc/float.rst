@@ -498,6 +498,13 @@ and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
      - 13.84
      - +0.07
      - +0.23
+   * - ``float_8k_g8_highway_20_1d``
+     - 20.0
+     - 4.20, 4.20
+     - 3.53, 3.53
+     - 2.55
+     - +4.19
+     - +5.22
    * - ``rand_2k_a``
      - 28.3
      - -0.05, -0.05
@@ -554,11 +561,24 @@ and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
      - 2.01
      - +0.02
      - -4.49
+   * - ``rand_any_a``
+     - 10.1
+     - -0.67, -0.67
+     - 0.01, 0.01
+     - -0.26
+     - +0.59
+     - -1.08
+   * - ``rand_any_b``
+     - 28.0
+     - 22.12, 22.12
+     - -2.75, -2.75
+     - -2.26
+     - +16.21
+     - +22.69
 
-Not measured: the tap search and the decision-directed pass, the 8K channels
-other than ``echo`` at 20 dB, and two branches. ``float_8k_g8_highway_20_1d``,
-``rand_any_a`` and ``rand_any_b`` had not finished when these figures were
-taken.
+``rand_any_a`` and ``rand_any_b`` drew 8K. Not measured: the tap search and
+the decision-directed pass, the other 8K runs of ``make long``, and two
+branches.
 
 The figures that do not concern the arithmetic show where the receiver loses
 against ideal reception:
