@@ -275,9 +275,10 @@ def compare(run):
                                          constellation=run.constellation,
                                          noise_avg_shift=run.avg_shift)
     receiver = float_model.FloatReceiver(run.mode, config)
-    totals = dict.fromkeys(("signal", "genie", "rtl", "float", "mse_rtl", "mse_float", "carriers",
-                            "rel_float", "rel_scale", "rel_truth", "rel_channel", "unclamped", "noise_low", "noise_awgn",
-                            "wrong", "symbols", "residual", "noise_symbols", "ideal"), 0.0)
+    totals = dict.fromkeys((
+        "signal", "genie", "rtl", "float", "ideal", "mse_rtl", "mse_float", "carriers", "symbols",
+        "rel_float", "rel_scale", "rel_truth", "rel_channel", "unclamped", "noise_low", "noise_awgn",
+        "noise_symbols", "wrong", "residual"), 0.0)
     noise_rng = np.random.default_rng(NOISE_SEED)
     noise_state = None
     previous = None
@@ -447,10 +448,11 @@ def judge(run, figures):
     return failures
 
 
-HEADER = ("test channel mode guard estimation snr_db symbols residual_db genie_mer_db mse_rtl_db mse_float_db "
-          "mse_delta_db mer_rtl_db mer_float_db mer_delta_db mer_ideal_db rel_vs_float_lsb rel_vs_truth_lsb "
-          "rel_vs_scale_lsb rel_channel_part_lsb unclamped_carriers noise_vs_residual_db "
-          "noise_vs_awgn_db decision_errors")
+HEADER = " ".join((
+    "test channel mode guard estimation snr_db symbols residual_db genie_mer_db",
+    "mse_rtl_db mse_float_db mse_delta_db mer_rtl_db mer_float_db mer_delta_db mer_ideal_db",
+    "rel_vs_float_lsb rel_vs_truth_lsb rel_vs_scale_lsb rel_channel_part_lsb unclamped_carriers",
+    "noise_vs_residual_db noise_vs_awgn_db decision_errors"))
 
 
 def summary_line(run, figures):
