@@ -369,13 +369,13 @@ def compare(run):
             noise_state += (errors - noise_state) / 2.0 ** run.avg_shift
         previous = tag
 
-        # Reliability against the float equalizer's and against the truth
+        # Reliability of the float equalizer, the interface's log scale in
+        # floating point on the RTL's own estimate and noise, and the true
+        # channel power over the true noise. The distance to the truth splits
+        # into the noise estimate's error and the channel estimate's, which
+        # belong to the estimators and not to the scale.
         rel_float = reliability_lsb(np.abs(h_float) ** 2, noise_float)
         figures.float_reliability[tag] = rel_float
-        # The interface's log scale in floating point on the RTL's own estimate
-        # and noise, and the true channel power over the true noise. The
-        # distance to the truth splits into the noise estimate's error and the
-        # channel estimate's, which is the estimator's and not the scale's.
         rel_scale = reliability_lsb(np.abs(h_rtl) ** 2, noise_rtl)
         rel_truth = reliability_lsb(np.abs(truth[data]) ** 2, effective)
         unclamped = (reliability > 0) & (reliability < 255) & (rel_scale > 0) & (rel_scale < 255) & \
