@@ -55,7 +55,7 @@ def integers(values):
 def write_record(folder, signal, estimate_gain=1.0, output_gain=1.0, reliability=None,
                  record_shift=0, name="float_record"):
     """A record as the testbench writes it, with the RTL's estimate and outputs made from the float ones."""
-    lines = [f"P {name} echo 0 8 25.00 0 0 4 0.000 0 0"]
+    lines = [f"P {name} echo 0 8 25.00 0 0 4 0.000 0 0 48 8192 0 58982 0 0 1 0"]
     noise_sum = int(10.0 ** (-SNR_DB / 10.0) * 1512 * top_float.CARRIER_UNIT ** 2)
     for tag, values in enumerate(signal.received):
         lines.append(f"Y {tag} 0 {signal.phases[tag]} 0 1 {integers(values)}")

@@ -59,6 +59,14 @@ class Run:
     doppler_hz: float = 0.0
     tap_cap: int = 0
     dd_pass: bool = False
+    iteration_cap: int = 0
+    search_window: int = 0
+    threshold_start: int = 0
+    threshold_fall: int = 0
+    lse_threshold: int = 0
+    reliability_min: int = 0
+    sweeps: int = 1
+    unit_gains: bool = False
     received: dict = field(default_factory=dict)
     centre: dict = field(default_factory=dict)
     estimate: dict = field(default_factory=dict)
@@ -91,6 +99,9 @@ def read_record(path):
             run.doppler_hz = float(rest[8])
             run.tap_cap = int(rest[9])
             run.dd_pass = rest[10] == "1"
+            (run.iteration_cap, run.search_window, run.threshold_start, run.threshold_fall,
+             run.lse_threshold, run.reliability_min, run.sweeps) = (int(v) for v in rest[11:18])
+            run.unit_gains = rest[18] == "1"
             header = True
         elif kind == "Y":
             tag, _, phase, window, epoch = (int(v) for v in rest[:5])
@@ -260,20 +271,28 @@ def compare(run):
     variance = 10.0 ** (-run.snr_db / 10.0)
     figures = Figures(targets=targets_of(run))
 
-    # The float search takes thresholds in impulse-response units, and the
-    # registers have no fixed relation to them until the specification puts
-    # them on the carrier scale
-    if run.tap_cap != 0 or run.dd_pass:
-        figures.problems.append(f"TAP_CAP {run.tap_cap}, decision-directed pass {int(run.dd_pass)}: "
-                                "the float model has no register mapping for the tap path yet")
+    # The float search takes thresholds in impulse-response units, which have
+    # no fixed relation to the registers until the specification puts them on
+    # the carrier scale. Zero thresholds and unit gains mean the same in both.
+    taps = run.tap_cap > 0
+    if taps and (run.threshold_start or run.lse_threshold or not run.unit_gains):
+        figures.problems.append(f"TAP_THRESH.START {run.threshold_start}, LSE_THRESH "
+                                f"{run.lse_threshold}, unit gains {int(run.unit_gains)}: the float "
+                                "model follows the tap path only with zero thresholds and unit gains")
+        return figures
+    if run.dd_pass and not taps:
+        figures.problems.append("decision-directed pass without the tap search")
         return figures
     if not figures.targets:
         figures.problems.append("no output symbol has the recorded neighbours the float model needs")
         return figures
 
-    config = float_model.EstimatorConfig(est_mode="1d" if run.est_1d else "2d", tap_cap=0,
-                                         constellation=run.constellation,
-                                         noise_avg_shift=run.avg_shift)
+    config = float_model.EstimatorConfig(
+        est_mode="1d" if run.est_1d else "2d", tap_cap=run.tap_cap, iteration_cap=run.iteration_cap,
+        threshold_start=0.0, threshold_fall=run.threshold_fall / 65536.0, lse_threshold=0.0,
+        search_window=run.search_window, gain_compensation=False, pilot_sweeps=max(run.sweeps, 1),
+        dd_pass=run.dd_pass, dd_min_reliability_db=run.reliability_min / RELIABILITY_LSB_PER_DB,
+        constellation=run.constellation, noise_avg_shift=run.avg_shift)
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys((
         "signal", "genie", "rtl", "float", "ideal", "mse_rtl", "mse_float", "carriers", "symbols",
@@ -297,13 +316,23 @@ def compare(run):
                                     f"{np.count_nonzero(data)} data carriers")
             continue
 
+        # Noise of the float equalizer, taken over from the RTL's at the start
+        # of every run of consecutive targets. The decision-directed pass of
+        # the float model reads it for its reliability limit.
+        noise_rtl = noise_sum / CARRIER_UNIT ** 2 / NOMINAL_DATA[run.mode] if valid else INITIAL_NOISE
+        if previous is None or tag != previous + 1:
+            noise_state = noise_rtl * NOMINAL_DATA[run.mode]
+            noise_first = not valid
+        noise_float = INITIAL_NOISE if noise_first else noise_state / NOMINAL_DATA[run.mode]
+        receiver.noise = noise_float
+
         # Float estimate on the same received carriers, turned into this window
         receiver.config.tau_c = tau
         span = [tag + d for d in span_of(run, tag)]
         carriers = [rotate_into(run.received[s][3], run.received[s][1], window, layout) for s in span]
         phases = [run.received[s][0] for s in span]
         target = span.index(tag)
-        estimate_float = receiver.estimate(carriers, phases, target)[0]
+        estimate_float = receiver.estimate(carriers, phases, target)[2]
 
         # Truth, and the neighbouring records that must fit worse
         sent = run.sent[record]
@@ -333,7 +362,7 @@ def compare(run):
             noise = scale * (noise_rng.standard_normal(layout.count) +
                              1j * noise_rng.standard_normal(layout.count))
             ideal.append(channel * run.sent[record + d] + noise)
-        estimate_ideal = receiver.estimate(ideal, phases, target)[0][data]
+        estimate_ideal = receiver.estimate(ideal, phases, target)[2][data]
         safe = np.where(estimate_ideal == 0, 1, estimate_ideal)
         z_ideal = np.where(estimate_ideal == 0, 0, ideal[target][data] / safe)
         z_ideal = np.clip(z_ideal.real, -OUTPUT_LIMIT, OUTPUT_LIMIT) + \
@@ -353,14 +382,8 @@ def compare(run):
         totals["carriers"] += x.size
         totals["symbols"] += 1
 
-        # Noise of the float equalizer, taken over from the RTL's at the start
-        # of every run of consecutive targets
-        noise_rtl = noise_sum / CARRIER_UNIT ** 2 / NOMINAL_DATA[run.mode] if valid else INITIAL_NOISE
-        if previous is None or tag != previous + 1:
-            noise_state = noise_rtl * NOMINAL_DATA[run.mode]
-            noise_first = not valid
+        # Noise update of the float equalizer
         decided = float_model.slice_points(z_float, run.constellation)
-        noise_float = INITIAL_NOISE if noise_first else noise_state / NOMINAL_DATA[run.mode]
         errors = float(np.sum(np.abs(y - h_float * decided) ** 2))
         if noise_first:
             noise_state = errors

@@ -12,6 +12,13 @@ class float_test extends vb_datapath_test;
   localparam real HIGHWAY_HZ = 100.0;
   localparam int GAIN_POINTS = 16;
 
+  // Tap path: every cap at its limit, thresholds at 0 and unit interpolator
+  // gains, so the float model needs no threshold units to follow it
+  localparam int TAP_CAP_ON = 32;
+  localparam int ITER_CAP_ON = 48;
+  localparam logic [15:0] THRESH_FALL = 16'd58982;
+  localparam int GAIN_ONE = 16384;
+
   // At 10 dB SNR a deep fade can leave the right record near 0 dB, so an
   // output is matched to the record that fits it best at any MER. The MER
   // bound comes from the float model, and dv/top/check.py rejects a record
@@ -23,6 +30,8 @@ class float_test extends vb_datapath_test;
   int outputs_wanted = 16;
   real doppler_hz = 0.0;
   constellation_e constellation = CONST_64QAM;
+  bit taps = 1'b0;
+  bit dd = 1'b0;
   int record_fd;
 
   function new(vb_env env, string test_name);
@@ -39,11 +48,13 @@ class float_test extends vb_datapath_test;
 
     // 8K input runs at one sample in 20 cycles, above 10 Msps, to save
     // simulation time. The interpolation path's job list still fits a symbol.
+    // The tap path's longer list gets a slower input at both sizes.
     if (mode == MODE_8K) begin
       rate_num = 1;
       rate_den = 20;
       poll_cycles = 20_000;
     end
+    if (taps) rate_den = (mode == MODE_8K) ? 80 : 40;
     cycle_limit = longint'(real'(signal_symbols + 6) * real'(fft_size) *
                            (1.0 + 1.0 / real'(32 >> guard)) * real'(rate_den) / real'(rate_num));
   endfunction
@@ -178,9 +189,32 @@ class float_test extends vb_datapath_test;
   function logic [31:0] float_ctrl();
     logic [31:0] ctrl = '0;
     ctrl[8] = est_1d;
+    ctrl[9] = dd;
     ctrl[11:10] = constellation;
     return ctrl;
   endfunction
+
+  // Unit tap through the guard-band null over N, 2^16 for 1.0
+  function int kernel_word(int j);
+    real value;
+    if (j == 0) value = real'(tx.carrier_count) / real'(tx.fft_size);
+    else
+      value = $sin(
+          PI * real'(tx.carrier_count) * real'(j) / real'(tx.fft_size)
+      ) / (real'(tx.fft_size) * $sin(
+          PI * real'(j) / real'(tx.fft_size)
+      ));
+    return $rtoi($floor(value * 65536.0 + 0.5));
+  endfunction
+
+  task load_estimator();
+    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
+      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
+    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
+    env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(ITER_CAP_ON), 2'b0, 6'(TAP_CAP_ON)});
+    env.write(REG_TAP_THRESH, {THRESH_FALL, 16'h0});
+    env.write(REG_LSE_THRESH, 32'h0);
+  endtask
 
   task acquire_recorded();
     build_float_signal();
@@ -189,6 +223,7 @@ class float_test extends vb_datapath_test;
     @(posedge env.vif.clk);
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
+    if (taps) load_estimator();
     open_record();
     start_watch();
     enable(float_ctrl());
@@ -200,14 +235,22 @@ class float_test extends vb_datapath_test;
   task open_record();
     logic [31:0] noise_ctrl;
     logic [31:0] est_ctrl;
+    logic [31:0] tap_thresh;
+    logic [31:0] lse_thresh;
+    logic [31:0] dd_ctrl;
     logic [31:0] ctrl = float_ctrl();
     env.read(REG_NOISE_CTRL, noise_ctrl);
     env.read(REG_EST_CTRL, est_ctrl);
+    env.read(REG_TAP_THRESH, tap_thresh);
+    env.read(REG_LSE_THRESH, lse_thresh);
+    env.read(REG_DD_CTRL, dd_ctrl);
     record_fd = $fopen("float_record.txt", "w");
     if (record_fd == 0) $fatal(1, "%s: cannot open float_record.txt", test_name);
-    $fwrite(record_fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f %0d %0d\n", test_name, channel_name,
+    $fwrite(record_fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f %0d %0d", test_name, channel_name,
             int'(mode), tx.guard_divisor(), channel.snr_db, int'(constellation), int'(est_1d),
             noise_ctrl[3:0], doppler_hz, est_ctrl[5:0], ctrl[9]);
+    $fwrite(record_fd, " %0d %0d %0d %0d %0d %0d %0d %0d\n", est_ctrl[13:8], est_ctrl[29:16],
+            tap_thresh[15:0], tap_thresh[31:16], lse_thresh, dd_ctrl[7:0], dd_ctrl[11:8], taps);
     model.record_fd = record_fd;
   endtask
 
@@ -364,8 +407,9 @@ function automatic vb_test create_float_test(string name, vb_env env);
     return random;
   end
 
-  // float_MODE_gDIV_CHANNEL_SNR, with _1d for one-dimensional estimation
-  if ((parts.size() == 5 || parts.size() == 6) && parts[0] == "float" && parts[2][0] == "g") begin
+  // float_MODE_gDIV_CHANNEL_SNR, then _1d for one-dimensional estimation,
+  // _taps for the tap search and _dd for the decision-directed pass
+  if (parts.size() >= 5 && parts.size() <= 8 && parts[0] == "float" && parts[2][0] == "g") begin
     named = new(env, name);
     if (parts[1] == "2k") named.mode = MODE_2K;
     else if (parts[1] == "8k") named.mode = MODE_8K;
@@ -380,10 +424,13 @@ function automatic vb_test create_float_test(string name, vb_env env);
     endcase
     named.channel_name = parts[3];
     named.snr_centi = 100 * parts[4].atoi();
-    if (parts.size() == 6) begin
-      if (parts[5] != "1d") return null;
-      named.est_1d = 1'b1;
+    for (int i = 5; i < parts.size(); i++) begin
+      if (parts[i] == "1d") named.est_1d = 1'b1;
+      else if (parts[i] == "taps") named.taps = 1'b1;
+      else if (parts[i] == "dd") named.dd = 1'b1;
+      else return null;
     end
+    if (named.dd && !named.taps) return null;
     named.set_limits();
     return named;
   end
