@@ -200,8 +200,9 @@ random carrier offset within ±8 carriers and a sampling offset within ±100 ppm
      - 100 Hz
 
 A test named ``float_<mode>_g<guard>_<channel>_<SNR>`` runs one channel at
-one SNR in dB, with ``_1d`` for one-dimensional estimation, for example
-``float_2k_g8_echo_20``.
+one SNR in dB, for example ``float_2k_g8_echo_20``. The suffix ``_1d``
+selects one-dimensional estimation, ``_taps`` the tap search and ``_dd`` the
+decision-directed pass as well, in that order.
 
 Random channels
 ~~~~~~~~~~~~~~~
@@ -236,14 +237,21 @@ Runs
 ----
 
 CI runs a short 2K set (``FLOAT_CI_TESTS`` in ``dv/top/tests.mk``) and
-``make long`` a larger one (``FLOAT_LONG_TESTS``). The tap search and the
-decision-directed pass are not part of either yet, because ``TAP_CAP`` must
-stay 0 until the estimate of the tap path reaches the equalizer on the
-carrier scale. The float model covers both. What is missing is the mapping
-from ``TAP_THRESH`` and ``LSE_THRESH`` to the float thresholds, which needs
-the thresholds on the carrier scale, so a record with ``TAP_CAP`` above 0 or
-the pass enabled fails the comparison instead of being judged against the
+``make long`` a larger one (``FLOAT_LONG_TESTS``). Both run the
 interpolation path.
+
+The float search takes its thresholds in impulse-response units, which have
+no fixed relation to ``TAP_THRESH`` and ``LSE_THRESH`` while the thresholds
+are not on the carrier scale. A run with the tap search therefore sets both
+thresholds to 0 and every interpolator gain to one (16,384), which mean the
+same in both, with ``TAP_CAP`` 32, ``ITER_CAP`` 48, ``SEARCH_WIN`` N and
+``FALL`` 0.9. The float model then searches with the same caps, no gain
+correction, ``DD_CTRL.SWEEPS`` sweeps and ``REL_MIN`` at 2 LSB per dB. Such
+a run feeds one sample in 40 cycles in 2K (80 in 8K), because the longer job
+list would not fit a symbol at the interpolation path's rate. A record with
+other thresholds or gains fails the comparison. ``FLOAT_TAP_TESTS`` lists
+the tap-path runs, which join CI and ``make long`` once the estimate built
+from the tap vector reaches the equalizer on the carrier scale.
 
 Results
 -------

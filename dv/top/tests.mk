@@ -30,3 +30,8 @@ FLOAT_LONG_TESTS := $(filter-out $(FLOAT_CI_TESTS), \
   rand_2k_c rand_2k_d rand_2k_e rand_2k_f rand_2k_g rand_2k_h rand_any_a rand_any_b rand_any_c \
   rand_any_d
 TOP_LONG_TESTS += $(FLOAT_LONG_TESTS)
+
+# Tap-path runs, in no list yet: they join once the estimate built from the
+# tap vector reaches the equalizer on the carrier scale
+FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
+  float_2k_g8_highway_20_1d_taps float_2k_g8_echo_20_taps_dd float_2k_g8_highway_20_1d_taps_dd
