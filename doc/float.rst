@@ -250,8 +250,12 @@ correction, ``DD_CTRL.SWEEPS`` sweeps and ``REL_MIN`` at 2 LSB per dB. Such
 a run feeds one sample in 40 cycles in 2K (80 in 8K), because the longer job
 list would not fit a symbol at the interpolation path's rate. A record with
 other thresholds or gains fails the comparison. ``FLOAT_TAP_TESTS`` lists
-the tap-path runs, which join CI and ``make long`` once the estimate built
-from the tap vector reaches the equalizer on the carrier scale.
+the tap-path runs. They join CI and ``make long`` once the top-level model
+predicts the transforms of the tap path and the estimate built from the tap
+vector reaches the equalizer on the carrier scale. Until then they stop at
+the bit-exact comparison, where the model reports the estimate that the
+equalizer reads as never written (``float_2k_g8_echo_20_taps`` and
+``float_2k_g8_echo_20_taps_dd``, seed 1).
 
 Results
 -------

@@ -31,7 +31,9 @@ FLOAT_LONG_TESTS := $(filter-out $(FLOAT_CI_TESTS), \
   rand_any_d
 TOP_LONG_TESTS += $(FLOAT_LONG_TESTS)
 
-# Tap-path runs, in no list yet: they join once the estimate built from the
-# tap vector reaches the equalizer on the carrier scale
+# Tap-path runs, in no list yet. They stop at the model comparison, because
+# the top-level model does not predict the transforms of the tap path, and
+# join the lists once it does and the estimate built from the tap vector
+# reaches the equalizer on the carrier scale.
 FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
   float_2k_g8_highway_20_1d_taps float_2k_g8_echo_20_taps_dd float_2k_g8_highway_20_1d_taps_dd
