@@ -20,6 +20,7 @@ package vb_top_test_pkg;
   `include "dd_tests.sv"
   `include "status_tests.sv"
   `include "one_dim_tests.sv"
+  `include "float_tests.sv"
   `include "diversity_fade.sv"
   `include "snapshot.sv"
   `include "counters.sv"
@@ -197,9 +198,11 @@ package vb_top_test_pkg;
         return stop_running;
       end
       default: begin
+        vb_test recorded = create_float_test(name, env);
         vb_test one_dim = create_one_dim_test(name, env);
         vb_test place = create_place_test(name, env);
         vb_test found = create_status_test(name, env);
+        if (recorded != null) return recorded;
         if (one_dim != null) return one_dim;
         if (place != null) return place;
         if (found == null) found = create_event_test(name, env);

@@ -1,0 +1,615 @@
+Floating-point comparison
+=========================
+
+The RTL must lose no more than 0.5 dB of channel-estimate MSE and of output
+MER against a floating-point model of the same algorithms, over a random
+channel set at input SNR from 10 to 30 dB. We measure this at the top level.
+A run from cold records what the equalizer of branch 0 took in, and
+``dv/py/top_float.py`` feeds the same received carriers to the float model of
+``dv/py/float_model.py``. Both estimators therefore see the same transform
+output, window timing, common-phase correction and centre delay, so any
+difference between them comes from the arithmetic.
+
+Recorded run
+------------
+
+Every recorded test (``float_*`` and ``rand_*``) is a normal top-level
+datapath test. Every output symbol is compared bit for bit with the top-level
+model and matched to its transmitted symbol. The model writes
+``float_record.txt`` in the run folder while it follows the RTL, and the test
+adds the output words and the truth at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Contents
+     - Written by
+   * - ``P``
+     - Test, channel name, mode, guard divisor, SNR, constellation, estimation
+       mode, ``NOISE_CTRL.AVG_SHIFT``, Doppler in Hz, ``EST_CTRL.TAP_CAP`` and
+       ``CTRL.DD_ENABLE``
+     - Test, after the tables are loaded
+   * - ``Y``
+     - Tag, mode, pilot phase, window offset and epoch of a symbol, and every
+       active carrier of its data extraction on the carrier scale
+     - Model, at each data extraction
+   * - ``F``
+     - Tag and ``τc`` of each frequency-interpolation job, and its estimation
+       mode
+     - Model
+   * - ``H``
+     - Tag, whether the noise sum is valid, the noise sum ``s_0`` that the
+       reliability of this symbol uses, and the estimate that the equalizer
+       read for every active carrier
+     - Model, at each final equalizer pass
+   * - ``O``
+     - Tag, transmitted record, and I, Q and reliability of every output
+       carrier
+     - Test, from the output monitor
+   * - ``X``
+     - Every transmitted active carrier of a record, unit amplitude, for the
+       record of every output symbol and the three records on each side
+     - Test
+   * - ``C``
+     - Delay and complex gain of every path, averaged over the useful part of
+       the record's symbol, for the same records
+     - Test
+
+``dv/top/check.py`` runs after every top-level test that passed and judges
+the recorded tests. A recorded test whose record is missing, unreadable or
+without a symbol that can be compared fails.
+
+Float estimate
+~~~~~~~~~~~~~~
+
+A symbol is compared when it left the output and the float model has what
+it needs. In two-dimensional mode that is the three symbols on each side
+recorded in the same epoch, because the RTL never interpolates pilots of two
+epochs. The first outputs after lock are therefore left out. The received
+carriers of each neighbour are turned into the window timing of the target
+by ``exp(+j 2π b d / N)``, with ``d`` the difference of window offsets, as
+the pilot store does. The float model then forms pilot LS values, linear time
+interpolation and cubic frequency interpolation centred on the recorded
+``τc``, with the tap search off. It equalizes by division and saturates I
+and Q at 2,047/512, as the output format does, because otherwise a carrier in
+a deep fade would decide the float MER on its own.
+
+Truth
+~~~~~
+
+The channel that a window saw is the recorded paths with their averaged
+gains, turned by one timing and one complex gain, times a smooth correction
+of degree 8 across the band. The three are fitted by weighted least squares
+to the received carriers over every active carrier of the symbol, so they take
+up the window position, the fractional sampling phase, the common phase and
+the front end's response. Its 11 complex parameters cost about 0.6 % of the
+noise over the 1,705 carriers of 2K. The remaining noise, ``|y - H x|^2`` over
+data carriers, is printed as ``residual_db`` against the channel's AWGN. It
+reads about 0 dB for a clean reception, and more with Doppler or where the
+window lets in the neighbouring symbol, because that interference is noise
+to both estimators. The testbench matches each output to the record that gives
+the best MER, at any MER, because at 10 dB SNR a correct output can read near
+0 dB. The comparison then requires the matched record to fit the received
+carriers at least 3 dB better than the records before and after it, and a
+run that fails this fails as matched to the wrong record.
+
+Ideal reception
+~~~~~~~~~~~~~~~
+
+The float model also runs on an ideal reception of the same paths: every
+symbol of the span is the target's fitted channel (its timing, gain and band
+correction applied to that symbol's own paths) times the transmitted
+carriers, plus Gaussian noise at the nominal SNR. The noise is raised by the
+resampler error that changes with the fractional delay (-36.7 dB of the
+signal, from the front-end chapter) and by ``(π fd)^2 / 3`` of the signal for
+a maximum Doppler of ``fd`` carrier spacings, an upper bound on inter-carrier
+interference. This figure (``mer_ideal_db``) shows what the algorithms reach
+when the front end, the loops and window placement work as intended. It is
+the MER bound of the random runs and is reported for the named channels.
+
+Figures and bounds
+------------------
+
+Every figure is taken over the data carriers of all compared symbols of a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+     - Bound
+   * - ``mse_rtl_db``, ``mse_float_db``
+     - Mean ``|Ĥ - H|^2`` over the AWGN variance, in dB
+     - RTL within ±0.5 dB of float
+   * - ``mer_rtl_db``, ``mer_float_db``
+     - Transmitted power over the error of the output points against the
+       transmitted points (RTL output divided by 512)
+     - RTL within ±0.5 dB of float
+   * - ``mer_ideal_db``
+     - The same for the float model on ideal reception
+     - RTL at most 0.5 dB below it in the random runs, reported in the
+       named runs
+   * - ``residual_db``
+     - Noise and interference left by the truth, over the AWGN
+     - Reported
+   * - ``rel_vs_float_lsb``
+     - Mean RTL reliability minus that of a float equalizer that measures
+       noise on its own decisions with the specified smoothing, started from
+       the RTL's noise sum at the first compared symbol
+     - Within ±1 LSB (0.5 dB)
+   * - ``rel_vs_scale_lsb``
+     - Mean RTL reliability minus the interface's log scale computed in
+       floating point from the RTL's own estimate and noise estimate, over
+       carriers that neither clamps (``unclamped_carriers``)
+     - Within ±1 LSB (0.5 dB)
+   * - ``rel_vs_truth_lsb``
+     - Mean RTL reliability minus the true ``|H|^2`` over the residual noise,
+       over the same carriers
+     - Reported
+   * - ``rel_channel_part_lsb``
+     - The part of ``rel_vs_truth_lsb`` that the channel estimate's error
+       explains, ``20 log10(|Ĥ| / |H|)`` at 2 LSB per dB
+     - Reported
+   * - ``noise_vs_residual_db``, ``noise_vs_awgn_db``
+     - The RTL's noise estimate (``s_0`` over 1,512 or 6,048) against the
+       residual noise of the truth and against the channel's AWGN
+     - Reported
+   * - ``decision_errors``
+     - Share of output points sliced to a wrong point
+     - Reported
+
+The distance of the reliability from the truth has two parts, the noise
+estimate's error (twice ``noise_vs_residual_db``, with the opposite sign) and
+the channel estimate's (``rel_channel_part_lsb``). Both belong to the
+algorithms, and the float model shares them, so only the log scale itself is
+held to a bound against floating point. A wrong decision hides part of its
+error, so the noise estimate reads low when many decisions fail.
+
+Channel set
+-----------
+
+The named channels are given in fractions of the guard length ``G``. Path
+phases are random, the total power is one, and pre-echoes move the earliest
+path to delay 0 of the channel model. Doppler is a sum of eight sinusoids per
+path at the given maximum frequency, where 100 Hz is highway speed at about
+800 MHz (0.0224 carrier spacings in 2K, 0.0896 in 8K). Every run also has a
+random carrier offset within ±8 carriers and a sampling offset within ±100 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Paths (delay, power)
+     - Doppler
+   * - ``flat``
+     - (0, 0 dB)
+     - none
+   * - ``echo``
+     - (0, 0 dB), (G/4, -3 dB)
+     - none
+   * - ``guardend``
+     - (0, 0 dB), (0.9 G, -3 dB)
+     - none
+   * - ``preecho``
+     - (0, 0 dB), (-G/8, -6 dB), (G/3, -10 dB)
+     - none
+   * - ``highway``
+     - (0, 0 dB), (G/16, -2 dB), (G/8, -4 dB), (G/4, -8 dB), (3G/8, -12 dB),
+       (G/2, -16 dB)
+     - 100 Hz
+
+A test named ``float_<mode>_g<guard>_<channel>_<SNR>`` runs one channel at
+one SNR in dB, for example ``float_2k_g8_echo_20``. The suffix ``_1d``
+selects one-dimensional estimation, ``_taps`` the tap search and ``_dd`` the
+decision-directed pass as well, in that order.
+
+Random channels
+~~~~~~~~~~~~~~~
+
+``rand_2k_<name>`` and ``rand_any_<name>`` draw the transmitter and the
+channel with ``randomize()``, on the test seed salted by the name, so every
+name is a fixed seed. The transmitter draws the mode (2K only for
+``rand_2k``), the guard interval and the constellation. The channel draws:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Range
+   * - Paths
+     - 1 to 32, main path at 0 dB, others uniform in -20 to 0 dB
+   * - Delays
+     - Late echoes up to 0.8 G. When the drawn pre-echo bit is set, delays
+       also reach 0.2 G before the main path.
+   * - Doppler
+     - 0 to 100 Hz
+   * - SNR
+     - 10 to 30 dB
+   * - Carrier and sampling offset
+     - ±8 carriers, ±100 ppm
+
+The output must match the model bit for bit, its MER must be within 0.5 dB
+of the float model's on the same received carriers, and at most 0.5 dB below
+the float model's on ideal reception.
+
+Runs
+----
+
+CI runs a short 2K set (``FLOAT_CI_TESTS`` in ``dv/top/tests.mk``) and
+``make long`` a larger one (``FLOAT_LONG_TESTS``). Both run the
+interpolation path.
+
+The float search takes its thresholds in impulse-response units, which have
+no fixed relation to ``TAP_THRESH`` and ``LSE_THRESH`` while the thresholds
+are not on the carrier scale. A run with the tap search therefore sets both
+thresholds to 0 and every interpolator gain to one (16,384), which mean the
+same in both, with ``TAP_CAP`` 32, ``ITER_CAP`` 48, ``SEARCH_WIN`` N and
+``FALL`` 0.9. The float model then searches with the same caps, no gain
+correction, ``DD_CTRL.SWEEPS`` sweeps and ``REL_MIN`` at 2 LSB per dB. Such
+a run feeds one sample in 40 cycles in 2K (80 in 8K), because the longer job
+list would not fit a symbol at the interpolation path's rate. A record with
+other thresholds or gains fails the comparison. ``FLOAT_TAP_TESTS`` lists
+the tap-path runs. They join CI and ``make long`` once the top-level model
+predicts the transforms of the tap path and the estimate built from the tap
+vector reaches the equalizer on the carrier scale. Until then they stop at
+the bit-exact comparison, where the model reports the estimate that the
+equalizer reads as never written (``float_2k_g8_echo_20_taps`` and
+``float_2k_g8_echo_20_taps_dd``, seed 1).
+
+Results
+-------
+
+Every run below was made with ``make test-<name>`` at seed 1 on the
+interpolation path (``TAP_CAP`` 0). In every run all 16 output symbols matched
+the top-level model bit for bit, and the RTL's channel-estimate MSE and output
+MER were within 0.01 dB of the float model's on the same received carriers,
+so the specification's 0.5 dB bound holds with a wide margin wherever it was
+measured. The reliability kept to its log scale within 0.02 LSB on average,
+and to the float equalizer's within 0.02 LSB. MSE is over the AWGN variance,
+and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR (dB)
+     - MSE RTL, float (dB)
+     - MER RTL, float (dB)
+     - MER ideal (dB)
+     - Residual (dB)
+     - Noise vs AWGN (dB)
+   * - ``float_2k_g16_highway_20_1d``
+     - 20.0
+     - -3.10, -3.10
+     - 9.16, 9.16
+     - 9.33
+     - +0.28
+     - +0.62
+   * - ``float_2k_g4_guardend_30``
+     - 30.0
+     - 27.39, 27.39
+     - -0.58, -0.58
+     - -0.59
+     - +0.52
+     - +21.20
+   * - ``float_2k_g8_echo_10``
+     - 10.0
+     - -5.00, -5.00
+     - 2.65, 2.65
+     - 2.99
+     - +0.00
+     - -4.33
+   * - ``float_2k_g8_echo_10_1d``
+     - 10.0
+     - -1.41, -1.41
+     - 3.44, 3.44
+     - 3.58
+     - -0.01
+     - -3.55
+   * - ``float_2k_g8_echo_20``
+     - 20.0
+     - -4.90, -4.90
+     - 14.04, 14.04
+     - 13.88
+     - +0.04
+     - +0.12
+   * - ``float_2k_g8_echo_20_1d``
+     - 20.0
+     - 5.80, 5.80
+     - 1.99, 1.99
+     - 4.27
+     - +5.48
+     - +5.33
+   * - ``float_2k_g8_echo_30``
+     - 30.0
+     - 6.04, 6.04
+     - 12.90, 12.90
+     - 23.23
+     - +10.86
+     - +10.58
+   * - ``float_2k_g8_echo_30_1d``
+     - 30.0
+     - 15.96, 15.96
+     - 10.83, 10.83
+     - 10.83
+     - +0.55
+     - +12.85
+   * - ``float_2k_g8_flat_10``
+     - 10.0
+     - -5.04, -5.04
+     - 8.57, 8.57
+     - 8.72
+     - +0.04
+     - -4.76
+   * - ``float_2k_g8_flat_10_1d``
+     - 10.0
+     - -3.72, -3.72
+     - 8.16, 8.16
+     - 8.15
+     - +0.04
+     - -4.69
+   * - ``float_2k_g8_flat_20``
+     - 20.0
+     - -4.99, -4.99
+     - 18.88, 18.88
+     - 18.80
+     - +0.06
+     - +0.60
+   * - ``float_2k_g8_flat_20_1d``
+     - 20.0
+     - -3.47, -3.47
+     - 18.29, 18.29
+     - 18.34
+     - +0.06
+     - +0.96
+   * - ``float_2k_g8_flat_30``
+     - 30.0
+     - -3.70, -3.70
+     - 28.89, 28.89
+     - 28.05
+     - +0.61
+     - +1.57
+   * - ``float_2k_g8_flat_30_1d``
+     - 30.0
+     - -2.60, -2.60
+     - 28.19, 28.20
+     - 27.60
+     - +0.61
+     - +1.85
+   * - ``float_2k_g8_guardend_10``
+     - 10.0
+     - -2.91, -2.91
+     - 4.18, 4.18
+     - 4.10
+     - -0.01
+     - -3.89
+   * - ``float_2k_g8_guardend_10_1d``
+     - 10.0
+     - 7.97, 7.97
+     - -2.21, -2.21
+     - -2.16
+     - +0.02
+     - +2.29
+   * - ``float_2k_g8_guardend_20``
+     - 20.0
+     - 3.76, 3.76
+     - 11.51, 11.51
+     - 11.43
+     - +0.01
+     - +2.47
+   * - ``float_2k_g8_guardend_20_1d``
+     - 20.0
+     - 17.73, 17.73
+     - -1.15, -1.15
+     - -1.13
+     - +0.11
+     - +11.68
+   * - ``float_2k_g8_guardend_30``
+     - 30.0
+     - 12.96, 12.96
+     - 13.69, 13.69
+     - 13.70
+     - +1.39
+     - +11.16
+   * - ``float_2k_g8_guardend_30_1d``
+     - 30.0
+     - 27.68, 27.69
+     - -0.89, -0.89
+     - -0.88
+     - +0.91
+     - +21.64
+   * - ``float_2k_g8_highway_10``
+     - 10.0
+     - -4.70, -4.70
+     - 2.39, 2.39
+     - 2.68
+     - +0.15
+     - -2.89
+   * - ``float_2k_g8_highway_10_1d``
+     - 10.0
+     - -0.69, -0.69
+     - 3.53, 3.53
+     - 3.37
+     - +0.09
+     - -2.85
+   * - ``float_2k_g8_highway_20``
+     - 20.0
+     - -3.98, -3.98
+     - 7.37, 7.36
+     - 6.71
+     - +0.43
+     - +2.22
+   * - ``float_2k_g8_highway_20_1d``
+     - 20.0
+     - 7.48, 7.48
+     - 3.93, 3.93
+     - 3.76
+     - +0.67
+     - +3.57
+   * - ``float_2k_g8_highway_30``
+     - 30.0
+     - 4.84, 4.84
+     - 8.95, 8.95
+     - 12.10
+     - +8.69
+     - +8.83
+   * - ``float_2k_g8_highway_30_1d``
+     - 30.0
+     - 13.36, 13.36
+     - 10.67, 10.67
+     - 11.34
+     - +7.25
+     - +11.27
+   * - ``float_2k_g8_preecho_10``
+     - 10.0
+     - -5.14, -5.14
+     - 4.26, 4.26
+     - 4.36
+     - +0.11
+     - -4.59
+   * - ``float_2k_g8_preecho_10_1d``
+     - 10.0
+     - -0.48, -0.48
+     - 3.40, 3.40
+     - 3.57
+     - +0.16
+     - -3.23
+   * - ``float_2k_g8_preecho_20``
+     - 20.0
+     - -3.81, -3.81
+     - 13.85, 13.85
+     - 14.54
+     - +1.27
+     - +0.90
+   * - ``float_2k_g8_preecho_20_1d``
+     - 20.0
+     - 6.73, 6.73
+     - 9.52, 9.52
+     - 9.90
+     - +1.27
+     - +4.06
+   * - ``float_2k_g8_preecho_30``
+     - 30.0
+     - 0.22, 0.22
+     - 21.21, 21.21
+     - 24.21
+     - +3.99
+     - +7.26
+   * - ``float_2k_g8_preecho_30_1d``
+     - 30.0
+     - 16.90, 16.90
+     - 9.82, 9.82
+     - 10.19
+     - +6.04
+     - +13.90
+   * - ``float_8k_g8_echo_20``
+     - 20.0
+     - -4.96, -4.96
+     - 13.95, 13.95
+     - 13.84
+     - +0.07
+     - +0.23
+   * - ``float_8k_g8_highway_20_1d``
+     - 20.0
+     - 4.20, 4.20
+     - 3.53, 3.53
+     - 2.55
+     - +4.19
+     - +5.22
+   * - ``rand_2k_a``
+     - 28.3
+     - -0.05, -0.05
+     - 13.89, 13.89
+     - 13.24
+     - +2.93
+     - +12.67
+   * - ``rand_2k_b``
+     - 26.8
+     - 11.18, 11.18
+     - 4.65, 4.65
+     - 6.77
+     - +10.13
+     - +9.78
+   * - ``rand_2k_c``
+     - 26.8
+     - -3.80, -3.80
+     - 15.62, 15.62
+     - 15.81
+     - +1.15
+     - +2.67
+   * - ``rand_2k_d``
+     - 12.6
+     - 9.50, 9.50
+     - -3.32, -3.32
+     - 4.96
+     - +0.15
+     - +4.20
+   * - ``rand_2k_e``
+     - 30.0
+     - 6.78, 6.78
+     - 10.08, 10.08
+     - 13.51
+     - +9.34
+     - +10.79
+   * - ``rand_2k_f``
+     - 22.4
+     - -5.08, -5.08
+     - 13.18, 13.17
+     - 12.95
+     - +0.08
+     - +0.88
+   * - ``rand_2k_g``
+     - 20.6
+     - -3.83, -3.83
+     - 8.72, 8.73
+     - 9.61
+     - +1.14
+     - +1.21
+   * - ``rand_2k_h``
+     - 10.1
+     - -4.94, -4.94
+     - 1.92, 1.92
+     - 2.01
+     - +0.02
+     - -4.49
+   * - ``rand_any_a``
+     - 10.1
+     - -0.67, -0.67
+     - 0.01, 0.01
+     - -0.26
+     - +0.59
+     - -1.08
+   * - ``rand_any_b``
+     - 28.0
+     - 22.12, 22.12
+     - -2.75, -2.75
+     - -2.26
+     - +16.21
+     - +22.69
+
+``rand_any_a`` and ``rand_any_b`` drew 8K. Not measured: the tap search and
+the decision-directed pass, the other 8K runs of ``make long``, and two
+branches.
+
+The figures that do not concern the arithmetic show where the receiver loses
+against ideal reception:
+
+* An echo far from ``τc`` is attenuated or aliased by the interpolator in RTL
+  and float alike, as the centre stays on the main path while no tap list
+  exists. The 1/4-guard echo at 0.9 G aliases on the third-carrier grid
+  (``float_2k_g4_guardend_30``, -0.6 dB MER), and at 1/8 the same echo is
+  beyond the twelfth-carrier grid's range in one-dimensional mode.
+* A high ``residual_db`` means the received carriers carry interference that
+  no estimator removes. In ``float_2k_g8_echo_30`` and
+  ``float_2k_g8_echo_20_1d`` the window starts 16 and 36 samples after the
+  main path instead of 16 before it, and in ``float_2k_g8_preecho_30`` it
+  starts 5.5 samples after the pre-echo. ``rand_2k_b``, ``rand_2k_e`` and
+  ``rand_2k_g`` start their windows 24 to 80 samples after the earliest path,
+  and ``rand_2k_d`` moves its window by about one sample every symbol. These
+  random runs miss the ideal-reception bound and are known failures.
+* With 64-QAM at 10 dB SNR about three quarters of the decisions are wrong,
+  and the noise estimate reads 2.8 to 4.8 dB under the AWGN in the runs whose
+  estimate MSE is below the noise and whose residual is under 1 dB. In the
+  same runs at 20 to 30 dB it reads 0.1 to 2.2 dB above the AWGN, because the
+  estimate's own error and the front end's count as noise.
