@@ -64,7 +64,7 @@ case $cmd in
     test=$4
     shift 4
     [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
-    next=$(($(tail -n +2 "$table" | wc -l) + 1))
+    next=$(($(tail -n +2 "$table" | cut -c2- | cut -f1 | sort -n | tail -1 | sed "s/^0*//") + 1))
     all=$(candidates "$@")
     control=$(printf '%s\n' "$all" | while IFS=$'\t' read -r file line; do
       sed -n "${line}p" "$root/$file" | grep -qE '\b(if|case|state|valid|ready|start|done|busy|en|count|cnt|last)\b|_(valid|ready|state|cnt|count|en)' \

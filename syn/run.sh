@@ -21,6 +21,7 @@ units=(
   vb_tint:tint
   vb_fint:fint
   vb_tapest:tapest
+  vb_tapest_pilot_ls:tapest
   vb_eq:eq
   vb_loops:loops
   vb_seq:seq

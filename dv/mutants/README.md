@@ -9,12 +9,16 @@ to a copy of the tree, never to the product, and runs the row's test there. A
 failing check or the testbench's cycle watchdog kills a mutant. A build error
 or a wall-clock time-out does not.
 
-| Unit | Share of the 30 rows |
+The first draw took 30 rows across the units:
+
+| Unit | Share of the first 30 rows |
 |---|---|
 | vb_fft | 3 |
 | vb_ingress, vb_gisync | 2 each |
 | vb_pilot, vb_tint, vb_eq, vb_loops, vb_seq | 3 each |
 | vb_fint, vb_regs, vb_tapest, vb_dd | 2 each |
 
-A unit's rows join the table in the landing where its own tests first pass.
-The rows of `vb_tapest` and `vb_dd` wait for those units.
+Row M22 (`vb_eq`) left the table when the first-pass stream rewrote its line,
+and M33 was drawn for `vb_eq` in its place. M31 and M32 were drawn for the
+one-dimensional tap-value job and the window placement, in the landing where
+their tests first passed.
