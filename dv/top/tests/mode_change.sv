@@ -7,7 +7,7 @@
 // once the receiver has locked again. The outputs after the restart must be
 // 8K symbols of the second run at the MER bound, with tags stepping with the
 // sent symbols. The 8K part runs at 10 Msps, so the test is a long one.
-class mode_change_test extends lock_loss_test;
+class mode_loss_change_test extends lock_loss_test;
   localparam int AFTER_8K = 30;
   localparam int OUTPUTS_8K = 4;
   localparam int RATE_8K_NUM = 10;

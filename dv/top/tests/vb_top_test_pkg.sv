@@ -31,7 +31,7 @@ package vb_top_test_pkg;
     snapshot_test snapshot;
     counters_test counters;
     no_pilots_test no_pilots;
-    mode_change_test mode_change;
+    mode_loss_change_test mode_change;
     case (name)
       "mrc_fade_2k_g8": begin
         fade = new(env);
