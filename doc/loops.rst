@@ -137,10 +137,12 @@ window started since reset, dropped ones included. At the ack we set
    expected = (tag + phase_offset) mod 4
 
 ``phase_offset`` is set during acquisition so that ``expected`` is the measured
-phase of that symbol, and ``adjust`` starts at 0. In tracking a measured phase
-``p`` different from ``expected`` is a slip of ``s = (p - expected) mod 4``
-symbols: ``tag`` and ``adjust`` both grow by ``s``, ``o_slip`` pulses, and
-frame sync is cleared. An inserted symbol therefore moves the tag forward by 3.
+phase of that symbol, and ``adjust`` starts at 0. In tracking, on a good
+symbol, a measured phase ``p`` different from ``expected`` is a slip of
+``s = (p - expected) mod 4`` symbols: ``tag`` and ``adjust`` both grow by
+``s``, ``o_slip`` pulses, and frame sync is cleared. A symbol that no branch
+passes is never taken as a slip, because in a silent window the four phase
+energies tie and ``p`` reads 0. An inserted symbol therefore moves the tag forward by 3.
 A dropped window shows as a step of 2 in ``w``. The descriptor's pilot phase
 is ``expected`` after the slip correction.
 

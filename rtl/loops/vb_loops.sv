@@ -386,8 +386,10 @@ module vb_loops
         end
       end
       P_TAG: begin
-        // A pilot-phase mismatch in tracking is a slip and moves the tag forward
-        slip_found_nxt = (acq_r == ACQ_TRACK) && (slip_steps != 2'd0);
+        // A pilot-phase mismatch in tracking is a slip and moves the tag forward.
+        // A symbol that no branch passes is not judged, because silence ties
+        // every phase energy at phase 0.
+        slip_found_nxt = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0);
         if (slip_found_nxt) begin
           tag_c_nxt   = tag_c_r + TAG_W'(slip_steps);
           tag_adj_nxt = tag_adj_r + TAG_W'(slip_steps);

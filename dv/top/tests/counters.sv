@@ -10,11 +10,9 @@
 // * CNT_SYMBOLS lies between the output symbols seen before and after the read;
 // * CNT_SAT stays 0, because no carrier comes near the 18-bit carrier scale;
 // * CNT_CLEAR zeroes every counter and OCC_PEAK, and counting restarts;
-// * CNT_LOSS counts the lock loss once.
-//
-// Windows of the cut are not counted against CNT_SLIP exactly, because the
-// specification measures the pilot phase of every tracked symbol and a window
-// of silence gives the tie phase 0. The test prints what it reads.
+// * CNT_LOSS counts the lock loss once;
+// * CNT_SLIP does not move during the cut, because a silent window passes no
+//   branch and is never taken as a slip, although its phase energies tie at 0.
 class counters_test extends status_test;
   localparam int LOST_AT = 16;
   localparam int REPEATED_AT = 22;
@@ -155,11 +153,9 @@ class counters_test extends status_test;
     env.read(REG_CNT_SLIP, value);
     slips_in_cut = int'(value);
     $display("%s: CNT_SLIP %0d after the cut of %0d windows", what, slips_in_cut, loss_symbols + 6);
-    if (slips_in_cut > loss_symbols + 6)
-      $fatal(
-          1, "%s: CNT_SLIP %0d, the cut holds %0d windows", what, slips_in_cut, loss_symbols + 6
-      );
-    slips = slips_in_cut;
+    if (slips_in_cut != 0)
+      $fatal(1, "%s: CNT_SLIP %0d counted in a cut of %0d silent windows", what, slips_in_cut,
+             loss_symbols + 6);
     check_all(0, 1, outputs_at_clear, {what, " after the lock loss"});
     env.finish(1'b1);
   endtask

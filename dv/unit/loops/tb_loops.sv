@@ -331,6 +331,10 @@ module tb_loops;
           phase_energy[b][p] <= METRIC_W'($urandom_range(2_000_000, 1_500_000));
         end else if (dead && !quality_low && p == decoy) begin
           phase_energy[b][p] <= METRIC_W'($urandom_range(3_500_000, 3_000_000));
+        end else if (quality_low && tracking && p == decoy) begin
+          // A tracked symbol that no branch passes shows a wrong phase, which
+          // must not be taken as a slip
+          phase_energy[b][p] <= METRIC_W'($urandom_range(3_500_000, 3_000_000));
         end else begin
           phase_energy[b][p] <= METRIC_W'($urandom_range(900_000, 0));
         end
