@@ -154,7 +154,9 @@ until the next extraction starts.
    * - ``o_sign_addr``, ``i_sign_word``
      - out, in
      - Reference-sign word ``k / 32``. The word must arrive one cycle after
-       the address, and bit ``k mod 32`` is ``w_k``.
+       the address, and bit ``k mod 32`` is ``w_k``. The address is driven
+       on every cycle and always lies within the table, also before the
+       first walk after reset.
    * - ``o_tm_req``, ``i_tm_rsp``
      - out, in
      - Transform-memory client port, reads only. The response must arrive

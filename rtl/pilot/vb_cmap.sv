@@ -248,10 +248,21 @@ module vb_cmap
     end
   end
 
-  // Payload follows the valid bit and needs no reset
+  // The carrier is reset, unlike the rest of the payload, because the pilot
+  // unit takes its reference-sign address from it on every cycle, valid or
+  // not, and the sign RAM is read on every running cycle. A walker that has
+  // not yet been started would otherwise address past the end of the table.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_carrier_r <= '0;
+    end else if (step) begin
+      out_carrier_r <= carrier_r;
+    end
+  end
+
+  // Rest of the payload follows the valid bit
   always_ff @(posedge i_clk) begin
     if (step) begin
-      out_carrier_r   <= carrier_r;
       out_kind_r      <= kind;
       out_scattered_r <= is_scattered;
       out_grid_r      <= grid_r;
@@ -309,6 +320,10 @@ module vb_cmap
   ap_cp_ascending :
   assert property (step && cp_reached && cp_more |-> cp_following > cp_entry_r)
   else $error("vb_cmap: continual-pilot table not ascending at entry %0d", cp_ptr_r);
+
+  ap_carrier_range :
+  assert property (int'(o_carrier) < CARRIERS_8K)
+  else $error("vb_cmap: presented carrier %0d past the 8K carriers", o_carrier);
 
   ap_tps_ascending :
   assert property (step && tps_reached && tps_more |-> tps_following > tps_entry_r)
