@@ -303,9 +303,13 @@ point described under `Mode changes`_.
    * - 0x0034
      - ``LOCK_CTRL``
      - RW
-     - 0x0804_0000
+     - 0x0804_0400
      - 15:0 ``THRESH`` (pilot quality for lock), 23:16 ``LOCK_SYMBOLS``,
-       31:24 ``LOSS_SYMBOLS``
+       31:24 ``LOSS_SYMBOLS``. The reset ``THRESH`` of 1,024 lies between
+       the quality of a 2K signal at 10 dB SNR, the lowest the
+       specification names, and that of a guard-repeated signal without
+       pilots, so the second never locks at reset (see the lock section
+       of the loops document).
    * - 0x0038
      - ``CFO_LOOP``
      - RW
@@ -610,7 +614,9 @@ phase before anything of that symbol is extracted, starts a new epoch, counts
 the slip and moves the symbol tag forward by the phase step (1 to 3). An
 inserted symbol therefore moves the tag forward by 3. A slip also clears the
 frame-sync flag until the sync word is found again, so later TPS bits are not
-written to wrong positions as valid.
+written to wrong positions as valid. A symbol whose pilot quality is below
+``LOCK_CTRL.THRESH`` on every branch is never counted as a slip, so a silent
+or faded stretch of signal moves neither ``CNT_SLIP`` nor the tag.
 
 TPS bits
 --------

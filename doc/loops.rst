@@ -395,6 +395,18 @@ lock was set, acknowledges the symbol with keep low, disarms the window
 timing, clears both loops and the TPS state and returns to ``DETECT``. Lock
 stays set until a restart or ``COLD``.
 
+The reset ``THRESH`` of 1,024 was set from the pilot quality of tracked
+symbols, printed from the loops input in runs of two top-level tests at
+seed 1. A 2K 1/8 signal over two paths at 10 dB SNR (``make
+test-lock_snr10``) read 2,459 to 2,954, and a 2K 1/32 guard-repeated signal
+whose carriers all carry data (``make test-no_pilots_reset``) read 45 to 445.
+Between the two, 1,024 leaves a factor of more than two on either side.
+Channel noise alone, 25 dB below the signal, read 0 to 5 (``make
+test-lock_loss_guard``). In 8K a signal without pilots should read about
+half its 2K quality, because a sum of random products grows with the square
+root of the 177 continual pilots while the shift grows by 2 bits. The 8K
+figures were not measured.
+
 TPS
 ---
 

@@ -7,7 +7,7 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b \
   regs_reset_traffic_2b echo_1d_2k place_close_2k place_pre_echo_2k place_guard_end_2k \
   place_taps32_2k place_union_2k_2b dd_echo_2k dd_no_tap_2k dd_echo_2k_2b mrc_fade_2k_g8_2b \
-  snapshot_2b counters no_pilots
+  snapshot_2b counters no_pilots no_pilots_reset lock_snr10
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \

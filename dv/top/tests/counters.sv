@@ -154,8 +154,13 @@ class counters_test extends status_test;
     slips_in_cut = int'(value);
     $display("%s: CNT_SLIP %0d after the cut of %0d windows", what, slips_in_cut, loss_symbols + 6);
     if (slips_in_cut != 0)
-      $fatal(1, "%s: CNT_SLIP %0d counted in a cut of %0d silent windows", what, slips_in_cut,
-             loss_symbols + 6);
+      $fatal(
+          1,
+          "%s: CNT_SLIP %0d counted in a cut of %0d silent windows",
+          what,
+          slips_in_cut,
+          loss_symbols + 6
+      );
     check_all(0, 1, outputs_at_clear, {what, " after the lock loss"});
     env.finish(1'b1);
   endtask

@@ -6,8 +6,8 @@
 // over the continual-pilot positions, about a tenth of a unit channel's, so
 // with LOCK_CTRL.THRESH at a quarter of a unit channel no symbol is good and
 // lock is never set, while every run of LOSS_SYMBOLS bad tracked symbols
-// sends acquisition back to DETECT. With +lock_ctrl_reset the test leaves LOCK_CTRL at its
-// reset value instead, where THRESH is 0.
+// sends acquisition back to DETECT. As no_pilots_reset, or with +lock_ctrl_reset,
+// the test leaves LOCK_CTRL at its reset value instead.
 class no_pilots_test extends status_test;
   localparam int SYMBOLS = 40;
 
@@ -37,7 +37,7 @@ class no_pilots_test extends status_test;
     int states[$];
     bit restarted;
     string what = "no_pilots";
-    thresh_reset = $test$plusargs("lock_ctrl_reset");
+    thresh_reset = thresh_reset || $test$plusargs("lock_ctrl_reset");
 
     build_signal();
     model = null;

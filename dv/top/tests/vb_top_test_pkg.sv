@@ -25,6 +25,7 @@ package vb_top_test_pkg;
   `include "counters.sv"
   `include "no_pilots.sv"
   `include "mode_change.sv"
+  `include "lock_reset.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -32,6 +33,7 @@ package vb_top_test_pkg;
     counters_test counters;
     no_pilots_test no_pilots;
     mode_loss_change_test mode_change;
+    lock_low_snr_test low_snr;
     case (name)
       "mrc_fade_2k_g8": begin
         fade = new(env);
@@ -48,6 +50,15 @@ package vb_top_test_pkg;
       "no_pilots": begin
         no_pilots = new(env);
         return no_pilots;
+      end
+      "no_pilots_reset": begin
+        no_pilots = new(env);
+        no_pilots.thresh_reset = 1'b1;
+        return no_pilots;
+      end
+      "lock_snr10": begin
+        low_snr = new(env);
+        return low_snr;
       end
       "mode_change": begin
         mode_change = new(env);
