@@ -397,10 +397,13 @@ stays set until a restart or ``COLD``.
 
 The reset ``THRESH`` of 1,024 was set from the pilot quality of tracked
 symbols, printed from the loops input in runs of two top-level tests at
-seed 1. A 2K 1/8 signal over two paths at 10 dB SNR (``make
-test-lock_snr10``) read 2,459 to 2,954, and a 2K 1/32 guard-repeated signal
-whose carriers all carry data (``make test-no_pilots_reset``) read 45 to 445.
-Between the two, 1,024 leaves a factor of more than two on either side.
+seeds 1 to 3. A 2K 1/8 signal over two paths at 10 dB SNR (``make
+test-lock_snr10``) read 2,412 to 2,954, and a 2K 1/32 guard-repeated signal
+whose carriers all carry data (``make test-no_pilots_reset``) read 25 to 642.
+So 1,024 sits 2.3 times below the weakest signal symbol and 1.6 times above
+the strongest symbol without pilots. Symbols measured during acquisition are
+left out of these figures. Without pilots they read up to 2,403 there, just
+after a loop load, but they never count towards lock.
 Channel noise alone, 25 dB below the signal, read 0 to 5 (``make
 test-lock_loss_guard``). In 8K a signal without pilots should read about
 half its 2K quality, because a sum of random products grows with the square
