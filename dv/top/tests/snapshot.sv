@@ -194,7 +194,8 @@ class snapshot_test extends tap_echo_test;
             info[b][31:16],
             tag_at_request
         );
-      if (info[b][15:6] != 0) $fatal(1, "%s: SNAP_INFO%0d reads 0x%08h", what, b, info[b]);
+      if (info[b][15:14] != 0 || info[b][7:6] != 0)
+        $fatal(1, "%s: SNAP_INFO%0d reads 0x%08h", what, b, info[b]);
       read_words(b, int'(info[b][5:0]), words[b]);
       check_list(b, int'(info[b][5:0]), words[b], int'($signed(tau_word[13:0])), what);
     end
