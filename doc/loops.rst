@@ -137,10 +137,12 @@ window started since reset, dropped ones included. At the ack we set
    expected = (tag + phase_offset) mod 4
 
 ``phase_offset`` is set during acquisition so that ``expected`` is the measured
-phase of that symbol, and ``adjust`` starts at 0. In tracking a measured phase
-``p`` different from ``expected`` is a slip of ``s = (p - expected) mod 4``
-symbols: ``tag`` and ``adjust`` both grow by ``s``, ``o_slip`` pulses, and
-frame sync is cleared. An inserted symbol therefore moves the tag forward by 3.
+phase of that symbol, and ``adjust`` starts at 0. In tracking, on a good
+symbol, a measured phase ``p`` different from ``expected`` is a slip of
+``s = (p - expected) mod 4`` symbols: ``tag`` and ``adjust`` both grow by
+``s``, ``o_slip`` pulses, and frame sync is cleared. A symbol that no branch
+passes is never taken as a slip, because in a silent window the four phase
+energies tie and ``p`` reads 0. An inserted symbol therefore moves the tag forward by 3.
 A dropped window shows as a step of 2 in ``w``. The descriptor's pilot phase
 is ``expected`` after the slip correction.
 
@@ -432,6 +434,21 @@ restart pulses ``o_flush`` and ``o_gisync_restart``, raises ``o_lock_loss`` if
 lock was set, acknowledges the symbol with keep low, disarms the window
 timing, clears both loops and the TPS state and returns to ``DETECT``. Lock
 stays set until a restart or ``COLD``.
+
+The reset ``THRESH`` of 1,024 was set from the pilot quality of tracked
+symbols, printed from the loops input in runs of two top-level tests at
+seeds 1 to 3. A 2K 1/8 signal over two paths at 10 dB SNR (``make
+test-lock_snr10``) read 2,412 to 2,954, and a 2K 1/32 guard-repeated signal
+whose carriers all carry data (``make test-no_pilots_reset``) read 25 to 642.
+So 1,024 sits 2.3 times below the weakest signal symbol and 1.6 times above
+the strongest symbol without pilots. Symbols measured during acquisition are
+left out of these figures. Without pilots they read up to 2,403 there, just
+after a loop load, but they never count towards lock.
+Channel noise alone, 25 dB below the signal, read 0 to 5 (``make
+test-lock_loss_guard``). In 8K a signal without pilots should read about
+half its 2K quality, because a sum of random products grows with the square
+root of the 177 continual pilots while the shift grows by 2 bits. The 8K
+figures were not measured.
 
 TPS
 ---

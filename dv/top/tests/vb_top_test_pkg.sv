@@ -26,13 +26,15 @@ package vb_top_test_pkg;
   `include "counters.sv"
   `include "no_pilots.sv"
   `include "mode_change.sv"
+  `include "lock_reset.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
     snapshot_test snapshot;
     counters_test counters;
     no_pilots_test no_pilots;
-    reacquire_test reacquire;
+    mode_loss_change_test mode_change;
+    lock_low_snr_test low_snr;
     case (name)
       "mrc_fade_2k_g8": begin
         fade = new(env);
@@ -50,9 +52,18 @@ package vb_top_test_pkg;
         no_pilots = new(env);
         return no_pilots;
       end
+      "no_pilots_reset": begin
+        no_pilots = new(env);
+        no_pilots.thresh_reset = 1'b1;
+        return no_pilots;
+      end
+      "lock_snr10": begin
+        low_snr = new(env);
+        return low_snr;
+      end
       "mode_change": begin
-        reacquire = new(env);
-        return reacquire;
+        mode_change = new(env);
+        return mode_change;
       end
       default: return null;
     endcase
@@ -201,10 +212,11 @@ package vb_top_test_pkg;
         vb_test recorded = create_float_test(name, env);
         vb_test one_dim = create_one_dim_test(name, env);
         vb_test place = create_place_test(name, env);
-        vb_test found = create_status_test(name, env);
+        vb_test found;
         if (recorded != null) return recorded;
         if (one_dim != null) return one_dim;
         if (place != null) return place;
+        found = create_status_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
       end
