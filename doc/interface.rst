@@ -660,14 +660,14 @@ Estimate scale
 
 An interpolated estimate (``H_interp``) is written on the carrier scale. An
 estimate built from a tap list (``H1`` or ``H2``) is not, because the tap
-values keep the mantissa scale of the inverse transform that gave the list and
-the forward transform of the tap vector adds its own exponent. The receiver
+values sit at half the mantissa scale of the inverse transform that gave the
+list and the forward transform of the tap vector adds its own exponent. The receiver
 therefore keeps an estimate exponent ``E`` for every branch and output
 symbol:
 
 .. code-block:: text
 
-   E = e_inv + e_fwd - log2 N      (estimate from a tap list)
+   E = e_inv + 1 + e_fwd - log2 N  (estimate from a tap list)
    E = 0                           (interpolated estimate)
 
 ``e_inv`` is the block exponent of the inverse transform whose search
@@ -675,7 +675,9 @@ committed the list (the grid search for ``H1``, the decision-directed search
 for ``H2``, or the grid search again when the decision-directed search
 commits nothing and ``H2`` is rebuilt from the grid list). ``e_fwd`` is the
 block exponent of the forward transform of the tap vector and ``N`` is 2,048
-or 8,192. ``E`` lies between -41 and +29. The equalizer brings every estimate
+or 8,192. The 1 is the exponent step of the half-scale tap values, which
+keeps a full-scale CIR peak from saturating its tap. ``E`` lies between -40
+and +30. The equalizer brings every estimate
 word ``h`` (each of I and Q) to the carrier scale before it combines the
 branches:
 
@@ -685,6 +687,6 @@ branches:
    E >= 0:  sat18(h << E)
 
 For example, a single path of gain 0.5 at 2K reads 4,096 on the carrier scale.
-With ``e_inv = 8`` and ``e_fwd = 0`` its tap-vector transform holds about
-2^(11-8) · 4,096 = 32,768, and ``E = -3`` returns 4,096. The same estimate
+With ``e_inv = 8`` and ``e_fwd = 0`` its tap value and its tap-vector
+transform hold 2^(11-8-1) · 4,096 = 16,384, and ``E = -2`` returns 4,096. The same estimate
 on the carrier scale goes to the decision-directed pass.

@@ -32,8 +32,8 @@ others removed.
 
 All arithmetic is exact integer arithmetic on the 18-bit mantissas of the
 transform memory. The block exponent of the CIR enters only where the
-thresholds are compared (see `Thresholds`_), and the tap values the unit writes
-back keep the scale of the CIR it read (see `Scale`_).
+thresholds are compared (see `Thresholds`_), and the tap values sit at half the
+scale of the CIR they were found in (see `Scale`_).
 Rounding is round half up, ``(x + 2^(s-1)) >>> s``, and ``sat18`` limits a
 value to ±131,071. Both apply to the real and imaginary parts separately.
 
@@ -151,7 +151,8 @@ Ports
      - out
      - 1, 6, 6 signed
      - Pulse after the last snapshot write, with the tap count and the
-       list's exponent. Also an empty report (see `Tap vector`_)
+       exponent of the list's values, one above ``o_tap_exp``. Also an empty
+       report (see `Tap vector`_)
 
 Job parameters (``i_op`` to ``i_tm_wr_set``) must be stable from ``i_start``
 to ``o_done``. Cap and window values above their limits (32 taps, 48
@@ -256,14 +257,23 @@ through the guard-band null, scaled by 1/N, so its centre ``κ_0`` is about
 K/N (54,536 in 8K). The unit never divides by ``κ_0``. At the start of every
 search and values job it forms the reciprocal
 
-``RECIP = floor(2^34 / κ_0)`` if ``κ_0 >= 2^15``, otherwise 0,
+``RECIP = floor(2^33 / κ_0)`` if ``κ_0 >= 2^15``, otherwise 0,
 
-by restoring division over 20 cycles (20 bits unsigned, about 315,000). The
+by restoring division over 20 cycles (20 bits unsigned, about 157,500). The
 LS value of a residual sample ``x`` is then
 
 ``LS(x) = sat18((x · RECIP + 2^17) >>> 18)``
 
-and the search takes ``v = LS(r_d)`` at the picked delay ``d``. A kernel with
+and the search takes ``v = LS(r_d)`` at the picked delay ``d``.
+
+The value is half the tap that the CIR sample represents. A full tap is the
+CIR peak times N/K (1.2017 in 8K), so at full scale every peak above 109,070
+would saturate, and the inverse transform leaves peaks up to 131,071. For
+example, a single path of 8,800 on the carrier scale with ``e`` = 9 in 8K
+peaks at 8,800 · 6,817 / 512 = 117,167 and gets ``v`` = 70,400, where the
+full-scale value of 140,800 would be cut to 131,071 (0.62 dB low). The largest
+peak gives about 78,800, which leaves 4.4 dB of headroom for the gain
+correction and the one-dimensional values. A kernel with
 ``κ_0`` below 2^15 gives ``v = 0``, every pick is rejected and the search
 commits nothing.
 
@@ -272,9 +282,10 @@ Kernel subtraction and energy change
 
 The contribution of a tap ``v`` at offset ``j`` is
 
-``s_j(v) = (v · κ_j + 2^15) >>> 16``
+``s_j(v) = (v · κ_j + 2^14) >>> 15``
 
-(a 36-bit product, 21 bits after the shift). Subtracting the picked tap gives
+(a 36-bit product, 22 bits after the shift). The shift is one less than the
+kernel's 2^16 scale because ``v`` is at half scale. Subtracting the picked tap gives
 the new residual ``r'_(d+j) = sat18(r_(d+j) - s_j(v))`` at the 33 delays
 ``(d + j) mod N``. The energy change is
 
@@ -291,12 +302,12 @@ The kernel covers 33 delays, while the true response of a tap through the
 guard-band null falls only as 1/D with the distance D. Every committed tap
 therefore leaves tails in the residual, and without a check a low threshold
 commits them as small ghost taps, which the chapter's section 3.2.1 calls fake
-taps near the significant ones. The true tail never exceeds ``|v| / (2D)``, so
-we bound it by a shift. For the picked delay ``d`` and each tap ``(d_t, v_t)``
+taps near the significant ones. With ``v`` at half scale the true tail never
+exceeds ``|v| / D``, so we bound it by a shift. For the picked delay ``d`` and each tap ``(d_t, v_t)``
 committed earlier in the same search,
 
 ``D_t = min((d - d_t) mod N, (d_t - d) mod N)``,
-``b_t = m(v_t) >> (1 + floor(log2 D_t))`` if ``D_t > 16``, otherwise 0,
+``b_t = m(v_t) >> floor(log2 D_t)`` if ``D_t > 16``, otherwise 0,
 
 and ``B = Σ b_t`` (exact, 24 bits). ``m(v_t)`` is the magnitude measure of the
 tap's value and the shift truncates. The pick may be committed only if
@@ -458,8 +469,8 @@ estimate at every carrier.
 
 If ``i_snap_req`` is high when the job starts, the job also presents every
 list entry on the snapshot port in list order (``o_snap_wr`` with the index,
-delay and value), then pulses ``o_snap_done`` with the count and the list's
-exponent. ``vb_regs`` rounds the values to 16 bits.
+delay and value), then pulses ``o_snap_done`` with the count and the
+exponent of the values, ``e + 1``. ``vb_regs`` rounds the values to 16 bits.
 
 A grid search that commits nothing leaves no new list, and the job list then
 writes no vector for it. So that a pending snapshot still completes, such a
@@ -473,13 +484,24 @@ Scale
 ~~~~~
 
 A tap of real value h at delay d reads ``h · K`` in the CIR before block
-scaling, so with ``κ`` scaled by 1/N the tap value is ``h · N`` times the
-CIR's block scale. On the carrier scale a tap value ``v`` of exponent ``e``
-(``o_tap_exp``) is the path gain ``h = v · 2^e / (8,192 N)``. The forward
-transform of the vector therefore returns H on
-the scale of the estimate that went into the inverse transform, times
-``2^(e_inv + e_fwd) / N``, with ``e_inv`` and ``e_fwd`` the two block
-exponents. ``vb_eq`` must apply that factor, which is a power of two.
+scaling, so with ``κ`` scaled by 1/N and the half-scale ``RECIP`` the tap
+value is ``h · N / 2`` times the CIR's block scale. The values therefore have
+the exponent ``e + 1``, one above the CIR's exponent ``e`` (``o_tap_exp``),
+and this is the exponent that the snapshot reports (``o_snap_exp``). On the
+carrier scale a value ``v`` of a list found at ``e`` is the path gain
+``h = v · 2^(e + 1) / (8,192 N)``. The forward transform of the vector
+returns H on the scale of the estimate that went into the inverse transform,
+times ``2^(e_inv + 1 + e_fwd) / N``, with ``e_inv`` and ``e_fwd`` the two
+block exponents. ``vb_eq`` must apply that factor, which is a power of two.
+The snapshot exponent is formed in 6 bits, which holds ``e + 1`` for every
+exponent that ``vb_fft`` gives (-14 to +20).
+
+A value can still saturate in two cases. The gain correction multiplies by up
+to 4, so a tap saturates when the interpolator's gain at its distance from τc
+is below 0.6 and its CIR peak is near full scale. This needs an echo far from
+τc that is stronger than every path near it. A one-dimensional value
+saturates when the tap on the symbol's own pilots exceeds the grid CIR's full
+scale by the same 4.4 dB.
 
 Held list
 ---------
@@ -665,9 +687,9 @@ Scale
 ~~~~~
 
 The values ``h_t`` are on the carrier scale, while the list holds taps on the
-scale of the grid CIR (see `Scale`_). A tap of ``h`` reads ``h · N`` times the
-CIR's block scale, so each value is written as ``v_t = h_t · 2^s`` with
-``s = log2 N - e``, where ``e`` is the block exponent of the grid's inverse
+scale of the grid CIR (see `Scale`_). A tap of ``h`` reads ``h · N / 2`` times
+the CIR's block scale, so each value is written as ``v_t = h_t · 2^s`` with
+``s = log2 N - e - 1``, where ``e`` is the block exponent of the grid's inverse
 transform (``vb_fft`` keeps it until the next transform starts). A positive
 ``s`` shifts left and saturates (any nonzero value saturates from ``s = 18``
 on), and a negative ``s`` shifts right with rounding half up. The entries are
