@@ -15,6 +15,9 @@ class vb_tapest_model;
   localparam int LSE_SHIFT = 32;
   localparam longint MEASURE_LIMIT = (1 << 18) - 1;
   localparam int LSE_BITS = 49;
+  // Tap values sit at half the CIR's LS scale, so the kernel share shifts by 15
+  localparam int RECIP_LOG2 = 33;
+  localparam int SHARE_SHIFT = 15;
 
   localparam int STOP_NO_CANDIDATE = 0;
   localparam int STOP_TAP_CAP = 1;
@@ -53,6 +56,13 @@ class vb_tapest_model;
     tap_value.delete();
     from_grid = 1'b0;
     list_exp  = 0;
+  endfunction
+
+  // Exponent of the list's values as the 6-bit snapshot field holds it
+  function int value_exp();
+    logic signed [EXP_W-1:0] wrapped;
+    wrapped = EXP_W'(list_exp + 1);
+    return int'(wrapped);
   endfunction
 
   static function int size_of(fft_mode_e mode);
@@ -94,7 +104,7 @@ class vb_tapest_model;
       distance = (delay - tap_delay[t] + size) % size;
       if (size - distance < distance) distance = size - distance;
       if (distance <= KERNEL_HALF) continue;
-      shift = $clog2(distance + 1);
+      shift = $clog2(distance + 1) - 1;
       bound += magnitude(tap_value[t].re, tap_value[t].im) >> shift;
     end
     return bound;
@@ -125,7 +135,7 @@ class vb_tapest_model;
   endfunction
 
   function longint reciprocal();
-    return (kernel[KERNEL_HALF] >= (1 << 15)) ? (longint'(1) << 34) / kernel[KERNEL_HALF] : 0;
+    return (kernel[KERNEL_HALF] >= (1 << 15)) ? (longint'(1) << RECIP_LOG2) / kernel[KERNEL_HALF] : 0;
   endfunction
 
   static function cplx18_t ls_value(longint re, longint im, longint recip);
@@ -233,8 +243,8 @@ class vb_tapest_model;
       for (int j = 0; j < KERNEL_WORDS; j++) begin
         where[j] = (delay + j - KERNEL_HALF + size) % size;
         sample = memory[rd_set][where[j]];
-        s_re = round_shift(longint'(value.re) * kernel[j], 16);
-        s_im = round_shift(longint'(value.im) * kernel[j], 16);
+        s_re = round_shift(longint'(value.re) * kernel[j], SHARE_SHIFT);
+        s_im = round_shift(longint'(value.im) * kernel[j], SHARE_SHIFT);
         new_re[j] = sat18(sample.re - s_re);
         new_im[j] = sat18(sample.im - s_im);
         if (in_span[where[j]]) begin
@@ -327,24 +337,18 @@ class vb_tapest_model;
       index = order[n];
       value = tap_value[index];
       sample = memory[rd_set][tap_delay[index]];
-      a_re = sample.re + round_shift(longint'(value.re) * kernel[KERNEL_HALF], 16);
-      a_im = sample.im + round_shift(longint'(value.im) * kernel[KERNEL_HALF], 16);
+      a_re = sample.re + round_shift(longint'(value.re) * kernel[KERNEL_HALF], SHARE_SHIFT);
+      a_im = sample.im + round_shift(longint'(value.im) * kernel[KERNEL_HALF], SHARE_SHIFT);
       renewed = ls_value(a_re, a_im, recip);
       for (int j = 0; j < KERNEL_WORDS; j++) begin
         where = (tap_delay[index] + j - KERNEL_HALF + size) % size;
         sample = memory[rd_set][where];
         memory[rd_set][where].re = sat18(
-            sample.re + round_shift(
-                longint'(value.re) * kernel[j], 16
-            ) - round_shift(
-                longint'(renewed.re) * kernel[j], 16)
-        );
+            sample.re + round_shift(longint'(value.re) * kernel[j], SHARE_SHIFT) -
+            round_shift(longint'(renewed.re) * kernel[j], SHARE_SHIFT));
         memory[rd_set][where].im = sat18(
-            sample.im + round_shift(
-                longint'(value.im) * kernel[j], 16
-            ) - round_shift(
-                longint'(renewed.im) * kernel[j], 16)
-        );
+            sample.im + round_shift(longint'(value.im) * kernel[j], SHARE_SHIFT) -
+            round_shift(longint'(renewed.im) * kernel[j], SHARE_SHIFT));
       end
       tap_value[index] = renewed;
     end

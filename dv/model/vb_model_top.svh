@@ -839,7 +839,8 @@ class vb_top_model;
 
   // Tap jobs on the image of the set they read. A search or values job
   // rewrites the residual, a write job the tap vector of the other set,
-  // whose scale is that of the list's CIR over N.
+  // whose scale is that of the list's values over N. The values sit one
+  // exponent step above the CIR they were found in.
   function void run_tapest(vb_unit_job job);
     int b = branch(job.path);
     int rd = int'(job.set[0]);
@@ -886,7 +887,7 @@ class vb_top_model;
                    job.search_taps,
                    tapest[b].search_taps
                    ));
-        if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd];
+        if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd] + 1;
       end
       foreach (image[b][rd][n]) image[b][rd][n] = tapest[b].memory[rd][n];
     end

@@ -86,7 +86,8 @@ def pilot_ls(mode, sweeps, limit, cir_exp, delays, grid_stream):
             correction = delta
             correction_delay = delays[t]
 
-    shift = LOG2N[mode] - cir_exp
+    # Values at half the CIR's LS scale, exponent e + 1
+    shift = LOG2N[mode] - cir_exp - 1
     writes = [(t, (to_cir_scale(v[0], shift), to_cir_scale(v[1], shift))) for t, v in enumerate(values)]
     return count, writes
 

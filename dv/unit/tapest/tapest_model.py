@@ -63,7 +63,7 @@ def signed_exp(value):
 
 def reciprocal(kernel):
     centre = int(kernel[KERNEL_HALF])
-    return (1 << 34) // centre if centre >= 1 << 15 else 0
+    return (1 << 33) // centre if centre >= 1 << 15 else 0
 
 
 def ls_value(re, im, recip):
@@ -71,8 +71,8 @@ def ls_value(re, im, recip):
 
 
 def contribution(value, weight):
-    """s_j(v) for one kernel word, per component."""
-    return (round_shift(value[0] * weight, 16), round_shift(value[1] * weight, 16))
+    """s_j(v) for one kernel word, per component, with v at half scale."""
+    return (round_shift(value[0] * weight, 15), round_shift(value[1] * weight, 15))
 
 
 def tail_bound(delay, committed, size):
@@ -81,7 +81,7 @@ def tail_bound(delay, committed, size):
     for tap_delay, value in committed:
         distance = min((delay - tap_delay) % size, (tap_delay - delay) % size)
         if distance > KERNEL_HALF:
-            bound += int(magnitude(np.int64(value[0]), np.int64(value[1]))) >> (distance.bit_length())
+            bound += int(magnitude(np.int64(value[0]), np.int64(value[1]))) >> (distance.bit_length() - 1)
     return bound
 
 
@@ -322,6 +322,11 @@ def read_cases(path):
     return cases
 
 
+def value_exponent(model):
+    """Exponent of the list's values, one above the CIR's, in 6 bits."""
+    return signed_exp(model.exponent + 1)
+
+
 def tap_lines(model):
     lines = [f"list {len(model.taps)} {model.exponent}"]
     lines += [f"tap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
@@ -363,7 +368,7 @@ def expected_lines(cases, model=None, first_index=0):
             out += changed_lines("rs", start, model.sets[rd_set], size)
             out += tap_lines(model)
             if case["search_op"] == OP_SEARCH_GRID and case["snap_req"] and report.taps == 0:
-                snaps.append(f"snapdone 0 {model.exponent}")
+                snaps.append(f"snapdone 0 {value_exponent(model)}")
 
         if case["run_values"]:
             model.values(mode, case["tau_c"], case["kernel"], case["gain"], rd_set)
@@ -377,7 +382,7 @@ def expected_lines(cases, model=None, first_index=0):
                 out.append(f"w {d} {vector[d, 0]} {vector[d, 1]}")
             if case["snap_req"]:
                 snaps += [f"snap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
-                snaps.append(f"snapdone {len(model.taps)} {model.exponent}")
+                snaps.append(f"snapdone {len(model.taps)} {value_exponent(model)}")
         out += snaps
         reports.append(report)
     return out, reports

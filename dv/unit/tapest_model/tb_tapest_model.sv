@@ -142,7 +142,7 @@ module tb_tapest_model;
         dump_changes("rs", at_start, rd_set, size);
         dump_list();
         if (op == 0 && snap_req != 0 && model.search_taps == 0) begin
-          snaps.push_back($sformatf("snapdone 0 %0d", model.list_exp));
+          snaps.push_back($sformatf("snapdone 0 %0d", model.value_exp()));
         end
       end
 
@@ -163,7 +163,7 @@ module tb_tapest_model;
           foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
           snaps.delete();
           foreach (model.tap_delay[i]) dump_tap("snap", i, model.tap_delay[i], model.tap_value[i]);
-          $fdisplay(out_fd, "snapdone %0d %0d", model.tap_delay.size(), model.list_exp);
+          $fdisplay(out_fd, "snapdone %0d %0d", model.tap_delay.size(), model.value_exp());
         end
       end
       foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
