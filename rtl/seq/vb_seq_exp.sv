@@ -1,11 +1,11 @@
 // Estimate exponent of every branch
 //
 // An estimate built from the tap vector is left on the mantissa scale of the
-// inverse transform that gave the tap list and of the forward transform of
-// the vector. We keep the exponent of the last inverse transform, take it
-// over for the list when a search commits a tap, and at the forward transform
-// of the vector form the exponent that brings the estimate to the carrier
-// scale. An interpolated estimate is on the carrier scale already.
+// tap values and of the forward transform of the vector. We keep the exponent
+// of the last inverse transform, take it over for the list when a search
+// commits a tap, and at the forward transform of the vector form the exponent
+// that brings the estimate to the carrier scale. An interpolated estimate is
+// on the carrier scale already.
 module vb_seq_exp
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -49,7 +49,8 @@ module vb_seq_exp
         cir_exp_nxt[b] = i_fft_exp[b];
       end
       if (i_tapest_done[b] && search_step && (i_tapest_taps[b] != '0)) begin
-        list_exp_nxt[b] = cir_exp_r[b];
+        // Tap values are half the CIR's scale
+        list_exp_nxt[b] = cir_exp_r[b] + 1'b1;
       end
 
       // value = mantissa * 2^(e_list + e_vector) / N

@@ -785,7 +785,7 @@ module vb_tapest
 
   assign o_snap_done  = vector_snap_done || snap_empty_r;
   assign o_snap_count = snap_empty_r ? '0 : vector_snap_count;
-  assign o_snap_exp   = list_exp_r;
+  assign o_snap_exp   = list_exp_r + 1'b1;
 
   // Client port, one requester at a time
   always_comb begin

@@ -2,8 +2,8 @@
 //
 // The 33-word kernel leaves the tails of every committed tap in the residual.
 // We bound the tail of tap t at distance D (more than 16 samples) by
-// m(v_t) >> (1 + floor(log2 D)), which is never below the true kernel
-// envelope, and sum the bounds over the taps one per cycle while the kernel
+// m(v_t) >> floor(log2 D), which is never below the true kernel envelope
+// because v_t is at half scale, and sum the bounds over the taps one per cycle while the kernel
 // update reads its groups. A pick that does not rise above the sum is a tail.
 module vb_tapest_guard
   import vb_pkg::*;
@@ -99,7 +99,7 @@ module vb_tapest_guard
   end
 
   always_ff @(posedge i_clk) begin
-    term_r <= far_r ? (magnitude_d_r >> (exponent_r + 1'b1)) : '0;
+    term_r <= far_r ? (magnitude_d_r >> exponent_r) : '0;
   end
 
   // Sum of the bounds

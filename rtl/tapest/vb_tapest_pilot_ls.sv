@@ -607,14 +607,14 @@ module vb_tapest_pilot_ls
     end
   end
 
-  // Values onto the CIR scale, v = h * N * 2^-e
+  // Values onto the half CIR scale, v = h * N * 2^-(e + 1)
   logic write_valid_r;
   logic [TAP_INDEX_W-1:0] write_slot_r;
   cplx18_t write_value_r;
   logic signed [EXP_W+1:0] scale_shift;
 
   assign scale_shift = (EXP_W + 2)'((mode_r == MODE_8K) ? FFT_LOG2_MAX : FFT_LOG2_2K) -
-      (EXP_W + 2)'(exp_r);
+      (EXP_W + 2)'(exp_r) - 1'b1;
 
   function automatic logic signed [MANT_W-1:0] to_cir_scale(input logic signed [MANT_W-1:0] value,
                                                             input logic signed [EXP_W+1:0] shift);

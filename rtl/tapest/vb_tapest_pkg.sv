@@ -9,6 +9,11 @@ package vb_tapest_pkg;
   localparam int LSE_W = 49;
   localparam int DELTA_W = 44;
   localparam int RECIP_W = 20;
+  // Tap values sit at half the CIR's LS scale, so that a full-scale peak
+  // times N/K cannot saturate. The reciprocal is 2^33 / centre and the kernel
+  // share of a tap shifts by one less than the kernel's 2^16.
+  localparam int RECIP_LOG2 = 33;
+  localparam int SHARE_SHIFT = 15;
   localparam int KERNEL_W = MANT_W;
   localparam int KERNEL_WORDS = 2 * KERNEL_HALF + 1;
   localparam int GAIN_W = 16;

@@ -1,4 +1,4 @@
-// Reciprocal of the kernel centre, floor(2^34 / centre), by restoring division
+// Reciprocal of the kernel centre, floor(2^33 / centre), by restoring division
 module vb_tapest_recip
   import vb_pkg::*;
   import vb_tapest_pkg::*;
@@ -25,7 +25,7 @@ module vb_tapest_recip
 
   assign shifted = {remainder_r, 1'b0};
 
-  // The numerator's bits above the quotient are 2^14, below the divisor
+  // The numerator's bits above the quotient, below the divisor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       steps_r <= '0;
@@ -40,7 +40,7 @@ module vb_tapest_recip
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      remainder_r <= REM_W'(1 << 14);
+      remainder_r <= REM_W'(1 << (RECIP_LOG2 - RECIP_W));
       quotient_r  <= '0;
       divisor_r   <= i_centre;
     end else if (steps_r != '0) begin

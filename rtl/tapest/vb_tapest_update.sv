@@ -36,7 +36,7 @@ module vb_tapest_update
 
   localparam int BEAT_W = $clog2(UPDATE_GROUPS + 1);
   localparam int PRODUCT_W = 2 * MANT_W;
-  localparam int SHARE_W = PRODUCT_W - 16 + 1;
+  localparam int SHARE_W = PRODUCT_W - SHARE_SHIFT + 1;
   localparam int SUM_W = SHARE_W + 1;
   localparam int LS_PRODUCT_W = SUM_W + RECIP_W + 1;
   localparam int ENERGY_W = PRODUCT_W + 1;
@@ -238,8 +238,8 @@ module vb_tapest_update
 
   always_ff @(posedge i_clk) begin
     centre_r <= buffer_r[UPDATE_INDEX_W'(first_lane_r)+UPDATE_INDEX_W'(KERNEL_HALF)];
-    sum_re_r <= SUM_W'(centre_r.re) + SUM_W'(round_shift(48'(own_re), 16));
-    sum_im_r <= SUM_W'(centre_r.im) + SUM_W'(round_shift(48'(own_im), 16));
+    sum_re_r <= SUM_W'(centre_r.re) + SUM_W'(round_shift(48'(own_re), SHARE_SHIFT));
+    sum_im_r <= SUM_W'(centre_r.im) + SUM_W'(round_shift(48'(own_im), SHARE_SHIFT));
   end
 
   vb_tapest_mul #(
@@ -349,10 +349,10 @@ module vb_tapest_update
 
   // Kernel shares, new residual
   always_ff @(posedge i_clk) begin
-    share_add_re_r <= SHARE_W'(round_shift(48'(add_re), 16));
-    share_add_im_r <= SHARE_W'(round_shift(48'(add_im), 16));
-    share_sub_re_r <= SHARE_W'(round_shift(48'(sub_re), 16));
-    share_sub_im_r <= SHARE_W'(round_shift(48'(sub_im), 16));
+    share_add_re_r <= SHARE_W'(round_shift(48'(add_re), SHARE_SHIFT));
+    share_add_im_r <= SHARE_W'(round_shift(48'(add_im), SHARE_SHIFT));
+    share_sub_re_r <= SHARE_W'(round_shift(48'(sub_re), SHARE_SHIFT));
+    share_sub_im_r <= SHARE_W'(round_shift(48'(sub_im), SHARE_SHIFT));
     new_r.re <= sat18(48'(lane_old_r[3].re) + 48'(share_add_re_r) - 48'(share_sub_re_r));
     new_r.im <= sat18(48'(lane_old_r[3].im) + 48'(share_add_im_r) - 48'(share_sub_im_r));
   end
