@@ -608,7 +608,11 @@ of the buffer, an echo near the end of a 1/4 guard with gain correction, a
 search of a written tap vector that rejects four picks, 32 taps at the tap
 cap, close mixed-phase echoes with a strong path just outside the window that
 forces a rejection, a deep fade that commits nothing and keeps the previous
-list, saturating full-scale samples, stops by the iteration cap and by the LSE
+list, full-scale samples whose values stay below saturation, a single path
+whose CIR peak of 117,167 at ``e`` = 9 in 8K gets its exact half-scale value
+70,400 (``full_scale_peak_8k``), a kernel centre of 2^15 with a -131,072 sample
+that saturates the LS value and the residual next to it, stops by the
+iteration cap and by the LSE
 threshold, an LSE exactly at the threshold, zero caps and window, caps above
 their limits, a negative τc, a values job far from τc that reaches the last
 gain word and one between falling words, a kernel centre below and exactly at
@@ -641,8 +645,15 @@ several sweeps as section 3.2.4 allows. With unit-magnitude phasors the LS
 value of one tap is the mean of the residual turned back by that tap's phasor,
 so no matrix is formed. An echo beyond Tu/12 is then placed and valued at its
 own delay. For example, at 8K the 1,000-sample echo of the ``echo_1000_8k``
-case comes out within 5·10^-5 of its true value in a noiseless run, and a tap
-added at its 333-sample alias is valued at zero (``echo_alias_8k``).
+case comes out within 5·10^-5 of its true value in a noiseless run. Its
+alias on the twelve-carrier grid lies at 1,000 - 8,192 / 12 = 317.3. A tap
+added next to it, at 317 or 318, takes much of the echo after one sweep (0.39
+of a unit tap at 317, with the echo at 0.34 against its 0.6), and after six
+sweeps it reads 0.006 at 317 and below 10^-4 at 318, with the echo within
+0.004 of its value (``echo_alias_317_8k``, ``echo_alias_318_8k`` and
+``echo_alias_317_8k_one_sweep``). The continual pilots, which lie off the
+twelve-carrier grid, are what tell the two delays apart, so the sweeps
+converge slowly next to an alias.
 
 Pilots
 ~~~~~~
@@ -770,8 +781,10 @@ read port like ``vb_tapest``, and compares the pilot count, every list write,
 the untouched entries and the cycle count. Two jobs are cut by a reset part
 way, and the next case starts in the first cycle after it.
 
-The cases cover a 0 dB echo 1,000 samples late at 8K, a tap at its alias,
-32 taps with noise for one sweep and for twelve, sweeps above the limit and 0,
+The cases cover a 0 dB echo 1,000 samples late at 8K, a tap on either side of
+its alias after one sweep and after six, a path of 8,800 on the carrier scale
+at ``e`` = 9 whose value, 70,400, would saturate at full scale, 32 taps with
+noise for one sweep and for twelve, sweeps above the limit and 0,
 two taps one sample apart, full-scale pilots that saturate the residual and the
 values, scale shifts to the right and into saturation, stray values and an own
 pilot without a value, no pilots, an empty list, and scattered pilots only with

@@ -75,15 +75,18 @@ def main():
 
     def add(name, mode, sweeps, cir_exp, delays, stream, truth=None, tolerance=0.0):
         count, writes = pm.pilot_ls(mode, sweeps, SWEEP_LIMIT, cir_exp, delays, stream)
+        # A written value is the path gain times SCALE * 2^(log2 N - e - 1)
+        unit = SCALE * 2.0 ** (pm.LOG2N[mode] - cir_exp - 1)
+        for index, (re, im) in writes:
+            print(f"{name}: tap {index} at delay {delays[index]} reads "
+                  f"{complex(re, im) / unit:.4f} ({re}, {im})")
         if truth is not None:
-            # The internal values come back unchanged with a scale shift of 0
-            assert pm.LOG2N[mode] - cir_exp == 0
             worst = 0.0
             for (index, (re, im)), gain in zip(writes, truth):
-                error = abs(complex(re, im) / SCALE - gain)
+                error = abs(complex(re, im) / unit - gain)
                 worst = max(worst, error)
                 if error > tolerance:
-                    raise SystemExit(f"{name}: tap {index} reads {complex(re, im) / SCALE:.4f}, "
+                    raise SystemExit(f"{name}: tap {index} reads {complex(re, im) / unit:.4f}, "
                                      f"true {gain:.4f}, error {error:.5f} above {tolerance}")
             print(f"{name}: largest error against the true taps {worst:.5f}")
         taps = min(len(delays), pm.TAP_MAX)
@@ -95,12 +98,24 @@ def main():
 
     # A 0 dB echo 1,000 samples late at 8K, beyond the reach of the twelve-carrier grid
     paths = [(0.6 * cmath.exp(0.4j), 0), (0.6 * cmath.exp(2.1j), 1000)]
-    add("echo_1000_8k", "8K", 15, 13, [0, 1000], grid_stream(rng, "8K", 1, paths, 0.0),
+    add("echo_1000_8k", "8K", 15, 12, [0, 1000], grid_stream(rng, "8K", 1, paths, 0.0),
         truth=[g for g, _ in paths], tolerance=0.002)
 
-    # Its alias on the twelve-carrier grid, which the pilots must not confirm
-    add("echo_alias_8k", "8K", 6, 13, [0, 333, 1000], grid_stream(rng, "8K", 1, paths, 0.0),
+    # A tap at the echo's alias on the twelve-carrier grid, 1,000 - 8,192 / 12 = 317.3, on
+    # both sides. The continual pilots tell the two apart, but the sweeps converge slowly, so
+    # one sweep leaves much of the echo on the alias.
+    stream = grid_stream(rng, "8K", 1, paths, 0.0)
+    add("echo_alias_317_8k", "8K", 6, 12, [0, 317, 1000], stream,
         truth=[paths[0][0], 0, paths[1][0]], tolerance=0.01)
+    add("echo_alias_318_8k", "8K", 6, 12, [0, 318, 1000], stream,
+        truth=[paths[0][0], 0, paths[1][0]], tolerance=0.01)
+    add("echo_alias_317_8k_one_sweep", "8K", 1, 12, [0, 317, 1000], stream)
+
+    # A path of 8,800 on the carrier scale at e = 9 reads 117,167 in the grid CIR and
+    # 140,800 as a full-scale tap value, which would saturate
+    paths = [(8800 / SCALE * cmath.exp(0.3j), 40)]
+    add("full_scale_peak_8k", "8K", 2, 9, [40], grid_stream(rng, "8K", 2, paths, 0.0),
+        truth=[paths[0][0]], tolerance=0.002)
 
     # 32 taps spread over 2,000 samples with noise, one sweep and a full one
     paths = random_paths(rng, 32, 2000, 0.25)

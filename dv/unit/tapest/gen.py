@@ -17,9 +17,11 @@ import tapest_model as tm  # noqa: E402
 MODE = {"2k": 0, "8k": 1}
 CARRIER_SCALE = 8192
 FALL_HALF = 1 << 15
-# A tap value whose LS estimate from its own kernel image returns it exactly
-TAIL_TAP = (70001, 20000)
+# A half-scale tap value whose LS estimate from its own kernel image returns it exactly
+TAIL_TAP = (35001, 10000)
 SYMBOLS = 8
+# Carrier-scale path whose CIR peak at e = 9 in 8K lies between 109,070 and 131,071
+PEAK_PATH = 8800
 # Thresholds of the set a search does not take: they would commit a tap at every peak
 OTHER_SET = dict(start=1, fall=65535, lse=0)
 
@@ -210,10 +212,19 @@ def build_cases(seed):
     edge["kernel"][tm.KERNEL_HALF] = 1 << 15
     cases.append(edge)
 
-    # Full-scale samples, so LS values and residuals saturate
+    # Full-scale samples, whose half-scale LS values stay clear of saturation
     response, layout = full_response([10, 11, 300], [1.0, -1.0j, 0.7], "2k", None, rng)
     loud = quantize_cir(response, layout, peak_bits=18)
     cases.append(case("full_scale_2k", "2k", tm.OP_SEARCH_FULL, 150, loud, search_win=600))
+
+    # With a kernel centre of exactly 2^15 the LS value equals the sample, so -131,072
+    # saturates it, and the tap's share drives its opposite neighbour into saturation
+    clipped = case("saturation_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                   spikes("2k", [(100, -131072, 0), (101, 120000, 0), (300, 20000, 0)]),
+                   search_win=400, thresh_start=10000, thresh_fall=65535, lse_thresh=0,
+                   iter_cap=2)
+    clipped["kernel"][tm.KERNEL_HALF] = 1 << 15
+    cases.append(clipped)
 
     # Stops by the iteration cap and by the LSE threshold
     drawn = channel_set.draw(channel_set.case("pre_echo_2k"))
@@ -254,7 +265,7 @@ def build_cases(seed):
 
     # The LSE after the first iteration is exactly 25,032 x 2^16, which must not stop
     cases.append(case("lse_equal_2k", "2k", tm.OP_SEARCH_FULL, 200,
-                      spikes("2k", [(100, 60002, 0), (300, 30618, 2948)]), search_win=400,
+                      spikes("2k", [(100, 60067, 0), (300, 30655, 2230)]), search_win=400,
                       thresh_start=50000, thresh_fall=40000, lse_thresh=25032))
 
     # A tap three samples inside the window start, so its kernel reaches 13 samples outside
@@ -263,9 +274,9 @@ def build_cases(seed):
                       thresh_start=5000, thresh_fall=60000, lse_thresh=0, iter_cap=2))
 
     # Tail bound: a tap at 100 whose response is exactly its own kernel image, so it leaves
-    # no residual, and one spike at distance D. The tap's measure is 80,001, so the bound
+    # no residual, and one spike at distance D. The tap's measure is 40,001, so the bound
     # is 2,500 at D = 17 and 1,250 at D = 32, and nothing at D = 16.
-    image = [(100 + j, tm.round_shift(TAIL_TAP[0] * w, 16), tm.round_shift(TAIL_TAP[1] * w, 16))
+    image = [(100 + j, tm.round_shift(TAIL_TAP[0] * w, 15), tm.round_shift(TAIL_TAP[1] * w, 15))
              for j, w in zip(range(-tm.KERNEL_HALF, tm.KERNEL_HALF + 1), tm.kernel_table(0))]
     for name, delay, level in (("tail_bound_equal_2k", 117, 2500), ("tail_bound_above_2k", 117, 2501),
                                ("tail_bound_octave_2k", 132, 1251), ("tail_bound_none_2k", 116, 1)):
@@ -299,6 +310,15 @@ def build_cases(seed):
                       search_win=400, thresh_start=65535, thresh_fall=65535,
                       lse_thresh=2**32 - 1, iter_cap=3))
 
+    # A single path of 8,800 on the carrier scale peaks at 8,800 * 6,817 / 2^9 = 117,167 with
+    # e = 9, above the 109,070 from which a full-scale tap value would saturate
+    response, layout = full_response([40], [PEAK_PATH / CARRIER_SCALE], "8k", None, rng)
+    cir, exp = quantize_cir(response, layout, peak_bits=17, with_exponent=True)
+    if exp != 9 or int(np.max(np.abs(cir))) != 117167:
+        sys.exit("gen.py: the full-scale peak case does not peak at 117,167 with e = 9")
+    cases.append(case("full_scale_peak_8k", "8k", tm.OP_SEARCH_GRID, 40, cir, exp=exp,
+                      snap_req=1))
+
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
     cir, exp = quantize_cir(response, layout, with_exponent=True)
@@ -324,6 +344,22 @@ def bound_pick(report, delay, bound, commit):
 
 
 # What each case must reach in the model, so that no case passes without exercising its corner
+def half_scale_tap(report, model, delay, value):
+    """The tap at delay is committed first and holds the path's half-scale value within 0.1%,
+    unsaturated, in the search and after the values job."""
+    if not report.log or report.log[0].delay != delay or not report.log[0].commit:
+        return False
+    listed = dict(model.taps).get(delay)
+    for found in (report.log[0].value, listed):
+        if found is None or max(abs(found[0]), abs(found[1])) >= tm.MANTISSA_MAX:
+            return False
+        if abs(abs(complex(*found)) - value) > 1e-3 * value:
+            return False
+    print(f"full-scale peak: tap {report.log[0].value} after the search, {listed} after the "
+          f"values job, path {value}")
+    return True
+
+
 PURPOSES = {
     "wrapped_pre_echo_8k": lambda r, m: {8192 - 48, 0, 100} <= committed(r),
     "guard_end_8k": lambda r, m: {0, 1946} <= committed(r),
@@ -331,8 +367,11 @@ PURPOSES = {
     "dense32_8k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
     "mixed_phase_2k": lambda r, m: len(rejected(r)) > 0 and {100, 102, 200, 300} <= committed(r),
     "deep_fade_2k": lambda r, m: r.taps == 0 and r.iterations == 0 and len(m.taps) > 0,
-    "full_scale_2k": lambda r, m: any(abs(e.value[0]) == tm.MANTISSA_MAX or abs(e.value[1]) == tm.MANTISSA_MAX
-                                      for e in r.log),
+    "full_scale_2k": lambda r, m: r.taps > 0 and all(
+        max(abs(e.value[0]), abs(e.value[1])) < tm.MANTISSA_MAX for e in r.log),
+    "saturation_2k": lambda r, m: r.log and r.log[0].delay == 100 and r.log[0].commit and
+        r.log[0].value[0] == -tm.MANTISSA_MAX and
+        any(int(m.sets[i][101, 0]) == tm.MANTISSA_MAX for i in (0, 1)),
     "iteration_cap_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP,
     "lse_stop_2k": lambda r, m: r.stop == tm.STOP_LSE,
     "tap_cap_zero_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.iterations == 0,
@@ -356,6 +395,7 @@ PURPOSES = {
     "exponent_step_after_8k": lambda r, m: {0, 300} <= committed(r),
     "exponent_min_2k": lambda r, m: r.stop == tm.STOP_LSE and r.iterations == 1,
     "exponent_max_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and committed(r) == {100, 180, 250},
+    "full_scale_peak_8k": lambda r, m: half_scale_tap(r, m, 40, PEAK_PATH * 2 ** (13 - 9 - 1)),
 }
 
 
