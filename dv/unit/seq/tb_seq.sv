@@ -919,11 +919,12 @@ module tb_seq;
         if (tap_done[b] && step_kind == K_SEARCH_GRID) ref_taps1[b] = (tap_count[b] != 0);
         if (tap_done[b] && step_kind == K_SEARCH_FULL) ref_taps2[b] = (tap_count[b] != 0);
 
-        // Estimate exponent: the inverse transform, the list it gave and the vector transform
+        // Estimate exponent: the inverse transform, the half-scale list it gave and the
+        // vector transform
         if (fft_done[b] && step_kind == K_IFFT) ref_cir_exp[b] = int'($signed(fft_exp[b]));
         if (tap_done[b] && (step_kind == K_SEARCH_GRID || step_kind == K_SEARCH_FULL) &&
             tap_count[b] != 0)
-          ref_list_exp[b] = ref_cir_exp[b];
+          ref_list_exp[b] = ref_cir_exp[b] + 1;
         if (fft_done[b] && step_kind == K_FFT_SET)
           ref_est_exp[b] = ref_list_exp[b] + int'($signed(
               fft_exp[b]
