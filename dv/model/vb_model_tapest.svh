@@ -344,11 +344,17 @@ class vb_tapest_model;
         where = (tap_delay[index] + j - KERNEL_HALF + size) % size;
         sample = memory[rd_set][where];
         memory[rd_set][where].re = sat18(
-            sample.re + round_shift(longint'(value.re) * kernel[j], SHARE_SHIFT) -
-            round_shift(longint'(renewed.re) * kernel[j], SHARE_SHIFT));
+            sample.re + round_shift(
+                longint'(value.re) * kernel[j], SHARE_SHIFT
+            ) - round_shift(
+                longint'(renewed.re) * kernel[j], SHARE_SHIFT)
+        );
         memory[rd_set][where].im = sat18(
-            sample.im + round_shift(longint'(value.im) * kernel[j], SHARE_SHIFT) -
-            round_shift(longint'(renewed.im) * kernel[j], SHARE_SHIFT));
+            sample.im + round_shift(
+                longint'(value.im) * kernel[j], SHARE_SHIFT
+            ) - round_shift(
+                longint'(renewed.im) * kernel[j], SHARE_SHIFT)
+        );
       end
       tap_value[index] = renewed;
     end
