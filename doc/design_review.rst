@@ -7,7 +7,8 @@ reported the faults they could show. A second reading of the plan added the
 cases marked R2. The cases marked R3 were found while the main path was
 brought up at the top level, and by a second review, of the tap-estimator and
 decision-directed chapters, by a reviewer who had only the requirements, the
-plan and those chapters. Each row gives the failing case, its severity, the fix that
+plan and those chapters. The cases marked R4 come from a later review of
+the plan. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -424,3 +425,30 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The centre follows the tap rule when either the cap in use or the
        programmed ``TAP_CAP`` is above 0.
      - ``place_late_echo_8k`` (long run) and the ``place`` unit test.
+   * - R4-1
+     - 8K, a single path of 8,800 on the carrier scale, grid inverse
+       transform with ``e`` = 9. The CIR peak is 117,167, and the tap value,
+       the peak times N/K, is 140,800 in both estimation modes. ``sat18``
+       cuts it to 131,071, 0.62 dB low, and every CIR peak from 109,071 to
+       131,071 is cut by up to 1.6 dB.
+     - Serious
+     - Tap values are written at half the CIR scale (``RECIP`` =
+       floor(2^33 / κ_0), kernel shares shifted by 15, tail bound shifted one
+       less, ``s = log2 N - e - 1`` for one-dimensional values), and the
+       list and snapshot exponents are one higher. The gain correction can
+       still saturate a tap whose interpolator gain is below 0.6.
+     - ``full_scale_peak_8k`` in the ``tapest`` and ``pilot_ls`` unit tests,
+       the ``seq`` unit test (list exponent), and ``tap_echo_2k``,
+       ``dd_echo_2k``, ``dd_no_tap_2k`` and ``dd_echo_2k_2b``, which compare
+       the tap jobs and the estimate exponent with the model. No top-level
+       test runs a CIR peak above 109,070.
+   * - R4-2
+     - In 8K the twelve-carrier alias of a 1,000-sample echo lies at 317.3,
+       while the one-dimensional values case placed its added tap at 333,
+       where it reads zero whether or not the job separates aliases.
+     - Minor
+     - The case now adds the tap at 317 and at 318. After six sweeps it
+       reads 0.006 and below 10^-4 of a unit tap, with the echo within
+       0.004 of its 0.6, and after one sweep 0.39 at 317.
+     - ``echo_alias_317_8k``, ``echo_alias_318_8k`` and
+       ``echo_alias_317_8k_one_sweep`` in the ``pilot_ls`` unit test.

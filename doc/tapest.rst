@@ -792,7 +792,6 @@ a pre-echo at the end of the buffer.
 
 At the top level, ``make test-echo_1d_2k`` runs a -3 dB echo 250 samples late
 at 2K 1/4 in one-dimensional mode. Its snapshot holds the echo at its own
-delay, not at its 79-sample alias on the twelve-carrier grid, and 2.92 dB below
+delay, not at its 79-sample alias on the twelve-carrier grid, and 3.12 dB below
 the main path against the channel's 3.00 dB. The test then checks the output
-MER against the transmitted points, which fails for now because the tap-model
-estimate reaches the equalizer without its exponent.
+MER of six symbols against the transmitted points and its bound.
