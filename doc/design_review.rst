@@ -440,8 +440,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``full_scale_peak_8k`` in the ``tapest`` and ``pilot_ls`` unit tests,
        the ``seq`` unit test (list exponent), and ``tap_echo_2k``,
        ``dd_echo_2k``, ``dd_no_tap_2k`` and ``dd_echo_2k_2b``, which compare
-       the tap jobs and the estimate exponent with the model. No top-level
-       test runs a CIR peak above 109,070.
+       the tap jobs and the estimate exponent with the model. Whether a
+       top-level test reaches a CIR peak above 109,070 was not checked.
    * - R4-2
      - In 8K the twelve-carrier alias of a 1,000-sample echo lies at 317.3,
        while the one-dimensional values case placed its added tap at 333,
