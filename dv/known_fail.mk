@@ -13,13 +13,6 @@ KNOWN_FAIL += py_float_dense
 # centre (make test-py_epoch_start), so holding is kept
 KNOWN_FAIL += step_2k
 
-# With TAP_CAP 8 the grid tap model of two paths at fractional delays
-# (main path and a -3 dB echo 220 samples later, 2K 1/4) spreads each path
-# over several taps and leaves the output at 11.6 to 12.3 dB against the
-# 15 dB bound. The model matches bit for bit and the best-fit gain is 1.00 to
-# 1.01, so the estimate scale is right and the loss lies in the tap model
-KNOWN_FAIL += tap_echo_2k
-
 # The tap list and the window of the long 8K late-echo run passed before the
 # estimate-scale fix, when its output read 6.9 dB with a best-fit gain of
 # 0.55. It has not been run since that fix.
