@@ -115,7 +115,13 @@ mask is simply not started, and a step with an empty mask ends at once.
      - tapest
    * - ``VALUES_GRID`` (6)
      - ``o_tapest_start``, ``TAP_OP_VALUES``
-     - T1
+     - T1, two-dimensional
+     - tapest
+   * - ``VALUES_1D`` (6)
+     - ``o_tapest_start`` with ``o_tapest_values_1d`` (starts
+       ``vb_tapest_pilot_ls``), ``o_tint_interp_start`` (one-dimensional grid
+       job to the pilot job)
+     - T1, one-dimensional
      - tapest
    * - ``WRITE_GRID`` (7)
      - ``o_tapest_start``, ``TAP_OP_WRITE``
@@ -185,6 +191,17 @@ The list branches in four places:
 * After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0.
 * After ``REINTERP`` steps 8 to 11 are skipped while the copied
   decision-directed enable is 0. With the tap cap at 0 they are skipped anyway.
+
+In one-dimensional mode with the copied tap cap above 0, ``INTERP`` runs
+``vb_tint`` and ``vb_fint`` on the two-dimensional third-carrier grid
+(``o_grid_est_mode``), so that the grid search sees echoes beyond Tu/12 at
+their own delay, and ``VALUES_1D`` takes the place of ``VALUES_GRID``. Its
+``vb_tint`` job runs in one-dimensional mode and its grid stream goes to the
+pilot job instead of ``vb_fint``. The step ends when both jobs are done, and
+it leaves the list exponent alone, because the pilot job writes its values on
+the grid CIR's scale. ``REINTERP`` and ``REINTERP_DD`` run in the copied mode,
+so a one-dimensional symbol whose searches commit nothing keeps its own
+one-dimensional estimate.
 
 T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` at the done of
 ``SEARCH_GRID`` and ``SEARCH_DD``: 1 when the search committed at least one
@@ -322,10 +339,11 @@ ends in the same cycle, the peak takes its value.
 
 The top-level tests ``occupancy_8k`` and ``occupancy_8k_1d`` measure the
 requirement at 8K, 1/32 guard and 10 Msps, where 85% of the symbol period is
-382,737 cycles. They run 32 paths with ``TAP_CAP`` 32, ``ITER_CAP`` 48, the
-LSE stop off, a low start threshold and the decision-directed pass, so every
-search runs to a cap. They take about 300 s of CPU time each and run under
-``make long``.
+382,736 cycles (a peak of 382,737 would exceed it). They run 32 paths with
+``TAP_CAP`` 32, ``ITER_CAP`` 48, the LSE stop off, a low start threshold and
+the decision-directed pass, so every search runs to a cap, and the
+one-dimensional run takes 12 sweeps. They take about 300 s of CPU time each
+and run under ``make long``.
 
 .. list-table:: Peak occupancy at seed 1
    :header-rows: 1
@@ -340,10 +358,12 @@ search runs to a cap. They take about 300 s of CPU time each and run under
      - 275,839 cycles
      - 61.3%
 
-No window was dropped in either run. The one-dimensional list does not yet
-contain the tap values on the symbol's own pilots, which the architecture
-budgets at 48,000 cycles, so its figure will rise by about that much when
-that step is added.
+No window was dropped in either run. The one-dimensional figure of this table
+was measured before the ``VALUES_1D`` step existed. That step takes
+``25 + S·T·(ceil(M/4) + 18) + T`` cycles after its 2,273-cycle grid job (see
+the tap-estimator chapter), about 76,800 cycles at 12 sweeps of 32 taps over
+701 pilots, so the one-dimensional peak is expected near 349,000 cycles
+(77.5%) until it is measured again.
 
 Ports
 -----
