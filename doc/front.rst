@@ -296,7 +296,13 @@ is at least 3/8. In each block the hypothesis keeps two samples:
   quality;
 * the edge of the peak, the first sample of the unbroken run of good samples in the block that
   ends with the peak. It gives the spacing and the block alignment, and it exists exactly when
-  the peak is good.
+  the peak is good;
+* the rise, the first sample of the unbroken run of high samples in the block that ends with the
+  peak, or the peak itself when the peak is not high. It gives the symbol timing.
+
+A sample is high when its magnitude is at least the level of the block, which is 3/4 of the
+magnitude m of the previous block's peak, ``(m >> 1) + (m >> 2)``, when that peak was good, and
+0 when it was not, after a restart and in the first block.
 
 A block ends with the sample at which it is judged, and that sample takes part in both
 choices. A run of good samples never reaches back into the previous block. At the end of a
@@ -310,7 +316,11 @@ block:
   guard is missed by a whole guard length, and its 64-sample window in 2K makes the edge
   noisiest, so it gets the wider tolerance;
 * the run count becomes 0 for a peak that is not good, grows by one (up to 3) for a good and
-  consistent peak that follows a good one, and is 1 otherwise.
+  consistent peak that follows a good one, and is 1 otherwise;
+* the reported rise is the mean of the rise and the previous block's rise plus P,
+  ``r - ((r - r_prev - P) >>> 1)``, when the peak is good and consistent after a good peak and
+  ``r - r_prev - P`` is within the same tolerance. Otherwise it is the rise alone. ``r_prev`` is
+  the rise of the previous block as found, never a mean.
 
 After a good peak whose edge is at sample e, the next block ends at e + 3P/2, so the expected
 edge sits in its middle, and samples before e + P/2 are left out of that block. They are never
@@ -338,30 +348,37 @@ sample of the block, because at G = 64 noise alone is good now and then, and a r
 reach the peak leaves those samples out. The good region of a peak is at most 1.5G wide (an echo
 of gain 1 at D = G), well inside the P/2 of at least 2.5G that is left out after its edge.
 
+The edge is a poor timing reference, though, because the ratio 2\|S\|/E of a flank depends on the
+noise and on how the power is shared between the paths. The rise compares the flank with the
+top of the previous peak instead. Both scale with the channel power, so the rise of a single
+path sits 3G/4 after the start of its flank at any SNR. With several paths it moves later by a
+quarter of their power-weighted mean delay, because the top loses what the flank gains. In
+``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5 samples.
+
 Timing, offset and quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first useful sample of the next symbol is the sample after the peak plus G. On detection
-the unit schedules symbol starts at that sample plus every multiple of P, counted in accepted
-input samples, and ``o_sym_start`` is asserted on ``i_valid`` of each scheduled sample. Starts
-that have already gone by when the schedule is set are skipped. This is the one path in the
-unit from an input to an output without a register, one AND gate after a registered compare.
+The symbol start is placed from the reported rise ``r`` of a peak. For a single path the flank
+starts 3G/4 before the rise, and the next symbol's first useful sample follows the start of the
+flank by 2G, so the start is ``r + 1 + G + G/4``. On detection the unit schedules symbol starts
+at that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start``
+is asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the
+schedule is set are skipped. This is the one path in the unit from an input to an output
+without a register, one AND gate after a registered compare.
 
-While locked, each peak of the detected hypothesis with a run of at least 2 is compared with
-the schedule modulo P. If it is off by more than a quarter of the guard length, the schedule is
-moved by that amount. A move that puts the next start before the current sample skips one
-start, so that period reads as 2P less the move.
+While locked, each peak of the detected hypothesis with a run of at least 2 gives the start
+that it implies, and its error against the schedule is folded into [-P/2, P/2). A peak whose
+error cannot be folded is ignored. The errors are collected in groups of four, counted from
+detection, and at the end of each group the mean ``(sum + 2) >>> 2`` is taken. If the mean is
+more than G/8 from 0, the schedule is moved by it. A move that puts the next start before the
+current sample skips one start, so that period reads as 2P less the move.
 
-Note that the schedule follows the detecting peak, not the edge. With an echo the top of the
-correlation falls by only (1 - g^2) per sample after the direct path, and the noise of the sum
-over G samples moves the peak anywhere along it, so the schedule can start up to the echo
-delay late and no tracked peak corrects it within a quarter of the guard. The window then
-takes the first samples of the direct path's next symbol. In ``path2_8k_g32`` (seed 1, 8K
-1/32, an echo at -3 dB and 57 samples) the window opened 41 samples after the direct path,
-and every output symbol stayed at 13.0 to 13.9 dB (``make long``). A scratch copy of the test
-that wrote 80 to ``WIN_CTRL.BACKOFF`` before enabling gave 18.6 to 18.9 dB on its first six
-symbols. Timing from the edge plus a fixed part of the guard, or window
-placement from the tap list, would remove this. Neither is built.
+A single rise moves by about 1.2 sqrt(G) samples rms from symbol to symbol with the noise of
+the sum over G samples, which is 10 samples at G = 64 and 55 at G = 2,048. The schedule must not
+follow that, because every move of the window also moves the pilots that the time interpolation
+combines. The pair mean and the group mean with its dead band of G/8 hold the schedule still in
+a static channel, and they still follow a real change such as the drift before the sampling
+loop has locked.
 
 Each accepted peak (the detecting one and the tracked ones) is measured:
 
