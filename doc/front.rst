@@ -297,12 +297,35 @@ is at least 3/8. In each block the hypothesis keeps two samples:
 * the edge of the peak, the first sample of the unbroken run of good samples in the block that
   ends with the peak. It gives the spacing and the block alignment, and it exists exactly when
   the peak is good;
-* the rise, the first sample of the unbroken run of high samples in the block that ends with the
-  peak, or the peak itself when the peak is not high. It gives the symbol timing.
+* the rise, the first sample of the high run in the block that ends with the peak, or the peak
+  itself when no high run reaches it. It gives the symbol timing.
 
-A sample is high when its magnitude is at least the level of the block, which is 3/4 of the
-magnitude m of the previous block's peak, ``(m >> 1) + (m >> 2)``, when that peak was good, and
-0 when it was not, after a restart and in the first block.
+A high run starts at a sample whose magnitude is at least the level of the block, and it goes on
+while the magnitude stays at least the hold level. Both come from the magnitude m of the previous
+block's peak when that peak was good, and both are 0 when it was not, after a restart and in the
+first block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Guard length G
+     - Level
+     - Hold level
+     - Start of the flank
+   * - 64, 128
+     - ``m >> 1``
+     - ``m >> 2``
+     - G/2 before the rise
+   * - 256 and more
+     - ``(m >> 1) + (m >> 2)``
+     - ``(m >> 2) + (m >> 3)``
+     - 3G/4 before the rise
+
+Samples that are left out of a block never start or continue a run. The hold level lets a run
+cross the dip between a path and a strong echo, which noise pushes below the level now and then.
+The short guards get the lower level because the top of a sum over 64 samples swings by up to a
+third from one symbol to the next. A level of 3/4 taken from a high top could then lie above the
+whole flank of the direct path, and the rise would land on the echo.
 
 A block ends with the sample at which it is judged, and that sample takes part in both
 choices. A run of good samples never reaches back into the previous block. At the end of a
@@ -351,16 +374,17 @@ of gain 1 at D = G), well inside the P/2 of at least 2.5G that is left out after
 The edge is a poor timing reference, though, because the ratio 2\|S\|/E of a flank depends on the
 noise and on how the power is shared between the paths. The rise compares the flank with the
 top of the previous peak instead. Both scale with the channel power, so the rise of a single
-path sits 3G/4 after the start of its flank at any SNR. With several paths it moves later by a
-quarter of their power-weighted mean delay, because the top loses what the flank gains. In
-``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5 samples.
+path sits at the same place on its flank at any SNR. With several paths it moves later by a
+quarter of their power-weighted mean delay (a half for the short guards), because the top loses
+what the flank gains. In ``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5
+samples.
 
 Timing, offset and quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The symbol start is placed from the reported rise ``r`` of a peak. For a single path the flank
-starts 3G/4 before the rise, and the next symbol's first useful sample follows the start of the
-flank by 2G, so the start is ``r + 1 + G + G/4``. On detection the unit schedules symbol starts
+The symbol start is placed from the reported rise ``r`` of a peak. The next symbol's first useful
+sample follows the start of the flank by 2G, so the start is ``r + 1 + G + G/4``, or
+``r + 1 + G + G/2`` for G of 64 and 128. On detection the unit schedules symbol starts
 at that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start``
 is asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the
 schedule is set are skipped. This is the one path in the unit from an input to an output
