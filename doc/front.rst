@@ -290,10 +290,9 @@ Detection
 
 Every hypothesis (mode, guard) divides the sample stream into blocks of its own period
 P = N + G. A sample is good when ``16 * mag >= 3 * E`` and E is not zero, that is when 2\|S\|/E
-is at least 3/8. In each block the hypothesis keeps two samples:
+is at least 3/8. In each block the hypothesis keeps three samples:
 
-* the peak, the first sample of largest magnitude, which gives the timing, the angle and the
-  quality;
+* the peak, the first sample of largest magnitude, which gives the angle and the quality;
 * the edge of the peak, the first sample of the unbroken run of good samples in the block that
   ends with the peak. It gives the spacing and the block alignment, and it exists exactly when
   the peak is good;
@@ -397,9 +396,9 @@ detection, and at the end of each group the mean ``(sum + 2) >>> 2`` is taken. I
 more than G/8 from 0, the schedule is moved by it. A move that puts the next start before the
 current sample skips one start, so that period reads as 2P less the move.
 
-A single rise moves by about 1.2 sqrt(G) samples rms from symbol to symbol with the noise of
-the sum over G samples, which is 10 samples at G = 64 and 55 at G = 2,048. The schedule must not
-follow that, because every move of the window also moves the pilots that the time interpolation
+The noise of a sum over G products has an rms of about sqrt(G) products, and the flank climbs
+by about one product per sample, so a single rise moves by about sqrt(G) samples rms from symbol
+to symbol (8 at G = 64, 45 at G = 2,048). The schedule must not follow that, because every move of the window also moves the pilots that the time interpolation
 combines. The pair mean and the group mean with its dead band of G/8 hold the schedule still in
 a static channel, and they still follow a real change such as the drift before the sampling
 loop has locked.
@@ -490,9 +489,11 @@ Verification
      - ``make test-gisync`` and ``make test-gisync2`` (two branches)
      - All detected within 4 to 5 symbols (6 with the reset after two symbols)
    * - Every ``o_sym_start`` within G/8 early or G/8 plus the echo delay late of the first
-       useful sample of the direct path, none skipped or doubled
+       useful sample of the direct path, none skipped or doubled, and at most one move of the
+       schedule after detection
      - ``make test-gisync``, ``make test-gisync2``
-     - Worst 7 samples early (2K, 1/4), 4 late
+     - Worst 157 samples early (8K 1/4) and 18 late (8K 1/32) with one branch, 44 early and
+       49 late (both 8K 1/4) with two. One move in two of the 32 scenarios
    * - ``o_frac_cfo`` within 0.05 carrier spacing (3,277 LSB) of the fractional offset, valid
        as ``o_det_valid`` rises and at every later start
      - ``make test-gisync``, ``make test-gisync2``
@@ -502,19 +503,23 @@ Verification
      - None
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/4 to G/2
      - ``make test-gisync_echo``
-     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 7 samples early
-       and 414 late (echo 488), offset error at worst 1,100 LSB
+     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 3 samples early
+       and 77 late (echo 810), offset error at worst 1,100 LSB, no move
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/2 to G
      - ``make test-gisync_echo_long``
-     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 7 samples early
-       and 313 late (echo 975), offset error at worst 1,760 LSB
+     - Fails in scenario 9 (2K 1/16, echo of 0.87 at 124 samples), whose first start is 17
+       samples early against a limit of 16. Scenarios 0 to 8 pass with starts at worst 10
+       samples early and 111 late (echo 1,087), and 10 to 15 are not reached
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks
 to a ratio of about 0.6, and its offset error (1,760 LSB in the first scenario of
 ``make test-gisync_echo_long``) comes closest to the tolerance.
 
-The symbol starts follow the peak, so with a strong echo they land anywhere between the direct
-path and the echo, which the late limit allows. The sampling offset is not applied to the
+In scenario 9 of ``make test-gisync_echo_long`` the flank of the direct path carries only 57% of
+the power, so the noise of the sum over 128 samples moves a single rise by about 20 samples rms,
+and the mean of two rises at detection by about 14. The start then lands 17 samples early. The
+earlier timing from the peak stayed late of the direct path in that case, because the peak lies
+on the plateau between the two paths. The sampling offset is not applied to the
 ``vb_gisync`` test signals. The test compares every 8-bit delay-line sample and every correlator
 input with a bit-exact model of the Correlation section. The moving sums, peak picking, angle
 and quality have no bit-exact model yet, so those checks are against the transmitted truth with
