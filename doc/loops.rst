@@ -372,8 +372,8 @@ that span is seen ``S`` samples away, at its alias.
   span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
   over 501 samples) the float model on ideal reception reads 3.65 dB with the
   window at the earliest path, where it read 6.76 dB with the window 80
-  samples later. A centre placed after the earliest path by part of the
-  spread would remove this, and it is not built.
+  samples later. A centre placed later by part of the channel spread could
+  recover this. It is not built.
 * With either cap above 0 and no list since the last restart, it is
   ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
   only tap sits at ``BACKOFF``. The programmed cap counts because the
