@@ -25,14 +25,6 @@ KNOWN_FAIL += tap_echo_2k
 # 0.55. It has not been run since that fix.
 KNOWN_FAIL += place_late_echo_8k
 
-# Random channels whose output misses the float model on ideal reception by
-# more than 0.5 dB, while the RTL matches the model bit for bit and the float
-# model on its own received carriers to 0.01 dB. In rand_2k_b (1/4 guard,
-# 28 paths over 501 samples, 26.8 dB) the window starts 80 samples after the
-# earliest path, the received carriers carry interference 10.1 dB over the
-# noise and the output reads 4.65 dB against 6.77 dB.
-KNOWN_FAIL += rand_2k_b
-
 # make long: rand_2k_d (1/32, 32 paths, 97 Hz, 12.6 dB) moves its window by
 # about one sample every symbol and reads -3.32 dB against 4.96 dB. rand_2k_e
 # (1/16, 32 paths, 96 Hz, 30.0 dB) starts its window 35 to 45 samples after
