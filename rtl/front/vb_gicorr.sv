@@ -487,15 +487,15 @@ module vb_gicorr #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       for (int guard = 0; guard < GUARDS; guard++) begin
-        peak_mag_r[guard]  <= '0;
-        peak_good_r[guard] <= 1'b0;
-        good_open_r[guard] <= 1'b0;
-        high_open_r[guard] <= 1'b0;
-        level_r[guard]     <= '0;
+        peak_mag_r[guard]   <= '0;
+        peak_good_r[guard]  <= 1'b0;
+        good_open_r[guard]  <= 1'b0;
+        high_open_r[guard]  <= 1'b0;
+        level_r[guard]      <= '0;
         hold_level_r[guard] <= '0;
-        remain_r[guard]    <= period(guard_index_t'(guard));
-        prev_good_r[guard] <= 1'b0;
-        run_r[guard]       <= '0;
+        remain_r[guard]     <= period(guard_index_t'(guard));
+        prev_good_r[guard]  <= 1'b0;
+        run_r[guard]        <= '0;
       end
     end else begin
       if (stage_valid_r[STAGES-1]) begin
@@ -550,8 +550,8 @@ module vb_gicorr #(
     if (s9_valid_r) begin
       prev_tag_r[s9_guard_r]  <= s9_edge_tag_r;
       prev_rise_r[s9_guard_r] <= s9_rise_tag_r;
-      prev_re_r[s9_guard_r]  <= s9_re_r;
-      prev_im_r[s9_guard_r]  <= s9_im_r;
+      prev_re_r[s9_guard_r]   <= s9_re_r;
+      prev_im_r[s9_guard_r]   <= s9_im_r;
     end
   end
 
@@ -606,6 +606,13 @@ module vb_gicorr #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s9_valid_r && stage_valid_r[STAGES-1] |-> s9_guard_r != peak_guard)
   else $error("vb_gicorr: stage 7 and stage 10 update one hypothesis");
+
+  // The level of a hypothesis is written the cycle after its block ends, never while stage 7
+  // works on it
+  ap_level_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s7_valid_r && stage_valid_r[STAGES-1] |-> s7_guard_r != peak_guard)
+  else $error("vb_gicorr: level written while stage 7 reads it");
 
   ap_remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[peak_guard] != '0)

@@ -232,6 +232,11 @@ module vb_loops_window
                    (move_r <= step_max_r) && (move_r >= -step_max_r) || !o_armed)
   else $error("vb_loops_window: move %0d beyond a quarter guard", move_r);
 
+  ap_pending_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (pending_r <= step_max_r) && (pending_r >= -step_max_r) || !o_armed)
+  else $error("vb_loops_window: pending move %0d beyond a quarter guard", pending_r);
+
   ap_list_same_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_list_new && (state_r == WIN_RUN) |-> i_list_mode == i_mode)
