@@ -25,13 +25,13 @@ KNOWN_FAIL += tap_echo_2k
 # 0.55. It has not been run since that fix.
 KNOWN_FAIL += place_late_echo_8k
 
-# make long: rand_2k_d (1/32, 32 paths, 97 Hz, 12.6 dB) moves its window by
-# about one sample every symbol and reads -3.32 dB against 4.96 dB. rand_2k_e
-# (1/16, 32 paths, 96 Hz, 30.0 dB) starts its window 35 to 45 samples after
-# the earliest path and reads 10.08 dB against 13.51 dB. rand_2k_g (1/16,
-# 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
-# 9.61 dB.
-KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
+# make long: random channels whose output misses the float model on ideal
+# reception by more than 0.5 dB, while the RTL matches the model bit for bit.
+# rand_2k_e (1/16, 32 paths, 96 Hz, 30.0 dB) reads 12.77 dB against 13.47 dB
+# and rand_2k_g (1/16, 32 paths, 20.6 dB) 9.02 dB against 9.55 dB. Both move
+# the window twice after acquisition, by 17 to 27 samples, when the mean of
+# four rises of the short-guard correlation passes G/8.
+KNOWN_FAIL += rand_2k_e rand_2k_g
 
 # Scenario 9 of the guard correlator's long-echo test (2K 1/16, an echo of 0.87 at 124 samples,
 # 10 dB) places its first symbol start 17 samples before the direct path against a limit of 16.
