@@ -434,6 +434,41 @@ keep running. A product that was already in the pipeline counts as the first one
 restart. Memory contents are never relied on, because each read is masked until it has been
 written since the restart.
 
+At the top level the timing from the rise was compared with the timing from the peak that it
+replaced, both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16 and the tap cap at 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - From the peak
+     - From the rise
+   * - ``make test-path2_8k_g32`` (``make long``)
+     - 8K 1/32, -3 dB echo at 57 samples
+     - 13.0 to 13.9 dB per symbol
+     - 18.3 to 18.9 dB per symbol (bound 15 dB)
+   * - ``make test-float_2k_g8_echo_30``
+     - 2K 1/8, paths at 0 and 64 samples (-3 dB), 30 dB
+     - 12.94 dB, interference 10.8 dB over the noise
+     - 24.00 dB, interference 0.5 dB over the noise
+   * - ``make test-float_2k_g8_echo_20_1d``
+     - The same at 20 dB, one-dimensional mode
+     - 1.87 dB
+     - 10.84 dB
+   * - ``make test-rand_2k_d`` (``make long``)
+     - 2K 1/32, 32 paths within 58 samples, 97 Hz
+     - -3.32 dB against 4.96 dB ideal, window moved about once a symbol
+     - 5.23 dB against 5.35 dB ideal, window never moved
+   * - ``make test-rand_2k_b``
+     - 2K 1/4, 28 paths over 501 samples
+     - 4.67 dB against 6.76 dB ideal
+     - 3.56 dB against 3.65 dB ideal
+
+The last row passes its comparison but reads 1.1 dB lower, because the interpolation centre
+stays at ``BACKOFF`` with the tap cap at 0 and a channel of 501 samples then reaches past the
+span of the frequency interpolation (see the loops chapter, interpolation centre).
+
 Memories
 --------
 
