@@ -73,6 +73,7 @@ module vb_loops
     output logic signed [PHASE_W-1:0] o_cfo,
     output logic signed [  SFO_W-1:0] o_sfo,
     output logic signed [       13:0] o_tau_c,
+    output logic signed [       13:0] o_tau_c_1d,
     output logic        [ANGLE_W-1:0] o_cpe,
     output logic        [ RAMP_W-1:0] o_ramp,
 
@@ -778,7 +779,8 @@ module vb_loops
       .o_list_earliest(list_earliest),
       .o_list_latest  (list_latest),
       .o_list_count   (list_count),
-      .o_tau_c        (o_tau_c)
+      .o_tau_c        (o_tau_c),
+      .o_tau_c_1d     (o_tau_c_1d)
   );
 
   vb_loops_tps u_tps (

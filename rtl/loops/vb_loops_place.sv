@@ -5,8 +5,9 @@
 // When the search ends on every branch, the branches whose pilot quality
 // passes are merged into one list, tagged with the searched symbol's
 // descriptor, and its centre is clamped so that the grid span always covers a
-// guard interval from the earliest tap. The centre is handed on in the timing
-// of the oldest symbol in the data delay, which is interpolated next.
+// guard interval from the earliest tap. A second, unclamped centre serves
+// interpolation on a symbol's own pilots. Both are handed on in the timing of
+// the oldest symbol in the data delay, which is interpolated next.
 module vb_loops_place
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -46,7 +47,8 @@ module vb_loops_place
     output logic signed [       TAU_W-1:0] o_list_earliest,
     output logic signed [       TAU_W-1:0] o_list_latest,
     output logic        [       TAP_W-1:0] o_list_count,
-    output logic signed [       TAU_W-1:0] o_tau_c
+    output logic signed [       TAU_W-1:0] o_tau_c,
+    output logic signed [       TAU_W-1:0] o_tau_c_1d
 );
 
   localparam int COUNT_SUM_W = TAP_W + 1;
@@ -105,8 +107,10 @@ module vb_loops_place
   /* verilator lint_on UNUSEDSIGNAL */
   logic centre_valid_r;
   logic [FFT_LOG2_MAX-1:0] centre_abs_r;
+  logic [FFT_LOG2_MAX-1:0] mid_abs_r;
   logic [FFT_LOG2_MAX-1:0] history_r[HISTORY];
   logic signed [TAU_W-1:0] tau_c_r;
+  logic signed [TAU_W-1:0] tau_c_1d_r;
 
   // Guard length and half the grid span of a mode
   function automatic logic signed [TAU_W:0] guard_length(fft_mode_e mode, guard_e guard);
@@ -263,6 +267,8 @@ module vb_loops_place
     if (centre_step_r[2]) begin
       centre_abs_r <= (list_offset_r + FFT_LOG2_MAX'(centre_r)) &
           ((list_mode_r == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1));
+      mid_abs_r <= (list_offset_r + FFT_LOG2_MAX'(mid_r)) &
+          ((list_mode_r == MODE_8K) ? '1 : FFT_LOG2_MAX'((1 << FFT_LOG2_2K) - 1));
     end
   end
 
@@ -298,12 +304,28 @@ module vb_loops_place
     end
   end
 
+  // One-dimensional centre, the unclamped middle of the list. Own pilots 12
+  // carriers apart pass only N/12 samples, so the clamp above would put a
+  // single path outside that span.
+  always_ff @(posedge i_clk) begin
+    logic [FFT_LOG2_MAX-1:0] relative;
+    relative = mid_abs_r - history_r[HISTORY-1];
+    if (!centre_valid_r) begin
+      tau_c_1d_r <= signed'(TAU_W'(i_backoff));
+    end else if (list_mode_r == MODE_8K) begin
+      tau_c_1d_r <= TAU_W'(signed'(relative));
+    end else begin
+      tau_c_1d_r <= TAU_W'(signed'(relative[FFT_LOG2_2K-1:0]));
+    end
+  end
+
   // Without taps the back-off is the centre, as the guard correlator holds
   // the main path there. The centre is copied in the same cycle as a new tap
   // cap, so the programmed cap counts too. Otherwise the first search after
   // the tap search is turned on runs around the back-off and may commit an
   // alias, which later lists would keep.
   assign o_tau_c = (i_taps_on || i_taps_next) ? tau_c_r : signed'(TAU_W'(i_backoff));
+  assign o_tau_c_1d = tau_c_1d_r;
 
   assign o_list_new = list_new_r;
   assign o_list_valid = list_valid_r;

@@ -61,6 +61,7 @@ module vb_seq
     input  logic                    i_meas_keep,
     input  sym_desc_t               i_meas_desc,
     input  logic signed [TAU_W-1:0] i_tau_c,
+    input  logic signed [TAU_W-1:0] i_tau_c_1d,
     output logic signed [TAU_W-1:0] o_fint_tau_c,
 
     // Transform jobs
@@ -208,6 +209,10 @@ module vb_seq
   // Shadow copies that decide the list
   logic [TAP_W-1:0] tap_cap;
   logic dd_enable;
+  logic signed [TAU_W-1:0] tau_c_grid;
+  logic signed [TAU_W-1:0] tau_c_1d;
+  logic centre_1d;
+  logic signed [TAU_W-1:0] fint_tau_c_r;
 
   // Enable, stop and flush
   logic run_r, run_nxt;
@@ -644,6 +649,7 @@ module vb_seq
       .i_dd_lse_thresh(i_dd_lse_thresh),
       .i_dd_ctrl      (i_dd_ctrl),
       .i_tau_c        (i_tau_c),
+      .i_tau_c_1d     (i_tau_c_1d),
       .o_est_mode     (o_est_mode),
       .o_dd_enable    (dd_enable),
       .o_constellation(o_constellation),
@@ -655,8 +661,25 @@ module vb_seq
       .o_dd_tap_thresh(o_dd_tap_thresh),
       .o_dd_lse_thresh(o_dd_lse_thresh),
       .o_dd_ctrl      (o_dd_ctrl),
-      .o_tau_c        (o_fint_tau_c)
+      .o_tau_c        (tau_c_grid),
+      .o_tau_c_1d     (tau_c_1d)
   );
+
+  // Centre of every job, set when its step issues. A one-dimensional
+  // interpolation must not use the centre clamped for the third-carrier grid,
+  // because its own pilots pass only N/12 samples around it.
+  assign centre_1d = (o_grid_est_mode == EST_1D) &&
+      ((step_r == STEP_INTERP) || (step_r == STEP_REINTERP) || (step_r == STEP_REINTERP_DD));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fint_tau_c_r <= '0;
+    end else if (issue_r) begin
+      fint_tau_c_r <= centre_1d ? tau_c_1d : tau_c_grid;
+    end
+  end
+
+  assign o_fint_tau_c = fint_tau_c_r;
 
   // Frequency interpolation leaves its estimate on the carrier scale
   assign interp_end = (step_complete && ((step_r == STEP_INTERP) || (step_r == STEP_REINTERP) ||

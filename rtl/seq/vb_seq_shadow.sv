@@ -1,4 +1,4 @@
-// Copies of the shadowed estimation fields and the interpolation centre
+// Copies of the shadowed estimation fields and the interpolation centres
 module vb_seq_shadow
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -20,6 +20,7 @@ module vb_seq_shadow
     input  logic           [              31:0] i_dd_lse_thresh,
     input  logic           [     DD_CTRL_W-1:0] i_dd_ctrl,
     input  logic signed    [         TAU_W-1:0] i_tau_c,
+    input  logic signed    [         TAU_W-1:0] i_tau_c_1d,
     output est_mode_e                           o_est_mode,
     output logic                                o_dd_enable,
     output constellation_e                      o_constellation,
@@ -31,7 +32,8 @@ module vb_seq_shadow
     output logic           [              31:0] o_dd_tap_thresh,
     output logic           [              31:0] o_dd_lse_thresh,
     output logic           [     DD_CTRL_W-1:0] o_dd_ctrl,
-    output logic signed    [         TAU_W-1:0] o_tau_c
+    output logic signed    [         TAU_W-1:0] o_tau_c,
+    output logic signed    [         TAU_W-1:0] o_tau_c_1d
 );
 
   est_mode_e est_mode_r;
@@ -46,6 +48,7 @@ module vb_seq_shadow
   logic [31:0] dd_lse_thresh_r;
   logic [DD_CTRL_W-1:0] dd_ctrl_r;
   logic signed [TAU_W-1:0] tau_c_r;
+  logic signed [TAU_W-1:0] tau_c_1d_r;
   logic apply;
 
   // Fields change at the first symbol of a frame, or at every output symbol
@@ -66,6 +69,7 @@ module vb_seq_shadow
       dd_lse_thresh_r <= '0;
       dd_ctrl_r <= '0;
       tau_c_r <= '0;
+      tau_c_1d_r <= '0;
     end else begin
       if (apply) begin
         est_mode_r <= i_est_mode;
@@ -80,8 +84,11 @@ module vb_seq_shadow
         dd_lse_thresh_r <= i_dd_lse_thresh;
         dd_ctrl_r <= i_dd_ctrl;
       end
+      // The centres follow the channel, so they are copied for every
+      // output symbol, inside a frame too
       if (i_copy) begin
         tau_c_r <= i_tau_c;
+        tau_c_1d_r <= i_tau_c_1d;
       end
     end
   end
@@ -98,6 +105,7 @@ module vb_seq_shadow
   assign o_dd_lse_thresh = dd_lse_thresh_r;
   assign o_dd_ctrl = dd_ctrl_r;
   assign o_tau_c = tau_c_r;
+  assign o_tau_c_1d = tau_c_1d_r;
 
   // Checks
 `ifndef SYNTHESIS

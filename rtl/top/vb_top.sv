@@ -157,6 +157,7 @@ module vb_top
   logic signed [PHASE_W-1:0] loops_cfo;
   logic signed [31:0] loops_sfo;
   logic signed [13:0] loops_tau_c;
+  logic signed [13:0] loops_tau_c_1d;
   logic [15:0] loops_cpe;
   logic [RAMP_W-1:0] loops_ramp;
   logic loops_lock;
@@ -487,6 +488,7 @@ module vb_top
       .o_cfo            (loops_cfo),
       .o_sfo            (loops_sfo),
       .o_tau_c          (loops_tau_c),
+      .o_tau_c_1d       (loops_tau_c_1d),
       .o_cpe            (loops_cpe),
       .o_ramp           (loops_ramp),
       .o_lock           (loops_lock),
@@ -552,6 +554,7 @@ module vb_top
       .i_meas_keep        (meas_keep),
       .i_meas_desc        (loops_meas_desc),
       .i_tau_c            (loops_tau_c),
+      .i_tau_c_1d         (loops_tau_c_1d),
       .o_fint_tau_c       (fint_tau_c),
       .o_fft_start        (fft_start),
       .o_fft_inverse      (fft_inverse),

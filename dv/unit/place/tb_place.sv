@@ -49,6 +49,7 @@ module tb_place;
   logic signed [TAU_W-1:0] list_latest;
   logic [TAP_W-1:0] list_count;
   logic signed [TAU_W-1:0] tau_c;
+  logic signed [TAU_W-1:0] tau_c_1d;
 
   vb_loops_place #(
       .NUM_BRANCHES(NB)
@@ -80,7 +81,8 @@ module tb_place;
       .o_list_earliest(list_earliest),
       .o_list_latest  (list_latest),
       .o_list_count   (list_count),
-      .o_tau_c        (tau_c)
+      .o_tau_c        (tau_c),
+      .o_tau_c_1d     (tau_c_1d)
   );
 
   vb_loops_window u_window (
@@ -111,6 +113,7 @@ module tb_place;
   int kept_offsets[$];
   int target = -1;
   int centre_abs = -1;
+  int mid_abs = -1;
   int errors = 0;
 
   // Samples since the last window start, window periods and their moves
@@ -271,6 +274,7 @@ module tb_place;
     high = first + half_span - 1;
     c = (mid < low) ? low : (mid > high) ? high : mid;
     centre_abs = modn(offset + c);
+    mid_abs = modn(offset + mid);
     $display("list of tag %0d: taps %0d to %0d, centre %0d, target offset %0d", tag, first, last,
              c, target);
   endtask
@@ -294,6 +298,13 @@ module tb_place;
     else want = wrap(centre_abs - ((kept_offsets.size() >= 4) ? kept_offsets[3] : 0));
     if (int'(tau_c) != want) fail($sformatf("%s: tau_c %0d, expected %0d", what, tau_c, want));
     else $display("%s: tau_c %0d", what, tau_c);
+
+    // One-dimensional centre, the list middle without the clamp
+    if (centre_abs < 0) want = BACKOFF;
+    else want = wrap(mid_abs - ((kept_offsets.size() >= 4) ? kept_offsets[3] : 0));
+    if (int'(tau_c_1d) != want)
+      fail($sformatf("%s: one-dimensional tau_c %0d, expected %0d", what, tau_c_1d, want));
+    else $display("%s: one-dimensional tau_c %0d", what, tau_c_1d);
   endtask
 
   // Every period after the list: its move is the error to the target clipped
@@ -434,6 +445,8 @@ module tb_place;
     search(14, offset, 200, list0, none);
     expect_list(offset, 200, list0, none, 1, 0, 14);
     expect_tau_c("single path in 1/4, clamped from below");
+    if (int'(tau_c_1d) != MARGIN || int'(tau_c) == MARGIN)
+      fail($sformatf("single path at %0d in 1/4: centres %0d and %0d", MARGIN, tau_c, tau_c_1d));
 
     // Every grid search empties the list, and a search without taps leaves it empty
     search_grid  <= 1'b1;

@@ -96,6 +96,7 @@ module tb_seq;
   logic meas_keep;
   sym_desc_t meas_desc_in;
   logic signed [TAU_W-1:0] tau_c_in;
+  logic signed [TAU_W-1:0] tau_c_1d_in;
   logic signed [TAU_W-1:0] fint_tau_c;
   logic [NB-1:0] fft_start;
   logic fft_inverse;
@@ -194,6 +195,7 @@ module tb_seq;
       .i_meas_keep        (meas_keep),
       .i_meas_desc        (meas_desc_in),
       .i_tau_c            (tau_c_in),
+      .i_tau_c_1d         (tau_c_1d_in),
       .o_fint_tau_c       (fint_tau_c),
       .o_fft_start        (fft_start),
       .o_fft_inverse      (fft_inverse),
@@ -375,6 +377,11 @@ module tb_seq;
   est_mode_e ref_est_mode;
   logic [ITER_W-1:0] ref_iter_cap;
   logic [31:0] ref_tap_thresh;
+  int ref_tau_c;
+  int ref_tau_c_1d;
+  int centre_checks;
+  int centre_1d_checks;
+  int centre_mid_frame;
   int ref_occ_start;
   bit ref_occ_check;
   int ref_occ_expect;
@@ -561,6 +568,8 @@ module tb_seq;
     ref_est_mode = EST_2D;
     ref_tap_thresh = '0;
     ref_dd = 0;
+    ref_tau_c = 0;
+    ref_tau_c_1d = 0;
     drop_expected = 0;
     for (int b = 0; b < NB; b++) begin
       exp_req[b] = '0;
@@ -617,6 +626,15 @@ module tb_seq;
     tap_thresh_in <= $urandom;
     lse_thresh_in <= $urandom;
     dd_ctrl_in <= DD_CTRL_W'($urandom);
+  endtask
+
+  // Both centres move with the channel, under the same rule as the shadowed inputs
+  task automatic move_centre();
+    bit ext_busy = 0;
+    for (int b = 0; b < NB; b++) ext_busy |= ext_unit[b].busy;
+    if (ext_busy || (ext_start != '0)) return;
+    tau_c_in <= TAU_W'($urandom_range(1400, 0) - 700);
+    tau_c_1d_in <= TAU_W'($urandom_range(1400, 0) - 700);
   endtask
 
   // Window source standing in for the loops
@@ -952,6 +970,14 @@ module tb_seq;
           K_MEAS:  ref_wait_ack = 1;
           K_EXT_PILOT: begin
             ref_out_due = (ref_delay.size() == DELAY_SLOTS);
+            if (ref_out_due) begin
+              if (ref_delay[0].frame_sync && ref_delay[0].sym_in_frame != 0 &&
+                  (int'(tau_c_in) != ref_tau_c || int'(tau_c_1d_in) != ref_tau_c_1d)) begin
+                centre_mid_frame++;
+              end
+              ref_tau_c = int'(tau_c_in);
+              ref_tau_c_1d = int'(tau_c_1d_in);
+            end
             if (ref_out_due && (!ref_delay[0].frame_sync || ref_delay[0].sym_in_frame == 0)) begin
               ref_tap_cap = tap_cap_in;
               ref_iter_cap = iter_cap_in;
@@ -1065,6 +1091,20 @@ module tb_seq;
             ((ref_pos == POS_INTERP && ref_tap_cap != 0) ? EST_2D : ref_est_mode)) begin
           $fatal(1, "grid jobs of output tag %0d in estimation mode %0d", out_desc.tag,
                  grid_est_mode);
+        end
+        // Interpolations on own pilots take the one-dimensional centre
+        if (kind == K_INTERP || kind == K_SEARCH_GRID || kind == K_SEARCH_FULL || kind == K_VALUES) begin
+          int want_tau;
+          bit one_dim;
+          one_dim = (kind == K_INTERP) &&
+              (((ref_pos == POS_INTERP && ref_tap_cap != 0) ? EST_2D : ref_est_mode) == EST_1D);
+          want_tau = one_dim ? ref_tau_c_1d : ref_tau_c;
+          centre_checks++;
+          if (one_dim) centre_1d_checks++;
+          if (int'(fint_tau_c) != want_tau) begin
+            $fatal(1, "%s of output tag %0d with centre %0d, expected %0d (%s)", kind.name(),
+                   out_desc.tag, fint_tau_c, want_tau, one_dim ? "one-dimensional" : "grid");
+          end
         end
         if (kind == K_INTERP && ref_pos == POS_INTERP) begin
           shadow_checks++;
@@ -1233,6 +1273,7 @@ module tb_seq;
     flush = 1'b0;
     occ_clear = 1'b0;
     tau_c_in = 14'sd300;
+    tau_c_1d_in = 14'sd16;
     est_mode_in = EST_2D;
     dd_enable_in = 1'b1;
     constellation_in = CONST_64QAM;
@@ -1258,6 +1299,7 @@ module tb_seq;
     for (int i = 0; i < 120; i++) begin
       wait_outputs(1);
       shuffle_shadow();
+      move_centre();
       eq_unit.set_latency(3, ($urandom_range(5, 0) == 0) ? 900 : 30);
     end
     eq_unit.set_latency(3, 30);
@@ -1282,6 +1324,7 @@ module tb_seq;
     for (int i = 0; i < 150; i++) begin
       wait_outputs(1);
       if ($urandom_range(3, 0) == 0) shuffle_shadow();
+      move_centre();
     end
 
     // Stop with a symbol on the output
@@ -1382,8 +1425,11 @@ module tb_seq;
     $display("seq: %0d capture modes checked, %0d client responses routed", mode_checks,
              responses_checked);
     $display("seq: %0d estimate exponents checked at equalizer starts", exp_checks);
+    $display("seq: %0d job centres checked, %0d one-dimensional, %0d copies changed mid-frame",
+             centre_checks, centre_1d_checks, centre_mid_frame);
     if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100 ||
-        responses_checked < 1000 || exp_checks < 300) begin
+        responses_checked < 1000 || exp_checks < 300 || centre_1d_checks < 50 ||
+        centre_mid_frame < 50) begin
       $fatal(1, "test did not reach its coverage goals");
     end
     $display("TEST PASSED");
