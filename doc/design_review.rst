@@ -418,7 +418,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        new tap cap. With the centre chosen by the cap in use, the first grid
        search after the tap search is turned on runs around ``BACKOFF``, and
        in 8K with a 1/4 guard an echo 1,500 samples late enters the first
-       list as a pre-echo at -1,231. The window moves 1,245 samples early
+       list as a pre-echo at -1,215. The window moves 1,245 samples early
        and every later list confirms the alias.
      - Serious
      - The centre follows the tap rule when either the cap in use or the

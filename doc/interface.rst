@@ -452,7 +452,8 @@ point described under `Mode changes`_.
        start of the next symbol to be interpolated. While ``TAP_CAP`` and
        the cap in use are both 0 it is ``WIN_CTRL.BACKOFF``, so it reads 16
        after reset. Otherwise it follows the tap list as the loops chapter
-       specifies.
+       specifies. It is the grid centre. A one-dimensional interpolation
+       uses the unclamped centre of the same chapter, which is not readable.
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW

@@ -350,10 +350,16 @@ of later symbols then give ``e = 24`` and the window stays.
 Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~
 
-The interpolation centre ``o_tau_c`` is the delay, in samples after the
-window start, around which frequency interpolation and the grid search work.
-The third-carrier grid passes ``S`` samples around it, and a path outside
-that span is seen ``S`` samples away, at its alias.
+The interpolation centre is the delay, in samples after the window start,
+around which frequency interpolation and the grid search work. We keep two,
+because the two pilot grids pass spans of different width. The third-carrier
+grid passes ``S`` samples around the grid centre ``o_tau_c``, and a path
+outside that span is seen ``S`` samples away, at its alias. A symbol's own
+pilots lie 12 carriers apart and pass only N/12 samples (±85 in 2K, ±341 in
+8K) around the one-dimensional centre ``o_tau_c_1d``. The sequencer gives a
+one-dimensional interpolation the second and every other job the first.
+
+The grid centre is chosen as follows.
 
 * With the tap cap at 0, both the one the job list uses and the programmed
   ``EST_CTRL.TAP_CAP``, it is ``BACKOFF``, where the guard correlator holds
@@ -362,16 +368,11 @@ that span is seen ``S`` samples away, at its alias.
 * With either cap above 0 and no list since the last restart, it is
   ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
   only tap sits at ``BACKOFF``. The programmed cap counts because the
-  sequencer copies the centre in the same cycle as the new cap. If only the
-  cap in use counted, the first search would run around ``BACKOFF``, and in
-  8K with a 1/4 guard an echo 1,500 samples late would enter the first list
-  as a pre-echo at -1,231, which every later list then confirms.
-  The price is paid while frame sync holds: a cap programmed in mid-frame is
-  applied only at the next frame start, and until then symbols without the
-  tap search are interpolated around the clamped centre (with a 1/4 guard,
-  172 samples after the main path in 2K and 684 in 8K). Letting the
-  sequencer's copy choose between the two centres with the cap it copies
-  would remove that window.
+  sequencer copies the centre for every output symbol, while a new cap waits
+  for the next frame start when frame sync holds. If only the cap in use
+  counted, the first search would run around ``BACKOFF``, and in 8K with a
+  1/4 guard an echo 1,500 samples late would enter the first list as a
+  pre-echo at -1,215, which every later list then confirms.
 * With a list it is the middle of the list, kept where the span still holds
   a whole guard interval from the earliest tap:
 
@@ -387,20 +388,33 @@ searched at its own delay and never at its alias, so the centre cannot follow
 an alias. Take 8K with a 1/4 guard, ``BACKOFF`` = 16 and an echo 1,500
 samples after the main path. Before the first list the centre is
 16 + 2,048 - 1,365 + 1 = 700 and the span reaches from -665 to 2,065, so the
-echo is found at 1,516 and not at its alias, 1,215 samples before the main
-path. The list (``e`` = 16, ``l`` = 1,516) gives ``mid`` = 766 inside
-[700, 1,380], and the window stays. For guards up to 1/8 the clamp never
+echo is found at 1,516 and not at its alias, -1,215, which lies 1,231 samples
+before the main path. The list (``e`` = 16, ``l`` = 1,516) gives ``mid`` = 766
+inside [700, 1,380], and the window stays. For guards up to 1/8 the clamp never
 acts on a channel that fits the guard, and the centre is the middle of
 the channel. For 1/4 it keeps a single path up to ``G - floor(S/2) + 1``
 samples before the centre (172 in 2K, 684 in 8K), where the interpolator's
 gain is corrected by the gain table.
 
-The centre of a list is held as ``W + c`` modulo N and handed out in the
-timing of the symbol that is interpolated next. That is the oldest of the
-last four kept symbols: when the job list of symbol n copies the centre, n has
-just been acknowledged and n-3 is the oldest symbol in the data delay. We keep
-the window offsets of the last four kept symbols for this, cleared at every
-restart, and output ``W + c`` minus the oldest, wrapped into [-N/2, N/2).
+The one-dimensional centre is ``BACKOFF`` without a list and ``mid`` with
+one. It takes no clamp, because the clamp only serves the grid search, and on
+own pilots it would push a single path out of the span. For example, in 2K
+with a 1/4 guard and ``BACKOFF`` = 16, ``TAP_CAP`` is written from 0 to 32 at
+symbol 10 of a frame while frame sync holds. From the next output symbol on
+the grid centre is 16 + 512 - 341 + 1 = 188, but the cap in use stays 0 until
+the frame ends, so symbols 11 to 67 are interpolated from their own pilots
+alone. Around 188 the only path, at 16, would lie 172 samples off, beyond
+±85, and every one of those symbols would leave aliased. Around
+``o_tau_c_1d`` = 16 they are interpolated exactly as before the write. In 8K
+the grid centre would be 700, 684 samples from the path.
+
+Both centres are held as ``W + c`` and ``W + mid`` modulo N and handed out in
+the timing of the symbol that is interpolated next. That is the oldest of the
+last four kept symbols: when the job list of symbol n copies the centres, n
+has just been acknowledged and n-3 is the oldest symbol in the data delay. We
+keep the window offsets of the last four kept symbols for this, cleared at
+every restart, and output each held value minus the oldest, wrapped into
+[-N/2, N/2).
 
 Aliases the rule cannot tell apart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -508,9 +522,9 @@ Ports
    * - ``i_backoff``, ``i_margin``, ``i_tps_sync``
      - in
      - ``WIN_CTRL.BACKOFF``, ``WIN_CTRL.MARGIN`` and ``TPS_SYNC``
-   * - ``i_taps_on``
+   * - ``i_taps_on``, ``i_taps_next``
      - in
-     - The tap cap that the job list uses is above 0
+     - The tap cap that the job list uses, and the programmed ``TAP_CAP``, is above 0
    * - ``i_search_start[b]``, ``i_search_grid``, ``i_search_done[b]``
      - in
      - Tap-estimator job start, grid-search operation, job done
@@ -526,9 +540,9 @@ Ports
    * - ``o_cpe``, ``o_ramp``
      - out
      - Common phase (16 bits, 2π/2^16) and timing ramp (28 bits, 2^-28 turn per carrier) for the extraction
-   * - ``o_tau_c``
+   * - ``o_tau_c``, ``o_tau_c_1d``
      - out
-     - Interpolation centre, 14-bit signed samples
+     - Grid and one-dimensional interpolation centres, 14-bit signed samples
    * - ``o_lock``, ``o_mode``, ``o_guard``, ``o_mode_valid``, ``o_frame_sync``, ``o_acq_state``, ``o_branch_ok[b]``, ``o_win_offset``
      - out
      - Status
@@ -582,9 +596,10 @@ Placement
 and ``vb_loops_window`` as ``vb_loops`` does and drives two-branch grid
 searches, kept symbols and the sample stream. A model of the rules above
 gives every expected value. It checks each list (earliest and latest tap,
-count, tag, window offset and mode), the centre with the tap cap at 0, with a
-cap programmed but not yet in use, before the first list, clamped from above and from below and for a target symbol
-whose window has moved since the list, and the length and offset of every
+count, tag, window offset and mode), both centres with the tap cap at 0, with
+a cap programmed but not yet in use, before the first list, clamped from above
+and from below and for a target symbol whose window has moved since the list,
+and the length and offset of every
 window after a list. The script includes a pre-echo that wraps to the end of
 the search span, one that needs a move clipped to a quarter guard, lists of
 windows captured before and after a move (the target must not change), a
