@@ -608,7 +608,9 @@ passes), and the list being emptied by a grid search, by a search without
 taps, by a restart in mid-search and by a tap cap of 0. Four faults planted
 in a copy of the RTL (a half-guard step, the centre taken in the timing of
 the wrong kept symbol, no emptying at a grid search and branch quality
-ignored) each made it fail.
+ignored) each made it fail. The one-dimensional centre is checked beside
+the grid centre at every step, and for a single tap in 1/4 it must stay on
+the tap while the grid centre is clamped away from it.
 
 The top-level placement tests send a fixed channel at 30 dB SNR in 2K with
 integer path delays, the tap search on and ``MARGIN`` = 24 against

@@ -498,6 +498,10 @@ due. A mux that ignores the owner passes the same requests in this test,
 because the client models never request outside their own step. A client that
 does is reported by an assertion, which is not exercised here either.
 
+Two further faults were planted in a copy for the centres: the centres copied
+only with the shadowed fields, and every job given the grid centre. Each made
+the test fail.
+
 Not covered here: the timing of the real units and the occupancy target,
 which needs the real units at 8K and is measured by the top-level test. The
 ``vb_eq`` and ``vb_dd`` interleaving on one client port in ``EQ_FIRST`` is

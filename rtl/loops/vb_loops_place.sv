@@ -320,10 +320,11 @@ module vb_loops_place
   end
 
   // Without taps the back-off is the centre, as the guard correlator holds
-  // the main path there. The centre is copied in the same cycle as a new tap
-  // cap, so the programmed cap counts too. Otherwise the first search after
-  // the tap search is turned on runs around the back-off and may commit an
-  // alias, which later lists would keep.
+  // the main path there. The centre is copied for every output symbol, but a
+  // new tap cap under frame sync only at the frame start, so the programmed
+  // cap counts too. Otherwise the first search after the tap search is turned
+  // on runs around the back-off and may commit an alias, which later lists
+  // would keep.
   assign o_tau_c = (i_taps_on || i_taps_next) ? tau_c_r : signed'(TAU_W'(i_backoff));
   assign o_tau_c_1d = tau_c_1d_r;
 

@@ -64,6 +64,10 @@ class place_test extends path_test;
         relative  = '{0, 230};
         powers_db = '{0.0, -3.0};
       end
+      "single_path": begin
+        relative  = '{0};
+        powers_db = '{0.0};
+      end
       "late_echo": begin
         relative  = '{0, 1500};
         powers_db = '{0.0, -3.0};
@@ -430,8 +434,183 @@ class place_test extends path_test;
   endtask
 endclass
 
+// A single path at 2K 1/4 in one-dimensional mode, with the tap search turned
+// on by writing EST_CTRL.TAP_CAP in mid-frame while frame sync holds. The cap
+// in use stays 0 until the next frame starts, so the symbols up to then are
+// interpolated from their own pilots alone. Their grid passes only N/24 = 85
+// samples either side of the centre, so the centre must stay on the path and
+// not move to the clamped grid centre that the programmed cap already
+// selects. We check the centre and mode of those interpolations and judge
+// every symbol after the write, up to a few symbols into the next frame,
+// against the transmitted points.
+class centre_1d_test extends place_test;
+  localparam int WRITE_FROM = 17;
+  localparam int WRITE_TO = 30;
+  localparam int NEXT_FRAME_OUTPUTS = 4;
+  localparam int JUDGED_MIN = 30;
+
+  function new(vb_env env);
+    super.new(env, "single_path", MODE_2K, GUARD_1_4);
+    est_1d = 1'b1;
+    salt = 97;
+    tap_cap = 32;
+    iter_cap = 16;
+    snr_centi = 2500;
+
+    // Frame sync comes at symbol 16 of the first whole frame, so the write
+    // falls into that frame or, on a slow acquisition, the next one
+    first_symbol = 58;
+    signal_symbols = 10 + 2 * SYMBOLS_PER_FRAME + 10;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2560.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return "place_centre_1d_2k: single path 2K 1/4 one-dimensional, tap cap written in mid-frame";
+  endfunction
+
+  // Centre and mode of the first frequency interpolation of an output symbol,
+  // from the job that started with its first time interpolation
+  function bit interp_of(int tag, output int tau_c, output est_mode_e est_mode);
+    longint start = -1;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind == vb_model_pkg::JOB_INTERP && int'(job.desc.tag) == tag && start < 0)
+        start = job.start_cycle;
+    end
+    if (start < 0) return 1'b0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind == vb_model_pkg::JOB_FINT && job.start_cycle == start) begin
+        tau_c = job.tau_c;
+        est_mode = job.est_mode;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] user;
+    logic [31:0] value;
+    int written_at = -1;
+    int frame_end = -1;
+    int cap_later = tap_cap;
+    int judged = 0;
+    int low_count = 0;
+    int centre_wrong = 0;
+    int in_frame = 0;
+    int tau_c;
+    int drops;
+    est_mode_e est_mode;
+    real mer_low = 1000.0;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+
+    // The chain model ends at the interpolated estimate
+    model   = null;
+    tap_cap = 0;
+    load_estimator();
+    tap_cap = cap_later;
+    start_watch();
+    enable(ctrl_value());
+    start_signal();
+
+    // Write the cap after an output symbol well inside a synchronized frame
+    while (written_at < 0) begin
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out before a synchronized output at symbol %0d to %0d", what,
+               WRITE_FROM, WRITE_TO);
+      end
+      env.cycles(poll_cycles);
+      poll();
+      if (board.items.size() == 0) continue;
+      user = board.items[board.items.size()-1].user;
+      if (user[16] && int'(user[23:17]) >= WRITE_FROM && int'(user[23:17]) <= WRITE_TO) begin
+        env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
+        written_at = board.items.size();
+        env.read(REG_TAU_C, value);
+        tau_c = int'($signed(value[13:0]));
+        $display(
+            "%s: TAP_CAP %0d written at cycle %0d after output tag %0d (symbol %0d), TAU_C %0d",
+            what, tap_cap, env.vif.cycle, tag_of(written_at - 1), user[23:17], tau_c);
+      end
+    end
+
+    // The rest of the frame and a few symbols of the next one
+    while (frame_end < 0 || board.items.size() < frame_end + NEXT_FRAME_OUTPUTS) begin
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out with %0d symbols out", what, board.items.size());
+      end
+      env.cycles(poll_cycles);
+      poll();
+      for (int i = written_at; i < board.items.size() && frame_end < 0; i++)
+      if (board.items[i].user[16] && board.items[i].user[23:17] == '0) frame_end = i;
+    end
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+
+    for (int i = written_at; i < board.items.size(); i++) begin
+      user = board.items[i].user;
+
+      // Symbols of the write's frame run without the tap search
+      if (i < frame_end) begin
+        in_frame++;
+        if (!interp_of(tag_of(i), tau_c, est_mode))
+          $fatal(1, "%s: no interpolation job for output tag %0d", what, tag_of(i));
+        if (est_mode != EST_1D || tau_c != BACKOFF) begin
+          centre_wrong++;
+          $display("%s: output tag %0d (symbol %0d) interpolated in mode %0d around %0d", what,
+                   tag_of(i), user[23:17], est_mode, tau_c);
+        end
+      end
+      judged++;
+      if (out_mer[i] < mer_low) mer_low = out_mer[i];
+      if (out_record[i] < 0 || out_mer[i] < mer_min_db) begin
+        low_count++;
+        $display("%s: output tag %0d (symbol %0d) at %.2f dB", what, tag_of(i), user[23:17],
+                 out_mer[i]);
+      end
+    end
+    $display(
+        "%s: %0d symbols judged after the write, %0d of them before the next frame, lowest MER %.2f dB, bound %.1f dB",
+        what, judged, in_frame, mer_low, mer_min_db);
+    if (in_frame < JUDGED_MIN)
+      $fatal(1, "%s: only %0d symbols between the write and the frame end", what, in_frame);
+    if (centre_wrong != 0)
+      $error(
+          "%s: %0d symbols of the frame not interpolated one-dimensionally around %0d",
+          what,
+          centre_wrong,
+          BACKOFF
+      );
+    if (low_count != 0 || centre_wrong != 0)
+      $fatal(
+          1,
+          "%s: %0d output symbols below %.1f dB against the transmitted points",
+          what,
+          low_count,
+          mer_min_db
+      );
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_place_test(string name, vb_env env);
   place_test place;
+  centre_1d_test centre_1d;
+  if (name == "place_centre_1d_2k") begin
+    centre_1d = new(env);
+    return centre_1d;
+  end
   case (name)
     "place_close_2k": place = new(env, "close_echoes", MODE_2K, GUARD_1_8);
     "place_pre_echo_2k": place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
