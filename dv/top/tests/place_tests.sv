@@ -585,18 +585,13 @@ class centre_1d_test extends place_test;
         what, judged, in_frame, mer_low, mer_min_db);
     if (in_frame < JUDGED_MIN)
       $fatal(1, "%s: only %0d symbols between the write and the frame end", what, in_frame);
-    if (centre_wrong != 0)
-      $error(
-          "%s: %0d symbols of the frame not interpolated one-dimensionally around %0d",
-          what,
-          centre_wrong,
-          BACKOFF
-      );
-    if (low_count != 0 || centre_wrong != 0)
+    if (centre_wrong != 0 || low_count != 0)
       $fatal(
           1,
-          "%s: %0d output symbols below %.1f dB against the transmitted points",
+          "%s: %0d symbols of the frame not interpolated one-dimensionally around %0d, %0d output symbols below %.1f dB against the transmitted points",
           what,
+          centre_wrong,
+          BACKOFF,
           low_count,
           mer_min_db
       );
