@@ -667,3 +667,18 @@ gain 0.99), so the estimate of the one-sample pair leaves little margin over
 the bound even at the right scale. Not covered: a reacquisition in
 the other mode with the tap search on, placement with the decision-directed
 pass on, and window moves in one-dimensional mode.
+
+``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
+(about 175 s of CPU time). It sends a single path at 25 dB SNR in 2K with a
+1/4 guard in one-dimensional mode, with ``BACKOFF`` = 16 and the tap cap at
+0. After an output symbol between 17 and 30 of a synchronized frame has left,
+it writes ``TAP_CAP`` = 32. ``TAU_C`` reads the grid centre 188 at once, while
+the cap in use stays 0 until the next frame. Every output symbol from the
+write to the end of that frame must have been interpolated one-dimensionally
+around 16, and every one from the write to four symbols into the next frame
+must reach 15 dB of MER against the transmitted points. At seed 1 the write
+follows symbol 17, and all 54 judged symbols (50 of them in the write's frame)
+reach 22.9 dB or more. In a copy of the RTL where every job takes the grid
+centre, as before the one-dimensional centre existed, the 50 symbols were
+interpolated around 188 and read -2.6 to -3.2 dB at best against any sent
+symbol, and the test failed.
