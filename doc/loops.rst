@@ -669,7 +669,7 @@ the other mode with the tap search on, placement with the decision-directed
 pass on, and window moves in one-dimensional mode.
 
 ``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
-(about 175 s of CPU time). It sends a single path at 25 dB SNR in 2K with a
+(175 to 200 s of CPU time in two runs). It sends a single path at 25 dB SNR in 2K with a
 1/4 guard in one-dimensional mode, with ``BACKOFF`` = 16 and the tap cap at
 0. After an output symbol between 17 and 30 of a synchronized frame has left,
 it writes ``TAP_CAP`` = 32. ``TAU_C`` reads the grid centre 188 at once, while
