@@ -7,8 +7,11 @@ reported the faults they could show. A second reading of the plan added the
 cases marked R2. The cases marked R3 were found while the main path was
 brought up at the top level, and by a second review, of the tap-estimator and
 decision-directed chapters, by a reviewer who had only the requirements, the
-plan and those chapters. The cases marked R4 come from a later review of
-the plan. Each row gives the failing case, its severity, the fix that
+plan and those chapters. The cases marked R4 were found when the tap
+estimator, the decision-directed pass and window placement were brought up
+at the top level, and by a review of the changed job list, memories, centre
+rule and estimate scale by a reviewer who had only the requirements and the
+plan. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -320,17 +323,23 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        after the main path aliases and is committed at 333 samples, which
        undoes finding 6.
      - Serious
-     - None yet. The grid jobs of the one-dimensional mode should run on
-       the two-dimensional third-carrier grid.
-     - Not covered yet.
+     - With the tap search on, the interpolation step of the
+       one-dimensional mode runs on the two-dimensional third-carrier grid
+       (``vb_seq`` grid mode). A search that commits nothing rebuilds the
+       one-dimensional estimate.
+     - ``echo_1d_2k`` (the snapshot holds the echo at its own delay, not the
+       alias) and the ``seq`` unit test (grid mode of every interpolation
+       job).
    * - R3-12
      - One-dimensional tap values on the output symbol's own pilots have no
        operation and no step, and 15 sweeps of 32 taps over about 700
        pilots at one product per cycle would take 135% of the symbol period.
      - Serious
-     - None yet. A pilot-LS operation and its step, with a sweep limit
-       derived from the 85% budget.
-     - Not covered yet.
+     - ``vb_tapest_pilot_ls`` runs the sweeps at four pilots per cycle in a
+       ``VALUES_1D`` step after the grid search, and ``SWEEPS`` is limited to
+       12 (6,560 cycles a sweep of 32 taps at 746 pilots).
+     - ``pilot_ls`` unit test (bit-exact, exact cycle counts), ``seq`` unit
+       test, ``echo_1d_2k``, ``mode_change_1d`` (long run).
    * - R3-13
      - With the centre delay taken from the committed taps, an 8K 1/4 echo
        1,500 samples late aliases to a pre-echo 1,215 samples early, the
@@ -412,8 +421,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Serious
      - One snapshot port per branch, and a per-branch mask so that a branch
        that has reported ignores its port until the swap.
-     - Not covered yet at the top level with two branches. Lint and
-       elaboration only.
+     - ``snapshot_2b`` (both branches' lists of one tag, frozen until the
+       next request).
    * - R3-21
      - The sequencer copies the interpolation centre in the same cycle as a
        new tap cap. With the centre chosen by the cap in use, the first grid
@@ -452,3 +461,165 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        0.004 of its 0.6, and after one sweep 0.39 at 317.
      - ``echo_alias_317_8k``, ``echo_alias_318_8k`` and
        ``echo_alias_317_8k_one_sweep`` in the ``pilot_ls`` unit test.
+   * - R4-3
+     - The transform-memory port is shared by ``vb_eq`` and ``vb_dd`` in
+       ``EQ_FIRST``. The idle owner's set, group and write bits reached the
+       port through the select, so an equalizer read became a write, or a
+       ``vb_dd`` write landed in the wrong group.
+     - Serious
+     - Each request enters the select only with its own valid bit.
+     - ``seq`` unit test (random fields on idle clients; it fails on the old
+       select) and ``dd_echo_2k``.
+   * - R4-4
+     - 8K 1/32 from cold at -86.4 ppm. The acquisition sampling-offset
+       estimate reads 11% low at the full offset, 9.5 ppm remains, and the PI
+       loop takes hundreds of symbols to remove it. The first output symbols
+       hold pilots whose timing has drifted, and the first one reaches 12.4
+       dB (next 15.7 dB).
+     - Serious
+     - The extraction removes a timing ramp accumulated over the epoch from
+       the slope angles, so every symbol of an epoch is turned back to its
+       first symbol's timing, and the first loop update after the acquisition
+       load integrates the whole error.
+     - ``acq_8k`` (``make long``, every symbol 19.97 dB or better) and the
+       ``loops`` unit test (common phase and ramp at every kept
+       acknowledgement).
+   * - R4-5
+     - Loop integrators rounded to whole units leave a residual below about
+       0.5 ppm for good, so the timing ramp would grow without limit.
+     - Serious
+     - The integrators keep 16 fraction bits.
+     - ``loops`` unit test.
+   * - R4-6
+     - Two branches, one silent. Its noise sum decays towards 1, so it takes
+       the whole combining weight and the live branch's carriers read 0 from
+       about 160 symbols on.
+     - Serious
+     - A branch whose lock quality is below the threshold is left out of
+       combining. When exactly one branch passes, it gets the whole weight
+       and its own noise.
+     - ``dead_branch_long_2b`` (``make long``) and ``dead_branch_2b``.
+   * - R4-7
+     - An echo inside the guard turns the guard correlation's peak into a
+       plateau as long as the echo delay. The coarse timing followed the peak
+       and opened the window up to the echo delay late. ``path2_8k_g32`` (-3
+       dB echo 57 samples late) read 13.0 to 13.9 dB with the window 41
+       samples after the main path, and a dense 1/32 channel moved its window
+       every symbol.
+     - Serious
+     - Timing from the rise of the correlation (the first sample at 3/4, or
+       1/2 for guards under 256, of the previous peak), averaged over two
+       blocks. The schedule moves on the mean of four tracked rises beyond
+       G/8, and the window follows a new start in one step.
+     - ``path2_8k_g32`` (``make long``, 18.3 to 18.9 dB), ``gisync_echo``,
+       ``float_2k_g8_echo_30``, ``rand_2k_d`` (``make long``).
+   * - R4-8
+     - 2K 1/16, an echo of 0.87 at 124 samples. With the timing from the
+       rise, noise moves the rise by about 14 samples rms and the first start
+       lands 17 samples before the direct path against the test's limit of
+       16.
+     - Minor
+     - None yet.
+     - ``gisync_echo_long`` (a known failure).
+   * - R4-9
+     - With the tap cap at 0 the centre stays at ``BACKOFF``, which the rise
+       timing puts at the earliest path, so a channel longer than N/6 (341
+       samples in 2K) reaches past the interpolation span and aliases.
+       ``rand_2k_b`` (28 paths over 501 samples) reads 3.56 dB.
+     - Serious
+     - None yet. A centre placed later by part of the channel spread, or the
+       tap search, would cover it.
+     - ``rand_2k_b`` (it passes only because the ideal-reception bound fell
+       with the window).
+   * - R4-10
+     - Two-dimensional mode, an echo that turns 10 degrees per symbol. The
+       first output symbols of an epoch hold pilots of later symbols and read
+       8.8 and 13.1 dB.
+     - Minor
+     - None. Estimating those symbols from their own pilots follows the turn
+       but aliases any echo beyond N/64 of the centre (a static echo at 76
+       samples in 2K falls from 18.7 to 5 dB), so holding is kept.
+     - ``step_2k`` (a known failure) and ``py_epoch_start``.
+   * - R4-11
+     - Two-branch build from random initial state. The pilot unit takes the
+       sign-table address from the carrier walker's presented carrier before
+       the first walk, a register that was not reset, and reads the table out
+       of range (address 219 of 214).
+     - Serious
+     - The presented carrier is reset, and an assertion checks its range.
+     - ``mrc_2k_g8_2b``, ``path2_2k_g8_2b``, ``mrc_fade_2k_g8_2b`` and
+       ``snapshot_2b`` at seeds 1 to 6.
+   * - R4-12
+     - ``LOCK_CTRL.THRESH`` reset to 0, so every tracked symbol counts as
+       good. The receiver locks on a guard-repeated signal without pilots and
+       never loses lock.
+     - Serious
+     - ``THRESH`` resets to 1,024, between the pilot quality at 10 dB SNR
+       (2,412 to 2,954 in 2K) and without pilots (25 to 642).
+     - ``no_pilots_reset`` and ``lock_snr10``. The 8K figures are not
+       measured.
+   * - R4-13
+     - While locked, every silent window counted as a slip (4 during a
+       10-window cut), because silent phase energies tie at phase 0, so the
+       tag jumped and frame sync was lost.
+     - Serious
+     - No slip decision is taken on a symbol that no branch passes.
+     - ``counters`` and the ``loops`` unit test.
+   * - R4-14
+     - The equalizer reads mode and pilot phase from the descriptor during
+       the whole job, so a descriptor that changes in mid-job misclassifies
+       carriers. The output-order proof found this as a counterexample.
+     - Minor
+     - The equalizer chapter requires the descriptor to stay unchanged from
+       start to done, which ``vb_seq`` holds.
+     - Assumption of the ``out_order`` proof.
+   * - R4-15
+     - One-dimensional mode, 8K, ``TAP_CAP`` 32. The job list of the
+       sequencer chapter had no ``VALUES_1D`` step and no grid mode, so a
+       model written from it values a 1,000-sample echo on the time-
+       interpolated grid.
+     - Serious
+     - The chapter's job list has the ``VALUES_1D`` step and the grid mode of
+       every interpolation job.
+     - ``seq`` unit test and ``echo_1d_2k``.
+   * - R4-16
+     - 2K 1/4, ``BACKOFF`` 16, one-dimensional mode, ``TAP_CAP`` written from
+       0 to 32 at symbol 10 of a frame. The clamped centre of the grid search
+       (188) was used for the symbol's own-pilot interpolation, which passes
+       only 85 samples either side, so the path at 16 aliased for the rest of
+       the frame.
+     - Serious
+     - Placement gives a second, unclamped centre (``BACKOFF`` or the list
+       middle) for one-dimensional interpolation, and ``vb_seq`` hands each
+       interpolation job its centre.
+     - ``place_centre_1d_2k`` (``make long``, lowest 22.9 dB) and the
+       ``place`` and ``seq`` unit tests.
+   * - R4-17
+     - The sequencer chapter copied the centre with the shadowed settings at
+       a frame start, while the loops chapter handed it to the next symbol,
+       so two models written from them disagree for up to 57 symbols.
+     - Minor
+     - Both centres are copied at the end of every ``EXT_PILOT`` with an
+       output due, whatever the frame fields.
+     - ``seq`` unit test (frame fields set, centre changing in mid-frame).
+   * - R4-18
+     - The one-dimensional tap-value job holds its pilots in a 187 x 196-bit
+       two-port RAM, which the memory tables did not count.
+     - Minor
+     - Counted by ``make synth`` in the architecture's memory table.
+     - ``make synth``.
+   * - R4-19
+     - 85% of the 8K 1/32 symbol period at 10 Msps is 382,736.6 cycles, and
+       the sequencer chapter gave the limit as 382,737, which a peak of
+       85.0001% would meet.
+     - Minor
+     - The limit is 382,736 cycles, and the one-dimensional budget cites the
+       ``VALUES_1D`` timing instead of a flat 48,000 cycles.
+     - ``occupancy_8k`` and ``occupancy_8k_1d`` (``make long``).
+   * - R4-20
+     - 8K 1/4 with the centre at ``BACKOFF`` 16. An echo 1,516 samples late
+       is seen at -1,215, which is 1,231 samples before the main path, and
+       the loops chapter swapped the two figures.
+     - Minor
+     - Figures corrected.
+     - Documentation only.
