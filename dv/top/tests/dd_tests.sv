@@ -130,7 +130,8 @@ endclass
 // Occupancy at 8K, 1/32 guard and 10 Msps with 32 paths, TAP_CAP 32, the
 // largest iteration cap and the decision-directed pass. With the LSE stop off
 // and a low threshold every search runs to its cap, which is the worst case
-// of the job list. No window may be dropped and OCC_PEAK must stay under 85%
+// of the job list, and the one-dimensional run takes the largest number of
+// sweeps. No window may be dropped and OCC_PEAK must stay under 85%
 // of the symbol period. The random 32-path channel is not held to the MER
 // bound of two paths, so the output is compared with the model only.
 class occupancy_test extends tap_echo_test;
@@ -152,6 +153,7 @@ class occupancy_test extends tap_echo_test;
     thresh_start = 16'd16;
     dd_enable = 1'b1;
     rel_min = dd_echo_test::REL_MIN;
+    sweeps = est_1d ? 12 : 1;
     rate_num = 10;
     rate_den = 533;
     poll_cycles = 20_000;

@@ -23,6 +23,7 @@ class tap_echo_test extends path_test;
   int search_win = -1;
   bit dd_enable = 1'b0;
   int rel_min = 0;
+  int sweeps = 1;
 
   // Output symbols are held to the datapath MER bound unless the test is
   // about something else and another test covers the quality of its estimate
@@ -87,7 +88,7 @@ class tap_echo_test extends path_test;
               });
     env.write(REG_TAP_THRESH, {THRESH_FALL, thresh_start});
     env.write(REG_LSE_THRESH, 32'h0);
-    env.write(REG_DD_CTRL, {20'h0, 4'h1, 8'(rel_min)});
+    env.write(REG_DD_CTRL, {20'h0, 4'(sweeps), 8'(rel_min)});
   endtask
 
   // Acquisition from cold with the estimator loaded before the enable
