@@ -131,9 +131,10 @@ module vb_pilot_meas
   // Store access, one bank read and the other written in a pass. Both banks
   // share one pool of three macros. The read at stage 3 and the write at stage
   // 6 are at most three ranks apart and the banks start PREV_SPACING words
-  // apart, so the two never meet in one macro.
-  assign read_en  = i_active && i_read;
-  assign write_en = i_active && i_valid_6 && i_tag_6.in_store;
+  // apart, so the two never meet in one macro. Both enables are held low in
+  // reset, because the stage valids hold power-up values until the first edge.
+  assign read_en  = i_rst_n && i_active && i_read;
+  assign write_en = i_rst_n && i_active && i_valid_6 && i_tag_6.in_store;
 
   vb_ram_pool #(
       .PORTS  (2),
