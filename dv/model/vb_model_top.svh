@@ -993,6 +993,7 @@ class vb_top_model;
         end
       end
     end
+  endfunction
 
   // Each part goes through a variable of its own width, because Verilator
   // 5.052 prints a struct field of an array element with unmasked upper bits
