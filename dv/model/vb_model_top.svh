@@ -796,7 +796,7 @@ class vb_top_model;
     foreach (eq.branch_ok[b]) eq.branch_ok[b] = job.branch_ok[b];
 
     if (record_fd != 0 && job.final_pass) begin
-      $fwrite(record_fd, "H %0d %0d %0d", tag, eq.noise_valid, eq.noise[0]);
+      $fwrite(record_fd, "H %0d %0d %0d %0d", tag, eq.noise_valid, eq.noise[0], eq.est_exp[0]);
       record_carriers(h[0]);
     end
     eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,

@@ -14,9 +14,14 @@ class EstimatorConfig:
     """Register-level settings of the estimator, in floating-point units.
 
     Thresholds are magnitude measures and energies of the impulse response as
-    np.fft.ifft gives it, so a unit path reads K/N at its delay. The search
-    span of the decision-directed pass is search_window samples around tau_c.
-    kernel_half None subtracts the whole kernel instead of 33 samples.
+    np.fft.ifft gives it, so a unit path reads K/N at its delay. With
+    threshold_unit set, the start thresholds are register counts worth
+    threshold_unit each, and the threshold falls as the register does, by
+    floor(T * fall) on the count. The search span of the decision-directed
+    pass is search_window samples around tau_c. kernel_half None subtracts the
+    whole kernel instead of 33 samples. gain_table holds the 64 inverse gains
+    of the grid taps when they come from a register table, and None computes
+    them here.
     """
 
     est_mode: str = "2d"
@@ -32,7 +37,10 @@ class EstimatorConfig:
     pilot_sweeps: int = 2
     dd_pass: bool = False
     dd_threshold_start: float = None
+    dd_threshold_fall: float = None
     dd_lse_threshold: float = None
+    threshold_unit: float = None
+    gain_table: list = None
     dd_min_reliability_db: float = 3.0
     constellation: str = "64qam"
     noise_avg_shift: int = 0
@@ -256,6 +264,7 @@ def tap_search(cir, span, shape, config):
     result = SearchResult()
     lse = float(np.sum(np.abs(residual[span]) ** 2))
     result.lse.append(lse)
+    counted_threshold = config.threshold_unit is not None
     threshold = config.threshold_start
     history = np.zeros(size, dtype=bool)
     tap_cap = min(config.tap_cap, 32)
@@ -269,7 +278,8 @@ def tap_search(cir, span, shape, config):
         magnitude = measure(residual[around])
         difference = np.diff(magnitude)
         peaks = (difference[:-1] > 0) & (difference[1:] <= 0)
-        peaks &= (magnitude[1:-1] >= threshold) & ~history[span]
+        level = threshold * config.threshold_unit if counted_threshold else threshold
+        peaks &= (magnitude[1:-1] >= level) & ~history[span]
         if not np.any(peaks):
             result.stop = STOP_NO_CANDIDATE
             break
@@ -291,6 +301,8 @@ def tap_search(cir, span, shape, config):
             result.rejected.append(delay)
         history[delay] = True
         threshold *= config.threshold_fall
+        if counted_threshold:
+            threshold = float(np.floor(threshold))
         result.iterations += 1
         result.lse.append(lse)
 
@@ -343,15 +355,17 @@ def to_cir(response, layout):
 
 
 def pilot_sweeps(delays, values, ls, own, layout, sweeps):
-    """Single-tap LS of every tap on the symbol's own pilots with the others removed."""
+    """Single-tap LS of every tap on the symbol's own pilots with the others removed.
+
+    The taps are visited in list order, sweeps times over, from the values given.
+    """
     carriers = np.flatnonzero(own)
     offsets = layout.offsets[carriers]
     steer = np.exp(-2j * np.pi * np.outer(offsets, np.array(delays)) / layout.fft_size)
     values = np.array(values, dtype=complex)
     target = ls[carriers]
-    order = np.argsort(-np.abs(values), kind="stable")
     for _ in range(sweeps):
-        for tap in order:
+        for tap in range(len(delays)):
             others = steer @ values - steer[:, tap] * values[tap]
             values[tap] = np.mean((target - others) * np.conj(steer[:, tap]))
     return list(values)
@@ -420,13 +434,19 @@ class FloatReceiver:
         if compensate:
             size = self.layout.fft_size
             shift = 5 if size == 8192 else 3
+            table = self.config.gain_table
+
+            def entry(word):
+                if table is not None:
+                    return table[word]
+                return 1.0 / interpolator_gain(word << shift, 3, size)
+
             for index, delay in enumerate(delays):
                 distance = abs(signed_delay((delay - round(self.config.tau_c)) % size, size))
                 word = min(distance >> shift, 63)
-                inverse = 1.0 / interpolator_gain(word << shift, 3, size)
+                inverse = entry(word)
                 if word < 63:
-                    following = 1.0 / interpolator_gain((word + 1) << shift, 3, size)
-                    inverse += (following - inverse) * (distance % (1 << shift)) / (1 << shift)
+                    inverse += (entry(word + 1) - inverse) * (distance % (1 << shift)) / (1 << shift)
                 values[index] *= inverse
         return delays, values
 
@@ -451,11 +471,14 @@ class FloatReceiver:
         h1 = h_interp
         if config.tap_cap > 0:
             first = tap_search(to_cir(h_grid, layout), self.grid_span(), self.shape, config)
-            reestimate(first, self.shape)
-            if first.delays:
+            if first.delays and config.est_mode == "1d":
+                delays = list(first.delays)
+                values = pilot_sweeps(delays, np.zeros(len(delays)), ls[target], own, layout,
+                                      config.pilot_sweeps)
+                h1 = taps_to_response(delays, values, layout)
+            elif first.delays:
+                reestimate(first, self.shape)
                 delays, values = self.write_taps(first, config.gain_compensation)
-                if config.est_mode == "1d":
-                    values = pilot_sweeps(delays, values, ls[target], own, layout, config.pilot_sweeps)
                 h1 = taps_to_response(delays, values, layout)
 
         h2 = h1
@@ -471,6 +494,8 @@ class FloatReceiver:
             second_config = EstimatorConfig(**vars(config))
             if config.dd_threshold_start is not None:
                 second_config.threshold_start = config.dd_threshold_start
+            if config.dd_threshold_fall is not None:
+                second_config.threshold_fall = config.dd_threshold_fall
             if config.dd_lse_threshold is not None:
                 second_config.lse_threshold = config.dd_lse_threshold
             second = tap_search(to_cir(pseudo, layout), self.full_span(), self.shape, second_config)

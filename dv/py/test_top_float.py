@@ -53,9 +53,9 @@ def integers(values):
 
 
 def write_record(folder, signal, estimate_gain=1.0, output_gain=1.0, reliability=None,
-                 record_shift=0, name="float_record"):
+                 record_shift=0, name="float_record", exponent=0, exponent_error=0):
     """A record as the testbench writes it, with the RTL's estimate and outputs made from the float ones."""
-    lines = [f"P {name} echo 0 8 25.00 0 0 4 0.000 0 0 48 8192 0 58982 0 0 1 0"]
+    lines = [f"P {name} echo 0 8 25.00 0 0 4 0.000 0 0 48 8192 0 58982 0 0 1 0 0 0"]
     noise_sum = int(10.0 ** (-SNR_DB / 10.0) * 1512 * top_float.CARRIER_UNIT ** 2)
     for tag, values in enumerate(signal.received):
         lines.append(f"Y {tag} 0 {signal.phases[tag]} 0 1 {integers(values)}")
@@ -63,7 +63,8 @@ def write_record(folder, signal, estimate_gain=1.0, output_gain=1.0, reliability
         data = signal.layout.data(signal.phases[tag])
         estimate = estimate * estimate_gain
         lines.append(f"F {tag} 0 0")
-        lines.append(f"H {tag} 1 {noise_sum} {integers(estimate)}")
+        words = integers(estimate * 2.0 ** -exponent)
+        lines.append(f"H {tag} 1 {noise_sum} {exponent + exponent_error} {words}")
         points = np.clip(np.round(signal.received[tag][data] / estimate[data] * top_float.OUTPUT_UNIT *
                                   output_gain), -2047, 2047)
         rel = reliability[tag] if reliability is not None else np.zeros(points.size, dtype=int)
@@ -112,6 +113,17 @@ def test_float_itself_passes():
 def test_estimate_error_fails():
     # 0.5 dB of gain on the estimate alone puts its MSE far above the float model's
     _, failures = judged(signal(), estimate_gain=10.0 ** (0.5 / 20.0), reliability=float_reliability())
+    assert any("MSE" in f for f in failures), failures
+
+
+def test_estimate_exponent():
+    # Words of a tap-list estimate come with their exponent, and one step off
+    # doubles or halves the estimate
+    for exponent in (-3, 2):
+        figures, failures = judged(signal(), reliability=float_reliability(), exponent=exponent)
+        assert not failures, (exponent, failures)
+        assert abs(figures.mse_rtl_db - figures.mse_float_db) < 0.05, exponent
+    _, failures = judged(signal(), reliability=float_reliability(), exponent=-3, exponent_error=1)
     assert any("MSE" in f for f in failures), failures
 
 

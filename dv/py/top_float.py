@@ -20,6 +20,14 @@ OUTPUT_LIMIT = 2047.0 / OUTPUT_UNIT
 MODES = {0: "2k", 1: "8k"}
 CONSTELLATIONS = {0: "qpsk", 1: "16qam", 2: "64qam", 3: "64qam"}
 
+# Register units of the tap search on the impulse response that np.fft.ifft
+# gives, where a unit path reads K/N: TAP_THRESH.START counts 2^8 and
+# LSE_THRESH 2^32 on the carrier scale, where a unit path reads 8,192 K
+THRESHOLD_LSB = 2.0 ** 8 / CARRIER_UNIT
+LSE_LSB = 2.0 ** 32 / CARRIER_UNIT ** 2
+GAIN_ONE = 16384.0
+SWEEP_LIMIT = 12
+
 # Data carriers per symbol that the equalizer divides the noise sum by, and the
 # noise it assumes before its first update (2^20 on the carrier scale)
 NOMINAL_DATA = {"2k": 1512, "8k": 6048}
@@ -66,7 +74,10 @@ class Run:
     lse_threshold: int = 0
     reliability_min: int = 0
     sweeps: int = 1
-    unit_gains: bool = False
+    dd_threshold_start: int = 0
+    dd_threshold_fall: int = 0
+    dd_lse_threshold: int = 0
+    gain_words: list = None
     received: dict = field(default_factory=dict)
     centre: dict = field(default_factory=dict)
     estimate: dict = field(default_factory=dict)
@@ -78,6 +89,16 @@ class Run:
 def pairs(values, scale):
     values = np.array(values, dtype=float)
     return (values[0::2] + 1j * values[1::2]) / scale
+
+
+def carrier_scale(words, exponent):
+    """Estimate words of exponent E on the carrier scale, by the interface's estimate-scale rule."""
+    limit = (1 << 17) - 1
+    if exponent < 0:
+        scaled = (words + (1 << (-exponent - 1))) >> -exponent
+    else:
+        scaled = words << exponent
+    return np.clip(scaled, -limit, limit)
 
 
 def read_record(path):
@@ -101,8 +122,14 @@ def read_record(path):
             run.dd_pass = rest[10] == "1"
             (run.iteration_cap, run.search_window, run.threshold_start, run.threshold_fall,
              run.lse_threshold, run.reliability_min, run.sweeps) = (int(v) for v in rest[11:18])
-            run.unit_gains = rest[18] == "1"
+            run.dd_threshold_start, run.dd_threshold_fall, run.dd_lse_threshold = (
+                int(v) for v in rest[18:21])
             header = True
+        elif kind == "G":
+            count = int(rest[0])
+            run.gain_words = [int(v) for v in rest[1:]]
+            if len(run.gain_words) != count:
+                raise ValueError(f"{path}:{number}: {len(run.gain_words)} gain words, {count} announced")
         elif kind == "Y":
             tag, _, phase, window, epoch = (int(v) for v in rest[:5])
             run.received[tag] = (phase, window, epoch, pairs(rest[5:], CARRIER_UNIT))
@@ -111,8 +138,9 @@ def read_record(path):
             tau %= 8192
             run.centre[tag] = (tau - 8192 if tau >= 4096 else tau, est_mode)
         elif kind == "H":
-            tag, valid, noise = int(rest[0]), rest[1] == "1", int(rest[2])
-            run.estimate[tag] = (valid, noise, pairs(rest[3:], CARRIER_UNIT))
+            tag, valid, noise, exponent = int(rest[0]), rest[1] == "1", int(rest[2]), int(rest[3])
+            words = carrier_scale(np.array(rest[4:], dtype=np.int64), exponent)
+            run.estimate[tag] = (valid, noise, pairs(words, CARRIER_UNIT))
         elif kind == "O":
             tag, record, count = (int(v) for v in rest[:3])
             words = np.array(rest[3:], dtype=int).reshape(-1, 3)
@@ -207,6 +235,17 @@ def reliability_lsb(power, noise):
     return np.clip(np.floor(RELIABILITY_LSB_PER_DB * 10.0 * np.log10(ratio) + 0.5), 0, 255)
 
 
+def reliability_floor_db(minimum):
+    """Lowest channel-to-noise ratio in dB whose reliability word reaches REL_MIN.
+
+    The word rounds 2 LSB per dB half up and is clamped at 0, so REL_MIN 0
+    takes every carrier.
+    """
+    if minimum <= 0:
+        return -np.inf
+    return (minimum - 0.5) / RELIABILITY_LSB_PER_DB
+
+
 def rotate_into(values, window_from, window_to, layout):
     shift = (window_to - window_from) % layout.fft_size
     return values * np.exp(2j * np.pi * layout.offsets * shift / layout.fft_size)
@@ -271,14 +310,9 @@ def compare(run):
     variance = 10.0 ** (-run.snr_db / 10.0)
     figures = Figures(targets=targets_of(run))
 
-    # The float search takes thresholds in impulse-response units, which have
-    # no fixed relation to the registers until the specification puts them on
-    # the carrier scale. Zero thresholds and unit gains mean the same in both.
     taps = run.tap_cap > 0
-    if taps and (run.threshold_start or run.lse_threshold or not run.unit_gains):
-        figures.problems.append(f"TAP_THRESH.START {run.threshold_start}, LSE_THRESH "
-                                f"{run.lse_threshold}, unit gains {int(run.unit_gains)}: the float "
-                                "model follows the tap path only with zero thresholds and unit gains")
+    if taps and (run.gain_words is None or len(run.gain_words) != 64):
+        figures.problems.append("the tap search runs without a recorded gain table")
         return figures
     if run.dd_pass and not taps:
         figures.problems.append("decision-directed pass without the tap search")
@@ -287,11 +321,22 @@ def compare(run):
         figures.problems.append("no output symbol has the recorded neighbours the float model needs")
         return figures
 
+    # The search thresholds stay register counts, because the threshold falls
+    # by truncation on the count, and the float model scales them to its own
+    # impulse response. The gain table is a register table like the others.
+    size = layout.fft_size
     config = float_model.EstimatorConfig(
         est_mode="1d" if run.est_1d else "2d", tap_cap=run.tap_cap, iteration_cap=run.iteration_cap,
-        threshold_start=0.0, threshold_fall=run.threshold_fall / 65536.0, lse_threshold=0.0,
-        search_window=run.search_window, gain_compensation=False, pilot_sweeps=max(run.sweeps, 1),
-        dd_pass=run.dd_pass, dd_min_reliability_db=run.reliability_min / RELIABILITY_LSB_PER_DB,
+        threshold_start=float(run.threshold_start), threshold_fall=run.threshold_fall / 65536.0,
+        lse_threshold=run.lse_threshold * LSE_LSB / size ** 2,
+        dd_threshold_start=float(run.dd_threshold_start),
+        dd_threshold_fall=run.dd_threshold_fall / 65536.0,
+        dd_lse_threshold=run.dd_lse_threshold * LSE_LSB / size ** 2,
+        threshold_unit=THRESHOLD_LSB / size,
+        gain_table=[w / GAIN_ONE for w in run.gain_words] if run.gain_words else None,
+        search_window=run.search_window, gain_compensation=True,
+        pilot_sweeps=min(max(run.sweeps, 1), SWEEP_LIMIT),
+        dd_pass=run.dd_pass, dd_min_reliability_db=reliability_floor_db(run.reliability_min),
         constellation=run.constellation, noise_avg_shift=run.avg_shift)
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys((

@@ -1,23 +1,151 @@
 // Runs recorded for the floating-point comparison, on named and random channels
 
+// Record of one run for dv/top/check.py. While the file is open the model
+// writes what the equalizer of branch 0 took in (received carriers after the
+// transform, centre delay, estimate words with their exponent, noise sum).
+// The test writes the settings when it opens the record, and the output
+// carriers, transmitted carriers and channel paths of every output symbol and
+// its neighbours when it closes it.
+class float_record;
+  localparam int GAIN_POINTS = 16;
+
+  vb_datapath_test test;
+  int fd = 0;
+
+  function new(vb_datapath_test test);
+    this.test = test;
+  endfunction
+
+  // Settings as the registers hold them, read back after they were written
+  task open(string test_name, string channel_name, real doppler_hz, constellation_e constellation,
+            bit dd);
+    logic [31:0] noise_ctrl;
+    logic [31:0] est_ctrl;
+    logic [31:0] tap_thresh;
+    logic [31:0] lse_thresh;
+    logic [31:0] dd_ctrl;
+    logic [31:0] dd_tap_thresh;
+    logic [31:0] dd_lse_thresh;
+    logic [31:0] word;
+    test.env.read(REG_NOISE_CTRL, noise_ctrl);
+    test.env.read(REG_EST_CTRL, est_ctrl);
+    test.env.read(REG_TAP_THRESH, tap_thresh);
+    test.env.read(REG_LSE_THRESH, lse_thresh);
+    test.env.read(REG_DD_CTRL, dd_ctrl);
+    test.env.read(REG_DD_TAP_THRESH, dd_tap_thresh);
+    test.env.read(REG_DD_LSE_THRESH, dd_lse_thresh);
+    fd = $fopen("float_record.txt", "w");
+    if (fd == 0) $fatal(1, "%s: cannot open float_record.txt", test_name);
+    $fwrite(fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f %0d %0d", test_name, channel_name,
+            int'(test.mode), test.tx.guard_divisor(), test.channel.snr_db, int'(constellation),
+            int'(test.est_1d), noise_ctrl[3:0], doppler_hz, est_ctrl[5:0], dd);
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", est_ctrl[13:8], est_ctrl[29:16],
+            tap_thresh[15:0], tap_thresh[31:16], lse_thresh, dd_ctrl[7:0], dd_ctrl[11:8],
+            dd_tap_thresh[15:0], dd_tap_thresh[31:16], dd_lse_thresh);
+
+    // Inverse gain table of the grid taps
+    $fwrite(fd, "G %0d", TBL_GAIN_WORDS);
+    for (int k = 0; k < TBL_GAIN_WORDS; k++) begin
+      test.env.read(TBL_GAIN_BASE + 16'(4 * k), word);
+      $fwrite(fd, " %0d", word[15:0]);
+    end
+    $fwrite(fd, "\n");
+    test.model.record_fd = fd;
+  endtask
+
+  // Tap gains averaged over the useful part of one transmitted symbol, as
+  // the window after the earliest path sees it
+  function void record_channel(int s);
+    vb_symbol_truth truth = test.source.truth[s];
+    real sum_re;
+    real sum_im;
+    real re;
+    real im;
+    real at;
+    $fwrite(fd, "C %0d %0d", s, test.channel.delays.size());
+    foreach (test.channel.delays[t]) begin
+      sum_re = 0.0;
+      sum_im = 0.0;
+      for (int p = 0; p < GAIN_POINTS; p++) begin
+        at = real'(truth.start_sample + test.tx.guard_length) +
+            (real'(p) + 0.5) * real'(test.tx.fft_size) / real'(GAIN_POINTS);
+        test.channel.tap_gain(t, at, re, im);
+        sum_re += re;
+        sum_im += im;
+      end
+      $fwrite(fd, " %0d %.9e %.9e", test.channel.delays[t], sum_re / real'(GAIN_POINTS),
+              sum_im / real'(GAIN_POINTS));
+    end
+    $fwrite(fd, "\n");
+  endfunction
+
+  function void record_sent(int s);
+    vb_symbol_truth truth = test.source.truth[s];
+    $fwrite(fd, "X %0d %0d", s, truth.carrier_re.size());
+    foreach (truth.carrier_re[k])
+    $fwrite(fd, " %.9e %.9e", truth.carrier_re[k], truth.carrier_im[k]);
+    $fwrite(fd, "\n");
+  endfunction
+
+  // Parts go through variables of their own width, as in the model's record
+  function void record_outputs();
+    int written[int];
+    logic [31:0] word;
+    logic signed [11:0] re;
+    logic signed [11:0] im;
+    logic [7:0] reliability;
+    foreach (test.board.items[i]) begin
+      $fwrite(fd, "O %0d %0d %0d", int'(test.board.items[i].tag()), test.out_record[i],
+              test.board.items[i].carriers.size());
+      foreach (test.board.items[i].carriers[c]) begin
+        word = test.board.items[i].carriers[c];
+        re = word[11:0];
+        im = word[23:12];
+        reliability = word[31:24];
+        $fwrite(fd, " %0d %0d %0d", int'(re), int'(im), int'(reliability));
+      end
+      $fwrite(fd, "\n");
+
+      // The float model's neighbours need their own truth too
+      for (int s = test.out_record[i] - 3; s <= test.out_record[i] + 3; s++) begin
+        if (test.out_record[i] < 0 || s < 0 || s >= test.source.truth.size() || written.exists(s))
+          continue;
+        written[s] = 1;
+        record_sent(s);
+        record_channel(s);
+      end
+    end
+  endfunction
+
+  function void close();
+    record_outputs();
+    test.model.record_fd = 0;
+    $fclose(fd);
+    fd = 0;
+  endfunction
+endclass
+
 // A DVB-T signal from cold through one channel, checked bit for bit against
-// the model. The model records what the equalizer of branch 0 took in
-// (received carriers after the transform, centre delay, estimate, noise sum),
-// and this class adds the output carriers, and the transmitted carriers and
-// channel paths of every output symbol and its neighbours. dv/top/check.py
-// then runs the float model on the same received carriers and judges MSE, MER
-// and reliability.
+// the model and recorded for dv/top/check.py, which runs the float model on
+// the same received carriers and judges MSE, MER and reliability.
 class float_test extends vb_datapath_test;
   localparam real USEFUL_US_PER_SAMPLE = 7.0 / 64.0;
   localparam real HIGHWAY_HZ = 100.0;
-  localparam int GAIN_POINTS = 16;
 
-  // Tap path: every cap at its limit, thresholds at 0 and unit interpolator
-  // gains, so the float model needs no threshold units to follow it
+  // Tap path: every cap at its limit and a nearly constant threshold, so the
+  // searches stop when no peak is left above it. Thresholds are fractions of
+  // a unit path, which reads 8,192 K on the carrier scale and so 32 K counts
+  // of START. The decision-directed response has a lower noise floor and
+  // takes half the grid threshold.
   localparam int TAP_CAP_ON = 32;
   localparam int ITER_CAP_ON = 48;
-  localparam logic [15:0] THRESH_FALL = 16'd58982;
-  localparam int GAIN_ONE = 16384;
+  localparam real THRESH_PATH = 0.03;
+  localparam logic [15:0] THRESH_FALL = 16'hFFFF;
+  localparam int DD_SWEEPS = 1;
+
+  // Decision-directed pseudo-pilots only where the carrier's own SNR reaches
+  // 20 dB (2 LSB per dB), which a 64-QAM decision needs to be mostly right
+  localparam int DD_REL_MIN = 40;
 
   // At 10 dB SNR a deep fade can leave the right record near 0 dB, so an
   // output is matched to the record that fits it best at any MER. The MER
@@ -32,7 +160,7 @@ class float_test extends vb_datapath_test;
   constellation_e constellation = CONST_64QAM;
   bit taps = 1'b0;
   bit dd = 1'b0;
-  int record_fd;
+  float_record record;
 
   function new(vb_env env, string test_name);
     super.new(env);
@@ -207,13 +335,24 @@ class float_test extends vb_datapath_test;
     return $rtoi($floor(value * 65536.0 + 0.5));
   endfunction
 
+  // Kernel, the gain table of scripts/gen_tapest_gain.py for the Lagrange
+  // coefficients that load_tables() writes, and the search settings
   task load_estimator();
+    logic [15:0] gain_words[TBL_GAIN_WORDS];
+    int start = $rtoi(THRESH_PATH * 32.0 * real'(tx.carrier_count) + 0.5);
+    gain_words[TBL_GAIN_WORDS-1] = 'x;
+    $readmemh("tapest_gain.txt", gain_words);
+    if ($isunknown(gain_words[TBL_GAIN_WORDS-1])) $fatal(1, "tapest_gain.txt is short or missing");
     for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
       env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
-    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
+    for (int k = 0; k < TBL_GAIN_WORDS; k++)
+      env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(gain_words[k]));
     env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(ITER_CAP_ON), 2'b0, 6'(TAP_CAP_ON)});
-    env.write(REG_TAP_THRESH, {THRESH_FALL, 16'h0});
+    env.write(REG_TAP_THRESH, {THRESH_FALL, 16'(start)});
     env.write(REG_LSE_THRESH, 32'h0);
+    env.write(REG_DD_TAP_THRESH, {THRESH_FALL, 16'(start / 2)});
+    env.write(REG_DD_LSE_THRESH, 32'h0);
+    env.write(REG_DD_CTRL, {20'h0, 4'(DD_SWEEPS), 8'(DD_REL_MIN)});
   endtask
 
   task acquire_recorded();
@@ -224,98 +363,12 @@ class float_test extends vb_datapath_test;
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
     if (taps) load_estimator();
-    open_record();
+    record = new(this);
+    record.open(test_name, channel_name, doppler_hz, constellation, dd);
     start_watch();
     enable(float_ctrl());
     start_signal();
   endtask
-
-  // Record
-
-  task open_record();
-    logic [31:0] noise_ctrl;
-    logic [31:0] est_ctrl;
-    logic [31:0] tap_thresh;
-    logic [31:0] lse_thresh;
-    logic [31:0] dd_ctrl;
-    logic [31:0] ctrl = float_ctrl();
-    env.read(REG_NOISE_CTRL, noise_ctrl);
-    env.read(REG_EST_CTRL, est_ctrl);
-    env.read(REG_TAP_THRESH, tap_thresh);
-    env.read(REG_LSE_THRESH, lse_thresh);
-    env.read(REG_DD_CTRL, dd_ctrl);
-    record_fd = $fopen("float_record.txt", "w");
-    if (record_fd == 0) $fatal(1, "%s: cannot open float_record.txt", test_name);
-    $fwrite(record_fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f %0d %0d", test_name, channel_name,
-            int'(mode), tx.guard_divisor(), channel.snr_db, int'(constellation), int'(est_1d),
-            noise_ctrl[3:0], doppler_hz, est_ctrl[5:0], ctrl[9]);
-    $fwrite(record_fd, " %0d %0d %0d %0d %0d %0d %0d %0d\n", est_ctrl[13:8], est_ctrl[29:16],
-            tap_thresh[15:0], tap_thresh[31:16], lse_thresh, dd_ctrl[7:0], dd_ctrl[11:8], taps);
-    model.record_fd = record_fd;
-  endtask
-
-  // Tap gains averaged over the useful part of one transmitted symbol, as
-  // the window after the earliest path sees it
-  function void record_channel(int s);
-    vb_symbol_truth truth = source.truth[s];
-    real sum_re;
-    real sum_im;
-    real re;
-    real im;
-    real at;
-    $fwrite(record_fd, "C %0d %0d", s, channel.delays.size());
-    foreach (channel.delays[t]) begin
-      sum_re = 0.0;
-      sum_im = 0.0;
-      for (int p = 0; p < GAIN_POINTS; p++) begin
-        at = real'(truth.start_sample + tx.guard_length) +
-            (real'(p) + 0.5) * real'(tx.fft_size) / real'(GAIN_POINTS);
-        channel.tap_gain(t, at, re, im);
-        sum_re += re;
-        sum_im += im;
-      end
-      $fwrite(record_fd, " %0d %.9e %.9e", channel.delays[t], sum_re / real'(GAIN_POINTS),
-              sum_im / real'(GAIN_POINTS));
-    end
-    $fwrite(record_fd, "\n");
-  endfunction
-
-  function void record_sent(int s);
-    vb_symbol_truth truth = source.truth[s];
-    $fwrite(record_fd, "X %0d %0d", s, truth.carrier_re.size());
-    foreach (truth.carrier_re[k])
-    $fwrite(record_fd, " %.9e %.9e", truth.carrier_re[k], truth.carrier_im[k]);
-    $fwrite(record_fd, "\n");
-  endfunction
-
-  // Parts go through variables of their own width, as in the model's record
-  function void record_outputs();
-    int written[int];
-    logic [31:0] word;
-    logic signed [11:0] re;
-    logic signed [11:0] im;
-    logic [7:0] reliability;
-    foreach (board.items[i]) begin
-      $fwrite(record_fd, "O %0d %0d %0d", int'(board.items[i].tag()), out_record[i],
-              board.items[i].carriers.size());
-      foreach (board.items[i].carriers[c]) begin
-        word = board.items[i].carriers[c];
-        re = word[11:0];
-        im = word[23:12];
-        reliability = word[31:24];
-        $fwrite(record_fd, " %0d %0d %0d", int'(re), int'(im), int'(reliability));
-      end
-      $fwrite(record_fd, "\n");
-
-      // The float model's neighbours need their own truth too
-      for (int s = out_record[i] - 3; s <= out_record[i] + 3; s++) begin
-        if (out_record[i] < 0 || s < 0 || s >= source.truth.size() || written.exists(s)) continue;
-        written[s] = 1;
-        record_sent(s);
-        record_channel(s);
-      end
-    end
-  endfunction
 
   virtual function string describe();
     return $sformatf(
@@ -337,9 +390,7 @@ class float_test extends vb_datapath_test;
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     check_outputs(0, what);
-    record_outputs();
-    model.record_fd = 0;
-    $fclose(record_fd);
+    record.close();
     $display("%s: float_record.txt written for dv/top/check.py", what);
     env.finish();
   endtask
@@ -386,12 +437,43 @@ class rand_float_test extends float_test;
   endfunction
 endclass
 
+// tap_echo_2k with a record, on the same signal and settings, so that the
+// float model reports what the specified search gives on its received
+// carriers. The float comparison judges the output instead of the 15 dB bound
+// of tap_echo_2k, which keeps that bound.
+class tap_echo_float_test extends tap_echo_test;
+  float_record record;
+
+  function new(vb_env env);
+    super.new(env);
+    mer_bound = 1'b0;
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    record = new(this);
+    record.open("float_tap_echo_2k", "tap_echo", 0.0, CONST_64QAM, dd_enable);
+  endtask
+
+  virtual function void check_passes(string what);
+    super.check_passes(what);
+    record.close();
+    $display("%s: float_record.txt written for dv/top/check.py", what);
+  endfunction
+endclass
+
 function automatic vb_test create_float_test(string name, vb_env env);
   float_test named;
   rand_float_test random;
+  tap_echo_float_test tap_echo;
   string parts[$];
   int start = 0;
   int divisor;
+
+  if (name == "float_tap_echo_2k") begin
+    tap_echo = new(env);
+    return tap_echo;
+  end
 
   for (int i = 0; i <= name.len(); i++) begin
     if (i == name.len() || name[i] == "_") begin

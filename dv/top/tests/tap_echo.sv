@@ -68,7 +68,7 @@ class tap_echo_test extends path_test;
   // Kernel, gain table and search settings, while the receiver is stopped. The
   // gain words come from scripts/gen_tapest_gain.py for the Lagrange
   // coefficients that the datapath test loads.
-  task load_estimator();
+  virtual task load_estimator();
     logic [15:0] gain_words[TBL_GAIN_WORDS];
     gain_words[TBL_GAIN_WORDS-1] = 'x;
     $readmemh("tapest_gain.txt", gain_words);
