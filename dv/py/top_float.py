@@ -573,8 +573,25 @@ def table(folders):
             print(f"{Path(folder).name} no summary")
 
 
+def other_caps(tap_cap, iteration_cap, folder):
+    """Float figures of a finished run with other caps on the same received carriers."""
+    run = read_record(Path(folder) / "float_record.txt")
+    recorded = (run.tap_cap, run.iteration_cap)
+    run.tap_cap, run.iteration_cap = tap_cap, iteration_cap
+    figures = compare(run)
+    for problem in figures.problems:
+        print(f"FAIL: {run.name}: {problem}")
+    print(f"{run.name}: TAP_CAP {tap_cap} and ITER_CAP {iteration_cap} instead of {recorded[0]} "
+          f"and {recorded[1]}: float MSE {figures.mse_float_db:.2f} dB, float MER "
+          f"{figures.mer_float_db:.2f} dB, ideal reception {figures.mer_ideal_db:.2f} dB, "
+          f"against the RTL's {figures.mer_rtl_db:.2f} dB at the recorded caps")
+    return 1 if figures.problems else 0
+
+
 if __name__ == "__main__":
     if len(sys.argv) > 2 and sys.argv[1] == "--table":
         table(sys.argv[2:])
         sys.exit(0)
+    if len(sys.argv) == 5 and sys.argv[1] == "--caps":
+        sys.exit(other_caps(int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]))
     sys.exit(main(sys.argv[1]))
