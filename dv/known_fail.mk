@@ -40,3 +40,8 @@ KNOWN_FAIL += rand_2k_b
 # 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
 # 9.61 dB.
 KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
+
+# The top-level model does not follow the one-dimensional tap values on the
+# symbol's own pilots, so every tap-vector write of a one-dimensional tap-path
+# run differs from it and the run stops before the float comparison
+KNOWN_FAIL += float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd

@@ -16,10 +16,12 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   occupancy_8k_1d mode_change
 
 # Float-model comparison and constrained-random runs, judged after the run by
-# dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d] on the named channel set,
-# rand_2k_NAME and rand_any_NAME on the seed that the name salts
+# dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named
+# channel set, rand_2k_NAME and rand_any_NAME on the seed that the name salts
+# (with _taps[_dd] on the same signal), and float_tap_echo_2k on the signal of
+# tap_echo_2k
 FLOAT_CI_TESTS := float_2k_g8_echo_20 float_2k_g4_guardend_30 float_2k_g8_preecho_10 \
-  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b
+  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b float_2k_g8_echo_20_taps_dd float_tap_echo_2k
 TOP_TESTS += $(FLOAT_CI_TESTS)
 
 FLOAT_CHANNELS := flat echo guardend preecho highway
@@ -34,9 +36,8 @@ FLOAT_LONG_TESTS := $(filter-out $(FLOAT_CI_TESTS), \
   rand_any_d
 TOP_LONG_TESTS += $(FLOAT_LONG_TESTS)
 
-# Tap-path runs, in no list yet. They stop at the model comparison, because
-# the top-level model does not predict the transforms of the tap path, and
-# join the lists once it does and the estimate built from the tap vector
-# reaches the equalizer on the carrier scale.
+# Tap-path runs of make long, besides the one in CI
 FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
-  float_2k_g8_highway_20_1d_taps float_2k_g8_echo_20_taps_dd float_2k_g8_highway_20_1d_taps_dd
+  float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd float_2k_g8_echo_10_taps_dd \
+  float_2k_g8_echo_30_taps_dd rand_2k_a_taps_dd rand_2k_b_taps_dd float_8k_g8_echo_20_taps_dd
+TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)

@@ -168,7 +168,13 @@ class float_test extends vb_datapath_test;
     mer_min_db = MATCH_MIN_DB;
     first_symbol = 48;
     signal_symbols = 40;
-    for (int i = 0; i < test_name.len(); i++) salt += int'(test_name[i]) * (i + 1);
+    salt = salt_of(test_name);
+  endfunction
+
+  static function int salt_of(string name);
+    int sum = 0;
+    for (int i = 0; i < name.len(); i++) sum += int'(name[i]) * (i + 1);
+    return sum;
   endfunction
 
   function void set_limits();
@@ -482,9 +488,18 @@ function automatic vb_test create_float_test(string name, vb_env env);
     end
   end
 
-  // rand_2k_NAME draws a 2K signal, rand_any_NAME either mode
-  if (parts.size() == 3 && parts[0] == "rand" && (parts[1] == "2k" || parts[1] == "any")) begin
+  // rand_2k_NAME draws a 2K signal, rand_any_NAME either mode. The suffixes
+  // _taps and _dd switch on the tap search and the decision-directed pass on
+  // the signal that the name without them draws.
+  if (parts.size() >= 3 && parts.size() <= 5 && parts[0] == "rand" &&
+      (parts[1] == "2k" || parts[1] == "any")) begin
     random = new(env, name, parts[1] == "any");
+    random.salt = float_test::salt_of({parts[0], "_", parts[1], "_", parts[2]});
+    for (int i = 3; i < parts.size(); i++) begin
+      if (parts[i] == "taps" && i == 3) random.taps = 1'b1;
+      else if (parts[i] == "dd" && i == 4 && random.taps) random.dd = 1'b1;
+      else return null;
+    end
     random.draw_transmitter();
     return random;
   end
