@@ -578,14 +578,17 @@ def other_caps(tap_cap, iteration_cap, folder):
     run = read_record(Path(folder) / "float_record.txt")
     recorded = (run.tap_cap, run.iteration_cap)
     run.tap_cap, run.iteration_cap = tap_cap, iteration_cap
+    run.dd_pass = run.dd_pass and tap_cap > 0
     figures = compare(run)
     for problem in figures.problems:
         print(f"FAIL: {run.name}: {problem}")
+    if figures.problems:
+        return 1
     print(f"{run.name}: TAP_CAP {tap_cap} and ITER_CAP {iteration_cap} instead of {recorded[0]} "
           f"and {recorded[1]}: float MSE {figures.mse_float_db:.2f} dB, float MER "
           f"{figures.mer_float_db:.2f} dB, ideal reception {figures.mer_ideal_db:.2f} dB, "
           f"against the RTL's {figures.mer_rtl_db:.2f} dB at the recorded caps")
-    return 1 if figures.problems else 0
+    return 0
 
 
 if __name__ == "__main__":
