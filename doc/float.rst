@@ -27,9 +27,14 @@ adds the output words and the truth at the end.
      - Written by
    * - ``P``
      - Test, channel name, mode, guard divisor, SNR, constellation, estimation
-       mode, ``NOISE_CTRL.AVG_SHIFT``, Doppler in Hz, ``EST_CTRL.TAP_CAP`` and
-       ``CTRL.DD_ENABLE``
-     - Test, after the tables are loaded
+       mode, ``NOISE_CTRL.AVG_SHIFT``, Doppler in Hz, ``EST_CTRL.TAP_CAP``,
+       ``CTRL.DD_ENABLE``, ``ITER_CAP``, ``SEARCH_WIN``, ``TAP_THRESH.START``
+       and ``FALL``, ``LSE_THRESH``, ``DD_CTRL.REL_MIN`` and ``SWEEPS``,
+       ``DD_TAP_THRESH.START`` and ``FALL``, and ``DD_LSE_THRESH``
+     - Test, from the registers after the tables are loaded
+   * - ``G``
+     - The 64 words of the inverse gain table
+     - Test, read back with ``P``
    * - ``Y``
      - Tag, mode, pilot phase, window offset and epoch of a symbol, and every
        active carrier of its data extraction on the carrier scale
@@ -40,8 +45,8 @@ adds the output words and the truth at the end.
      - Model
    * - ``H``
      - Tag, whether the noise sum is valid, the noise sum ``s_0`` that the
-       reliability of this symbol uses, and the estimate that the equalizer
-       read for every active carrier
+       reliability of this symbol uses, the estimate exponent ``E``, and the
+       estimate words that the equalizer read for every active carrier
      - Model, at each final equalizer pass
    * - ``O``
      - Tag, transmitted record, and I, Q and reliability of every output
@@ -71,9 +76,23 @@ carriers of each neighbour are turned into the window timing of the target
 by ``exp(+j 2π b d / N)``, with ``d`` the difference of window offsets, as
 the pilot store does. The float model then forms pilot LS values, linear time
 interpolation and cubic frequency interpolation centred on the recorded
-``τc``, with the tap search off. It equalizes by division and saturates I
-and Q at 2,047/512, as the output format does, because otherwise a carrier in
-a deep fade would decide the float MER on its own.
+``τc``. It equalizes by division and saturates I and Q at 2,047/512, as the
+output format does, because otherwise a carrier in a deep fade would decide
+the float MER on its own.
+
+With ``TAP_CAP`` above 0 the float model runs the tap path of the job list on
+the same grid response: the grid search over N/3 around ``τc``, the
+re-estimation and the gain correction with the recorded table (16,384 is 1.0),
+and with ``DD_ENABLE`` the decision-directed pseudo-pilots and the search over
+``SEARCH_WIN``. In one-dimensional mode the values of the grid taps come from
+the symbol's own pilots instead, from zero in list order for ``SWEEPS``
+sweeps. The search takes the recorded register values. It works on the
+impulse response of ``np.fft.ifft``, where a unit path reads K/N, so a count
+of ``START`` is worth 2^8 / (8,192 N) there and a count of ``LSE_THRESH``
+2^32 / (8,192 N)^2, and the threshold falls by truncation on the count, as
+the register does. The estimate words of the record are brought to the
+carrier scale with their exponent by the rule of the interface's
+estimate-scale section before anything is compared.
 
 Truth
 ~~~~~
@@ -202,14 +221,16 @@ random carrier offset within ±8 carriers and a sampling offset within ±100 ppm
 A test named ``float_<mode>_g<guard>_<channel>_<SNR>`` runs one channel at
 one SNR in dB, for example ``float_2k_g8_echo_20``. The suffix ``_1d``
 selects one-dimensional estimation, ``_taps`` the tap search and ``_dd`` the
-decision-directed pass as well, in that order.
+decision-directed pass as well, in that order. ``float_tap_echo_2k`` is
+``tap_echo_2k`` with a record, on the same signal and settings.
 
 Random channels
 ~~~~~~~~~~~~~~~
 
 ``rand_2k_<name>`` and ``rand_any_<name>`` draw the transmitter and the
 channel with ``randomize()``, on the test seed salted by the name, so every
-name is a fixed seed. The transmitter draws the mode (2K only for
+name is a fixed seed. The suffixes ``_taps`` and ``_taps_dd`` run the same
+signal as the name without them through the tap path. The transmitter draws the mode (2K only for
 ``rand_2k``), the guard interval and the constellation. The channel draws:
 
 .. list-table::
@@ -237,25 +258,39 @@ Runs
 ----
 
 CI runs a short 2K set (``FLOAT_CI_TESTS`` in ``dv/top/tests.mk``) and
-``make long`` a larger one (``FLOAT_LONG_TESTS``). Both run the
-interpolation path.
+``make long`` a larger one (``FLOAT_LONG_TESTS``). Both hold runs of the
+interpolation path and of the tap path.
 
-The float search takes its thresholds in impulse-response units, which have
-no fixed relation to ``TAP_THRESH`` and ``LSE_THRESH`` while the thresholds
-are not on the carrier scale. A run with the tap search therefore sets both
-thresholds to 0 and every interpolator gain to one (16,384), which mean the
-same in both, with ``TAP_CAP`` 32, ``ITER_CAP`` 48, ``SEARCH_WIN`` N and
-``FALL`` 0.9. The float model then searches with the same caps, no gain
-correction, ``DD_CTRL.SWEEPS`` sweeps and ``REL_MIN`` at 2 LSB per dB. Such
-a run feeds one sample in 40 cycles in 2K (80 in 8K), because the longer job
-list would not fit a symbol at the interpolation path's rate. A record with
-other thresholds or gains fails the comparison. ``FLOAT_TAP_TESTS`` lists
-the tap-path runs. They join CI and ``make long`` once the top-level model
-predicts the transforms of the tap path and the estimate built from the tap
-vector reaches the equalizer on the carrier scale. Until then they stop at
-the bit-exact comparison, where the model reports the estimate that the
-equalizer reads as never written (``float_2k_g8_echo_20_taps`` and
-``float_2k_g8_echo_20_taps_dd``, seed 1).
+A tap-path run loads the kernel and the gain table that
+``scripts/gen_tapest_gain.py`` gives for the Lagrange coefficients, and the
+settings below. Thresholds are given as a share of a unit path, which reads
+32 K counts of ``START`` on the carrier scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``TAP_CAP``, ``ITER_CAP``, ``SEARCH_WIN``
+     - 32, 48, N
+   * - ``TAP_THRESH``
+     - ``START`` 3% of a unit path (1,637 in 2K, 6,544 in 8K), ``FALL`` 65,535
+   * - ``DD_TAP_THRESH``
+     - ``START`` half of that, ``FALL`` 65,535
+   * - ``LSE_THRESH``, ``DD_LSE_THRESH``
+     - 0
+   * - ``DD_CTRL``
+     - ``REL_MIN`` 40 (20 dB), ``SWEEPS`` 1
+
+With ``FALL`` at 65,535 the threshold drops by one count per iteration, so a
+search ends when no peak is left above about 3% of a unit path, or at a cap.
+That level keeps the grid search out of the noise at 10 dB SNR. A decision
+is taken as a pseudo-pilot only where the carrier's own SNR reaches 20 dB,
+because a 64-QAM decision below that is often wrong. A tap-path run feeds one
+sample in 40 cycles in 2K (80 in 8K), because the longer job list would not
+fit a symbol at the interpolation path's rate. ``float_tap_echo_2k`` keeps the
+settings of ``tap_echo_2k`` (``TAP_CAP`` and ``ITER_CAP`` 8, ``START`` 2,048,
+``FALL`` 57,344).
 
 Results
 -------
@@ -588,9 +623,8 @@ and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
      - +16.21
      - +22.69
 
-``rand_any_a`` and ``rand_any_b`` drew 8K. Not measured: the tap search and
-the decision-directed pass, the other 8K runs of ``make long``, and two
-branches.
+``rand_any_a`` and ``rand_any_b`` drew 8K. Not measured on the interpolation
+path: the other 8K runs of ``make long``, and two branches.
 
 The figures that do not concern the arithmetic show where the receiver loses
 against ideal reception:
@@ -613,3 +647,124 @@ against ideal reception:
   estimate MSE is below the noise and whose residual is under 1 dB. In the
   same runs at 20 to 30 dB it reads 0.1 to 2.2 dB above the AWGN, because the
   estimate's own error and the front end's count as noise.
+
+Tap path
+~~~~~~~~
+
+The runs below were made with ``make test-<name>`` at seed 1, and
+``float_tap_echo_2k`` also with ``SEED`` 2, 3 and 5. Every output symbol
+matched the top-level model bit for bit. The float model ran the same searches
+with the same registers on the same received carriers, and the RTL's
+channel-estimate MSE was within 0.03 dB of its figure and the output MER
+within 0.01 dB. The reliability kept to the
+float equalizer's within 0.02 LSB. ``float_tap_echo_2k`` compares three
+symbols, the others thirteen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR (dB)
+     - MSE RTL, float (dB)
+     - MER RTL, float (dB)
+     - MER ideal (dB)
+     - Residual (dB)
+   * - ``float_2k_g8_echo_10_taps_dd``
+     - 10.0
+     - -12.87, -12.87
+     - 4.68, 4.68
+     - 5.02
+     - +0.01
+   * - ``float_2k_g8_echo_20_taps``
+     - 20.0
+     - -6.46, -6.46
+     - 12.49, 12.48
+     - 14.84
+     - +2.40
+   * - ``float_2k_g8_echo_20_taps_dd``
+     - 20.0
+     - -10.34, -10.35
+     - 15.09, 15.09
+     - 15.03
+     - +0.04
+   * - ``float_2k_g8_echo_30_taps_dd``
+     - 30.0
+     - 1.52, 1.55
+     - 21.87, 21.86
+     - 21.56
+     - +0.44
+   * - ``float_2k_g8_preecho_20_taps``
+     - 20.0
+     - -1.70, -1.70
+     - 14.14, 14.14
+     - 14.16
+     - +0.39
+   * - ``float_tap_echo_2k``, seed 1
+     - 25.0
+     - -3.46, -3.46
+     - 19.23, 19.23
+     - 18.68
+     - +0.08
+   * - ``float_tap_echo_2k``, seed 2
+     - 25.0
+     - -1.20, -1.19
+     - 18.95, 18.95
+     - 18.75
+     - -0.10
+   * - ``float_tap_echo_2k``, seed 3
+     - 25.0
+     - -4.92, -4.92
+     - 19.93, 19.93
+     - 19.53
+     - +0.06
+   * - ``float_tap_echo_2k``, seed 5
+     - 25.0
+     - 7.49, 7.49
+     - 13.02, 13.02
+     - 12.83
+     - +0.11
+   * - ``rand_2k_a_taps_dd``
+     - 28.3
+     - 6.60, 6.61
+     - 10.47, 10.48
+     - 10.46
+     - +3.98
+   * - ``rand_2k_b_taps_dd``
+     - 26.8
+     - 5.02, 5.02
+     - 10.01, 10.00
+     - 10.83
+     - +3.57
+
+The float model with the interpolated estimate alone, on the received
+carriers of the same runs, reads 2.60, 13.86 and 23.91 dB for the echo at 10,
+20 and 30 dB (the ``_taps_dd`` runs), 12.67 dB for ``rand_2k_a`` and 7.40 dB
+for ``rand_2k_b`` (``--caps 0 0``). With the settings above the tap path
+therefore gains 1.2 to 2.6 dB at 10 and 20 dB SNR and on the 501-sample spread
+of ``rand_2k_b``. It loses 2.0 dB at 30 dB and 2.2 dB on the twelve paths
+within 59 samples of ``rand_2k_a``, in RTL and float alike, because a path
+between samples spreads over several taps and close paths share them. The
+window of ``float_2k_g8_echo_20_taps`` and of both random runs lets in
+interference (residual 2.4 to 4.0 dB), which no estimator removes.
+``rand_2k_b_taps_dd`` misses the ideal-reception bound by 0.82 dB and is a
+known failure, like ``rand_2k_b``.
+
+The one-dimensional tap runs (``float_2k_g8_highway_20_1d_taps`` and its
+``_dd`` run) stop at the bit-exact comparison, because the top-level model
+does not yet follow the tap values on the symbol's own pilots, so they are
+known failures and the float figures of the one-dimensional tap path are not
+measured.
+
+``tap_echo_2k`` runs two paths with ``TAP_CAP`` 8. A path whose delay falls
+between samples reads as a tap with neighbours 5 to 20 dB down, and eight taps
+no longer hold both paths once each needs more than four. At seed 5 the echo
+is 68 samples late, the main path sits about half a sample off the grid (its
+neighbour reads 5 dB down), and the output reads 12.8 to 13.2 dB against the
+test's 15 dB bound. The float model gives 13.02 dB on the same received
+carriers, as the RTL does. On the same carriers it gives 19.29 dB with
+``TAP_CAP`` and ``ITER_CAP`` at 16, 19.62 dB with 32 and 48, and 13.80 dB with
+the interpolated estimate alone (``python3 dv/py/top_float.py --caps 16 16``
+on the run folder). The loss therefore belongs to the specified search at
+that cap and not to the RTL. At seeds 1 to 3 both paths sit near a sample and
+the output reads 18.95 to 19.93 dB.
+
