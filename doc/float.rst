@@ -230,8 +230,9 @@ Random channels
 ``rand_2k_<name>`` and ``rand_any_<name>`` draw the transmitter and the
 channel with ``randomize()``, on the test seed salted by the name, so every
 name is a fixed seed. The suffixes ``_taps`` and ``_taps_dd`` run the same
-signal as the name without them through the tap path. The transmitter draws the mode (2K only for
-``rand_2k``), the guard interval and the constellation. The channel draws:
+signal as the name without them through the tap path. The transmitter draws
+the mode (2K only for ``rand_2k``), the guard interval and the constellation.
+The channel draws:
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +285,7 @@ settings below. Thresholds are given as a share of a unit path, which reads
 
 With ``FALL`` at 65,535 the threshold drops by one count per iteration, so a
 search ends when no peak is left above about 3% of a unit path, or at a cap.
-That level keeps the grid search out of the noise at 10 dB SNR. A decision
+A decision
 is taken as a pseudo-pilot only where the carrier's own SNR reaches 20 dB,
 because a 64-QAM decision below that is often wrong. A tap-path run feeds one
 sample in 40 cycles in 2K (80 in 8K), because the longer job list would not
