@@ -657,7 +657,7 @@ The runs below were made with ``make test-<name>`` at seed 1, and
 matched the top-level model bit for bit. The float model ran the same searches
 with the same registers on the same received carriers, and the RTL's
 channel-estimate MSE was within 0.03 dB of its figure and the output MER
-within 0.01 dB. The reliability kept to the
+within 0.05 dB. The reliability kept to the
 float equalizer's within 0.02 LSB. ``float_tap_echo_2k`` compares three
 symbols, the others thirteen.
 
@@ -736,15 +736,28 @@ symbols, the others thirteen.
      - 10.01, 10.00
      - 10.83
      - +3.57
+   * - ``rand_2k_c_taps_dd``
+     - 26.8
+     - 4.52, 4.52
+     - 15.44, 15.49
+     - 14.61
+     - +0.32
+   * - ``rand_2k_h_taps_dd``
+     - 10.1
+     - -5.77, -5.77
+     - 1.89, 1.89
+     - 1.99
+     - -0.02
 
 The float model with the interpolated estimate alone, on the received
 carriers of the same runs, reads 2.60, 13.86 and 23.91 dB for the echo at 10,
-20 and 30 dB (the ``_taps_dd`` runs), 12.67 dB for ``rand_2k_a`` and 7.40 dB
-for ``rand_2k_b`` (``--caps 0 0``). With the settings above the tap path
-therefore gains 1.2 to 2.6 dB at 10 and 20 dB SNR and on the 501-sample spread
-of ``rand_2k_b``. It loses 2.0 dB at 30 dB and 2.2 dB on the twelve paths
-within 59 samples of ``rand_2k_a``, in RTL and float alike, because a path
-between samples spreads over several taps and close paths share them. The
+20 and 30 dB (the ``_taps_dd`` runs), and 12.67, 7.40, 16.55 and 1.86 dB for
+``rand_2k_a``, ``b``, ``c`` and ``h`` (``--caps 0 0``). With the settings
+above the tap path therefore gains 1.2 to 2.6 dB at 10 and 20 dB SNR and on
+the 501-sample spread of ``rand_2k_b``. It loses 2.0 dB at 30 dB, 2.2 dB on
+the twelve paths within 59 samples of ``rand_2k_a`` and 1.1 dB on
+``rand_2k_c``, in RTL and float alike, because a path between samples spreads
+over several taps and close paths share them. The
 window of ``float_2k_g8_echo_20_taps`` and of both random runs lets in
 interference (residual 2.4 to 4.0 dB), which no estimator removes.
 ``rand_2k_b_taps_dd`` misses the ideal-reception bound by 0.82 dB and is a

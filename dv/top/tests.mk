@@ -39,5 +39,6 @@ TOP_LONG_TESTS += $(FLOAT_LONG_TESTS)
 # Tap-path runs of make long, besides the one in CI
 FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
   float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd float_2k_g8_echo_10_taps_dd \
-  float_2k_g8_echo_30_taps_dd rand_2k_a_taps_dd rand_2k_b_taps_dd float_8k_g8_echo_20_taps_dd
+  float_2k_g8_echo_30_taps_dd rand_2k_a_taps_dd rand_2k_b_taps_dd rand_2k_c_taps_dd \
+  rand_2k_h_taps_dd float_8k_g8_echo_20_taps_dd
 TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)
