@@ -657,9 +657,8 @@ The runs below were made with ``make test-<name>`` at seed 1, and
 matched the top-level model bit for bit. The float model ran the same searches
 with the same registers on the same received carriers, and the RTL's
 channel-estimate MSE was within 0.03 dB of its figure and the output MER
-within 0.05 dB. The reliability kept to the
-float equalizer's within 0.02 LSB. ``float_tap_echo_2k`` compares three
-symbols, the others thirteen.
+within 0.05 dB. The reliability kept to the float equalizer's within
+0.03 LSB. ``float_tap_echo_2k`` compares three symbols, the others thirteen.
 
 .. list-table::
    :header-rows: 1
