@@ -656,9 +656,10 @@ The runs below were made with ``make test-<name>`` at seed 1, and
 ``float_tap_echo_2k`` also with ``SEED`` 2, 3 and 5. Every output symbol
 matched the top-level model bit for bit. The float model ran the same searches
 with the same registers on the same received carriers, and the RTL's
-channel-estimate MSE was within 0.03 dB of its figure and the output MER
-within 0.05 dB. The reliability kept to the float equalizer's within
-0.03 LSB. ``float_tap_echo_2k`` compares three symbols, the others thirteen.
+channel-estimate MSE and output MER were each within 0.05 dB of its figures,
+against the specification's 0.5 dB. The reliability kept to the float
+equalizer's within 0.03 LSB. ``float_tap_echo_2k`` compares three symbols,
+the others thirteen.
 
 .. list-table::
    :header-rows: 1
@@ -693,6 +694,12 @@ within 0.05 dB. The reliability kept to the float equalizer's within
      - 21.87, 21.86
      - 21.56
      - +0.44
+   * - ``float_8k_g8_echo_20_taps_dd``
+     - 20.0
+     - -7.52, -7.47
+     - 14.81, 14.81
+     - 14.83
+     - +0.12
    * - ``float_2k_g8_preecho_20_taps``
      - 20.0
      - -1.70, -1.70
@@ -750,9 +757,9 @@ within 0.05 dB. The reliability kept to the float equalizer's within
 
 The float model with the interpolated estimate alone, on the received
 carriers of the same runs, reads 2.60, 13.86 and 23.91 dB for the echo at 10,
-20 and 30 dB (the ``_taps_dd`` runs), and 12.67, 7.40, 16.55 and 1.86 dB for
+20 and 30 dB (the 2K ``_taps_dd`` runs), 13.89 dB for the 8K echo, and 12.67, 7.40, 16.55 and 1.86 dB for
 ``rand_2k_a``, ``b``, ``c`` and ``h`` (``--caps 0 0``). With the settings
-above the tap path therefore gains 1.2 to 2.6 dB at 10 and 20 dB SNR and on
+above the tap path therefore gains 0.9 to 2.6 dB at 10 and 20 dB SNR and on
 the 501-sample spread of ``rand_2k_b``. It loses 2.0 dB at 30 dB, 2.2 dB on
 the twelve paths within 59 samples of ``rand_2k_a`` and 1.1 dB on
 ``rand_2k_c``, in RTL and float alike, because a path between samples spreads
