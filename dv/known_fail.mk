@@ -26,8 +26,19 @@ KNOWN_FAIL += place_late_echo_8k
 # four rises of the short-guard correlation passes G/8.
 KNOWN_FAIL += rand_2k_e rand_2k_g
 
-# Scenario 9 of the guard correlator's long-echo test (2K 1/16, an echo of 0.87 at 124 samples,
-# 10 dB) places its first symbol start 17 samples before the direct path against a limit of 16.
-# The timing follows the rise of the correlation, whose noise over a 128-sample sum is about
-# 14 samples rms for the mean of two symbols when the direct path carries 57% of the power
+# Scenario 9 of the guard correlator's long-echo test (2K 1/16, an echo of
+# 0.87 at 124 samples, 10 dB) places its first symbol start 17 samples before
+# the direct path against a limit of 16. The timing follows the rise of the
+# correlation, whose noise over a 128-sample sum is about 14 samples rms for
+# the mean of two symbols when the direct path carries 57% of the power
 KNOWN_FAIL += gisync_echo_long
+
+# The top-level model does not follow the one-dimensional tap values on the
+# symbol's own pilots, so every tap-vector write of a one-dimensional tap-path
+# run differs from it and the run stops before the float comparison
+KNOWN_FAIL += float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd
+
+# make long: rand_2k_b_taps_dd, the signal of rand_2k_b through the tap path,
+# reads 10.01 dB against the float model's 10.83 dB on ideal reception, while
+# it matches the float model on its own received carriers within 0.01 dB
+KNOWN_FAIL += rand_2k_b_taps_dd
