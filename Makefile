@@ -29,7 +29,7 @@ TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 # Every build of one build folder shares a compiler cache, the planted-fault copies included
 export CCACHE_DIR ?= $(BUILD)/ccache
 
-.PHONY: all lint elab test test-list long synth pnr formal mutants sqnr coverage clean
+.PHONY: all lint elab test test-list long synth pnr netlist formal mutants sqnr coverage clean
 all: lint test elab
 
 lint:
@@ -103,6 +103,14 @@ synth:
 
 pnr:
 	@bash syn/run.sh pnr $(BUILD)/pnr $(BLOCK)
+
+# Synthesized and routed vb_seq from make pnr BLOCK=vb_seq, in Icarus from unknown state.
+# Outside CI, because it needs the layout.
+NETLIST_DIR := $(BUILD)/pnr/vb_seq/results/asap7/vb_seq/base
+NETLISTS ?= $(NETLIST_DIR)/1_2_yosys.v $(NETLIST_DIR)/6_final.v
+
+netlist:
+	@bash dv/netlist/run.sh $(BUILD)/netlist $(NETLISTS)
 
 mutants:
 	@bash scripts/mutants.sh run $(BUILD)/mutants
