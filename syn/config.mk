@@ -26,3 +26,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Pins one track apart. A unit laid out alone brings every port to its edge,
+# and the sequencer's transform-memory ports need more pins than the default
+# two-track spacing leaves room for.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

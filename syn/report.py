@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of make synth: cells, macros and worst paths of each block, then the memories."""
+"""Summary of make synth or make pnr for each block."""
 
 import re
 import sys
@@ -13,6 +13,11 @@ TIMING_LINE = re.compile(
 PART_LINE = re.compile(r"^part (\S+) cells (\d+) macros (\d+) slack "
                        r"(?:(-?\d+(?:\.\d+)?) start (\S+) end (\S+)|none)$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(?:(?:-|[\d.E+-]+)\s+)?(\S+)$")
+ROUTE_TIMING_LINE = re.compile(
+    r"^(WC|BC) (setup|hold) slack (-?\d+(?:\.\d+)?) failing (\d+) start (\S+) end (\S+)$")
+ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
+ROUTE_CELL_LINE = re.compile(
+    r"^cells (\d+) macros (\d+) area (\d+(?:\.\d+)?) core (\d+(?:\.\d+)?)$")
 
 
 class ReportError(Exception):
@@ -116,9 +121,103 @@ def macro_bits(master):
     return int(depth) * int(width)
 
 
+def parse_route(path):
+    """Slack and failing endpoints per corner and check, unrouted nets and cells of a routed block."""
+    slacks = {}
+    unrouted = None
+    cells = None
+    ended = False
+    for line in read_lines(path):
+        if ended:
+            raise ReportError(f"{path}: text after the end line: {line}")
+        timing = ROUTE_TIMING_LINE.match(line)
+        cell_match = ROUTE_CELL_LINE.match(line)
+        if timing:
+            corner, check, slack, failing, start, end = timing.groups()
+            slacks[(corner, check)] = (float(slack), int(failing), start, end)
+        elif cell_match:
+            cells = (int(cell_match.group(1)), int(cell_match.group(2)),
+                     float(cell_match.group(3)), float(cell_match.group(4)))
+        elif re.match(r"^unrouted \d+$", line):
+            unrouted = int(line.split()[1])
+        elif line == "end":
+            ended = True
+        else:
+            raise ReportError(f"{path}: cannot parse: {line}")
+    if not ended:
+        raise ReportError(f"{path}: cut short, no end line")
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path}: no {corner} {check} line")
+    if unrouted is None or cells is None:
+        raise ReportError(f"{path}: no unrouted or cells line")
+    return slacks, unrouted, cells
+
+
+def count_drc(path):
+    """Violations left by the detailed router."""
+    return sum(1 for line in read_lines(path) if line.startswith("violation type"))
+
+
+def flow_seconds(log_dir):
+    """Wall-clock time of every flow step, from synthesis to the final report."""
+    logs = [path for path in sorted(log_dir.glob("*.log")) if not path.name.startswith("vb_")]
+    if not logs:
+        raise ReportError(f"no flow logs in {log_dir}")
+    total = 0.0
+    for path in logs:
+        for line in read_lines(path):
+            match = ELAPSED_LINE.match(line)
+            if match:
+                hours, minutes, seconds = match.groups()
+                total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return round(total)
+
+
+def main_pnr(out, blocks):
+    failed = False
+    print(f"Routed units, clock period {CLOCK_PERIOD_PS:.0f} ps, slack in ps, "
+          "WC the slow corner and BC the fast one")
+    print(f"{'block':<12} {'routed':>6} {'DRC':>5} {'WC setup':>9} {'WC hold':>8} "
+          f"{'BC setup':>9} {'BC hold':>8} {'cells':>7} {'area um2':>9} {'util':>5} {'time s':>7}")
+    for block in blocks:
+        base = out / block
+        reports = base / "reports" / "asap7" / block / "base"
+        try:
+            slacks, unrouted, cells = parse_route(reports / "vb_route.rpt")
+            drc = count_drc(reports / "5_route_drc.rpt")
+            seconds = flow_seconds(base / "logs" / "asap7" / block / "base")
+        except ReportError as error:
+            print(f"ERROR {block}: {error}")
+            failed = True
+            continue
+        count, _, area, core = cells
+        values = [slacks[(corner, check)][0]
+                  for corner in ("WC", "BC") for check in ("setup", "hold")]
+        print(f"{block:<12} {'yes' if unrouted == 0 else 'no':>6} {drc:>5} {values[0]:>9.1f} "
+              f"{values[1]:>8.1f} {values[2]:>9.1f} {values[3]:>8.1f} {count:>7} {area:>9.1f} "
+              f"{100 * area / core:>4.0f}% {seconds:>7}")
+        if unrouted:
+            print(f"  {unrouted} nets not routed")
+        for (corner, check), (slack, failing, start, end) in sorted(slacks.items()):
+            if slack < 0:
+                print(f"  {corner} {check}: {failing} failing endpoints, worst {start} -> {end}")
+        if unrouted or drc or min(values) < 0:
+            failed = True
+
+    if failed:
+        print("pnr: FAIL")
+        return 1
+    print("pnr: PASS")
+    return 0
+
+
 def main():
+    if len(sys.argv) >= 4 and sys.argv[1] == "--pnr":
+        return main_pnr(Path(sys.argv[2]), sys.argv[3:])
     if len(sys.argv) < 3:
-        print("usage: report.py OUTDIR BLOCK...")
+        print("usage: report.py [--pnr] OUTDIR BLOCK...")
         return 2
     out = Path(sys.argv[1])
     blocks = sys.argv[2:]

@@ -2,7 +2,7 @@
 # OpenROAD flow on ASAP7: run.sh synth|pnr OUTDIR [BLOCK]
 #   synth: synthesis and timing before placement of the full one-branch
 #          vb_top, of every unit (BLOCK=units) or of BLOCK alone
-#   pnr:   each unit, or BLOCK alone, through routing
+#   pnr:   each unit, or BLOCK alone, through routing and the sign-off checks
 set -euo pipefail
 step=$1
 out=$2
@@ -44,7 +44,7 @@ flow() {
     WORK_HOME="$dir" NUM_CORES="$cores" "$@") >> "$dir/flow.log" 2>&1; then
     echo "flow failed for $name: see $dir/flow.log"
     tail -n 20 "$dir/flow.log"
-    exit 1
+    return 1
   fi
 }
 
@@ -72,20 +72,29 @@ case $step in
       name=${entry%%:*}
       rm -f "$out/$name/flow.log"
       start=$(date +%s)
-      flow "$name" "${entry#*:}" synth
-      flow "$name" "${entry#*:}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=vb_timing
+      flow "$name" "${entry#*:}" synth || exit 1
+      flow "$name" "${entry#*:}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=vb_timing \
+        || exit 1
       echo "synthesized $name in $(($(date +%s) - start)) s"
       names+=("$name")
     done
     python3 "$root/syn/report.py" "$out" "${names[@]}"
     ;;
   pnr)
+    # A unit that fails stays in the summary, which then fails
+    names=()
     for entry in "${blocks[@]}"; do
       name=${entry%%:*}
       rm -f "$out/$name/flow.log"
-      flow "$name" "${entry#*:}" finish
-      echo "routed $name"
+      start=$(date +%s)
+      if flow "$name" "${entry#*:}" finish; then
+        flow "$name" "${entry#*:}" run RUN_SCRIPT="$root/syn/route_check.tcl" \
+          RUN_LOG_NAME_STEM=vb_route || true
+        echo "routed $name in $(($(date +%s) - start)) s"
+      fi
+      names+=("$name")
     done
+    python3 "$root/syn/report.py" --pnr "$out" "${names[@]}"
     ;;
   *)
     echo "usage: run.sh synth|pnr OUTDIR [BLOCK]"
