@@ -31,3 +31,7 @@ export PLACE_DENSITY ?= 0.55
 # and the sequencer's transform-memory ports need more pins than the default
 # two-track spacing leaves room for.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold repair at clock-tree synthesis and after global routing
+export PRE_CTS_TCL = $(VB_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VB_ROOT)/syn/hold_buffers.tcl
