@@ -1,9 +1,4 @@
-// Synthesized vb_seq from unknown state: known control outputs and a short job list
-//
-// The netlist starts with every flop at X and takes X on every input during
-// reset. From the first cycle after reset we require every control output to
-// be known, then run a few windows through behavioural units and compare the
-// job starts with the job list for two-dimensional mode with no taps.
+// Netlist of vb_seq from unknown state: known control outputs and a short job list
 `timescale 1ns / 10ps
 
 module tb_netlist_seq;
