@@ -26,3 +26,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Pins one track apart. A unit laid out alone brings every port to its edge,
+# and the sequencer's transform-memory ports need more pins than the default
+# two-track spacing leaves room for.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold repair at clock-tree synthesis and after global routing
+export PRE_CTS_TCL = $(VB_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VB_ROOT)/syn/hold_buffers.tcl
