@@ -115,7 +115,8 @@ def test_search_matches_integer_model():
                                  registers["thresh_start"], registers["thresh_fall"],
                                  registers["lse_thresh"], tapest_model.kernel_table(mode), 0)
 
-        # One mantissa LSB in the float model's units
+        # One mantissa LSB in the float model's units. Tap values are held at
+        # half the CIR scale, so a value LSB is worth two of them.
         unit = 2.0 ** exponent / (tapest_gen.CARRIER_SCALE * size)
         config = float_model.EstimatorConfig(
             tau_c=tau_c, threshold_start=registers["thresh_start"] * unit,
@@ -131,7 +132,7 @@ def test_search_matches_integer_model():
         assert search.stop == exact.stop, f"{name}: stop {search.stop} {exact.stop}"
         for delay, value in zip(search.delays, search.values):
             entry = next(e for e in exact.log if e.delay == delay)
-            error = abs(complex(*entry.value) * unit - value)
+            error = abs(complex(*entry.value) * 2 * unit - value)
             assert error < 1e-3 * abs(value) + 8 * unit, f"{name}: tap {delay} {value} {entry.value}"
 
 
@@ -166,7 +167,8 @@ def test_tapest_arithmetic_loss():
                          tapest_model.kernel_table(mode), 0)
         estimator.values(mode, tau_c, tapest_model.kernel_table(mode), tapest_gen.gain_table(mode), 0)
         exact = float_model.taps_to_response([d for d, _ in estimator.taps],
-                                             [complex(*v) * unit for _, v in estimator.taps], layout)
+                                             [complex(*v) * 2 * unit for _, v in estimator.taps],
+                                             layout)
 
         config = float_model.EstimatorConfig(tau_c=tau_c, threshold_start=start * unit,
                                              threshold_fall=fall / 65536.0,
