@@ -347,6 +347,16 @@ index 2,016. The list gives ``e = -32``, so ``T = W - 56`` and, with
 ``G/4`` = 64, the next window moves 56 samples earlier in one step. The lists
 of later symbols then give ``e = 24`` and the window stays.
 
+Note that the list is read in the timing that the extraction leaves, which
+is the epoch's first symbol once the timing ramp is removed. A path that
+drifts within an epoch therefore keeps its delay in the list, and the
+window does not follow it. The drift that the list misses is
+``-o_ramp * N / 2^28`` samples, taken with the ramp of the searched symbol
+(a positive ramp means the signal now arrives earlier). Because the
+sampling loop removes the rate error, this drift is bounded by what the loop
+leaves after acquisition. It is not yet added back into ``T``, and none of
+the placement tests runs with a sampling offset.
+
 Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~
 
