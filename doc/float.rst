@@ -636,12 +636,13 @@ against ideal reception:
   (``float_2k_g4_guardend_30``, -0.6 dB MER), and at 1/8 the same echo is
   beyond the twelfth-carrier grid's range in one-dimensional mode.
 * A high ``residual_db`` means the received carriers carry interference that
-  no estimator removes. Since the coarse timing follows the rise of the guard
-  correlation, ``float_2k_g8_echo_30`` reads 0.5 dB and
-  ``float_2k_g8_echo_20_1d`` 2.3 dB, where a timing from the peak left
-  10.8 and 5.5 dB. ``rand_2k_e`` and ``rand_2k_g`` still miss the
-  ideal-reception bound by 0.70 and 0.53 dB and are known failures.
-  ``float_2k_g8_preecho_30`` has not been run since that change.
+  no estimator removes. In ``float_2k_g8_echo_30`` and
+  ``float_2k_g8_echo_20_1d`` the window starts 16 and 36 samples after the
+  main path instead of 16 before it, and in ``float_2k_g8_preecho_30`` it
+  starts 5.5 samples after the pre-echo. ``rand_2k_b``, ``rand_2k_e`` and
+  ``rand_2k_g`` start their windows 24 to 80 samples after the earliest path,
+  and ``rand_2k_d`` moves its window by about one sample every symbol. These
+  random runs miss the ideal-reception bound and are known failures.
 * With 64-QAM at 10 dB SNR about three quarters of the decisions are wrong,
   and the noise estimate reads 2.8 to 4.8 dB under the AWGN in the runs whose
   estimate MSE is below the noise and whose residual is under 1 dB. In the
