@@ -501,37 +501,20 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``dead_branch_long_2b`` (``make long``) and ``dead_branch_2b``.
    * - R4-7
      - An echo inside the guard turns the guard correlation's peak into a
-       plateau as long as the echo delay. The coarse timing followed the peak
-       and opened the window up to the echo delay late. ``path2_8k_g32`` (-3
+       plateau as long as the echo delay. The coarse timing follows the peak
+       and opens the window up to the echo delay late. ``path2_8k_g32`` (-3
        dB echo 57 samples late) read 13.0 to 13.9 dB with the window 41
        samples after the main path, and a dense 1/32 channel moved its window
        every symbol.
      - Serious
-     - Timing from the rise of the correlation (the first sample at 3/4, or
-       1/2 for guards under 256, of the previous peak), averaged over two
-       blocks. The schedule moves on the mean of four tracked rises beyond
-       G/8, and the window follows a new start in one step.
-     - ``path2_8k_g32`` (``make long``, 18.3 to 18.9 dB), ``gisync_echo``,
-       ``float_2k_g8_echo_30``, ``rand_2k_d`` (``make long``).
+     - None yet. Timing from the rise of the correlation (the first sample
+       at 3/4 of the previous peak) was built and lifted ``path2_8k_g32`` to
+       18.3 to 18.9 dB, but it broke ``backpressure_drop`` (the two symbols
+       after three dropped windows fell to 18.9 and 13.4 dB with a phase
+       error growing to 8 degrees) and ``mrc_fade_2k_g8_2b``, so it is not in
+       the design.
+     - ``path2_8k_g32`` (``make long``, fails).
    * - R4-8
-     - 2K 1/16, an echo of 0.87 at 124 samples. With the timing from the
-       rise, noise moves the rise by about 14 samples rms and the first start
-       lands 17 samples before the direct path against the test's limit of
-       16.
-     - Minor
-     - None yet.
-     - ``gisync_echo_long`` (a known failure).
-   * - R4-9
-     - With the tap cap at 0 the centre stays at ``BACKOFF``, which the rise
-       timing puts at the earliest path, so a channel longer than N/6 (341
-       samples in 2K) reaches past the interpolation span and aliases.
-       ``rand_2k_b`` (28 paths over 501 samples) reads 3.56 dB.
-     - Serious
-     - None yet. A centre placed later by part of the channel spread, or the
-       tap search, would cover it.
-     - ``rand_2k_b`` (it passes only because the ideal-reception bound fell
-       with the window).
-   * - R4-10
      - Two-dimensional mode, an echo that turns 10 degrees per symbol. The
        first output symbols of an epoch hold pilots of later symbols and read
        8.8 and 13.1 dB.
@@ -540,7 +523,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        but aliases any echo beyond N/64 of the centre (a static echo at 76
        samples in 2K falls from 18.7 to 5 dB), so holding is kept.
      - ``step_2k`` (a known failure) and ``py_epoch_start``.
-   * - R4-11
+   * - R4-9
      - Two-branch build from random initial state. The pilot unit takes the
        sign-table address from the carrier walker's presented carrier before
        the first walk, a register that was not reset, and reads the table out
@@ -549,7 +532,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The presented carrier is reset, and an assertion checks its range.
      - ``mrc_2k_g8_2b``, ``path2_2k_g8_2b``, ``mrc_fade_2k_g8_2b`` and
        ``snapshot_2b`` at seeds 1 to 6.
-   * - R4-12
+   * - R4-10
      - ``LOCK_CTRL.THRESH`` reset to 0, so every tracked symbol counts as
        good. The receiver locks on a guard-repeated signal without pilots and
        never loses lock.
@@ -558,14 +541,14 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        (2,412 to 2,954 in 2K) and without pilots (25 to 642).
      - ``no_pilots_reset`` and ``lock_snr10``. The 8K figures are not
        measured.
-   * - R4-13
+   * - R4-11
      - While locked, every silent window counted as a slip (4 during a
        10-window cut), because silent phase energies tie at phase 0, so the
        tag jumped and frame sync was lost.
      - Serious
      - No slip decision is taken on a symbol that no branch passes.
      - ``counters`` and the ``loops`` unit test.
-   * - R4-14
+   * - R4-12
      - The equalizer reads mode and pilot phase from the descriptor during
        the whole job, so a descriptor that changes in mid-job misclassifies
        carriers. The output-order proof found this as a counterexample.
@@ -573,7 +556,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The equalizer chapter requires the descriptor to stay unchanged from
        start to done, which ``vb_seq`` holds.
      - Assumption of the ``out_order`` proof.
-   * - R4-15
+   * - R4-13
      - One-dimensional mode, 8K, ``TAP_CAP`` 32. The job list of the
        sequencer chapter had no ``VALUES_1D`` step and no grid mode, so a
        model written from it values a 1,000-sample echo on the time-
@@ -582,7 +565,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The chapter's job list has the ``VALUES_1D`` step and the grid mode of
        every interpolation job.
      - ``seq`` unit test and ``echo_1d_2k``.
-   * - R4-16
+   * - R4-14
      - 2K 1/4, ``BACKOFF`` 16, one-dimensional mode, ``TAP_CAP`` written from
        0 to 32 at symbol 10 of a frame. The clamped centre of the grid search
        (188) was used for the symbol's own-pilot interpolation, which passes
@@ -594,7 +577,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        interpolation job its centre.
      - ``place_centre_1d_2k`` (``make long``, lowest 22.9 dB) and the
        ``place`` and ``seq`` unit tests.
-   * - R4-17
+   * - R4-15
      - The sequencer chapter copied the centre with the shadowed settings at
        a frame start, while the loops chapter handed it to the next symbol,
        so two models written from them disagree for up to 57 symbols.
@@ -602,13 +585,13 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Both centres are copied at the end of every ``EXT_PILOT`` with an
        output due, whatever the frame fields.
      - ``seq`` unit test (frame fields set, centre changing in mid-frame).
-   * - R4-18
+   * - R4-16
      - The one-dimensional tap-value job holds its pilots in a 187 x 196-bit
        two-port RAM, which the memory tables did not count.
      - Minor
      - Counted by ``make synth`` in the architecture's memory table.
      - ``make synth``.
-   * - R4-19
+   * - R4-17
      - 85% of the 8K 1/32 symbol period at 10 Msps is 382,736.6 cycles, and
        the sequencer chapter gave the limit as 382,737, which a peak of
        85.0001% would meet.
@@ -616,7 +599,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The limit is 382,736 cycles, and the one-dimensional budget cites the
        ``VALUES_1D`` timing instead of a flat 48,000 cycles.
      - ``occupancy_8k`` and ``occupancy_8k_1d`` (``make long``).
-   * - R4-20
+   * - R4-18
      - 8K 1/4 with the centre at ``BACKOFF`` 16. An echo 1,516 samples late
        is seen at -1,215, which is 1,231 samples before the main path, and
        the loops chapter swapped the two figures.
