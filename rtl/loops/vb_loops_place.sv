@@ -350,6 +350,12 @@ module vb_loops_place
       list_mode_r
   ) + 1)
   else $error("vb_loops_place: list wider than the grid span");
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch_checks
+    ap_position_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_valid_r[b] |-> $past(pend_r[b], 2))
+    else $error("vb_loops_place: branch %0d tap position without a pending search", b);
+  end
 `endif
 
 endmodule

@@ -43,9 +43,8 @@ Features that work:
 
 - resampler and derotator, with an eight-tap cubic Farrow kernel flat to the
   DVB-T band edge, and sampling-offset tracking with a per-epoch timing ramp;
-- mode and guard detection, and coarse timing from the rise of the guard
-  correlation, so that an echo inside the guard does not pull the window
-  late;
+- mode and guard detection and coarse timing, also under an echo of 0.95 of
+  the main path late in the guard;
 - the FFT engine, pilot measurement and extraction, time interpolation over
   four symbols and cubic frequency interpolation;
 - the tap search with carrier-scale thresholds, re-estimation and the tap
@@ -101,7 +100,7 @@ at `-O1` and share one compiler cache per build folder.
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | @ACQ8K@ | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | @OCC@ | `make long` (`occupancy_8k`, `occupancy_8k_1d`), seed 1 |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
-| MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB, `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, `path2_8k_g32` 18.3 to 18.9 dB, seed 1 | `make long` |
+| MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB, `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, seed 1. `path2_8k_g32` fails at 13.0 to 13.9 dB (known issues). Measured before the tap-path merges of this landing | `make long` |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | @SYNTH@ | `make synth` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm². Other units not laid out | `make pnr BLOCK=vb_seq` |
 
@@ -113,4 +112,28 @@ the plan's figure (about 33 macros per branch).
 
 ## Known issues
 
-@KNOWN@
+- In two-dimensional mode the first output symbols of an epoch hold pilots of later symbols. With an echo that turns 10 degrees per symbol, `step_2k` gives 8.8 and 13.1 dB on the first two symbols after lock against the 15 dB bound (listed in `dv/known_fail.mk`). Estimating them from their own pilots would follow the turn but aliases any echo beyond N/64 of the centre (`make test-py_epoch_start`), so holding is kept.
+- The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed in `dv/known_fail.mk`), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths (`tap_echo_2k` at seed 5 reads 13.0 dB, float identical; at seed 1 it passes at 18.9 dB). Firmware should allow about four taps per path.
+- `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception, while it matches the float model on its own carriers within 0.01 dB. The window lets in interference.
+- The coarse timing follows the guard correlation's peak, which an echo inside the guard spreads over its delay, so the window can open late and let the next symbol in. `path2_8k_g32` (`make long`) reads 13.0 to 13.9 dB with a -3 dB echo 57 samples late (the window opens 41 samples after the main path), and the random runs `rand_2k_b` (CI) and `rand_2k_d`, `rand_2k_e`, `rand_2k_g` (`make long`), all listed in `dv/known_fail.mk`, miss the float model's ideal-reception bound; `rand_2k_d` (1/32, 32 paths, 97 Hz) moves its window every symbol and reads -3.32 dB against 4.96 dB. Timing from the rise of the correlation fixed these but broke `backpressure_drop` and `mrc_fade_2k_g8_2b`, so it is not in the design. With the tap search on, placement from the tap list sets the window instead.
+- `place_pre_echo_2k` and `place_close_2k` (listed) fail on the seed-1 channel drawn since the testbench gained its float and diversity tests: the symbols after the tap snapshot read 12.8 and 14.7 dB against the 15 dB bound with a best-fit gain of 1.00. The same design passed the earlier draw, and `place_pre_echo_2k` passes at seeds 2 and 3. Forcing the timing ramp to 0 does not help, and the cause is not found. Placement from the list also does not follow sampling drift within an epoch once the timing ramp is removed, and no placement test runs with a sampling offset.
+- `place_late_echo_8k` (`make long`, listed) placed its window and centre right before the estimate-scale fix and has not been run since.
+- The top-level model does not follow the one-dimensional tap values on the symbol's own pilots. `float_2k_g8_highway_20_1d_taps` and `_taps_dd` (`make long`, listed) stop at the model comparison, and `echo_1d_2k` and `occupancy_8k_1d` run without the model. The one-dimensional tap path is therefore checked by the `pilot_ls` unit test and against the transmitted points only, and its float-model bound is not measured.
+- The alias trial of the design review (R2-3) is not built. A pre-echo that the third-carrier grid cannot tell from a late echo is taken as a late echo, and the window stays.
+- The tap estimator's own held list, which the snapshot reads and the decision-directed pass rebuilds from, carries no tag and survives restarts. The list that window placement reads is tagged and emptied. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level.
+- A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked. The MSE of an echo 973 samples from the centre was not measured again after the gain table became interpolated.
+- After a `TAP_CAP` write in mid-frame in two-dimensional mode at a 1/4 guard, the symbols up to the next frame start are interpolated around the clamped centre (188 in 2K) while the path is at 16. By the float model this costs about 0.6 dB of in-phase gain (about 23 dB MER at most). This was found by reasoning and is not tested.
+- The noise estimate comes from decision errors. With 64-QAM at 10 dB SNR it reads 2.8 to 4.8 dB under the AWGN, and at 20 to 30 dB 0.1 to 2.2 dB over, because the estimate's own error counts as noise.
+- `LOCK_CTRL.THRESH` resets to 1,024 from 2K measurements (pilot quality 2,412 to 2,954 at 10 dB SNR, 25 to 642 without pilots). 8K was not measured.
+- Carrier tables that mark fewer data carriers than the mode's count leave a symbol without `tlast` (an assertion fires). A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
+- In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
+- The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
+- The output-order proof is bounded at 46 cycles from reset, which covers about the first ten data carriers of a 64-point symbol. The last flag and the end of a symbol are checked in simulation only (`ap_tlast_count`, `ap_symbol_complete`).
+- Coverage (`make coverage`) runs outside CI. Now that every unit runs at the top level the requirements put it in CI, but a second, instrumented run of the whole suite would roughly double the CI time; the proofs and the planted faults do run in CI. The coverage figures were measured before this landing's last tap-path and timing changes.
+- @CITIME@
+- @SYNTHKNOWN@
+- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data, and the transform-memory write data misses by 1 to 2.3 ps. `make pnr` was run for `vb_seq` only (setup margin +10.2 ps, on a path through the transform-memory port mux); `vb_loops` was stopped in detailed routing (after global routing +24.2 ps setup, +22.7 ps hold, 41 slew violations in the sampling loop), and the other units were not laid out. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`). The two-branch build was not synthesized, and the synthesized netlist has not been run through a top-level test (`make netlist` covers `vb_seq` alone).
+- Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
+- `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
+- Recorded 8K float runs feed one sample per 20 cycles, faster than 10 Msps, and the tap-path runs one per 40 (2K) or 80 (8K) cycles.
+- Verilator 5.052 drops the mask of a packed-struct field passed straight into a class constructor, and prints such a field of an array element with unmasked upper bits. The model and the record copy such fields into sized locals first; other call sites have not been searched.
