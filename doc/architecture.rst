@@ -282,6 +282,9 @@ BLOCK=vb_tint`` and ``make synth BLOCK=vb_pilot``, the others by the last
    * - Previous-symbol store
      - 2 × 3,077 × 36
      - 3 of 2048×39
+   * - One-dimensional tap-value pilots
+     - 187 × 196 (two-port)
+     - 8 of 128×64 (register file)
    * - Guard sample line (shared)
      - 8,192 × 16
      - 4 of 2048×39
@@ -292,8 +295,13 @@ BLOCK=vb_tint`` and ``make synth BLOCK=vb_pilot``, the others by the last
      - 2 × 214 × 32
      - 2 of 256×32
 
-That is 37 macros per branch. Three memories stay above the plan, and the
-contents are the reason in each case.
+That is 37 macros and 8 register files per branch, 71 in the one-branch
+build (``make synth``). Four memories stay above the plan, and the contents
+are the reason in each case.
+
+The one-dimensional tap-value job keeps the residual of every pilot, four to a
+row, and each visit reads one row while it writes back an earlier one, so it
+needs a two-port memory. Its 36,652 bits take eight register files.
 
 The pilot store holds four 37-bit slot entries and a 70-bit latest-pilot record
 per grid position, 495,514 bits in all, which is more than six macros hold

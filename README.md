@@ -93,22 +93,34 @@ at `-O1` and share one compiler cache per build folder.
 | FFT bank addressing never conflicts, at 64 and 128 points | Proved (abc pdr, unbounded) | `make formal` |
 | Each carrier leaves exactly once per symbol, in order, at 64 points | A carrier leaves only in a job, with its tag, and a final pass sends no decision: proved (pdr, unbounded). Order, `tlast` and completion: bounded at 46 cycles from reset, which covers about 10 of a symbol's 13 data carriers | `make formal` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
-| Unit and top-level tests | @TESTS@ | `make test` |
-| Planted faults | @MUTANTS@ | `make mutants` |
+| Unit and top-level tests | 86 of 91 pass. 5 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k` and `rand_2k_b` | `make test` |
+| Planted faults | 33 rows over every unit (M22 left when its line was rewritten, M31 to M33 were drawn since): 30 killed, 2 (M15, M27) proved equivalent and waived | `make mutants` |
 | Line and branch coverage of 90% | 98.9% of lines and 98.7% of branches over 59 tests, every unit 95.6% or above, five generated tables excluded (measured before the last tap-path and timing changes) | `make coverage` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. One-dimensional tap path not measured (known issues). Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | @ACQ8K@ | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | @OCC@ | `make long` (`occupancy_8k`, `occupancy_8k_1d`), seed 1 |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB, `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, seed 1. `path2_8k_g32` fails at 13.0 to 13.9 dB (known issues). Measured before the tap-path merges of this landing | `make long` |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | @SYNTH@ | `make synth` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met: worst setup slack +97.0 ps, 855,587 cells, 71 macros, on this landing's tree before its last fixes (tap values at half scale, the sign-address reset, the one-dimensional centre). The worst path is APB address into the coefficient table. Fast-corner hold before clock-tree synthesis is not met (known issues) | `make synth` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm². Other units not laid out | `make pnr BLOCK=vb_seq` |
 
 Memories of the one-branch build, as `make synth` counts them. The
 architecture's memory section gives the reason for each memory that exceeds
 the plan's figure (about 33 macros per branch).
 
-@MEMTABLE@
+| Memory | Contents | Macros |
+|---|---|---|
+| Sample buffer | 8 × 2,048 × 24 | 8 of 2048×39 |
+| Transform memory | 8 × 2,048 × 36 | 8 of 2048×39 |
+| Pilot store, slots and latest pilot, pooled | 4 × 2,273 × 37 and 2,273 × 70 | 5 + 3 of 2048×39 |
+| Data delay, pooled | 3 × 6,817 × 36 | 10 of 2048×39 |
+| Previous-symbol store, pooled | 2 × 3,077 × 36 | 3 of 2048×39 |
+| One-dimensional tap-value pilots | 187 × 196, two-port | 8 of 128×64 register file |
+| Per branch | 2,955,264 macro bits in 37 macros, and 65,536 bits in 8 register files | 45 |
+| Guard sample line (shared) | 8,192 × 16 | 4 of 2048×39 |
+| Guard product lines (shared) | 2,048 × 53 and 512 × 53 | 20 of 128×64, two-port |
+| Reference-sign replicas (shared) | 2 × 214 × 32 | 2 of 256×32 |
+| One-branch build | 3,520,512 bits | 71 |
 
 ## Known issues
 
@@ -130,8 +142,7 @@ the plan's figure (about 33 macros per branch).
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proof is bounded at 46 cycles from reset, which covers about the first ten data carriers of a 64-point symbol. The last flag and the end of a symbol are checked in simulation only (`ap_tlast_count`, `ap_symbol_complete`).
 - Coverage (`make coverage`) runs outside CI. Now that every unit runs at the top level the requirements put it in CI, but a second, instrumented run of the whole suite would roughly double the CI time; the proofs and the planted faults do run in CI. The coverage figures were measured before this landing's last tap-path and timing changes.
-- @CITIME@
-- @SYNTHKNOWN@
+- CI time: `.ci/run` took 15 minutes 53 seconds on this 8-core machine while 8K runs and a synthesis shared it. On 2 cores it would take well over half an hour.
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data, and the transform-memory write data misses by 1 to 2.3 ps. `make pnr` was run for `vb_seq` only (setup margin +10.2 ps, on a path through the transform-memory port mux); `vb_loops` was stopped in detailed routing (after global routing +24.2 ps setup, +22.7 ps hold, 41 slew violations in the sampling loop), and the other units were not laid out. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`). The two-branch build was not synthesized, and the synthesized netlist has not been run through a top-level test (`make netlist` covers `vb_seq` alone).
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
 - `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
