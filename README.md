@@ -43,8 +43,9 @@ Features that work:
 
 - resampler and derotator, with an eight-tap cubic Farrow kernel flat to the
   DVB-T band edge, and sampling-offset tracking with a per-epoch timing ramp;
-- mode and guard detection and coarse timing, also under an echo of 0.95 of
-  the main path late in the guard;
+- mode and guard detection, also under an echo of 0.95 of the main path late
+  in the guard, and coarse timing (which an echo can pull late, see the known
+  issues);
 - the FFT engine, pilot measurement and extraction, time interpolation over
   four symbols and cubic frequency interpolation;
 - the tap search with carrier-scale thresholds, re-estimation and the tap
