@@ -364,18 +364,15 @@ and run under ``make long``.
      - ``OCC_PEAK``
      - Share of the symbol period
    * - ``occupancy_8k`` (two-dimensional)
-     - 269,709 cycles
-     - 59.9%
-   * - ``occupancy_8k_1d`` (one-dimensional)
-     - 275,839 cycles
-     - 61.3%
+     - 266,528 cycles
+     - 59.2%
+   * - ``occupancy_8k_1d`` (one-dimensional, 12 sweeps)
+     - 344,872 cycles
+     - 76.6%
 
-No window was dropped in either run. The one-dimensional figure of this table
-was measured before the ``VALUES_1D`` step existed. That step takes
-``25 + S·T·(ceil(M/4) + 18) + T`` cycles after its 2,273-cycle grid job (see
-the tap-estimator chapter), about 76,800 cycles at 12 sweeps of 32 taps over
-701 pilots, so the one-dimensional peak is expected near 349,000 cycles
-(77.5%) until it is measured again.
+No window was dropped in either run. The one-dimensional list is longer by the
+``VALUES_1D`` step, which takes ``25 + S·T·(ceil(M/4) + 18) + T`` cycles after
+its 2,273-cycle grid job (see the tap-estimator chapter).
 
 Ports
 -----
