@@ -143,7 +143,7 @@ the plan's figure (about 33 macros per branch).
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proof is bounded at 46 cycles from reset, which covers about the first ten data carriers of a 64-point symbol. The last flag and the end of a symbol are checked in simulation only (`ap_tlast_count`, `ap_symbol_complete`).
 - Coverage (`make coverage`) runs outside CI. Now that every unit runs at the top level the requirements put it in CI, but a second, instrumented run of the whole suite would roughly double the CI time; the proofs and the planted faults do run in CI. The coverage figures were measured before this landing's last tap-path and timing changes.
-- CI time: `.ci/run` took 15 minutes 53 seconds on this 8-core machine while 8K runs and a synthesis shared it. On 2 cores it would take well over half an hour.
+- CI time: `.ci/run` (90 checks) took 14 minutes 27 seconds on this 8-core machine while an 8K run shared it, which misses the ten-minute aim for lint, test and elab. On 2 cores it would take well over half an hour.
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data, and the transform-memory write data misses by 1 to 2.3 ps. `make pnr` was run for `vb_seq` only (setup margin +10.2 ps, on a path through the transform-memory port mux); `vb_loops` was stopped in detailed routing (after global routing +24.2 ps setup, +22.7 ps hold, 41 slew violations in the sampling loop), and the other units were not laid out. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`). The two-branch build was not synthesized, and the synthesized netlist has not been run through a top-level test (`make netlist` covers `vb_seq` alone).
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
 - `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
