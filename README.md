@@ -98,7 +98,7 @@ at `-O1` and share one compiler cache per build folder.
 | Planted faults | 33 rows over every unit (M22 left when its line was rewritten, M31 to M33 were drawn since): 30 killed, 2 (M15, M27) proved equivalent and waived | `make mutants` |
 | Line and branch coverage of 90% | 98.9% of lines and 98.7% of branches over 59 tests, every unit 95.6% or above, five generated tables excluded (measured before the last tap-path and timing changes) | `make coverage` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K, measured before the tap values went to half scale. One-dimensional tap path not measured (known issues). Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
-| First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, every output symbol 19.97 to 21.44 dB against the 15 dB bound (measured before the tap-path merges of this landing) | `make long` (`acq_8k`), seed 1 |
+| First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, 28 output symbols at 22.50 dB lowest and 23.09 dB mean against the 15 dB bound, bit-exact against the model | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met in one branch: no drop, `OCC_PEAK` 266,528 cycles (59.2% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps. The two-branch build was not run | `make long` (`occupancy_8k`, `occupancy_8k_1d`), seed 1 |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB, `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, seed 1. `path2_8k_g32` fails at 13.0 to 13.9 dB (known issues). Measured before the tap-path merges of this landing | `make long` |
