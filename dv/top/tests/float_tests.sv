@@ -328,19 +328,6 @@ class float_test extends vb_datapath_test;
     return ctrl;
   endfunction
 
-  // Unit tap through the guard-band null over N, 2^16 for 1.0
-  function int kernel_word(int j);
-    real value;
-    if (j == 0) value = real'(tx.carrier_count) / real'(tx.fft_size);
-    else
-      value = $sin(
-          PI * real'(tx.carrier_count) * real'(j) / real'(tx.fft_size)
-      ) / (real'(tx.fft_size) * $sin(
-          PI * real'(j) / real'(tx.fft_size)
-      ));
-    return $rtoi($floor(value * 65536.0 + 0.5));
-  endfunction
-
   // Kernel, the gain table of scripts/gen_tapest_gain.py for the Lagrange
   // coefficients that load_tables() writes, and the search settings
   task load_estimator();

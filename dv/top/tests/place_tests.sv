@@ -200,20 +200,6 @@ class place_test extends path_test;
     );
   endfunction
 
-  // Unit tap through the guard-band null over N, in 2^16 units
-  function int kernel_word(int j);
-    real value;
-    real active = real'((mode == MODE_8K) ? CARRIERS_8K : CARRIERS_2K);
-    if (j == 0) value = active / real'(tx.fft_size);
-    else
-      value = $sin(
-          PI * active * real'(j) / real'(tx.fft_size)
-      ) / (real'(tx.fft_size) * $sin(
-          PI * real'(j) / real'(tx.fft_size)
-      ));
-    return $rtoi($floor(value * 65536.0 + 0.5));
-  endfunction
-
   // Unit gains only scale the tap values, so the delays are those of the
   // specified search
   task load_estimator();

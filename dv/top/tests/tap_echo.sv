@@ -12,8 +12,6 @@ class tap_echo_test extends path_test;
   localparam int ITER_CAP = 8;
   localparam logic [15:0] THRESH_START = 16'd2048;
   localparam logic [15:0] THRESH_FALL = 16'hE000;
-  localparam int ACTIVE_2K = 1705;
-  localparam int ACTIVE_8K = 6817;
   localparam int GRID_HALF_SPAN_2K = 341;
 
   // Estimator settings of the run
@@ -50,20 +48,6 @@ class tap_echo_test extends path_test;
 
   virtual function string name();
     return {super.name(), " tap search"};
-  endfunction
-
-  // Unit tap through the guard-band null over N, in 2^16 units
-  function int kernel_word(int j);
-    real value;
-    real active = real'((mode == MODE_8K) ? ACTIVE_8K : ACTIVE_2K);
-    if (j == 0) value = active / real'(tx.fft_size);
-    else
-      value = $sin(
-          PI * active * real'(j) / real'(tx.fft_size)
-      ) / (real'(tx.fft_size) * $sin(
-          PI * real'(j) / real'(tx.fft_size)
-      ));
-    return $rtoi($floor(value * 65536.0 + 0.5));
   endfunction
 
   // Kernel, gain table and search settings, while the receiver is stopped. The

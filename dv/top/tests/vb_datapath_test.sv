@@ -851,4 +851,19 @@ class vb_datapath_test extends vb_test;
     enable(ctrl_value());
     start_signal();
   endtask
+
+  // Unit tap through the guard-band null over N, in 2^16 units, for the tap
+  // estimator's kernel table
+  function int kernel_word(int j);
+    real value;
+    if (j == 0) value = real'(tx.carrier_count) / real'(tx.fft_size);
+    else
+      value = $sin(
+          PI * real'(tx.carrier_count) * real'(j) / real'(tx.fft_size)
+      ) / (real'(tx.fft_size) * $sin(
+          PI * real'(j) / real'(tx.fft_size)
+      ));
+    return $rtoi($floor(value * 65536.0 + 0.5));
+  endfunction
+
 endclass
