@@ -14,6 +14,7 @@ package vb_model_pkg;
   `include "vb_model_tint.svh"
   `include "vb_model_fint.svh"
   `include "vb_model_tapest.svh"
+  `include "vb_model_pilot_ls.svh"
   `include "vb_model_dd.svh"
   `include "vb_model_ingress.svh"
   `include "vb_model_top.svh"

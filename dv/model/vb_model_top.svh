@@ -10,6 +10,7 @@ typedef enum {
   JOB_CAPTURE,
   JOB_FFT,
   JOB_TAPEST,
+  JOB_PILOT_LS,
   JOB_DD
 } vb_job_kind_e;
 
@@ -54,6 +55,13 @@ class vb_unit_job;
   int gain[TBL_GAIN_WORDS];
   int wr_set;
   int search_taps;
+
+  // One-dimensional tap-value job
+  int sweeps;
+  int tap_count;
+  int pilot_count;
+  int value_index[$];
+  cplx18_t value_written[$];
 
   // Decision-directed job and the first-pass stream it took
   int rel_min;
@@ -219,6 +227,7 @@ class vb_top_model;
   vb_tapest_model tapest[MAX_BRANCHES];
   int list_scale[MAX_BRANCHES];
   bit list_known[MAX_BRANCHES];
+  vb_pilot_ls_model pilot_ls;
 
   // Decision-directed pass: the first equalizer pass and its job meet here,
   // whichever the probes report first
@@ -271,6 +280,7 @@ class vb_top_model;
     eq  = new(branches);
     fft = new();
     dd  = new();
+    pilot_ls = new();
   endfunction
 
   // Branch from the last index in brackets of the instance path, 0 without one
@@ -341,6 +351,7 @@ class vb_top_model;
       JOB_CAPTURE: run_capture(job);
       JOB_FFT: run_fft(job);
       JOB_TAPEST: run_tapest(job);
+      JOB_PILOT_LS: run_pilot_ls(job);
       JOB_DD: begin
         dd_pending = job;
         run_dd();
@@ -916,6 +927,62 @@ class vb_top_model;
                job.memory[0].size(),
                size
                ));
+  endfunction
+
+  // The one-dimensional values replace those of the held list, taking its
+  // delays in list order from the grid stream the job received. The list
+  // keeps its exponent, so the values go back on the grid CIR's scale.
+  function void run_pilot_ls(vb_unit_job job);
+    int b = branch(job.path);
+    int cir_exp;
+    if (!list_known[b]) begin
+      unknown_jobs++;
+      return;
+    end
+    tap_jobs++;
+    cir_exp = list_scale[b] - 1;
+    if (job.tap_count != tapest[b].tap_delay.size() || job.exponent != cir_exp)
+      mismatch(JOB_PILOT_LS, $sformatf(
+               "%s: started with %0d taps at exponent %0d, model %0d taps at %0d",
+               job.describe(),
+               job.tap_count,
+               job.exponent,
+               tapest[b].tap_delay.size(),
+               cir_exp
+               ));
+    pilot_ls.run(job.mode, job.sweeps, cir_exp, tapest[b].tap_delay, job.grid);
+    foreach (pilot_ls.value_index[n])
+      tapest[b].tap_value[pilot_ls.value_index[n]] = pilot_ls.value_written[n];
+
+    if (job.pilot_count != pilot_ls.pilot_count)
+      mismatch(JOB_PILOT_LS, $sformatf(
+               "%s: %0d pilots, model %0d", job.describe(), job.pilot_count, pilot_ls.pilot_count));
+    if (job.value_index.size() != pilot_ls.value_index.size()) begin
+      mismatch(JOB_PILOT_LS, $sformatf(
+               "%s: %0d values written, model %0d",
+               job.describe(),
+               job.value_index.size(),
+               pilot_ls.value_index.size()
+               ));
+      return;
+    end
+    foreach (job.value_index[n]) begin
+      if (job.value_index[n] != pilot_ls.value_index[n] ||
+          job.value_written[n] !== pilot_ls.value_written[n]) begin
+        mismatch(JOB_PILOT_LS, $sformatf(
+                 "%s: write %0d is (%0d, %0d) at index %0d, model (%0d, %0d) at %0d",
+                 job.describe(),
+                 n,
+                 job.value_written[n].re,
+                 job.value_written[n].im,
+                 job.value_index[n],
+                 pilot_ls.value_written[n].re,
+                 pilot_ls.value_written[n].im,
+                 pilot_ls.value_index[n]
+                 ));
+        return;
+      end
+    end
   endfunction
 
   // The decision-directed job against the first pass it took its carriers

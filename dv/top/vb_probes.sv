@@ -514,6 +514,60 @@ module vb_tapest_probe
   end
 endmodule
 
+module vb_pilot_ls_probe
+  import vb_pkg::*;
+  import vb_model_pkg::*;
+(
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_start,
+    input fft_mode_e                i_mode,
+    input logic        [       3:0] i_sweeps,
+    input logic signed [ EXP_W-1:0] i_cir_exp,
+    input logic        [ TAP_W-1:0] i_tap_count,
+    input logic                     o_done,
+    input logic                     i_grid_valid,
+    input logic                     o_grid_ready,
+    input grid_value_t              i_grid,
+    input logic                     o_value_wr,
+    input logic        [       4:0] o_value_index,
+    input cplx18_t                  o_value,
+    input logic        [       9:0] o_pilot_count
+);
+  vb_unit_job job;
+  bit in_reset;
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      if (!in_reset) void'(vb_probes::open(JOB_RESET, $sformatf("%m"), cycle));
+      in_reset = 1'b1;
+      job = null;
+    end else begin
+      in_reset = 1'b0;
+      if (i_start) begin
+        vb_probes::abandon(job, cycle);
+        job = vb_probes::open(JOB_PILOT_LS, $sformatf("%m"), cycle);
+        job.mode = i_mode;
+        job.sweeps = int'(i_sweeps);
+        job.exponent = int'(i_cir_exp);
+        job.tap_count = int'(i_tap_count);
+      end
+      if (job != null && i_grid_valid && o_grid_ready) job.grid.push_back(i_grid);
+      if (job != null && o_value_wr) begin
+        job.value_index.push_back(int'(o_value_index));
+        job.value_written.push_back(o_value);
+      end
+      if (job != null && o_done) begin
+        job.pilot_count = int'(o_pilot_count);
+        vb_probes::close(job, cycle);
+        job = null;
+      end
+    end
+  end
+endmodule
+
 module vb_dd_probe
   import vb_pkg::*;
   import vb_model_pkg::*;
@@ -710,6 +764,24 @@ module vb_probe_binds;
       .o_done(o_done),
       .o_tm_req(o_tm_req),
       .o_search_taps(o_search_taps)
+  );
+
+  bind vb_tapest_pilot_ls vb_pilot_ls_probe u_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_mode(i_mode),
+      .i_sweeps(i_sweeps),
+      .i_cir_exp(i_cir_exp),
+      .i_tap_count(i_tap_count),
+      .o_done(o_done),
+      .i_grid_valid(i_grid_valid),
+      .o_grid_ready(o_grid_ready),
+      .i_grid(i_grid),
+      .o_value_wr(o_value_wr),
+      .o_value_index(o_value_index),
+      .o_value(o_value),
+      .o_pilot_count(o_pilot_count)
   );
 
   bind vb_dd vb_dd_probe #(
