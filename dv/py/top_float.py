@@ -136,7 +136,7 @@ def read_record(path):
         elif kind == "F":
             tag, tau, est_mode = (int(v) for v in rest[:3])
             tau %= 8192
-            run.centre[tag] = (tau - 8192 if tau >= 4096 else tau, est_mode)
+            run.centre.setdefault(tag, (tau - 8192 if tau >= 4096 else tau, est_mode))
         elif kind == "H":
             tag, valid, noise, exponent = int(rest[0]), rest[1] == "1", int(rest[2]), int(rest[3])
             words = carrier_scale(np.array(rest[4:], dtype=np.int64), exponent)
@@ -274,13 +274,18 @@ class Figures:
 
 
 def span_of(run, tag):
-    return [0] if run.est_1d else list(range(-3, 4))
+    # The tap path searches the two-dimensional grid in both modes
+    return list(range(-3, 4)) if grid_interpolation(run) else [0]
+
+
+def grid_interpolation(run):
+    return not run.est_1d or run.tap_cap > 0
 
 
 def targets_of(run):
     """Output tags whose estimate the float model can form from recorded carriers.
 
-    Two-dimensional mode needs the three symbols on each side in the same
+    The two-dimensional grid needs the three symbols on each side in the same
     epoch, because pilots from another epoch are never interpolated, and the
     ideal reception needs the transmitted carriers and paths of each.
     """
@@ -352,9 +357,9 @@ def compare(run):
         record, output, reliability = run.outputs[tag]
         valid, noise_sum, estimate_rtl = run.estimate[tag]
         tau, est_mode = run.centre[tag]
-        if est_mode != int(run.est_1d):
-            figures.problems.append(f"tag {tag}: estimation mode {est_mode} in the run, "
-                                    f"{int(run.est_1d)} requested")
+        if est_mode != int(not grid_interpolation(run)):
+            figures.problems.append(f"tag {tag}: estimation mode {est_mode} in the first "
+                                    f"interpolation, {int(not grid_interpolation(run))} expected")
         data = layout.data(phase)
         if output.size != np.count_nonzero(data):
             figures.problems.append(f"tag {tag}: {output.size} output carriers, "
