@@ -26,10 +26,12 @@ KNOWN_FAIL += place_late_echo_8k
 # noise and the output reads 4.65 dB against 6.77 dB.
 KNOWN_FAIL += rand_2k_b
 
-# The top-level model does not follow the one-dimensional tap values on the
-# symbol's own pilots, so every tap-vector write of a one-dimensional tap-path
-# run differs from it and the run stops before the float comparison
-KNOWN_FAIL += float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd
+# make long: float_2k_g8_highway_20_1d_taps (one sweep, no decision-directed
+# pass) loses lock after four output symbols at 9.9, 9.6, 8.7 and 7.5 dB
+# against the transmitted points. After reacquisition the output matches no
+# sent symbol (-4.4 dB), and the signal runs out with 8 of 16 symbols out.
+# The model reported no mismatch on any job it processed before the stop.
+KNOWN_FAIL += float_2k_g8_highway_20_1d_taps
 
 # make long: rand_2k_b_taps_dd, the signal of rand_2k_b through the tap path,
 # reads 10.01 dB against the float model's 10.83 dB on ideal reception, while
