@@ -176,19 +176,15 @@ class occupancy_test extends tap_echo_test;
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    // The top-level model has no one-dimensional tap-value job, so the
-    // one-dimensional run is judged on drops and occupancy only
-    if (!est_1d) begin
-      check_model(what);
-      if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-        $fatal(
-            1,
-            "%s: the model predicted %0d tap jobs and missed %0d",
-            what,
-            model.tap_jobs,
-            model.unknown_jobs
-        );
-    end
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
     check_passes(what);
     env.read(REG_OCC_PEAK, peak);
     budget = BUDGET_SHARE * real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS;
