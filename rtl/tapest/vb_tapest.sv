@@ -18,6 +18,10 @@ module vb_tapest
     input  logic                                         i_start,
     input  tap_op_e                                      i_op,
     input  fft_mode_e                                    i_mode,
+    // Only the fields that tag the held list are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sym_desc_t                                    i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only tau_c modulo N matters, so its sign bit is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic signed [       TAU_W-1:0]               i_tau_c,
@@ -54,6 +58,7 @@ module vb_tapest
     output cplx18_t                                      o_iter_value,
     output logic        [       LSE_W-1:0]               o_iter_lse,
     // Held list
+    input  logic                                         i_clear,
     output logic        [       TAP_W-1:0]               o_tap_count,
     output logic signed [       EXP_W-1:0]               o_tap_exp,
     input  logic        [ TAP_INDEX_W-1:0]               i_tap_index,
@@ -135,6 +140,9 @@ module vb_tapest
   logic        [         TAP_W-1:0]              tap_count_r;
   logic                                          list_grid_r;
   logic signed [         EXP_W-1:0]              list_exp_r;
+  list_tag_t                                     list_tag_r;
+  logic                                          clear_pend_r;
+  logic                                          list_clear;
   logic                                          snap_empty_req_r;
   logic                                          snap_empty_r;
   logic                                          vector_snap_done;
@@ -544,12 +552,28 @@ module vb_tapest
     end
   end
 
+  // A clear that arrives during a job waits for its end, so the list of a
+  // search that was running at a restart is dropped before anyone reads it
+  assign list_clear = (state_r == STATE_IDLE) && (i_clear || clear_pend_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_pend_r <= 1'b0;
+    end else if (list_clear) begin
+      clear_pend_r <= 1'b0;
+    end else if (i_clear) begin
+      clear_pend_r <= 1'b1;
+    end
+  end
+
   // Held list
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tap_count_r <= '0;
       list_grid_r <= 1'b0;
       list_exp_r  <= '0;
+    end else if (list_clear) begin
+      tap_count_r <= '0;
     end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
                  op_r != TAP_OP_VALUES) begin
       if (search_taps_r == '0) begin
@@ -559,6 +583,13 @@ module vb_tapest
       end else begin
         tap_count_r <= tap_count_r + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE_WAIT && update_computed && commit && op_r != TAP_OP_VALUES &&
+        search_taps_r == '0) begin
+      list_tag_r <= tag_of(i_desc);
     end
   end
 
@@ -888,6 +919,27 @@ module vb_tapest
   ap_one_snapshot_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(vector_snap_done && snap_empty_r))
   else $error("vb_tapest: empty and written snapshot reports together");
+
+  // The list is written and re-estimated only for the symbol it was searched
+  // on. Its delays are in that symbol's window timing, so a window move since
+  // the search reaches the estimate once, through the window, and never
+  // through the list as well.
+  ap_list_own_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_start && (i_op == TAP_OP_VALUES || i_op == TAP_OP_WRITE) && tap_count_r != '0 &&
+       !list_clear) |-> (list_tag_r == tag_of(
+      i_desc
+  )))
+  else $error("vb_tapest: list of tag %0d used for tag %0d", list_tag_r.tag, i_desc.tag);
+
+  ap_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_clear |=> (tap_count_r == '0))
+  else $error("vb_tapest: held list not emptied by a clear");
+
+  ap_clear_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_clear && state_r != STATE_IDLE) |=> clear_pend_r)
+  else $error("vb_tapest: clear during a job lost");
 
   ap_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tm_req.valid |-> o_busy)

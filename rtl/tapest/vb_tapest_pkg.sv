@@ -51,6 +51,25 @@ package vb_tapest_pkg;
     cplx18_t            value;
   } tap_t;
 
+  // Symbol that the held list was searched on
+  typedef struct packed {
+    logic [TAG_W-1:0]        tag;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [FFT_LOG2_MAX-1:0] win_offset;
+    fft_mode_e               mode;
+    guard_e                  guard;
+  } list_tag_t;
+
+  function automatic list_tag_t tag_of(input sym_desc_t desc);
+    list_tag_t list_tag;
+    list_tag.tag = desc.tag;
+    list_tag.epoch = desc.epoch;
+    list_tag.win_offset = desc.win_offset;
+    list_tag.mode = desc.mode;
+    list_tag.guard = desc.guard;
+    return list_tag;
+  endfunction
+
   // Saturate a wide signed value to the symmetric 18-bit range
   function automatic logic signed [MANT_W-1:0] sat18(input logic signed [47:0] value);
     if (value > 48'(MANT_POS_MAX)) return MANT_POS_MAX;

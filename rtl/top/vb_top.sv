@@ -192,6 +192,7 @@ module vb_top
   logic dd_active;
   constellation_e constellation;
   logic [TAP_W-1:0] tap_cap;
+  logic tapest_clear;
   logic [ITER_W-1:0] iter_cap;
   logic [13:0] search_win;
   logic [31:0] tap_thresh;
@@ -648,6 +649,9 @@ module vb_top
     assign eq_port_busy[branch] = eq_tm_req[branch].valid;
   end
 
+  // The estimators' own lists are emptied as the placement list is
+  assign tapest_clear = flush || stopped || (tap_cap == '0);
+
   // Branches
   for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_branch
     cplx12_t in_sample;
@@ -858,6 +862,7 @@ module vb_top
         .i_start          (tapest_start[branch] && !tapest_values_1d),
         .i_op             (tapest_op),
         .i_mode           (out_desc.mode),
+        .i_desc           (out_desc),
         .i_tau_c          (fint_tau_c),
         .i_tap_cap        (tap_cap),
         .i_iter_cap       (iter_cap),
@@ -888,6 +893,7 @@ module vb_top
         .o_iter_delay     (iter_delay),
         .o_iter_value     (iter_value),
         .o_iter_lse       (iter_lse),
+        .i_clear          (tapest_clear),
         .o_tap_count      (tap_count),
         .o_tap_exp        (tap_exp),
         .i_tap_index      (list_index),

@@ -33,6 +33,8 @@ module tb_tapest;
   logic tm_wr_set;
   logic snap_req;
   logic [TAP_INDEX_W-1:0] tap_index;
+  sym_desc_t desc;
+  logic clear;
 
   // Outputs
   logic busy;
@@ -68,6 +70,7 @@ module tb_tapest;
       .i_start          (start),
       .i_op             (op),
       .i_mode           (mode),
+      .i_desc           (desc),
       .i_tau_c          (tau_c),
       .i_tap_cap        (tap_cap),
       .i_iter_cap       (iter_cap),
@@ -98,6 +101,7 @@ module tb_tapest;
       .o_iter_delay     (iter_delay),
       .o_iter_value     (iter_value),
       .o_iter_lse       (iter_lse),
+      .i_clear          (clear),
       .o_tap_count      (tap_count),
       .o_tap_exp        (tap_exp),
       .i_tap_index      (tap_index),
@@ -247,6 +251,49 @@ module tb_tapest;
     end
   endtask
 
+  // The held list is emptied by a clear while idle, and a clear during a
+  // search empties it when the search ends, whatever the search committed.
+  // Run after the last case, which leaves a list, on that case's CIR again.
+  task automatic clear_checks(input int size);
+    int cycles = 0;
+    quiet = 1'b1;
+    if (tap_count == '0) begin
+      $display("ERROR: the last case leaves no list for the clear checks");
+      errors++;
+    end
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    if (tap_count != '0) begin
+      $display("ERROR: %0d taps left after a clear while idle", tap_count);
+      errors++;
+    end
+
+    for (int delay = 0; delay < size; delay++) memory[tm_rd_set][delay] = case_start[delay];
+    op = TAP_OP_SEARCH_FULL;
+    desc.tag = desc.tag + 1'b1;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (100) @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    while (!done) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > JOB_WATCHDOG) $fatal(1, "cleared search did not finish");
+    end
+    @(negedge clk);
+    if (search_taps == '0 || tap_count != '0) begin
+      $display("ERROR: search cleared part way committed %0d taps and left %0d", search_taps,
+               tap_count);
+      errors++;
+    end
+    $display("clear checks: list emptied while idle and after a search of %0d taps", search_taps);
+    quiet = 1'b0;
+  endtask
+
   initial begin
     string out_dir;
     string name;
@@ -275,10 +322,15 @@ module tb_tapest;
     tau_c = '0;
     tap_index = '0;
     snap_req = 1'b0;
+    clear = 1'b0;
     quiet = 1'b0;
     tm_rd_set = 1'b0;
     tm_wr_set = 1'b1;
     foreach (memory[set, index]) memory[set][index] = cplx18_t'($urandom);
+
+    // Cases hand their lists on to the next, so they all run as one symbol
+    desc = sym_desc_t'({$urandom, $urandom});
+    desc.mode = MODE_8K;
     reset_dut();
 
     ok = $fscanf(file, "%d", cases);
@@ -404,6 +456,8 @@ module tb_tapest;
       snap_lines.delete();
       snap_req = 1'b0;
     end
+
+    clear_checks(size);
 
     $fclose(result);
     if (errors == 0) $display("TEST PASSED");
