@@ -63,6 +63,11 @@ Ports
      - in
      - ``fft_mode_e``
      - 2K or 8K
+   * - ``i_desc``
+     - in
+     - ``sym_desc_t``
+     - Descriptor of the symbol whose estimate the job works on (see `Held
+       list`_)
    * - ``i_tau_c``
      - in
      - 14, signed
@@ -125,6 +130,10 @@ Ports
      - 6, 2, 49
      - Iterations, stop reason and final LSE of the last search, valid like
        ``o_search_taps``
+   * - ``i_clear``
+     - in
+     - 1
+     - Empties the held list (see `Held list`_)
    * - ``o_tap_count``, ``o_tap_exp``
      - out
      - 6, 6 signed
@@ -154,7 +163,7 @@ Ports
        exponent of the list's values, one above ``o_tap_exp``. Also an empty
        report (see `Tap vector`_)
 
-Job parameters (``i_op`` to ``i_tm_wr_set``) must be stable from ``i_start``
+Job parameters (``i_op`` to ``i_tm_wr_set``, and ``i_desc``) must be stable from ``i_start``
 to ``o_done``. Cap and window values above their limits (32 taps, 48
 iterations, N samples) act as the limit. ``i_kernel`` and ``i_gain`` are
 tables that change only while the receiver is stopped.
@@ -506,11 +515,53 @@ scale by the same 4.4 dB.
 Held list
 ---------
 
-The list holds up to 32 taps of a 13-bit delay and an 18-bit complex value,
-and a flag that says which search operation filled it. Reset empties it. It
-persists across jobs and symbols until the next search that commits a tap,
-and ``o_tap_count`` and the read port show it at all times. ``vb_loops``
-places the window from it and the snapshot copies it.
+The list holds up to 32 taps of a 13-bit delay and an 18-bit complex value.
+Along with the taps it keeps the search operation that filled it, the
+exponent of the CIR they were found in, and a tag of the symbol that was
+searched: the tag, epoch, window offset, mode and guard of ``i_desc`` at the
+first commit. The delays are indices of that symbol's inverse transform, so
+they are in the timing of its window. ``o_tap_count`` and the read port show
+the list at all times. The one-dimensional pilot job reads its delays and
+writes its values, and the write job and the snapshot copy it. Window
+placement does not read this list. ``vb_loops`` keeps its own, built from the
+commits of each grid search (see the loops chapter, section "The tap list").
+
+The first commit of a search replaces the list. A search that commits
+nothing leaves it in place, which is how ``vb_seq`` rebuilds ``H1`` for the
+same symbol after an empty decision-directed search. The list is emptied as
+the placement list is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the list
+   * - Reset
+     - Emptied
+   * - ``i_clear`` while no job runs
+     - Emptied in the next cycle. With ``i_start`` in the same cycle the
+       job sees the empty list.
+   * - ``i_clear`` during a job
+     - The job runs to its end on the list as it stands, and the list is
+       emptied in the first idle cycle after it, whatever the job committed.
+       The job's search results are still reported.
+
+``vb_top`` drives ``i_clear`` with ``o_flush`` of the loops (every restart,
+after a lock loss or an acquisition that gives up), with the stopped status
+of ``vb_seq`` and while the tap cap that the job list uses is 0. A search
+that is still running at a restart therefore leaves nothing behind, and a
+list can never reach a symbol of an earlier acquisition or of the other mode.
+For example, an 8K list holds delays up to 8,191. After a lock loss and
+reacquisition in 2K, the flush has emptied it before the first 2K grid
+search, so no 8K delay can be written into a 2K tap vector or the snapshot.
+
+The list is re-estimated and written only for the symbol it was searched on.
+``vb_tapest`` never shifts a delay. A window move between two symbols reaches
+the estimate once, through the window itself, and the loops read each new
+list against its own window offset, so the move is never counted a second
+time through the list. The assertion ``ap_list_own_symbol`` checks at the
+start of every values and write job on a list that is not empty that the
+list's tag, epoch, window offset, mode and guard equal those of ``i_desc``.
 
 Implementation
 --------------
@@ -621,7 +672,23 @@ inside the window start, a -22 dB echo on both sides of an exponent step with
 the same carrier-scale thresholds, exponents of -32 and 31, and both sizes. Every case also loads
 the threshold set that its search does not take, with values that would
 change its result, and a grid search that commits nothing under a snapshot
-request checks the empty report.
+request checks the empty report. After the last case the testbench clears
+the list while idle and checks that it is empty in the next cycle, then runs
+that case's search again with a clear part way and checks that the search
+commits taps and leaves no list. All cases run with one descriptor, because
+they hand their lists on from case to case as one symbol would.
+
+At the top level ``make test-tap_deep_fade_2k`` fades a 2K echo by 40 dB for
+nine symbols with the tap search on. The grid searches of the symbols that
+see only faded pilots commit nothing, and each is followed by the
+interpolation that rebuilds the estimate and by no tap job.
+``make test-tap_window_move_2k`` checks that the move that the first list
+causes reaches the later lists exactly once, and
+``make test-tap_far_path_8k`` (``make long``) runs two paths each 1,024
+samples from the centre at 8K 1/4 with the gain table loaded. The rule that a
+rejected delay is never picked again is checked by ``ap_pick_new`` in every
+unit and top-level run, and by the unit cases that reject picks
+(``rewritten_vector_8k``, ``mixed_phase_2k`` and ``small_kernel_2k``).
 
 One-dimensional tap values
 --------------------------
