@@ -445,6 +445,7 @@ module vb_tapest_probe
     input logic                                               i_start,
     input logic        [                 1:0]                 i_op,
     input fft_mode_e                                          i_mode,
+    input sym_desc_t                                          i_desc,
     input logic signed [           TAU_W-1:0]                 i_tau_c,
     input logic        [           TAP_W-1:0]                 i_tap_cap,
     input logic        [          ITER_W-1:0]                 i_iter_cap,
@@ -480,6 +481,7 @@ module vb_tapest_probe
         job = vb_probes::open(JOB_TAPEST, $sformatf("%m"), cycle);
         job.tap_op = int'(i_op);
         job.mode = i_mode;
+        job.desc = i_desc;
         job.tau_c = int'(i_tau_c);
         job.tap_cap = int'(i_tap_cap);
         job.iter_cap = int'(i_iter_cap);
@@ -693,6 +695,7 @@ module vb_probe_binds;
       .i_start(i_start),
       .i_op(i_op),
       .i_mode(i_mode),
+      .i_desc(i_desc),
       .i_tau_c(i_tau_c),
       .i_tap_cap(i_tap_cap),
       .i_iter_cap(i_iter_cap),

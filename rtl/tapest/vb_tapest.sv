@@ -18,10 +18,7 @@ module vb_tapest
     input  logic                                         i_start,
     input  tap_op_e                                      i_op,
     input  fft_mode_e                                    i_mode,
-    // Only the fields that tag the held list are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  sym_desc_t                                    i_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Only tau_c modulo N matters, so its sign bit is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic signed [       TAU_W-1:0]               i_tau_c,

@@ -60,6 +60,8 @@ package vb_tapest_pkg;
     guard_e                  guard;
   } list_tag_t;
 
+  // A descriptor carries more than the tag needs
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic list_tag_t tag_of(input sym_desc_t desc);
     list_tag_t list_tag;
     list_tag.tag = desc.tag;
@@ -69,6 +71,7 @@ package vb_tapest_pkg;
     list_tag.guard = desc.guard;
     return list_tag;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Saturate a wide signed value to the symmetric 18-bit range
   function automatic logic signed [MANT_W-1:0] sat18(input logic signed [47:0] value);

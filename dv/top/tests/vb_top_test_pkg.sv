@@ -27,6 +27,7 @@ package vb_top_test_pkg;
   `include "no_pilots.sv"
   `include "mode_change.sv"
   `include "lock_reset.sv"
+  `include "tap_rules.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -212,10 +213,12 @@ package vb_top_test_pkg;
         vb_test recorded = create_float_test(name, env);
         vb_test one_dim = create_one_dim_test(name, env);
         vb_test place = create_place_test(name, env);
+        vb_test tap_rules = create_tap_rules_test(name, env);
         vb_test found;
         if (recorded != null) return recorded;
         if (one_dim != null) return one_dim;
         if (place != null) return place;
+        if (tap_rules != null) return tap_rules;
         found = create_status_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
