@@ -83,7 +83,12 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Tap delays come from the third-carrier grid response and tap values
        from single-tap LS on the output symbol's own pilots with the other
        taps removed.
-     - Not covered yet: needs the tap estimator.
+     - ``pilot_ls`` unit test (a 0 dB echo 1,000 samples late at 8K valued
+       within 0.002 of the true taps, and taps at its alias on either side)
+       and the top-level test ``echo_1d_2k`` (a -3 dB echo beyond the
+       twelve-carrier grid at 2K, held at its own delay in the snapshot,
+       every output at the MER bound). Neither runs the decision-directed
+       pass.
    * - 7
      - Frame sync arrives 17 to 85 symbols after TPS demodulation starts, and
        re-aligning the frame index at that moment breaks consecutive tags.
@@ -382,9 +387,17 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        epoch, window offset, mode and guard, and is emptied at every grid
        search, restart and stop and while the tap cap is 0. A search running
        at a restart is ignored. The estimator's own held list, which the
-       snapshot reads, is still untagged.
-     - ``place_*`` tests (list against the channel). No test yet reacquires
-       in the other mode with the tap search on.
+       snapshot and the tap vector read, carries the same tag and is emptied
+       at every restart and stop and while the tap cap is 0. A clear during
+       a job empties it when the job ends. It is written only for the symbol
+       it was searched on, which an assertion checks. A search that commits
+       nothing leaves it in place, because an empty decision-directed search
+       rebuilds ``H1`` from the grid list of the same symbol.
+     - ``place_*`` tests (list against the channel), the ``tapest`` unit
+       test (a clear while idle and one during a search) and the assertion
+       ``ap_list_own_symbol``, which held in every top-level tap test run
+       with it. ``tap_mode_change`` (``make long``) reacquires in 2K after an
+       8K lock with the search on, and has not been run to its end yet.
    * - R3-17
      - With two branches, a branch that writes no tap vector (dead antenna,
        tap cap 0) leaves a requested snapshot pending for ever. Snapshot

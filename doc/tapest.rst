@@ -679,11 +679,13 @@ commits taps and leaves no list. All cases run with one descriptor, because
 they hand their lists on from case to case as one symbol would.
 
 At the top level ``make test-tap_deep_fade_2k`` fades a 2K echo by 40 dB for
-nine symbols with the tap search on. The grid searches of the symbols that
-see only faded pilots commit nothing, and each is followed by the
-interpolation that rebuilds the estimate and by no tap job.
+nine symbols with the tap search on. It checks that some grid search commits
+nothing, that each such search is followed by the interpolation that
+rebuilds the estimate and by no tap job, that every output matches the model
+and that the symbols clear of the fade meet the MER bound.
 ``make test-tap_window_move_2k`` checks that the move that the first list
-causes reaches the later lists exactly once, and
+causes reaches the later lists exactly once, ``make test-tap_mode_change``
+(``make long``) reacquires in 2K after an 8K lock with the search on, and
 ``make test-tap_far_path_8k`` (``make long``) runs two paths each 1,024
 samples from the centre at 8K 1/4 with the gain table loaded. The rule that a
 rejected delay is never picked again is checked by ``ap_pick_new`` in every

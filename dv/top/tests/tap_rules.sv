@@ -381,10 +381,17 @@ class tap_deep_fade_test extends tap_echo_test;
     return record + CLEAN_SPAN < FADE_FROM || record - CLEAN_SPAN >= fade_end;
   endfunction
 
+  // Faded outputs match no sent symbol, so records come from the tags, which
+  // step with every received symbol while no window is dropped or slips
+  function int record_of(int i);
+    return tag_of(i) - (tag_of(0) - out_record[0]);
+  endfunction
+
   virtual function bit enough();
     int after = 0;
     analyse();
-    foreach (out_record[i]) if (out_record[i] - CLEAN_SPAN >= fade_end) after++;
+    if (board.items.size() == 0 || out_record[0] < 0) return 1'b0;
+    foreach (board.items[i]) if (record_of(i) - CLEAN_SPAN >= fade_end) after++;
     return after >= AFTER_FADE;
   endfunction
 
@@ -447,21 +454,42 @@ class tap_deep_fade_test extends tap_echo_test;
       );
     check_rebuilt(what);
 
+    if (out_record[0] < 0 || record_of(0) + CLEAN_SPAN >= FADE_FROM)
+      $fatal(
+          1,
+          "%s: first output tag %0d matches sent symbol %0d at %.2f dB",
+          what,
+          tag_of(
+              0
+          ),
+          out_record[0],
+          out_mer[0]
+      );
     foreach (board.items[i]) begin
-      if (out_record[i] < 0)
-        $fatal(1, "%s: output tag %0d matches no sent symbol", what, tag_of(i));
-      if (!clean(out_record[i])) begin
+      int  record = record_of(i);
+      real mer;
+      if (record >= source.truth.size())
+        $fatal(
+            1,
+            "%s: output tag %0d beyond the %0d symbols sent",
+            what,
+            tag_of(
+                i
+            ),
+            source.truth.size()
+        );
+      mer = data_mer(board.items[i], record);
+      if (!clean(record)) begin
         $display("%s: tag %0d, sent symbol %0d, %.2f dB, estimated with faded pilots, not judged",
-                 what, tag_of(i), out_record[i], out_mer[i]);
+                 what, tag_of(i), record, mer);
         continue;
       end
-      if (out_record[i] < FADE_FROM) judged_before++;
+      if (record < FADE_FROM) judged_before++;
       else judged_after++;
-      if (out_mer[i] < mer_low) mer_low = out_mer[i];
-      if (out_mer[i] < mer_min_db) begin
+      if (mer < mer_low) mer_low = mer;
+      if (mer < mer_min_db) begin
         low_count++;
-        $display("%s: tag %0d, sent symbol %0d, at %.2f dB", what, tag_of(i), out_record[i],
-                 out_mer[i]);
+        $display("%s: tag %0d, sent symbol %0d, at %.2f dB", what, tag_of(i), record, mer);
       end
     end
     $display(
