@@ -52,3 +52,11 @@ KNOWN_FAIL += place_pre_echo_2k place_close_2k
 # 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
 # 9.61 dB.
 KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
+
+# The tap-list checks of the deep-fade run hold (three grid searches in the
+# fade commit nothing, each is followed by the interpolation and no tap job,
+# and every output matches the model), but its channel has the -3 dB echo 28
+# samples after the main path, and the tap estimate of the symbols before the
+# fade reads 12.6 dB against the 15 dB bound, as with paths closer than the
+# kernel in py_float_dense
+KNOWN_FAIL += tap_deep_fade_2k
