@@ -55,8 +55,9 @@ KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
 
 # The tap-list checks of the deep-fade run hold (three grid searches in the
 # fade commit nothing, each is followed by the interpolation and no tap job,
-# and every output matches the model), but its channel has the -3 dB echo 28
-# samples after the main path, and the tap estimate of the symbols before the
-# fade reads 12.6 dB against the 15 dB bound, as with paths closer than the
-# kernel in py_float_dense
+# and all 29 outputs match the model), but its channel has the -3 dB echo 28
+# samples after the main path, and the tap estimate reads 12.6 to 13.0 dB
+# before the fade and 14.6 to 14.8 dB on three of the four symbols judged
+# after it, against the 15 dB bound, as with paths closer than the kernel in
+# py_float_dense
 KNOWN_FAIL += tap_deep_fade_2k
