@@ -58,6 +58,7 @@ KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
 # and all 29 outputs match the model), but its channel has the -3 dB echo 28
 # samples after the main path, and the tap estimate reads 12.6 to 13.0 dB
 # before the fade and 14.6 to 14.8 dB on three of the four symbols judged
-# after it, against the 15 dB bound, as with paths closer than the kernel in
-# py_float_dense
+# after it, against the 15 dB bound. The cause is not found yet. The echo lies
+# beyond the kernel's 16 samples, where the main path's tail stays in the
+# residual.
 KNOWN_FAIL += tap_deep_fade_2k
