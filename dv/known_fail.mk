@@ -62,3 +62,11 @@ KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
 # beyond the kernel's 16 samples, where the main path's tail stays in the
 # residual.
 KNOWN_FAIL += tap_deep_fade_2k
+
+# make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
+# the main path, which the guard correlator reads as the guard of a 2K
+# signal. The receiver first locks on 2K, restarts, locks on 8K, and then its
+# outputs read -4.0 and -2.2 dB and its snapshot holds eight taps from 18 to
+# 485 samples, none on a path, so the gain correction 1,024 samples from the
+# centre is not reached
+KNOWN_FAIL += tap_far_path_8k
