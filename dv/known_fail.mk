@@ -65,8 +65,8 @@ KNOWN_FAIL += tap_deep_fade_2k
 
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
 # the main path, which the guard correlator reads as the guard of a 2K
-# signal. The receiver first locks on 2K, restarts, locks on 8K, and then its
-# outputs read -4.0 and -2.2 dB and its snapshot holds eight taps from 18 to
+# signal. The receiver first acquires it as 2K (four outputs of 1,512
+# carriers), restarts, locks on 8K, and then its outputs read -4.0 and -2.2 dB and its snapshot holds eight taps from 18 to
 # 485 samples, none on a path, so the gain correction 1,024 samples from the
 # centre is not reached
 KNOWN_FAIL += tap_far_path_8k
