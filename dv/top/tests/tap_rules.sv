@@ -546,7 +546,8 @@ class tap_mode_change_test extends status_test;
     paths = 2;
     echo_fixed = 1'b1;
     echo_db = -3.0;
-    echo_delay_max = 8192 / 32 / 2;
+    // The echo must stay inside the 2K guard as well
+    echo_delay_max = 2048 / 32 / 2;
     signal_symbols = BEFORE;
     rate_num = 10;
     rate_den = 533;
