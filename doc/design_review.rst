@@ -397,7 +397,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        test (a clear while idle and one during a search) and the assertion
        ``ap_list_own_symbol``, which held in every top-level tap test run
        with it. ``tap_mode_change`` (``make long``) reacquires in 2K after an
-       8K lock with the search on, and has not been run to its end yet.
+       8K lock with the search on. Its first run held every tap-list check
+       but missed the MER bound, because its echo lay outside the 2K guard,
+       and the corrected test has not been run (see the README's known
+       issues).
    * - R3-17
      - With two branches, a branch that writes no tap vector (dead antenna,
        tap cap 0) leaves a requested snapshot pending for ever. Snapshot
