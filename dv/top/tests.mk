@@ -18,8 +18,8 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named
 # channel set, rand_2k_NAME and rand_any_NAME on the seed that the name salts
-# (with _taps[_dd] on the same signal), and float_tap_echo_2k on the signal of
-# tap_echo_2k
+# (with _taps[_dd] on the same signal), float_tap_echo_2k on the signal of
+# tap_echo_2k, and float_place_NAME on the signal of place_NAME
 FLOAT_CI_TESTS := float_2k_g8_echo_20 float_2k_g4_guardend_30 float_2k_g8_preecho_10 \
   float_2k_g16_highway_20_1d rand_2k_a rand_2k_b float_2k_g8_echo_20_taps_dd float_tap_echo_2k
 TOP_TESTS += $(FLOAT_CI_TESTS)
@@ -40,5 +40,5 @@ TOP_LONG_TESTS += $(FLOAT_LONG_TESTS)
 FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
   float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd float_2k_g8_echo_10_taps_dd \
   float_2k_g8_echo_30_taps_dd rand_2k_a_taps_dd rand_2k_b_taps_dd rand_2k_c_taps_dd \
-  rand_2k_h_taps_dd float_8k_g8_echo_20_taps_dd
+  rand_2k_h_taps_dd float_8k_g8_echo_20_taps_dd float_place_close_2k float_place_pre_echo_2k
 TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)

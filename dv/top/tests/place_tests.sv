@@ -1,5 +1,7 @@
 // Window placement from the tap list, on fixed channels with the tap search on
 
+typedef class float_record;
+
 // Each test sends a fixed channel at 30 dB SNR with integer path delays and
 // no sampling offset, so every path falls on one sample. After the first
 // outputs we take a snapshot of the tap list and check it against the
@@ -28,6 +30,14 @@ class place_test extends path_test;
   int branch_delays[$][$];
   int tap_cap = 8;
   int iter_cap = 16;
+
+  // A recorded run keeps the chain model and writes float_record.txt, and
+  // dv/top/check.py then judges the output against the float model on the
+  // same received carriers instead of the 15 dB bound. A deep notch of the
+  // channel can hold even a perfect estimate under that bound, and the record
+  // shows how far below it the channel itself allows.
+  string record_name = "";
+  float_record record;
 
   // Output symbols before the snapshot, and after it for the MER check
   int before_snapshot = 6;
@@ -363,9 +373,12 @@ class place_test extends path_test;
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
 
-    // The chain model ends at the interpolated estimate
-    model = null;
+    if (record_name == "") model = null;
     load_estimator();
+    if (record_name != "") begin
+      record = new(this);
+      record.open(record_name, corner, 0.0, CONST_64QAM, 1'b0);
+    end
     start_watch();
     enable(ctrl_value());
     start_signal();
@@ -408,7 +421,12 @@ class place_test extends path_test;
     end
     $display("%s: %0d symbols judged after the snapshot, lowest MER %.2f dB, bound %.1f dB", what,
              board.items.size() - first_judged, mer_low, mer_min_db);
-    if (low_count != 0)
+    if (record_name != "") begin
+      check_model(what);
+      record.close();
+      $display("%s: float_record.txt written for dv/top/check.py", what);
+    end
+    if (low_count != 0 && record_name == "")
       $fatal(
           1,
           "%s: %0d output symbols below %.1f dB against the transmitted points",
@@ -599,7 +617,10 @@ function automatic vb_test create_place_test(string name, vb_env env);
     "place_taps32_2k": place = new(env, "taps32", MODE_2K, GUARD_1_4);
     "place_union_2k": place = new(env, "pre_echo_one_branch", MODE_2K, GUARD_1_8);
     "place_late_echo_8k": place = new(env, "late_echo", MODE_8K, GUARD_1_4);
+    "float_place_close_2k": place = new(env, "close_echoes", MODE_2K, GUARD_1_8);
+    "float_place_pre_echo_2k": place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
     default: return null;
   endcase
+  if (name.substr(0, 5) == "float_") place.record_name = name;
   return place;
 endfunction
