@@ -657,12 +657,12 @@ against the transmitted points.
      - MER after the snapshot
    * - ``place_close_2k``
      - 1/8 guard: 0 (0 dB), 1 (-1 dB), 40 (-6 dB)
-     - All three paths; four stray taps at 26 to 29, -27 to -34 dB
-     - 16.1 dB lowest
+     - All three paths, four stray taps at 26 to 29, -30 to -35 dB
+     - 14.7 dB lowest, fails (channel notch)
    * - ``place_pre_echo_2k``
      - 1/8 guard: -48 (-3 dB), 0 (0 dB), 100 (-10 dB)
      - All three paths, the window moved 50 samples earlier
-     - 19.8 dB lowest
+     - 12.8 dB lowest, fails (channel notch)
    * - ``place_guard_end_2k``
      - 1/8 guard: 0 (0 dB), 230 (-3 dB), which falls at 254 of 256
      - Both paths
@@ -679,19 +679,67 @@ against the transmitted points.
    * - ``place_late_echo_8k``
      - 8K, 1/4 guard: 0 (0 dB), 1,500 (-3 dB), a long run
      - Both paths at their own delay, centre 774
-     - 6.9 dB, fails (estimate scale)
+     - 18.5 dB lowest
 
-Where the MER fails, the output comes out at about half the sent amplitude
-(best-fit gain 0.51 to 0.58) and reaches 25 dB (``place_guard_end_2k`` and
-``place_late_echo_8k``), 16 dB (``place_taps32_2k``) and 19 dB
-(``place_union_2k_2b``) once that gain is fitted out, so the placement is sound
-and the fault is the scale of the tap-model estimate. These tests are known
-failures until the estimate scale is fixed. The table gives seed 1, which CI
-uses. ``place_close_2k``, ``place_pre_echo_2k`` and ``place_taps32_2k`` were
-also run at seeds 2 and 3, with the same list, window and centre results. At
-seed 2 one output symbol of ``place_close_2k`` reached only 14.7 dB (best-fit
-gain 0.99), so the estimate of the one-sample pair leaves little margin over
-the bound even at the right scale. Not covered: a reacquisition in
+The rows give seed 1, which CI uses, on the design with the estimate-scale
+fix. ``place_close_2k`` and ``place_pre_echo_2k`` were run again with it,
+and ``place_late_echo_8k`` (``make long``, about 570 s of CPU time) was run
+once. Its output has a best-fit gain of 1.10 and reads 25.0 dB once that
+gain is fitted out. Both paths lie 750 samples from the centre and the test
+loads a gain table of ones, so the gain fits the interpolator's loss at that
+distance, although this was not checked in the run. The other
+rows were not run again with the fix. ``place_close_2k``,
+``place_pre_echo_2k`` and ``place_taps32_2k`` were also run at seeds 2 and
+3 before the fix, with the same list, window and centre results.
+
+The two 2K failures are set by the channel that seed 1 draws and not by the
+placement. With the path phases of that draw, both channels have a notch
+about 42 dB (``place_pre_echo_2k``) and 45 dB (``place_close_2k``) under
+their mean power, and because the output is divided by the estimate, the
+15 or so carriers in the notch decide the MER of a symbol. The runs
+``float_place_pre_echo_2k`` and ``float_place_close_2k`` (``make long``)
+send the same signals with the chain model on and record them, and
+``dv/py/record_limits.py`` then divides each symbol's received carriers by
+the true channel, with the output's own clipping. That perfect estimate
+stays under 15 dB on the same symbols:
+
+.. list-table:: Output symbols after the snapshot at seed 1, MER in dB
+   :header-rows: 1
+
+   * - Test
+     - Tag
+     - RTL
+     - True channel
+     - RTL, weighted by channel power
+     - True channel, weighted
+   * - ``place_pre_echo_2k``
+     - 10, 11, 12, 13
+     - 14.24, 12.97, 12.80, 16.00
+     - 15.34, 12.97, 14.97, 16.75
+     - 29.95, 29.85, 30.05, 29.53
+     - 30.18, 30.22, 30.18, 29.91
+   * - ``place_close_2k``
+     - 10, 11, 12, 13
+     - 16.91, 14.74, 14.72, 19.70
+     - 19.43, 15.20, 14.73, 21.77
+     - 24.41, 24.78, 24.55, 24.07
+     - 29.25, 29.35, 29.39, 29.20
+
+The received carriers of these symbols hold nothing but the channel noise
+(within 0.35 dB of the 30 dB SNR), their timing is within 0.02 samples of
+whole samples, and the RTL matches the model bit for bit and the float model
+on the same carriers to 0.01 dB. Weighted by channel power, which takes the
+notch out, ``place_pre_echo_2k`` comes within 0.4 dB of the true channel, so
+its estimate is sound. ``place_close_2k`` stays about 5 dB short. That gap
+is the tap search as specified: on the recorded paths without noise, its
+estimate of the one-sample pair is 26 to 28 dB under the channel power, with
+stray taps at 26 to 30 that one re-estimation pass does not remove, while the
+interpolated estimate is exact. With ``TAP_CAP`` = 32 and ``ITER_CAP`` = 48
+it commits 13 taps, strays at 15 to 19 included, and stays 26.6 to 27.7 dB
+under. The notch depth follows the drawn path phases. The earlier seed-1
+draw and seeds 2 and 3 passed, and their notches were not measured.
+
+Not covered: a reacquisition in
 the other mode with the tap search on, placement with the decision-directed
 pass on, and window moves in one-dimensional mode.
 
