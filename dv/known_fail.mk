@@ -36,13 +36,14 @@ KNOWN_FAIL += float_2k_g8_highway_20_1d_taps float_2k_g8_highway_20_1d_taps_dd
 # it matches the float model on its own received carriers within 0.01 dB
 KNOWN_FAIL += rand_2k_b_taps_dd
 
-# With the seed-1 channel drawn since the testbench gained its float and
-# diversity tests (carrier offset 5.176 carriers and new path phases), the
-# symbols after the tap snapshot read 12.8 dB (place_pre_echo_2k) and
-# 14.7 dB (place_close_2k) against the 15 dB bound, with a best-fit gain of
-# 1.00. The same design passed the earlier draw, and place_pre_echo_2k passes
-# at seeds 2 and 3. Forcing the timing ramp to 0 leaves 12.5 dB, so the ramp
-# is not the cause, which is not found yet.
+# The seed-1 path phases give both channels a notch 42 dB (place_pre_echo_2k)
+# and 45 dB (place_close_2k) under their mean power, and the few carriers in
+# it hold the symbols after the tap snapshot to 12.8 and 14.7 dB against the
+# 15 dB bound. The same received carriers divided by the true channel go
+# down to 12.97 and 14.73 dB on those symbols (float_place_pre_echo_2k and
+# float_place_close_2k, then dv/py/record_limits.py). place_close_2k also
+# carries the tap search's own error on its one-sample pair, 26 to 28 dB under
+# the channel power without noise.
 KNOWN_FAIL += place_pre_echo_2k place_close_2k
 
 # make long: rand_2k_d (1/32, 32 paths, 97 Hz, 12.6 dB) moves its window by
