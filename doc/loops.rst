@@ -354,10 +354,15 @@ is the epoch's first symbol once the timing ramp is removed. A path that
 drifts within an epoch therefore keeps its delay in the list, and the
 window does not follow it. The drift that the list misses is
 ``-o_ramp * N / 2^28`` samples, taken with the ramp of the searched symbol
-(a positive ramp means the signal now arrives earlier). Because the
-sampling loop removes the rate error, this drift is bounded by what the loop
-leaves after acquisition. It is not yet added back into ``T``, and none of
-the placement tests runs with a sampling offset.
+(a positive ramp means the signal now arrives earlier). It is not added back
+into ``T``. ``place_drift_2k`` (``make long``) sends the channel of
+``place_pre_echo_2k`` at 60 ppm and fails if the drift of any extraction
+reaches half a sample. At seed 1 it passes with 0.146 samples after 49
+extractions, but the drift grows steadily by about 0.0034 samples per
+symbol, a rate error of about 1.5 ppm that the sampling loop leaves in
+place. At that rate it would reach half a sample after about 150 symbols and
+a whole sample after about 300, which no test runs, so a long epoch with a
+sampling offset can leave the window off by the drift.
 
 Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~

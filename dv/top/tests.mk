@@ -13,7 +13,7 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   path1_8k_g32 path1_8k_g16 path1_8k_g8 path1_8k_g4 path2_8k_g32 path2_8k_g16 path2_8k_g8 \
   path2_8k_g4 tps_ready dead_branch_long_2b mode_change_1d place_late_echo_8k place_centre_1d_2k \
-  occupancy_8k occupancy_8k_1d mode_change
+  occupancy_8k occupancy_8k_1d mode_change place_drift_2k
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named

@@ -43,6 +43,9 @@ class place_test extends path_test;
   int before_snapshot = 6;
   int after_snapshot = 4;
 
+  // Sampling offset in 10^-3 ppm
+  int ppm_milli = 0;
+
   function new(vb_env env, string corner, fft_mode_e mode, guard_e guard);
     super.new(env, mode, guard, 2);
     this.corner = corner;
@@ -134,7 +137,7 @@ class place_test extends path_test;
     channel.tap_count = paths;
     channel.doppler_micro = 0;
     channel.cfo_micro = int'($urandom_range(0, 16_000_000)) - 8_000_000;
-    channel.ppm_milli = 0;
+    channel.ppm_milli = ppm_milli;
     channel.start_micro = 0;
     channel.snr_centi = snr_centi;
     channel.noise_on = 1'b1;
@@ -351,6 +354,33 @@ class place_test extends path_test;
     return (middle < low) ? low : (middle > high) ? high : middle;
   endfunction
 
+  // Timing ramp of every data extraction, and the drift in samples that it
+  // takes out of the estimates of its epoch. The tap list is read in that
+  // timing and placement does not add the drift back, which holds while it
+  // stays under half a sample.
+  function void check_drift(string what);
+    real drift;
+    real largest = 0.0;
+    int extractions = 0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      int ramp;
+      if (job.kind != vb_model_pkg::JOB_EXTRACT || !job.ext_data) continue;
+      ramp = (job.ramp << 4) >>> 4;
+      drift = -real'(ramp) * real'(tx.fft_size) / real'(1 << 28);
+      extractions++;
+      if (drift > largest) largest = drift;
+      if (-drift > largest) largest = -drift;
+      $display("%s: tag %0d epoch %0d window %0d ramp %0d, drift %.3f samples", what,
+               int'(job.desc.tag), int'(job.desc.epoch), int'(job.desc.win_offset), ramp, drift);
+    end
+    $display("%s: largest drift %.3f samples over %0d extractions", what, largest, extractions);
+    if (extractions == 0) $fatal(1, "%s: no data extraction seen", what);
+    if (largest >= 0.5)
+      $fatal(1, "%s: the timing ramp holds a drift of %.3f samples, which placement ignores", what,
+             largest);
+  endfunction
+
   virtual task body();
     string what = name();
     int delays[$][$];
@@ -392,15 +422,19 @@ class place_test extends path_test;
     env.read(REG_WINDOW, value);
     $display("%s: TAU_C %0d, centre of the snapshot's list %0d, window offset %0d", what, tau_c,
              centre, value[12:0]);
-    foreach (delays[b])
-      check_list($sformatf("%s, branch %0d", what, b), delays[b], powers[b], tags[b],
-                 branch_delays[b]);
-    foreach (merged[i]) if (merged[i] < earliest_all) earliest_all = merged[i];
-    if (earliest_all != MARGIN)
-      $fatal(
-          1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, MARGIN
-      );
-    if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
+
+    // With a sampling offset the paths fall between samples, so only the drift is judged
+    if (ppm_milli == 0) begin
+      foreach (delays[b])
+        check_list($sformatf("%s, branch %0d", what, b), delays[b], powers[b], tags[b],
+                   branch_delays[b]);
+      foreach (merged[i]) if (merged[i] < earliest_all) earliest_all = merged[i];
+      if (earliest_all != MARGIN)
+        $fatal(
+            1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, MARGIN
+        );
+      if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
+    end
 
     // Output after the snapshot against the transmitted points
     first_judged = board.items.size();
@@ -421,12 +455,13 @@ class place_test extends path_test;
     end
     $display("%s: %0d symbols judged after the snapshot, lowest MER %.2f dB, bound %.1f dB", what,
              board.items.size() - first_judged, mer_low, mer_min_db);
+    if (ppm_milli != 0) check_drift(what);
     if (record_name != "") begin
       check_model(what);
       record.close();
       $display("%s: float_record.txt written for dv/top/check.py", what);
     end
-    if (low_count != 0 && record_name == "")
+    if (low_count != 0 && record_name == "" && ppm_milli == 0)
       $fatal(
           1,
           "%s: %0d output symbols below %.1f dB against the transmitted points",
@@ -617,6 +652,16 @@ function automatic vb_test create_place_test(string name, vb_env env);
     "place_taps32_2k": place = new(env, "taps32", MODE_2K, GUARD_1_4);
     "place_union_2k": place = new(env, "pre_echo_one_branch", MODE_2K, GUARD_1_8);
     "place_late_echo_8k": place = new(env, "late_echo", MODE_8K, GUARD_1_4);
+    // The pre-echo channel at 60 ppm over a long epoch. The paths fall between
+    // samples and the seed-1 phases give the channel a deep notch, so the list
+    // and the output are printed and only the drift is judged.
+    "place_drift_2k": begin
+      place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
+      place.ppm_milli = 60_000;
+      place.after_snapshot = 40;
+      place.signal_symbols = place.before_snapshot + place.after_snapshot + 20;
+      place.cycle_limit = longint'(real'(place.signal_symbols + 8) * 2304.0 * 20.0);
+    end
     "float_place_close_2k": place = new(env, "close_echoes", MODE_2K, GUARD_1_8);
     "float_place_pre_echo_2k": place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
     default: return null;
