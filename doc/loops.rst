@@ -671,7 +671,7 @@ against the transmitted points.
    * - ``place_guard_end_2k``
      - 1/8 guard: 0 (0 dB), 230 (-3 dB), which falls at 254 of 256
      - Both paths
-     - 6.1 dB, fails (estimate scale)
+     - 24.5 dB lowest
    * - ``place_taps32_2k``
      - 1/4 guard: 32 paths 13 samples apart, 0 to -9.3 dB
      - All 32 paths, no stray tap
@@ -687,13 +687,14 @@ against the transmitted points.
      - 18.5 dB lowest
 
 The rows give seed 1, which CI uses, on the design with the estimate-scale
-fix. ``place_close_2k`` and ``place_pre_echo_2k`` were run again with it,
-and ``place_late_echo_8k`` (``make long``, about 570 s of CPU time) was run
+fix. ``place_close_2k``, ``place_pre_echo_2k`` and ``place_guard_end_2k``
+were run again with it, and ``place_late_echo_8k`` (``make long``, about 570 s of CPU time) was run
 once. Its output has a best-fit gain of 1.10 and reads 25.0 dB once that
 gain is fitted out. Both paths lie 750 samples from the centre and the test
 loads a gain table of ones, so the gain fits the interpolator's loss at that
-distance, although this was not checked in the run. The other
-rows were not run again with the fix. ``place_close_2k``,
+distance, although this was not checked in the run. The
+``place_taps32_2k`` and ``place_union_2k_2b`` rows were not run again with
+the fix. ``place_close_2k``,
 ``place_pre_echo_2k`` and ``place_taps32_2k`` were also run at seeds 2 and
 3 before the fix, with the same list, window and centre results.
 
