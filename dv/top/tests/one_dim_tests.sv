@@ -177,6 +177,13 @@ class mode_change_test extends path_test;
 
   int changes_wanted = 2;
   int outputs_at_last_write = 0;
+
+  // Window of frame symbols in which a write may go, and the least gap between writes
+  int write_from = WRITE_AT;
+  int write_to = WRITE_AT + 8;
+  int write_gap_periods = 70;
+  int outputs_after_last = OUTPUTS_AFTER_LAST;
+  int first_after_change[$];
   longint write_cycle[$];
   est_mode_e written[$];
 
@@ -193,14 +200,27 @@ class mode_change_test extends path_test;
     return "mode_change_1d: 2 paths 2K 1/32, two- to one-dimensional and back at frame starts";
   endfunction
 
+  // CI size: each write goes early in a frame, the second one in the first
+  // frame of the new mode once its first three symbols are out, so the run
+  // needs about three frames after frame sync
+  function void shorten();
+    write_from = 3;
+    write_to = 10;
+    write_gap_periods = 60;
+    outputs_after_last = SYMBOLS_PER_FRAME + 6;
+    signal_symbols = 280;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2112.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
   // Writes the next mode once an output symbol well inside a frame has left
   task maybe_write();
     logic [31:0] user;
     est_mode_e next;
     if (board.items.size() == 0 || written.size() >= changes_wanted) return;
     user = board.items[board.items.size()-1].user;
-    if (!user[16] || int'(user[23:17]) < WRITE_AT || int'(user[23:17]) > WRITE_AT + 8) return;
-    if (write_cycle.size() > 0 && env.vif.cycle < write_cycle[$] + 70 * longint'(period_cycles()))
+    if (!user[16] || int'(user[23:17]) < write_from || int'(user[23:17]) > write_to) return;
+    if (write_cycle.size() > 0 &&
+        env.vif.cycle < write_cycle[$] + longint'(write_gap_periods) * longint'(period_cycles()))
       return;
     next   = (written.size() % 2 == 0) ? EST_1D : EST_2D;
     est_1d = (next == EST_1D);
@@ -225,7 +245,7 @@ class mode_change_test extends path_test;
 
     acquire();
     while (written.size() < changes_wanted ||
-           board.items.size() < outputs_at_last_write + OUTPUTS_AFTER_LAST) begin
+           board.items.size() < outputs_at_last_write + outputs_after_last) begin
       if (!signal_left()) begin
         report_state(what);
         $fatal(1, "%s: the signal ran out with %0d changes written and %0d symbols out", what,
@@ -256,6 +276,7 @@ class mode_change_test extends path_test;
         expected = written[change];
         change++;
         switched++;
+        first_after_change.push_back(i);
         $display("%s: output tag %0d starts a frame in mode %0d", what, tag_of(i), expected);
       end
       if (used != expected)
@@ -274,6 +295,20 @@ class mode_change_test extends path_test;
     end
     if (switched != changes_wanted)
       $fatal(1, "%s: %0d of %0d mode changes reached the output", what, switched, changes_wanted);
+
+    // First three symbols after each change, at the same bound as the rest
+    foreach (first_after_change[c]) begin
+      for (int i = first_after_change[c]; i < first_after_change[c] + 3; i++) begin
+        if (i >= board.items.size())
+          $fatal(1, "%s: only %0d symbols left after change %0d", what,
+                 board.items.size() - first_after_change[c], c);
+        $display("%s: symbol %0d after change %0d (tag %0d) at %.2f dB, bound %.1f dB", what,
+                 i - first_after_change[c], c, tag_of(i), out_mer[i], mer_min_db);
+        if (out_mer[i] < mer_min_db)
+          $fatal(1, "%s: tag %0d after change %0d at %.2f dB, bound %.1f dB", what, tag_of(i), c,
+                 out_mer[i], mer_min_db);
+      end
+    end
     env.finish();
   endtask
 
@@ -289,6 +324,11 @@ function automatic vb_test create_one_dim_test(string name, vb_env env);
     end
     "mode_change_1d": begin
       mode_change = new(env);
+      return mode_change;
+    end
+    "mode_change_1d_2k": begin
+      mode_change = new(env);
+      mode_change.shorten();
       return mode_change;
     end
     default: return null;

@@ -27,6 +27,8 @@ package vb_top_test_pkg;
   `include "no_pilots.sv"
   `include "mode_change.sv"
   `include "lock_reset.sv"
+  `include "occupancy_frame.sv"
+  `include "highway_tests.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -216,6 +218,10 @@ package vb_top_test_pkg;
         if (recorded != null) return recorded;
         if (one_dim != null) return one_dim;
         if (place != null) return place;
+        found = create_occupancy_frame_test(name, env);
+        if (found != null) return found;
+        found = create_highway_test(name, env);
+        if (found != null) return found;
         found = create_status_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
