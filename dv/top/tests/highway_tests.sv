@@ -24,8 +24,9 @@
 // one-dimensional estimate carries into every data carrier, the mean power of
 // the inner cubic row over its data phases divided by the pilot boost
 // (4/3)^2. The 2 dB is kept for the front end, the fixed-point chain and the
-// loops. The paths lie within N/128 of the main path, where the cubic filter
-// on the twelve-carrier grid and the band-edge hold cost under -35 dB.
+// loops. The paths lie within N/128 of the main path. There we estimate the
+// error of the cubic filter on the twelve-carrier grid at about -50 dB and
+// that of the band-edge hold at about -36 dB, so neither enters the bound.
 class highway_test extends path_test;
   localparam real HIGHWAY_HZ = 100.0;
   localparam real USEFUL_US_PER_SAMPLE = 7.0 / 64.0;
