@@ -14,7 +14,8 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   path1_8k_g32 path1_8k_g16 path1_8k_g8 path1_8k_g4 path2_8k_g32 path2_8k_g16 path2_8k_g8 \
   path2_8k_g4 tps_ready dead_branch_long_2b mode_change_1d place_late_echo_8k place_centre_1d_2k \
   occupancy_8k occupancy_8k_1d mode_change \
-  occupancy_frame_8k occupancy_frame_8k_1d occupancy_frame_8k_2b occupancy_frame_8k_1d_2b \
+  occupancy_8k_2b occupancy_8k_1d_2b occupancy_frame_8k occupancy_frame_8k_1d occupancy_frame_8k_2b \
+  occupancy_frame_8k_1d_2b \
   highway_1d_8k
 
 # Float-model comparison and constrained-random runs, judged after the run by
