@@ -28,6 +28,8 @@ package vb_top_test_pkg;
   `include "mode_change.sv"
   `include "lock_reset.sv"
   `include "tap_rules.sv"
+  `include "occupancy_frame.sv"
+  `include "highway_tests.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -219,6 +221,10 @@ package vb_top_test_pkg;
         if (one_dim != null) return one_dim;
         if (place != null) return place;
         if (tap_rules != null) return tap_rules;
+        found = create_occupancy_frame_test(name, env);
+        if (found != null) return found;
+        found = create_highway_test(name, env);
+        if (found != null) return found;
         found = create_status_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
