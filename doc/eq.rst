@@ -24,6 +24,11 @@ The decision and reliability are formed the same way for every kind, and the
 receiver uses them for data carriers only. The first pass leaves noise and MER
 alone.
 
+A trial pass is a first pass whose carriers are dropped as they leave the
+output FIFO, so nothing appears on either stream and ``vb_dd`` is not needed.
+The sequencer uses it to compare two channel estimates of one symbol by their
+decision errors (see `Decision error`_).
+
 The received value and the estimate travel beside the datapath in its
 delay registers and then wait in one FIFO per branch, pushed and popped with
 the output FIFO, so the stream needs no search. The FIFOs are separate
@@ -50,6 +55,9 @@ Ports
    * - ``i_final``
      - in
      - 1 for the final pass, 0 for the first pass
+   * - ``i_trial``
+     - in
+     - 1 for a trial pass, only with ``i_final`` = 0
    * - ``i_desc``
      - in
      - Descriptor of the output symbol (mode, pilot phase, tag, frame fields)
@@ -97,6 +105,10 @@ Ports
      - out
      - Received value and scaled estimate of branch ``b`` for the same
        carrier, both on the carrier scale
+   * - ``o_dec_err``
+     - out
+     - Decision error of the last job (40 bits), valid from ``o_done`` until
+       the next ``i_start``
    * - ``o_mer``, ``o_mer_tag``, ``o_mer_valid``
      - out
      - Symbol MER and the low 16 bits of its tag, with a one-cycle valid
@@ -325,6 +337,23 @@ point and ``X`` its decision:
    MER = 0 if P < 0, else min((P + 2^15) >> 16, 65535)
 
 12330 is round(256 * 16 * 10 log10(2)), so the MER is in 1/16 dB.
+
+Decision error
+~~~~~~~~~~~~~~
+
+Every job, first, trial or final, sums the decision error over the data
+carriers of the symbol (1,512 or 6,048), with ``I, Q`` the saturated output
+point and ``X`` its decision as in the MER:
+
+.. code-block:: text
+
+   dec_err = sum (I - Re X)^2 + (Q - Im X)^2      40 bits unsigned
+
+This is ``Pe`` of the MER before its zero is replaced by 1. Pilot and TPS
+carriers, which a first or trial pass also equalizes, are left out, because
+they are not points of the constellation. A component error is at most
+2,047 + 553, so the sum stays below 2^37 and is never saturated. It is on
+the output scale, so two estimates of one symbol can be compared directly.
 
 Saturation points
 ~~~~~~~~~~~~~~~~~

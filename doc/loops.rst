@@ -431,21 +431,82 @@ every restart, and output each held value minus the oldest, wrapped into
 Aliases the rule cannot tell apart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A pre-echo more than ``c - floor(S/2)`` before the window start is seen ``S``
-samples later. When that alias also lands within a guard interval of the
-other taps, the grid cannot tell a late echo from a pre-echo (the plan's
-example is a pre-echo 1,000 samples early in 8K with a 1/4 guard, which looks
-like an echo at 1,731). We take the late echo, which keeps the window where
-it is. The specified way to settle it is an alias trial: when the latest tap
-of a list lies at least ``S - G`` after every other tap, the next symbol's
-first equalization is made twice, once with the list as it is and once with
-that tap moved to ``l - S``, and the one with the smaller decision error
-places the window and the centre. It needs a step after the first forward
-transform (write the trial tap vector, transform, equalize without output) and
-a decision-error result from ``vb_eq``, about 24,800 cycles in 8K (5.5% of the
-8K 1/32 symbol period), taken only on symbols whose list is ambiguous. The trial is not built. Until it is, such a pre-echo
-leaves the window where the guard correlator put it, and the taps off the
-grid carry the wrong phase.
+A pre-echo more than ``c - floor(S/2)`` before the window start is seen on the
+third-carrier grid about ``S`` samples later, as a late echo. When that alias
+also lands within a guard interval of the other taps, the grid cannot tell the
+two apart. The plan's example is 8K with a 1/4 guard and a pre-echo 1,000
+samples before the main path. With the main path at 16 the pre-echo sits at
+-984 and its alias at 1,746.7, inside the span -665 to 2,065. Either reading
+fits the 2,048-sample guard. We settle it with an alias trial: the searched
+symbol is equalized once with the list as found and once with the late taps
+moved back by ``S``, and the reading with the smaller decision error is kept.
+
+Every new list is checked for the case. Let ``P`` be the positions ``p`` of
+all taps committed by the included branches (the set from which ``e`` and
+``l`` are taken) and ``A`` = 3. Then
+
+.. code-block:: text
+
+   group  = { p in P : p >= l - A }          the latest tap and its neighbours
+   g      = min(group)
+   r      = max { p in P : p < l - A }        the latest tap outside the group
+   armed  = r exists and g - r >= S - G
+
+``S - G`` is 683 in 8K and 171 in 2K with a 1/4 guard, 1,707 and 427 with
+1/8, and larger for the shorter guards. The group takes in up to three
+neighbours of the latest tap, because an alias lands a third of a sample off
+the integer grid (``N/3`` is not an integer) and the search then commits it as
+two or three adjacent taps. ``g - r >= S - G`` is the condition that the
+channel read with the group at ``p - S`` still spans no more than ``G``
+samples.
+
+An armed list is placed as usual at once, and it waits for a trial result.
+The sequencer takes the trial in the same job list, on the symbol that was
+searched, when all of these hold at the end of its ``VALUES_GRID`` step:
+the list is armed, the copied estimation mode is two-dimensional, and every
+branch's grid search committed a tap. The job list chapter gives the steps.
+We hand the tap estimators the start of the group as an offset in the search
+span, ``o_alias_from = g - s`` with ``s = τc - floor(S/2)`` as above, and each
+branch writes its trial vector with every tap at span offset
+``(d - s) mod N >= o_alias_from`` moved to index ``(d - S) mod N``. Its value
+is left as it is, because the grid saw the path with the interpolator's gain
+at the searched delay.
+
+The result comes with ``i_alias_done``. When ``i_alias_wins`` is high (the
+trial's decision error is strictly smaller), the list becomes
+
+.. code-block:: text
+
+   e = g - S
+   l = r
+
+with its tag, window offset and count unchanged, and it is offered again to
+the window timing and the centre, exactly as a new list. The target offset and
+both centres are therefore worked out again from the new ``e`` and ``l``. When
+``i_alias_wins`` is low, the list stays as it is. Either way the list is no
+longer armed. A result that arrives while no list is armed is ignored. The
+list stops being armed when it is emptied (a grid search starts, a restart, a
+stop or a tap cap of 0) or replaced, so a result can never move a list of an
+earlier acquisition or of the other mode. A trial on a symbol that is
+discarded by a flush or stop never reports a result.
+
+In the example the list reads ``e`` = 16 and ``l`` = 1,747 (with 1,746 beside
+it), so ``g`` = 1,746 and ``r`` = 16, and 1,730 >= 683 arms it. With the
+pre-echo committed as two taps the trial vector holds it at -985 and -984,
+close enough to the true -984 that the trial error is far below the
+as-found error, in which the path carries a 120° error on two carriers out of
+three. The list becomes ``e`` = -985, ``l`` = 16, the target moves the window
+1,009 samples earlier, in steps of ``G/4``, and the next lists find the
+pre-echo at its own delay. Those lists are armed again (the main path lies
+1,000 samples after the pre-echo, and its alias at -1,707 fits the guard
+too), and every later trial keeps the list as found. A channel whose latest
+path lies less than ``S - G`` after the path before it never takes the trial.
+
+The pending flag ``o_alias_pending`` is high from the start of a grid search
+until the checks above have been made on its list, and the sequencer does not
+end ``VALUES_GRID`` while it is high. The trial is not taken in
+one-dimensional mode, where the list's values come from the symbol's own
+pilots.
 
 Lock
 ----
@@ -561,6 +622,12 @@ Ports
    * - ``i_commit[b]``, ``i_commit_delay[b]``
      - in
      - A committed tap of the running search and its delay (13 bits)
+   * - ``o_alias_pending``, ``o_alias_armed``, ``o_alias_from``
+     - out
+     - A grid search's list is not yet checked, the list is armed for an alias trial, and the span offset (12 bits) from which the trial moves taps
+   * - ``i_alias_done``, ``i_alias_wins``
+     - in
+     - Trial result pulse from ``vb_seq``, and whether the moved list had the smaller decision error
    * - ``o_cfo``, ``o_sfo``
      - out
      - NCO step (24 bits, 2π/2^24) and rate offset (32 bits, 2^-30) for every ``vb_ingress``

@@ -123,6 +123,18 @@ mask is simply not started, and a step with an empty mask ends at once.
        job to the pilot job)
      - T1, one-dimensional
      - tapest
+   * - ``TRIAL_WRITE`` (6)
+     - ``o_tapest_start``, ``TAP_OP_WRITE`` with ``o_tapest_trial``
+     - all, trial
+     - tapest
+   * - ``TRIAL_FFT`` (6)
+     - ``o_fft_start``, forward
+     - all, trial
+     - none
+   * - ``TRIAL_EQ`` (6)
+     - ``o_eq_start`` (``o_eq_final`` = 0, ``o_eq_trial`` = 1), ``o_tint_read_start``
+     - all, trial
+     - eq
    * - ``WRITE_GRID`` (7)
      - ``o_tapest_start``, ``TAP_OP_WRITE``
      - T1
@@ -191,6 +203,9 @@ The list branches in four places:
 * After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0.
 * After ``REINTERP`` steps 8 to 11 are skipped while the copied
   decision-directed enable is 0. With the tap cap at 0 they are skipped anyway.
+* After ``VALUES_GRID`` the three trial steps run when ``i_alias_armed`` is
+  high, the copied estimation mode is two-dimensional and T1 is set on every
+  branch. Otherwise the list goes on with ``WRITE_GRID``.
 
 In one-dimensional mode with the copied tap cap above 0, ``INTERP`` runs
 ``vb_tint`` and ``vb_fint`` on the two-dimensional third-carrier grid
@@ -214,14 +229,40 @@ and transform rebuild ``H1`` from the tap list that ``vb_tapest`` still holds
 Otherwise it runs the interpolation again. Either way no branch is left with
 the transform of an empty tap vector.
 
+Alias trial
+~~~~~~~~~~~
+
+The trial equalizes the output symbol with a second tap vector, in which the
+tap estimators move the latest taps of the list back by the grid span (the
+loops chapter gives the rule and ``i_alias_from``). ``TRIAL_WRITE`` writes that
+vector, ``TRIAL_FFT`` transforms it, and ``TRIAL_EQ`` equalizes the output
+symbol with it in a trial pass of ``vb_eq``, which sends no carriers. At the
+end of ``TRIAL_EQ`` we keep the equalizer's decision error ``i_eq_dec_err`` as
+the trial error. The list then goes on with ``WRITE_GRID`` and ``FFT_H1``,
+which rebuild the estimate from the list as found, because the trial
+transform used both transform-memory sets. The output symbol is therefore
+equalized and sent with the list as found, whatever the trial shows.
+
+The first equalization of that estimate gives the other error: ``EQ_FIRST``
+when the copied decision-directed enable is 1, otherwise ``EQ_OUT``. When
+that step ends, ``o_alias_done`` pulses for one cycle with
+``o_alias_wins`` = 1 if the trial error is strictly smaller than the error of
+the step just ended, so a tie keeps the list. A discard drops a pending trial
+without a result.
+
+``VALUES_GRID`` does not end while ``i_alias_pending`` is high, so that the
+loops have checked the list before the choice above is made. In 8K the three
+steps take about 23,400 cycles (5.2% of the 8K 1/32 symbol period at 10 Msps)
+and in 2K about 5,400. The exact counts are given under Verification.
+
 Transform-memory sets
 ~~~~~~~~~~~~~~~~~~~~~
 
 For each branch ``vb_seq`` keeps the set that holds the current contents
 (``o_tm_rd_set``, also ``o_fft_src_set``). ``o_tm_wr_set`` is the other set. A
 transform job sets it to the job's ``o_result_set`` at its done. A step that
-writes a new estimate (``INTERP``, ``REINTERP``, ``REINTERP_DD``, ``WRITE_GRID``,
-``WRITE_DD`` and the ``vb_dd`` part of ``EQ_FIRST``) writes the other set and
+writes a new estimate (``INTERP``, ``REINTERP``, ``REINTERP_DD``, ``TRIAL_WRITE``,
+``WRITE_GRID``, ``WRITE_DD`` and the ``vb_dd`` part of ``EQ_FIRST``) writes the other set and
 flips it for the branches in its mask when the step ends. ``vb_eq`` reads
 ``o_tm_rd_set`` as its ``i_h_set``.
 
@@ -239,7 +280,7 @@ branch, all 0 after reset:
   ``SEARCH_GRID`` or ``SEARCH_DD`` job that committed at least one tap (a
   search that commits nothing leaves the list and its exponent alone),
 * the estimate exponent, set to the list exponent plus ``i_fft_exp[b]``
-  minus log2 N at the done of an ``FFT_H1`` or ``FFT_H2`` transform, and to 0
+  minus log2 N at the done of a ``TRIAL_FFT``, ``FFT_H1`` or ``FFT_H2`` transform, and to 0
   when an ``INTERP``, ``REINTERP`` or ``REINTERP_DD`` step ends for the branch.
 
 A done that arrives while a discarded job drains belongs to no step and is
@@ -456,9 +497,21 @@ Ports
    * - ``o_dd_start[b]``, ``i_dd_done[b]``
      - out, in
      - Decision-directed job
-   * - ``o_eq_start``, ``o_eq_final``, ``i_eq_done``
-     - out, out, in
-     - Equalizer job, 1 for the output pass
+   * - ``o_eq_start``, ``o_eq_final``, ``o_eq_trial``, ``i_eq_done``
+     - out, out, out, in
+     - Equalizer job, 1 for the output pass, 1 for the trial pass
+   * - ``i_eq_dec_err``
+     - in
+     - Decision error of the last equalizer job (40 bits), valid at its done
+   * - ``o_tapest_trial``
+     - out
+     - The tap-estimator write is the trial vector
+   * - ``i_alias_pending``, ``i_alias_armed``
+     - in
+     - Loops still checking a list, list armed for an alias trial
+   * - ``o_alias_done``, ``o_alias_wins``
+     - out
+     - Trial result pulse, and the trial error was smaller
    * - ``o_cur_desc``, ``o_out_desc``, ``o_out_symbol``
      - out
      - Descriptor of the symbol in the list, of the output symbol, output done

@@ -98,6 +98,11 @@ Ports
      - in
      - 64 × 16
      - Inverse interpolator gain table (see `Gain correction`_)
+   * - ``i_trial``, ``i_alias_from``
+     - in
+     - 1, 12
+     - A ``TAP_OP_WRITE`` job writes the trial vector, and the span offset
+       from which it moves taps (see `Tap vector`_)
    * - ``i_tm_rd_set``, ``i_tm_wr_set``
      - in
      - 1, 1
@@ -467,7 +472,16 @@ elsewhere. It never reads. Delays in the list are distinct, because a search
 never picks a delay twice. The forward transform then gives the channel
 estimate at every carrier.
 
-If ``i_snap_req`` is high when the job starts, the job also presents every
+With ``i_trial`` high the job writes the trial vector of an alias trial
+(see the loops chapter). It takes the grid span ``S`` (683 or 2,731) and its
+start ``s = (τc - floor(S/2)) mod N`` as a grid search does, and every tap
+whose span offset ``(d - s) mod N`` is at least ``i_alias_from`` is written
+at index ``(d - S) mod N`` instead of ``d``, with its value unchanged. The
+moved taps land before the span and the others inside it, so no two taps
+share an index. The held list itself is not changed, and a trial write
+presents no snapshot. The job takes as many cycles as an ordinary write.
+
+If ``i_snap_req`` is high when an ordinary write starts, the job also presents every
 list entry on the snapshot port in list order (``o_snap_wr`` with the index,
 delay and value), then pulses ``o_snap_done`` with the count and the
 exponent of the values, ``e + 1``. ``vb_regs`` rounds the values to 16 bits.
