@@ -126,6 +126,7 @@ module out_order
       .i_rst_n        (i_rst_n),
       .i_start        (i_start),
       .i_final        (1'b1),
+      .i_trial        (1'b0),
       .i_desc         (i_desc),
       .i_constellation(i_constellation),
       .i_h_set        (i_h_set),
@@ -152,6 +153,7 @@ module out_order
       .o_dec_data     (dec_data),
       .o_dec_carrier  (dec_carrier),
       .o_dec_last     (dec_last),
+      .o_dec_err      (),
       .o_mer          (mer),
       .o_mer_valid    (mer_valid),
       .o_mer_tag      (mer_tag)

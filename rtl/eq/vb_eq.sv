@@ -8,7 +8,7 @@
 // backpressure holds the input side instead of stalling the pipeline. The final
 // pass feeds the output stream and updates noise and MER. The first pass sends
 // every active carrier with its decision, received values and estimate to the
-// decision-directed unit instead.
+// decision-directed unit instead, and a trial pass only sums its decision error.
 module vb_eq
   import vb_pkg::*;
   import vb_eq_pkg::*;
@@ -28,6 +28,7 @@ module vb_eq
     // Job
     input  logic                                             i_start,
     input  logic                                             i_final,
+    input  logic                                             i_trial,
     /* verilator lint_off UNUSEDSIGNAL */
     // Epoch, window offset and guard of the descriptor do not affect equalization
     input  sym_desc_t                                        i_desc,
@@ -73,7 +74,8 @@ module vb_eq
     output cplx18_t       [NUM_BRANCHES-1:0] o_dec_y,
     output cplx18_t       [NUM_BRANCHES-1:0] o_dec_h,
 
-    // Symbol MER
+    // Decision error and symbol MER
+    output logic [POWER_W-1:0] o_dec_err,
     output logic [MER_W-1:0] o_mer,
     output logic [TAG_W-1:0] o_mer_tag,
     output logic             o_mer_valid
@@ -119,6 +121,7 @@ module vb_eq
   logic           [      GROUP_W-1:0]                     start_group;
   logic           [GROUP_COUNT_W-1:0]                     start_groups;
   logic                                                   final_r;
+  logic                                                   trial_r;
   fft_mode_e                                              mode_r;
   out_user_t                                              user_r;
   constellation_e                                         constellation_r;
@@ -201,6 +204,7 @@ module vb_eq
   logic           [ NUM_BRANCHES-1:0][BRANCH_NOISE_W-1:0] dp_stat_noise;
   logic           [      POWER_W-1:0]                     signal_sum_r;
   logic           [      POWER_W-1:0]                     error_sum_r;
+  logic           [  DP_STAT_LAT-DP_OUT_LAT:1]            stat_data_r;
   logic           [ NUM_BRANCHES-1:0][       NOISE_W-1:0] noise_sum_r;
   logic                                                   prep_done;
   logic                                                   final_done;
@@ -542,15 +546,24 @@ module vb_eq
     assign o_dec_h[branch] = side_head[branch].h;
   end
 
+  // Only data carriers count in the decision error, and a first or trial pass
+  // also equalizes pilots. Their kind leaves the datapath five stages before
+  // the error powers.
+  always_ff @(posedge i_clk) begin
+    stat_data_r <= {stat_data_r[DP_STAT_LAT-DP_OUT_LAT-1:1], dp_out_kind == CARRIER_DATA};
+  end
+
   assign m_valid   = !out_empty && final_r && i_rst_n;
-  assign dec_valid = !out_empty && !final_r && i_rst_n;
-  assign out_pop   = (m_valid && i_m_tready) || (dec_valid && i_dec_ready);
+  assign dec_valid = !out_empty && !final_r && !trial_r && i_rst_n;
+  assign out_pop   = (m_valid && i_m_tready) || (dec_valid && i_dec_ready) ||
+      (!out_empty && trial_r);
 
   // Registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= EQ_IDLE;
       final_r         <= 1'b0;
+      trial_r         <= 1'b0;
       mode_r          <= MODE_2K;
       user_r          <= '0;
       constellation_r <= CONST_QPSK;
@@ -582,6 +595,7 @@ module vb_eq
       scaled_valid_r <= enter_r;
       if (map_start) begin
         final_r             <= i_final;
+        trial_r             <= i_trial && !i_final;
         mode_r              <= i_desc.mode;
         user_r.tag          <= i_desc.tag;
         user_r.frame_sync   <= i_desc.frame_sync;
@@ -596,7 +610,9 @@ module vb_eq
         noise_sum_r         <= '0;
       end else if (dp_stat_valid) begin
         signal_sum_r <= signal_sum_r + dp_stat_signal;
-        error_sum_r  <= error_sum_r + dp_stat_error;
+        if (stat_data_r[DP_STAT_LAT-DP_OUT_LAT]) begin
+          error_sum_r <= error_sum_r + dp_stat_error;
+        end
         for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
           noise_sum_r[branch] <= noise_sum_r[branch] + NOISE_W'(dp_stat_noise[branch]);
         end
@@ -620,6 +636,7 @@ module vb_eq
   assign o_dec_last = out_head.last;
 
   assign o_mer_tag = user_r.tag;
+  assign o_dec_err = error_sum_r;
 
   // Checks
 `ifndef SYNTHESIS
@@ -636,6 +653,14 @@ module vb_eq
   ap_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == EQ_IDLE))
   else $error("vb_eq: start while busy");
+
+  ap_trial_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_trial |-> !i_final)
+  else $error("vb_eq: trial pass started as a final pass");
+
+  ap_trial_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trial_r |-> !o_dec_valid && !o_m_tvalid)
+  else $error("vb_eq: trial pass sent a carrier");
 
   ap_m_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,6 +69,13 @@ module vb_loops
     input logic        [NUM_BRANCHES-1:0]                   i_commit,
     input logic        [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] i_commit_delay,
 
+    // Alias trial of the tap list
+    output logic                                            o_alias_pending,
+    output logic                                            o_alias_armed,
+    output logic        [ALIAS_FROM_W-1:0]                  o_alias_from,
+    input  logic                                            i_alias_done,
+    input  logic                                            i_alias_wins,
+
     // Front end and interpolation centre
     output logic signed [PHASE_W-1:0] o_cfo,
     output logic signed [  SFO_W-1:0] o_sfo,
@@ -769,6 +776,11 @@ module vb_loops
       .i_search_tau_c (i_search_tau_c),
       .i_commit       (i_commit),
       .i_commit_delay (i_commit_delay),
+      .o_alias_pending(o_alias_pending),
+      .o_alias_armed  (o_alias_armed),
+      .o_alias_from   (o_alias_from),
+      .i_alias_done   (i_alias_done),
+      .i_alias_wins   (i_alias_wins),
       .i_branch_ok    (branch_ok),
       .i_keep         (meas_ack_r && meas_keep_r),
       .i_keep_offset  (meas_desc_r.win_offset),

@@ -17,6 +17,11 @@ package vb_loops_pkg;
   // Span of the grid search, N/3 rounded up, as the tap estimator scans it
   localparam int GRID_SPAN_2K = 683;
   localparam int GRID_SPAN_8K = 2731;
+
+  // Alias trial: taps this close to the latest one move with it, and the
+  // span offset of the first moved tap
+  localparam int ALIAS_NEAR = 3;
+  localparam int ALIAS_FROM_W = 12;
   // Timing-ramp step per slope angle, round(2^20 / D), used as (a * INV_D + 128) >> 8
   localparam int INV_D_W = 11;
   localparam int RAMP_SHIFT = 8;

@@ -7,7 +7,9 @@
 // descriptor, and its centre is clamped so that the grid span always covers a
 // guard interval from the earliest tap. A second, unclamped centre serves
 // interpolation on a symbol's own pilots. Both are handed on in the timing of
-// the oldest symbol in the data delay, which is interpolated next.
+// the oldest symbol in the data delay, which is interpolated next. A list
+// whose latest taps could be the alias of a pre-echo is armed for a trial, and
+// when the trial wins those taps are moved one grid span earlier.
 module vb_loops_place
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -33,6 +35,13 @@ module vb_loops_place
     input logic        [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] i_commit_delay,
     input logic        [NUM_BRANCHES-1:0]                   i_branch_ok,
 
+    // Alias trial
+    output logic                             o_alias_pending,
+    output logic                             o_alias_armed,
+    output logic        [ALIAS_FROM_W-1:0]   o_alias_from,
+    input  logic                             i_alias_done,
+    input  logic                             i_alias_wins,
+
     // Kept symbols in ack order
     input logic                    i_keep,
     input logic [FFT_LOG2_MAX-1:0] i_keep_offset,
@@ -55,6 +64,7 @@ module vb_loops_place
   localparam int HISTORY = 4;
   localparam logic signed [TAU_W-1:0] POS_MAX = TAU_W'((1 << (TAU_W - 1)) - 1);
   localparam logic signed [TAU_W-1:0] POS_MIN = -POS_MAX - 1'b1;
+  localparam int NEAR = ALIAS_NEAR;
 
   // Search in progress
   logic [NUM_BRANCHES-1:0] pend_r;
@@ -77,6 +87,33 @@ module vb_loops_place
   logic signed [TAU_W-1:0] first_r[NUM_BRANCHES];
   logic signed [TAU_W-1:0] last_r[NUM_BRANCHES];
   logic [TAP_W-1:0] count_r[NUM_BRANCHES];
+
+  // Latest taps of each branch: bit i of the cluster is a tap at last - i,
+  // and the rest is the latest tap before that
+  logic [NUM_BRANCHES-1:0] step_valid_r;
+  logic [NUM_BRANCHES-1:0] step_first_r;
+  logic signed [TAU_W-1:0] step_pos_r[NUM_BRANCHES];
+  logic signed [TAU_W-1:0] step_last_r[NUM_BRANCHES];
+  logic signed [TAU_W:0] step_gap_r[NUM_BRANCHES];
+  logic [NEAR:0] cluster_r[NUM_BRANCHES];
+  logic [NUM_BRANCHES-1:0] rest_valid_r;
+  logic signed [TAU_W-1:0] rest_r[NUM_BRANCHES];
+
+  // Alias check of a new list, three stages after it
+  logic [NUM_BRANCHES-1:0] included_r;
+  logic fresh_r;
+  logic [2:0] check_step_r;
+  logic [TAU_W:0] behind_r[NUM_BRANCHES];
+  logic [NUM_BRANCHES-1:0] branch_group_r;
+  logic [NUM_BRANCHES-1:0] branch_rest_r;
+  logic signed [TAU_W-1:0] branch_g_r[NUM_BRANCHES];
+  logic signed [TAU_W-1:0] branch_r_r[NUM_BRANCHES];
+  logic signed [TAU_W-1:0] group_first_r;
+  logic signed [TAU_W-1:0] rest_last_r;
+  logic rest_found_r;
+  logic armed_r;
+  logic [ALIAS_FROM_W-1:0] alias_from_r;
+  logic alias_apply;
 
   // Merge over the passing branches
   logic [NUM_BRANCHES-1:0] included;
@@ -121,6 +158,10 @@ module vb_loops_place
 
   function automatic logic signed [TAU_W:0] half_span(fft_mode_e mode);
     return (mode == MODE_8K) ? (TAU_W + 1)'(GRID_SPAN_8K / 2) : (TAU_W + 1)'(GRID_SPAN_2K / 2);
+  endfunction
+
+  function automatic logic signed [TAU_W:0] grid_span(fft_mode_e mode);
+    return (mode == MODE_8K) ? (TAU_W + 1)'(GRID_SPAN_8K) : (TAU_W + 1)'(GRID_SPAN_2K);
   endfunction
 
   function automatic logic signed [TAU_W-1:0] saturate(logic signed [TAU_W:0] value);
@@ -186,6 +227,57 @@ module vb_loops_place
         if ((count_r[b] == '0) || (pos_r[b] > last_r[b])) last_r[b] <= pos_r[b];
       end
     end
+
+    // Cluster of the latest taps, one stage behind the latest tap
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        step_valid_r[b] <= 1'b0;
+      end else begin
+        step_valid_r[b] <= pos_valid_r[b] && (count_r[b] != TAP_W'(TAP_MAX));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      step_first_r[b] <= (count_r[b] == '0);
+      step_pos_r[b] <= pos_r[b];
+      step_last_r[b] <= last_r[b];
+      step_gap_r[b] <= (TAU_W + 1)'(pos_r[b]) - (TAU_W + 1)'(last_r[b]);
+    end
+
+    always_ff @(posedge i_clk) begin
+      logic signed [TAU_W-1:0] dropped;
+      logic dropped_any;
+      if (step_valid_r[b]) begin
+        if (step_first_r[b]) begin
+          cluster_r[b] <= (NEAR + 1)'(1);
+          rest_valid_r[b] <= 1'b0;
+        end else if (step_gap_r[b] > 0) begin
+          // A later tap: the cluster bits that fall more than NEAR behind it
+          // leave for the rest, the nearest of them first
+          dropped = step_last_r[b];
+          dropped_any = 1'b0;
+          for (int i = NEAR; i >= 0; i--) begin
+            if (cluster_r[b][i] && ((TAU_W + 1)'(i) + step_gap_r[b] > (TAU_W + 1)'(NEAR))) begin
+              dropped = step_last_r[b] - TAU_W'(i);
+              dropped_any = 1'b1;
+            end
+          end
+          cluster_r[b] <= (step_gap_r[b] > (TAU_W + 1)'(NEAR)) ? (NEAR + 1)'(1) :
+              ((cluster_r[b] << step_gap_r[b]) | (NEAR + 1)'(1));
+          if (dropped_any && (!rest_valid_r[b] || (dropped > rest_r[b]))) begin
+            rest_r[b] <= dropped;
+            rest_valid_r[b] <= 1'b1;
+          end
+        end else if (step_gap_r[b] >= -(TAU_W + 1)'(NEAR)) begin
+          for (int i = 1; i <= NEAR; i++) begin
+            if (step_gap_r[b] == -(TAU_W + 1)'(i)) cluster_r[b][i] <= 1'b1;
+          end
+        end else if (!rest_valid_r[b] || (step_pos_r[b] > rest_r[b])) begin
+          rest_r[b] <= step_pos_r[b];
+          rest_valid_r[b] <= 1'b1;
+        end
+      end
+    end
   end
 
   // Branches below the lock threshold are left out unless every branch is
@@ -210,12 +302,18 @@ module vb_loops_place
       list_valid_r <= 1'b0;
       list_new_r   <= 1'b0;
     end else begin
-      list_new_r <= finish && (included != '0);
+      list_new_r <= (finish && (included != '0)) || (alias_apply && i_alias_wins);
       if (i_clear || !i_taps_on || ((i_search_start != '0) && i_search_grid)) begin
         list_valid_r <= 1'b0;
       end else if (finish) begin
         list_valid_r <= (included != '0);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish) begin
+      included_r <= included;
     end
   end
 
@@ -229,6 +327,89 @@ module vb_loops_place
       list_first_r <= merged_first;
       list_last_r <= merged_last;
       list_count_r <= (merged_count > COUNT_SUM_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : TAP_W'(merged_count);
+    end else if (alias_apply && i_alias_wins) begin
+      list_first_r <= group_first_r - TAU_W'(grid_span(list_mode_r));
+      list_last_r  <= rest_last_r;
+    end
+  end
+
+  // Alias check. The group is every tap within NEAR of the latest one, and
+  // the list is armed when the group moved one span earlier still lies within
+  // a guard interval of the latest tap outside it.
+  assign alias_apply = i_alias_done && armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= 1'b0;
+      check_step_r <= '0;
+      armed_r <= 1'b0;
+    end else begin
+      fresh_r <= finish && (included != '0);
+      check_step_r <= {check_step_r[1:0], fresh_r && !i_clear && i_taps_on};
+      if (i_clear || !i_taps_on || ((i_search_start != '0) && i_search_grid) || alias_apply) begin
+        armed_r <= 1'b0;
+      end else if (check_step_r[2]) begin
+        armed_r <= rest_found_r && ((TAU_W + 1)'(group_first_r) - (TAU_W + 1)'(rest_last_r) >=
+                                    grid_span(list_mode_r) - guard_length(list_mode_r, list_guard_r));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_alias
+    always_ff @(posedge i_clk) begin
+      logic found_group;
+      logic found_rest;
+      logic signed [TAU_W-1:0] g;
+      logic signed [TAU_W-1:0] r;
+      // Distance of this branch's latest tap behind the list's latest
+      if (fresh_r) begin
+        behind_r[b] <= (TAU_W + 1)'(list_last_r) - (TAU_W + 1)'(last_r[b]);
+      end
+
+      // Earliest group tap and latest tap outside the group of this branch
+      if (check_step_r[0]) begin
+        found_group = 1'b0;
+        found_rest = rest_valid_r[b];
+        g = last_r[b];
+        r = rest_r[b];
+        for (int i = 0; i <= NEAR; i++) begin
+          if (cluster_r[b][i]) begin
+            if (behind_r[b] + (TAU_W + 1)'(i) <= (TAU_W + 1)'(NEAR)) begin
+              found_group = 1'b1;
+              g = last_r[b] - TAU_W'(i);
+            end else if (!found_rest || (last_r[b] - TAU_W'(i) > r)) begin
+              found_rest = 1'b1;
+              r = last_r[b] - TAU_W'(i);
+            end
+          end
+        end
+        branch_group_r[b] <= included_r[b] && found_group;
+        branch_rest_r[b] <= included_r[b] && found_rest;
+        branch_g_r[b] <= g;
+        branch_r_r[b] <= r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic found_rest;
+    logic signed [TAU_W-1:0] g;
+    logic signed [TAU_W-1:0] r;
+    if (check_step_r[1]) begin
+      found_rest = 1'b0;
+      g = list_last_r;
+      r = POS_MIN;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        if (branch_group_r[b] && (branch_g_r[b] < g)) g = branch_g_r[b];
+        if (branch_rest_r[b] && (!found_rest || (branch_r_r[b] > r))) begin
+          r = branch_r_r[b];
+          found_rest = 1'b1;
+        end
+      end
+      group_first_r <= g;
+      rest_last_r <= r;
+      rest_found_r <= found_rest;
+      alias_from_r <= ALIAS_FROM_W'(g - span_first_r);
     end
   end
 
@@ -329,6 +510,9 @@ module vb_loops_place
   assign o_tau_c_1d = tau_c_1d_r;
 
   assign o_list_new = list_new_r;
+  assign o_alias_pending = (pend_r != '0) || fresh_r || (check_step_r != '0);
+  assign o_alias_armed = armed_r;
+  assign o_alias_from = alias_from_r;
   assign o_list_valid = list_valid_r;
   assign o_list_tag = list_tag_r;
   assign o_list_epoch = list_epoch_r;
@@ -350,6 +534,15 @@ module vb_loops_place
       list_mode_r
   ) + 1)
   else $error("vb_loops_place: list wider than the grid span");
+
+  ap_alias_group_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   armed_r |-> (group_first_r > rest_last_r) && (group_first_r <= list_last_r))
+  else $error("vb_loops_place: alias group not after the rest of the list");
+
+  ap_alias_result_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alias_done |=> !i_alias_done)
+  else $error("vb_loops_place: alias result held for more than a cycle");
 
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch_checks
     ap_position_pending :

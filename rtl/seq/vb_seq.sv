@@ -6,7 +6,9 @@
 // lockstep, and a step ends when the slowest branch reports done. The output
 // symbol is always the oldest one in the three-slot data delay. A stop or
 // flush discards at once unless a symbol is on the output, and jobs already
-// started drain before anything new starts.
+// started drain before anything new starts. A list that the loops arm for an
+// alias trial is equalized once more with the trial vector, and the two
+// decision errors are compared at its first equalization.
 module vb_seq
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -118,6 +120,7 @@ module vb_seq
     input  logic      [NUM_BRANCHES-1:0]            i_tapest_done,
     input  logic      [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_taps,
     output logic                                    o_tapest_values_1d,
+    output logic                                    o_tapest_trial,
     output est_mode_e                               o_grid_est_mode,
 
     // Decision-directed pass and equalizer
@@ -125,7 +128,15 @@ module vb_seq
     input  logic [NUM_BRANCHES-1:0] i_dd_done,
     output logic                    o_eq_start,
     output logic                    o_eq_final,
+    output logic                    o_eq_trial,
     input  logic                    i_eq_done,
+    input  logic [DEC_ERR_W-1:0]    i_eq_dec_err,
+
+    // Alias trial
+    input  logic i_alias_pending,
+    input  logic i_alias_armed,
+    output logic o_alias_done,
+    output logic o_alias_wins,
 
     // Descriptors and status
     output sym_desc_t             o_cur_desc,
@@ -172,6 +183,7 @@ module vb_seq
   logic fft_src_sample_r, fft_src_sample_nxt;
   logic ext_data_r, ext_data_nxt;
   logic eq_final_r, eq_final_nxt;
+  logic eq_trial_r, eq_trial_nxt;
   tap_op_e tap_op_r, tap_op_nxt;
   logic [NUM_CLIENTS-1:0] owner_r, owner_nxt, owner_next;
 
@@ -180,6 +192,13 @@ module vb_seq
   logic [NUM_BRANCHES-1:0] taps_dd_r, taps_dd_nxt;
   logic [NUM_BRANCHES-1:0] data_set_r, data_set_nxt;
   logic [NUM_BRANCHES-1:0] writer_mask;
+
+  // Alias trial
+  logic take_trial;
+  logic trial_pend_r, trial_pend_nxt;
+  logic [DEC_ERR_W-1:0] trial_err_r;
+  logic alias_done_r, alias_done_nxt;
+  logic alias_wins_r, alias_wins_nxt;
 
   // Sample-buffer halves and capture
   logic [1:0] half_owned;
@@ -270,7 +289,11 @@ module vb_seq
 
   assign step_complete = (step_r != STEP_IDLE) && !issue_r && !jobs_left &&
       !(pend_ack_r && !i_meas_ack) &&
-      ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES));
+      ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES)) &&
+      ((step_r != STEP_VALUES_GRID) || !i_alias_pending);
+
+  // The trial needs every branch's list, so that every branch holds a trial estimate
+  assign take_trial = i_alias_armed && (taps_grid_r == ALL_BRANCHES);
 
   // Next step of the list
   always_comb begin
@@ -284,7 +307,10 @@ module vb_seq
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
       STEP_SEARCH_GRID: step_after = (o_est_mode == EST_1D) ? STEP_VALUES_1D : STEP_VALUES_GRID;
       STEP_VALUES_1D: step_after = STEP_WRITE_GRID;
-      STEP_VALUES_GRID: step_after = STEP_WRITE_GRID;
+      STEP_VALUES_GRID: step_after = take_trial ? STEP_TRIAL_WRITE : STEP_WRITE_GRID;
+      STEP_TRIAL_WRITE: step_after = STEP_TRIAL_FFT;
+      STEP_TRIAL_FFT: step_after = STEP_TRIAL_EQ;
+      STEP_TRIAL_EQ: step_after = STEP_WRITE_GRID;
       STEP_WRITE_GRID: step_after = STEP_FFT_H1;
       STEP_FFT_H1: step_after = STEP_REINTERP;
       STEP_REINTERP: step_after = dd_enable ? STEP_EQ_FIRST : STEP_EQ_OUT;
@@ -330,7 +356,7 @@ module vb_seq
     if ((step_r == STEP_INTERP) || (step_r == STEP_EQ_FIRST)) begin
       writer_mask = ALL_BRANCHES;
     end
-    if (step_r == STEP_WRITE_GRID) begin
+    if ((step_r == STEP_WRITE_GRID) || (step_r == STEP_TRIAL_WRITE)) begin
       writer_mask = taps_grid_r;
     end
     if (step_r == STEP_REINTERP) begin
@@ -364,6 +390,10 @@ module vb_seq
     fft_src_sample_nxt = fft_src_sample_r;
     ext_data_nxt = ext_data_r;
     eq_final_nxt = eq_final_r;
+    eq_trial_nxt = eq_trial_r;
+    trial_pend_nxt = trial_pend_r;
+    alias_done_nxt = 1'b0;
+    alias_wins_nxt = alias_wins_r;
     tap_op_nxt = tap_op_r;
     owner_nxt = owner_r;
     taps_grid_nxt = taps_grid_r;
@@ -427,6 +457,12 @@ module vb_seq
           fft_src_sample_nxt = 1'b0;
           owner_nxt = '0;
         end
+        STEP_TRIAL_FFT: begin
+          fft_start_nxt = ALL_BRANCHES;
+          fft_inverse_nxt = 1'b0;
+          fft_src_sample_nxt = 1'b0;
+          owner_nxt = '0;
+        end
         STEP_FFT_H1: begin
           fft_start_nxt = taps_grid_r;
           fft_inverse_nxt = 1'b0;
@@ -460,7 +496,7 @@ module vb_seq
           tap_op_nxt = TAP_OP_VALUES;
           owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
         end
-        STEP_WRITE_GRID, STEP_WRITE_DD: begin
+        STEP_WRITE_GRID, STEP_WRITE_DD, STEP_TRIAL_WRITE: begin
           tap_start_nxt = writer_mask;
           tap_op_nxt = TAP_OP_WRITE;
           owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
@@ -468,6 +504,7 @@ module vb_seq
         STEP_EQ_FIRST: begin
           eq_start_nxt = 1'b1;
           eq_final_nxt = 1'b0;
+          eq_trial_nxt = 1'b0;
           read_start_nxt = ALL_BRANCHES;
           dd_start_nxt = ALL_BRANCHES;
           owner_nxt = (NUM_CLIENTS'(1) << CLIENT_EQ) | (NUM_CLIENTS'(1) << CLIENT_DD);
@@ -475,6 +512,14 @@ module vb_seq
         STEP_EQ_OUT: begin
           eq_start_nxt = 1'b1;
           eq_final_nxt = 1'b1;
+          eq_trial_nxt = 1'b0;
+          read_start_nxt = ALL_BRANCHES;
+          owner_nxt = NUM_CLIENTS'(1) << CLIENT_EQ;
+        end
+        STEP_TRIAL_EQ: begin
+          eq_start_nxt = 1'b1;
+          eq_final_nxt = 1'b0;
+          eq_trial_nxt = 1'b1;
           read_start_nxt = ALL_BRANCHES;
           owner_nxt = NUM_CLIENTS'(1) << CLIENT_EQ;
         end
@@ -497,6 +542,17 @@ module vb_seq
       issue_nxt = (step_after != STEP_IDLE);
       if ((step_r == STEP_MEAS_ACK) && i_meas_keep) begin
         cur_desc_nxt = i_meas_desc;
+      end
+      if (step_r == STEP_TRIAL_EQ) begin
+        trial_pend_nxt = 1'b1;
+      end
+
+      // The first equalization of the list as found settles the trial. A
+      // symbol that is about to be discarded reports nothing.
+      if (((step_r == STEP_EQ_FIRST) || (step_r == STEP_EQ_OUT)) && trial_pend_r) begin
+        trial_pend_nxt = 1'b0;
+        alias_done_nxt = !discard_req;
+        alias_wins_nxt = (trial_err_r < i_eq_dec_err);
       end
     end
 
@@ -532,6 +588,8 @@ module vb_seq
       eq_start_nxt = 1'b0;
       meas_valid_nxt = 1'b0;
       pend_ack_nxt = 1'b0;
+      trial_pend_nxt = 1'b0;
+      alias_done_nxt = 1'b0;
       owner_nxt = owner_r;
       flush_pend_nxt = 1'b0;
       if (stop_pend_r) begin
@@ -567,6 +625,10 @@ module vb_seq
       fft_src_sample_r <= 1'b0;
       ext_data_r <= 1'b0;
       eq_final_r <= 1'b0;
+      eq_trial_r <= 1'b0;
+      trial_pend_r <= 1'b0;
+      alias_done_r <= 1'b0;
+      alias_wins_r <= 1'b0;
       tap_op_r <= TAP_OP_SEARCH_GRID;
       owner_r <= '0;
       taps_grid_r <= '0;
@@ -597,6 +659,10 @@ module vb_seq
       fft_src_sample_r <= fft_src_sample_nxt;
       ext_data_r <= ext_data_nxt;
       eq_final_r <= eq_final_nxt;
+      eq_trial_r <= eq_trial_nxt;
+      trial_pend_r <= trial_pend_nxt;
+      alias_done_r <= alias_done_nxt;
+      alias_wins_r <= alias_wins_nxt;
       tap_op_r <= tap_op_nxt;
       owner_r <= owner_next;
       taps_grid_r <= taps_grid_nxt;
@@ -613,6 +679,13 @@ module vb_seq
   // Descriptors are payload and are qualified by the control state above
   always_ff @(posedge i_clk) begin
     cur_desc_r <= cur_desc_nxt;
+  end
+
+  // Trial error, read only while the trial is pending
+  always_ff @(posedge i_clk) begin
+    if (step_complete && (step_r == STEP_TRIAL_EQ)) begin
+      trial_err_r <= i_eq_dec_err;
+    end
   end
 
   vb_seq_delay u_delay (
@@ -795,6 +868,10 @@ module vb_seq
   assign o_tapest_start = tap_start_r;
   assign o_tapest_op = tap_op_r;
   assign o_tapest_values_1d = (step_r == STEP_VALUES_1D);
+  assign o_tapest_trial = (step_r == STEP_TRIAL_WRITE);
+  assign o_eq_trial = eq_trial_r;
+  assign o_alias_done = alias_done_r;
+  assign o_alias_wins = alias_wins_r;
 
   // The grid search of the one-dimensional mode runs on the two-dimensional
   // grid, so that an echo beyond Tu/12 is found at its own delay
@@ -846,6 +923,17 @@ module vb_seq
   ap_start_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_symbol |-> drained)
   else $error("vb_seq: symbol started while a discarded job drains");
+
+  ap_trial_two_dimensional :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_r && (step_r == STEP_TRIAL_WRITE) |-> (o_est_mode == EST_2D) &&
+                   (taps_grid_r == ALL_BRANCHES))
+  else $error("vb_seq: alias trial taken without a two-dimensional list on every branch");
+
+  ap_trial_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (step_r == STEP_TRIAL_WRITE) |-> !i_alias_pending)
+  else $error("vb_seq: alias trial taken while the loops still check the list");
 
   ap_one_step_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r |-> drained && !pend_ack_r)

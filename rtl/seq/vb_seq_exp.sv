@@ -38,7 +38,8 @@ module vb_seq_exp
 
   assign inverse_step = (i_step == STEP_IFFT_GRID) || (i_step == STEP_IFFT_DD);
   assign search_step  = (i_step == STEP_SEARCH_GRID) || (i_step == STEP_SEARCH_DD);
-  assign vector_step  = (i_step == STEP_FFT_H1) || (i_step == STEP_FFT_H2);
+  assign vector_step  = (i_step == STEP_FFT_H1) || (i_step == STEP_FFT_H2) ||
+      (i_step == STEP_TRIAL_FFT);
 
   always_comb begin
     cir_exp_nxt  = cir_exp_r;

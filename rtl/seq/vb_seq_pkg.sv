@@ -4,6 +4,8 @@ package vb_seq_pkg;
   localparam int DELAY_SLOTS = 3;
   localparam int SLOT_W = 2;
   localparam int DD_CTRL_W = 12;
+  // Decision error of an equalizer job, the equalizer's error power sum
+  localparam int DEC_ERR_W = 40;
 
   typedef enum logic [4:0] {
     STEP_IDLE,
@@ -28,7 +30,10 @@ package vb_seq_pkg;
     STEP_REINTERP_DD,
     STEP_EQ_OUT,
     STEP_FFT_SECOND,
-    STEP_EXT_DATA
+    STEP_EXT_DATA,
+    STEP_TRIAL_WRITE,
+    STEP_TRIAL_FFT,
+    STEP_TRIAL_EQ
   } seq_step_e;
 
   typedef enum logic [1:0] {

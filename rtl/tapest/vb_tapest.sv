@@ -6,7 +6,7 @@
 // until the tap cap, the LSE threshold, the iteration cap or a scan without a
 // candidate stops it. The values job re-estimates every tap with the others
 // removed, strongest first, and the write job turns the list into the sparse
-// vector for the forward transform.
+// vector for the forward transform, or into the trial vector of an alias trial.
 module vb_tapest
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -34,6 +34,8 @@ module vb_tapest
     input  logic        [LSE_THRESH_W-1:0]               i_dd_lse_thresh,
     input  logic        [KERNEL_WORDS-1:0][KERNEL_W-1:0] i_kernel,
     input  logic        [  GAIN_WORDS-1:0][  GAIN_W-1:0] i_gain,
+    input  logic                                         i_trial,
+    input  logic        [     DELAY_W-2:0]               i_alias_from,
     input  logic                                         i_tm_rd_set,
     input  logic                                         i_tm_wr_set,
     output logic                                         o_busy,
@@ -106,6 +108,8 @@ module vb_tapest
   logic        [       DELAY_W-1:0]              scan_first;
   logic        [         GROUP_W:0]              beats_r;
   logic        [         TAP_W-1:0]              tap_cap_r;
+  logic                                          trial_r;
+  logic        [       DELAY_W-1:0]              alias_from_r;
   logic        [        ITER_W-1:0]              iter_cap_r;
 
   // Thresholds of the job, on the carrier scale
@@ -211,7 +215,7 @@ module vb_tapest
   assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
 
   always_comb begin
-    if (i_op == TAP_OP_SEARCH_GRID) begin
+    if ((i_op == TAP_OP_SEARCH_GRID) || ((i_op == TAP_OP_WRITE) && i_trial)) begin
       span_nxt = (i_mode == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
     end else if (i_mode == MODE_8K) begin
       span_nxt = (i_search_win > SEARCH_WIN_W'(FFT_N_MAX)) ? SPAN_W'(FFT_N_MAX) : SPAN_W'(i_search_win);
@@ -226,6 +230,8 @@ module vb_tapest
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       op_r       <= i_op;
+      trial_r    <= (i_op == TAP_OP_WRITE) && i_trial;
+      alias_from_r <= DELAY_W'(i_alias_from);
       exp_r      <= i_exp;
       span_r     <= span_nxt;
       tap_cap_r  <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
@@ -749,7 +755,10 @@ module vb_tapest
       .i_start     (vector_start_r),
       .i_mode      (i_mode),
       .i_tm_set    (i_tm_wr_set),
-      .i_snap_req  (i_snap_req),
+      .i_snap_req  (i_snap_req && !trial_r),
+      .i_trial     (trial_r),
+      .i_span_start(span_start_r),
+      .i_alias_from(alias_from_r),
       .i_taps      (taps_r),
       .i_count     (tap_count_r),
       .o_done      (vector_done),

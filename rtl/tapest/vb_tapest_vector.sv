@@ -3,7 +3,8 @@
 // Each group is compared with every list delay, and the matching taps are
 // selected into their lanes one stage later, so the job writes one group per
 // cycle and every group exactly once. The snapshot port copies the list in the
-// first cycles of the job.
+// first cycles of the job. A trial vector writes the taps from a given span
+// offset on one grid span earlier.
 module vb_tapest_vector
   import vb_pkg::*;
   import vb_tapest_pkg::*;
@@ -14,6 +15,10 @@ module vb_tapest_vector
     input  fft_mode_e                   i_mode,
     input  logic                        i_tm_set,
     input  logic                        i_snap_req,
+    // Trial vector, its span start and the offset of the first moved tap
+    input  logic                        i_trial,
+    input  logic      [    DELAY_W-1:0] i_span_start,
+    input  logic      [    DELAY_W-1:0] i_alias_from,
     input  tap_t      [    TAP_MAX-1:0] i_taps,
     input  logic      [      TAP_W-1:0] i_count,
     output logic                        o_done,
@@ -37,6 +42,11 @@ module vb_tapest_vector
   logic                    snap_active_r;
   logic [  TAP_W-1:0]      snap_next_r;
   logic                    done_r;
+  logic [DELAY_W-1:0]      delay_mask;
+  logic [DELAY_W-1:0]      grid_span;
+  logic [TAP_MAX-1:0]      moved_r;
+  logic [DELAY_W-1:0]      shifted_r [TAP_MAX];
+  logic [DELAY_W-1:0]      target_r  [TAP_MAX];
 
   assign group_end = (i_mode == MODE_8K) ? (GROUP_W + 1)'(FFT_N_MAX / 4) :
                                            (GROUP_W + 1)'(FFT_N_MAX / 16);
@@ -57,6 +67,20 @@ module vb_tapest_vector
     end
   end
 
+  // Index of every tap, worked out in the two cycles between the job start and
+  // the first group. The list and the job parameters hold for the whole job.
+  assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'(FFT_N_MAX / 4 - 1);
+  assign grid_span  = (i_mode == MODE_8K) ? DELAY_W'(SPAN_GRID_8K) : DELAY_W'(SPAN_GRID_2K);
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < TAP_MAX; tap++) begin
+      moved_r[tap] <= i_trial &&
+          (((i_taps[tap].delay - i_span_start) & delay_mask) >= i_alias_from);
+      shifted_r[tap] <= (i_taps[tap].delay - grid_span) & delay_mask;
+      target_r[tap] <= moved_r[tap] ? shifted_r[tap] : i_taps[tap].delay;
+    end
+  end
+
   // Delay match per tap and lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,8 +95,8 @@ module vb_tapest_vector
     for (int tap = 0; tap < TAP_MAX; tap++) begin
       for (int lane = 0; lane < 4; lane++) begin
         hit_r[tap][lane] <= (TAP_W'(tap) < i_count) &&
-            (i_taps[tap].delay[DELAY_W-1:2] == group_r[GROUP_W-1:0]) &&
-            (i_taps[tap].delay[1:0] == 2'(lane));
+            (target_r[tap][DELAY_W-1:2] == group_r[GROUP_W-1:0]) &&
+            (target_r[tap][1:0] == 2'(lane));
       end
     end
   end

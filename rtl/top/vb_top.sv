@@ -200,6 +200,12 @@ module vb_top
   logic [31:0] dd_lse_thresh;
   vb_seq_pkg::tap_op_e tapest_op;
   logic tapest_values_1d;
+  logic tapest_trial;
+  logic alias_pending;
+  logic alias_armed;
+  logic [vb_loops_pkg::ALIAS_FROM_W-1:0] alias_from;
+  logic alias_done;
+  logic alias_wins;
   est_mode_e grid_est_mode;
   tm_rsp_t [NUM_BRANCHES-1:0] tapest_tm_rsp;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -266,6 +272,8 @@ module vb_top
   logic [NUM_BRANCHES-1:0] eq_port_busy;
   logic eq_start;
   logic eq_final;
+  logic eq_trial;
+  logic [vb_seq_pkg::DEC_ERR_W-1:0] eq_dec_err;
   logic eq_done;
   sym_desc_t cur_desc;
   sym_desc_t out_desc;
@@ -485,6 +493,11 @@ module vb_top
       .i_search_tau_c   (fint_tau_c),
       .i_commit         (tap_commit),
       .i_commit_delay   (tap_commit_delay),
+      .o_alias_pending  (alias_pending),
+      .o_alias_armed    (alias_armed),
+      .o_alias_from     (alias_from),
+      .i_alias_done     (alias_done),
+      .i_alias_wins     (alias_wins),
       .o_cfo            (loops_cfo),
       .o_sfo            (loops_sfo),
       .o_tau_c          (loops_tau_c),
@@ -601,12 +614,19 @@ module vb_top
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
       .o_tapest_values_1d (tapest_values_1d),
+      .o_tapest_trial     (tapest_trial),
       .o_grid_est_mode    (grid_est_mode),
       .o_dd_start         (dd_start),
       .i_dd_done          (dd_done),
       .o_eq_start         (eq_start),
       .o_eq_final         (eq_final),
+      .o_eq_trial         (eq_trial),
       .i_eq_done          (eq_done),
+      .i_eq_dec_err       (eq_dec_err),
+      .i_alias_pending    (alias_pending),
+      .i_alias_armed      (alias_armed),
+      .o_alias_done       (alias_done),
+      .o_alias_wins       (alias_wins),
       .o_cur_desc         (cur_desc),
       .o_out_desc         (out_desc),
       .o_out_symbol       (out_symbol),
@@ -871,6 +891,8 @@ module vb_top
         .i_dd_lse_thresh  (dd_lse_thresh),
         .i_kernel         (kernel),
         .i_gain           (gain),
+        .i_trial          (tapest_trial),
+        .i_alias_from     (alias_from),
         .i_tm_rd_set      (tm_rd_set[branch]),
         .i_tm_wr_set      (tm_wr_set[branch]),
         .o_busy           (tapest_busy),
@@ -942,6 +964,7 @@ module vb_top
       .i_rst_n        (i_rst_n),
       .i_start        (eq_start),
       .i_final        (eq_final),
+      .i_trial        (eq_trial),
       .i_desc         (out_desc),
       .i_constellation(constellation),
       .i_h_set        (tm_rd_set),
@@ -973,6 +996,7 @@ module vb_top
       .o_dec_last     (dec_last),
       .o_dec_y        (dec_y),
       .o_dec_h        (dec_h),
+      .o_dec_err      (eq_dec_err),
       .o_mer          (mer),
       .o_mer_tag      (mer_tag),
       .o_mer_valid    (mer_valid)

@@ -15,6 +15,8 @@ module eq_harness
   // DUT
   logic                                            start;
   logic                                            final_pass;
+  logic                                            trial_pass;
+  logic           [           39:0]                dec_err;
   sym_desc_t                                       desc;
   constellation_e                                  constellation;
   logic           [         NB-1:0]                h_set;
@@ -57,6 +59,7 @@ module eq_harness
       .i_rst_n        (dut_rst_n),
       .i_start        (start),
       .i_final        (final_pass),
+      .i_trial        (trial_pass),
       .i_desc         (desc),
       .i_constellation(constellation),
       .i_h_set        (h_set),
@@ -88,6 +91,7 @@ module eq_harness
       .o_dec_last     (dec_last),
       .o_dec_y        (dec_y),
       .o_dec_h        (dec_h),
+      .o_dec_err      (dec_err),
       .o_mer          (mer),
       .o_mer_tag      (mer_tag),
       .o_mer_valid    (mer_valid)
@@ -164,7 +168,7 @@ module eq_harness
       expected_user = job.frame_sync ?
           {job.frame_cnt[7:0], job.sym_in_frame[6:0], 1'b1, job.tag[15:0]} : {16'd0, job.tag[15:0]};
       if (m_tvalid && m_tready) begin
-        if (!job.final_pass) $fatal(1, "eq_harness: output stream used in a first pass");
+        if (job.final_pass != 1) $fatal(1, "eq_harness: output stream used in a first or trial pass");
         if (out_index >= job.exp_tdata.size()) $fatal(1, "eq_harness: extra output carrier");
         if (m_tdata != job.exp_tdata[out_index] || m_tlast != job.exp_last[out_index]
             || m_tuser != expected_user) begin
@@ -178,7 +182,7 @@ module eq_harness
         o_checked = o_checked + 1;
       end
       if (dec_valid && dec_ready) begin
-        if (job.final_pass) $fatal(1, "eq_harness: decision stream used in a final pass");
+        if (job.final_pass != 0) $fatal(1, "eq_harness: decision stream used in a final or trial pass");
         if (out_index >= job.exp_tdata.size()) $fatal(1, "eq_harness: extra decision");
         if (dec_data != job.exp_tdata[out_index] || dec_last != job.exp_last[out_index]
             || dec_carrier != job.exp_carrier[out_index]) begin
@@ -232,6 +236,7 @@ module eq_harness
     start = 1'b0;
     noise_clear = 1'b0;
     final_pass = 1'b0;
+    trial_pass = 1'b0;
     cut_reset = 1'b0;
     cutting = 0;
     desc = '0;
@@ -273,7 +278,8 @@ module eq_harness
       out_index = 0;
       mer_seen  = 0;
 
-      final_pass <= job.final_pass[0];
+      final_pass <= (job.final_pass == 1);
+      trial_pass <= (job.final_pass == 2);
       constellation <= constellation_e'(job.constellation[1:0]);
       h_set <= NB'(job.h_set);
       for (int branch = 0; branch < NB; branch++)
@@ -344,17 +350,22 @@ module eq_harness
                  u_dut.u_stats.noise_r[branch], job.exp_noise[branch]);
         end
       end
-      if (job.final_pass != 0) begin
+      if (longint'(dec_err) != job.exp_dec_err) begin
+        $fatal(1, "eq_harness nb%0d: job %0d decision error %0d, expected %0d", NB, index, dec_err,
+               job.exp_dec_err);
+      end
+      if (job.final_pass == 1) begin
         if (mer_seen != 1 || mer_got != job.exp_mer) begin
           $fatal(1, "eq_harness nb%0d: job %0d MER %0d (seen %0d), expected %0d", NB, index,
                  mer_got, mer_seen, job.exp_mer);
         end
       end else if (mer_seen != 0) begin
-        $fatal(1, "eq_harness nb%0d: MER reported for a first pass", NB);
+        $fatal(1, "eq_harness nb%0d: MER reported for a first or trial pass", NB);
       end
-      $display("eq_harness nb%0d: job %0d passed, %0d carriers in %0d cycles, %s", NB, index,
-               out_index, job_cycles, job.final_pass ? $sformatf("MER %0d", mer_got)
-               : "first pass");
+      $display("eq_harness nb%0d: job %0d passed, %0d carriers in %0d cycles, %s, decision error %0d",
+               NB, index, out_index, job_cycles, (job.final_pass == 1) ? $sformatf(
+               "MER %0d", mer_got) : (job.final_pass == 2) ? "trial pass" : "first pass",
+               dec_err);
     end
     o_finished = 1;
   end

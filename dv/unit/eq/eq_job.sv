@@ -35,6 +35,7 @@ package eq_job_pkg;
     int exp_h_im[NB][$];
     int exp_mer;
     int exp_noise_valid;
+    longint exp_dec_err;
     longint exp_noise[NB];
 
     function int carriers();
@@ -88,8 +89,8 @@ package eq_job_pkg;
           y_im[branch].push_back(value[3]);
         end
       end
-      code = $fscanf(expect_fd, "%d %d %d", count, exp_mer, exp_noise_valid);
-      if (code != 3) $fatal(1, "eq_job: bad expectation header");
+      code = $fscanf(expect_fd, "%d %d %d %d", count, exp_mer, exp_noise_valid, exp_dec_err);
+      if (code != 4) $fatal(1, "eq_job: bad expectation header");
       for (int branch = 0; branch < NB; branch++) begin
         code = $fscanf(expect_fd, "%d", exp_noise[branch]);
         if (code != 1) $fatal(1, "eq_job: bad noise expectation");

@@ -95,6 +95,7 @@ class EqModel:
         self.branches = branches
         self.noise = [0] * branches
         self.noise_valid = False
+        self.dec_err = 0
 
     def prepare(self, mode):
         if not self.noise_valid:
@@ -163,21 +164,24 @@ class EqModel:
         return 0 if product < 0 else min((product + (1 << 15)) >> 16, 65535)
 
     def symbol(self, job, kinds):
-        """Run one job; returns (outputs, mer).
+        """Run one job; returns (outputs, mer) and leaves the decision error in dec_err.
 
         A final pass gives (tdata, carrier, last) per data carrier. A first pass
         gives (tdata, carrier, last, kind, ys, hs) per active carrier, with hs on
-        the carrier scale.
+        the carrier scale. A trial pass (final 2) gives nothing. Every pass sums
+        the decision error of its data carriers.
         """
+        final = job["final"] == 1
+        trial = job["final"] == 2
         if job["noise_clear"]:
             self.noise_valid = False
         weights, log_noise = self.prepare(job["mode"])
         outputs = []
-        signal = error = 0
+        signal = error = dec_err = 0
         noise_sums = [0] * self.branches
         data_index = 0
         for k, kind in enumerate(kinds):
-            if kind != 0 and job["final"]:
+            if kind != 0 and final:
                 continue
             hs = []
             for b in range(self.branches):
@@ -187,9 +191,13 @@ class EqModel:
             ys = [job["y"][b][k] for b in range(self.branches)]
             z, x, rel, sig, err, noise = self.carrier(hs, ys, weights, log_noise,
                                                       job["constellation"])
-            point = z if job["final"] else x
+            if kind == 0:
+                dec_err += err
+            point = z if final else x
             tdata = (rel << 24) | ((point[1] & 0xFFF) << 12) | (point[0] & 0xFFF)
-            if not job["final"]:
+            if trial:
+                continue
+            if not final:
                 outputs.append((tdata, k, int(k == len(kinds) - 1), kind, ys, hs))
                 continue
             data_index += 1
@@ -199,6 +207,7 @@ class EqModel:
             for b in range(self.branches):
                 noise_sums[b] += noise[b]
         mer = None
-        if job["final"]:
+        if final:
             mer = self.finish(noise_sums, signal, error, job["avg_shift"])
+        self.dec_err = dec_err
         return outputs, mer

@@ -19,7 +19,7 @@ AXIS = {
     2: np.array([-7, -5, -3, -1, 1, 3, 5, 7]) / np.sqrt(42),
 }
 
-# mode, phase, constellation, final, avg_shift, noise_clear, frame_sync, snr per branch,
+# mode, phase, constellation, final (2 for a trial pass), avg_shift, noise_clear, frame_sync, snr per branch,
 # gain per branch, special carriers, ready and valid percentages, and the output beat
 # after which the job is cut by a reset and run again (0 for none), and the estimate
 # exponent per branch (None for a random one from -5 to 2). Without an SNR the
@@ -42,6 +42,9 @@ JOBS = {
         (0, 2, 1, 0, 4, 0, 0, (25,), (1.0,), True, 80, 90, 0, (-19,)),
         (0, 3, 2, 0, 4, 0, 0, (25,), (1.0,), True, 90, 80, 0, (18,)),
         (1, 1, 2, 0, 4, 0, 1, (25,), (1.0,), False, 100, 100, 0, (-4,)),
+        (0, 2, 2, 2, 4, 0, 0, (25,), (1.0,), False, 60, 70, 0, None),
+        (0, 1, 1, 2, 4, 0, 1, (15,), (1.0,), True, 100, 100, 0, None),
+        (0, 1, 2, 1, 4, 0, 0, (25,), (1.0,), False, 100, 100, 0, None),
     ],
     2: [
         (0, 0, 2, 1, 4, 1, 0, (25, 18), (1.0, 0.7), False, 100, 100, 0, None),
@@ -57,6 +60,8 @@ JOBS = {
         (0, 3, 2, 1, 15, 0, 0, (60, 60), (1.0, 1.0), True, 100, 100, 0, None),
         (0, 0, 2, 0, 4, 0, 0, (25, 20), (1.0, 0.8), True, 85, 95, 0, (-18, 19)),
         (0, 1, 1, 0, 4, 0, 1, (25, 25), (1.0, 1.0), False, 100, 100, 0, (-4, 1)),
+        (0, 3, 2, 2, 4, 0, 0, (22, 18), (1.0, 0.7), True, 70, 80, 0, None),
+        (0, 0, 2, 1, 4, 0, 0, (25, 20), (1.0, 0.8), False, 100, 100, 0, None),
     ],
 }
 
@@ -180,6 +185,7 @@ def main():
                 if job["reset_after"]:
                     model = eq_model.EqModel(branches)
                 outputs, mer = model.symbol(job, kinds)
+                dec_err = model.dec_err
                 fields = ["mode", "phase", "constellation", "final", "avg_shift", "noise_clear",
                           "tag", "frame_sync", "sym_in_frame", "frame_cnt", "h_set",
                           "ready_pct", "valid_pct", "reset_after"]
@@ -193,11 +199,11 @@ def main():
                     jobs_file.write(" ".join(str(v) for v in values) + "\n")
                 noise = " ".join(str(v) for v in model.noise)
                 expect_file.write(f"{len(outputs)} {-1 if mer is None else mer} "
-                                  f"{int(model.noise_valid)} {noise}\n")
+                                  f"{int(model.noise_valid)} {dec_err} {noise}\n")
                 for output in outputs:
                     tdata, carrier, last = output[:3]
                     line = f"{tdata} {carrier} {last}"
-                    if not job["final"]:
+                    if job["final"] == 0:
                         kind, ys, hs = output[3:]
                         line += f" {kind}"
                         for y, h in zip(ys, hs):

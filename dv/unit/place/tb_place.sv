@@ -51,6 +51,13 @@ module tb_place;
   logic signed [TAU_W-1:0] tau_c;
   logic signed [TAU_W-1:0] tau_c_1d;
 
+  // Alias trial
+  logic alias_pending;
+  logic alias_armed;
+  logic [ALIAS_FROM_W-1:0] alias_from;
+  logic alias_done;
+  logic alias_wins;
+
   vb_loops_place #(
       .NUM_BRANCHES(NB)
   ) u_place (
@@ -70,6 +77,11 @@ module tb_place;
       .i_commit       (commit),
       .i_commit_delay (commit_delay),
       .i_branch_ok    (branch_ok),
+      .o_alias_pending(alias_pending),
+      .o_alias_armed  (alias_armed),
+      .o_alias_from   (alias_from),
+      .i_alias_done   (alias_done),
+      .i_alias_wins   (alias_wins),
       .i_keep         (keep),
       .i_keep_offset  (keep_offset),
       .o_list_new     (list_new),
@@ -116,6 +128,14 @@ module tb_place;
   int mid_abs = -1;
   int errors = 0;
 
+  // Alias model of the held list
+  bit model_armed = 1'b0;
+  int model_group_first;
+  int model_rest_last;
+  int model_offset;
+  int model_count;
+  int grid_span;
+
   // Samples since the last window start, window periods and their moves
   int sample_count = 0;
   int windows = 0;
@@ -144,7 +164,8 @@ module tb_place;
     guard = new_guard;
     useful = (new_mode == MODE_8K) ? 8192 : 2048;
     guard_samples = useful >> (5 - int'(new_guard));
-    half_span = ((new_mode == MODE_8K) ? 2731 : 683) / 2;
+    grid_span = (new_mode == MODE_8K) ? 2731 : 683;
+    half_span = grid_span / 2;
   endtask
 
   // A sample every other cycle
@@ -232,13 +253,15 @@ module tb_place;
     int count = 0;
     int s = centre - half_span;
     int p;
-    int mid;
-    int low;
-    int high;
-    int c;
+    int positions[$];
+    int group_first;
+    int rest_last;
+    bit rest_found = 1'b0;
+    bit armed_want;
     if (use0)
       foreach (delays0[i]) begin
         p = s + modn(delays0[i] - s);
+        positions.push_back(p);
         if (p < first) first = p;
         if (p > last) last = p;
         count++;
@@ -246,10 +269,37 @@ module tb_place;
     if (use1)
       foreach (delays1[i]) begin
         p = s + modn(delays1[i] - s);
+        positions.push_back(p);
         if (p < first) first = p;
         if (p > last) last = p;
         count++;
       end
+
+    // Alias group: every tap within ALIAS_NEAR of the latest, and the latest tap before it
+    group_first = last;
+    foreach (positions[i]) begin
+      if (positions[i] >= last - ALIAS_NEAR) begin
+        if (positions[i] < group_first) group_first = positions[i];
+      end else if (!rest_found || positions[i] > rest_last) begin
+        rest_last  = positions[i];
+        rest_found = 1'b1;
+      end
+    end
+    armed_want = rest_found && (group_first - rest_last >= grid_span - guard_samples);
+    if (alias_armed !== armed_want)
+      fail($sformatf("list of tag %0d: alias armed %0b, expected %0b", tag, alias_armed,
+                     armed_want));
+    else if (armed_want && int'(alias_from) != group_first - s)
+      fail($sformatf("list of tag %0d: alias from %0d, expected %0d", tag, alias_from,
+                     group_first - s));
+    else if (armed_want)
+      $display("list of tag %0d: armed, group from %0d, rest up to %0d", tag, group_first,
+               rest_last);
+    model_armed = armed_want;
+    model_group_first = group_first;
+    model_rest_last = rest_last;
+    model_offset = offset;
+    model_count = count;
     if (!list_valid) begin
       fail($sformatf("no list after the search of tag %0d", tag));
       return;
@@ -268,6 +318,15 @@ module tb_place;
            count,
            offset
            ));
+    model_place(tag, offset, first, last);
+  endtask
+
+  // Target and centres of a list, from the loops chapter
+  task automatic model_place(int tag, int offset, int first, int last);
+    int mid;
+    int low;
+    int high;
+    int c;
     target = modn(offset + first - MARGIN);
     mid = (first + last) >>> 1;
     low = first + guard_samples - half_span + 1;
@@ -277,6 +336,43 @@ module tb_place;
     mid_abs = modn(offset + mid);
     $display("list of tag %0d: taps %0d to %0d, centre %0d, target offset %0d", tag, first, last,
              c, target);
+  endtask
+
+  // Trial result from the sequencer. A winning trial moves the group one span
+  // earlier, and a result for a list that is not armed changes nothing.
+  int list_new_count = 0;
+
+  always @(posedge clk) if (list_new) list_new_count++;
+
+  task automatic trial_result(bit wins, int tag);
+    int first;
+    int last;
+    int offers = list_new_count;
+    bit fresh;
+    @(posedge clk);
+    alias_done <= 1'b1;
+    alias_wins <= wins;
+    @(posedge clk);
+    alias_done <= 1'b0;
+    alias_wins <= 1'b0;
+    wait_cycles(10);
+    fresh = (list_new_count != offers);
+    if (alias_armed) fail($sformatf("tag %0d: list still armed after a trial result", tag));
+    if (model_armed && wins) begin
+      first = model_group_first - grid_span;
+      last  = model_rest_last;
+      if (!fresh) fail($sformatf("tag %0d: moved list not offered again", tag));
+      model_place(tag, model_offset, first, last);
+    end else begin
+      if (fresh) fail($sformatf("tag %0d: list offered again without a winning trial", tag));
+      first = int'(list_earliest);
+      last  = int'(list_latest);
+    end
+    if (!list_valid || int'(list_earliest) != first || int'(list_latest) != last ||
+        int'(list_count) != model_count || int'(list_offset) != model_offset)
+      fail($sformatf("tag %0d after the trial: list %0d to %0d count %0d, expected %0d to %0d",
+                     tag, list_earliest, list_latest, list_count, first, last));
+    model_armed = 1'b0;
   endtask
 
   task automatic kept(int offset);
@@ -372,6 +468,8 @@ module tb_place;
     branch_ok = '1;
     keep = 1'b0;
     keep_offset = '0;
+    alias_done = 1'b0;
+    alias_wins = 1'b0;
     set_mode(MODE_2K, GUARD_1_8);
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -507,6 +605,114 @@ module tb_place;
     taps_next = 1'b1;
     expect_tau_c("1/4, tap cap programmed, not yet applied");
     if (int'(tau_c) == BACKOFF) fail("centre at the back-off with a tap cap programmed in 1/4");
+
+    // Alias trial in 8K with a 1/4 guard: a pre-echo 1,000 samples before the
+    // main path at the back-off is committed as two taps at its alias
+    set_mode(MODE_8K, GUARD_1_4);
+    @(posedge clk);
+    arm <= 1'b1;
+    @(posedge clk);
+    arm <= 1'b0;
+    windows = 0;
+    period_seen.delete();
+    offset_seen.delete();
+    kept_offsets.delete();
+    centre_abs = -1;
+    taps_on = 1'b1;
+    wait_windows(2);
+    offset = int'(win_offset);
+    list0 = '{1747, 16, 1746};
+    list1 = '{16, 1747};
+    search(20, offset, 700, list0, list1);
+    expect_list(offset, 700, list0, list1, 1, 1, 20);
+    if (!alias_armed) fail("8K pre-echo alias not armed");
+    trial_result(1'b1, 20);
+    expect_moves("pre-echo from its alias", 4);
+
+    // The same list when the trial keeps it
+    offset = int'(win_offset);
+    search(21, offset, 700, list0, list1);
+    expect_list(offset, 700, list0, list1, 1, 1, 21);
+    trial_result(1'b0, 21);
+
+    // A tap three samples behind the latest joins the group, one four behind
+    // does not, and a cluster tap pushed out by a later commit leaves for the rest
+    list0 = '{1746, 16, 1743};
+    search(22, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 22);
+    list0 = '{1742, 1746, 16};
+    search(23, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 23);
+    list0 = '{1744, 1745, 1748, 16};
+    search(24, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 24);
+    list0 = '{1748, 16, 1745, 1744, 1300};
+    search(25, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 25);
+    list0 = '{16, 700, 1500};
+    search(26, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 26);
+
+    // A result for a list that is not armed changes nothing
+    list0 = '{16, 100};
+    search(27, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 27);
+    trial_result(1'b1, 27);
+
+    // A branch below the lock threshold does not break the gap
+    branch_ok = 2'b01;
+    list0 = '{16, 1747};
+    list1 = '{1500, 1747};
+    search(28, offset, 700, list0, list1);
+    expect_list(offset, 700, list0, list1, 1, 0, 28);
+    branch_ok = 2'b11;
+    search(29, offset, 700, list0, list1);
+    expect_list(offset, 700, list0, list1, 1, 1, 29);
+
+    // A restart disarms the list, and the result that follows is ignored
+    list0 = '{16, 1747};
+    search(30, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 30);
+    @(posedge clk);
+    disarm <= 1'b1;
+    @(posedge clk);
+    disarm <= 1'b0;
+    wait_cycles(2);
+    if (alias_armed || list_valid) fail("list still armed after a restart");
+    begin
+      int offers;
+      offers = list_new_count;
+      @(posedge clk);
+      alias_done <= 1'b1;
+      alias_wins <= 1'b1;
+      @(posedge clk);
+      alias_done <= 1'b0;
+      alias_wins <= 1'b0;
+      wait_cycles(10);
+      if (list_new_count != offers || list_valid)
+        fail($sformatf("a trial result after a restart gave a list (%0d offers, valid %0b)",
+                       list_new_count - offers, list_valid));
+    end
+
+    // The pending flag covers the search and the check of its list
+    @(posedge clk);
+    arm <= 1'b1;
+    @(posedge clk);
+    arm <= 1'b0;
+    wait_windows(2);
+    fork
+      search(31, int'(win_offset), 700, list0, none);
+      begin
+        int pending_cycles = 0;
+        while (!alias_pending) @(posedge clk);
+        while (alias_pending) begin
+          pending_cycles++;
+          @(posedge clk);
+        end
+        if (!alias_armed) fail("list not armed when the pending flag fell");
+        $display("pending for %0d cycles", pending_cycles);
+      end
+    join
 
     if (errors != 0) $fatal(1, "tb_place: %0d errors", errors);
     $display("TEST PASSED");
