@@ -184,10 +184,9 @@ from a small table loaded with the coefficient sets, and MER is checked against
 the true channel as well as against the float model.
 
 On the third-carrier grid a pre-echo at τ cannot be told from a late echo at
-τ + N/3. Where a committed tap's alias also fits the guard span, one symbol is
-to be equalized with each delay, and the delay with the smaller decision error
-places the window. This alias trial is not built, so such a pre-echo is taken
-as the late echo and the window stays.
+τ + N/3. Where a committed tap's alias also fits the guard span, the symbol is
+equalized with each delay, and the delay with the smaller decision error
+places the window (the alias trial of the loops chapter).
 
 Stored pilots and data keep the timing of their own window. A window move of
 d samples rotates carrier bin k by 2πkd/N, and only the pilot store corrects

@@ -425,8 +425,11 @@ compared exactly, and in a first pass also the kind, received value and
 scaled estimate of every branch for every active carrier. After every job
 the smoothed noise sums inside
 ``vb_eq_stats`` are compared with the model too, because the outputs show them
-only through the weights. The jobs cover 2K and 8K, QPSK, 16-QAM, 64-QAM and
-the reserved constellation code, first and final passes, ``AVG_SHIFT`` of 0 to
+only through the weights. The decision error of every job is compared with the model too.
+The jobs cover 2K and 8K, QPSK, 16-QAM, 64-QAM and
+the reserved constellation code, first, final and trial passes (three trial
+passes in the one-branch build, one in the two-branch build, with random gaps
+and backpressure, which a trial pass must ignore), ``AVG_SHIFT`` of 0 to
 15, noise clears, a noise-free symbol whose noise sum is zero, zero channels
 under a negative noise term, random gaps on
 the carrier inputs, random backpressure on both output streams, and a reset in
@@ -440,11 +443,13 @@ with NumPy's 2^31 / M within 2 LSB.
    * - Check
      - Result (``make test-eq``, seed 1)
    * - Carriers compared, one branch and two branches
-     - 31,588 and 24,964, all equal to the model
+     - 33,100 and 26,476, all equal to the model
    * - Reciprocal, worst error against 2^31 / M
      - 1.703 LSB (mantissa 33,789)
    * - 2K final pass without backpressure
      - 1,755 cycles
+   * - 2K trial pass without input gaps
+     - 1,744 cycles, as a first pass
 
 The test does not check the MER or the reliability against a floating-point
 reference, and it does not run the equalizer against ``vb_tint`` or

@@ -443,7 +443,7 @@ moved back by ``S``, and the reading with the smaller decision error is kept.
 
 Every new list is checked for the case. Let ``P`` be the positions ``p`` of
 all taps committed by the included branches (the set from which ``e`` and
-``l`` are taken) and ``A`` = 3. Then
+``l`` are taken) and ``A`` = 15. Then
 
 .. code-block:: text
 
@@ -453,10 +453,11 @@ all taps committed by the included branches (the set from which ``e`` and
    armed  = r exists and g - r >= S - G
 
 ``S - G`` is 683 in 8K and 171 in 2K with a 1/4 guard, 1,707 and 427 with
-1/8, and larger for the shorter guards. The group takes in up to three
-neighbours of the latest tap, because an alias lands a third of a sample off
+1/8, and larger for the shorter guards. The group takes in the taps up to 15
+samples before the latest one, because an alias lands a third of a sample off
 the integer grid (``N/3`` is not an integer) and the search then commits it as
-two or three adjacent taps. ``g - r >= S - G`` is the condition that the
+a run of adjacent taps. In ``alias_pre_echo_2k`` a path at 456.7 was committed
+as seven taps from 454 to 460, 5.5 to 32.2 dB below the strongest tap. ``g - r >= S - G`` is the condition that the
 channel read with the group at ``p - S`` still spans no more than ``G``
 samples.
 
@@ -705,6 +706,16 @@ the wrong kept symbol, no emptying at a grid search and branch quality
 ignored) each made it fail. The one-dimensional centre is checked beside
 the grid centre at every step, and for a single tap in 1/4 it must stay on
 the tap while the grid centre is clamped away from it.
+
+The alias trial is checked in the same test against a model of its rule: the
+armed flag and ``o_alias_from`` of every list, a winning result (8K, 1/4
+guard, taps at 16 on both branches and at 1,746 and 1,747, moved to -985 and
+the window moved 1,009 samples earlier in steps of ``G/4``), a losing result,
+a result for a list that is not armed, groups with a tap 15 and 16 samples
+behind the latest, a cluster tap pushed out of the group by a later
+commit, a branch below the lock threshold whose taps would break the gap,
+a restart between the arming and the result, and that the pending flag falls
+only once the list is armed. No fault was planted in the alias logic.
 
 The top-level placement tests send a fixed channel at 30 dB SNR in 2K with
 integer path delays, the tap search on and ``MARGIN`` = 24 against

@@ -479,7 +479,8 @@ whose span offset ``(d - s) mod N`` is at least ``i_alias_from`` is written
 at index ``(d - S) mod N`` instead of ``d``, with its value unchanged. The
 moved taps land before the span and the others inside it, so no two taps
 share an index. The held list itself is not changed, and a trial write
-presents no snapshot. The job takes as many cycles as an ordinary write.
+presents no snapshot. The job takes as many cycles as an ordinary write
+(2,055 in 8K and 519 in 2K, ``make test-tapest``).
 
 If ``i_snap_req`` is high when an ordinary write starts, the job also presents every
 list entry on the snapshot port in list order (``o_snap_wr`` with the index,
@@ -635,7 +636,10 @@ inside the window start, a -22 dB echo on both sides of an exponent step with
 the same carrier-scale thresholds, exponents of -32 and 31, and both sizes. Every case also loads
 the threshold set that its search does not take, with values that would
 change its result, and a grid search that commits nothing under a snapshot
-request checks the empty report.
+request checks the empty report. Two cases (``wrapped_pre_echo_8k`` and
+``pre_echo_2k``) also write a trial vector after the ordinary one, with
+``i_alias_from`` between the taps and, in the 2K case, a snapshot request
+standing, and the testbench checks every group of that write too.
 
 One-dimensional tap values
 --------------------------

@@ -20,7 +20,7 @@ package vb_loops_pkg;
 
   // Alias trial: taps this close to the latest one move with it, and the
   // span offset of the first moved tap
-  localparam int ALIAS_NEAR = 3;
+  localparam int ALIAS_NEAR = 15;
   localparam int ALIAS_FROM_W = 12;
   // Timing-ramp step per slope angle, round(2^20 / D), used as (a * INV_D + 128) >> 8
   localparam int INV_D_W = 11;

@@ -635,18 +635,19 @@ module tb_place;
     expect_list(offset, 700, list0, list1, 1, 1, 21);
     trial_result(1'b0, 21);
 
-    // A tap three samples behind the latest joins the group, one four behind
-    // does not, and a cluster tap pushed out by a later commit leaves for the rest
-    list0 = '{1746, 16, 1743};
+    // A tap fifteen samples behind the latest joins the group, one sixteen
+    // behind does not, and a cluster tap pushed out by a later commit leaves
+    // for the rest
+    list0 = '{1746, 16, 1731};
     search(22, offset, 700, list0, none);
     expect_list(offset, 700, list0, none, 1, 0, 22);
-    list0 = '{1742, 1746, 16};
+    list0 = '{1730, 1746, 16};
     search(23, offset, 700, list0, none);
     expect_list(offset, 700, list0, none, 1, 0, 23);
-    list0 = '{1744, 1745, 1748, 16};
+    list0 = '{1732, 1745, 1748, 16};
     search(24, offset, 700, list0, none);
     expect_list(offset, 700, list0, none, 1, 0, 24);
-    list0 = '{1748, 16, 1745, 1744, 1300};
+    list0 = '{1748, 16, 1745, 1744, 1738, 1300, 1740};
     search(25, offset, 700, list0, none);
     expect_list(offset, 700, list0, none, 1, 0, 25);
     list0 = '{16, 700, 1500};

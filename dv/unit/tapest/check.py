@@ -24,7 +24,8 @@ def main():
         words = line.split()
         if not words or words[0] == "cycles":
             continue
-        if words[0] not in ("case", "iter", "search", "rs", "list", "tap", "rv", "w", "snap", "snapdone"):
+        if words[0] not in ("case", "iter", "search", "rs", "list", "tap", "rv", "w", "t", "snap",
+                            "snapdone"):
             print(f"check.py: unparsed line {number}: {line}")
             return 1
         if words[0] != "case" and not all(w.lstrip("-").isdigit() for w in words[1:]):

@@ -116,7 +116,7 @@ def case(name, mode, op, tau_c, cir, **fields):
     own dd_thresh_* set while the grid set holds OTHER_SET, and the other way round."""
     entry = dict(name=name, reset_before=0, mode=MODE[mode], search_op=op, tau_c=tau_c, tap_cap=32,
                  iter_cap=48, search_win=0, thresh_start=0, thresh_fall=0, lse_thresh=0,
-                 exp=tm.THRESH_SHIFT, run_values=1, run_write=1, snap_req=0,
+                 exp=tm.THRESH_SHIFT, run_values=1, run_write=1, snap_req=0, alias_from=-1,
                  load_cir=int(cir is not None), cir=cir, kernel=tm.kernel_table(MODE[mode]),
                  gain=gain_table(MODE[mode]))
     if cir is not None and "thresh_start" not in fields and op != tm.OP_NONE:
@@ -152,7 +152,8 @@ def build_cases(seed):
     drawn = channel_set.draw(channel_set.case("wrapped_pre_echo_8k"))
     response, layout, tau_c = grid_response(drawn, 30.0, rng)
     cir, exp = quantize_cir(response, layout, with_exponent=True)
-    cases.append(case("wrapped_pre_echo_8k", "8k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp))
+    cases.append(case("wrapped_pre_echo_8k", "8k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp,
+                      alias_from=(50 - (tau_c - tm.GRID_SPAN[1] // 2)) % 8192))
 
     # Echo at 1,946 samples in a 1/4 guard, 973 samples from the centre, with gain correction
     drawn = channel_set.draw(channel_set.case("guard_end_8k"))
@@ -186,7 +187,8 @@ def build_cases(seed):
     drawn = channel_set.draw(channel_set.case("pre_echo_2k"))
     response, layout, tau_c = grid_response(drawn, 25.0, rng)
     cir, exp = quantize_cir(response, layout, with_exponent=True)
-    cases.append(case("pre_echo_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp))
+    cases.append(case("pre_echo_2k", "2k", tm.OP_SEARCH_GRID, tau_c, cir, exp=exp, snap_req=1,
+                      alias_from=tm.GRID_SPAN[0] // 2))
 
     # Deep fade: nothing reaches the threshold, the list of the case before is kept and written
     response, layout = full_response([40], [1.0], "2k", 20.0, rng)

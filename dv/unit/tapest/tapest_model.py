@@ -293,7 +293,8 @@ def kernel_table(mode):
 
 CASE_FIELDS = ("reset_before", "mode", "search_op", "tau_c", "tap_cap", "iter_cap", "search_win",
                "thresh_start", "thresh_fall", "lse_thresh", "dd_thresh_start", "dd_thresh_fall",
-               "dd_lse_thresh", "exp", "run_values", "run_write", "snap_req", "load_cir")
+               "dd_lse_thresh", "exp", "run_values", "run_write", "snap_req", "load_cir",
+               "alias_from")
 
 
 def read_cases(path):
@@ -383,6 +384,19 @@ def expected_lines(cases, model=None, first_index=0):
             if case["snap_req"]:
                 snaps += [f"snap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
                 snaps.append(f"snapdone {len(model.taps)} {value_exponent(model)}")
+
+        # Trial vector of an alias trial: the taps from span offset alias_from
+        # on move one grid span earlier, values unchanged, and no snapshot
+        if case["alias_from"] >= 0:
+            span = GRID_SPAN[mode]
+            span_start = (case["tau_c"] - (span >> 1)) % size
+            trial = {}
+            for d, v in model.taps:
+                moved = (d - span_start) % size >= case["alias_from"]
+                trial[(d - span) % size if moved else d] = v
+            for d in sorted(trial):
+                if trial[d][0] != 0 or trial[d][1] != 0:
+                    out.append(f"t {d} {trial[d][0]} {trial[d][1]}")
         out += snaps
         reports.append(report)
     return out, reports

@@ -32,6 +32,8 @@ module tb_tapest;
   logic tm_rd_set;
   logic tm_wr_set;
   logic snap_req;
+  logic trial;
+  logic [DELAY_W-2:0] alias_from;
   logic [TAP_INDEX_W-1:0] tap_index;
 
   // Outputs
@@ -81,6 +83,8 @@ module tb_tapest;
       .i_dd_lse_thresh  (dd_lse_thresh),
       .i_kernel         (kernel),
       .i_gain           (gain),
+      .i_trial          (trial),
+      .i_alias_from     (alias_from),
       .i_tm_rd_set      (tm_rd_set),
       .i_tm_wr_set      (tm_wr_set),
       .o_busy           (busy),
@@ -258,6 +262,7 @@ module tb_tapest;
     int run_values;
     int run_write;
     int load_cir;
+    int alias_value;
     int value;
     int re;
     int im;
@@ -275,6 +280,8 @@ module tb_tapest;
     tau_c = '0;
     tap_index = '0;
     snap_req = 1'b0;
+    trial = 1'b0;
+    alias_from = '0;
     quiet = 1'b0;
     tm_rd_set = 1'b0;
     tm_wr_set = 1'b1;
@@ -310,6 +317,8 @@ module tb_tapest;
       ok = $fscanf(file, "%d %d %d %d", run_values, run_write, value, load_cir);
       if (ok != 4) $fatal(1, "cases.txt: bad header of case %0d", case_index);
       snap_req = value[0];
+      ok = $fscanf(file, "%d", alias_value);
+      if (ok != 1) $fatal(1, "cases.txt: no alias offset in case %0d", case_index);
       mode = (mode_code != 0) ? MODE_8K : MODE_2K;
       size = (mode == MODE_8K) ? FFT_N_MAX : FFT_N_MAX / 4;
       tm_rd_set = case_index[0];
@@ -396,6 +405,30 @@ module tb_tapest;
         for (int delay = 0; delay < size; delay++) begin
           if (memory[tm_wr_set][delay] != '0) begin
             $fdisplay(result, "w %0d %0d %0d", delay, int'(memory[tm_wr_set][delay].re),
+                      int'(memory[tm_wr_set][delay].im));
+          end
+        end
+      end
+      // Trial vector after the ordinary one, with any snapshot request still standing
+      if (alias_value >= 0) begin
+        for (int delay = 0; delay < size; delay++) begin
+          memory[tm_wr_set][delay] = cplx18_t'($urandom);
+        end
+        foreach (group_writes[set, group]) group_writes[set][group] = 0;
+        trial = 1'b1;
+        alias_from = (DELAY_W - 1)'(alias_value);
+        run_job(TAP_OP_WRITE, "trial");
+        trial = 1'b0;
+        for (int group = 0; group < size / 4; group++) begin
+          if (group_writes[tm_wr_set][group] != 1 || group_writes[tm_rd_set][group] != 0) begin
+            $display("ERROR: trial group %0d written %0d times, read set %0d times", group,
+                     group_writes[tm_wr_set][group], group_writes[tm_rd_set][group]);
+            errors++;
+          end
+        end
+        for (int delay = 0; delay < size; delay++) begin
+          if (memory[tm_wr_set][delay] != '0) begin
+            $fdisplay(result, "t %0d %0d %0d", delay, int'(memory[tm_wr_set][delay].re),
                       int'(memory[tm_wr_set][delay].im));
           end
         end
