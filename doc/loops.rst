@@ -773,6 +773,34 @@ the bound even at the right scale. Not covered: a reacquisition in
 the other mode with the tap search on, placement with the decision-directed
 pass on, and window moves in one-dimensional mode.
 
+``alias_pre_echo_2k`` and ``alias_pre_echo_8k`` run the placement checks
+above on a pre-echo that the grid first sees at its alias: 2K and 8K with a
+1/4 guard, a main path at 0 dB and a pre-echo at -3 dB 250 samples (2K) or
+1,000 samples (8K) before it, 30 dB SNR, two-dimensional mode, the tap search
+on and ten output symbols before the snapshot. They also require that at
+least one trial moved the list. The 8K test runs under ``make long`` and has
+not been run yet.
+
+.. list-table:: Alias tests at seed 1
+   :header-rows: 1
+
+   * - Test
+     - List, window and centre
+     - Trials
+     - MER after the snapshot
+   * - ``alias_pre_echo_2k``
+     - Pre-echo at 24, main path at 274, ``TAU_C`` 196, no stray tap
+     - 12 taken, the first moved the list
+     - 19.97 dB lowest
+   * - ``alias_pre_echo_8k``
+     - Not run
+     - Not run
+     - Not run
+
+In ``alias_pre_echo_2k`` the output symbols before the window had moved read
+-3 dB against the sent points, and those during the move 7 to 11 dB, which
+the test does not judge.
+
 ``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
 (175 to 200 s of CPU time in two runs). It sends a single path at 25 dB SNR in 2K with a
 1/4 guard in one-dimensional mode, with ``BACKOFF`` = 16 and the tap cap at

@@ -251,9 +251,38 @@ the step just ended, so a tie keeps the list. A discard drops a pending trial
 without a result.
 
 ``VALUES_GRID`` does not end while ``i_alias_pending`` is high, so that the
-loops have checked the list before the choice above is made. In 8K the three
-steps take about 23,400 cycles (5.2% of the 8K 1/32 symbol period at 10 Msps)
-and in 2K about 5,400. The exact counts are given under Verification.
+loops have checked the list before the choice above is made.
+
+.. list-table:: Length of the trial steps, from the job lengths of the unit tests
+   :header-rows: 1
+
+   * - Step
+     - 8K cycles
+     - 2K cycles
+     - Job length measured by
+   * - ``TRIAL_WRITE``
+     - 2,057
+     - 521
+     - ``make test-tapest`` (2,055 and 519)
+   * - ``TRIAL_FFT``
+     - 14,438
+     - 3,160
+     - ``make test-fft`` (14,436 and 3,158)
+   * - ``TRIAL_EQ``
+     - 6,858
+     - 1,746
+     - ``make test-eq`` (first pass 6,856, trial pass 1,744)
+   * - Total
+     - 23,353
+     - 5,427
+     -
+
+Each step adds the two cycles between a done and the next start. In 8K the
+total is 5.2% of the 1/32 symbol period at 10 Msps, so the two-dimensional
+peak of ``occupancy_8k`` would rise from 59.2% to about 64.4% on a symbol
+that takes the trial. That test does not take it, because its 32 paths lie
+within 256 samples, and the sum is worked out, not measured. The trial is
+never taken in one-dimensional mode, so ``occupancy_8k_1d`` is not affected.
 
 Transform-memory sets
 ~~~~~~~~~~~~~~~~~~~~~

@@ -82,6 +82,7 @@ module tb_top;
   );
 
   vb_probe_binds u_probe_binds ();
+  vb_alias_binds u_alias_binds ();
 
   // Cycle watchdog
   always @(posedge clk) begin

@@ -7,13 +7,13 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b \
   regs_reset_traffic_2b echo_1d_2k place_close_2k place_pre_echo_2k place_guard_end_2k \
   place_taps32_2k place_union_2k_2b dd_echo_2k dd_no_tap_2k dd_echo_2k_2b mrc_fade_2k_g8_2b \
-  snapshot_2b counters no_pilots no_pilots_reset lock_snr10
+  snapshot_2b counters no_pilots no_pilots_reset lock_snr10 alias_pre_echo_2k
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   path1_8k_g32 path1_8k_g16 path1_8k_g8 path1_8k_g4 path2_8k_g32 path2_8k_g16 path2_8k_g8 \
   path2_8k_g4 tps_ready dead_branch_long_2b mode_change_1d place_late_echo_8k place_centre_1d_2k \
-  occupancy_8k occupancy_8k_1d mode_change
+  occupancy_8k occupancy_8k_1d mode_change alias_pre_echo_8k
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named

@@ -17,6 +17,7 @@ package vb_top_test_pkg;
   `include "mainpath_tests.sv"
   `include "tap_echo.sv"
   `include "place_tests.sv"
+  `include "alias_tests.sv"
   `include "dd_tests.sv"
   `include "status_tests.sv"
   `include "one_dim_tests.sv"
@@ -212,10 +213,12 @@ package vb_top_test_pkg;
         vb_test recorded = create_float_test(name, env);
         vb_test one_dim = create_one_dim_test(name, env);
         vb_test place = create_place_test(name, env);
+        vb_test alias_trial = create_alias_test(name, env);
         vb_test found;
         if (recorded != null) return recorded;
         if (one_dim != null) return one_dim;
         if (place != null) return place;
+        if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
