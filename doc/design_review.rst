@@ -181,11 +181,15 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        late echo at 1,763 samples. The window stays and the tap phase is
        wrong off the grid.
      - Serious
-     - Where a tap's alias also fits the guard span, one symbol is equalized
-       with each delay and the one with the smaller decision error places the
-       window.
-     - Not covered. The trial is specified in the loops chapter but not
-       built, so such a pre-echo is taken as a late echo.
+     - A list whose latest taps lie at least ``S - G`` after the rest is
+       armed for an alias trial. The searched symbol is equalized once more
+       with those taps moved ``S`` samples earlier, and when that gives the
+       smaller decision error the list, the window target and the centre
+       follow the moved taps (loops chapter, alias trial).
+     - Top-level test ``alias_pre_echo_2k`` (pre-echo 250 samples early in
+       2K 1/4, found at ``MARGIN``, 19.97 dB), the ``place``, ``seq``,
+       ``tapest`` and ``eq`` unit tests. ``alias_pre_echo_8k``, the case of
+       this row, is in ``make long`` and has not been run.
    * - R2-4
      - When a search commits no tap, the estimate to be kept (H_interp or H1)
        has already been overwritten by the IFFT passes, so the output symbol

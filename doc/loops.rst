@@ -790,7 +790,7 @@ not been run yet.
      - MER after the snapshot
    * - ``alias_pre_echo_2k``
      - Pre-echo at 24, main path at 274, ``TAU_C`` 196, no stray tap
-     - 12 taken, the first moved the list
+     - 12 taken, one moved the list
      - 19.97 dB lowest
    * - ``alias_pre_echo_8k``
      - Not run
