@@ -597,6 +597,16 @@ due. A mux that ignores the owner passes the same requests in this test,
 because the client models never request outside their own step. A client that
 does is reported by an assertion, which is not exercised here either.
 
+The loops model of the testbench also arms about half of the grid searches
+for an alias trial and holds its pending flag for 1 to 120 cycles after the
+search starts, and the equalizer model reports a decision error from 0 to 3
+with every done, so that ties and both outcomes are common. The independent
+model predicts the trial steps, their masks and estimate exponents, and the
+result of every trial, which must match ``o_alias_done`` and ``o_alias_wins``
+in order. At seed 1 the run took 69 trials, 26 of which moved the list, and
+values steps were held by the pending flag for 4,006 cycles in all. No fault
+was planted in the trial logic.
+
 Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made
 the test fail.

@@ -27,6 +27,8 @@ module tb_seq;
     K_WRITE,
     K_EQ_FIRST,
     K_EQ_OUT,
+    K_TRIAL_WRITE,
+    K_TRIAL_EQ,
     K_BAD
   } kind_e;
 
@@ -40,6 +42,9 @@ module tb_seq;
     POS_SEARCH_GRID,
     POS_VALUES_GRID,
     POS_VALUES_1D,
+    POS_TRIAL_WRITE,
+    POS_TRIAL_FFT,
+    POS_TRIAL_EQ,
     POS_WRITE_GRID,
     POS_FFT_H1,
     POS_REINTERP,
@@ -141,6 +146,13 @@ module tb_seq;
   logic [NB-1:0] tap_start;
   tap_op_e tap_op;
   logic tapest_values_1d;
+  logic tapest_trial;
+  logic eq_trial;
+  logic [DEC_ERR_W-1:0] eq_dec_err;
+  logic alias_pending;
+  logic alias_armed;
+  logic alias_done;
+  logic alias_wins;
   est_mode_e grid_est_mode;
   logic [NB-1:0] tap_done;
   logic [NB-1:0][TAP_W-1:0] tap_count;
@@ -240,6 +252,7 @@ module tb_seq;
       .o_tapest_start     (tap_start),
       .o_tapest_op        (tap_op),
       .o_tapest_values_1d (tapest_values_1d),
+      .o_tapest_trial     (tapest_trial),
       .o_grid_est_mode    (grid_est_mode),
       .i_tapest_done      (tap_done),
       .i_tapest_taps      (tap_count),
@@ -248,6 +261,12 @@ module tb_seq;
       .o_eq_start         (eq_start),
       .o_eq_final         (eq_final),
       .i_eq_done          (eq_done),
+      .o_eq_trial         (eq_trial),
+      .i_eq_dec_err       (eq_dec_err),
+      .i_alias_pending    (alias_pending),
+      .i_alias_armed      (alias_armed),
+      .o_alias_done       (alias_done),
+      .o_alias_wins       (alias_wins),
       .o_cur_desc         (cur_desc),
       .o_out_desc         (out_desc),
       .o_out_symbol       (out_symbol),
@@ -407,6 +426,17 @@ module tb_seq;
   bit drop_expected;
   int request_cycle;
 
+  // Alias trial: armed lists, the trial error and the results in order
+  bit ref_trial;
+  bit ref_trial_pend;
+  logic [DEC_ERR_W-1:0] ref_trial_err;
+  bit want_results[$];
+  bit seen_results[$];
+  int trials;
+  int trial_results;
+  int trial_wins;
+  int pending_waits;
+
   function automatic bit any_busy();
     bit result = eq_unit.busy;
     for (int b = 0; b < NB; b++) begin
@@ -437,6 +467,18 @@ module tb_seq;
       POS_VALUES_1D: begin
         kind = K_VALUES_1D;
         mask = ref_taps1;
+      end
+      POS_TRIAL_WRITE: begin
+        kind = ref_trial ? K_TRIAL_WRITE : K_NONE;
+        mask = ref_trial ? ref_taps1 : '0;
+      end
+      POS_TRIAL_FFT: begin
+        kind = ref_trial ? K_FFT_SET : K_NONE;
+        mask = ref_trial ? ALL : '0;
+      end
+      POS_TRIAL_EQ: begin
+        kind = ref_trial ? K_TRIAL_EQ : K_NONE;
+        mask = ref_trial ? ALL : '0;
       end
       POS_WRITE_GRID: begin
         kind = K_WRITE;
@@ -480,7 +522,8 @@ module tb_seq;
       POS_EXT_PILOT: return ref_out_due ? POS_INTERP : POS_FFT_SECOND;
       POS_INTERP: return (ref_tap_cap != 0) ? POS_IFFT_GRID : POS_EQ_OUT;
       POS_SEARCH_GRID: return (ref_est_mode == EST_1D) ? POS_VALUES_1D : POS_VALUES_GRID;
-      POS_VALUES_GRID, POS_VALUES_1D: return POS_WRITE_GRID;
+      POS_VALUES_GRID: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
+      POS_VALUES_1D: return POS_WRITE_GRID;
       POS_REINTERP: return ref_dd ? POS_EQ_FIRST : POS_EQ_OUT;
       POS_EXT_DATA: return POS_END;
       default: return pos_e'(int'(pos) + 1);
@@ -524,10 +567,15 @@ module tb_seq;
         TAP_OP_SEARCH_GRID: kind = K_SEARCH_GRID;
         TAP_OP_SEARCH_FULL: kind = K_SEARCH_FULL;
         TAP_OP_VALUES: kind = K_VALUES;
-        default: kind = K_WRITE;
+        default: kind = tapest_trial ? K_TRIAL_WRITE : K_WRITE;
       endcase
     end
-    if (eq_start) begin
+    if (tapest_trial && tap_start != '0 && tap_op != TAP_OP_WRITE) kind = K_BAD;
+    if (eq_start && eq_trial) begin
+      count++;
+      mask = ALL;
+      kind = (!eq_final && dd_start == '0) ? K_TRIAL_EQ : K_BAD;
+    end else if (eq_start) begin
       count++;
       mask = eq_final ? ALL : dd_start;
       kind = eq_final ? ((dd_start == '0) ? K_EQ_OUT : K_BAD) : K_EQ_FIRST;
@@ -571,6 +619,10 @@ module tb_seq;
     ref_tau_c = 0;
     ref_tau_c_1d = 0;
     drop_expected = 0;
+    ref_trial = 0;
+    ref_trial_pend = 0;
+    want_results.delete();
+    seen_results.delete();
     for (int b = 0; b < NB; b++) begin
       exp_req[b] = '0;
     end
@@ -585,6 +637,7 @@ module tb_seq;
     ref_wait_ack = 0;
     ref_delay.delete();
     ack_countdown = 0;
+    ref_trial_pend = 0;
     // A step already started drains without effect
     step_kind = K_NONE;
   endfunction
@@ -717,6 +770,8 @@ module tb_seq;
       bit eq_ended;
       eq_ended = eq_unit.tick(eq_start);
       eq_done <= eq_ended;
+      // Few distinct errors, so that ties and both outcomes are common
+      if (eq_ended) eq_dec_err <= DEC_ERR_W'($urandom_range(3, 0));
       for (int b = 0; b < NB; b++) begin
         bit ended;
         ended = fft_unit[b].tick(fft_start[b]);
@@ -757,6 +812,24 @@ module tb_seq;
       end
     end
   end
+
+  // Loops side of the alias trial: each grid search may arm its list, and the
+  // check of the list sometimes outlasts the tap values
+  int pending_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alias_armed <= 1'b0;
+      pending_left <= 0;
+    end else if (tap_start != '0 && tap_op == TAP_OP_SEARCH_GRID && !tapest_values_1d) begin
+      alias_armed <= ($urandom_range(1, 0) == 0);
+      pending_left <= $urandom_range(120, 1);
+    end else if (pending_left > 0) begin
+      pending_left <= pending_left - 1;
+    end
+  end
+
+  assign alias_pending = (pending_left > 0);
 
   // Transform memory answering every forwarded read after TM_RD_LAT cycles,
   // with the reads of each client remembered for the response check
@@ -965,8 +1038,27 @@ module tb_seq;
           }
       );
       if (outstanding < 0) $fatal(1, "done from a unit that was not started at cycle %0d", cycle);
-      if (step_pending && outstanding == 0 && (step_kind != K_EXT_PILOT || store_idle == ALL)) begin
+      if (step_pending && outstanding == 0 && step_kind == K_VALUES && ref_pos == POS_VALUES_GRID &&
+          alias_pending) begin
+        pending_waits++;
+      end
+      if (step_pending && outstanding == 0 && (step_kind != K_EXT_PILOT || store_idle == ALL) &&
+          !(step_kind == K_VALUES && ref_pos == POS_VALUES_GRID && alias_pending)) begin
         step_pending = 0;
+        // A values step with no branch is skipped, and no trial follows it
+        if (step_kind == K_SEARCH_GRID) ref_trial = 0;
+        if (step_kind == K_VALUES && ref_pos == POS_VALUES_GRID) begin
+          ref_trial = alias_armed && (ref_taps1 == ALL);
+          if (ref_trial) trials++;
+        end
+        if (step_kind == K_TRIAL_EQ) begin
+          ref_trial_err  = eq_dec_err;
+          ref_trial_pend = 1;
+        end
+        if ((step_kind == K_EQ_FIRST || step_kind == K_EQ_OUT) && ref_trial_pend) begin
+          ref_trial_pend = 0;
+          if (!discard_due) want_results.push_back(ref_trial_err < eq_dec_err);
+        end
         case (step_kind)
           K_MEAS:  ref_wait_ack = 1;
           K_EXT_PILOT: begin
@@ -987,7 +1079,7 @@ module tb_seq;
               ref_dd = dd_enable_in;
             end
           end
-          K_INTERP, K_WRITE, K_EQ_FIRST: begin
+          K_INTERP, K_WRITE, K_EQ_FIRST, K_TRIAL_WRITE: begin
             ref_set ^= step_mask;
             if (step_kind == K_INTERP) begin
               for (int b = 0; b < NB; b++) if (step_mask[b]) ref_est_exp[b] = 0;
@@ -1013,6 +1105,22 @@ module tb_seq;
           default: ;
         endcase
       end
+
+      // Trial results in order, each within a few cycles of its equalization
+      if (alias_done) seen_results.push_back(alias_wins);
+      while (want_results.size() != 0 && seen_results.size() != 0) begin
+        bit want_wins;
+        bit got_wins;
+        want_wins = want_results.pop_front();
+        got_wins  = seen_results.pop_front();
+        trial_results++;
+        if (got_wins) trial_wins++;
+        if (want_wins != got_wins)
+          $fatal(1, "alias trial result %0b, expected %0b at cycle %0d", got_wins, want_wins, cycle);
+      end
+      if (want_results.size() > 1 || seen_results.size() > 1)
+        $fatal(1, "alias trial results out of step at cycle %0d (%0d expected, %0d seen)", cycle,
+               want_results.size(), seen_results.size());
 
       // Measurement ack
       if (meas_ack && ref_wait_ack) begin
@@ -1075,7 +1183,7 @@ module tb_seq;
         if (kind == K_EXT_DATA && tint_wr_slot !== 2'((ref_head + ref_delay.size()) % 3)) begin
           $fatal(1, "data written to slot %0d", tint_wr_slot);
         end
-        if (kind == K_EQ_FIRST || kind == K_EQ_OUT) begin
+        if (kind == K_EQ_FIRST || kind == K_EQ_OUT || kind == K_TRIAL_EQ) begin
           exp_checks++;
           for (int b = 0; b < NB; b++) begin
             if (int'($signed(est_exp[b])) != ref_est_exp[b]) begin
@@ -1428,6 +1536,12 @@ module tb_seq;
     $display("seq: %0d estimate exponents checked at equalizer starts", exp_checks);
     $display("seq: %0d job centres checked, %0d one-dimensional, %0d copies changed mid-frame",
              centre_checks, centre_1d_checks, centre_mid_frame);
+    $display("seq: %0d alias trials, %0d results compared, %0d moved the list, %0d cycles of values steps held by the check",
+             trials, trial_results, trial_wins, pending_waits);
+    if (trials == 0 || trial_wins == 0 || trial_wins == trial_results || pending_waits == 0 ||
+        want_results.size() != seen_results.size())
+      $fatal(1, "alias trial not covered or results left over (%0d expected, %0d seen)",
+             want_results.size(), seen_results.size());
     if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100 ||
         responses_checked < 1000 || exp_checks < 300 || centre_1d_checks < 50 ||
         centre_mid_frame < 50) begin
