@@ -8,7 +8,8 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   regs_reset_traffic_2b echo_1d_2k place_close_2k place_pre_echo_2k place_guard_end_2k \
   place_taps32_2k place_union_2k_2b dd_echo_2k dd_no_tap_2k dd_echo_2k_2b mrc_fade_2k_g8_2b \
   snapshot_2b counters no_pilots no_pilots_reset lock_snr10 tap_window_move_2k tap_deep_fade_2k \
-  highway_1d_2k mode_change_1d_2k
+  highway_1d_2k mode_change_1d_2k \
+  alias_pre_echo_2k
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
@@ -17,7 +18,8 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   occupancy_8k occupancy_8k_1d mode_change tap_far_path_8k tap_mode_change place_drift_2k \
   occupancy_8k_2b occupancy_8k_1d_2b occupancy_frame_8k occupancy_frame_8k_1d occupancy_frame_8k_2b \
   occupancy_frame_8k_1d_2b \
-  highway_1d_8k
+  highway_1d_8k \
+  alias_pre_echo_8k
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named
