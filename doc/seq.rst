@@ -305,16 +305,17 @@ branch, all 0 after reset:
 
 * the CIR exponent, taken from ``i_fft_exp[b]`` at the done of an
   ``IFFT_GRID`` or ``IFFT_DD`` transform,
-* the list exponent, which takes the CIR exponent at the done of a
-  ``SEARCH_GRID`` or ``SEARCH_DD`` job that committed at least one tap (a
-  search that commits nothing leaves the list and its exponent alone),
+* the list exponent, which takes the CIR exponent plus one at the done of a
+  ``SEARCH_GRID`` or ``SEARCH_DD`` job that committed at least one tap,
+  because tap values are held at half the CIR scale (a search that commits
+  nothing leaves the list and its exponent alone),
 * the estimate exponent, set to the list exponent plus ``i_fft_exp[b]``
   minus log2 N at the done of a ``TRIAL_FFT``, ``FFT_H1`` or ``FFT_H2`` transform, and to 0
   when an ``INTERP``, ``REINTERP`` or ``REINTERP_DD`` step ends for the branch.
 
 A done that arrives while a discarded job drains belongs to no step and is
 ignored. For example, in 2K a grid inverse transform with exponent 8 and a
-tap-vector transform with exponent 0 give ``E = 8 + 0 - 11 = -3``.
+tap-vector transform with exponent 0 give ``E = 8 + 1 + 0 - 11 = -2``.
 
 Client port ownership
 ---------------------
