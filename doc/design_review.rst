@@ -11,7 +11,8 @@ plan and those chapters. The cases marked R4 were found when the tap
 estimator, the decision-directed pass and window placement were brought up
 at the top level, and by a review of the changed job list, memories, centre
 rule and estimate scale by a reviewer who had only the requirements and the
-plan. Each row gives the failing case, its severity, the fix that
+plan. The cases marked R5 were found by a review of the alias trial, again by
+a reviewer who had only the requirements and the plan. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -183,7 +184,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        checked against the true channel.
    * - R2-3
      - A pre-echo 1,000 samples early looks on the third-carrier grid like a
-       late echo at 1,763 samples. The window stays and the tap phase is
+       late echo at 1,746.7 samples. The window stays and the tap phase is
        wrong off the grid.
      - Serious
      - A list whose latest taps lie at least ``S - G`` after the rest is
@@ -626,3 +627,93 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Minor
      - Figures corrected.
      - Documentation only.
+   * - R5-1
+     - In one-dimensional mode the grid search has the same ambiguity, but
+       the trial is not taken. Every scattered-pilot carrier and, by
+       the grid rule, every pilot the values job reads is a multiple of 3, so
+       a tap at τ and at τ + N/3 fits the symbol's own pilots equally well.
+       A 0 dB pre-echo 984 samples early at 8K 1/4 is kept at its alias, with
+       a 120° error on two carriers in three.
+     - Serious
+     - None yet. The trial vector would move the single-tap LS values in the
+       same way after ``VALUES_1D``, and by the measured one-dimensional
+       occupancy (344,872 cycles) plus 23,353 the budget still fits (81.8%).
+     - Not covered.
+   * - R5-2
+     - The group taken for the trial was the latest tap and taps up to 3
+       samples behind it. A stray tap 11 to 14 samples off the alias, or an
+       alias committed as seven adjacent taps (seen in ``alias_pre_echo_2k``),
+       leaves the list unarmed. A pre-echo cluster wider than the group is
+       still missed.
+     - Serious
+     - The group takes taps up to 15 samples behind the latest, and taps of
+       a branch below the lock threshold are left out. Clusters wider than
+       15 samples are open.
+     - ``place`` unit test (taps 15 and 16 behind, a cluster tap pushed out,
+       a branch below threshold) and ``alias_pre_echo_2k``.
+   * - R5-3
+     - Two branches, one a dead antenna that commits nothing. The trial
+       needs T1 on every branch, so the live branch keeps the aliased
+       reading for as long as the antenna stays dead.
+     - Moderate
+     - None yet. Requiring T1 only on branches with ``i_branch_ok`` set
+       would keep the two errors comparable, because an excluded branch
+       already has zero weight in ``vb_eq``.
+     - Not covered.
+   * - R5-4
+     - 8K 1/4, one path at 16, centre 700. A noise tap committed at 800 arms
+       the list (784 >= 683). Both readings carry the same spurious tap, so
+       the trial wins about half the time and moves the window 1,955 samples
+       early for several symbols.
+     - Moderate
+     - None yet. Arming only when the group's largest value is within a set
+       ratio of the strongest tap, and moving only on a clear margin on two
+       armed symbols in a row, are proposed.
+     - Not covered.
+   * - R5-5
+     - 8K 1/4, main path at 16 and a real -6 dB echo at 716. Every list is
+       armed. One wrong win moves the window 2,039 samples early, after which
+       the echo is seen at its alias at 24 and no later trial can undo it.
+     - Moderate
+     - None yet (same proposal as R5-4, and a symmetric trial of an earliest
+       group at least ``S - G`` before the rest).
+     - Not covered.
+   * - R5-6
+     - The pending flag was specified only for a list, so a model of a grid
+       search that commits nothing on every branch could stall in
+       ``VALUES_GRID``.
+     - Moderate
+     - The placement list is emptied when a search commits nothing, and an
+       empty list is checked and never armed, so the flag falls.
+     - ``place`` unit test (pending falls only once the list is checked) and
+       ``tap_deep_fade_2k``, whose grid searches commit nothing.
+   * - R5-7
+     - The sequencer chapter gave the estimate exponent of a tap-vector
+       transform as the CIR exponent plus the forward exponent minus log2 N,
+       the interface chapter one more. Models written from the two differ by
+       a factor of 2.
+     - Minor
+     - The list exponent is the CIR exponent plus one, because tap values are
+       held at half the CIR scale. Both chapters now say so.
+     - ``seq`` unit test and every top-level tap test against the model.
+   * - R5-8
+     - The trial's cycle count was not given, and the occupancy runs never
+       take the trial, because at 1/32 arming needs a gap of 2,475 samples.
+     - Minor
+     - The step lengths are given in the sequencer chapter (8K 23,353 cycles,
+       2K 5,427). A run that forces the trial in the occupancy test is open.
+     - Worked out, not measured at the top level.
+   * - R5-9
+     - After a win ``TAU_C`` follows the moved list, while the snapshot shows
+       the list as found. A check of ``TAU_C`` against the snapshot fails, and
+       no register shows that a trial was taken or won.
+     - Minor
+     - None yet. The tests count trials through a probe.
+     - Not covered.
+   * - R5-10
+     - Two branches. A noise-estimate clear between ``TRIAL_EQ`` and the
+       first pass resets the combining weights, so the two decision errors are
+       formed with different weights.
+     - Minor
+     - None yet.
+     - Not covered.

@@ -501,9 +501,9 @@ it), so ``g`` = 1,746 and ``r`` = 16, and 1,730 >= 683 arms it. With the
 pre-echo committed as two taps the trial vector holds it at -985 and -984,
 close enough to the true -984 that the trial error is far below the
 as-found error, in which the path carries a 120° error on two carriers out of
-three. The list becomes ``e`` = -985, ``l`` = 16, the target moves the window
-1,009 samples earlier, in steps of ``G/4``, and the next lists find the
-pre-echo at its own delay. Those lists are armed again (the main path lies
+three. The list becomes ``e`` = -985 and ``l`` = 16. With
+``MARGIN`` = 24 the target moves the window 1,009 samples earlier, in steps
+of ``G/4``, and the next lists find the pre-echo at its own delay. Those lists are armed again (the main path lies
 1,000 samples after the pre-echo, and its alias at -1,707 fits the guard
 too), and every later trial keeps the list as found. A channel whose latest
 path lies less than ``S - G`` after the path before it never takes the trial.
