@@ -59,14 +59,25 @@ if [ "$dir" = "$root/dv/top" ]; then
 fi
 mkdir -p "$obj"
 
-# VB_COVERAGE=1 adds line and branch coverage and writes coverage.dat into the run folder. It
-# belongs in a build folder of its own, because the stamp below does not know the flags.
+# VB_COVERAGE=1 adds line, branch and cover-property counts and writes coverage.dat into the
+# run folder
 cover_build=()
 cover_run=()
 if [ "${VB_COVERAGE:-0}" = 1 ]; then
-  cover_build=(--coverage-line)
+  cover_build=(--coverage-line --coverage-user)
   cover_run=(+verilator+coverage+file+"$out/coverage.dat")
 fi
+
+# Every file and include folder that tb.f names counts for freshness, because some testbenches
+# share a source with another one (gisync2 and gisync_echo use dv/unit/gisync/tb_gisync.sv)
+sources=("$root/rtl" "$dir" "$root/dv/env" "$root/dv/model")
+for entry in $(sed 's#//.*##' "$dir/tb.f"); do
+  case $entry in
+    +incdir+*) sources+=("$root/${entry#+incdir+}") ;;
+    [-+]*) ;;
+    *) sources+=("$root/$entry") ;;
+  esac
+done
 
 # The model is compiled at -O1, which takes about half the time of Verilator's -Os on the
 # top-level testbench and runs faster. With ccache the Verilator runtime and unchanged model
@@ -80,7 +91,9 @@ fi
 
 (
   flock 9
-  if [ -f "$obj/stamp" ] && [ -z "$(find "$root/rtl" "$dir" "$root/dv/env" "$root/dv/model" -newer "$obj/stamp" -type f | head -1)" ]; then
+  flags="${cover_build[*]}"
+  if [ -f "$obj/stamp" ] && [ "$(cat "$obj/stamp")" = "$flags" ] \
+    && newer=$(find "${sources[@]}" -newer "$obj/stamp" -type f) && [ -z "$newer" ]; then
     exit 0
   fi
   rm -f "$obj/stamp"
@@ -88,7 +101,7 @@ fi
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 "${cover_build[@]}" \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
     --Mdir "$obj" -o sim --top-module "$top" -f "$dir/tb.f" > "$obj/build.log" 2>&1 || exit 2
-  touch "$obj/stamp"
+  echo "$flags" > "$obj/stamp"
 ) 9> "$obj.lock" || {
   tail -50 "$obj/build.log"
   echo "BUILD FAILED: $name"
