@@ -22,6 +22,7 @@ PY_TESTS := $(sort $(patsubst dv/py/test_%.py,py_%,$(wildcard dv/py/test_*.py)))
 TOP_TESTS :=
 -include dv/top/tests.mk
 KNOWN_FAIL :=
+KNOWN_MISS :=
 -include dv/known_fail.mk
 
 TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
@@ -29,7 +30,8 @@ TESTS := $(PY_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 # Every build of one build folder shares a compiler cache, the planted-fault copies included
 export CCACHE_DIR ?= $(BUILD)/ccache
 
-.PHONY: all lint elab test test-list long synth pnr netlist formal mutants sqnr coverage clean
+.PHONY: all lint elab test test-list long synth pnr netlist formal mutants sqnr coverage \
+  coverage-report clean
 all: lint test elab
 
 lint:
@@ -56,17 +58,18 @@ test:
 test-list:
 	@echo $(TESTS)
 
-# Line and branch coverage of the unit and top-level tests, run outside CI. Known failures
-# are left out, because a failed run writes no coverage data.
-COVER_BUILD := $(BUILD)/coverage
-COVER_TESTS := $(filter-out $(KNOWN_FAIL),$(filter-out $(PY_TESTS),$(TEST_ORDER)))
+# make coverage runs the test suite once, built with line, branch and cover-point counts,
+# and judges both the tests and the coverage of the tests that passed. coverage-report
+# judges the coverage of the last make test COVERAGE=1 again.
+COVERAGE ?= 0
+export VB_COVERAGE := $(COVERAGE)
 
 coverage:
-	@rm -rf $(COVER_BUILD)/results && mkdir -p $(COVER_BUILD)/results
-	@VB_COVERAGE=1 $(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVER_BUILD) \
-	  $(if $(TOP_TESTS),$(COVER_BUILD)/results/tb_top_build) \
-	  $(addprefix $(COVER_BUILD)/results/,$(COVER_TESTS)) || true
-	@$(PYTHON) scripts/coverage.py $(COVER_BUILD) $(COVER_TESTS)
+	@$(MAKE) --no-print-directory test COVERAGE=1; status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	@$(PYTHON) scripts/coverage.py $(BUILD) "$(KNOWN_MISS)" $(filter-out $(PY_TESTS),$(TESTS))
 
 $(TOP_BUILT):
 	@VB_BUILD_JOBS=$(JOBS) bash scripts/run_test.sh --build-only $(firstword $(TOP_TESTS)) \

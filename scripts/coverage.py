@@ -1,5 +1,6 @@
-"""Merge the coverage data of the tests and report line and branch coverage per unit."""
+"""Judge line and branch coverage per unit and the test plan's cover points from one test run."""
 
+import re
 import subprocess
 import sys
 from collections import defaultdict
@@ -7,6 +8,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TARGET = 90.0
+COVER_FILE = ROOT / "dv" / "top" / "vb_cover.sv"
 
 
 def read_exclusions():
@@ -24,23 +26,49 @@ def read_exclusions():
     return excluded
 
 
-# Lines (DA) and branches (BRDA) per source file, summed over every record of the file
+# Lines (DA) and branches (BRDA) per source file. Verilator writes every branch of a line with
+# the same block and branch fields, so a branch is told apart by its place among the line's
+# BRDA records.
 def read_info(path):
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     source = None
-    for line in path.read_text().splitlines():
+    seen = defaultdict(int)
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("SF:"):
             source = line[3:]
+            seen.clear()
         elif line.startswith("DA:"):
-            number, count = line[3:].split(",")[:2]
-            lines[source][number] = lines[source].get(number, 0) + int(count)
+            fields = line[3:].split(",")
+            lines[source][fields[0]] = lines[source].get(fields[0], 0) + int(fields[1])
         elif line.startswith("BRDA:"):
-            number, block, branch, count = line[5:].split(",")
-            key = (number, block, branch)
-            hits = 0 if count == "-" else int(count)
+            fields = line[5:].split(",")
+            if len(fields) != 4:
+                sys.exit(f"coverage: cannot read line {number} of {path}: {line}")
+            key = (fields[0], seen[fields[0]])
+            seen[fields[0]] += 1
+            hits = 0 if fields[3] == "-" else int(fields[3])
             branches[source][key] = branches[source].get(key, 0) + hits
+        elif line.split(":")[0] not in ("TN", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF",
+                                        "FNH", "end_of_record", ""):
+            sys.exit(f"coverage: cannot read line {number} of {path}: {line}")
     return lines, branches
+
+
+# Hits of every cover property of the plan's file, summed over its instances
+def read_covers(path):
+    hits = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        match = pattern.match(line)
+        if not match:
+            sys.exit(f"coverage: cannot read line {number} of {path}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") == "user" and Path(fields.get("f", "")).name == COVER_FILE.name:
+            hits[fields["o"]] += int(match.group(2))
+    return hits
 
 
 def percent(hit, total):
@@ -49,19 +77,21 @@ def percent(hit, total):
 
 def main():
     build = Path(sys.argv[1])
-    tests = sys.argv[2:]
+    known_miss = sys.argv[2].split()
+    tests = sys.argv[3:]
     failed = []
 
-    # Every test must have passed and left its data
+    # Data of every test that passed; a failed run is the test check's to report
     data = []
+    left_out = []
     for test in tests:
         result = build / "results" / test
         status = result.read_text().strip() if result.is_file() else "missing"
         dat = build / "tests" / test / "coverage.dat"
         if status != "0":
-            failed.append(f"{test} did not pass (result {status})")
+            left_out.append(f"{test} (result {status})")
         elif not dat.is_file():
-            failed.append(f"{test} passed but left no coverage.dat")
+            failed.append(f"{test} passed but left no coverage.dat (not an instrumented build?)")
         else:
             data.append(str(dat))
     if not data:
@@ -74,6 +104,7 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
+    # Lines and branches per unit
     excluded = read_exclusions()
     lines, branches = read_info(info)
     units = defaultdict(lambda: [0, 0, 0, 0])
@@ -85,14 +116,17 @@ def main():
             relative = relative.relative_to(ROOT)
         if relative.parts[0] != "rtl" or str(relative) in excluded:
             continue
-        unit = relative.parts[1]
-        counts = units[unit]
+        counts = units[relative.parts[1]]
         counts[0] += sum(1 for hits in lines[source].values() if hits > 0)
         counts[1] += len(lines[source])
         counts[2] += sum(1 for hits in branches[source].values() if hits > 0)
         counts[3] += len(branches[source])
+    if not units:
+        sys.exit("coverage: no RTL source in the coverage data")
 
     print(f"coverage of {len(data)} tests against the requirements' {TARGET:.0f}%")
+    if left_out:
+        print(f"left out, because they did not pass: {', '.join(left_out)}")
     print(f"{'unit':<8} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}")
     total = [0, 0, 0, 0]
     for unit in sorted(units):
@@ -106,11 +140,41 @@ def main():
         print(f"{unit:<8} {counts[0]:>6}/{counts[1]:<6} {line_percent:>7.1f} "
               f"{counts[2]:>6}/{counts[3]:<6} {branch_percent:>8.1f}{mark}")
         total = [a + b for a, b in zip(total, counts)]
-    print(f"{'all':<8} {total[0]:>6}/{total[1]:<6} {percent(total[0], total[1]):>7.1f} "
-          f"{total[2]:>6}/{total[3]:<6} {percent(total[2], total[3]):>8.1f}")
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    print(f"{'all':<8} {total[0]:>6}/{total[1]:<6} {line_percent:>7.1f} "
+          f"{total[2]:>6}/{total[3]:<6} {branch_percent:>8.1f}")
+    if line_percent < TARGET or branch_percent < TARGET:
+        failed.append(f"the RTL at {line_percent:.1f}% of lines, {branch_percent:.1f}% of branches")
     for path, reason in excluded.items():
         print(f"excluded {path}: {reason}")
     print(f"annotated sources in {build / 'annotated'}")
+
+    # Cover points of the plan, each named in the cover file and hit at least once
+    planned = re.findall(r"^\s*(cover_\w+)\s*:", COVER_FILE.read_text(), re.MULTILINE)
+    hits = read_covers(merged)
+    for name in known_miss:
+        if name not in planned:
+            failed.append(f"known miss {name} is not a cover point")
+    missed = 0
+    print(f"cover points of {COVER_FILE.relative_to(ROOT)}:")
+    for name in planned:
+        if name not in hits:
+            print(f"  {name:<36} no data")
+            failed.append(f"cover point {name} is missing from the coverage data")
+        elif hits[name] > 0:
+            note = "  (listed as a known miss)" if name in known_miss else ""
+            print(f"  {name:<36} {hits[name]:>10}{note}")
+        elif name in known_miss:
+            print(f"  {name:<36} {0:>10}  KNOWN MISS (dv/known_fail.mk)")
+        else:
+            print(f"  {name:<36} {0:>10}  MISSED")
+            missed += 1
+            failed.append(f"cover point {name} never hit")
+    print(f"cover points: {len(planned)} planned, "
+          f"{sum(1 for name in planned if hits.get(name, 0) > 0)} hit, "
+          f"{sum(1 for name in planned if hits.get(name, 0) == 0 and name in known_miss)} known misses, "
+          f"{missed} missed")
 
     for reason in failed:
         print(f"COVERAGE FAIL: {reason}")

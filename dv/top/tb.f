@@ -8,4 +8,5 @@ dv/env/vb_env_pkg.sv
 dv/env/vb_tb_pkg.sv
 dv/top/tests/vb_top_test_pkg.sv
 dv/top/vb_probes.sv
+dv/top/vb_cover.sv
 dv/top/tb_top.sv
