@@ -164,15 +164,4 @@ class counters_test extends status_test;
     check_all(0, 1, outputs_at_clear, {what, " after the lock loss"});
     env.finish(1'b1);
   endtask
-
-  task wait_lock_fall(string what);
-    while (lock_fall_cycle < 0) begin
-      if (env.ddc.produced >= env.ddc.queued[0].size()) begin
-        report_state(what);
-        $fatal(1, "%s: lock never fell, %0d symbols out", what, board.items.size());
-      end
-      env.cycles(poll_cycles);
-      poll();
-    end
-  endtask
 endclass

@@ -19,6 +19,7 @@ class echo_1d_test extends tap_echo_test;
     echo_delay = ECHO_SAMPLES;
     zero_ppm = 1'b1;
     salt = 77;
+    chain_model = 1'b0;
   endfunction
 
   virtual function string name();
@@ -54,27 +55,8 @@ class echo_1d_test extends tap_echo_test;
     real got_db;
     real want_db;
 
-    build_signal();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
-    load_tables();
-
-    // The chain model ends at the interpolated estimate
-    model = null;
-    load_estimator();
-    start_watch();
-    enable(ctrl_value());
-    start_signal();
-
-    while (board.items.size() < 2) begin
-      if (!signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: the signal ran out before two symbols were out", what);
-      end
-      env.cycles(poll_cycles);
-      poll();
-    end
+    acquire_with_estimator();
+    run_until_outputs(2, what);
 
     // Snapshot of the next tap vector
     env.write(REG_SNAP_CTRL, 32'h1);

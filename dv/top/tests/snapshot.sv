@@ -20,6 +20,7 @@ class snapshot_test extends tap_echo_test;
   function new(vb_env env);
     super.new(env);
     salt = 73;
+    chain_model = 1'b0;
   endfunction
 
   virtual function string name();
@@ -154,29 +155,11 @@ class snapshot_test extends tap_echo_test;
     bit tag_left[2];
     if (env.branches != 2) $fatal(1, "%s needs the two-branch build", what);
 
-    build_signal();
+    acquire_with_estimator();
     if (channel.delays[1] - channel.delays[0] ==
         source.channels[1].delays[1] - source.channels[1].delays[0])
       $display("%s: both branches drew the same echo spacing", what);
-    check_comparison();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
-    load_tables();
-    model = null;
-    load_estimator();
-    start_watch();
-    enable(ctrl_value());
-    start_signal();
-
-    while (board.items.size() < 2) begin
-      if (!signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: the signal ran out before two symbols were out", what);
-      end
-      env.cycles(poll_cycles);
-      poll();
-    end
+    run_until_outputs(2, what);
 
     // First request
     tag_at_request = tag_of(board.items.size() - 1);

@@ -134,6 +134,10 @@ class status_test extends vb_datapath_test;
     start_signal();
   endtask
 
+  task wait_lock_fall(string what);
+    while (lock_fall_cycle < 0) poll_step({what, ", waiting for lock to fall"});
+  endtask
+
   // Frame fields of a synchronized output against its sent record
   function void check_frame_fields(int i, string what);
     logic [31:0] user = board.items[i].user;
@@ -189,17 +193,6 @@ class lock_loss_test extends status_test;
     return $sformatf("lock loss by %s, 2K 1/32 then 2K 1/%0d", with_noise ? "noise" : "silence",
                      32 >> guard_after);
   endfunction
-
-  task wait_lock_fall(string what);
-    while (lock_fall_cycle < 0) begin
-      if (!signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: lock never fell, %0d symbols out", what, board.items.size());
-      end
-      env.cycles(poll_cycles);
-      poll();
-    end
-  endtask
 
   // Outputs before the cut step with the sent records and reach the bound,
   // except the last three, whose estimates take pilots of symbols in the cut

@@ -27,6 +27,10 @@ class tap_echo_test extends path_test;
   // about something else and another test covers the quality of its estimate
   bit mer_bound = 1'b1;
 
+  // The chain model ends at the interpolated estimate, so tests that judge
+  // the tap list against the channel run without it
+  bit chain_model = 1'b1;
+
   function new(vb_env env);
     super.new(env, MODE_2K, GUARD_1_4, 2);
     salt = 71;
@@ -83,6 +87,7 @@ class tap_echo_test extends path_test;
     @(posedge env.vif.clk);
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
+    if (!chain_model) model = null;
     load_estimator();
     start_watch();
     enable(tap_ctrl_value());
@@ -114,15 +119,7 @@ class tap_echo_test extends path_test;
     longint limit;
 
     acquire_with_estimator();
-
-    while (board.items.size() < 2) begin
-      if (!signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: the signal ran out before two symbols were out", what);
-      end
-      env.cycles(poll_cycles);
-      poll();
-    end
+    run_until_outputs(2, what);
 
     // Snapshot of the next tap vector
     env.write(REG_SNAP_CTRL, 32'h1);

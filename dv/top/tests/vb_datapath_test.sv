@@ -356,16 +356,23 @@ class vb_datapath_test extends vb_test;
     return 1'b0;
   endfunction
 
-  task run_until_enough(string what);
-    while (!enough()) begin
-      if (!signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: the signal ran out with %0d symbols out (%0d input symbols sent)", what,
-               board.items.size(), env.ddc.produced / period_samples);
-      end
-      env.cycles(poll_cycles);
-      poll();
+  // One poll interval of a wait, which fails once the signal runs out
+  task poll_step(string what);
+    if (!signal_left()) begin
+      report_state(what);
+      $fatal(1, "%s: the signal ran out with %0d symbols out (%0d input symbols sent)", what,
+             board.items.size(), env.ddc.produced / period_samples);
     end
+    env.cycles(poll_cycles);
+    poll();
+  endtask
+
+  task run_until_enough(string what);
+    while (!enough()) poll_step(what);
+  endtask
+
+  task run_until_outputs(int count, string what);
+    while (board.items.size() < count) poll_step(what);
   endtask
 
   // Waits until the output has been quiet for two symbol periods of the input rate
