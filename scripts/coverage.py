@@ -26,39 +26,10 @@ def read_exclusions():
     return excluded
 
 
-# Lines (DA) and branches (BRDA) per source file. Verilator writes every branch of a line with
-# the same block and branch fields, so a branch is told apart by its place among the line's
-# BRDA records.
-def read_info(path):
-    lines = defaultdict(dict)
-    branches = defaultdict(dict)
-    source = None
-    seen = defaultdict(int)
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if line.startswith("SF:"):
-            source = line[3:]
-            seen.clear()
-        elif line.startswith("DA:"):
-            fields = line[3:].split(",")
-            lines[source][fields[0]] = lines[source].get(fields[0], 0) + int(fields[1])
-        elif line.startswith("BRDA:"):
-            fields = line[5:].split(",")
-            if len(fields) != 4:
-                sys.exit(f"coverage: cannot read line {number} of {path}: {line}")
-            key = (fields[0], seen[fields[0]])
-            seen[fields[0]] += 1
-            hits = 0 if fields[3] == "-" else int(fields[3])
-            branches[source][key] = branches[source].get(key, 0) + hits
-        elif line.split(":")[0] not in ("TN", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF",
-                                        "FNH", "end_of_record", ""):
-            sys.exit(f"coverage: cannot read line {number} of {path}: {line}")
-    return lines, branches
-
-
-# Hits of every cover property of the plan's file, summed over its instances
-def read_covers(path):
-    hits = defaultdict(int)
+# Coverage points of a merged data file, each as its fields and its count
+def read_points(path):
     pattern = re.compile(r"^C '(.*)' (\d+)$")
+    points = []
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if line.startswith("#") or not line.strip():
             continue
@@ -66,8 +37,38 @@ def read_covers(path):
         if not match:
             sys.exit(f"coverage: cannot read line {number} of {path}")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+# Lines and branches per source file. A line point names the lines of its block (S, as
+# "409-411"), and a branch point is one arm of an if, case or conditional. A module built with
+# other parameters (the two-branch vb_top) has its own copy of every point, and the copies of
+# a point are summed, so a line or branch counts once, however many builds hold it.
+def read_blocks(points):
+    lines = defaultdict(lambda: defaultdict(int))
+    arms = defaultdict(lambda: defaultdict(int))
+    for fields, count in points:
+        kind = fields.get("t")
+        if kind == "line":
+            for span in fields.get("S", fields["l"]).split(","):
+                first, _, last = span.partition("-")
+                for line in range(int(first), int(last or first) + 1):
+                    lines[fields["f"]][line] += count
+        elif kind == "branch":
+            arms[fields["f"]][(fields["l"], fields.get("n", ""), fields.get("o", ""))] += count
+        elif kind != "user":
+            sys.exit(f"coverage: unknown point type {kind} in {fields.get('f')}")
+    branches = {source: list(keys.values()) for source, keys in arms.items()}
+    return lines, branches
+
+
+# Hits of every cover property of the plan's file, summed over its instances
+def read_covers(points):
+    hits = defaultdict(int)
+    for fields, count in points:
         if fields.get("t") == "user" and Path(fields.get("f", "")).name == COVER_FILE.name:
-            hits[fields["o"]] += int(match.group(2))
+            hits[fields["o"]] += count
     return hits
 
 
@@ -98,15 +99,14 @@ def main():
         sys.exit("coverage: no coverage data at all")
 
     merged = build / "merged.dat"
-    info = build / "merged.info"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
     # Lines and branches per unit
     excluded = read_exclusions()
-    lines, branches = read_info(info)
+    points = read_points(merged)
+    lines, branches = read_blocks(points)
     units = defaultdict(lambda: [0, 0, 0, 0])
     for source in sorted(set(lines) | set(branches)):
         relative = Path(source)
@@ -117,10 +117,10 @@ def main():
         if relative.parts[0] != "rtl" or str(relative) in excluded:
             continue
         counts = units[relative.parts[1]]
-        counts[0] += sum(1 for hits in lines[source].values() if hits > 0)
-        counts[1] += len(lines[source])
-        counts[2] += sum(1 for hits in branches[source].values() if hits > 0)
-        counts[3] += len(branches[source])
+        counts[0] += sum(1 for hits in lines.get(source, {}).values() if hits > 0)
+        counts[1] += len(lines.get(source, {}))
+        counts[2] += sum(1 for hits in branches.get(source, []) if hits > 0)
+        counts[3] += len(branches.get(source, []))
     if not units:
         sys.exit("coverage: no RTL source in the coverage data")
 
@@ -152,7 +152,7 @@ def main():
 
     # Cover points of the plan, each named in the cover file and hit at least once
     planned = re.findall(r"^\s*(cover_\w+)\s*:", COVER_FILE.read_text(), re.MULTILINE)
-    hits = read_covers(merged)
+    hits = read_covers(points)
     for name in known_miss:
         if name not in planned:
             failed.append(f"known miss {name} is not a cover point")
