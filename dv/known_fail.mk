@@ -52,3 +52,14 @@ KNOWN_FAIL += place_pre_echo_2k place_close_2k
 # 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
 # 9.61 dB.
 KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
+
+# Cover points of dv/top/vb_cover.sv that no test of make test reaches. make
+# coverage lists each as a known miss and does not fail on it.
+# Every 8K top-level test is in make long, and no test programs 16-QAM.
+KNOWN_MISS += cover_out_8k cover_out_16qam
+
+# No test of make test runs a whole frame after frame sync, so no TPS frame is
+# latched (no log prints one), and the transmitter sends code rate 2/3 only
+KNOWN_MISS += cover_tps_frame cover_irq_tps_ready cover_tps_qpsk cover_tps_16qam \
+  cover_tps_64qam cover_tps_rate_1_2 cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6 \
+  cover_tps_rate_7_8

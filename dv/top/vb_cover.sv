@@ -31,6 +31,13 @@ module vb_top_cover
     input logic           [     TPS_MAX-1:0] tps_bits,
     input logic           [     TPS_MAX-1:0] tps_mask
 );
+  // Counting starts at the first reset, because the state before it is random
+  bit   reset_seen = 1'b0;
+  logic counting;
+
+  always @(posedge i_clk) if (!i_rst_n) reset_seen <= 1'b1;
+  assign counting = reset_seen && i_rst_n;
+
   // TPS fields by symbol index
   localparam int TPS_CONSTELLATION = 25;
   localparam int TPS_RATE_HP = 30;
@@ -60,103 +67,107 @@ module vb_top_cover
 
   // Output symbols by mode and guard
   cover_out_2k :
-  cover property (@(posedge i_clk) out_symbol && out_desc.mode == MODE_2K);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && out_desc.mode == MODE_2K);
   cover_out_8k :
-  cover property (@(posedge i_clk) out_symbol && out_desc.mode == MODE_8K);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && out_desc.mode == MODE_8K);
   cover_out_guard_1_32 :
-  cover property (@(posedge i_clk) out_symbol && out_desc.guard == GUARD_1_32);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && out_desc.guard == GUARD_1_32);
   cover_out_guard_1_16 :
-  cover property (@(posedge i_clk) out_symbol && out_desc.guard == GUARD_1_16);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && out_desc.guard == GUARD_1_16);
   cover_out_guard_1_8 :
-  cover property (@(posedge i_clk) out_symbol && out_desc.guard == GUARD_1_8);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && out_desc.guard == GUARD_1_8);
   cover_out_guard_1_4 :
-  cover property (@(posedge i_clk) out_symbol && out_desc.guard == GUARD_1_4);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && out_desc.guard == GUARD_1_4);
 
   // Output symbols by build, estimation mode and constellation
   cover_out_one_branch :
-  cover property (@(posedge i_clk) out_symbol && NUM_BRANCHES == 1);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && NUM_BRANCHES == 1);
   cover_out_two_branches :
-  cover property (@(posedge i_clk) out_symbol && NUM_BRANCHES == 2);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && NUM_BRANCHES == 2);
   cover_out_two_branches_one_dead :
-  cover property (@(posedge i_clk) out_symbol && NUM_BRANCHES == 2 && !(&branch_ok));
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && NUM_BRANCHES == 2 && !(&branch_ok));
   cover_out_2d :
-  cover property (@(posedge i_clk) out_symbol && est_mode == EST_2D);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && est_mode == EST_2D);
   cover_out_1d :
-  cover property (@(posedge i_clk) out_symbol && est_mode == EST_1D);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && est_mode == EST_1D);
   cover_out_qpsk :
-  cover property (@(posedge i_clk) out_symbol && cfg_constellation == CONST_QPSK);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && cfg_constellation == CONST_QPSK);
   cover_out_16qam :
-  cover property (@(posedge i_clk) out_symbol && cfg_constellation == CONST_16QAM);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && cfg_constellation == CONST_16QAM);
   cover_out_64qam :
-  cover property (@(posedge i_clk) out_symbol && cfg_constellation == CONST_64QAM);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && cfg_constellation == CONST_64QAM);
 
   // Tap search and decision-directed pass
   cover_out_search_off :
-  cover property (@(posedge i_clk) out_symbol && tap_cap == '0);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && tap_cap == '0);
   cover_out_search_on :
-  cover property (@(posedge i_clk) out_symbol && tap_cap != '0);
+  cover property (@(posedge i_clk) disable iff (!counting) out_symbol && tap_cap != '0);
   cover_dd_pass :
-  cover property (@(posedge i_clk) |dd_start);
+  cover property (@(posedge i_clk) disable iff (!counting) |dd_start);
   cover_est_mode_change_locked :
-  cover property (@(posedge i_clk) o_lock && $changed(est_mode));
+  cover property (@(posedge i_clk) disable iff (!counting) o_lock && $changed(est_mode));
 
   // Acquisition and lock
   cover_lock_detected :
-  cover property (@(posedge i_clk) $rose(o_lock) && !cfg_force_mode);
+  cover property (@(posedge i_clk) disable iff (!counting) $rose(o_lock) && !cfg_force_mode);
   cover_lock_forced :
-  cover property (@(posedge i_clk) $rose(o_lock) && cfg_force_mode);
+  cover property (@(posedge i_clk) disable iff (!counting) $rose(o_lock) && cfg_force_mode);
   cover_lock_loss :
-  cover property (@(posedge i_clk) lock_loss);
+  cover property (@(posedge i_clk) disable iff (!counting) lock_loss);
   cover_relock_after_loss :
-  cover property (@(posedge i_clk) lost_r && $rose(o_lock));
+  cover property (@(posedge i_clk) disable iff (!counting) lost_r && $rose(o_lock));
   cover_drop :
-  cover property (@(posedge i_clk) drop);
+  cover property (@(posedge i_clk) disable iff (!counting) drop);
   cover_slip :
-  cover property (@(posedge i_clk) slip);
+  cover property (@(posedge i_clk) disable iff (!counting) slip);
 
   // TPS frames, by the constellation and high-priority rate they carry
   cover_tps_frame :
-  cover property (@(posedge i_clk) tps_frame_valid);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_frame_valid);
   cover_tps_qpsk :
-  cover property (@(posedge i_clk) tps_constellation_valid && tps_constellation == 2'd0);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_constellation_valid && tps_constellation == 2'd0);
   cover_tps_16qam :
-  cover property (@(posedge i_clk) tps_constellation_valid && tps_constellation == 2'd1);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_constellation_valid && tps_constellation == 2'd1);
   cover_tps_64qam :
-  cover property (@(posedge i_clk) tps_constellation_valid && tps_constellation == 2'd2);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_constellation_valid && tps_constellation == 2'd2);
   cover_tps_rate_1_2 :
-  cover property (@(posedge i_clk) tps_rate_valid && tps_rate == 3'd0);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_rate_valid && tps_rate == 3'd0);
   cover_tps_rate_2_3 :
-  cover property (@(posedge i_clk) tps_rate_valid && tps_rate == 3'd1);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_rate_valid && tps_rate == 3'd1);
   cover_tps_rate_3_4 :
-  cover property (@(posedge i_clk) tps_rate_valid && tps_rate == 3'd2);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_rate_valid && tps_rate == 3'd2);
   cover_tps_rate_5_6 :
-  cover property (@(posedge i_clk) tps_rate_valid && tps_rate == 3'd3);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_rate_valid && tps_rate == 3'd3);
   cover_tps_rate_7_8 :
-  cover property (@(posedge i_clk) tps_rate_valid && tps_rate == 3'd4);
+  cover property (@(posedge i_clk) disable iff (!counting) tps_rate_valid && tps_rate == 3'd4);
 
   // Stop, restart and reset
   cover_stop_after_run :
-  cover property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && $rose(stopped));
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && $past(
+      i_rst_n
+  ) && $rose(
+      stopped
+  ));
   cover_enable_after_stop :
-  cover property (@(posedge i_clk) ran_r && $fell(stopped));
+  cover property (@(posedge i_clk) disable iff (!counting) ran_r && $fell(stopped));
   cover_reset_output_traffic :
-  cover property (@(posedge i_clk) i_rst_n && o_m_axis_tvalid ##1 !i_rst_n);
+  cover property (@(posedge i_clk) disable iff (!reset_seen) i_rst_n && o_m_axis_tvalid ##1 !i_rst_n);
   cover_reset_input_traffic :
-  cover property (@(posedge i_clk) i_rst_n && (|i_s_axis_tvalid) ##1 !i_rst_n);
+  cover property (@(posedge i_clk) disable iff (!reset_seen) i_rst_n && (|i_s_axis_tvalid) ##1 !i_rst_n);
   cover_apb_first_cycle_after_reset :
-  cover property (@(posedge i_clk) !i_rst_n ##1 i_rst_n && i_psel);
+  cover property (@(posedge i_clk) disable iff (!reset_seen) !i_rst_n ##1 i_rst_n && i_psel);
 
   // Stream handshakes
   cover_output_stall :
-  cover property (@(posedge i_clk) i_rst_n && o_m_axis_tvalid && !i_m_axis_tready);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && o_m_axis_tvalid && !i_m_axis_tready);
   cover_input_held :
-  cover property (@(posedge i_clk) i_rst_n && i_s_axis_tvalid[0] && !o_s_axis_tready[0]);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && i_s_axis_tvalid[0] && !o_s_axis_tready[0]);
 
   // Snapshot
   cover_snapshot_request :
-  cover property (@(posedge i_clk) |snap_req);
+  cover property (@(posedge i_clk) disable iff (!counting) |snap_req);
   cover_snapshot_done :
-  cover property (@(posedge i_clk) |snap_done);
+  cover property (@(posedge i_clk) disable iff (!counting) |snap_done);
 endmodule
 
 module vb_regs_cover
@@ -174,23 +185,30 @@ module vb_regs_cover
     input logic [IRQ_W-1:0] irq_enable_r,
     input logic             o_irq
 );
+  // Counting starts at the first reset, because the state before it is random
+  bit   reset_seen = 1'b0;
+  logic counting;
+
+  always @(posedge i_clk) if (!i_rst_n) reset_seen <= 1'b1;
+  assign counting = reset_seen && i_rst_n;
+
   // Refused accesses
   cover_table_write_refused_running :
-  cover property (@(posedge i_clk) first && i_pwrite && table_hit && !i_stopped && !access_ok);
+  cover property (@(posedge i_clk) disable iff (!counting) first && i_pwrite && table_hit && !i_stopped && !access_ok);
   cover_table_write_stopped :
-  cover property (@(posedge i_clk) first && i_pwrite && table_hit && i_stopped && access_ok);
+  cover property (@(posedge i_clk) disable iff (!counting) first && i_pwrite && table_hit && i_stopped && access_ok);
   cover_snapshot_write_refused :
-  cover property (@(posedge i_clk) first && i_pwrite && snap_hit && !access_ok);
+  cover property (@(posedge i_clk) disable iff (!counting) first && i_pwrite && snap_hit && !access_ok);
 
   // Interrupt output raised by each source
   cover_irq_lock_loss :
-  cover property (@(posedge i_clk) i_rst_n && !o_irq ##1
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && !o_irq ##1
       o_irq && irq_status_r[IRQ_LOCK_LOSS] && irq_enable_r[IRQ_LOCK_LOSS]);
   cover_irq_sym_drop :
-  cover property (@(posedge i_clk) i_rst_n && !o_irq ##1
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && !o_irq ##1
       o_irq && irq_status_r[IRQ_SYM_DROP] && irq_enable_r[IRQ_SYM_DROP]);
   cover_irq_tps_ready :
-  cover property (@(posedge i_clk) i_rst_n && !o_irq ##1
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && !o_irq ##1
       o_irq && irq_status_r[IRQ_TPS_READY] && irq_enable_r[IRQ_TPS_READY]);
 endmodule
 
@@ -205,17 +223,24 @@ module vb_tapest_cover
     input logic  search_empty,
     input stop_e stop_r
 );
+  // Counting starts at the first reset, because the state before it is random
+  bit   reset_seen = 1'b0;
+  logic counting;
+
+  always @(posedge i_clk) if (!i_rst_n) reset_seen <= 1'b1;
+  assign counting = reset_seen && i_rst_n;
+
   // Search outcomes
   cover_tap_rejected :
-  cover property (@(posedge i_clk) i_rst_n && iter_valid_r && !iter_commit_r);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && iter_valid_r && !iter_commit_r);
   cover_search_stop_tap_cap :
-  cover property (@(posedge i_clk) i_rst_n && search_done_r && stop_r == STOP_TAPS);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && search_done_r && stop_r == STOP_TAPS);
   cover_search_stop_iteration_cap :
-  cover property (@(posedge i_clk) i_rst_n && search_done_r && stop_r == STOP_ITERS);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && search_done_r && stop_r == STOP_ITERS);
   cover_search_stop_lse :
-  cover property (@(posedge i_clk) i_rst_n && search_done_r && stop_r == STOP_LSE);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && search_done_r && stop_r == STOP_LSE);
   cover_search_commits_nothing :
-  cover property (@(posedge i_clk) i_rst_n && search_done_r && search_empty);
+  cover property (@(posedge i_clk) disable iff (!counting) i_rst_n && search_done_r && search_empty);
 endmodule
 
 bind vb_top vb_top_cover #(
