@@ -1405,7 +1405,7 @@ module tb_seq;
 
     // Steady traffic with shadow changes, long outputs force drops
     $display("[%0d] %s", cycle, "steady traffic");
-    for (int i = 0; i < 120; i++) begin
+    for (int i = 0; i < 160; i++) begin
       wait_outputs(1);
       shuffle_shadow();
       move_centre();

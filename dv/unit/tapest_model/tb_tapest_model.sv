@@ -56,7 +56,7 @@ module tb_tapest_model;
   initial begin
     int cases;
     string name;
-    int reset_before, mode_code, op, tau_c, tap_cap, iter_cap, search_win;
+    int reset_before, alias_from, mode_code, op, tau_c, tap_cap, iter_cap, search_win;
     int thresh_start, thresh_fall, run_values, run_write, snap_req, load_cir;
     int dd_thresh_start, dd_thresh_fall, exponent;
     longint lse_thresh;
@@ -101,6 +101,7 @@ module tb_tapest_model;
       run_write = read_int("run_write");
       snap_req = read_int("snap_req");
       load_cir = read_int("load_cir");
+      alias_from = read_int("alias_from");
       mode = (mode_code == 1) ? MODE_8K : MODE_2K;
       size = vb_tapest_model::size_of(mode);
       rd_set = c % 2;
