@@ -7,21 +7,23 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   lock_loss lock_loss_guard mrc_2k_g8_2b dead_branch_2b reset_running reset_running_2b \
   regs_reset_traffic_2b echo_1d_2k place_close_2k place_pre_echo_2k place_guard_end_2k \
   place_taps32_2k place_union_2k_2b dd_echo_2k dd_no_tap_2k dd_echo_2k_2b mrc_fade_2k_g8_2b \
-  snapshot_2b counters no_pilots no_pilots_reset lock_snr10 tap_window_move_2k tap_deep_fade_2k
+  snapshot_2b counters no_pilots no_pilots_reset lock_snr10 tap_window_move_2k tap_deep_fade_2k \
+  tap_deep_fade_taps32_2k
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   path1_8k_g32 path1_8k_g16 path1_8k_g8 path1_8k_g4 path2_8k_g32 path2_8k_g16 path2_8k_g8 \
   path2_8k_g4 tps_ready dead_branch_long_2b mode_change_1d place_late_echo_8k place_centre_1d_2k \
-  occupancy_8k occupancy_8k_1d mode_change tap_far_path_8k tap_mode_change
+  occupancy_8k occupancy_8k_1d mode_change tap_far_path_8k tap_far_path_2040_8k tap_mode_change
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named
 # channel set, rand_2k_NAME and rand_any_NAME on the seed that the name salts
-# (with _taps[_dd] on the same signal), and float_tap_echo_2k on the signal of
-# tap_echo_2k
+# (with _taps[_dd] on the same signal), and float_tap_echo_2k and
+# float_tap_deep_fade_2k on the signals of tap_echo_2k and tap_deep_fade_2k
 FLOAT_CI_TESTS := float_2k_g8_echo_20 float_2k_g4_guardend_30 float_2k_g8_preecho_10 \
-  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b float_2k_g8_echo_20_taps_dd float_tap_echo_2k
+  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b float_2k_g8_echo_20_taps_dd float_tap_echo_2k \
+  float_tap_deep_fade_2k
 TOP_TESTS += $(FLOAT_CI_TESTS)
 
 FLOAT_CHANNELS := flat echo guardend preecho highway

@@ -28,6 +28,7 @@ class place_test extends path_test;
   int branch_delays[$][$];
   int tap_cap = 8;
   int iter_cap = 16;
+  int margin = MARGIN;
 
   // Output symbols before the snapshot, and after it for the MER check
   int before_snapshot = 6;
@@ -209,7 +210,7 @@ class place_test extends path_test;
     env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
     env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
     env.write(REG_LSE_THRESH, 32'h0);
-    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(MARGIN)});
+    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(margin)});
   endtask
 
   function int wrap_signed(int delay);
@@ -275,7 +276,7 @@ class place_test extends path_test;
     real strongest = 0.0;
     real relative_db;
     foreach (power[i]) if (power[i] > strongest) strongest = power[i];
-    foreach (path_delays[t]) expected.push_back(MARGIN + path_delays[t]);
+    foreach (path_delays[t]) expected.push_back(margin + path_delays[t]);
     foreach (expected[t]) found.push_back(0);
     earliest_path = 1 << 20;
     foreach (expected[t]) if (expected[t] < earliest_path) earliest_path = expected[t];
@@ -383,9 +384,9 @@ class place_test extends path_test;
       check_list($sformatf("%s, branch %0d", what, b), delays[b], powers[b], tags[b],
                  branch_delays[b]);
     foreach (merged[i]) if (merged[i] < earliest_all) earliest_all = merged[i];
-    if (earliest_all != MARGIN)
+    if (earliest_all != margin)
       $fatal(
-          1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, MARGIN
+          1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, margin
       );
     if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
 

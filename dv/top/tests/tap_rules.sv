@@ -124,7 +124,7 @@ class tap_window_move_test extends place_test;
     env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
     env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
     env.write(REG_LSE_THRESH, 32'h0);
-    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(MARGIN)});
+    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(margin)});
   endtask
 
   task start_run();
@@ -217,7 +217,8 @@ endclass
 // of the symbol before, about -28 dB of interference.
 class tap_far_path_test extends tap_window_move_test;
   localparam real POWER_TOLERANCE_DB = 1.0;
-  localparam int FAR_DISTANCE = 1024;
+
+  int far_distance = 1024;
 
   function new(vb_env env);
     super.new(env);
@@ -308,7 +309,7 @@ class tap_far_path_test extends tap_window_move_test;
     if (tau_c != centre_of(delays[0]))
       $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre_of(delays[0]));
     foreach (delays[0][i]) begin
-      if (delays[0][i] - tau_c != FAR_DISTANCE && tau_c - delays[0][i] != FAR_DISTANCE)
+      if (delays[0][i] - tau_c != far_distance && tau_c - delays[0][i] != far_distance)
         $fatal(
             1,
             "%s: tap at %0d lies %0d samples from TAU_C %0d",
@@ -329,6 +330,25 @@ class tap_far_path_test extends tap_window_move_test;
     judge_from(first_judged, what);
     env.finish();
   endtask
+endclass
+
+// The far-path check with the paths 2,040 samples apart, so that the guard
+// correlator sees no 2K guard at a lag of 2,048. MARGIN is 4 so that the echo
+// sits at 2,044 after the window start, inside the 2,048-sample guard, and
+// neither path takes samples of the symbol before. The centre rule then gives
+// (4 + 2,044) / 2 = 1,024, inside [688, 1,368], and each path lies 1,020
+// samples from it.
+class tap_far_path_2040_test extends tap_far_path_test;
+  function new(vb_env env);
+    super.new(env);
+    relative = '{0, 2040};
+    margin = 4;
+    far_distance = 1020;
+  endfunction
+
+  virtual function string name();
+    return "tap_far_path_2040_8k: 8K 1/4, paths 2,040 samples apart, each 1,020 from the centre";
+  endfunction
 endclass
 
 // A deep fade after lock with the tap search on. One echo at 2K 1/4 fades by
@@ -397,7 +417,7 @@ class tap_deep_fade_test extends tap_echo_test;
 
   // An empty grid search is followed by the interpolation that rebuilds the
   // estimate, and no tap job runs before the next search
-  function void check_rebuilt(string what);
+  virtual function void check_rebuilt(string what);
     int empty = 0;
     vb_model_pkg::vb_unit_job jobs[$] = vb_model_pkg::vb_probes::jobs;
     foreach (jobs[n]) begin
@@ -497,7 +517,7 @@ class tap_deep_fade_test extends tap_echo_test;
         what, judged_before, judged_after, mer_low, mer_min_db);
     if (judged_after < AFTER_FADE)
       $fatal(1, "%s: %0d symbols judged after the fade", what, judged_after);
-    if (low_count != 0)
+    if (mer_bound && low_count != 0)
       $fatal(
           1,
           "%s: %0d symbols below %.1f dB against the transmitted points",
@@ -507,6 +527,53 @@ class tap_deep_fade_test extends tap_echo_test;
       );
     env.finish();
   endtask
+endclass
+
+// tap_deep_fade_2k on the same signal with caps that hold both paths. The
+// paths fall between samples, and each spreads over about four taps, so
+// TAP_CAP 8 leaves part of the echo in the residual.
+class tap_deep_fade_taps32_test extends tap_deep_fade_test;
+  function new(vb_env env);
+    super.new(env);
+    tap_cap  = 32;
+    iter_cap = 48;
+  endfunction
+
+  virtual function string name();
+    return $sformatf("tap_deep_fade_taps32_2k: 2K 1/4 echo, TAP_CAP 32, faded by %.0f dB for %0d symbols",
+                     -FADE_DB, FADE_HOLD);
+  endfunction
+endclass
+
+// tap_deep_fade_2k with a record, on the same signal and settings, so that
+// dv/top/check.py runs the float model of the specified search on its
+// received carriers and can rerun it with other caps (top_float.py --caps).
+// The float comparison judges the output in place of the 15 dB bound.
+class tap_deep_fade_float_test extends tap_deep_fade_test;
+  float_record record;
+
+  function new(vb_env env);
+    super.new(env);
+    mer_bound = 1'b0;
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    record = new(this);
+    record.open("float_tap_deep_fade_2k", "deep_fade", 0.0, CONST_64QAM, dd_enable);
+  endtask
+
+  // Faded outputs match sent symbols by chance, and a symbol within
+  // CLEAN_SPAN of the fade has faded neighbours, so only the clean symbols
+  // keep a record for the float comparison
+  virtual function void check_rebuilt(string what);
+    int records[$];
+    super.check_rebuilt(what);
+    foreach (board.items[i]) records.push_back(record_of(i));
+    foreach (records[i]) out_record[i] = clean(records[i]) ? records[i] : -1;
+    record.close();
+    $display("%s: float_record.txt written for dv/top/check.py", what);
+  endfunction
 endclass
 
 // Reacquisition in the other mode with the tap search on. The receiver locks
@@ -768,7 +835,10 @@ endclass
 function automatic vb_test create_tap_rules_test(string name, vb_env env);
   tap_window_move_test window_move;
   tap_far_path_test far_path;
+  tap_far_path_2040_test far_path_2040;
   tap_deep_fade_test deep_fade;
+  tap_deep_fade_float_test deep_fade_float;
+  tap_deep_fade_taps32_test deep_fade_taps32;
   tap_mode_change_test mode_change;
   case (name)
     "tap_window_move_2k": begin
@@ -779,9 +849,21 @@ function automatic vb_test create_tap_rules_test(string name, vb_env env);
       far_path = new(env);
       return far_path;
     end
+    "tap_far_path_2040_8k": begin
+      far_path_2040 = new(env);
+      return far_path_2040;
+    end
     "tap_deep_fade_2k": begin
       deep_fade = new(env);
       return deep_fade;
+    end
+    "tap_deep_fade_taps32_2k": begin
+      deep_fade_taps32 = new(env);
+      return deep_fade_taps32;
+    end
+    "float_tap_deep_fade_2k": begin
+      deep_fade_float = new(env);
+      return deep_fade_float;
     end
     "tap_mode_change": begin
       mode_change = new(env);
