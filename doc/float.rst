@@ -659,7 +659,8 @@ with the same registers on the same received carriers, and the RTL's
 channel-estimate MSE and output MER were each within 0.05 dB of its figures,
 against the specification's 0.5 dB. The reliability kept to the float
 equalizer's within 0.03 LSB. ``float_tap_echo_2k`` compares three symbols,
-the others thirteen.
+``float_tap_deep_fade_2k`` the eleven symbols clear of its fade, and the
+others thirteen.
 
 .. list-table::
    :header-rows: 1
@@ -730,6 +731,12 @@ the others thirteen.
      - 13.02, 13.02
      - 12.83
      - +0.11
+   * - ``float_tap_deep_fade_2k``
+     - 25.0
+     - 6.73, 6.73
+     - 13.32, 13.32
+     - 13.30
+     - +0.22
    * - ``rand_2k_a_taps_dd``
      - 28.3
      - 6.60, 6.61
@@ -787,4 +794,16 @@ the interpolated estimate alone (``python3 dv/py/top_float.py --caps 16 16``
 on the run folder). The loss therefore belongs to the specified search at
 that cap and not to the RTL. At seeds 1 to 3 both paths sit near a sample and
 the output reads 18.95 to 19.93 dB.
+
+``float_tap_deep_fade_2k`` is ``tap_deep_fade_2k`` with a record. Its -3 dB
+echo lies 28 samples after the main path, with a sampling offset of
+-67.6 ppm, and the test runs ``TAP_CAP`` and ``ITER_CAP`` 8. The RTL and the
+float model read 13.32 dB over the symbols clear of the fade. On the same
+received carriers the float model reads 13.32 dB with ``ITER_CAP`` up to 48
+at ``TAP_CAP`` 8, 17.06 dB with ``TAP_CAP`` 12, 16 or 32, and 15.40 dB with
+the interpolated estimate alone (``--caps``). Eight taps therefore do not
+hold these two paths, and more iterations do not help. The loss belongs to
+the specified search at that cap, as in ``tap_echo_2k`` at seed 5.
+``tap_deep_fade_taps32_2k`` runs the same signal with ``TAP_CAP`` 32 and
+``ITER_CAP`` 48 and reads 16.80 dB at its lowest symbol.
 

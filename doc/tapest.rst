@@ -682,12 +682,22 @@ At the top level ``make test-tap_deep_fade_2k`` fades a 2K echo by 40 dB for
 nine symbols with the tap search on. It checks that some grid search commits
 nothing, that each such search is followed by the interpolation that
 rebuilds the estimate and by no tap job, that every output matches the model
-and that the symbols clear of the fade meet the MER bound.
+and that the symbols clear of the fade meet the MER bound. It runs with
+``TAP_CAP`` 8, which cannot hold its two paths once they fall between
+samples, so it misses the bound. It is listed in the README's known issues,
+and its float figures are in "Floating-point comparison", section "Tap
+path". ``make test-tap_deep_fade_taps32_2k``
+runs the same signal with ``TAP_CAP`` 32 and ``ITER_CAP`` 48.
 ``make test-tap_window_move_2k`` checks that the move that the first list
 causes reaches the later lists exactly once, ``make test-tap_mode_change``
 (``make long``) reacquires in 2K after an 8K lock with the search on, and
 ``make test-tap_far_path_8k`` (``make long``) runs two paths each 1,024
-samples from the centre at 8K 1/4 with the gain table loaded. The rule that a
+samples from the centre at 8K 1/4 with the gain table loaded. Its echo,
+exactly 2,048 samples late, looks like the guard of a 2K signal to the guard
+correlator, so ``make test-tap_far_path_2040_8k`` (``make long``) also runs
+the paths 2,040 samples apart with ``MARGIN`` 4. They then sit at 4 and 2,044,
+both inside the guard, and the centre rule puts each 1,020 samples from the
+centre at 1,024. The rule that a
 rejected delay is never picked again is checked by ``ap_pick_new`` in every
 unit and top-level run, and by the unit cases that reject picks
 (``rewritten_vector_8k``, ``mixed_phase_2k`` and ``small_kernel_2k``).
