@@ -57,12 +57,15 @@ KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
 
 # The tap-list checks of the deep-fade run hold (three grid searches in the
 # fade commit nothing, each is followed by the interpolation and no tap job,
-# and all 29 outputs match the model), but its channel has the -3 dB echo 28
-# samples after the main path, and the tap estimate reads 12.6 to 13.0 dB
-# before the fade and 14.6 to 14.8 dB on three of the four symbols judged
-# after it, against the 15 dB bound. The cause is not found yet. The echo lies
-# beyond the kernel's 16 samples, where the main path's tail stays in the
-# residual.
+# and all 29 outputs match the model), but the tap estimate reads 12.6 to
+# 13.0 dB before the fade and 14.6 to 14.8 dB on three of the four symbols
+# judged after it, against the 15 dB bound. The test runs TAP_CAP 8, which
+# cannot hold its two paths (the -3 dB echo 28 samples late, -67.6 ppm)
+# because each spreads over several taps. The float model on the run's own
+# received carriers (float_tap_deep_fade_2k) reads 13.32 dB as the RTL does,
+# with any ITER_CAP from 8 to 48, and 17.06 dB with TAP_CAP 12 to 32.
+# tap_deep_fade_taps32_2k runs the same signal with TAP_CAP 32 and passes at
+# seed 1, lowest symbol 16.80 dB.
 KNOWN_FAIL += tap_deep_fade_2k
 
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
