@@ -398,9 +398,11 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        ``ap_list_own_symbol``, which held in every top-level tap test run
        with it. ``tap_mode_change`` (``make long``) reacquires in 2K after an
        8K lock with the search on. Its first run held every tap-list check
-       but missed the MER bound, because its echo lay outside the 2K guard,
-       and the corrected test has not been run (see the README's known
-       issues).
+       but missed the MER bound, because its echo lay outside the 2K guard.
+       With the echo drawn inside the 2K guard it passes at seed 1. The 2K
+       snapshot after the restart holds eight taps from 13, the first 2K
+       search is centred on ``BACKOFF``, the six 2K outputs read 15.34 to
+       17.04 dB and all 20 outputs match the model.
    * - R3-17
      - With two branches, a branch that writes no tap vector (dead antenna,
        tap cap 0) leaves a requested snapshot pending for ever. Snapshot

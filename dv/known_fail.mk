@@ -71,16 +71,9 @@ KNOWN_FAIL += tap_deep_fade_2k
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
 # the main path, which the guard correlator reads as the guard of a 2K
 # signal. The receiver first acquires it as 2K (four outputs of 1,512
-# carriers), restarts, locks on 8K, and then its outputs read -4.0 and -2.2 dB and its snapshot holds eight taps from 18 to
-# 485 samples, none on a path, so the gain correction 1,024 samples from the
-# centre is not reached
+# carriers), restarts, locks on 8K, and then its outputs read -4.0 and
+# -2.2 dB and its snapshot holds eight taps from 18 to 485 samples, none on a
+# path, so the gain correction 1,024 samples from the centre is not reached.
+# With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
+# locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
-
-# make long: the first run of tap_mode_change held its tap-list checks (the
-# 2K snapshot after the restart lies in the 2K span, every tap job after it
-# runs in 2K in the new epoch, the first 2K search is centred on BACKOFF, and
-# all outputs match the model) but its 2K outputs read 11.0 to 12.1 dB,
-# because the echo drawn for 8K lay 85 samples late, outside the 2K 1/32
-# guard. The echo is now drawn inside the 2K guard, and the test has not been
-# run since.
-KNOWN_FAIL += tap_mode_change
