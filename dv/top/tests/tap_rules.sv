@@ -530,8 +530,8 @@ class tap_deep_fade_test extends tap_echo_test;
 endclass
 
 // tap_deep_fade_2k on the same signal with caps that hold both paths. The
-// paths fall between samples, and each spreads over about four taps, so
-// TAP_CAP 8 leaves part of the echo in the residual.
+// paths fall between samples and each spreads over several taps, so eight
+// taps do not hold both.
 class tap_deep_fade_taps32_test extends tap_deep_fade_test;
   function new(vb_env env);
     super.new(env);
@@ -540,8 +540,9 @@ class tap_deep_fade_taps32_test extends tap_deep_fade_test;
   endfunction
 
   virtual function string name();
-    return $sformatf("tap_deep_fade_taps32_2k: 2K 1/4 echo, TAP_CAP 32, faded by %.0f dB for %0d symbols",
-                     -FADE_DB, FADE_HOLD);
+    return $sformatf(
+        "tap_deep_fade_taps32_2k: 2K 1/4 echo, TAP_CAP 32, faded by %.0f dB for %0d symbols",
+        -FADE_DB, FADE_HOLD);
   endfunction
 endclass
 
