@@ -697,7 +697,10 @@ exactly 2,048 samples late, looks like the guard of a 2K signal to the guard
 correlator, so ``make test-tap_far_path_2040_8k`` (``make long``) also runs
 the paths 2,040 samples apart with ``MARGIN`` 4. They then sit at 4 and 2,044,
 both inside the guard, and the centre rule puts each 1,020 samples from the
-centre at 1,024. The rule that a
+centre at 1,024. At seed 1 that run finds both paths, with the gain
+correction its taps carry the channel's power within 0.02 dB and read
+exactly 3.00 dB apart, and the four symbols after the snapshot read 24.91 dB
+or more against the transmitted points. The rule that a
 rejected delay is never picked again is checked by ``ap_pick_new`` in every
 unit and top-level run, and by the unit cases that reject picks
 (``rewritten_vector_8k``, ``mixed_phase_2k`` and ``small_kernel_2k``).
