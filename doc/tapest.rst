@@ -699,7 +699,7 @@ the paths 2,040 samples apart with ``MARGIN`` 4. They then sit at 4 and 2,044,
 both inside the guard, and the centre rule puts each 1,020 samples from the
 centre at 1,024. At seed 1 that run finds both paths, with the gain
 correction its taps carry the channel's power within 0.02 dB and read
-exactly 3.00 dB apart, and the four symbols after the snapshot read 24.91 dB
+3.00 dB apart, as the paths are, and the four symbols after the snapshot read 24.91 dB
 or more against the transmitted points. The rule that a
 rejected delay is never picked again is checked by ``ap_pick_new`` in every
 unit and top-level run, and by the unit cases that reject picks
