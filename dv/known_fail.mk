@@ -53,30 +53,27 @@ KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
 
 # The tap-list checks of the deep-fade run hold (three grid searches in the
 # fade commit nothing, each is followed by the interpolation and no tap job,
-# and all 29 outputs match the model), but its channel has the -3 dB echo 28
-# samples after the main path, and the tap estimate reads 12.6 to 13.0 dB
-# before the fade and 14.6 to 14.8 dB on three of the four symbols judged
-# after it, against the 15 dB bound. The cause is not found yet. The echo lies
-# beyond the kernel's 16 samples, where the main path's tail stays in the
-# residual.
+# and all 29 outputs match the model), but the tap estimate reads 12.6 to
+# 13.0 dB before the fade and 14.6 to 14.8 dB on three of the four symbols
+# judged after it, against the 15 dB bound. The test runs TAP_CAP 8, which
+# cannot hold its two paths (the -3 dB echo 28 samples late, -67.6 ppm)
+# because each spreads over several taps. The float model on the run's own
+# received carriers (float_tap_deep_fade_2k) reads 13.32 dB as the RTL does,
+# with any ITER_CAP from 8 to 48, and 17.06 dB with TAP_CAP 12 to 32.
+# tap_deep_fade_taps32_2k runs the same signal with TAP_CAP 32 and passes at
+# seed 1, lowest symbol 16.80 dB.
 KNOWN_FAIL += tap_deep_fade_2k
 
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
 # the main path, which the guard correlator reads as the guard of a 2K
 # signal. The receiver first acquires it as 2K (four outputs of 1,512
-# carriers), restarts, locks on 8K, and then its outputs read -4.0 and -2.2 dB and its snapshot holds eight taps from 18 to
-# 485 samples, none on a path, so the gain correction 1,024 samples from the
-# centre is not reached
+# carriers), restarts, locks on 8K, and then its outputs read -4.0 and
+# -2.2 dB and its snapshot holds eight taps from 18 to 485 samples, none on a
+# path, so the gain correction 1,024 samples from the centre is not reached.
+# With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
+# locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
 
-# make long: the first run of tap_mode_change held its tap-list checks (the
-# 2K snapshot after the restart lies in the 2K span, every tap job after it
-# runs in 2K in the new epoch, the first 2K search is centred on BACKOFF, and
-# all outputs match the model) but its 2K outputs read 11.0 to 12.1 dB,
-# because the echo drawn for 8K lay 85 samples late, outside the 2K 1/32
-# guard. The echo is now drawn inside the 2K guard, and the test has not been
-# run since.
-KNOWN_FAIL += tap_mode_change
 
 # make long: in highway_1d_8k one output symbol of 16 (tag 17) reads 10.44 dB
 # weighted MER against its bound of 10.76 dB. The channel of that symbol sits

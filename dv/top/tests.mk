@@ -9,7 +9,7 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   place_taps32_2k place_union_2k_2b dd_echo_2k dd_no_tap_2k dd_echo_2k_2b mrc_fade_2k_g8_2b \
   snapshot_2b counters no_pilots no_pilots_reset lock_snr10 tap_window_move_2k tap_deep_fade_2k \
   highway_1d_2k mode_change_1d_2k \
-  alias_pre_echo_2k
+  alias_pre_echo_2k tap_deep_fade_taps32_2k
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
@@ -19,15 +19,17 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   occupancy_8k_2b occupancy_8k_1d_2b occupancy_frame_8k occupancy_frame_8k_1d occupancy_frame_8k_2b \
   occupancy_frame_8k_1d_2b \
   highway_1d_8k \
-  alias_pre_echo_8k
+  alias_pre_echo_8k tap_far_path_2040_8k
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named
 # channel set, rand_2k_NAME and rand_any_NAME on the seed that the name salts
-# (with _taps[_dd] on the same signal), float_tap_echo_2k on the signal of
-# tap_echo_2k, and float_place_NAME on the signal of place_NAME
+# (with _taps[_dd] on the same signal), float_tap_echo_2k and
+# float_tap_deep_fade_2k on the signals of tap_echo_2k and tap_deep_fade_2k,
+# and float_place_NAME on the signal of place_NAME
 FLOAT_CI_TESTS := float_2k_g8_echo_20 float_2k_g4_guardend_30 float_2k_g8_preecho_10 \
-  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b float_2k_g8_echo_20_taps_dd float_tap_echo_2k
+  float_2k_g16_highway_20_1d rand_2k_a rand_2k_b float_2k_g8_echo_20_taps_dd float_tap_echo_2k \
+  float_tap_deep_fade_2k
 TOP_TESTS += $(FLOAT_CI_TESTS)
 
 FLOAT_CHANNELS := flat echo guardend preecho highway
