@@ -26,6 +26,7 @@ class vb_eq_model;
   carrier_kind_e kinds[$];
   cplx18_t scaled[MAX_BRANCHES][$];
   int mer;
+  longint dec_err;
 
   function new(int branches);
     this.branches = branches;
@@ -185,6 +186,7 @@ class vb_eq_model;
     foreach (scaled[b]) scaled[b].delete();
     signal = 0;
     error  = 0;
+    dec_err = 0;
     foreach (noise_sums[b]) noise_sums[b] = 0;
     data_index = 0;
 
@@ -241,6 +243,8 @@ class vb_eq_model;
       // statistics
       signal += x_re * x_re + x_im * x_im;
       error += (z_re - x_re) * (z_re - x_re) + (z_im - x_im) * (z_im - x_im);
+      if (kind == CARRIER_DATA)
+        dec_err += (z_re - x_re) * (z_re - x_re) + (z_im - x_im) * (z_im - x_im);
       for (int b = 0; b < branches; b++) begin
         p_re = hk[b].re * x_re - hk[b].im * x_im;
         p_im = hk[b].re * x_im + hk[b].im * x_re;

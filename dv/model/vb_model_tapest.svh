@@ -384,4 +384,29 @@ class vb_tapest_model;
     foreach (tap_delay[i]) memory[wr_set][tap_delay[i]] = tap_value[i];
   endfunction
 
+  static function int grid_span(fft_mode_e mode);
+    return (mode == MODE_8K) ? GRID_SPAN_8K : GRID_SPAN_2K;
+  endfunction
+
+  // Start of the grid span around tau_c, as a delay in [0, N)
+  static function int span_start(fft_mode_e mode, int tau_c);
+    int size = size_of(mode);
+    int first = int'((wrap_tau(tau_c) - (grid_span(mode) >> 1)) % size);
+    return (first < 0) ? first + size : first;
+  endfunction
+
+  // Trial vector of an alias trial: taps from span offset alias_from on go S earlier
+  function void write_trial(fft_mode_e mode, int wr_set, int tau_c, int alias_from);
+    int size = size_of(mode);
+    int first = span_start(mode, tau_c);
+    int index;
+    for (int n = 0; n < size; n++) memory[wr_set][n] = '0;
+    foreach (tap_delay[i]) begin
+      index = tap_delay[i];
+      if ((tap_delay[i] - first + size) % size >= alias_from)
+        index = (tap_delay[i] - grid_span(mode) + size) % size;
+      memory[wr_set][index] = tap_value[i];
+    end
+  endfunction
+
 endclass

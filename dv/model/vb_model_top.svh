@@ -11,7 +11,8 @@ typedef enum {
   JOB_FFT,
   JOB_TAPEST,
   JOB_PILOT_LS,
-  JOB_DD
+  JOB_DD,
+  JOB_ALIAS
 } vb_job_kind_e;
 
 // One job of one unit instance, with what went in and what came out
@@ -26,6 +27,8 @@ class vb_unit_job;
   // Descriptor and job inputs
   sym_desc_t desc;
   bit final_pass;
+  bit trial;
+  longint dec_err;
   int constellation;
   int avg_shift;
   bit noise_clear;
@@ -55,6 +58,10 @@ class vb_unit_job;
   int gain[TBL_GAIN_WORDS];
   int wr_set;
   int search_taps;
+  int alias_from;
+
+  // Alias-trial result of the sequencer
+  bit alias_wins;
 
   // One-dimensional tap-value job
   int sweeps;
@@ -247,6 +254,18 @@ class vb_top_model;
   int dd_jobs;
   int unknown_jobs;
 
+  // Alias trial: centre of each branch's last grid search, the decision error
+  // of a trial pass until the first pass of its symbol, and the results due
+  int grid_tau_c[MAX_BRANCHES];
+  guard_e last_guard;
+  bit trial_open;
+  int trial_tag;
+  longint trial_err;
+  bit alias_due[$];
+  int alias_rules_checked;
+  int alias_results_checked;
+  int alias_dropped;
+
   vb_model_symbol expected[$];
   int last_mer = 0;
   int last_mer_tag = -1;
@@ -341,6 +360,8 @@ class vb_top_model;
           first_ready = 1'b0;
           spectrum_written[branch(job.path)] = '{1'b0, 1'b0};
           captured[branch(job.path)] = '{1'b0, 1'b0};
+          trial_open = 1'b0;
+          alias_due.delete();
         end
       end
       JOB_EXTRACT: run_extract(job);
@@ -356,6 +377,7 @@ class vb_top_model;
         dd_pending = job;
         run_dd();
       end
+      JOB_ALIAS: run_alias(job);
       default: ;
     endcase
   endfunction
@@ -524,6 +546,7 @@ class vb_top_model;
     int size = (job.desc.mode == MODE_8K) ? FFT_N_MAX : (1 << FFT_LOG2_2K);
     int shown = 0;
     check_spectrum(job, b);
+    last_guard = job.desc.guard;
     read_bins = new[size];
     foreach (read_bins[n]) read_bins[n] = job.memory[0].exists(n) ? job.memory[0][n] : '0;
     pilot.ramp = job.ramp;
@@ -812,6 +835,29 @@ class vb_top_model;
     end
     eq.equalize(map, int'(job.desc.pilot_phase), job.constellation, job.final_pass, job.avg_shift,
                 h, y);
+    if (job.dec_err != eq.dec_err)
+      mismatch(JOB_EQ, $sformatf(
+               "%s: %s pass decision error %0d, model %0d",
+               job.describe(),
+               job.trial ? "trial" : job.final_pass ? "final" : "first",
+               job.dec_err,
+               eq.dec_err
+               ));
+
+    // The trial pass sends nothing and feeds no decision-directed job. The
+    // next pass of the same symbol decides the result.
+    if (job.trial) begin
+      if (trial_open) alias_dropped++;
+      trial_open = 1'b1;
+      trial_tag  = tag;
+      trial_err  = eq.dec_err;
+      return;
+    end
+    if (trial_open) begin
+      if (tag == trial_tag) alias_due.push_back(trial_err < eq.dec_err);
+      else alias_dropped++;
+      trial_open = 1'b0;
+    end
     if (!job.final_pass) begin
       first_kinds   = eq.kinds;
       first_outputs = eq.outputs;
@@ -869,7 +915,12 @@ class vb_top_model;
         return;
       end
       tap_jobs++;
-      tapest[b].write(job.mode, target);
+      if (job.trial) begin
+        check_alias_rule(job);
+        tapest[b].write_trial(job.mode, target, job.tau_c, job.alias_from);
+      end else begin
+        tapest[b].write(job.mode, target);
+      end
       image[b][target] = new[size];
       foreach (image[b][target][n]) image[b][target][n] = tapest[b].memory[target][n];
       image_scale[b][target]   = list_scale[b] - log2_points;
@@ -877,6 +928,7 @@ class vb_top_model;
     end else begin
       target = rd;
       spectrum_written[b][rd] = 1'b0;
+      if (job.tap_op == 0) grid_tau_c[b] = job.tau_c;
       if (!image_written[b][rd]) begin
         if (job.tap_op != 2) list_known[b] = (job.search_taps == 0) && list_known[b];
         else list_known[b] = 1'b0;
@@ -927,6 +979,75 @@ class vb_top_model;
                job.memory[0].size(),
                size
                ));
+  endfunction
+
+  // The loops' rule on the lists of the last grid search: the latest taps
+  // within ALIAS_REACH of the latest one form the group, which must lie at
+  // least S - G after the latest other tap, and the trial moves from the
+  // group's span offset. Which branches pass the lock threshold is not known
+  // here, so with two branches any set of branches with taps may give it.
+  function void check_alias_rule(vb_unit_job job);
+    localparam int ALIAS_REACH = 15;
+    int size = vb_tapest_model::size_of(job.mode);
+    int span = vb_tapest_model::grid_span(job.mode);
+    int guard = size >> (5 - int'(last_guard));
+    int start = int'(vb_tapest_model::wrap_tau(grid_tau_c[branch(job.path)])) - (span >> 1);
+    bit fits = 1'b0;
+    string seen = "";
+    for (int mask = 1; mask < (1 << branches); mask++) begin
+      int positions[$];
+      int latest;
+      int group_start;
+      int rest;
+      int from;
+      bit any_rest = 1'b0;
+      bit empty = 1'b0;
+      for (int b = 0; b < branches; b++) begin
+        if (!mask[b]) continue;
+        if (tapest[b].tap_delay.size() == 0) empty = 1'b1;
+        foreach (tapest[b].tap_delay[t])
+          positions.push_back(start + (tapest[b].tap_delay[t] - start % size + 2 * size) % size);
+      end
+      if (empty || positions.size() == 0) continue;
+      latest = positions[0];
+      foreach (positions[i]) if (positions[i] > latest) latest = positions[i];
+      group_start = latest;
+      foreach (positions[i]) begin
+        if (positions[i] >= latest - ALIAS_REACH && positions[i] < group_start)
+          group_start = positions[i];
+        if (positions[i] < latest - ALIAS_REACH && (!any_rest || positions[i] > rest)) begin
+          rest = positions[i];
+          any_rest = 1'b1;
+        end
+      end
+      from = group_start - start;
+      seen = {seen, $sformatf(" branches %0d: e..l to %0d, group from %0d, rest %s, offset %0d;",
+                              mask, latest, group_start, any_rest ? $sformatf("%0d", rest) : "none",
+                              from)};
+      if (any_rest && group_start - rest >= span - guard && from == job.alias_from) fits = 1'b1;
+    end
+    alias_rules_checked++;
+    if (!fits)
+      mismatch(JOB_TAPEST, $sformatf(
+               "%s: trial vector from span offset %0d, which no armed list gives:%s",
+               job.describe(),
+               job.alias_from,
+               seen
+               ));
+  endfunction
+
+  function void run_alias(vb_unit_job job);
+    bit wins;
+    if (alias_due.size() == 0) begin
+      mismatch(JOB_ALIAS, $sformatf("%s: trial result %0d without a trial and first pass",
+                                    job.describe(), job.alias_wins));
+      return;
+    end
+    wins = alias_due.pop_front();
+    alias_results_checked++;
+    if (job.alias_wins != wins)
+      mismatch(JOB_ALIAS, $sformatf("%s: trial result %0d, model %0d", job.describe(),
+                                    job.alias_wins, wins));
   endfunction
 
   // The one-dimensional values replace those of the held list, taking its
@@ -1160,6 +1281,15 @@ class vb_top_model;
           unknown_grid,
           invariant_checked,
           invariant_violations
+      )
+    };
+    text = {
+      text,
+      $sformatf(
+          "; alias rule at %0d trial writes, %0d trial results, %0d trials without a result",
+          alias_rules_checked,
+          alias_results_checked,
+          alias_dropped
       )
     };
     return text;

@@ -10,6 +10,7 @@ module vb_eq_probe
     input logic                                             i_rst_n,
     input logic                                             i_start,
     input logic                                             i_final,
+    input logic                                             i_trial,
     input sym_desc_t                                        i_desc,
     input constellation_e                                   i_constellation,
     input logic           [NUM_BRANCHES-1:0]                i_h_set,
@@ -26,7 +27,8 @@ module vb_eq_probe
     input cplx18_t        [NUM_BRANCHES-1:0]                i_rd_data,
     input logic           [            15:0]                o_mer,
     input logic           [       TAG_W-1:0]                o_mer_tag,
-    input logic                                             o_mer_valid
+    input logic                                             o_mer_valid,
+    input logic           [            39:0]                o_dec_err
 );
   vb_unit_job job;
   vb_unit_job last;
@@ -54,6 +56,7 @@ module vb_eq_probe
         job = vb_probes::open(JOB_EQ, $sformatf("%m"), cycle);
         job.desc = i_desc;
         job.final_pass = i_final;
+        job.trial = i_trial;
         job.constellation = int'(i_constellation);
         job.avg_shift = int'(i_avg_shift);
         job.noise_clear = clear_pending;
@@ -87,6 +90,7 @@ module vb_eq_probe
               i_desc.mode
           );
         job.end_cycle = cycle;
+        job.dec_err = longint'(o_dec_err);
         last = job;
         job = null;
       end
@@ -459,6 +463,8 @@ module vb_tapest_probe
     input logic        [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] i_gain,
     input logic                                               i_tm_rd_set,
     input logic                                               i_tm_wr_set,
+    input logic                                               i_trial,
+    input logic        [                11:0]                 i_alias_from,
     input logic                                               o_done,
     input tm_req_t                                            o_tm_req,
     input logic        [           TAP_W-1:0]                 o_search_taps
@@ -498,6 +504,8 @@ module vb_tapest_probe
         foreach (job.gain[k]) job.gain[k] = int'(i_gain[k]);
         job.set[0] = i_tm_rd_set;
         job.wr_set = int'(i_tm_wr_set);
+        job.trial = i_trial && i_op == 2'd3;
+        job.alias_from = int'(i_alias_from);
       end
       if (job != null && o_tm_req.valid && o_tm_req.write) begin
         for (int lane = 0; lane < 4; lane++) begin
@@ -641,6 +649,26 @@ module vb_dd_probe
   end
 endmodule
 
+module vb_alias_result_probe
+  import vb_model_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic o_alias_done,
+    input logic o_alias_wins
+);
+  always @(posedge i_clk) begin
+    vb_unit_job job;
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (i_rst_n && o_alias_done) begin
+      job = vb_probes::open(JOB_ALIAS, $sformatf("%m"), cycle);
+      job.alias_wins = o_alias_wins;
+      vb_probes::close(job, cycle);
+    end
+  end
+endmodule
+
 // Probes of every instance, both builds
 module vb_probe_binds;
   bind vb_eq vb_eq_probe #(
@@ -650,6 +678,7 @@ module vb_probe_binds;
       .i_rst_n(i_rst_n),
       .i_start(i_start),
       .i_final(i_final),
+      .i_trial(i_trial),
       .i_desc(i_desc),
       .i_constellation(i_constellation),
       .i_h_set(i_h_set),
@@ -666,7 +695,8 @@ module vb_probe_binds;
       .i_rd_data(i_rd_data),
       .o_mer(o_mer),
       .o_mer_tag(o_mer_tag),
-      .o_mer_valid(o_mer_valid)
+      .o_mer_valid(o_mer_valid),
+      .o_dec_err(o_dec_err)
   );
 
   bind vb_pilot vb_pilot_probe u_probe (
@@ -761,9 +791,18 @@ module vb_probe_binds;
       .i_gain(i_gain),
       .i_tm_rd_set(i_tm_rd_set),
       .i_tm_wr_set(i_tm_wr_set),
+      .i_trial(i_trial),
+      .i_alias_from(i_alias_from),
       .o_done(o_done),
       .o_tm_req(o_tm_req),
       .o_search_taps(o_search_taps)
+  );
+
+  bind vb_seq vb_alias_result_probe u_alias_result_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_alias_done(o_alias_done),
+      .o_alias_wins(o_alias_wins)
   );
 
   bind vb_tapest_pilot_ls vb_pilot_ls_probe u_probe (
