@@ -362,9 +362,6 @@ class place_test extends path_test;
     @(posedge env.vif.clk);
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
-
-    // The chain model ends at the interpolated estimate
-    model = null;
     load_estimator();
     start_watch();
     enable(ctrl_value());
@@ -416,6 +413,7 @@ class place_test extends path_test;
           low_count,
           mer_min_db
       );
+    check_model(what);
     env.finish();
   endtask
 endclass
@@ -498,8 +496,6 @@ class centre_1d_test extends place_test;
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
 
-    // The chain model ends at the interpolated estimate
-    model   = null;
     tap_cap = 0;
     load_estimator();
     tap_cap = cap_later;
@@ -581,6 +577,7 @@ class centre_1d_test extends place_test;
           low_count,
           mer_min_db
       );
+    check_model(what);
     env.finish();
   endtask
 endclass
