@@ -724,7 +724,10 @@ every path at its own delay, the earliest tap of all branches exactly at
 ``MARGIN``, no stray tap before the channel or within 10 dB of the strongest
 tap, and ``TAU_C`` equal to the centre rule applied to the snapshot's list.
 The four output symbols after the snapshot must then reach 15 dB of MER
-against the transmitted points.
+against the transmitted points. Every output symbol and every unit job is
+also compared with the top-level model, which in the alias tests includes
+each trial vector, the decision error of every equalizer pass and each trial
+result.
 
 .. list-table:: Placement tests
    :header-rows: 1

@@ -405,6 +405,7 @@ class place_test extends path_test;
     end
     $display("%s: %0d symbols judged after the snapshot, lowest MER %.2f dB, bound %.1f dB", what,
              board.items.size() - first_judged, mer_low, mer_min_db);
+    check_model(what);
     if (low_count != 0)
       $fatal(
           1,
@@ -413,7 +414,6 @@ class place_test extends path_test;
           low_count,
           mer_min_db
       );
-    check_model(what);
     env.finish();
   endtask
 endclass
@@ -567,6 +567,7 @@ class centre_1d_test extends place_test;
         what, judged, in_frame, mer_low, mer_min_db);
     if (in_frame < JUDGED_MIN)
       $fatal(1, "%s: only %0d symbols between the write and the frame end", what, in_frame);
+    check_model(what);
     if (centre_wrong != 0 || low_count != 0)
       $fatal(
           1,
@@ -577,7 +578,6 @@ class centre_1d_test extends place_test;
           low_count,
           mer_min_db
       );
-    check_model(what);
     env.finish();
   endtask
 endclass
