@@ -188,8 +188,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        follow the moved taps (loops chapter, alias trial).
      - Top-level test ``alias_pre_echo_2k`` (pre-echo 250 samples early in
        2K 1/4, found at ``MARGIN``, 19.97 dB), the ``place``, ``seq``,
-       ``tapest`` and ``eq`` unit tests. ``alias_pre_echo_8k``, the case of
-       this row, is in ``make long`` and has not been run.
+       ``tapest`` and ``eq`` unit tests, and ``alias_pre_echo_8k``, the case
+       of this row, in ``make long`` (found at ``MARGIN``, 21.88 dB). Both
+       compare every trial with the top-level model.
    * - R2-4
      - When a search commits no tap, the estimate to be kept (H_interp or H1)
        has already been overwritten by the IFFT passes, so the output symbol

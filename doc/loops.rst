@@ -781,8 +781,8 @@ above on a pre-echo that the grid first sees at its alias: 2K and 8K with a
 1/4 guard, a main path at 0 dB and a pre-echo at -3 dB 250 samples (2K) or
 1,000 samples (8K) before it, 30 dB SNR, two-dimensional mode, the tap search
 on and ten output symbols before the snapshot. They also require that at
-least one trial moved the list. The 8K test runs under ``make long`` and has
-not been run yet.
+least one trial moved the list. The 8K test runs under ``make long`` and
+takes about 575 s of CPU time.
 
 .. list-table:: Alias tests at seed 1
    :header-rows: 1
@@ -796,9 +796,9 @@ not been run yet.
      - 12 taken, one moved the list
      - 19.97 dB lowest
    * - ``alias_pre_echo_8k``
-     - Not run
-     - Not run
-     - Not run
+     - Pre-echo at 24, main path at 1,024, ``TAU_C`` 708, no stray tap
+     - 10 taken, one moved the list
+     - 21.88 dB lowest
 
 In ``alias_pre_echo_2k`` the output symbols before the window had moved read
 -3 dB against the sent points, and those during the move 7 to 11 dB, which
