@@ -257,6 +257,10 @@ class vb_top_model;
   // Alias trial: centre of each branch's last grid search, the decision error
   // of a trial pass until the first pass of its symbol, and the results due
   int grid_tau_c[MAX_BRANCHES];
+  int last_op[MAX_BRANCHES];
+  bit after_grid[MAX_BRANCHES];
+  bit one_dim_seen[MAX_BRANCHES];
+  int alias_writes_checked;
   guard_e last_guard;
   bit trial_open;
   int trial_tag;
@@ -362,6 +366,7 @@ class vb_top_model;
           captured[branch(job.path)] = '{1'b0, 1'b0};
           trial_open = 1'b0;
           alias_due.delete();
+          after_grid[branch(job.path)] = 1'b0;
         end
       end
       JOB_EXTRACT: run_extract(job);
@@ -900,12 +905,20 @@ class vb_top_model;
   // exponent step above the CIR they were found in.
   function void run_tapest(vb_unit_job job);
     int b = branch(job.path);
+    tapest[b].load_tables(job.kernel, job.gain);
+    run_tapest_op(job);
+    if (job.tap_op == 0) after_grid[b] = job.search_taps != 0;
+    if (job.tap_op == 1) after_grid[b] = 1'b0;
+    last_op[b] = job.trial ? 4 : job.tap_op;
+  endfunction
+
+  function void run_tapest_op(vb_unit_job job);
+    int b = branch(job.path);
     int rd = int'(job.set[0]);
     int size = vb_tapest_model::size_of(job.mode);
     int log2_points = (job.mode == MODE_8K) ? FFT_LOG2_MAX : FFT_LOG2_2K;
     int target;
     bit bad = 1'b0;
-    tapest[b].load_tables(job.kernel, job.gain);
     if (job.tap_op == 3) begin
       target = job.wr_set;
       image_written[b][target] = 1'b0;
@@ -919,6 +932,7 @@ class vb_top_model;
         check_alias_rule(job);
         tapest[b].write_trial(job.mode, target, job.tau_c, job.alias_from);
       end else begin
+        check_no_trial(job, b);
         tapest[b].write(job.mode, target);
       end
       image[b][target] = new[size];
@@ -928,7 +942,10 @@ class vb_top_model;
     end else begin
       target = rd;
       spectrum_written[b][rd] = 1'b0;
-      if (job.tap_op == 0) grid_tau_c[b] = job.tau_c;
+      if (job.tap_op == 0) begin
+        grid_tau_c[b] = job.tau_c;
+        one_dim_seen[b] = 1'b0;
+      end
       if (!image_written[b][rd]) begin
         if (job.tap_op != 2) list_known[b] = (job.search_taps == 0) && list_known[b];
         else list_known[b] = 1'b0;
@@ -987,13 +1004,26 @@ class vb_top_model;
   // group's span offset. Which branches pass the lock threshold is not known
   // here, so with two branches any set of branches with taps may give it.
   function void check_alias_rule(vb_unit_job job);
+    string seen;
+    alias_rules_checked++;
+    if (!alias_armed(job, 1'b0, seen))
+      mismatch(JOB_TAPEST, $sformatf(
+               "%s: trial vector from span offset %0d, which no armed list gives:%s",
+               job.describe(),
+               job.alias_from,
+               seen
+               ));
+  endfunction
+
+  // With any_from set, whether the list is armed at all
+  function bit alias_armed(vb_unit_job job, bit any_from, output string seen);
     localparam int ALIAS_REACH = 15;
     int size = vb_tapest_model::size_of(job.mode);
     int span = vb_tapest_model::grid_span(job.mode);
     int guard = size >> (5 - int'(last_guard));
     int start = int'(vb_tapest_model::wrap_tau(grid_tau_c[branch(job.path)])) - (span >> 1);
     bit fits = 1'b0;
-    string seen = "";
+    seen = "";
     for (int mask = 1; mask < (1 << branches); mask++) begin
       int positions[$];
       int latest;
@@ -1024,16 +1054,22 @@ class vb_top_model;
       seen = {seen, $sformatf(" branches %0d: e..l to %0d, group from %0d, rest %s, offset %0d;",
                               mask, latest, group_start, any_rest ? $sformatf("%0d", rest) : "none",
                               from)};
-      if (any_rest && group_start - rest >= span - guard && from == job.alias_from) fits = 1'b1;
+      if (any_rest && group_start - rest >= span - guard && (any_from || from == job.alias_from))
+        fits = 1'b1;
     end
-    alias_rules_checked++;
-    if (!fits)
-      mismatch(JOB_TAPEST, $sformatf(
-               "%s: trial vector from span offset %0d, which no armed list gives:%s",
-               job.describe(),
-               job.alias_from,
-               seen
-               ));
+    return fits;
+  endfunction
+
+  // A grid write straight after the grid values of a two-dimensional symbol
+  // must not leave an armed list untried. Only the one-branch build is
+  // checked, because the lock-threshold choice of branches is not known here.
+  function void check_no_trial(vb_unit_job job, int b);
+    string seen;
+    if (branches != 1 || last_op[b] != 2 || !after_grid[b] || one_dim_seen[b]) return;
+    alias_writes_checked++;
+    if (alias_armed(job, 1'b1, seen))
+      mismatch(JOB_TAPEST, $sformatf("%s: grid write without a trial on an armed list:%s",
+                                     job.describe(), seen));
   endfunction
 
   function void run_alias(vb_unit_job job);
@@ -1061,6 +1097,7 @@ class vb_top_model;
       return;
     end
     tap_jobs++;
+    one_dim_seen[b] = 1'b1;
     cir_exp = list_scale[b] - 1;
     if (job.tap_count != tapest[b].tap_delay.size() || job.exponent != cir_exp)
       mismatch(JOB_PILOT_LS, $sformatf(
@@ -1286,8 +1323,9 @@ class vb_top_model;
     text = {
       text,
       $sformatf(
-          "; alias rule at %0d trial writes, %0d trial results, %0d trials without a result",
+          "; alias rule at %0d trial writes and %0d grid writes, %0d trial results, %0d trials without a result",
           alias_rules_checked,
+          alias_writes_checked,
           alias_results_checked,
           alias_dropped
       )
