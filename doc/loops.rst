@@ -729,7 +729,10 @@ every path at its own delay, the earliest tap of all branches exactly at
 ``MARGIN``, no stray tap before the channel or within 10 dB of the strongest
 tap, and ``TAU_C`` equal to the centre rule applied to the snapshot's list.
 The four output symbols after the snapshot must then reach 15 dB of MER
-against the transmitted points.
+against the transmitted points. Every output symbol and every unit job is
+also compared with the top-level model, which in the alias tests includes
+each trial vector, the decision error of every equalizer pass and each trial
+result.
 
 .. list-table:: Placement tests
    :header-rows: 1
@@ -832,8 +835,8 @@ above on a pre-echo that the grid first sees at its alias: 2K and 8K with a
 1/4 guard, a main path at 0 dB and a pre-echo at -3 dB 250 samples (2K) or
 1,000 samples (8K) before it, 30 dB SNR, two-dimensional mode, the tap search
 on and ten output symbols before the snapshot. They also require that at
-least one trial moved the list. The 8K test runs under ``make long`` (592 s
-of CPU time).
+least one trial moved the list. The 8K test runs under ``make long`` and
+takes about 575 s of CPU time.
 
 .. list-table:: Alias tests at seed 1
    :header-rows: 1

@@ -403,8 +403,6 @@ class place_test extends path_test;
     @(posedge env.vif.clk);
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
-
-    if (record_name == "") model = null;
     load_estimator();
     if (record_name != "") begin
       record = new(this);
@@ -457,8 +455,8 @@ class place_test extends path_test;
     $display("%s: %0d symbols judged after the snapshot, lowest MER %.2f dB, bound %.1f dB", what,
              board.items.size() - first_judged, mer_low, mer_min_db);
     if (ppm_milli != 0) check_drift(what);
+    check_model(what);
     if (record_name != "") begin
-      check_model(what);
       record.close();
       $display("%s: float_record.txt written for dv/top/check.py", what);
     end
@@ -552,8 +550,6 @@ class centre_1d_test extends place_test;
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
 
-    // The chain model ends at the interpolated estimate
-    model   = null;
     tap_cap = 0;
     load_estimator();
     tap_cap = cap_later;
@@ -625,6 +621,7 @@ class centre_1d_test extends place_test;
         what, judged, in_frame, mer_low, mer_min_db);
     if (in_frame < JUDGED_MIN)
       $fatal(1, "%s: only %0d symbols between the write and the frame end", what, in_frame);
+    check_model(what);
     if (centre_wrong != 0 || low_count != 0)
       $fatal(
           1,
