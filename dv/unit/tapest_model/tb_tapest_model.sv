@@ -154,18 +154,26 @@ module tb_tapest_model;
         dump_list();
       end
 
-      // Tap vector and snapshot
+      // Tap vector, then the trial vector, then the snapshot, which the unit sends after both
       if (run_write != 0) begin
         model.write(mode, wr_set);
         for (int n = 0; n < size; n++) begin
           if (model.memory[wr_set][n] != '0) dump_sample("w", n, model.memory[wr_set][n]);
         end
-        if (snap_req != 0) begin
-          foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
-          snaps.delete();
-          foreach (model.tap_delay[i]) dump_tap("snap", i, model.tap_delay[i], model.tap_value[i]);
-          $fdisplay(out_fd, "snapdone %0d %0d", model.tap_delay.size(), model.value_exp());
+      end
+
+      if (alias_from >= 0) begin
+        model.write_trial(mode, wr_set, tau_c, alias_from);
+        for (int n = 0; n < size; n++) begin
+          if (model.memory[wr_set][n] != '0) dump_sample("t", n, model.memory[wr_set][n]);
         end
+      end
+
+      if (run_write != 0 && snap_req != 0) begin
+        foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
+        snaps.delete();
+        foreach (model.tap_delay[i]) dump_tap("snap", i, model.tap_delay[i], model.tap_value[i]);
+        $fdisplay(out_fd, "snapdone %0d %0d", model.tap_delay.size(), model.value_exp());
       end
       foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
     end
