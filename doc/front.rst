@@ -290,13 +290,28 @@ Detection
 
 Every hypothesis (mode, guard) divides the sample stream into blocks of its own period
 P = N + G. A sample is good when ``16 * mag >= 3 * E`` and E is not zero, that is when 2\|S\|/E
-is at least 3/8. In each block the hypothesis keeps two samples:
+is at least 3/8. In each block the hypothesis keeps three samples:
 
-* the peak, the first sample of largest magnitude, which gives the timing, the angle and the
-  quality;
+* the peak, the first sample of largest magnitude, which gives the angle and the quality;
 * the edge of the peak, the first sample of the unbroken run of good samples in the block that
   ends with the peak. It gives the spacing and the block alignment, and it exists exactly when
-  the peak is good.
+  the peak is good;
+* the rise, the first sample of the high run in the block that ends with the peak, or the peak
+  itself when no high run reaches it. It gives the symbol timing. For guards of 64 and 128
+  samples the rise is always the peak.
+
+A high run starts at a sample whose magnitude is at least the level of the block,
+``(m >> 1) + (m >> 2)``, and it goes on while the magnitude stays at least the hold level,
+``(m >> 2) + (m >> 3)``. Both come from the magnitude m of the previous block's peak when that
+peak was good, and both are 0 when it was not, after a restart and in the first block. Samples
+that are left out of a block never start or continue a run. The hold level lets a run cross the
+dip between a path and a strong echo, which noise pushes below the level now and then.
+
+The short guards keep the peak because their rise is too noisy to place the window. The top of a
+sum over 64 samples swings by up to a third from one symbol to the next, and behind an echo of
+0.87 at 124 samples (2K 1/16) a single rise wanders by about 20 samples rms, so the first start
+landed 17 samples early in ``make test-gisync_echo_long``. The peak stays on the plateau between
+the paths and is never early.
 
 A block ends with the sample at which it is judged, and that sample takes part in both
 choices. A run of good samples never reaches back into the previous block. At the end of a
@@ -310,7 +325,28 @@ block:
   guard is missed by a whole guard length, and its 64-sample window in 2K makes the edge
   noisiest, so it gets the wider tolerance;
 * the run count becomes 0 for a peak that is not good, grows by one (up to 3) for a good and
-  consistent peak that follows a good one, and is 1 otherwise.
+  consistent peak that follows a good one, and is 1 otherwise;
+* the reported rise is the mean of the rise and the previous block's reported rise plus P,
+  ``r - ((r - r_prev - P) >>> 1)``, when the peak is good and consistent after a good peak,
+  ``r - r_prev - P`` is within the same tolerance, and the level of this block and of the
+  previous one was trusted. Such a rise is marked as averaged. Otherwise the reported rise is
+  the rise alone.
+
+The level of a block is trusted when it lies between ``(m >> 1) + (m >> 3)`` and
+``m - (m >> 3)``, where m is the block's own peak, that is when the peak is 0.86 to 1.2 times the
+previous one. The level of a short guard is always trusted, because it is not used.
+
+We need the band because the level comes from the previous block. In the first blocks of a
+signal the previous top can be low, so the level sits near the foot of the flank and the rise
+comes early. In a fade the previous top is high and the rise comes late. Without the band, the
+first start of ``backpressure_drop`` lay about 25 samples before the place that every later rise
+gave. The mean of each group of four stayed inside the G/8 dead band, so the window never moved
+back.
+
+Because ``r_prev`` is itself a mean, the reported rise weighs the blocks by 1/2, 1/4, 1/8 and so
+on. At detection, after three consistent blocks, its noise is that of a mean of 2.7 rises, and
+in tracking that of three. A rise that jumps by more than the tolerance (a fade that empties the
+flank, or a real change of the channel) starts the mean again from itself.
 
 After a good peak whose edge is at sample e, the next block ends at e + 3P/2, so the expected
 edge sits in its middle, and samples before e + P/2 are left out of that block. They are never
@@ -338,30 +374,40 @@ sample of the block, because at G = 64 noise alone is good now and then, and a r
 reach the peak leaves those samples out. The good region of a peak is at most 1.5G wide (an echo
 of gain 1 at D = G), well inside the P/2 of at least 2.5G that is left out after its edge.
 
+The edge is a poor timing reference, though, because the ratio 2\|S\|/E of a flank depends on the
+noise and on how the power is shared between the paths. The rise compares the flank with the
+top of the previous peak instead. Both scale with the channel power, so the rise of a single
+path sits at the same place on its flank at any SNR. With several paths it moves later by a
+quarter of their power-weighted mean delay (a half for the short guards), because the top loses
+what the flank gains. In ``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5
+samples.
+
 Timing, offset and quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first useful sample of the next symbol is the sample after the peak plus G. On detection
-the unit schedules symbol starts at that sample plus every multiple of P, counted in accepted
-input samples, and ``o_sym_start`` is asserted on ``i_valid`` of each scheduled sample. Starts
-that have already gone by when the schedule is set are skipped. This is the one path in the
-unit from an input to an output without a register, one AND gate after a registered compare.
+The symbol start is placed from the reported rise ``r`` of a peak. The next symbol's first useful
+sample follows the start of the flank by 2G, so the start is ``r + 1 + G + G/4``, or
+``r + 1 + G`` for G of 64 and 128, where the rise is the peak. On detection the unit schedules symbol starts
+at that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start``
+is asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the
+schedule is set are skipped. This is the one path in the unit from an input to an output
+without a register, one AND gate after a registered compare.
 
-While locked, each peak of the detected hypothesis with a run of at least 2 is compared with
-the schedule modulo P. If it is off by more than a quarter of the guard length, the schedule is
-moved by that amount. A move that puts the next start before the current sample skips one
-start, so that period reads as 2P less the move.
+While locked, each peak of the detected hypothesis with a run of at least 2 and an averaged rise
+gives the start that it implies, and its error against the schedule is folded into [-P/2, P/2).
+A peak whose error cannot be folded is ignored, and so is a rise that is not averaged, because a
+single rise that jumped would otherwise move the mean of its group by a quarter of the jump. The
+errors are collected in groups of four, counted from detection, and at the end of each group
+the mean ``(sum + 2) >>> 2`` is taken. If the mean is more than G/8 from 0, the schedule is moved
+by it. A move that puts the next start before the current sample skips one start, so that period
+reads as 2P less the move.
 
-Note that the schedule follows the detecting peak, not the edge. With an echo the top of the
-correlation falls by only (1 - g^2) per sample after the direct path, and the noise of the sum
-over G samples moves the peak anywhere along it, so the schedule can start up to the echo
-delay late and no tracked peak corrects it within a quarter of the guard. The window then
-takes the first samples of the direct path's next symbol. In ``path2_8k_g32`` (seed 1, 8K
-1/32, an echo at -3 dB and 57 samples) the window opened 41 samples after the direct path,
-and every output symbol stayed at 13.0 to 13.9 dB (``make long``). A scratch copy of the test
-that wrote 80 to ``WIN_CTRL.BACKOFF`` before enabling gave 18.6 to 18.9 dB on its first six
-symbols. Timing from the edge plus a fixed part of the guard, or window
-placement from the tap list, would remove this. Neither is built.
+The noise of a sum over G products has an rms of about sqrt(G) products, and the flank climbs
+by about one product per sample, so a single rise moves by about sqrt(G) samples rms from symbol
+to symbol (16 at G = 256, 45 at G = 2,048). The schedule must not follow that, because every
+move of the window also moves the pilots that the time interpolation combines. The running mean and the group mean with its dead band of G/8 hold the schedule still in
+a static channel, and they still follow a real change such as the drift before the sampling
+loop has locked.
 
 Each accepted peak (the detecting one and the tracked ones) is measured:
 
@@ -393,6 +439,41 @@ quality units and the fill counts of both memories, but the FIFO and the delay-l
 keep running. A product that was already in the pipeline counts as the first one after the
 restart. Memory contents are never relied on, because each read is masked until it has been
 written since the restart.
+
+At the top level the timing from the rise was compared with the timing from the peak that it
+replaced, both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16 and the tap cap at 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - From the peak
+     - From the rise
+   * - ``make test-path2_8k_g32`` (``make long``)
+     - 8K 1/32, -3 dB echo at 57 samples
+     - 13.0 to 13.9 dB per symbol
+     - 18.3 to 18.9 dB per symbol (bound 15 dB)
+   * - ``make test-float_2k_g8_echo_30``
+     - 2K 1/8, paths at 0 and 64 samples (-3 dB), 30 dB
+     - 12.94 dB, interference 10.8 dB over the noise
+     - 24.00 dB, interference 0.5 dB over the noise
+   * - ``make test-float_2k_g8_echo_20_1d``
+     - The same at 20 dB, one-dimensional mode
+     - 1.87 dB
+     - 10.84 dB
+   * - ``make test-rand_2k_d`` (``make long``)
+     - 2K 1/32, 32 paths within 58 samples, 97 Hz
+     - -3.32 dB against 4.96 dB ideal, window moved about once a symbol
+     - 5.23 dB against 5.35 dB ideal, window never moved
+   * - ``make test-rand_2k_b``
+     - 2K 1/4, 28 paths over 501 samples
+     - 4.67 dB against 6.76 dB ideal
+     - 3.56 dB against 3.65 dB ideal
+
+The last row passes its comparison but reads 1.1 dB lower, because the interpolation centre
+stays at ``BACKOFF`` with the tap cap at 0 and a channel of 501 samples then reaches past the
+span of the frequency interpolation (see the loops chapter, interpolation centre).
 
 Memories
 --------
@@ -449,9 +530,11 @@ Verification
      - ``make test-gisync`` and ``make test-gisync2`` (two branches)
      - All detected within 4 to 5 symbols (6 with the reset after two symbols)
    * - Every ``o_sym_start`` within G/8 early or G/8 plus the echo delay late of the first
-       useful sample of the direct path, none skipped or doubled
+       useful sample of the direct path, none skipped or doubled, and at most one move of the
+       schedule after detection
      - ``make test-gisync``, ``make test-gisync2``
-     - Worst 7 samples early (2K, 1/4), 4 late
+     - Worst 33 samples early (8K 1/4) and 37 late (8K 1/32) with one branch, 44 early and
+       49 late (both 8K 1/4) with two. One move in one of the 32 scenarios
    * - ``o_frac_cfo`` within 0.05 carrier spacing (3,277 LSB) of the fractional offset, valid
        as ``o_det_valid`` rises and at every later start
      - ``make test-gisync``, ``make test-gisync2``
@@ -461,19 +544,21 @@ Verification
      - None
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/4 to G/2
      - ``make test-gisync_echo``
-     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 7 samples early
-       and 414 late (echo 488), offset error at worst 1,100 LSB
+     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 3 samples early
+       and 77 late (echo 810), offset error at worst 1,100 LSB, no move
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/2 to G
      - ``make test-gisync_echo_long``
-     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 7 samples early
-       and 313 late (echo 975), offset error at worst 1,760 LSB
+     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 10 samples early
+       and 142 late (echo 1,620), offset error at worst 1,760 LSB, one move (2K 1/32)
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks
 to a ratio of about 0.6, and its offset error (1,760 LSB in the first scenario of
 ``make test-gisync_echo_long``) comes closest to the tolerance.
 
-The symbol starts follow the peak, so with a strong echo they land anywhere between the direct
-path and the echo, which the late limit allows. The sampling offset is not applied to the
+Scenario 9 of ``make test-gisync_echo_long`` (2K 1/16, an echo of 0.87 at 124 samples) is the
+reason the short guards keep the peak. With the rise its first start landed 17 samples early
+against the limit of 16, and with the peak it lands 3 samples late. The sampling offset is not
+applied to the
 ``vb_gisync`` test signals. The test compares every 8-bit delay-line sample and every correlator
 input with a bit-exact model of the Correlation section. The moving sums, peak picking, angle
 and quality have no bit-exact model yet, so those checks are against the transmitted truth with

@@ -282,10 +282,20 @@ list arrives, and the tap list from then on.
 Guard-correlator tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each ``i_sym_start`` at window sample ``c`` gives ``d = c - BACKOFF``. The
-current period's move becomes ``+1`` when ``0 < d < P/2``, ``-1`` when
-``d < 0`` or ``d >= P/2`` (``P/2`` rounded down), and 0 when ``d = 0``. This
-rule is in charge after arming, and again whenever the tap cap is 0.
+Each ``i_sym_start`` at window sample ``c`` gives ``d = c - BACKOFF``, less
+``P`` when ``d >= P/2`` (``P/2`` rounded down). The move of the next period
+becomes ``d`` clipped to ±G/4, and the start seen in that next period is not
+judged, because its window has not moved yet. A later start in the same period
+replaces the move. This rule is in charge after arming, and again whenever the
+tap cap is 0.
+
+The guard correlator holds its schedule still unless the channel really moves,
+so the window follows it in one step. We apply the move to the next period
+rather than the current one because a start can arrive in the last samples of
+a period, after the current period could still be shortened. For example, in
+2K with a 1/8 guard and ``BACKOFF`` = 16, a start at window sample 2,300 gives
+2,284 less P = 2,304, so ``d = -20``. The period after it lasts 2,284 samples,
+and from the window after that on the starts fall at sample 16 again.
 
 The tap list
 ~~~~~~~~~~~~
@@ -375,8 +385,13 @@ The grid centre is chosen as follows.
 
 * With the tap cap at 0, both the one the job list uses and the programmed
   ``EST_CTRL.TAP_CAP``, it is ``BACKOFF``, where the guard correlator holds
-  the strongest path. The interpolated estimate is used as it is, so it
-  should be centred on the channel.
+  the earliest path. The interpolated estimate is used as it is, so a channel
+  longer than ``floor(S/2)`` (341 samples in 2K, 1,365 in 8K) reaches past the
+  span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
+  over 501 samples) the float model on ideal reception reads 3.65 dB with the
+  window at the earliest path, where it read 6.76 dB with the window 80
+  samples later. A centre placed later by part of the channel spread could
+  recover this. It is not built.
 * With either cap above 0 and no list since the last restart, it is
   ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
   only tap sits at ``BACKOFF``. The programmed cap counts because the

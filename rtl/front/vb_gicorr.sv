@@ -4,6 +4,8 @@
 // magnitude in blocks of one symbol period as its peak, and the start of the run of samples passing
 // the quality test that contains the peak as its edge. Edges give the spacing and centre the next
 // block, because a strong echo turns the peak into a plateau while the rising flank stays steep.
+// The timing comes from the rise, where the flank reaches 3/4 of the previous peak, or from the
+// peak itself for guards of 64 and 128 samples.
 module vb_gicorr #(
     parameter int LAG_LOG2 = 13,
     parameter int GUARD_MIN_LOG2 = 8,
@@ -23,7 +25,8 @@ module vb_gicorr #(
     output logic                       o_eval_valid,
     output logic        [         1:0] o_eval_guard,
     output logic        [         1:0] o_eval_run,
-    output logic        [   TAG_W-1:0] o_eval_tag,
+    output logic        [   TAG_W-1:0] o_eval_rise,
+    output logic                       o_eval_rise_ok,
     output logic signed [   SUM_W+1:0] o_eval_re,
     output logic signed [   SUM_W+1:0] o_eval_im,
     output logic        [   SUM_W-1:0] o_eval_energy,
@@ -37,6 +40,7 @@ module vb_gicorr #(
   localparam int DIFF_W = CORR_W + 1;
   localparam int REM_W = TAG_W;
   localparam logic [1:0] RUN_MAX = 2'd3;
+  localparam int SHORT_GUARD_LOG2 = 7;
   localparam logic [ADDR_W:0] FILL_FULL = (ADDR_W + 1)'(DEPTH);
 
   typedef logic [1:0] guard_index_t;
@@ -55,6 +59,13 @@ module vb_gicorr #(
       tolerance = tolerance + (guard_length(guard) >> 3);
     end
     return $signed((TAG_W + 1)'(tolerance));
+  endfunction
+
+  // The top of a sum over 64 or 128 samples swings by a third from symbol to symbol, and behind a
+  // strong echo a single rise wanders by 20 samples rms. These guards take their timing from the
+  // peak, which stays on the plateau between the paths and so never lands early.
+  function automatic logic short_guard(input guard_index_t guard);
+    return (GUARD_MIN_LOG2 + int'(guard)) <= SHORT_GUARD_LOG2;
   endfunction
 
   function automatic logic [REM_W-1:0] period(input guard_index_t guard);
@@ -297,8 +308,15 @@ module vb_gicorr #(
   logic [SUM_W-1:0] peak_energy_r[GUARDS];
   logic [REM_W-1:0] remain_r[GUARDS];
   logic [TAG_W-1:0] peak_edge_r[GUARDS];
+  logic [TAG_W-1:0] peak_rise_r[GUARDS];
   logic good_open_r[GUARDS];
   logic [TAG_W-1:0] good_start_r[GUARDS];
+  logic high_open_r[GUARDS];
+  logic [TAG_W-1:0] high_start_r[GUARDS];
+  logic [SUM_W-1:0] level_r[GUARDS];
+  logic [SUM_W-1:0] hold_level_r[GUARDS];
+  logic [TAG_W-1:0] prev_rise_r[GUARDS];
+  logic prev_trusted_r[GUARDS];
   logic [TAG_W-1:0] prev_tag_r[GUARDS];
   logic signed [SUM_W-1:0] prev_re_r[GUARDS];
   logic signed [SUM_W-1:0] prev_im_r[GUARDS];
@@ -313,6 +331,11 @@ module vb_gicorr #(
   logic better;
   logic sample_good;
   logic [TAG_W-1:0] run_start;
+  logic sample_high;
+  logic sample_hold;
+  logic in_rise;
+  logic [TAG_W-1:0] high_start;
+  logic [TAG_W-1:0] rise;
   logic block_end;
 
   assign peak_guard = stage_guard_r[STAGES-1];
@@ -321,15 +344,22 @@ module vb_gicorr #(
   assign better = !blanked && (s6_mag_r > peak_mag_r[peak_guard]);
   assign sample_good = !blanked && s6_good_r;
   assign run_start = good_open_r[peak_guard] ? good_start_r[peak_guard] : s6_tag_r;
+  assign sample_high = !blanked && (s6_mag_r >= level_r[peak_guard]);
+  assign sample_hold = !blanked && (s6_mag_r >= hold_level_r[peak_guard]);
+  assign in_rise = high_open_r[peak_guard] ? sample_hold : sample_high;
+  assign high_start = high_open_r[peak_guard] ? high_start_r[peak_guard] : s6_tag_r;
+  assign rise = (in_rise && !short_guard(peak_guard)) ? high_start : s6_tag_r;
   assign block_end = remain_r[peak_guard] == REM_W'(1'b1);
 
   logic s7_valid_r;
   logic s7_good_r;
+  logic [SUM_W-1:0] top;
   guard_index_t s7_guard_r;
   logic [SUM_W-1:0] s7_mag_r;
   logic [TAG_W-1:0] s7_tag_r;
   logic [TAG_W-1:0] s7_end_tag_r;
   logic [TAG_W-1:0] s7_edge_tag_r;
+  logic [TAG_W-1:0] s7_rise_tag_r;
   logic signed [SUM_W-1:0] s7_re_r;
   logic signed [SUM_W-1:0] s7_im_r;
   logic [SUM_W-1:0] s7_energy_r;
@@ -342,9 +372,12 @@ module vb_gicorr #(
     s7_im_r       <= better ? s6_im_r : peak_im_r[peak_guard];
     s7_energy_r   <= better ? s6_energy_r : peak_energy_r[peak_guard];
     s7_edge_tag_r <= better ? run_start : peak_edge_r[peak_guard];
+    s7_rise_tag_r <= better ? rise : peak_rise_r[peak_guard];
     s7_end_tag_r  <= s6_tag_r;
     s7_guard_r    <= peak_guard;
   end
+
+  assign top = s7_good_r ? s7_mag_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -362,25 +395,42 @@ module vb_gicorr #(
   logic signed [TAG_W-1:0] s8_lead_r;
   logic [TAG_W-1:0] s8_tag_r;
   logic [TAG_W-1:0] s8_edge_tag_r;
+  logic [TAG_W-1:0] s8_rise_tag_r;
+  logic signed [TAG_W:0] s8_rise_err_r;
   logic [SUM_W-1:0] s8_mag_r;
   logic signed [SUM_W-1:0] s8_re_r;
   logic signed [SUM_W-1:0] s8_im_r;
   logic [SUM_W-1:0] s8_energy_r;
   logic [TAG_W-1:0] spacing;
+  logic [TAG_W-1:0] rise_spacing;
+  logic s8_rise_trusted_r;
+  logic [SUM_W-1:0] level_low;
+  logic [SUM_W-1:0] level_high;
+  logic level_trusted;
 
   assign spacing = s7_edge_tag_r - prev_tag_r[s7_guard_r];
+  assign rise_spacing = s7_rise_tag_r - prev_rise_r[s7_guard_r];
+
+  // A level taken from a top far from this block's own peak puts the rise elsewhere on the flank.
+  // This happens in the first blocks of a signal and in a fade, so such a rise is not averaged.
+  assign level_low = (s7_mag_r >> 1) + (s7_mag_r >> 3);
+  assign level_high = s7_mag_r - (s7_mag_r >> 3);
+  assign level_trusted = (level_r[s7_guard_r] >= level_low) && (level_r[s7_guard_r] <= level_high);
 
   always_ff @(posedge i_clk) begin
-    s8_spacing_err_r <= $signed({1'b0, spacing}) - $signed({1'b0, period(s7_guard_r)});
-    s8_lead_r        <= $signed(s7_edge_tag_r - s7_end_tag_r);
-    s8_good_r        <= s7_good_r;
-    s8_guard_r       <= s7_guard_r;
-    s8_tag_r         <= s7_tag_r;
-    s8_edge_tag_r    <= s7_edge_tag_r;
-    s8_mag_r         <= s7_mag_r;
-    s8_re_r          <= s7_re_r;
-    s8_im_r          <= s7_im_r;
-    s8_energy_r      <= s7_energy_r;
+    s8_spacing_err_r  <= $signed({1'b0, spacing}) - $signed({1'b0, period(s7_guard_r)});
+    s8_lead_r         <= $signed(s7_edge_tag_r - s7_end_tag_r);
+    s8_good_r         <= s7_good_r;
+    s8_guard_r        <= s7_guard_r;
+    s8_tag_r          <= s7_tag_r;
+    s8_edge_tag_r     <= s7_edge_tag_r;
+    s8_rise_tag_r     <= s7_rise_tag_r;
+    s8_rise_err_r     <= $signed({1'b0, rise_spacing}) - $signed({1'b0, period(s7_guard_r)});
+    s8_rise_trusted_r <= short_guard(s7_guard_r) || level_trusted;
+    s8_mag_r          <= s7_mag_r;
+    s8_re_r           <= s7_re_r;
+    s8_im_r           <= s7_im_r;
+    s8_energy_r       <= s7_energy_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -399,12 +449,18 @@ module vb_gicorr #(
   logic [REM_W-1:0] s9_remain_r;
   logic [TAG_W-1:0] s9_tag_r;
   logic [TAG_W-1:0] s9_edge_tag_r;
+  logic [TAG_W-1:0] s9_rise_tag_r;
+  logic [TAG_W-1:0] s9_rise_mean_r;
+  logic s9_rise_close_r;
+  logic s9_rise_trusted_r;
   logic [SUM_W-1:0] s9_mag_r;
   logic signed [SUM_W-1:0] s9_re_r;
   logic signed [SUM_W-1:0] s9_im_r;
   logic [SUM_W-1:0] s9_energy_r;
 
   logic signed [TAG_W:0] tol8;
+  logic paired;
+  logic rise_ok;
 
   assign tol8 = spacing_tol(s8_guard_r);
 
@@ -415,6 +471,10 @@ module vb_gicorr #(
     s9_guard_r <= s8_guard_r;
     s9_tag_r <= s8_tag_r;
     s9_edge_tag_r <= s8_edge_tag_r;
+    s9_rise_tag_r <= s8_rise_tag_r;
+    s9_rise_mean_r <= s8_rise_tag_r - TAG_W'(s8_rise_err_r >>> 1);
+    s9_rise_close_r <= (s8_rise_err_r >= -tol8) && (s8_rise_err_r <= tol8);
+    s9_rise_trusted_r <= s8_rise_trusted_r;
     s9_mag_r <= s8_mag_r;
     s9_re_r <= s8_re_r;
     s9_im_r <= s8_im_r;
@@ -446,16 +506,21 @@ module vb_gicorr #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       for (int guard = 0; guard < GUARDS; guard++) begin
-        peak_mag_r[guard]  <= '0;
-        peak_good_r[guard] <= 1'b0;
-        good_open_r[guard] <= 1'b0;
-        remain_r[guard]    <= period(guard_index_t'(guard));
-        prev_good_r[guard] <= 1'b0;
-        run_r[guard]       <= '0;
+        peak_mag_r[guard]     <= '0;
+        peak_good_r[guard]    <= 1'b0;
+        good_open_r[guard]    <= 1'b0;
+        high_open_r[guard]    <= 1'b0;
+        level_r[guard]        <= '0;
+        hold_level_r[guard]   <= '0;
+        remain_r[guard]       <= period(guard_index_t'(guard));
+        prev_good_r[guard]    <= 1'b0;
+        prev_trusted_r[guard] <= 1'b0;
+        run_r[guard]          <= '0;
       end
     end else begin
       if (stage_valid_r[STAGES-1]) begin
         good_open_r[peak_guard] <= sample_good && !block_end;
+        high_open_r[peak_guard] <= in_rise && !block_end;
         if (block_end) begin
           peak_mag_r[peak_guard]  <= '0;
           peak_good_r[peak_guard] <= 1'b0;
@@ -468,8 +533,15 @@ module vb_gicorr #(
           end
         end
       end
+      // The level is in place two cycles after the block end, before the next sample of the
+      // hypothesis reaches stage 7
+      if (s7_valid_r) begin
+        level_r[s7_guard_r]      <= (top >> 1) + (top >> 2);
+        hold_level_r[s7_guard_r] <= (top >> 2) + (top >> 3);
+      end
       if (s9_valid_r) begin
         prev_good_r[s9_guard_r] <= s9_good_r;
+        prev_trusted_r[s9_guard_r] <= s9_rise_trusted_r;
         run_r[s9_guard_r] <= run_nxt;
         if (s9_good_r) begin
           remain_r[s9_guard_r] <= s9_remain_r;
@@ -485,27 +557,30 @@ module vb_gicorr #(
       peak_im_r[peak_guard]     <= s6_im_r;
       peak_energy_r[peak_guard] <= s6_energy_r;
       peak_edge_r[peak_guard]   <= run_start;
+      peak_rise_r[peak_guard]   <= rise;
     end
     if (stage_valid_r[STAGES-1]) begin
       good_start_r[peak_guard] <= run_start;
+      high_start_r[peak_guard] <= high_start;
     end
     if (s9_valid_r) begin
-      prev_tag_r[s9_guard_r] <= s9_edge_tag_r;
-      prev_re_r[s9_guard_r]  <= s9_re_r;
-      prev_im_r[s9_guard_r]  <= s9_im_r;
+      prev_tag_r[s9_guard_r]  <= s9_edge_tag_r;
+      prev_rise_r[s9_guard_r] <= rise_ok ? s9_rise_mean_r : s9_rise_tag_r;
+      prev_re_r[s9_guard_r]   <= s9_re_r;
+      prev_im_r[s9_guard_r]   <= s9_im_r;
     end
   end
 
   // Report. A peak that continues a run reports its S summed with those of the previous one or
   // two peaks of the run, which cuts the noise power in the offset angle by up to three. The
   // pair sum of each peak is kept, so that the sum of three needs one adder.
-  logic paired;
-  logic signed [SUM_W:0] pair_re;
-  logic signed [SUM_W:0] pair_im;
+  logic signed [  SUM_W:0] pair_re;
+  logic signed [  SUM_W:0] pair_im;
   logic signed [SUM_W+1:0] run_re;
   logic signed [SUM_W+1:0] run_im;
 
   assign paired  = s9_good_r && prev_good_r[s9_guard_r] && s9_consistent_r;
+  assign rise_ok = paired && s9_rise_close_r && s9_rise_trusted_r && prev_trusted_r[s9_guard_r];
   assign pair_re = (SUM_W + 1)'(s9_re_r) + (paired ? (SUM_W + 1)'(prev_re_r[s9_guard_r]) : '0);
   assign pair_im = (SUM_W + 1)'(s9_im_r) + (paired ? (SUM_W + 1)'(prev_im_r[s9_guard_r]) : '0);
   assign run_re  = (SUM_W + 2)'(s9_re_r) + (paired ? (SUM_W + 2)'(prev_pair_re_r[s9_guard_r]) : '0);
@@ -527,13 +602,14 @@ module vb_gicorr #(
   end
 
   always_ff @(posedge i_clk) begin
-    o_eval_guard  <= s9_guard_r;
-    o_eval_run    <= run_nxt;
-    o_eval_tag    <= s9_tag_r;
-    o_eval_re     <= run_re;
-    o_eval_im     <= run_im;
-    o_eval_energy <= s9_energy_r;
-    o_eval_mag    <= s9_mag_r;
+    o_eval_guard   <= s9_guard_r;
+    o_eval_run     <= run_nxt;
+    o_eval_rise    <= rise_ok ? s9_rise_mean_r : s9_rise_tag_r;
+    o_eval_rise_ok <= rise_ok;
+    o_eval_re      <= run_re;
+    o_eval_im      <= run_im;
+    o_eval_energy  <= s9_energy_r;
+    o_eval_mag     <= s9_mag_r;
   end
 
 `ifndef SYNTHESIS
@@ -547,6 +623,13 @@ module vb_gicorr #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s9_valid_r && stage_valid_r[STAGES-1] |-> s9_guard_r != peak_guard)
   else $error("vb_gicorr: stage 7 and stage 10 update one hypothesis");
+
+  // The level of a hypothesis is written the cycle after its block ends, never while stage 7
+  // works on it
+  ap_level_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s7_valid_r && stage_valid_r[STAGES-1] |-> s7_guard_r != peak_guard)
+  else $error("vb_gicorr: level written while stage 7 reads it");
 
   ap_remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[peak_guard] != '0)

@@ -3,7 +3,8 @@
 // Samples are rounded to 8-bit I and Q into an 8,192-deep delay line, and the lag-2048 and
 // lag-8192 products, summed over branches, feed one correlator per mode that tracks all four
 // guard lengths. The first enabled hypothesis to show three good peaks at its own spacing is
-// taken, and from then on its peaks place the symbol starts and give the offset and quality.
+// taken, and from then on the rises of its peaks place the symbol starts, and the peaks give the
+// offset and quality. The schedule moves only on the mean error of four tracked peaks.
 module vb_gisync
   import vb_pkg::cplx12_t;
   import vb_pkg::SAMPLE_W;
@@ -49,6 +50,7 @@ module vb_gisync
   localparam int WORD_W = NUM_BRANCHES * 2 * LINE_W;
   localparam int SLOT_CYCLES = 4;
   localparam logic [1:0] RUN_DETECT = 2'd3;
+  localparam logic [TAG_W-1:0] SHORT_GUARD = TAG_W'(128);
   localparam logic [LINE_LOG2-1:0] LAG_2K_OFFSET = LINE_LOG2'(1 << LAG_2K_LOG2);
   localparam logic [LINE_LOG2:0] LAG_2K_FILL = (LINE_LOG2 + 1)'(1 << LAG_2K_LOG2);
   localparam logic [FIFO_PTR_W:0] FIFO_FULL = (FIFO_PTR_W + 1)'(FIFO_DEPTH);
@@ -268,7 +270,8 @@ module vb_gisync
   logic eval_valid[2];
   logic [1:0] eval_guard[2];
   logic [1:0] eval_run[2];
-  logic [TAG_W-1:0] eval_tag[2];
+  logic [TAG_W-1:0] eval_rise[2];
+  logic eval_rise_ok[2];
   logic signed [SUM_W+1:0] eval_re[2];
   logic signed [SUM_W+1:0] eval_im[2];
   logic [SUM_W-1:0] eval_energy[2];
@@ -283,22 +286,23 @@ module vb_gisync
         .SUM_W         (SUM_W),
         .TAG_W         (TAG_W)
     ) u_corr (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_restart    (i_restart),
-        .i_valid      (slot_valid_r[5]),
-        .i_corr_re    (lag_re_r[lag]),
-        .i_corr_im    (lag_im_r[lag]),
-        .i_energy     (lag_energy_r[lag]),
-        .i_tag        (tag_r[5]),
-        .o_eval_valid (eval_valid[lag]),
-        .o_eval_guard (eval_guard[lag]),
-        .o_eval_run   (eval_run[lag]),
-        .o_eval_tag   (eval_tag[lag]),
-        .o_eval_re    (eval_re[lag]),
-        .o_eval_im    (eval_im[lag]),
-        .o_eval_energy(eval_energy[lag]),
-        .o_eval_mag   (eval_mag[lag])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_restart     (i_restart),
+        .i_valid       (slot_valid_r[5]),
+        .i_corr_re     (lag_re_r[lag]),
+        .i_corr_im     (lag_im_r[lag]),
+        .i_energy      (lag_energy_r[lag]),
+        .i_tag         (tag_r[5]),
+        .o_eval_valid  (eval_valid[lag]),
+        .o_eval_guard  (eval_guard[lag]),
+        .o_eval_run    (eval_run[lag]),
+        .o_eval_rise   (eval_rise[lag]),
+        .o_eval_rise_ok(eval_rise_ok[lag]),
+        .o_eval_re     (eval_re[lag]),
+        .o_eval_im     (eval_im[lag]),
+        .o_eval_energy (eval_energy[lag]),
+        .o_eval_mag    (eval_mag[lag])
     );
   end
 
@@ -310,7 +314,8 @@ module vb_gisync
   fft_mode_e ev_mode_r;
   guard_e ev_guard_r;
   logic [1:0] ev_run_r;
-  logic [TAG_W-1:0] ev_tag_r;
+  logic [TAG_W-1:0] ev_rise_r;
+  logic ev_rise_ok_r;
   logic signed [SUM_W+1:0] ev_re_r;
   logic signed [SUM_W+1:0] ev_im_r;
   logic [SUM_W-1:0] ev_energy_r;
@@ -327,14 +332,15 @@ module vb_gisync
   end
 
   always_ff @(posedge i_clk) begin
-    ev_mode_r   <= pick_8k ? MODE_8K : MODE_2K;
-    ev_guard_r  <= guard_e'(eval_guard[pick_8k]);
-    ev_run_r    <= eval_run[pick_8k];
-    ev_tag_r    <= eval_tag[pick_8k];
-    ev_re_r     <= eval_re[pick_8k];
-    ev_im_r     <= eval_im[pick_8k];
-    ev_energy_r <= eval_energy[pick_8k];
-    ev_mag_r    <= eval_mag[pick_8k];
+    ev_mode_r    <= pick_8k ? MODE_8K : MODE_2K;
+    ev_guard_r   <= guard_e'(eval_guard[pick_8k]);
+    ev_run_r     <= eval_run[pick_8k];
+    ev_rise_r    <= eval_rise[pick_8k];
+    ev_rise_ok_r <= eval_rise_ok[pick_8k];
+    ev_re_r      <= eval_re[pick_8k];
+    ev_im_r      <= eval_im[pick_8k];
+    ev_energy_r  <= eval_energy[pick_8k];
+    ev_mag_r     <= eval_mag[pick_8k];
   end
 
   // Hypothesis lengths
@@ -357,6 +363,7 @@ module vb_gisync
   logic acc_valid_r;
   logic acc_first_r;
   logic [TAG_W-1:0] acc_start_r;
+  logic acc_rise_ok_r;
 
   assign enabled = (!i_force_mode || i_mode == ev_mode_r) && (!i_force_guard || i_guard == ev_guard_r);
   assign accept = ev_valid_r && ((state_r == ST_SEARCH) ? (enabled && ev_run_r == RUN_DETECT)
@@ -386,13 +393,18 @@ module vb_gisync
       mode_r   <= ev_mode_r;
       guard_r  <= ev_guard_r;
       period_r <= useful_length(ev_mode_r) + guard_length(ev_mode_r, ev_guard_r);
-      tol_r    <= guard_length(ev_mode_r, ev_guard_r) >> 2;
+      tol_r    <= guard_length(ev_mode_r, ev_guard_r) >> 3;
     end
   end
 
-  // The first useful sample follows the peak by one guard length plus one
+  // The flank starts 3G/4 before the rise, and the first useful sample follows it by 2G. For
+  // guards up to 128 samples the rise is the peak, which the useful sample follows by G + 1.
   always_ff @(posedge i_clk) begin
-    acc_start_r <= ev_tag_r + TAG_W'(1'b1) + guard_length(ev_mode_r, ev_guard_r);
+    logic [TAG_W-1:0] guard_len;
+    guard_len = guard_length(ev_mode_r, ev_guard_r);
+    acc_start_r <= ev_rise_r + TAG_W'(1'b1) + guard_len
+        + ((guard_len <= SHORT_GUARD) ? '0 : (guard_len >> 2));
+    acc_rise_ok_r <= ev_rise_ok_r;
   end
 
   // Offset of a tracked peak from the schedule, folded into half a period either side
@@ -400,6 +412,13 @@ module vb_gisync
   logic [TAG_W-1:0] next_start_r;
   logic signed [TAG_W-1:0] fold_r[4];
   logic fold_valid_r;
+  logic signed [TAG_W-1:0] folded_r;
+  logic folded_valid_r;
+  logic signed [TAG_W+1:0] group_sum_r;
+  logic signed [TAG_W+1:0] group_total;
+  logic [1:0] group_count_r;
+  logic signed [TAG_W-1:0] mean_r;
+  logic mean_valid_r;
   logic signed [TAG_W-1:0] error_r;
   logic error_valid_r;
   logic signed [TAG_W-1:0] half_period;
@@ -427,18 +446,33 @@ module vb_gisync
     end
   end
 
+  // Mean error of each group of four tracked peaks, with a dead band of G/8
+  assign group_total = group_sum_r + (TAG_W + 2)'(folded_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      fold_valid_r  <= 1'b0;
-      error_valid_r <= 1'b0;
+      fold_valid_r   <= 1'b0;
+      folded_valid_r <= 1'b0;
+      group_sum_r    <= '0;
+      group_count_r  <= '0;
+      mean_valid_r   <= 1'b0;
+      error_valid_r  <= 1'b0;
     end else begin
-      fold_valid_r  <= acc_valid_r && !acc_first_r;
-      error_valid_r <= fold_valid_r && folded_found && (folded > tol || folded < -tol);
+      fold_valid_r   <= acc_valid_r && !acc_first_r && acc_rise_ok_r;
+      folded_valid_r <= fold_valid_r && folded_found;
+      mean_valid_r   <= folded_valid_r && (group_count_r == 2'd3);
+      if (folded_valid_r) begin
+        group_count_r <= group_count_r + 2'd1;
+        group_sum_r   <= (group_count_r == 2'd3) ? '0 : group_total;
+      end
+      error_valid_r <= mean_valid_r && (mean_r > tol || mean_r < -tol);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    error_r <= folded;
+    folded_r <= folded;
+    mean_r   <= TAG_W'((group_total + (TAG_W + 2)'(2)) >>> 2);
+    error_r  <= mean_r;
   end
 
   // Peak measurement results
@@ -484,6 +518,7 @@ module vb_gisync
       end
     end
   end
+
 
   assign o_mode  = mode_r;
   assign o_guard = guard_r;

@@ -3,11 +3,11 @@
 // Once armed, the first symbol start from the guard correlator fixes the
 // window so that it opens the back-off before the useful part, and a window
 // start is then given every symbol period. Until a tap list arrives, each
-// later symbol start moves the window by at most one sample towards that
-// placement. A tap list sets a target offset that puts its earliest tap the
-// margin after the window start, and the window then steps towards it by at
-// most a quarter guard per period. Moves are applied when a period ends, and
-// the accumulated move is kept modulo N.
+// later symbol start sets the move of the next period that restores that
+// placement, up to a quarter guard. A tap list sets a target offset that puts
+// its earliest tap the margin after the window start, and the window then
+// steps towards it by at most a quarter guard per period. Moves are applied
+// when a period ends, and the accumulated move is kept modulo N.
 module vb_loops_window
   import vb_pkg::*;
 (
@@ -54,8 +54,12 @@ module vb_loops_window
   logic [FFT_LOG2_MAX-1:0] mask_r;
   logic judge_r, judge_nxt;
   logic signed [COUNT_W:0] diff_r;
+  logic signed [COUNT_W:0] wrapped_r;
   logic [COUNT_W-1:0] sym_pos_r, sym_pos_nxt;
   logic decide_r;
+  logic apply_r;
+  logic signed [MOVE_W-1:0] pending_r, pending_nxt;
+  logic settle_r, settle_nxt;
 
   // Placement from the tap list
   logic tap_mode_r;
@@ -115,9 +119,15 @@ module vb_loops_window
     end
   end
 
-  // Placement error of a symbol start, judged over two cycles
+  // Placement error of a symbol start, judged over three cycles. A start past
+  // half a period belongs to the next window.
   always_ff @(posedge i_clk) begin
     diff_r <= signed'({1'b0, sym_pos_r}) - signed'({1'b0, COUNT_W'(i_backoff)});
+    if (diff_r >= signed'({2'b00, period_r[COUNT_W-1:1]})) begin
+      wrapped_r <= diff_r - signed'({1'b0, period_r});
+    end else begin
+      wrapped_r <= diff_r;
+    end
   end
 
   always_comb begin
@@ -127,6 +137,8 @@ module vb_loops_window
     offset_nxt = offset_r;
     judge_nxt = 1'b0;
     sym_pos_nxt = sym_pos_r;
+    pending_nxt = pending_r;
+    settle_nxt = settle_r;
 
     case (state_r)
       WIN_OFF: begin
@@ -138,8 +150,10 @@ module vb_loops_window
       end
       WIN_WAIT: begin
         if (i_valid && i_sym_start) begin
-          state_nxt = WIN_RUN;
-          count_nxt = COUNT_W'(i_backoff) + 1'b1;
+          state_nxt   = WIN_RUN;
+          count_nxt   = COUNT_W'(i_backoff) + 1'b1;
+          pending_nxt = '0;
+          settle_nxt  = 1'b0;
         end
       end
       WIN_RUN: begin
@@ -148,23 +162,26 @@ module vb_loops_window
           sym_pos_nxt = count_r;
         end
 
-        // A start past half a period belongs to the next window
-        if (decide_r && !tap_mode_r) begin
-          if (diff_r == '0) begin
-            move_nxt = '0;
-          end else if ((diff_r < 0) || (diff_r >= signed'({2'b00, period_r[COUNT_W-1:1]}))) begin
-            move_nxt = -MOVE_W'(1);
+        // The start of the period after a move is not judged, because its
+        // window opened before the move took effect
+        if (apply_r && !tap_mode_r && !settle_r) begin
+          if (wrapped_r > signed'((COUNT_W + 1)'(step_max_r))) begin
+            pending_nxt = step_max_r;
+          end else if (wrapped_r < -signed'((COUNT_W + 1)'(step_max_r))) begin
+            pending_nxt = -step_max_r;
           end else begin
-            move_nxt = MOVE_W'(1);
+            pending_nxt = MOVE_W'(wrapped_r);
           end
         end
 
         // The step of a new period is known before its last sample
         if (i_valid) begin
           if (count_r >= last_r) begin
-            count_nxt  = '0;
-            move_nxt   = tap_mode_r ? step_r : '0;
-            offset_nxt = (offset_r + unsigned'(FFT_LOG2_MAX'(move_r))) & mask_r;
+            count_nxt   = '0;
+            move_nxt    = tap_mode_r ? step_r : pending_r;
+            settle_nxt  = !tap_mode_r && (pending_r != '0);
+            pending_nxt = '0;
+            offset_nxt  = (offset_r + unsigned'(FFT_LOG2_MAX'(move_r))) & mask_r;
           end else begin
             count_nxt = count_r + 1'b1;
           end
@@ -186,7 +203,10 @@ module vb_loops_window
       offset_r <= '0;
       judge_r <= 1'b0;
       decide_r <= 1'b0;
+      apply_r <= 1'b0;
       sym_pos_r <= '0;
+      pending_r <= '0;
+      settle_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       count_r <= count_nxt;
@@ -194,7 +214,10 @@ module vb_loops_window
       offset_r <= offset_nxt;
       judge_r <= judge_nxt;
       decide_r <= judge_r;
+      apply_r <= decide_r;
       sym_pos_r <= sym_pos_nxt;
+      pending_r <= pending_nxt;
+      settle_r <= settle_nxt;
     end
   end
 
@@ -208,6 +231,11 @@ module vb_loops_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (move_r <= step_max_r) && (move_r >= -step_max_r) || !o_armed)
   else $error("vb_loops_window: move %0d beyond a quarter guard", move_r);
+
+  ap_pending_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (pending_r <= step_max_r) && (pending_r >= -step_max_r) || !o_armed)
+  else $error("vb_loops_window: pending move %0d beyond a quarter guard", pending_r);
 
   ap_list_same_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

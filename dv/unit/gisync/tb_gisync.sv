@@ -9,6 +9,9 @@ module tb_gisync #(
   localparam int DRAIN_CYCLES = 200;
   localparam int LINE_W = 8;
   localparam int LOST_AT_RESET_MAX = 4;
+  // A static channel moves the schedule at most once after detection, on the first group of
+  // four tracked peaks
+  localparam int MOVES_MAX = 1;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
@@ -71,6 +74,7 @@ module tb_gisync #(
     int worst_cfo;
     int last_quality;
     int last_start;
+    int moves;
 
     function new(int index);
       this.index = index;
@@ -80,12 +84,14 @@ module tb_gisync #(
       worst_early = 0;
       worst_late = 0;
       worst_cfo = 0;
+      moves = 0;
     endfunction
 
     function void reset_seen();
       detect_at = -1;
       starts = 0;
       last_start = -1;
+      moves = 0;
     endfunction
 
     function void detected(int sample, fft_mode_e got_mode, guard_e got_guard);
@@ -125,6 +131,13 @@ module tb_gisync #(
         $fatal(1, "scenario %0d: symbol starts at samples %0d and %0d, period %0d", index,
                last_start, sample, period);
       end
+      if (last_start >= 0 && sample - last_start != period) begin
+        moves++;
+        if (moves > MOVES_MAX) begin
+          $fatal(1, "scenario %0d: schedule moved %0d times, last at sample %0d", index, moves,
+                 sample);
+        end
+      end
       last_start = sample;
       if (-distance > worst_early) worst_early = -distance;
       if (distance > worst_late) worst_late = distance;
@@ -153,9 +166,9 @@ module tb_gisync #(
           $fatal(1, "scenario %0d: only %0d symbol starts after detection", index, starts);
         end
         $display(
-            "scenario %0d: mode %0d guard %0d forced %0d/%0d detected after %0d symbols, %0d starts, worst early %0d late %0d (echo %0d), worst offset error %0d, quality %0d",
+            "scenario %0d: mode %0d guard %0d forced %0d/%0d detected after %0d symbols, %0d starts, %0d moves, worst early %0d late %0d (echo %0d), worst offset error %0d, quality %0d",
             index, mode, guard, force_mode, force_guard, (detect_at + period - 1) / period, starts,
-            worst_early, worst_late, echo, worst_cfo, last_quality);
+            moves, worst_early, worst_late, echo, worst_cfo, last_quality);
       end else begin
         $display(
             "scenario %0d: %0d samples that must not be detected (forced %0d/%0d), no detection",
