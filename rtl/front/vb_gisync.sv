@@ -421,6 +421,8 @@ module vb_gisync
   logic mean_valid_r;
   logic signed [TAG_W-1:0] error_r;
   logic error_valid_r;
+  logic first_group_r;
+  logic signed [TAG_W-1:0] band;
   logic signed [TAG_W-1:0] half_period;
   logic signed [TAG_W-1:0] tol;
   logic signed [TAG_W-1:0] folded;
@@ -446,8 +448,11 @@ module vb_gisync
     end
   end
 
-  // Mean error of each group of four tracked peaks, with a dead band of G/8
+  // Mean error of each group of four tracked peaks, with a dead band of G/8. The first group
+  // after detection gets G/32, because the start placed at detection rests on at most three
+  // rises and its error can sit inside G/8 for good.
   assign group_total = group_sum_r + (TAG_W + 2)'(folded_r);
+  assign band = first_group_r ? (tol >>> 2) : tol;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -457,6 +462,7 @@ module vb_gisync
       group_count_r  <= '0;
       mean_valid_r   <= 1'b0;
       error_valid_r  <= 1'b0;
+      first_group_r  <= 1'b1;
     end else begin
       fold_valid_r   <= acc_valid_r && !acc_first_r && acc_rise_ok_r;
       folded_valid_r <= fold_valid_r && folded_found;
@@ -465,7 +471,10 @@ module vb_gisync
         group_count_r <= group_count_r + 2'd1;
         group_sum_r   <= (group_count_r == 2'd3) ? '0 : group_total;
       end
-      error_valid_r <= mean_valid_r && (mean_r > tol || mean_r < -tol);
+      error_valid_r <= mean_valid_r && (mean_r > band || mean_r < -band);
+      if (mean_valid_r) begin
+        first_group_r <= 1'b0;
+      end
     end
   end
 
