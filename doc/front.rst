@@ -338,10 +338,7 @@ previous one. The level of a short guard is always trusted, because it is not us
 
 We need the band because the level comes from the previous block. In the first blocks of a
 signal the previous top can be low, so the level sits near the foot of the flank and the rise
-comes early. In a fade the previous top is high and the rise comes late. Without the band, the
-first start of ``backpressure_drop`` lay about 25 samples before the place that every later rise
-gave. The mean of each group of four stayed inside the G/8 dead band, so the window never moved
-back.
+comes early. In a fade the previous top is high and the rise comes late.
 
 Because ``r_prev`` is itself a mean, the reported rise weighs the blocks by 1/2, 1/4, 1/8 and so
 on. At detection, after three consistent blocks, its noise is that of a mean of 2.7 rises, and
@@ -398,8 +395,11 @@ gives the start that it implies, and its error against the schedule is folded in
 A peak whose error cannot be folded is ignored, and so is a rise that is not averaged, because a
 single rise that jumped would otherwise move the mean of its group by a quarter of the jump. The
 errors are collected in groups of four, counted from detection, and at the end of each group
-the mean ``(sum + 2) >>> 2`` is taken. If the mean is more than G/8 from 0, the schedule is moved
-by it. A move that puts the next start before the current sample skips one start, so that period
+the mean ``(sum + 2) >>> 2`` is taken. If the mean is more than G/8 from 0 (G/32 for the first
+group after detection), the schedule is moved by it. The first group gets the narrow band
+because the start placed at detection rests on at most three rises. In ``backpressure_drop``
+(2K 1/4, nearly a single path) it lay 25 to 30 samples before the place that the later rises
+gave, which a band of G/8 = 64 never corrected. A move that puts the next start before the current sample skips one start, so that period
 reads as 2P less the move.
 
 The noise of a sum over G products has an rms of about sqrt(G) products, and the flank climbs
@@ -534,7 +534,7 @@ Verification
        schedule after detection
      - ``make test-gisync``, ``make test-gisync2``
      - Worst 33 samples early (8K 1/4) and 37 late (8K 1/32) with one branch, 44 early and
-       49 late (both 8K 1/4) with two. One move in one of the 32 scenarios
+       49 late (both 8K 1/4) with two. One move in 5 of the 32 scenarios
    * - ``o_frac_cfo`` within 0.05 carrier spacing (3,277 LSB) of the fractional offset, valid
        as ``o_det_valid`` rises and at every later start
      - ``make test-gisync``, ``make test-gisync2``
@@ -545,11 +545,13 @@ Verification
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/4 to G/2
      - ``make test-gisync_echo``
      - All detected within 4 to 5 symbols (7 with the reset), starts at worst 3 samples early
-       and 77 late (echo 810), offset error at worst 1,100 LSB, no move
+       and 77 late (echo 810), offset error at worst 1,100 LSB, one move in 5 of the 16
+       scenarios
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/2 to G
      - ``make test-gisync_echo_long``
      - All detected within 4 to 5 symbols (7 with the reset), starts at worst 10 samples early
-       and 142 late (echo 1,620), offset error at worst 1,760 LSB, one move (2K 1/32)
+       and 142 late (echo 1,620), offset error at worst 1,760 LSB, one move in 5 of the 16
+       scenarios
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks
 to a ratio of about 0.6, and its offset error (1,760 LSB in the first scenario of
