@@ -18,14 +18,6 @@ KNOWN_FAIL += step_2k
 # 0.55. It has not been run since that fix.
 KNOWN_FAIL += place_late_echo_8k
 
-# Random channels whose output misses the float model on ideal reception by
-# more than 0.5 dB, while the RTL matches the model bit for bit and the float
-# model on its own received carriers to 0.01 dB. In rand_2k_b (1/4 guard,
-# 28 paths over 501 samples, 26.8 dB) the window starts 80 samples after the
-# earliest path, the received carriers carry interference 10.1 dB over the
-# noise and the output reads 4.65 dB against 6.77 dB.
-KNOWN_FAIL += rand_2k_b
-
 # The top-level model does not follow the one-dimensional tap values on the
 # symbol's own pilots, so every tap-vector write of a one-dimensional tap-path
 # run differs from it and the run stops before the float comparison
@@ -45,10 +37,10 @@ KNOWN_FAIL += rand_2k_b_taps_dd
 # is not the cause, which is not found yet.
 KNOWN_FAIL += place_pre_echo_2k place_close_2k
 
-# make long: rand_2k_d (1/32, 32 paths, 97 Hz, 12.6 dB) moves its window by
-# about one sample every symbol and reads -3.32 dB against 4.96 dB. rand_2k_e
-# (1/16, 32 paths, 96 Hz, 30.0 dB) starts its window 35 to 45 samples after
-# the earliest path and reads 10.08 dB against 13.51 dB. rand_2k_g (1/16,
-# 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
-# 9.61 dB.
-KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
+# make long: random channels whose output misses the float model on ideal
+# reception by more than 0.5 dB. rand_2k_e (1/16, 32 paths, 96 Hz, 30.0 dB)
+# starts its window 35 to 45 samples after the earliest path and reads
+# 10.08 dB against 13.51 dB. rand_2k_g (1/16, 32 paths, 20.6 dB) starts it 24
+# samples after and reads 8.72 dB against 9.61 dB. Guards of 64 and 128
+# samples take their timing from the peak of the guard correlation.
+KNOWN_FAIL += rand_2k_e rand_2k_g
