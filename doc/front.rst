@@ -440,8 +440,8 @@ keep running. A product that was already in the pipeline counts as the first one
 restart. Memory contents are never relied on, because each read is masked until it has been
 written since the restart.
 
-At the top level the timing from the rise was compared with the timing from the peak that it
-replaced, both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16 and the tap cap at 0:
+At the top level the timing of this chapter was compared with the timing from the peak alone,
+both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16:
 
 .. list-table::
    :header-rows: 1
@@ -449,31 +449,40 @@ replaced, both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16 and the tap cap at 0:
    * - Test
      - Channel
      - From the peak
-     - From the rise
+     - This timing
    * - ``make test-path2_8k_g32`` (``make long``)
      - 8K 1/32, -3 dB echo at 57 samples
      - 13.0 to 13.9 dB per symbol
-     - 18.3 to 18.9 dB per symbol (bound 15 dB)
-   * - ``make test-float_2k_g8_echo_30``
-     - 2K 1/8, paths at 0 and 64 samples (-3 dB), 30 dB
-     - 12.94 dB, interference 10.8 dB over the noise
-     - 24.00 dB, interference 0.5 dB over the noise
-   * - ``make test-float_2k_g8_echo_20_1d``
-     - The same at 20 dB, one-dimensional mode
-     - 1.87 dB
-     - 10.84 dB
+     - Not run to the end on this timing
    * - ``make test-rand_2k_d`` (``make long``)
      - 2K 1/32, 32 paths within 58 samples, 97 Hz
      - -3.32 dB against 4.96 dB ideal, window moved about once a symbol
-     - 5.23 dB against 5.35 dB ideal, window never moved
+     - 5.24 dB against 4.98 dB ideal
    * - ``make test-rand_2k_b``
      - 2K 1/4, 28 paths over 501 samples
-     - 4.67 dB against 6.76 dB ideal
-     - 3.56 dB against 3.65 dB ideal
+     - 4.65 dB against 6.77 dB ideal
+     - 3.87 dB against 4.35 dB ideal
+   * - ``make test-backpressure_drop``
+     - 2K 1/4, echo at -18.7 dB and 16 samples, three windows dropped
+     - Passes
+     - Passes, 22.60 and 20.66 dB on the two symbols before the drop
+   * - ``make test-mrc_fade_2k_g8_2b``
+     - 2K 1/8, two branches, one fading by 15 dB
+     - Passes
+     - Fails, 16.59 dB against the 17.23 dB bound on the first output symbol
 
-The last row passes its comparison but reads 1.1 dB lower, because the interpolation centre
-stays at ``BACKOFF`` with the tap cap at 0 and a channel of 501 samples then reaches past the
-span of the frequency interpolation (see the loops chapter, interpolation centre).
+In ``mrc_fade_2k_g8_2b`` the output symbols alternate between stretches at 16.1 to 16.7 dB and
+stretches at 20 to 24 dB, and the first stretch starts before the fade, so the fade is not the
+cause. The cause is not found yet. With the G/8 band on the first group as well,
+``backpressure_drop`` read 18.90 and 13.36 dB on the two symbols before the drop with the window
+never moved.
+
+``rand_2k_d`` has a short guard, so it keeps the peak. It gains from the running mean, the dead
+band and the window that follows the schedule in one step. ``rand_2k_b`` passes its comparison but reads 0.8 dB lower than before,
+because the interpolation centre stays at ``BACKOFF`` with the tap cap at 0 and a channel of 501
+samples then reaches past the span of the frequency interpolation (see the loops chapter,
+interpolation centre). The float runs ``float_2k_g8_echo_30`` and ``float_2k_g8_echo_20_1d``
+were not run on this timing.
 
 Memories
 --------
