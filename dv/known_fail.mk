@@ -39,8 +39,8 @@ KNOWN_FAIL += place_pre_echo_2k place_close_2k
 
 # make long: random channels whose output misses the float model on ideal
 # reception by more than 0.5 dB. Guards of 64 and 128 samples take their
-# timing from the peak of the guard correlation, which these dense channels
-# pull late. rand_2k_e (1/16, 32 paths, 96 Hz, 30.0 dB) reads 9.57 dB against
+# timing from the peak of the guard correlation, which an echo can pull late.
+# rand_2k_e (1/16, 32 paths, 96 Hz, 30.0 dB) reads 9.57 dB against
 # 13.45 dB, with the received carriers 10.25 dB over the noise. rand_2k_g
 # (1/16, 32 paths, 20.6 dB) reads 9.04 dB against 9.70 dB.
 KNOWN_FAIL += rand_2k_e rand_2k_g
