@@ -639,10 +639,11 @@ against ideal reception:
   no estimator removes. In ``float_2k_g8_echo_30`` and
   ``float_2k_g8_echo_20_1d`` the window starts 16 and 36 samples after the
   main path instead of 16 before it, and in ``float_2k_g8_preecho_30`` it
-  starts 5.5 samples after the pre-echo. ``rand_2k_b``, ``rand_2k_e`` and
-  ``rand_2k_g`` start their windows 24 to 80 samples after the earliest path,
-  and ``rand_2k_d`` moves its window by about one sample every symbol. These
-  random runs miss the ideal-reception bound and are known failures.
+  starts 5.5 samples after the pre-echo. These figures were measured with the
+  timing from the peak and were not measured again after the timing from the
+  rise. ``rand_2k_b`` and ``rand_2k_d`` pass with it, while ``rand_2k_e`` and
+  ``rand_2k_g`` (1/16, still timed from the peak) miss the ideal-reception
+  bound by 3.88 and 0.66 dB and are known failures.
 * With 64-QAM at 10 dB SNR about three quarters of the decisions are wrong,
   and the noise estimate reads 2.8 to 4.8 dB under the AWGN in the runs whose
   estimate MSE is below the noise and whose residual is under 1 dB. In the
