@@ -375,7 +375,7 @@ The edge is a poor timing reference, though, because the ratio 2\|S\|/E of a fla
 noise and on how the power is shared between the paths. The rise compares the flank with the
 top of the previous peak instead. Both scale with the channel power, so the rise of a single
 path sits at the same place on its flank at any SNR. With several paths it moves later by a
-quarter of their power-weighted mean delay (a half for the short guards), because the top loses
+quarter of their power-weighted mean delay, because the top loses
 what the flank gains. In ``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5
 samples.
 
@@ -383,31 +383,31 @@ Timing, offset and quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The symbol start is placed from the reported rise ``r`` of a peak. The next symbol's first useful
-sample follows the start of the flank by 2G, so the start is ``r + 1 + G + G/4``, or
-``r + 1 + G`` for G of 64 and 128, where the rise is the peak. On detection the unit schedules symbol starts
-at that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start``
-is asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the
-schedule is set are skipped. This is the one path in the unit from an input to an output
-without a register, one AND gate after a registered compare.
+sample follows the start of the flank by 2G, so the start is ``r + 1 + G + G/4``, or ``r + 1 + G``
+for G of 64 and 128, where the rise is the peak. On detection the unit schedules symbol starts at
+that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start`` is
+asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the schedule
+is set are skipped. This is the one path in the unit from an input to an output without a register,
+one AND gate after a registered compare.
 
 While locked, each peak of the detected hypothesis with a run of at least 2 and an averaged rise
-gives the start that it implies, and its error against the schedule is folded into [-P/2, P/2).
-A peak whose error cannot be folded is ignored, and so is a rise that is not averaged, because a
+gives the start that it implies, and its error against the schedule is folded into [-P/2, P/2). A
+peak whose error cannot be folded is ignored, and so is a rise that is not averaged, because a
 single rise that jumped would otherwise move the mean of its group by a quarter of the jump. The
-errors are collected in groups of four, counted from detection, and at the end of each group
-the mean ``(sum + 2) >>> 2`` is taken. If the mean is more than G/8 from 0 (G/32 for the first
-group after detection), the schedule is moved by it. The first group gets the narrow band
-because the start placed at detection rests on at most three rises. In ``backpressure_drop``
-(2K 1/4, nearly a single path) it lay 25 to 30 samples before the place that the later rises
-gave, which a band of G/8 = 64 never corrected. A move that puts the next start before the current sample skips one start, so that period
-reads as 2P less the move.
+errors are collected in groups of four, counted from detection, and at the end of each group the
+mean ``(sum + 2) >>> 2`` is taken. If the mean is more than G/8 from 0 (G/32 for the first group
+after detection), the schedule is moved by it. The first group gets the narrow band because the
+start placed at detection rests on at most three rises. In ``backpressure_drop`` (2K 1/4, nearly a
+single path) it lay 25 to 30 samples before the place that the later rises gave, which a band of
+64 samples (G/8) never corrected. A move that puts the next start before the current sample skips one start, so
+that period reads as 2P less the move.
 
-The noise of a sum over G products has an rms of about sqrt(G) products, and the flank climbs
-by about one product per sample, so a single rise moves by about sqrt(G) samples rms from symbol
-to symbol (16 at G = 256, 45 at G = 2,048). The schedule must not follow that, because every
-move of the window also moves the pilots that the time interpolation combines. The running mean and the group mean with its dead band of G/8 hold the schedule still in
-a static channel, and they still follow a real change such as the drift before the sampling
-loop has locked.
+The noise of a sum over G products has an rms of about sqrt(G) products, and the flank climbs by
+about one product per sample, so a single rise moves by about sqrt(G) samples rms from symbol to
+symbol (16 at G = 256, 45 at G = 2,048). The schedule must not follow that, because every move of
+the window also moves the pilots that the time interpolation combines. The running mean and the
+group mean with its dead band of G/8 hold the schedule still in a static channel, and they still
+follow a real change such as the drift before the sampling loop has locked.
 
 Each accepted peak (the detecting one and the tracked ones) is measured:
 
@@ -477,12 +477,12 @@ cause. The cause is not found yet. With the G/8 band on the first group as well,
 ``backpressure_drop`` read 18.90 and 13.36 dB on the two symbols before the drop with the window
 never moved.
 
-``rand_2k_d`` has a short guard, so it keeps the peak. It gains from the running mean, the dead
-band and the window that follows the schedule in one step. ``rand_2k_b`` passes its comparison but reads 0.8 dB lower than before,
-because the interpolation centre stays at ``BACKOFF`` with the tap cap at 0 and a channel of 501
-samples then reaches past the span of the frequency interpolation (see the loops chapter,
-interpolation centre). The float runs ``float_2k_g8_echo_30`` and ``float_2k_g8_echo_20_1d``
-were not run on this timing.
+``rand_2k_d`` has a short guard, so it keeps the peak. It gains from the running mean, the dead band
+and the window that follows the schedule in one step. ``rand_2k_b`` passes its comparison but reads
+0.8 dB lower than before, because the interpolation centre stays at ``BACKOFF`` with the tap cap at
+0 and a channel of 501 samples then reaches past the span of the frequency interpolation (see the
+loops chapter, interpolation centre). The float runs ``float_2k_g8_echo_30`` and
+``float_2k_g8_echo_20_1d`` were not run on this timing.
 
 Memories
 --------
