@@ -384,7 +384,11 @@ Timing, offset and quality
 
 The symbol start is placed from the reported rise ``r`` of a peak. The next symbol's first useful
 sample follows the start of the flank by 2G, so the start is ``r + 1 + G + G/4``, or ``r + 1 + G``
-for G of 64 and 128, where the rise is the peak. On detection the unit schedules symbol starts at
+for G of 64 and 128, where the rise is the peak. The start is never placed later than the peak
+would place it, ``t + 1 + G`` for a peak at t, so when the reported rise lies less than G/4
+before the peak of its block, the start is taken from the peak. The correlation climbs until the
+end of the earliest path's guard, so the peak cannot lie before it, while a rise that noise or a
+fade has pushed late would open the window in the next symbol. On detection the unit schedules symbol starts at
 that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start`` is
 asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the schedule
 is set are skipped. This is the one path in the unit from an input to an output without a register,
@@ -465,17 +469,26 @@ both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16:
    * - ``make test-backpressure_drop``
      - 2K 1/4, echo at -18.7 dB and 16 samples, three windows dropped
      - Passes
-     - Passes, 22.60 and 20.66 dB on the two symbols before the drop
+     - Passes, 22.95 and 22.46 dB on the two symbols before the drop
    * - ``make test-mrc_fade_2k_g8_2b``
      - 2K 1/8, two branches, one fading by 15 dB
-     - Passes
-     - Fails, 16.59 dB against the 17.23 dB bound on the first output symbol
+     - Passes, 23.35 to 24.12 dB on sent symbols 10 to 14
+     - Passes, 23.34 to 24.12 dB on sent symbols 10 to 14
 
-In ``mrc_fade_2k_g8_2b`` the output symbols alternate between stretches at 16.1 to 16.7 dB and
-stretches at 20 to 24 dB, and the first stretch starts before the fade, so the fade is not the
-cause. The cause is not found yet. With the G/8 band on the first group as well,
-``backpressure_drop`` read 18.90 and 13.36 dB on the two symbols before the drop with the window
-never moved.
+With the G/8 band on the first group as well, ``backpressure_drop`` read 18.90 and 13.36 dB on
+the two symbols before the drop with the window never moved.
+
+The limit at the peak came from ``mrc_fade_2k_g8_2b`` (paths at 0 and 49 samples on one branch,
+0 and 35 on the other). Without it the three rises at detection placed the first start 28
+samples after the first useful sample of the direct path, so the window opened 12 samples late
+with ``BACKOFF`` at 16 and took the start of the next symbol. None of the rises of the six blocks after
+detection was averaged (they lay between 32 samples early and 120 late), so the first group
+ended only after sent symbol 13 and moved the schedule by -30.
+Sent symbols 10 to 12 read 16.47 to 16.73 dB against the bound of 17.23 dB, where the peak timing
+gave 23.37 to 23.77 dB. The peak of that detecting block was 6 samples after the direct path, and
+with the limit the window opens 10 samples before it and the outputs come within 0.01 dB of
+those of the peak timing. In the unit tests the limit removed every move in ``make test-gisync`` and
+``make test-gisync2``, where 5 of the 32 scenarios moved before.
 
 ``rand_2k_d`` has a short guard, so it keeps the peak. It gains from the running mean, the dead band
 and the window that follows the schedule in one step. ``rand_2k_b`` passes its comparison but reads
@@ -542,8 +555,8 @@ Verification
        useful sample of the direct path, none skipped or doubled, and at most one move of the
        schedule after detection
      - ``make test-gisync``, ``make test-gisync2``
-     - Worst 33 samples early (8K 1/4) and 37 late (8K 1/32) with one branch, 44 early and
-       49 late (both 8K 1/4) with two. One move in 5 of the 32 scenarios
+     - Worst 33 samples early (8K 1/4) and 2 late with one branch, 44 early (8K 1/4) and 3
+       late with two. No move in the 32 scenarios
    * - ``o_frac_cfo`` within 0.05 carrier spacing (3,277 LSB) of the fractional offset, valid
        as ``o_det_valid`` rises and at every later start
      - ``make test-gisync``, ``make test-gisync2``
@@ -553,13 +566,13 @@ Verification
      - None
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/4 to G/2
      - ``make test-gisync_echo``
-     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 3 samples early
-       and 77 late (echo 810), offset error at worst 1,100 LSB, one move in 5 of the 16
+     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 7 samples early
+       and 48 late (echo 810), offset error at worst 1,100 LSB, one move in 7 of the 16
        scenarios
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/2 to G
      - ``make test-gisync_echo_long``
      - All detected within 4 to 5 symbols (7 with the reset), starts at worst 10 samples early
-       and 142 late (echo 1,620), offset error at worst 1,760 LSB, one move in 5 of the 16
+       and 70 late (echo 622), offset error at worst 1,760 LSB, one move in 5 of the 16
        scenarios
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks

@@ -25,6 +25,7 @@ module vb_gicorr #(
     output logic                       o_eval_valid,
     output logic        [         1:0] o_eval_guard,
     output logic        [         1:0] o_eval_run,
+    output logic        [   TAG_W-1:0] o_eval_tag,
     output logic        [   TAG_W-1:0] o_eval_rise,
     output logic                       o_eval_rise_ok,
     output logic signed [   SUM_W+1:0] o_eval_re,
@@ -604,6 +605,7 @@ module vb_gicorr #(
   always_ff @(posedge i_clk) begin
     o_eval_guard   <= s9_guard_r;
     o_eval_run     <= run_nxt;
+    o_eval_tag     <= s9_tag_r;
     o_eval_rise    <= rise_ok ? s9_rise_mean_r : s9_rise_tag_r;
     o_eval_rise_ok <= rise_ok;
     o_eval_re      <= run_re;

@@ -3,8 +3,9 @@
 // Samples are rounded to 8-bit I and Q into an 8,192-deep delay line, and the lag-2048 and
 // lag-8192 products, summed over branches, feed one correlator per mode that tracks all four
 // guard lengths. The first enabled hypothesis to show three good peaks at its own spacing is
-// taken, and from then on the rises of its peaks place the symbol starts, and the peaks give the
-// offset and quality. The schedule moves only on the mean error of four tracked peaks.
+// taken, and from then on the rises of its peaks place the symbol starts, never later than the
+// peaks themselves would, and the peaks give the offset and quality. The schedule moves only on
+// the mean error of four tracked peaks.
 module vb_gisync
   import vb_pkg::cplx12_t;
   import vb_pkg::SAMPLE_W;
@@ -270,6 +271,7 @@ module vb_gisync
   logic eval_valid[2];
   logic [1:0] eval_guard[2];
   logic [1:0] eval_run[2];
+  logic [TAG_W-1:0] eval_tag[2];
   logic [TAG_W-1:0] eval_rise[2];
   logic eval_rise_ok[2];
   logic signed [SUM_W+1:0] eval_re[2];
@@ -297,6 +299,7 @@ module vb_gisync
         .o_eval_valid  (eval_valid[lag]),
         .o_eval_guard  (eval_guard[lag]),
         .o_eval_run    (eval_run[lag]),
+        .o_eval_tag    (eval_tag[lag]),
         .o_eval_rise   (eval_rise[lag]),
         .o_eval_rise_ok(eval_rise_ok[lag]),
         .o_eval_re     (eval_re[lag]),
@@ -314,7 +317,9 @@ module vb_gisync
   fft_mode_e ev_mode_r;
   guard_e ev_guard_r;
   logic [1:0] ev_run_r;
+  logic [TAG_W-1:0] ev_tag_r;
   logic [TAG_W-1:0] ev_rise_r;
+  logic signed [TAG_W-1:0] ev_lead_r;
   logic ev_rise_ok_r;
   logic signed [SUM_W+1:0] ev_re_r;
   logic signed [SUM_W+1:0] ev_im_r;
@@ -335,7 +340,9 @@ module vb_gisync
     ev_mode_r    <= pick_8k ? MODE_8K : MODE_2K;
     ev_guard_r   <= guard_e'(eval_guard[pick_8k]);
     ev_run_r     <= eval_run[pick_8k];
+    ev_tag_r     <= eval_tag[pick_8k];
     ev_rise_r    <= eval_rise[pick_8k];
+    ev_lead_r    <= $signed(eval_tag[pick_8k] - eval_rise[pick_8k]);
     ev_rise_ok_r <= eval_rise_ok[pick_8k];
     ev_re_r      <= eval_re[pick_8k];
     ev_im_r      <= eval_im[pick_8k];
@@ -399,11 +406,18 @@ module vb_gisync
 
   // The flank starts 3G/4 before the rise, and the first useful sample follows it by 2G. For
   // guards up to 128 samples the rise is the peak, which the useful sample follows by G + 1.
+  // The correlation climbs until the end of the earliest path's guard, so the peak is never
+  // before it. A rise less than G/4 ahead of the peak is late, and the peak places the start.
   always_ff @(posedge i_clk) begin
     logic [TAG_W-1:0] guard_len;
-    guard_len = guard_length(ev_mode_r, ev_guard_r);
-    acc_start_r <= ev_rise_r + TAG_W'(1'b1) + guard_len
-        + ((guard_len <= SHORT_GUARD) ? '0 : (guard_len >> 2));
+    logic long_guard;
+    guard_len  = guard_length(ev_mode_r, ev_guard_r);
+    long_guard = guard_len > SHORT_GUARD;
+    if (long_guard && ev_lead_r < $signed(guard_len >> 2)) begin
+      acc_start_r <= ev_tag_r + TAG_W'(1'b1) + guard_len;
+    end else begin
+      acc_start_r <= ev_rise_r + TAG_W'(1'b1) + guard_len + (long_guard ? (guard_len >> 2) : '0);
+    end
     acc_rise_ok_r <= ev_rise_ok_r;
   end
 
