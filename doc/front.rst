@@ -465,7 +465,7 @@ both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16:
    * - ``make test-rand_2k_b``
      - 2K 1/4, 28 paths over 501 samples
      - 4.65 dB against 6.77 dB ideal
-     - 3.87 dB against 4.35 dB ideal
+     - 3.56 dB against 3.65 dB ideal
    * - ``make test-backpressure_drop``
      - 2K 1/4, echo at -18.7 dB and 16 samples, three windows dropped
      - Passes
@@ -492,7 +492,7 @@ those of the peak timing. In the unit tests the limit removed every move in ``ma
 
 ``rand_2k_d`` has a short guard, so it keeps the peak. It gains from the running mean, the dead band
 and the window that follows the schedule in one step. ``rand_2k_b`` passes its comparison but reads
-0.8 dB lower than before, because the interpolation centre stays at ``BACKOFF`` with the tap cap at
+1.1 dB lower than with the peak, because the interpolation centre stays at ``BACKOFF`` with the tap cap at
 0 and a channel of 501 samples then reaches past the span of the frequency interpolation (see the
 loops chapter, interpolation centre). The float runs ``float_2k_g8_echo_30`` and
 ``float_2k_g8_echo_20_1d`` were not run on this timing.

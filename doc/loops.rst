@@ -388,9 +388,10 @@ The grid centre is chosen as follows.
   the earliest path. The interpolated estimate is used as it is, so a channel
   longer than ``floor(S/2)`` (341 samples in 2K, 1,365 in 8K) reaches past the
   span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
-  over 501 samples) the float model on ideal reception reads 4.35 dB with the
-  window near the earliest path, where it read 6.77 dB with the window 80
-  samples later (``make test-rand_2k_b``). A centre placed later by part of
+  over 501 samples) the float model on ideal reception reads 3.65 dB with the
+  window placed by the guard correlator, where it read 6.77 dB with the window
+  placed from the peak of the correlation alone, 80 samples later than from
+  its rise (``make test-rand_2k_b``). A centre placed later by part of
   the channel spread could recover this. It is not built.
 * With either cap above 0 and no list since the last restart, it is
   ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
