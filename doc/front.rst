@@ -387,10 +387,13 @@ sample follows the start of the flank by 2G, so the start is ``r + 1 + G + G/4``
 for G of 64 and 128, where the rise is the peak. The start is never placed later than the peak
 would place it, ``t + 1 + G`` for a peak at t, so when the reported rise lies less than G/4
 before the peak of its block, the start is taken from the peak. The correlation climbs until the
-end of the earliest path's guard, so the peak cannot lie before it, while a rise that noise or a
-fade has pushed late would open the window in the next symbol. On detection the unit schedules symbol starts at
-that sample plus every multiple of P, counted in accepted input samples, and ``o_sym_start`` is
-asserted on ``i_valid`` of each scheduled sample. Starts that have already gone by when the schedule
+end of the earliest path's guard, so only noise can put the peak before it, and then by a few
+samples. A rise that noise or a fade has pushed late, on the other hand, would open the window
+in the next symbol.
+
+On detection the unit schedules symbol starts at that sample plus every multiple of P, counted
+in accepted input samples, and ``o_sym_start`` is asserted on ``i_valid`` of each scheduled
+sample. Starts that have already gone by when the schedule
 is set are skipped. This is the one path in the unit from an input to an output without a register,
 one AND gate after a registered compare.
 

@@ -406,8 +406,8 @@ module vb_gisync
 
   // The flank starts 3G/4 before the rise, and the first useful sample follows it by 2G. For
   // guards up to 128 samples the rise is the peak, which the useful sample follows by G + 1.
-  // The correlation climbs until the end of the earliest path's guard, so the peak is never
-  // before it. A rise less than G/4 ahead of the peak is late, and the peak places the start.
+  // The correlation climbs until the end of the earliest path's guard, so only noise puts the
+  // peak before it. A rise less than G/4 ahead of the peak is late, and the peak places the start.
   always_ff @(posedge i_clk) begin
     logic [TAG_W-1:0] guard_len;
     logic long_guard;
