@@ -460,7 +460,7 @@ both at seed 1 with ``WIN_CTRL.BACKOFF`` at 16:
    * - ``make test-path2_8k_g32`` (``make long``)
      - 8K 1/32, -3 dB echo at 57 samples
      - 13.0 to 13.9 dB per symbol
-     - 16.90 to 18.52 dB per symbol (bound 15 dB)
+     - 18.26 to 18.90 dB per symbol (bound 15 dB)
    * - ``make test-rand_2k_d`` (``make long``)
      - 2K 1/32, 32 paths within 58 samples, 97 Hz
      - -3.32 dB against 4.96 dB ideal, window moved about once a symbol
