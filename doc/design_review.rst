@@ -531,13 +531,21 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        samples after the main path, and a dense 1/32 channel moved its window
        every symbol.
      - Serious
-     - None yet. Timing from the rise of the correlation (the first sample
-       at 3/4 of the previous peak) was built and lifted ``path2_8k_g32`` to
-       18.3 to 18.9 dB, but it broke ``backpressure_drop`` (the two symbols
-       after three dropped windows fell to 18.9 and 13.4 dB with a phase
-       error growing to 8 degrees) and ``mrc_fade_2k_g8_2b``, so it is not in
-       the design.
-     - ``path2_8k_g32`` (``make long``, fails).
+     - Guards of 256 samples and more take the symbol start from the rise
+       of the correlation (the first sample at 3/4 of the previous peak),
+       averaged over blocks whose level is trusted, and never later than the
+       peak of its block would place it. Tracking moves the schedule on the
+       mean of four rises with a dead band of G/8 (G/32 for the first group
+       after detection), and the window follows a move in one step. Guards
+       of 64 and 128 samples keep the peak. A first attempt without the
+       limit at the peak opened the window 12 samples into the next symbol
+       in ``mrc_fade_2k_g8_2b`` and left ``backpressure_drop`` 25 to 30
+       samples early with nothing to correct it.
+     - ``path2_8k_g32`` (``make long``, 18.26 to 18.90 dB),
+       ``backpressure_drop``, ``mrc_fade_2k_g8_2b``, ``rand_2k_b``,
+       ``rand_2k_d`` (``make long``) and the ``gisync`` unit tests.
+       ``rand_2k_e`` and ``rand_2k_g`` (1/16, timed from the peak) still
+       miss their bound.
    * - R4-8
      - Two-dimensional mode, an echo that turns 10 degrees per symbol. The
        first output symbols of an epoch hold pilots of later symbols and read

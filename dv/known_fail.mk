@@ -13,14 +13,6 @@ KNOWN_FAIL += py_float_dense
 # centre (make test-py_epoch_start), so holding is kept
 KNOWN_FAIL += step_2k
 
-# Random channels whose output misses the float model on ideal reception by
-# more than 0.5 dB, while the RTL matches the model bit for bit and the float
-# model on its own received carriers to 0.01 dB. In rand_2k_b (1/4 guard,
-# 28 paths over 501 samples, 26.8 dB) the window starts 80 samples after the
-# earliest path, the received carriers carry interference 10.1 dB over the
-# noise and the output reads 4.65 dB against 6.77 dB.
-KNOWN_FAIL += rand_2k_b
-
 # make long: float_2k_g8_highway_20_1d_taps (one sweep, no decision-directed
 # pass) loses lock after four output symbols at 9.9, 9.6, 8.7 and 7.5 dB
 # against the transmitted points. After reacquisition the output matches no
@@ -43,13 +35,13 @@ KNOWN_FAIL += rand_2k_b_taps_dd
 # the channel power without noise.
 KNOWN_FAIL += place_pre_echo_2k place_close_2k
 
-# make long: rand_2k_d (1/32, 32 paths, 97 Hz, 12.6 dB) moves its window by
-# about one sample every symbol and reads -3.32 dB against 4.96 dB. rand_2k_e
-# (1/16, 32 paths, 96 Hz, 30.0 dB) starts its window 35 to 45 samples after
-# the earliest path and reads 10.08 dB against 13.51 dB. rand_2k_g (1/16,
-# 32 paths, 20.6 dB) starts it 24 samples after and reads 8.72 dB against
-# 9.61 dB.
-KNOWN_FAIL += rand_2k_d rand_2k_e rand_2k_g
+# make long: random channels whose output misses the float model on ideal
+# reception by more than 0.5 dB. Guards of 64 and 128 samples take their
+# timing from the peak of the guard correlation, which an echo can pull late.
+# rand_2k_e (1/16, 32 paths, 96 Hz, 30.0 dB) reads 9.57 dB against
+# 13.45 dB, with the received carriers 10.25 dB over the noise. rand_2k_g
+# (1/16, 32 paths, 20.6 dB) reads 9.04 dB against 9.70 dB.
+KNOWN_FAIL += rand_2k_e rand_2k_g
 
 # The tap-list checks of the deep-fade run hold (three grid searches in the
 # fade commit nothing, each is followed by the interpolation and no tap job,
@@ -73,7 +65,6 @@ KNOWN_FAIL += tap_deep_fade_2k
 # With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
 # locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
-
 
 # make long: in highway_1d_8k one output symbol of 16 (tag 17) reads 10.44 dB
 # weighted MER against its bound of 10.76 dB. The channel of that symbol sits
