@@ -118,7 +118,7 @@ mask is simply not started, and a step with an empty mask ends at once.
      - T1, two-dimensional
      - tapest
    * - ``VALUES_1D`` (6)
-     - ``o_tapest_start`` with ``o_tapest_values_1d`` (starts
+     - ``o_tapest_start``, ``TAP_OP_VALUES`` with ``o_tapest_values_1d`` (starts
        ``vb_tapest_pilot_ls``), ``o_tint_interp_start`` (one-dimensional grid
        job to the pilot job)
      - T1, one-dimensional
@@ -217,6 +217,15 @@ it leaves the list exponent alone, because the pilot job writes its values on
 the grid CIR's scale. ``REINTERP`` and ``REINTERP_DD`` run in the copied mode,
 so a one-dimensional symbol whose searches commit nothing keeps its own
 one-dimensional estimate.
+
+``vb_tapest`` is not started in ``VALUES_1D``, but the step still drives
+``o_tapest_op`` with ``TAP_OP_VALUES``. ``vb_loops`` sees the same start pulses
+and takes any start with ``TAP_OP_SEARCH_GRID`` as a new grid search, which
+empties its list. The step is issued two cycles after the search's done and
+the loops finish a list three cycles after it, so a stale op would drop every
+list. The window would then never be placed from the taps, and both centres
+would stay at their values for no list (``BACKOFF`` in 2K with a 1/8
+guard).
 
 T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` at the done of
 ``SEARCH_GRID`` and ``SEARCH_DD``: 1 when the search committed at least one

@@ -130,7 +130,7 @@ module vb_seq
     output logic                    o_eq_final,
     output logic                    o_eq_trial,
     input  logic                    i_eq_done,
-    input  logic [DEC_ERR_W-1:0]    i_eq_dec_err,
+    input  logic [   DEC_ERR_W-1:0] i_eq_dec_err,
 
     // Alias trial
     input  logic i_alias_pending,
@@ -485,10 +485,14 @@ module vb_seq
           tap_op_nxt = TAP_OP_VALUES;
           owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
         end
-        // Tap values on the pilots that the store streams in one-dimensional mode
+        // Tap values on the pilots that the store streams in one-dimensional mode.
+        // The op is set although vb_tapest is not started, because the loops
+        // take any tap start with TAP_OP_SEARCH_GRID as a new grid search and
+        // would drop the list just found.
         STEP_VALUES_1D: begin
           tint_start_nxt = taps_grid_r;
           tap_start_nxt = taps_grid_r;
+          tap_op_nxt = TAP_OP_VALUES;
           owner_nxt = NUM_CLIENTS'(1) << CLIENT_TAPEST;
         end
         STEP_VALUES_DD: begin
@@ -934,6 +938,11 @@ module vb_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (step_r == STEP_TRIAL_WRITE) |-> !i_alias_pending)
   else $error("vb_seq: alias trial taken while the loops still check the list");
+
+  ap_values_1d_not_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_tapest_start != '0) && o_tapest_values_1d |-> o_tapest_op != TAP_OP_SEARCH_GRID)
+  else $error("vb_seq: one-dimensional tap values started with the grid-search op");
 
   ap_one_step_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r |-> drained && !pend_ack_r)
