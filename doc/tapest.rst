@@ -883,3 +883,22 @@ at 2K 1/4 in one-dimensional mode. Its snapshot holds the echo at its own
 delay, not at its 79-sample alias on the twelve-carrier grid, and 3.12 dB below
 the main path against the channel's 3.00 dB. The test then checks the output
 MER of six symbols against the transmitted points and its bound.
+
+``float_2k_g8_highway_20_1d_taps`` (``make long``, one sweep, no
+decision-directed pass) loses lock for a reason outside this job. Its channel
+draw fades 6 to 9 dB below its mean power over the whole band for the length
+of the signal, so the pilot quality of the tracked symbols reads 566 falling to
+268, then 508 to 753 after the restart, against the ``LOCK_CTRL.THRESH`` of
+1,024. Lock is never set, and the bad run ends in a restart. The pilot quality
+is taken from the received carriers before any estimate, and the same signal
+with the tap search off (``float_2k_g8_highway_20_1d`` run on the taps run's
+channel draw) reads 568 falling to 263 and restarts at the same point. Up to
+the restart the job gives the float model's estimate to 0.04 dB (decision MER
+of the received carriers over the estimate, 14.58 dB at tag 7 for both), and
+six or twelve sweeps would add only 0.4 dB there, so one sweep does not
+diverge on the fast paths. After the restart every estimator fails on the
+received carriers, the float model's grid taps included (0.6 to 6.2 dB at
+tag 19), while the recorded pilot phase matches the boosted carriers. The
+run with the tap search off also puts out symbols that match no sent symbol
+after its restart (-4.9 to -3.8 dB). That points at the second acquisition
+rather than at this job, and the cause is not found.
