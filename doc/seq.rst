@@ -225,7 +225,11 @@ empties its list. The step is issued two cycles after the search's done and
 the loops finish a list three cycles after it, so a stale op would drop every
 list. The window would then never be placed from the taps, and both centres
 would stay at their values for no list (``BACKOFF`` in 2K with a 1/8
-guard).
+guard). In ``float_2k_g8_highway_20_1d_taps_dd`` (``make long``) the grid
+centre now follows the lists (73 to 250 samples) instead of staying at 16, and
+the run reads 11.94 dB against the float model's 11.70 dB on the same
+carriers over tags 7 to 19. The assertion ``ap_values_1d_not_search`` in
+``vb_seq`` fails in the ``seq`` unit test when the op is left stale.
 
 T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` at the done of
 ``SEARCH_GRID`` and ``SEARCH_DD``: 1 when the search committed at least one
