@@ -890,9 +890,11 @@ draw fades 6 to 9 dB below its mean power over the whole band for the length
 of the signal, so the pilot quality of the tracked symbols reads 566 falling to
 268, then 508 to 753 after the restart, against the ``LOCK_CTRL.THRESH`` of
 1,024. Lock is never set, and the bad run ends in a restart. The pilot quality
-is taken from the received carriers before any estimate, and the same signal
-with the tap search off (``float_2k_g8_highway_20_1d`` run on the taps run's
-channel draw) reads 568 falling to 263 and restarts at the same point. Up to
+is taken from the received carriers before any estimate. We also ran the same
+signal with the tap search off (``float_2k_g8_highway_20_1d`` given the taps
+run's channel draw), and it reads 568 falling to 263 and restarts at the same
+point. These figures were printed by a temporary probe in the testbench,
+which is not part of the project. Up to
 the restart the job gives the float model's estimate to 0.04 dB (decision MER
 of the received carriers over the estimate, 14.58 dB at tag 7 for both), and
 six or twelve sweeps would add only 0.4 dB there, so one sweep does not
