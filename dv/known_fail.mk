@@ -14,10 +14,11 @@ KNOWN_FAIL += py_float_dense
 KNOWN_FAIL += step_2k
 
 # make long: float_2k_g8_highway_20_1d_taps (one sweep, no decision-directed
-# pass) loses lock after four output symbols at 9.9, 9.6, 8.7 and 7.5 dB
-# against the transmitted points. After reacquisition the output matches no
-# sent symbol (-4.4 dB), and the signal runs out with 8 of 16 symbols out.
-# The model reported no mismatch on any job it processed before the stop.
+# pass) loses lock because its channel draw fades 6 to 9 dB for the whole
+# signal. Pilot quality reads 268 to 753 against LOCK_CTRL.THRESH 1,024, and
+# the same signal with the tap search off restarts at the same symbol. After
+# the restart the output matches no sent symbol with or without the tap
+# search (-4.9 to -3.8 dB), and the cause of that is not found.
 KNOWN_FAIL += float_2k_g8_highway_20_1d_taps
 
 # make long: rand_2k_b_taps_dd, the signal of rand_2k_b through the tap path,
