@@ -235,12 +235,28 @@ discriminator step is corrected in full by the next symbol.
 A loop is updated by a tracked symbol that is clean, does not follow a gap and
 does not end in a lock loss. The outputs change within eight cycles of the ack.
 
-The first update of the sampling loop after its acquisition load uses
-``KI_SHIFT`` = 0, so the whole measured rate error goes into the integrator.
-The load is measured at the full offset, where the phase spread within each
-half of the band makes the slope metric read several percent off (11% low at
--86 ppm in 8K, 7% high in 2K), and at the normal gains that residual took
-hundreds of symbols to go, while the timing ramp followed it.
+After its acquisition load the sampling loop shifts its integral gain down
+in gears. Update ``k`` after the load (``k`` = 1 for the first) uses
+``min(KI_SHIFT, floor(log2 k))`` in place of ``KI_SHIFT``, so the first
+update goes into the integrator whole, the next two with half weight, the
+four after them with a quarter, and so on until the programmed shift is
+reached (after 1,024 updates with the reset ``KI_SHIFT`` of 10). The gear
+only serves the integrator. The proportional term always uses ``KP_SHIFT``.
+
+The first update is taken whole because the load is measured at the full
+offset, where the phase spread within each half of the band makes the slope
+metric read several percent off (11% low at -86 ppm in 8K, 7% high in 2K).
+At the normal gain that residual took hundreds of symbols to go, while the
+timing ramp followed it. A single symbol's slope is noisy, though, and the
+gears are there so that its noise does not stay in the integrator. In
+``place_drift_2k`` at 60 ppm the slope of a tracked symbol scattered by
+2.2 ppm (one standard deviation), and with only the first update taken
+whole the loop kept the 1.6 ppm of noise in that one measurement. The
+integrator at ``KI_SHIFT`` = 10 moves by 1/1,024 of the error per symbol,
+so the timing ramp grew by 0.0034 samples per symbol for hundreds of
+symbols. With the gears the integrator is close to the mean of the
+measurements so far, and its error falls with the square root of their
+number.
 
 The acquisition loads set the output to one value and the integrator to that
 value times 2^16:

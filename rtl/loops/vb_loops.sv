@@ -107,6 +107,8 @@ module vb_loops
   localparam logic [7:0] ACQ_LIMIT = 8'(ACQ_SYMBOLS_MAX);
   localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
   localparam int PRODUCT_W = ANGLE_W + GAIN_W + 1;
+  localparam int GEAR_LEFT_W = 31;
+  localparam logic [4:0] GEAR_MAX = 5'd31;
   localparam logic signed [PRODUCT_W-1:0] SLOPE_HALF = PRODUCT_W'(1 << (SLOPE_SHIFT - 1));
   localparam logic [3:0] SHIFT_8K = 4'(FFT_LOG2_MAX);
   localparam logic [3:0] SHIFT_2K = 4'(FFT_LOG2_2K);
@@ -182,7 +184,9 @@ module vb_loops
   logic signed [  SFO_W-1:0] sfo_load_value;
   logic cfo_update_r, cfo_update_nxt;
   logic sfo_update_r, sfo_update_nxt;
-  logic sfo_full_r;
+  logic [4:0] sfo_gear_r, sfo_gear_nxt;
+  logic [GEAR_LEFT_W-1:0] sfo_left_r, sfo_left_nxt;
+  logic [4:0] sfo_ki_r;
   logic signed [ERR_W-1:0] cfo_error_r, cfo_error_nxt;
   logic signed [ERR_W-1:0] sfo_error_r, sfo_error_nxt;
   logic cfo_load_r, cfo_load_nxt;
@@ -707,16 +711,36 @@ module vb_loops
       .o_value     (o_cfo)
   );
 
-  // The acquisition load is taken at the full offset, where the slope metric
-  // reads several percent off, so the first update after it goes into the
-  // integrator whole
+  // Integral gear of the sampling loop. The acquisition load is taken at the
+  // full offset, where the slope metric reads several percent off, so update
+  // k after it integrates with a shift of floor(log2 k) until that reaches
+  // KI_SHIFT. The first update goes in whole and later ones average the
+  // measurement noise instead of keeping one symbol's noise for good.
+  always_comb begin
+    sfo_gear_nxt = sfo_gear_r;
+    sfo_left_nxt = sfo_left_r;
+    if (loops_clear || sfo_load) begin
+      sfo_gear_nxt = '0;
+      sfo_left_nxt = '0;
+    end else if (sfo_update_r && (sfo_gear_r != GEAR_MAX)) begin
+      if (sfo_left_r == '0) begin
+        sfo_gear_nxt = sfo_gear_r + 1'b1;
+        sfo_left_nxt = (GEAR_LEFT_W'(1) << sfo_gear_nxt) - 1'b1;
+      end else begin
+        sfo_left_nxt = sfo_left_r - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sfo_full_r <= 1'b1;
-    end else if (loops_clear || sfo_load) begin
-      sfo_full_r <= 1'b1;
-    end else if (sfo_update_r) begin
-      sfo_full_r <= 1'b0;
+      sfo_gear_r <= '0;
+      sfo_left_r <= '0;
+      sfo_ki_r   <= '0;
+    end else begin
+      sfo_gear_r <= sfo_gear_nxt;
+      sfo_left_r <= sfo_left_nxt;
+      sfo_ki_r   <= (sfo_gear_r < i_sfo_ki_shift) ? sfo_gear_r : i_sfo_ki_shift;
     end
   end
 
@@ -733,7 +757,7 @@ module vb_loops
       .i_error     (sfo_error_r),
       .i_base_shift(4'(SLOPE_SHIFT)),
       .i_kp_shift  (i_sfo_kp_shift),
-      .i_ki_shift  (sfo_full_r ? '0 : i_sfo_ki_shift),
+      .i_ki_shift  (sfo_ki_r),
       .o_value     (o_sfo)
   );
 
@@ -860,6 +884,11 @@ module vb_loops
   ap_lock_in_tracking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> (acq_r == ACQ_TRACK))
   else $error("vb_loops: lock outside tracking");
+
+  ap_gear_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (sfo_gear_r != GEAR_MAX) |-> (32'(sfo_left_r) < (32'(1) << sfo_gear_r)))
+  else $error("vb_loops: sampling-loop gear counter beyond its gear");
 `endif
 
 endmodule

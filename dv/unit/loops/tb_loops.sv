@@ -208,8 +208,10 @@ module tb_loops;
   longint cfo_integ;
   longint cfo_expect;
   longint sfo_integ;
-  // The first sampling-loop update after the acquisition load integrates in full
-  bit sfo_full;
+  // Sampling-loop updates since the acquisition load, and the most that any
+  // acquisition reached
+  int sfo_updates;
+  int sfo_updates_most;
   longint sfo_expect;
   int windows_seen;
   int clean_from;
@@ -323,6 +325,15 @@ module tb_loops;
   bit meas_busy;
   int ack_wait;
   int meas_true;
+
+  // Integral shift of sampling-loop update k after the load, floor(log2 k)
+  // until it reaches KI_SHIFT
+  function automatic int gear_shift(int k);
+    int shift;
+    shift = 0;
+    while ((shift < SFO_KI) && (k >= (2 << shift))) shift++;
+    return shift;
+  endfunction
 
   function automatic void set_metrics(int index);
     int phase = (index + phase_base) % 4;
@@ -637,11 +648,12 @@ module tb_loops;
                                              CFO_MAX);
           error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
           sfo_integ = loops_model::saturate(
-              sfo_integ + loops_model::round_shift(error, 8 + (sfo_full ? 0 : SFO_KI) - INTEG_FRAC),
+              sfo_integ + loops_model::round_shift(error, 8 + gear_shift(sfo_updates + 1) - INTEG_FRAC),
               longint'(SFO_MAX) <<< INTEG_FRAC);
           sfo_expect = loops_model::saturate(loops_model::round_shift(sfo_integ, INTEG_FRAC) +
                                              loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
-          sfo_full = 1'b0;
+          sfo_updates++;
+          if (sfo_updates > sfo_updates_most) sfo_updates_most = sfo_updates;
           pi_check_at = cycle + 8;
         end
 
@@ -770,7 +782,7 @@ module tb_loops;
     cfo_integ  = longint'(cfo) <<< INTEG_FRAC;
     cfo_expect = longint'(cfo);
     sfo_integ  = longint'(sfo) <<< INTEG_FRAC;
-    sfo_full   = 1'b1;
+    sfo_updates = 0;
     sfo_expect = longint'(sfo);
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
@@ -974,6 +986,11 @@ module tb_loops;
              kept, pi_checks, frames_checked, gaps_seen);
     if (lock_checks < 300) $fatal(1, "only %0d lock checks", lock_checks);
     $display("loops: %0d common-phase and timing-ramp checks", cpe_ramp_checks);
+    $display("loops: at most %0d sampling-loop updates after a load, KI_SHIFT %0d", sfo_updates_most,
+             SFO_KI);
+    if (sfo_updates_most < (1 << SFO_KI)) begin
+      $fatal(1, "the sampling-loop gear never reached KI_SHIFT");
+    end
     if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
