@@ -654,11 +654,13 @@ function automatic vb_test create_place_test(string name, vb_env env);
     "place_late_echo_8k": place = new(env, "late_echo", MODE_8K, GUARD_1_4);
     // The pre-echo channel at 60 ppm over a long epoch. The paths fall between
     // samples and the seed-1 phases give the channel a deep notch, so the list
-    // and the output are printed and only the drift is judged.
+    // and the output are printed and only the drift is judged. The epoch runs
+    // 160 symbols past the snapshot, where a rate error of 1.5 ppm left in the
+    // sampling loop would put the drift beyond half a sample.
     "place_drift_2k": begin
       place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
       place.ppm_milli = 60_000;
-      place.after_snapshot = 40;
+      place.after_snapshot = 160;
       place.signal_symbols = place.before_snapshot + place.after_snapshot + 20;
       place.cycle_limit = longint'(real'(place.signal_symbols + 8) * 2304.0 * 20.0);
     end
