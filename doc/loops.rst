@@ -367,18 +367,37 @@ of later symbols then give ``e = 24`` and the window stays.
 
 Note that the list is read in the timing that the extraction leaves, which
 is the epoch's first symbol once the timing ramp is removed. A path that
-drifts within an epoch therefore keeps its delay in the list, and the
-window does not follow it. The drift that the list misses is
-``-o_ramp * N / 2^28`` samples, taken with the ramp of the searched symbol
-(a positive ramp means the signal now arrives earlier). It is not added back
-into ``T``. ``place_drift_2k`` (``make long``) sends the channel of
-``place_pre_echo_2k`` at 60 ppm and fails if the drift of any extraction
-reaches half a sample. At seed 1 it passes with 0.146 samples after 49
-extractions, but the drift grows steadily by about 0.0034 samples per
-symbol, a rate error of about 1.5 ppm that the sampling loop leaves in
-place. At that rate it would reach half a sample after about 150 symbols and
-a whole sample after about 300, which no test runs, so a long epoch with a
-sampling offset can leave the window off by the drift.
+drifts within an epoch therefore keeps its delay in the list. The drift that
+the list misses is
+
+.. code-block:: text
+
+   drift = -((ramp + 2^(s-1)) >> s)        s = 28 - log2 N (17 in 2K, 15 in 8K)
+
+samples (arithmetic shift), where ``ramp`` is the timing ramp of the searched
+symbol read as a signed 28-bit value. A positive ramp means that the signal
+now arrives earlier. The target takes the earliest tap with its drift,
+
+.. code-block:: text
+
+   T = (W + e + drift - MARGIN) mod N
+
+while the list itself, the alias check and both centres keep ``e`` as found,
+because the search and the interpolation work in the ramp-corrected timing.
+We keep the tag and the ramp of the last four kept symbols, cleared at every
+restart, and take the ramp of the one whose tag is the searched symbol's.
+When none matches, ``drift`` is 0. A list moved by an alias trial keeps the
+drift of its search. In the example above a ramp of 458,752 (3.5 samples
+early) gives ``drift`` = -4 and ``T = W - 60``.
+
+``place_drift_2k`` (``make long``) sends the channel of ``place_pre_echo_2k``
+at 60 ppm over an epoch of 169 extractions and fails if the drift of any
+extraction reaches half a sample. At seed 1 the largest drift is 0.045
+samples. With only the first sampling-loop update taken whole, the rule
+before the gears, the drift grew by 0.0034 samples per symbol and reached
+0.146 samples after 49 extractions. The correction above therefore acts only
+in very long epochs, and no top-level test reaches a drift of half a sample
+with the gears in place.
 
 Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~
@@ -696,6 +715,13 @@ three, so the tag steps by four), an acquisition held back by
 and frame sync found twice on the inverted and three times on the plain word. It takes about 25 seconds with
 the build. CI uses seed 1, and seeds 2 to 13 were also run and pass.
 
+The sampling loop's integral gears are checked on every update, and the
+test fails unless one acquisition reaches ``2^KI_SHIFT`` updates (it reaches
+303 with ``KI_SHIFT`` = 6), so the gear is seen to stop at the programmed
+shift. Three deliberate test bugs, each in a copy of the RTL, made it fail:
+only the first update taken whole (the rule before the gears), the gear not
+capped by ``KI_SHIFT``, and each gear one update short.
+
 Fifteen one-line faults were put into a copy of the RTL by hand (PI
 rounding, branch inclusion, TPS bit sign, slip tag, epoch, window move in each
 direction, CORDIC table, frame-counter polarity, integer-offset compare, lock
@@ -720,11 +746,16 @@ window after a list. The script includes a pre-echo that wraps to the end of
 the search span, one that needs a move clipped to a quarter guard, lists of
 windows captured before and after a move (the target must not change), a
 branch below the lock threshold (left out, and taken again when no branch
-passes), and the list being emptied by a grid search, by a search without
+passes), targets with the drift of a searched symbol 3.5 samples early and
+5.25 samples late (the list and centres unchanged), a searched symbol that is
+no longer among the last four kept (no drift), and the list being emptied by a grid search, by a search without
 taps, by a restart in mid-search and by a tap cap of 0. Four faults planted
 in a copy of the RTL (a half-guard step, the centre taken in the timing of
 the wrong kept symbol, no emptying at a grid search and branch quality
-ignored) each made it fail. The one-dimensional centre is checked beside
+ignored) each made it fail. Four more deliberate test bugs in copies of the
+RTL, the drift left out of the target, its sign flipped, its rounding
+dropped and the drift lost when an alias trial moves the list, each made it
+fail as well. The alias trial in 8K runs with a drift of one sample. The one-dimensional centre is checked beside
 the grid centre at every step, and for a single tap in 1/4 it must stay on
 the tap while the grid centre is clamped away from it.
 

@@ -207,16 +207,17 @@ module vb_loops
   logic [FFT_LOG2_MAX-1:0] win_offset;
   logic list_new;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The tag, epoch, latest tap and count identify the list in simulation only
+  // The tag, epoch, taps as found and count identify the list in simulation only
   logic list_valid;
   logic [TAG_W-1:0] list_tag;
   logic [EPOCH_W-1:0] list_epoch;
+  logic signed [TAU_W-1:0] list_earliest;
   logic signed [TAU_W-1:0] list_latest;
   logic [TAP_W-1:0] list_count;
   /* verilator lint_on UNUSEDSIGNAL */
   fft_mode_e list_mode;
   logic [FFT_LOG2_MAX-1:0] list_offset;
-  logic signed [TAU_W-1:0] list_earliest;
+  logic signed [TAU_W-1:0] list_target;
 
   // TPS outputs
   logic frame_sync;
@@ -776,7 +777,7 @@ module vb_loops
       .i_list_new     (list_new),
       .i_list_mode    (list_mode),
       .i_list_offset  (list_offset),
-      .i_list_earliest(list_earliest),
+      .i_list_earliest(list_target),
       .o_armed        (win_armed),
       .o_win_start    (win_start),
       .o_win_offset   (win_offset)
@@ -808,6 +809,8 @@ module vb_loops
       .i_branch_ok    (branch_ok),
       .i_keep         (meas_ack_r && meas_keep_r),
       .i_keep_offset  (meas_desc_r.win_offset),
+      .i_keep_tag     (meas_desc_r.tag),
+      .i_keep_ramp    (ramp_acc_r),
       .o_list_new     (list_new),
       .o_list_valid   (list_valid),
       .o_list_tag     (list_tag),
@@ -817,6 +820,7 @@ module vb_loops
       .o_list_earliest(list_earliest),
       .o_list_latest  (list_latest),
       .o_list_count   (list_count),
+      .o_list_target  (list_target),
       .o_tau_c        (o_tau_c),
       .o_tau_c_1d     (o_tau_c_1d)
   );

@@ -9,7 +9,9 @@
 // interpolation on a symbol's own pilots. Both are handed on in the timing of
 // the oldest symbol in the data delay, which is interpolated next. A list
 // whose latest taps could be the alias of a pre-echo is armed for a trial, and
-// when the trial wins those taps are moved one grid span earlier.
+// when the trial wins those taps are moved one grid span earlier. The window
+// target takes the earliest tap plus the drift that the searched symbol's
+// timing ramp hides, while the list and centres keep the tap as found.
 module vb_loops_place
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -45,6 +47,8 @@ module vb_loops_place
     // Kept symbols in ack order
     input logic                    i_keep,
     input logic [FFT_LOG2_MAX-1:0] i_keep_offset,
+    input logic [       TAG_W-1:0] i_keep_tag,
+    input logic [      RAMP_W-1:0] i_keep_ramp,
 
     // Merged list
     output logic                           o_list_new,
@@ -56,6 +60,7 @@ module vb_loops_place
     output logic signed [       TAU_W-1:0] o_list_earliest,
     output logic signed [       TAU_W-1:0] o_list_latest,
     output logic        [       TAP_W-1:0] o_list_count,
+    output logic signed [       TAU_W-1:0] o_list_target,
     output logic signed [       TAU_W-1:0] o_tau_c,
     output logic signed [       TAU_W-1:0] o_tau_c_1d
 );
@@ -65,6 +70,16 @@ module vb_loops_place
   localparam logic signed [TAU_W-1:0] POS_MAX = TAU_W'((1 << (TAU_W - 1)) - 1);
   localparam logic signed [TAU_W-1:0] POS_MIN = -POS_MAX - 1'b1;
   localparam int NEAR = ALIAS_NEAR;
+
+  // Timing ramps of the last kept symbols, and the drift of the searched one
+  logic [HISTORY-1:0] ramp_valid_r;
+  logic [TAG_W-1:0] ramp_tag_r[HISTORY];
+  logic [RAMP_W-1:0] ramp_history_r[HISTORY];
+  logic [RAMP_W-1:0] search_ramp_r;
+  logic search_ramp_8k_r;
+  logic signed [TAU_W-1:0] search_drift_r;
+  logic signed [TAU_W-1:0] list_drift_r;
+  logic signed [TAU_W-1:0] list_target_r;
 
   // Search in progress
   logic [NUM_BRANCHES-1:0] pend_r;
@@ -201,6 +216,53 @@ module vb_loops_place
     end
   end
 
+  // Ramp of the searched symbol, from the kept symbol with its tag. The drift
+  // that the ramp hides is -ramp * N / 2^28 samples, rounded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ramp_valid_r <= '0;
+    end else if (i_clear) begin
+      ramp_valid_r <= '0;
+    end else if (i_keep) begin
+      ramp_valid_r <= {ramp_valid_r[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_keep) begin
+      ramp_tag_r[0] <= i_keep_tag;
+      ramp_history_r[0] <= i_keep_ramp;
+      for (int i = 1; i < HISTORY; i++) begin
+        ramp_tag_r[i] <= ramp_tag_r[i-1];
+        ramp_history_r[i] <= ramp_history_r[i-1];
+      end
+    end
+  end
+
+  function automatic logic signed [TAU_W-1:0] ramp_drift(logic [RAMP_W-1:0] ramp, logic is_8k);
+    logic signed [RAMP_W:0] wide;
+    wide = (RAMP_W + 1)'(signed'(ramp));
+    if (is_8k) begin
+      wide = (wide + (RAMP_W + 1)'(1 << (RAMP_W - FFT_LOG2_MAX - 1))) >>> (RAMP_W - FFT_LOG2_MAX);
+    end else begin
+      wide = (wide + (RAMP_W + 1)'(1 << (RAMP_W - FFT_LOG2_2K - 1))) >>> (RAMP_W - FFT_LOG2_2K);
+    end
+    return -TAU_W'(wide);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    logic [RAMP_W-1:0] ramp;
+    if ((i_search_start != '0) && i_search_grid) begin
+      ramp = '0;
+      for (int i = HISTORY - 1; i >= 0; i--) begin
+        if (ramp_valid_r[i] && (ramp_tag_r[i] == i_search_desc.tag)) ramp = ramp_history_r[i];
+      end
+      search_ramp_r <= ramp;
+      search_ramp_8k_r <= (i_search_desc.mode == MODE_8K);
+    end
+    search_drift_r <= ramp_drift(search_ramp_r, search_ramp_8k_r);
+  end
+
   // Delay within the span, then the delay after the window start
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_branch
     always_ff @(posedge i_clk) begin
@@ -327,9 +389,14 @@ module vb_loops_place
       list_first_r <= merged_first;
       list_last_r <= merged_last;
       list_count_r <= (merged_count > COUNT_SUM_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : TAP_W'(merged_count);
+      list_drift_r <= search_drift_r;
+      list_target_r <= saturate((TAU_W + 1)'(merged_first) + (TAU_W + 1)'(search_drift_r));
     end else if (alias_apply && i_alias_wins) begin
       list_first_r <= group_first_r - TAU_W'(grid_span(list_mode_r));
-      list_last_r  <= rest_last_r;
+      list_last_r <= rest_last_r;
+      list_target_r <= saturate(
+          (TAU_W + 1)'(group_first_r) - grid_span(list_mode_r) + (TAU_W + 1)'(list_drift_r)
+      );
     end
   end
 
@@ -521,6 +588,7 @@ module vb_loops_place
   assign o_list_earliest = list_first_r;
   assign o_list_latest = list_last_r;
   assign o_list_count = list_count_r;
+  assign o_list_target = list_target_r;
 
   // Checks
 `ifndef SYNTHESIS

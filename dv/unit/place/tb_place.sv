@@ -39,6 +39,9 @@ module tb_place;
   logic [NB-1:0] branch_ok;
   logic keep;
   logic [FFT_LOG2_MAX-1:0] keep_offset;
+  logic [TAG_W-1:0] keep_tag;
+  logic [RAMP_W-1:0] keep_ramp;
+  logic signed [TAU_W-1:0] list_target;
   logic list_new;
   logic list_valid;
   logic [TAG_W-1:0] list_tag;
@@ -84,6 +87,8 @@ module tb_place;
       .i_alias_wins   (alias_wins),
       .i_keep         (keep),
       .i_keep_offset  (keep_offset),
+      .i_keep_tag     (keep_tag),
+      .i_keep_ramp    (keep_ramp),
       .o_list_new     (list_new),
       .o_list_valid   (list_valid),
       .o_list_tag     (list_tag),
@@ -93,6 +98,7 @@ module tb_place;
       .o_list_earliest(list_earliest),
       .o_list_latest  (list_latest),
       .o_list_count   (list_count),
+      .o_list_target  (list_target),
       .o_tau_c        (tau_c),
       .o_tau_c_1d     (tau_c_1d)
   );
@@ -112,7 +118,7 @@ module tb_place;
       .i_list_new     (list_new),
       .i_list_mode    (list_mode),
       .i_list_offset  (list_offset),
-      .i_list_earliest(list_earliest),
+      .i_list_earliest(list_target),
       .o_armed        (armed),
       .o_win_start    (win_start),
       .o_win_offset   (win_offset)
@@ -123,6 +129,9 @@ module tb_place;
   int guard_samples;
   int half_span;
   int kept_offsets[$];
+  int kept_tags[$];
+  int kept_ramps[$];
+  int model_drift = 0;
   int target = -1;
   int centre_abs = -1;
   int mid_abs = -1;
@@ -209,6 +218,7 @@ module tb_place;
   task automatic search(int tag, int offset, int centre, int delays0[$], int delays1[$],
                         bit clear_midway = 1'b0);
     @(posedge clk);
+    model_drift = drift_of(tag);
     search_desc <= '0;
     search_desc.tag <= 16'(tag);
     search_desc.epoch <= 4'(tag % 16);
@@ -244,6 +254,27 @@ module tb_place;
     search_done <= '0;
     wait_cycles(12);
   endtask
+
+  // Drift that the timing ramp of the searched symbol hides, from the last
+  // four kept symbols since the last clear
+  function automatic int drift_of(int tag);
+    int shift = (mode == MODE_8K) ? 15 : 17;
+    longint ramp;
+    for (int i = 0; i < kept_tags.size() && i < 4; i++) begin
+      if (kept_tags[i] == (tag & 16'hffff)) begin
+        ramp = longint'(kept_ramps[i]);
+        return -int'((ramp + (longint'(1) << (shift - 1))) >>> shift);
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (disarm) begin
+      kept_tags.delete();
+      kept_ramps.delete();
+    end
+  end
 
   // Expected list of one search, from the loops chapter
   task automatic expect_list(int offset, int centre, int delays0[$], int delays1[$], bit use0,
@@ -327,15 +358,18 @@ module tb_place;
     int low;
     int high;
     int c;
-    target = modn(offset + first - MARGIN);
+    target = modn(offset + first + model_drift - MARGIN);
     mid = (first + last) >>> 1;
     low = first + guard_samples - half_span + 1;
     high = first + half_span - 1;
     c = (mid < low) ? low : (mid > high) ? high : mid;
     centre_abs = modn(offset + c);
     mid_abs = modn(offset + mid);
-    $display("list of tag %0d: taps %0d to %0d, centre %0d, target offset %0d", tag, first, last,
-             c, target);
+    $display("list of tag %0d: taps %0d to %0d, drift %0d, centre %0d, target offset %0d", tag,
+             first, last, model_drift, c, target);
+    if (int'(list_target) != first + model_drift)
+      fail($sformatf("list of tag %0d: target tap %0d, expected %0d", tag, list_target,
+                     first + model_drift));
   endtask
 
   // Trial result from the sequencer. A winning trial moves the group one span
@@ -359,6 +393,7 @@ module tb_place;
     fresh = (list_new_count != offers);
     if (alias_armed) fail($sformatf("tag %0d: list still armed after a trial result", tag));
     if (model_armed && wins) begin
+      // The moved list keeps the drift of its search
       first = model_group_first - grid_span;
       last  = model_rest_last;
       if (!fresh) fail($sformatf("tag %0d: moved list not offered again", tag));
@@ -375,13 +410,17 @@ module tb_place;
     model_armed = 1'b0;
   endtask
 
-  task automatic kept(int offset);
+  task automatic kept(int offset, int tag = -1, int ramp = 0);
     @(posedge clk);
     keep <= 1'b1;
     keep_offset <= 13'(offset);
+    keep_tag <= 16'(tag);
+    keep_ramp <= 28'(ramp);
     @(posedge clk);
     keep <= 1'b0;
     kept_offsets.push_front(offset);
+    kept_tags.push_front(tag & 16'hffff);
+    kept_ramps.push_front(ramp);
     wait_cycles(8);
   endtask
 
@@ -511,6 +550,31 @@ module tb_place;
     kept(int'(win_offset));
     expect_tau_c("four kept symbols at the new offset");
 
+    // A drift hidden by the timing ramp of the searched symbol moves the
+    // target but neither the list nor the centre: 3.5 samples later rounds
+    // to 4, and a searched symbol that is not among the last four kept gives
+    // none
+    offset = int'(win_offset);
+    kept(offset, 40, 7 << 16);
+    kept(offset, 41, -(21 << 15));
+    kept(offset, 42, 5 << 17);
+    kept(offset, 43, 1 << 16);
+    list0 = '{MARGIN + 10, MARGIN + 60};
+    search(40, offset, BACKOFF, list0, none);
+    expect_list(offset, BACKOFF, list0, none, 1, 0, 40);
+    if (model_drift != -4) fail($sformatf("model drift %0d for tag 40", model_drift));
+    expect_tau_c("drifted list, centre without the drift");
+    expect_moves("drift of 3.5 samples", 3);
+    search(41, int'(win_offset), BACKOFF, list0, none);
+    expect_list(int'(win_offset), BACKOFF, list0, none, 1, 0, 41);
+    if (model_drift != 5) fail($sformatf("model drift %0d for tag 41", model_drift));
+    expect_moves("drift of -5.25 samples", 3);
+    search(39, int'(win_offset), BACKOFF, list0, none);
+    expect_list(int'(win_offset), BACKOFF, list0, none, 1, 0, 39);
+    if (model_drift != 0) fail($sformatf("model drift %0d for tag 39", model_drift));
+    expect_moves("searched symbol no longer kept", 3);
+    for (int k = 0; k < 4; k++) kept(int'(win_offset));
+
     // A branch below the lock threshold is left out of the list
     branch_ok = 2'b01;
     offset = int'(win_offset);
@@ -623,6 +687,9 @@ module tb_place;
     offset = int'(win_offset);
     list0 = '{1747, 16, 1746};
     list1 = '{16, 1747};
+    // The searched symbol drifted 1.5 samples early, which rounds to 1, and
+    // the moved list keeps that drift
+    kept(offset, 20, -(3 << 14));
     search(20, offset, 700, list0, list1);
     expect_list(offset, 700, list0, list1, 1, 1, 20);
     if (!alias_armed) fail("8K pre-echo alias not armed");
