@@ -394,10 +394,13 @@ early) gives ``drift`` = -4 and ``T = W - 60``.
 at 60 ppm over an epoch of 169 extractions and fails if the drift of any
 extraction reaches half a sample. At seed 1 the largest drift is 0.045
 samples. With only the first sampling-loop update taken whole, the rule
-before the gears, the drift grew by 0.0034 samples per symbol and reached
-0.146 samples after 49 extractions. The correction above therefore acts only
-in very long epochs, and no top-level test reaches a drift of half a sample
-with the gears in place.
+before the gears, the drift grew by about 0.0034 samples per symbol at
+first, reached 0.146 samples after 49 extractions and 0.284 after 169, as
+the normal integral gain slowly took the residual out. Both pass the
+half-sample bound, so this test does not tell the two rules apart, and the
+loops unit test is the one that fails on the old rule. The correction above
+acts only once the drift passes half a sample, which no top-level test
+reaches, so it is checked in the placement unit test alone.
 
 Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~

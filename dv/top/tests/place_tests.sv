@@ -655,8 +655,7 @@ function automatic vb_test create_place_test(string name, vb_env env);
     // The pre-echo channel at 60 ppm over a long epoch. The paths fall between
     // samples and the seed-1 phases give the channel a deep notch, so the list
     // and the output are printed and only the drift is judged. The epoch runs
-    // 160 symbols past the snapshot, where a rate error of 1.5 ppm left in the
-    // sampling loop would put the drift beyond half a sample.
+    // 160 symbols past the snapshot.
     "place_drift_2k": begin
       place = new(env, "wrapped_pre_echo", MODE_2K, GUARD_1_8);
       place.ppm_milli = 60_000;
