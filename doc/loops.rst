@@ -240,8 +240,9 @@ in gears. Update ``k`` after the load (``k`` = 1 for the first) uses
 ``min(KI_SHIFT, floor(log2 k))`` in place of ``KI_SHIFT``, so the first
 update goes into the integrator whole, the next two with half weight, the
 four after them with a quarter, and so on until the programmed shift is
-reached (after 1,024 updates with the reset ``KI_SHIFT`` of 10). The gear
-only serves the integrator. The proportional term always uses ``KP_SHIFT``.
+reached (after 1,024 updates with the reset ``KI_SHIFT`` of 10). The count
+restarts at every acquisition load and restart, and stops at gear 31. The
+gear only serves the integrator. The proportional term always uses ``KP_SHIFT``.
 
 The first update is taken whole because the load is measured at the full
 offset, where the phase spread within each half of the band makes the slope
@@ -249,12 +250,13 @@ metric read several percent off (11% low at -86 ppm in 8K, 7% high in 2K).
 At the normal gain that residual took hundreds of symbols to go, while the
 timing ramp followed it. A single symbol's slope is noisy, though, and the
 gears are there so that its noise does not stay in the integrator. In
-``place_drift_2k`` at 60 ppm the slope of a tracked symbol scattered by
-2.2 ppm (one standard deviation), and with only the first update taken
-whole the loop kept the 1.6 ppm of noise in that one measurement. The
-integrator at ``KI_SHIFT`` = 10 moves by 1/1,024 of the error per symbol,
-so the timing ramp grew by 0.0034 samples per symbol for hundreds of
-symbols. With the gears the integrator is close to the mean of the
+``place_drift_2k`` (``make long``) at 60 ppm, with the loop updates printed
+from a copy of the RTL, the slope of a tracked symbol scattered by 2.2 ppm
+(one standard deviation over 44 updates). With only the first update taken
+whole, the loop kept the 1.6 ppm of noise in that one measurement, and
+because the integrator at ``KI_SHIFT`` = 10 moves by 1/1,024 of the measured
+error per update, the timing ramp grew by about 0.0034 samples per symbol at
+first. With the gears the integrator is close to the mean of the
 measurements so far, and its error falls with the square root of their
 number.
 
