@@ -107,6 +107,8 @@ module vb_loops
   localparam logic [7:0] ACQ_LIMIT = 8'(ACQ_SYMBOLS_MAX);
   localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
   localparam int PRODUCT_W = ANGLE_W + GAIN_W + 1;
+  localparam int GEAR_LEFT_W = 31;
+  localparam logic [4:0] GEAR_MAX = 5'd31;
   localparam logic signed [PRODUCT_W-1:0] SLOPE_HALF = PRODUCT_W'(1 << (SLOPE_SHIFT - 1));
   localparam logic [3:0] SHIFT_8K = 4'(FFT_LOG2_MAX);
   localparam logic [3:0] SHIFT_2K = 4'(FFT_LOG2_2K);
@@ -182,7 +184,9 @@ module vb_loops
   logic signed [  SFO_W-1:0] sfo_load_value;
   logic cfo_update_r, cfo_update_nxt;
   logic sfo_update_r, sfo_update_nxt;
-  logic sfo_full_r;
+  logic [4:0] sfo_gear_r, sfo_gear_nxt;
+  logic [GEAR_LEFT_W-1:0] sfo_left_r, sfo_left_nxt;
+  logic [4:0] sfo_ki_r;
   logic signed [ERR_W-1:0] cfo_error_r, cfo_error_nxt;
   logic signed [ERR_W-1:0] sfo_error_r, sfo_error_nxt;
   logic cfo_load_r, cfo_load_nxt;
@@ -203,16 +207,17 @@ module vb_loops
   logic [FFT_LOG2_MAX-1:0] win_offset;
   logic list_new;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The tag, epoch, latest tap and count identify the list in simulation only
+  // The tag, epoch, taps as found and count identify the list in simulation only
   logic list_valid;
   logic [TAG_W-1:0] list_tag;
   logic [EPOCH_W-1:0] list_epoch;
+  logic signed [TAU_W-1:0] list_earliest;
   logic signed [TAU_W-1:0] list_latest;
   logic [TAP_W-1:0] list_count;
   /* verilator lint_on UNUSEDSIGNAL */
   fft_mode_e list_mode;
   logic [FFT_LOG2_MAX-1:0] list_offset;
-  logic signed [TAU_W-1:0] list_earliest;
+  logic signed [TAU_W-1:0] list_target;
 
   // TPS outputs
   logic frame_sync;
@@ -707,16 +712,36 @@ module vb_loops
       .o_value     (o_cfo)
   );
 
-  // The acquisition load is taken at the full offset, where the slope metric
-  // reads several percent off, so the first update after it goes into the
-  // integrator whole
+  // Integral gear of the sampling loop. The acquisition load is taken at the
+  // full offset, where the slope metric reads several percent off, so update
+  // k after it integrates with a shift of floor(log2 k) until that reaches
+  // KI_SHIFT. The first update goes in whole and later ones average the
+  // measurement noise instead of keeping one symbol's noise for good.
+  always_comb begin
+    sfo_gear_nxt = sfo_gear_r;
+    sfo_left_nxt = sfo_left_r;
+    if (loops_clear || sfo_load) begin
+      sfo_gear_nxt = '0;
+      sfo_left_nxt = '0;
+    end else if (sfo_update_r && (sfo_gear_r != GEAR_MAX)) begin
+      if (sfo_left_r == '0) begin
+        sfo_gear_nxt = sfo_gear_r + 1'b1;
+        sfo_left_nxt = (GEAR_LEFT_W'(1) << sfo_gear_nxt) - 1'b1;
+      end else begin
+        sfo_left_nxt = sfo_left_r - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sfo_full_r <= 1'b1;
-    end else if (loops_clear || sfo_load) begin
-      sfo_full_r <= 1'b1;
-    end else if (sfo_update_r) begin
-      sfo_full_r <= 1'b0;
+      sfo_gear_r <= '0;
+      sfo_left_r <= '0;
+      sfo_ki_r   <= '0;
+    end else begin
+      sfo_gear_r <= sfo_gear_nxt;
+      sfo_left_r <= sfo_left_nxt;
+      sfo_ki_r   <= (sfo_gear_r < i_sfo_ki_shift) ? sfo_gear_r : i_sfo_ki_shift;
     end
   end
 
@@ -733,7 +758,7 @@ module vb_loops
       .i_error     (sfo_error_r),
       .i_base_shift(4'(SLOPE_SHIFT)),
       .i_kp_shift  (i_sfo_kp_shift),
-      .i_ki_shift  (sfo_full_r ? '0 : i_sfo_ki_shift),
+      .i_ki_shift  (sfo_ki_r),
       .o_value     (o_sfo)
   );
 
@@ -752,7 +777,7 @@ module vb_loops
       .i_list_new     (list_new),
       .i_list_mode    (list_mode),
       .i_list_offset  (list_offset),
-      .i_list_earliest(list_earliest),
+      .i_list_earliest(list_target),
       .o_armed        (win_armed),
       .o_win_start    (win_start),
       .o_win_offset   (win_offset)
@@ -784,6 +809,8 @@ module vb_loops
       .i_branch_ok    (branch_ok),
       .i_keep         (meas_ack_r && meas_keep_r),
       .i_keep_offset  (meas_desc_r.win_offset),
+      .i_keep_tag     (meas_desc_r.tag),
+      .i_keep_ramp    (ramp_acc_r),
       .o_list_new     (list_new),
       .o_list_valid   (list_valid),
       .o_list_tag     (list_tag),
@@ -793,6 +820,7 @@ module vb_loops
       .o_list_earliest(list_earliest),
       .o_list_latest  (list_latest),
       .o_list_count   (list_count),
+      .o_list_target  (list_target),
       .o_tau_c        (o_tau_c),
       .o_tau_c_1d     (o_tau_c_1d)
   );
@@ -860,6 +888,11 @@ module vb_loops
   ap_lock_in_tracking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> (acq_r == ACQ_TRACK))
   else $error("vb_loops: lock outside tracking");
+
+  ap_gear_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (sfo_gear_r != GEAR_MAX) |-> (32'(sfo_left_r) < (32'(1) << sfo_gear_r)))
+  else $error("vb_loops: sampling-loop gear counter beyond its gear");
 `endif
 
 endmodule
