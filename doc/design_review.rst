@@ -11,8 +11,10 @@ plan and those chapters. The cases marked R4 were found when the tap
 estimator, the decision-directed pass and window placement were brought up
 at the top level, and by a review of the changed job list, memories, centre
 rule and estimate scale by a reviewer who had only the requirements and the
-plan. The cases marked R5 were found by a review of the alias trial, again by
-a reviewer who had only the requirements and the plan. Each row gives the failing case, its severity, the fix that
+plan. The cases marked R5-1 to R5-10 were found by a review of the alias trial,
+again by a reviewer who had only the requirements and the plan, and R5-11
+to R5-13 while the trial, the rise timing and the one-dimensional tap path
+were brought up at the top level. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -728,3 +730,37 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Minor
      - None yet.
      - Not covered.
+   * - R5-11
+     - One-dimensional mode with the tap search on. ``VALUES_1D`` started the
+       pilot job with the tap-estimator op still at ``TAP_OP_SEARCH_GRID``.
+       The loops took it for a new grid search one cycle before they
+       finished the real one, so every list was dropped, the window was
+       never placed from the taps and both centres stayed where they stand
+       without a list.
+     - Serious
+     - ``VALUES_1D`` drives ``TAP_OP_VALUES``, and ``ap_values_1d_not_search``
+       in ``vb_seq`` reports a stale op.
+     - ``seq`` unit test (the assertion fails on a copy with the fault put
+       back) and ``float_2k_g8_highway_20_1d_taps_dd`` (``make long``), whose
+       grid centre now follows the lists.
+   * - R5-12
+     - 2K 1/8 at 60 ppm with a pre-echo. The sampling loop's first update
+       after the load goes into the integrator whole and kept one symbol's
+       slope noise (1.6 ppm against a scatter of 2.2 ppm). With an integral
+       gain of 1/1,024 the timing ramp grew 0.0034 samples per symbol.
+     - Serious
+     - After the load the integral shift of update k is
+       ``min(KI_SHIFT, floor(log2 k))``, so the integrator tracks the running
+       mean of the measurements until it reaches its set gain.
+     - ``loops`` unit test (fails on the old rule) and ``place_drift_2k``
+       (``make long``, 0.045 samples over 169 extractions, which the old
+       rule also meets at 0.284).
+   * - R5-13
+     - Placement read the tap list in the timing of the epoch's first
+       symbol, so drift not taken up by window moves was missing from the
+       window target.
+     - Minor
+     - The target takes the earliest tap plus ``-ramp N / 2^28`` of the
+       searched symbol, rounded. The list and both centres keep the taps as
+       found.
+     - ``place`` unit test. No top-level test reaches half a sample of drift.
