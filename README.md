@@ -33,48 +33,51 @@ explains it.
 Every unit runs at the top level. From cold the receiver acquires, locks,
 finds frame sync and sends every data carrier of every symbol with
 consecutive tags. A bit-accurate top-level model follows the RTL from the
-input port to the output port, including the tap jobs, the transforms of the
+input port to the output port, including the tap jobs, the one-dimensional
+tap values on the symbol's own pilots, the alias trial, the transforms of the
 tap vector, the estimate exponent and the decision-directed pass, and it
-matches every output carrier, tag and the MER register in the datapath
-tests. The one-dimensional tap values on the symbol's own pilots are the one
-job the top-level model does not follow (known issues).
+matches every output carrier, tag and the MER register in the datapath,
+placement and alias tests.
 
 Features that work:
 
 - resampler and derotator, with an eight-tap cubic Farrow kernel flat to the
   DVB-T band edge, and sampling-offset tracking with a per-epoch timing ramp;
 - mode and guard detection, also under an echo of 0.95 of the main path late
-  in the guard, and coarse timing (which an echo can pull late, see the known
-  issues);
+  in the guard, and coarse timing from the rise of the guard correlation for
+  guards of 256 samples and more (from its peak for 64 and 128);
 - the FFT engine, pilot measurement and extraction, time interpolation over
   four symbols and cubic frequency interpolation;
 - the tap search with carrier-scale thresholds, re-estimation and the tap
   vector (`TAP_CAP` above 0), with FFT window placement from the tap list
-  (earliest tap at `WIN_CTRL.MARGIN`, pre-echoes included) and the
-  interpolation centre from the list;
+  (earliest tap at `WIN_CTRL.MARGIN`, pre-echoes included), the
+  interpolation centre from the list, and an alias trial that tells a
+  pre-echo from the late echo it looks like on the third-carrier grid
+  (two-dimensional mode);
 - the decision-directed pass (`CTRL.DD_ENABLE`) with its own thresholds;
 - one-dimensional mode, with the grid search on the third-carrier grid and
   tap values by single-tap LS on the output symbol's own pilots;
 - equalization, maximum-ratio combining of two branches with a dead branch
   left out, noise, MER and reliability;
 - drops, slips, stop, reset, lock loss, the register file with its tables,
-  the CIR snapshot of each branch and the tap and iteration statistics.
+  the CIR snapshot of each branch, which is emptied with the tap list at a
+  restart, stop or tap cap of 0, and the tap and iteration statistics.
 
 ## Using it
 
 | Command | What it does |
 |---|---|
-| `make lint test elab` | The test command; `.ci/run` runs it, `make formal` beside it and then `make mutants` |
+| `make lint elab test coverage-report COVERAGE=1` | The test command; `.ci/run` runs it, with `make formal` beside the tests and `make mutants` after them |
 | `make lint` | Verilator `-Wall` and slang (`-Werror`) on both shipped builds |
-| `make test` | Every self-checking test; known failures are listed in `dv/known_fail.mk` |
+| `make test` | Every self-checking test; known failures are listed in `dv/known_fail.mk`. `COVERAGE=1` builds the testbenches with line, branch and cover-point counts |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven and multiply driven nets |
 | `make test-NAME` | One test, for example `make test-fft` or `make test-acq_2k` |
 | `make long` | Top-level runs too long for CI (8K acquisition, paths, occupancy, float comparison, TPS latch after drops and slips) |
 | `make formal` | SymbiYosys proofs under `formal/` |
-| `make coverage` | Line and branch coverage of the unit and top-level tests (outside CI) |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`, which fails under 90% of lines or branches in any unit or on a cover point of `dv/top/vb_cover.sv` that no test reaches and that is not listed in `dv/known_fail.mk` |
 | `make sqnr` | FFT SQNR against NumPy |
 | `make mutants` | Planted faults of `dv/mutants/table.tsv` against their tests |
-| `make synth` | Synthesis and timing of the full one-branch `vb_top` on ASAP7 at 1,876 ps, slow corner, before placement (about 70 minutes); `BLOCK=units` runs every unit from its own file list with the same config and SDC, `BLOCK=vb_<unit>` one unit |
+| `make synth` | Synthesis and timing of the full one-branch `vb_top` on ASAP7 at 1,876 ps, slow corner, before placement (about 70 minutes on an idle machine, 2 hours 10 minutes under load); `BLOCK=units` runs every unit from its own file list with the same config and SDC, `BLOCK=vb_<unit>` one unit |
 | `make pnr` | The OpenROAD flow through routing, unit by unit from one config and SDC (`BLOCK=vb_<unit>`) |
 | `make netlist` | The synthesized and routed `vb_seq` from `make pnr BLOCK=vb_seq`, in Icarus from unknown state: control outputs known after reset, then a short job list |
 
