@@ -38,11 +38,11 @@ module vb_loops_place
     input logic        [NUM_BRANCHES-1:0]                   i_branch_ok,
 
     // Alias trial
-    output logic                             o_alias_pending,
-    output logic                             o_alias_armed,
-    output logic        [ALIAS_FROM_W-1:0]   o_alias_from,
-    input  logic                             i_alias_done,
-    input  logic                             i_alias_wins,
+    output logic                    o_alias_pending,
+    output logic                    o_alias_armed,
+    output logic [ALIAS_FROM_W-1:0] o_alias_from,
+    input  logic                    i_alias_done,
+    input  logic                    i_alias_wins,
 
     // Kept symbols in ack order
     input logic                    i_keep,
@@ -301,13 +301,14 @@ module vb_loops_place
 
     always_ff @(posedge i_clk) begin
       step_first_r[b] <= (count_r[b] == '0);
-      step_pos_r[b] <= pos_r[b];
-      step_last_r[b] <= last_r[b];
-      step_gap_r[b] <= (TAU_W + 1)'(pos_r[b]) - (TAU_W + 1)'(last_r[b]);
+      step_pos_r[b]   <= pos_r[b];
+      step_last_r[b]  <= last_r[b];
+      step_gap_r[b]   <= (TAU_W + 1)'(pos_r[b]) - (TAU_W + 1)'(last_r[b]);
     end
 
     always_ff @(posedge i_clk) begin
       logic signed [TAU_W-1:0] dropped;
+      logic [$clog2(NEAR+1)-1:0] dropped_bit;
       logic dropped_any;
       if (step_valid_r[b]) begin
         if (step_first_r[b]) begin
@@ -316,14 +317,15 @@ module vb_loops_place
         end else if (step_gap_r[b] > 0) begin
           // A later tap: the cluster bits that fall more than NEAR behind it
           // leave for the rest, the nearest of them first
-          dropped = step_last_r[b];
+          dropped_bit = '0;
           dropped_any = 1'b0;
           for (int i = NEAR; i >= 0; i--) begin
             if (cluster_r[b][i] && ((TAU_W + 1)'(i) + step_gap_r[b] > (TAU_W + 1)'(NEAR))) begin
-              dropped = step_last_r[b] - TAU_W'(i);
+              dropped_bit = ($clog2(NEAR + 1))'(i);
               dropped_any = 1'b1;
             end
           end
+          dropped = step_last_r[b] - TAU_W'(dropped_bit);
           cluster_r[b] <= (step_gap_r[b] > (TAU_W + 1)'(NEAR)) ? (NEAR + 1)'(1) :
               ((cluster_r[b] << step_gap_r[b]) | (NEAR + 1)'(1));
           if (dropped_any && (!rest_valid_r[b] || (dropped > rest_r[b]))) begin
@@ -417,7 +419,8 @@ module vb_loops_place
         armed_r <= 1'b0;
       end else if (check_step_r[2]) begin
         armed_r <= rest_found_r && ((TAU_W + 1)'(group_first_r) - (TAU_W + 1)'(rest_last_r) >=
-                                    grid_span(list_mode_r) - guard_length(list_mode_r, list_guard_r));
+                                    grid_span(list_mode_r) -
+            guard_length(list_mode_r, list_guard_r));
       end
     end
   end
@@ -433,23 +436,38 @@ module vb_loops_place
         behind_r[b] <= (TAU_W + 1)'(list_last_r) - (TAU_W + 1)'(last_r[b]);
       end
 
-      // Earliest group tap and latest tap outside the group of this branch
+      // Earliest group tap and latest tap outside the group of this branch.
+      // Bit picks replace a running maximum, whose compare chain over the
+      // cluster did not fit one cycle.
       if (check_step_r[0]) begin
-        found_group = 1'b0;
-        found_rest = rest_valid_r[b];
-        g = last_r[b];
-        r = rest_r[b];
+        logic [NEAR:0] in_group;
+        logic found_near;
+        logic [$clog2(NEAR+1)-1:0] group_bit;
+        logic [$clog2(NEAR+1)-1:0] near_bit;
+        logic signed [TAU_W-1:0] near_pos;
         for (int i = 0; i <= NEAR; i++) begin
-          if (cluster_r[b][i]) begin
-            if (behind_r[b] + (TAU_W + 1)'(i) <= (TAU_W + 1)'(NEAR)) begin
-              found_group = 1'b1;
-              g = last_r[b] - TAU_W'(i);
-            end else if (!found_rest || (last_r[b] - TAU_W'(i) > r)) begin
-              found_rest = 1'b1;
-              r = last_r[b] - TAU_W'(i);
-            end
+          in_group[i] = (behind_r[b] + (TAU_W + 1)'(i) <= (TAU_W + 1)'(NEAR));
+        end
+        found_group = 1'b0;
+        group_bit   = '0;
+        for (int i = 0; i <= NEAR; i++) begin
+          if (cluster_r[b][i] && in_group[i]) begin
+            found_group = 1'b1;
+            group_bit   = ($clog2(NEAR + 1))'(i);
           end
         end
+        found_near = 1'b0;
+        near_bit   = '0;
+        for (int i = NEAR; i >= 0; i--) begin
+          if (cluster_r[b][i] && !in_group[i]) begin
+            found_near = 1'b1;
+            near_bit   = ($clog2(NEAR + 1))'(i);
+          end
+        end
+        near_pos = last_r[b] - TAU_W'(near_bit);
+        g = last_r[b] - TAU_W'(group_bit);
+        found_rest = rest_valid_r[b] || found_near;
+        r = (found_near && (!rest_valid_r[b] || (near_pos > rest_r[b]))) ? near_pos : rest_r[b];
         branch_group_r[b] <= included_r[b] && found_group;
         branch_rest_r[b] <= included_r[b] && found_rest;
         branch_g_r[b] <= g;
@@ -474,9 +492,9 @@ module vb_loops_place
         end
       end
       group_first_r <= g;
-      rest_last_r <= r;
-      rest_found_r <= found_rest;
-      alias_from_r <= ALIAS_FROM_W'(g - span_first_r);
+      rest_last_r   <= r;
+      rest_found_r  <= found_rest;
+      alias_from_r  <= ALIAS_FROM_W'(g - span_first_r);
     end
   end
 
