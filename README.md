@@ -97,15 +97,19 @@ at `-O1` and share one compiler cache per build folder.
 | FFT bank addressing never conflicts, at 64 and 128 points | Proved (abc pdr, unbounded) | `make formal` |
 | Each carrier leaves exactly once per symbol, in order, at 64 points | A carrier leaves only in a job, with its tag, and a final pass sends no decision: proved (pdr, unbounded). Order, `tlast` and completion: bounded at 46 cycles from reset, which covers about 10 of a symbol's 13 data carriers | `make formal` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
-| Unit and top-level tests | 86 of 91 pass. 5 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k` and `rand_2k_b` | `make test` |
+| Unit and top-level tests | @@TESTS@@ | `make test` |
 | Planted faults | 33 rows over every unit (M22 left when its line was rewritten, M31 to M33 were drawn since): 30 killed, 2 (M15, M27) proved equivalent and waived | `make mutants` |
-| Line and branch coverage of 90% | 98.9% of lines and 98.7% of branches over 59 tests, every unit 95.6% or above, five generated tables excluded (measured before the last tap-path and timing changes) | `make coverage` |
-| Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K, measured before the tap values went to half scale. One-dimensional tap path not measured (known issues). Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
-| First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, 28 output symbols at 22.50 dB lowest and 23.09 dB mean against the 15 dB bound, bit-exact against the model | `make long` (`acq_8k`), seed 1 |
-| No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met in one branch: no drop, `OCC_PEAK` 266,528 cycles (59.2% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps. The two-branch build was not run | `make long` (`occupancy_8k`, `occupancy_8k_1d`), seed 1 |
+| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | @@COV@@ | `make coverage-report` after `make test COVERAGE=1` |
+| Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K, measured before the tap values went to half scale. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass the one run made loses lock (known issues). Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
+| First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured on the rise timing and, separately, on the sampling loop's gears, not on the merged tree | `make long` (`acq_8k`), seed 1 |
+| No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 266,528 cycles (59.2% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch, 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches. These runs stop after four output symbols, not a frame. The full-frame runs and a run on the merged tree (alias trial, one-dimensional lists kept) were not completed (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`), seed 1 |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
-| MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB, `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, seed 1. `path2_8k_g32` fails at 13.0 to 13.9 dB (known issues). Measured before the tap-path merges of this landing | `make long` |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met: worst setup slack +97.0 ps, 855,587 cells, 71 macros, on this landing's tree before its last fixes (tap values at half scale, the sign-address reset, the one-dimensional centre). The worst path is APB address into the coefficient table. Fast-corner hold before clock-tree synthesis is not met (known issues) | `make synth` |
+| MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
+| Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 19.12 dB against 17.05 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
+| Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
+| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | Met: the pre-echo is found at `MARGIN` after one won trial, 21.88 dB lowest after the snapshot, bit-exact (`alias_pre_echo_8k`); 2K 1/4 with the pre-echo 250 samples early, 19.97 dB | `make long`, `make test-alias_pre_echo_2k` |
+| A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | @@SYN@@ | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm². Other units not laid out | `make pnr BLOCK=vb_seq` |
 
 Memories of the one-branch build, as `make synth` counts them. The
@@ -129,26 +133,29 @@ the plan's figure (about 33 macros per branch).
 ## Known issues
 
 - In two-dimensional mode the first output symbols of an epoch hold pilots of later symbols. With an echo that turns 10 degrees per symbol, `step_2k` gives 8.8 and 13.1 dB on the first two symbols after lock against the 15 dB bound (listed in `dv/known_fail.mk`). Estimating them from their own pilots would follow the turn but aliases any echo beyond N/64 of the centre (`make test-py_epoch_start`), so holding is kept.
-- The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed in `dv/known_fail.mk`), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths (`tap_echo_2k` at seed 5 reads 13.0 dB, float identical; at seed 1 it passes at 18.9 dB). Firmware should allow about four taps per path.
-- `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception, while it matches the float model on its own carriers within 0.01 dB. The window lets in interference.
-- The coarse timing follows the guard correlation's peak, which an echo inside the guard spreads over its delay, so the window can open late and let the next symbol in. `path2_8k_g32` (`make long`) reads 13.0 to 13.9 dB with a -3 dB echo 57 samples late (the window opens 41 samples after the main path), and the random runs `rand_2k_b` (CI) and `rand_2k_d`, `rand_2k_e`, `rand_2k_g` (`make long`), all listed in `dv/known_fail.mk`, miss the float model's ideal-reception bound; `rand_2k_d` (1/32, 32 paths, 97 Hz) moves its window every symbol and reads -3.32 dB against 4.96 dB. Timing from the rise of the correlation fixed these but broke `backpressure_drop` and `mrc_fade_2k_g8_2b`, so it is not in the design. With the tap search on, placement from the tap list sets the window instead.
-- `place_pre_echo_2k` and `place_close_2k` (listed) fail on the seed-1 channel drawn since the testbench gained its float and diversity tests: the symbols after the tap snapshot read 12.8 and 14.7 dB against the 15 dB bound with a best-fit gain of 1.00. The same design passed the earlier draw, and `place_pre_echo_2k` passes at seeds 2 and 3. Forcing the timing ramp to 0 does not help, and the cause is not found. Placement from the list also does not follow sampling drift within an epoch once the timing ramp is removed, and no placement test runs with a sampling offset.
-- `place_late_echo_8k` (`make long`, listed) placed its window and centre right before the estimate-scale fix and has not been run since.
-- The top-level model does not follow the one-dimensional tap values on the symbol's own pilots. `float_2k_g8_highway_20_1d_taps` and `_taps_dd` (`make long`, listed) stop at the model comparison, and `echo_1d_2k` and `occupancy_8k_1d` run without the model. The one-dimensional tap path is therefore checked by the `pilot_ls` unit test and against the transmitted points only, and its float-model bound is not measured.
-- The alias trial of the design review (R2-3) is not built. A pre-echo that the third-carrier grid cannot tell from a late echo is taken as a late echo, and the window stays.
-- The tap estimator's own held list, which the snapshot reads and the decision-directed pass rebuilds from, carries no tag and survives restarts. The list that window placement reads is tagged and emptied. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level.
-- A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked. The MSE of an echo 973 samples from the centre was not measured again after the gain table became interpolated.
-- After a `TAP_CAP` write in mid-frame in two-dimensional mode at a 1/4 guard, the symbols up to the next frame start are interpolated around the clamped centre (188 in 2K) while the path is at 16. By the float model this costs about 0.6 dB of in-phase gain (about 23 dB MER at most). This was found by reasoning and is not tested.
+- The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
+- `place_pre_echo_2k` and `place_close_2k` (listed) read 12.8 and 14.7 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`). The bound is not met by any estimator on this draw.
+- `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
+- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K and reads -4 dB. Paths 2,040 samples apart pass.
+- `highway_1d_8k` (`make long`, listed): one of 16 symbols reads 10.44 dB channel-weighted MER against its bound of 10.76 dB. Its own Doppler realization puts the ICI at -13.6 dB, 2.2 dB over the test's allowance of twice the Jakes mean. Lock held and the output is bit-exact. The highway tests run with the tap search off.
+- `float_2k_g8_highway_20_1d_taps` (`make long`, listed, one sweep, no decision-directed pass) loses lock because its channel draw fades 6 to 9 dB for the whole signal, and pilot quality (268 to 753) stays under `LOCK_CTRL.THRESH` (1,024), which does not scale with the signal level. After the restart its output matches no sent symbol (-4.9 to -3.8 dB) with or without the tap search, and the cause is not found.
+- The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
+- Occupancy: the occupancy runs stop after four output symbols instead of a frame. The full-frame runs `occupancy_frame_8k[_1d][_2b]` (`make long`) did not finish in the time available, and the one-dimensional figures were measured before the fix that keeps one-dimensional tap lists (R5-11), which now also place the window.
+- The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
+- A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
+- After a `TAP_CAP` write in mid-frame in two-dimensional mode at a 1/4 guard, the symbols up to the next frame start are interpolated around the clamped centre (188 in 2K) while the path is at 16. By the float model this costs about 0.6 dB of in-phase gain. This was found by reasoning and is not tested.
+- The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
 - The noise estimate comes from decision errors. With 64-QAM at 10 dB SNR it reads 2.8 to 4.8 dB under the AWGN, and at 20 to 30 dB 0.1 to 2.2 dB over, because the estimate's own error counts as noise.
 - `LOCK_CTRL.THRESH` resets to 1,024 from 2K measurements (pilot quality 2,412 to 2,954 at 10 dB SNR, 25 to 642 without pilots). 8K was not measured.
 - Carrier tables that mark fewer data carriers than the mode's count leave a symbol without `tlast` (an assertion fires). A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
 - In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proof is bounded at 46 cycles from reset, which covers about the first ten data carriers of a 64-point symbol. The last flag and the end of a symbol are checked in simulation only (`ap_tlast_count`, `ap_symbol_complete`).
-- Coverage (`make coverage`) runs outside CI. Now that every unit runs at the top level the requirements put it in CI, but a second, instrumented run of the whole suite would roughly double the CI time; the proofs and the planted faults do run in CI. The coverage figures were measured before this landing's last tap-path and timing changes.
-- CI time: `.ci/run` (90 checks) took 14 minutes 27 seconds on this 8-core machine while an 8K run shared it, which misses the ten-minute aim for lint, test and elab. On 2 cores it would take well over half an hour.
-- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data, and the transform-memory write data misses by 1 to 2.3 ps. `make pnr` was run for `vb_seq` only (setup margin +10.2 ps, on a path through the transform-memory port mux); `vb_loops` was stopped in detailed routing (after global routing +24.2 ps setup, +22.7 ps hold, 41 slew violations in the sampling loop), and the other units were not laid out. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`). The two-branch build was not synthesized, and the synthesized netlist has not been run through a top-level test (`make netlist` covers `vb_seq` alone).
+- Cover points that no CI test reaches are listed as known misses in `dv/known_fail.mk`: @@MISS@@
+- CI time: @@CITIME@@
+- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. `make pnr` was run for `vb_seq` only in an earlier landing; `vb_loops` was stopped in detailed routing there, and the other units were not laid out. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`). The two-branch build was not synthesized, and the synthesized netlist has not been run through a top-level test (`make netlist` covers `vb_seq` alone).
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
 - `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
 - Recorded 8K float runs feed one sample per 20 cycles, faster than 10 Msps, and the tap-path runs one per 40 (2K) or 80 (8K) cycles.
 - Verilator 5.052 drops the mask of a packed-struct field passed straight into a class constructor, and prints such a field of an array element with unmasked upper bits. The model and the record copy such fields into sized locals first; other call sites have not been searched.
+- Test prologues still repeat the snapshot request-and-wait loop in four test files, and `place_tests.sv` its own estimator prologue.
