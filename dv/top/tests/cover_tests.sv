@@ -1,0 +1,338 @@
+// Forced-mode lock and the stop rules of the grid search at 2K
+
+// Acquisition from cold with CTRL.FORCE_MODE and FORCE_GUARD set to the sent
+// mode and guard. A forced selection only narrows the guard search, so the
+// receiver must lock and deliver the same symbols as in detection. With
+// wrong_guard set, the run then stops, re-enables forced to a guard the
+// signal does not have, and nothing may be detected or leave.
+class lock_forced_test extends path_test;
+  localparam int WRONG_GUARD_PERIODS = 10;
+  bit wrong_guard;
+
+  function new(vb_env env, bit wrong_guard);
+    super.new(env, MODE_2K, GUARD_1_8, 2);
+    this.wrong_guard = wrong_guard;
+    salt = 131;
+    signal_symbols = wrong_guard ? 30 + WRONG_GUARD_PERIODS + 4 : 30;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2304.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {super.name(), " forced"};
+  endfunction
+
+  task check_wrong_guard(string what);
+    logic [31:0] status;
+    longint took;
+    int at_stop;
+    guard_e other = (guard == GUARD_1_4) ? GUARD_1_8 : GUARD_1_4;
+
+    disable_and_wait(int'(2.0 * period_cycles()), took);
+    at_stop = board.items.size();
+    board.segment++;
+    env.ddc.on = 1'b1;
+    enable(ctrl_value() | forced(mode, other));
+    $display("%s: re-enabled forced to guard 1/%0d on the 1/%0d signal", what, 32 >> other,
+             32 >> guard);
+
+    repeat (WRONG_GUARD_PERIODS) begin
+      if (!signal_left()) $fatal(1, "%s: the signal ran out in the wrong-guard run", what);
+      env.cycles(int'(period_cycles()));
+      env.read(REG_STATUS, status);
+      if (status[1] || status[11:9] != 3'd1 || env.vif.lock)
+        $fatal(1, "%s: STATUS 0x%08h under the wrong forced guard, DETECT without lock expected",
+               what, status);
+    end
+    if (board.items.size() != at_stop || open_carriers != 0)
+      $fatal(1, "%s: %0d symbols left under the wrong forced guard", what,
+             board.items.size() - at_stop);
+    $display("%s: no detection in %0d symbol periods under the wrong forced guard", what,
+             WRONG_GUARD_PERIODS);
+  endtask
+
+  virtual task body();
+    int drops;
+    string what = name();
+    logic [31:0] ctrl = ctrl_value() | forced(mode, guard);
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    start_watch();
+    enable(ctrl);
+    env.expect_reg(REG_CTRL, ctrl | 32'h1, {what, " CTRL"});
+    start_signal();
+
+    run_until_enough(what);
+    settle();
+    if (lock_cycle < 0) $fatal(1, "%s: o_lock never rose", what);
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    if (wrong_guard) check_wrong_guard(what);
+    env.finish();
+  endtask
+endclass
+
+// Grid searches that end on one stop rule. The model is stepped one job at a
+// time, so each search's iterations, stop code and rejected picks are taken
+// as the model ran it, and TAP_STAT0 is sampled between output symbols and
+// compared with the search of the symbol that just left.
+class tap_stop_test extends tap_echo_test;
+  localparam int STOP_TAP_CAP = 1;
+  localparam int STOP_LSE = 2;
+  localparam int STOP_ITER_CAP = 3;
+  localparam int OUTPUTS = 10;
+
+  int stop_wanted = STOP_ITER_CAP;
+  logic [31:0] lse_thresh = 32'h0;
+  bit weak_kernel = 1'b0;
+  string test_name;
+
+  // Model figures of the grid searches of branch 0, by symbol tag
+  int search_iterations[int];
+  int search_stop[int];
+  int search_taps[int];
+  int search_rejects[int];
+  int searches_recorded = 0;
+  int rejects_recorded = 0;
+
+  // TAP_STAT0 after each output symbol
+  int stat_tag[$];
+  logic [31:0] stat_value[$];
+  int sampled_outputs = 0;
+
+  function new(vb_env env, string test_name);
+    super.new(env);
+    this.test_name = test_name;
+    salt = 137;
+  endfunction
+
+  virtual function string name();
+    return {test_name, ": ", super.name()};
+  endfunction
+
+  // Halving the kernel puts its centre under 2^15, where the reciprocal and
+  // every LS value are 0, so each pick leaves the energy unchanged.
+  virtual task load_estimator();
+    super.load_estimator();
+    env.write(REG_LSE_THRESH, lse_thresh);
+    if (weak_kernel)
+      for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
+        env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)),
+                  32'(kernel_word(j) / 2) & 32'h3_FFFF);
+  endtask
+
+  // Same order as the model's own process(), with the search results kept
+  function void step_model();
+    vb_model_pkg::vb_unit_job job;
+    int unknown;
+    int tag;
+    while (model.next_job < vb_model_pkg::vb_probes::jobs.size() &&
+           vb_model_pkg::vb_probes::jobs[model.next_job].closed) begin
+      job = vb_model_pkg::vb_probes::jobs[model.next_job];
+      unknown = model.unknown_jobs;
+      model.run_job(job);
+      model.next_job++;
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || model.branch(job.path) != 0 ||
+          job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) || model.unknown_jobs != unknown)
+        continue;
+      tag = int'(job.desc.tag);
+      search_iterations[tag] = model.tapest[0].iterations;
+      search_stop[tag] = model.tapest[0].stop;
+      search_taps[tag] = model.tapest[0].search_taps;
+      search_rejects[tag] = 0;
+      foreach (model.tapest[0].iter_commit[i])
+      if (!model.tapest[0].iter_commit[i]) search_rejects[tag]++;
+      searches_recorded++;
+      rejects_recorded += search_rejects[tag];
+    end
+  endfunction
+
+  // TAP_STAT0 while no symbol is on the output, kept only if none started during the read
+  task sample_stat();
+    logic [31:0] value;
+    int count = board.items.size();
+    if (count == 0 || count == sampled_outputs || open_carriers != 0 || env.vif.m_tvalid) return;
+    env.read(REG_TAP_STAT0, value);
+    if (board.items.size() != count || open_carriers != 0 || env.vif.m_tvalid) return;
+    stat_tag.push_back(tag_of(count - 1));
+    stat_value.push_back(value);
+    sampled_outputs = count;
+  endtask
+
+  function void check_searches(string what);
+    int iterations;
+    int taps;
+    int stops[4] = '{0, 0, 0, 0};
+    foreach (search_stop[tag]) stops[search_stop[tag]]++;
+    $display(
+        "%s: %0d grid searches in the model, stop codes 0/1/2/3 seen %0d/%0d/%0d/%0d, %0d picks rejected",
+        what, searches_recorded, stops[0], stops[1], stops[2], stops[3], rejects_recorded);
+    if (searches_recorded < OUTPUTS)
+      $fatal(1, "%s: the model ran %0d grid searches, at least %0d expected", what,
+             searches_recorded, OUTPUTS);
+    foreach (search_stop[tag])
+    if (search_stop[tag] != stop_wanted)
+      $fatal(1, "%s: grid search of tag %0d stopped with code %0d, %0d expected", what, tag,
+             search_stop[tag], stop_wanted);
+
+    if (stat_tag.size() < OUTPUTS / 2)
+      $fatal(1, "%s: TAP_STAT0 sampled after only %0d of %0d symbols", what, stat_tag.size(),
+             board.items.size());
+    foreach (stat_tag[n]) begin
+      taps = int'(stat_value[n][6:0]);
+      iterations = int'(stat_value[n][14:8]);
+      if (!search_stop.exists(stat_tag[n]))
+        $fatal(1, "%s: tag %0d left without a grid search the model ran", what, stat_tag[n]);
+      if (taps != search_taps[stat_tag[n]] || iterations != search_iterations[stat_tag[n]])
+        $fatal(
+            1,
+            "%s: TAP_STAT0 0x%08h after tag %0d, the model's search committed %0d taps in %0d iterations",
+            what,
+            stat_value[n],
+            stat_tag[n],
+            search_taps[stat_tag[n]],
+            search_iterations[stat_tag[n]]
+        );
+    end
+    $display("%s: TAP_STAT0 after %0d output symbols matches the model's searches", what,
+             stat_tag.size());
+  endfunction
+
+  // Checks of the stop rule on the register figures alone
+  virtual function void check_stats(string what);
+  endfunction
+
+  virtual task body();
+    string what = name();
+    int drops;
+    logic [31:0] value;
+
+    acquire_with_estimator();
+    fork
+      forever begin
+        @(negedge env.vif.clk);
+        step_model();
+      end
+    join_none
+
+    // No poll() while running, because its model.process() would take jobs
+    // out from under the stepping above
+    while (board.items.size() < OUTPUTS) begin
+      if (!signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: the signal ran out with %0d symbols out", what, board.items.size());
+      end
+      env.cycles(poll_cycles);
+      sample_stat();
+    end
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+
+    env.read(REG_TAP_STAT0, value);
+    $display("%s: TAP_STAT0 0x%08h at the end", what, value);
+    check_searches(what);
+    check_stats(what);
+
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(1, "%s: the model predicted %0d tap jobs and missed %0d", what, model.tap_jobs,
+             model.unknown_jobs);
+    if (mer_bound) check_outputs(0, what);
+    env.finish();
+  endtask
+endclass
+
+// ITER_CAP 3 under TAP_CAP 8 with LSE_THRESH 0. The first two picks are the
+// two paths, so the estimate must still meet the datapath MER bound.
+class tap_iter_cap_test extends tap_stop_test;
+  function new(vb_env env);
+    super.new(env, "tap_iter_cap_2k");
+    iter_cap = 3;
+    tap_cap = 8;
+  endfunction
+
+  virtual function void check_stats(string what);
+    foreach (stat_value[n])
+    if (int'(stat_value[n][14:8]) != iter_cap || int'(stat_value[n][6:0]) > iter_cap ||
+        int'(stat_value[n][30:24]) != iter_cap)
+      $fatal(1, "%s: TAP_STAT0 0x%08h after tag %0d, every search should run %0d iterations",
+             what, stat_value[n], stat_tag[n], iter_cap);
+  endfunction
+endclass
+
+// Kernel centre under 2^15: every pick is rejected, nothing is committed and
+// the search runs to ITER_CAP. The receiver then keeps the interpolated
+// estimate, which must meet the MER bound.
+class tap_reject_test extends tap_stop_test;
+  function new(vb_env env);
+    super.new(env, "tap_reject_2k");
+    weak_kernel = 1'b1;
+    iter_cap = 4;
+  endfunction
+
+  virtual function void check_stats(string what);
+    if (rejects_recorded != searches_recorded * iter_cap)
+      $fatal(1, "%s: %0d picks rejected in %0d searches", what, rejects_recorded,
+             searches_recorded);
+    foreach (stat_value[n])
+    if (stat_value[n][6:0] != 0 || int'(stat_value[n][14:8]) != iter_cap)
+      $fatal(1, "%s: TAP_STAT0 0x%08h after tag %0d, 0 taps in %0d iterations expected", what,
+             stat_value[n], stat_tag[n], iter_cap);
+  endfunction
+endclass
+
+// LSE_THRESH at its largest, so the limit exceeds any energy the span can
+// hold. The rules are first checked after iteration 1, so every search
+// commits the strongest path and stops there. One tap cannot describe the
+// two-path channel, so the outputs are held to the model only.
+class tap_lse_stop_test extends tap_stop_test;
+  function new(vb_env env);
+    super.new(env, "tap_lse_stop_2k");
+    lse_thresh = 32'hFFFF_FFFF;
+    stop_wanted = STOP_LSE;
+    mer_bound = 1'b0;
+  endfunction
+
+  virtual function void check_stats(string what);
+    foreach (stat_value[n])
+    if (stat_value[n][14:0] != 15'h0101)
+      $fatal(1, "%s: TAP_STAT0 0x%08h after tag %0d, 1 tap in 1 iteration expected", what,
+             stat_value[n], stat_tag[n]);
+  endfunction
+endclass
+
+function automatic vb_test create_cover_test(string name, vb_env env);
+  lock_forced_test lock_forced;
+  tap_iter_cap_test iter_cap;
+  tap_reject_test reject;
+  tap_lse_stop_test lse_stop;
+  case (name)
+    "lock_forced_2k": begin
+      lock_forced = new(env, 1'b0);
+      return lock_forced;
+    end
+    "lock_forced_wrong_guard_2k": begin
+      lock_forced = new(env, 1'b1);
+      return lock_forced;
+    end
+    "tap_iter_cap_2k": begin
+      iter_cap = new(env);
+      return iter_cap;
+    end
+    "tap_reject_2k": begin
+      reject = new(env);
+      return reject;
+    end
+    "tap_lse_stop_2k": begin
+      lse_stop = new(env);
+      return lse_stop;
+    end
+    default: return null;
+  endcase
+endfunction
