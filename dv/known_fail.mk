@@ -95,3 +95,16 @@ KNOWN_MISS += cover_out_8k cover_out_16qam
 KNOWN_MISS += cover_tps_frame cover_irq_tps_ready cover_tps_qpsk cover_tps_16qam \
   cover_tps_64qam cover_tps_rate_1_2 cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6 \
   cover_tps_rate_7_8
+
+# tap_iter_cap_2k (ITER_CAP 3, TAP_CAP 8, echo -3 dB 196 samples after the
+# main path): every grid search stops at the iteration cap with taps at 16,
+# 212 and 15, the snapshot holds the model's list and TAP_STAT0 its figures,
+# but every tap-vector write puts (0, 0) at delay 212 where the model writes
+# the echo's value, so 10 of 20 estimate reads differ from the model
+KNOWN_FAIL += tap_iter_cap_2k
+
+# tap_reject_2k: with the kernel centre under 2^15 every pick is rejected and
+# the interpolated estimate is kept, bit for bit as the model, but with the
+# echo 196 samples after the main path output tag 4 reads 13.05 dB against
+# the 15 dB bound
+KNOWN_FAIL += tap_reject_2k

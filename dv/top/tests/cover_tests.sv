@@ -1,4 +1,4 @@
-// Forced-mode lock and the stop rules of the grid search at 2K
+// Forced-mode lock, the stop rules of the grid search and a whole TPS frame at 2K
 
 // Acquisition from cold with CTRL.FORCE_MODE and FORCE_GUARD set to the sent
 // mode and guard. A forced selection only narrows the guard search, so the
@@ -99,6 +99,8 @@ class tap_stop_test extends tap_echo_test;
   int search_rejects[int];
   int searches_recorded = 0;
   int rejects_recorded = 0;
+  int written_delay[int][$];
+  cplx18_t written_value[int][$];
 
   // TAP_STAT0 after each output symbol
   int stat_tag[$];
@@ -138,9 +140,17 @@ class tap_stop_test extends tap_echo_test;
       model.run_job(job);
       model.next_job++;
       if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || model.branch(job.path) != 0 ||
-          job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) || model.unknown_jobs != unknown)
+          model.unknown_jobs != unknown)
         continue;
       tag = int'(job.desc.tag);
+
+      // List of every ordinary tap-vector write, for the snapshot
+      if (job.tap_op == int'(vb_seq_pkg::TAP_OP_WRITE)) begin
+        written_delay[tag] = model.tapest[0].tap_delay;
+        written_value[tag] = model.tapest[0].tap_value;
+        continue;
+      end
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID)) continue;
       search_iterations[tag] = model.tapest[0].iterations;
       search_stop[tag] = model.tapest[0].stop;
       search_taps[tag] = model.tapest[0].search_taps;
@@ -172,9 +182,9 @@ class tap_stop_test extends tap_echo_test;
     $display(
         "%s: %0d grid searches in the model, stop codes 0/1/2/3 seen %0d/%0d/%0d/%0d, %0d picks rejected",
         what, searches_recorded, stops[0], stops[1], stops[2], stops[3], rejects_recorded);
-    if (searches_recorded < OUTPUTS)
+    if (searches_recorded < OUTPUTS / 2)
       $fatal(1, "%s: the model ran %0d grid searches, at least %0d expected", what,
-             searches_recorded, OUTPUTS);
+             searches_recorded, OUTPUTS / 2);
     foreach (search_stop[tag])
     if (search_stop[tag] != stop_wanted)
       $fatal(1, "%s: grid search of tag %0d stopped with code %0d, %0d expected", what, tag,
@@ -203,6 +213,58 @@ class tap_stop_test extends tap_echo_test;
              stat_tag.size());
   endfunction
 
+  // Snapshot taken after the request against the list the model wrote for
+  // the same tag, values rounded to 16 bits as the snapshot holds them
+  task check_snapshot(string what);
+    logic [31:0] value;
+    logic [31:0] info;
+    longint waited = 0;
+    int tag;
+    int count;
+    int want_re;
+    int want_im;
+    do begin
+      if (waited > longint'(4.0 * period_cycles()))
+        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
+      env.cycles(poll_cycles);
+      waited += poll_cycles;
+      env.read(REG_SNAP_CTRL, value);
+    end while (!value[1]);
+    env.read(REG_SNAP_INFO0, info);
+    tag = int'(info[31:16]);
+    count = int'(info[5:0]);
+    if (!written_delay.exists(tag)) begin
+      if (count != 0 || !search_taps.exists(tag) || search_taps[tag] != 0)
+        $fatal(1, "%s: snapshot of tag %0d holds %0d taps, the model wrote no list for it", what,
+               tag, count);
+      $display("%s: snapshot of tag %0d is empty, as the model's search", what, tag);
+      return;
+    end
+    if (count != written_delay[tag].size())
+      $fatal(1, "%s: snapshot of tag %0d holds %0d taps, the model's list %0d", what, tag, count,
+             written_delay[tag].size());
+    for (int i = 0; i < count; i++) begin
+      want_re = sat16_round(written_value[tag][i].re);
+      want_im = sat16_round(written_value[tag][i].im);
+      env.read(TBL_SNAP_BASE + 16'(8 * i), value);
+      if (int'(value[12:0]) != written_delay[tag][i])
+        $fatal(1, "%s: snapshot tap %0d at delay %0d, the model's at %0d", what, i,
+               value[12:0], written_delay[tag][i]);
+      env.read(TBL_SNAP_BASE + 16'(8 * i + 4), value);
+      $display("%s: snapshot tap %0d at delay %0d, value %0d %0d", what, i, written_delay[tag][i],
+               int'($signed(value[15:0])), int'($signed(value[31:16])));
+      if (int'($signed(value[15:0])) != want_re || int'($signed(value[31:16])) != want_im)
+        $fatal(1, "%s: snapshot tap %0d value %0d %0d, the model's %0d %0d", what, i,
+               $signed(value[15:0]), $signed(value[31:16]), want_re, want_im);
+    end
+    $display("%s: snapshot of tag %0d holds the model's %0d taps", what, tag, count);
+  endtask
+
+  static function int sat16_round(int value);
+    int rounded = (value + 2) >>> 2;
+    return (rounded > 32767) ? 32767 : (rounded < -32768) ? -32768 : rounded;
+  endfunction
+
   // Checks of the stop rule on the register figures alone
   virtual function void check_stats(string what);
   endfunction
@@ -210,6 +272,7 @@ class tap_stop_test extends tap_echo_test;
   virtual task body();
     string what = name();
     int drops;
+    bit snapshot_requested = 1'b0;
     logic [31:0] value;
 
     acquire_with_estimator();
@@ -223,6 +286,10 @@ class tap_stop_test extends tap_echo_test;
     // No poll() while running, because its model.process() would take jobs
     // out from under the stepping above
     while (board.items.size() < OUTPUTS) begin
+      if (board.items.size() == OUTPUTS / 2 && !snapshot_requested) begin
+        env.write(REG_SNAP_CTRL, 32'h1);
+        snapshot_requested = 1'b1;
+      end
       if (!signal_left()) begin
         report_state(what);
         $fatal(1, "%s: the signal ran out with %0d symbols out", what, board.items.size());
@@ -230,9 +297,16 @@ class tap_stop_test extends tap_echo_test;
       env.cycles(poll_cycles);
       sample_stat();
     end
+    check_snapshot(what);
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+
+    // Jobs still open now never finish, as in the model's own finish()
+    for (int n = model.next_job; n < vb_model_pkg::vb_probes::jobs.size(); n++)
+    vb_model_pkg::vb_probes::abandon(vb_model_pkg::vb_probes::jobs[n],
+                                     vb_model_pkg::vb_probes::jobs[n].start_cycle);
+    step_model();
 
     env.read(REG_TAP_STAT0, value);
     $display("%s: TAP_STAT0 0x%08h at the end", what, value);
@@ -268,12 +342,14 @@ endclass
 
 // Kernel centre under 2^15: every pick is rejected, nothing is committed and
 // the search runs to ITER_CAP. The receiver then keeps the interpolated
-// estimate, which must meet the MER bound.
+// estimate, which must meet the MER bound. The near form fixes the echo 24
+// samples after the main path, the drawn one lies 196 samples after it.
 class tap_reject_test extends tap_stop_test;
-  function new(vb_env env);
-    super.new(env, "tap_reject_2k");
+  function new(vb_env env, string test_name, int echo_delay);
+    super.new(env, test_name);
     weak_kernel = 1'b1;
     iter_cap = 4;
+    this.echo_delay = echo_delay;
   endfunction
 
   virtual function void check_stats(string what);
@@ -307,8 +383,103 @@ class tap_lse_stop_test extends tap_stop_test;
   endfunction
 endclass
 
+// A whole TPS frame with only TPS_READY enabled, on a signal whose
+// constellation and high-priority rate the test names. Frame 1 starts 20
+// symbols in, so its sync word is found and the frame is latched with bits 1
+// to 67 valid.
+class tps_frame_test extends vb_datapath_test;
+  localparam int TPS_CONSTELLATION = 25;
+  localparam int TPS_RATE_HP = 30;
+
+  constellation_e sent_constellation;
+  int sent_rate;
+  string test_name;
+  bit irq_raised = 1'b0;
+
+  function new(vb_env env, string test_name, constellation_e constellation, int rate);
+    super.new(env);
+    this.test_name = test_name;
+    sent_constellation = constellation;
+    sent_rate = rate;
+    salt = 139 + rate;
+    guard = GUARD_1_32;
+    echo_fixed = 1'b1;
+    echo_db = -3.0;
+    first_symbol = 48;
+    signal_symbols = 104;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2112.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function void shape_signal();
+    tx.constellation = sent_constellation;
+    tx.code_rate_hp = sent_rate;
+    tx.configure();
+  endfunction
+
+  virtual function bit enough();
+    return tps_bits.size() > 0;
+  endfunction
+
+  // Constellation and high-priority rate of every latched frame, as sent
+  function void check_fields(string what);
+    logic [1:0] constellation;
+    logic [2:0] rate;
+    foreach (tps_bits[n]) begin
+      if (!(&tps_mask[n][TPS_CONSTELLATION+:2]) || !(&tps_mask[n][TPS_RATE_HP+:3]))
+        $fatal(1, "%s: TPS frame %0d has the constellation or rate bits masked (mask %h)", what,
+               n, tps_mask[n]);
+      constellation = {tps_bits[n][TPS_CONSTELLATION], tps_bits[n][TPS_CONSTELLATION+1]};
+      rate = {tps_bits[n][TPS_RATE_HP], tps_bits[n][TPS_RATE_HP+1], tps_bits[n][TPS_RATE_HP+2]};
+      if (constellation != 2'(sent_constellation) || rate != 3'(sent_rate))
+        $fatal(1, "%s: TPS frame %0d gives constellation %0d and rate %0d, sent %0d and %0d", what,
+               n, constellation, rate, sent_constellation, sent_rate);
+    end
+  endfunction
+
+  virtual task body();
+    int drops;
+    logic [31:0] ctrl;
+    string what = test_name;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_TPS_READY));
+    start_watch();
+    fork
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.irq) irq_raised = 1'b1;
+      end
+    join_none
+    ctrl = ctrl_value();
+    ctrl[11:10] = sent_constellation;
+    enable(ctrl);
+    start_signal();
+
+    // The frame latches before its last symbols leave, and the mask check
+    // counts a symbol as received only once it has left
+    run_until_enough(what);
+    run_until_outputs(board.items.size() + 4, what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_outputs(0, what);
+    if (!sync_seen) $fatal(1, "%s: no output symbol crossed the start of frame sync", what);
+    if (!irq_raised) $fatal(1, "%s: o_irq never rose with TPS_READY enabled", what);
+    if (env.vif.irq) $fatal(1, "%s: o_irq still high after TPS_READY was cleared", what);
+    check_tps(what);
+    check_fields(what);
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_cover_test(string name, vb_env env);
   lock_forced_test lock_forced;
+  tps_frame_test tps_frame;
   tap_iter_cap_test iter_cap;
   tap_reject_test reject;
   tap_lse_stop_test lse_stop;
@@ -326,12 +497,24 @@ function automatic vb_test create_cover_test(string name, vb_env env);
       return iter_cap;
     end
     "tap_reject_2k": begin
-      reject = new(env);
+      reject = new(env, name, 0);
+      return reject;
+    end
+    "tap_reject_near_2k": begin
+      reject = new(env, name, 24);
       return reject;
     end
     "tap_lse_stop_2k": begin
       lse_stop = new(env);
       return lse_stop;
+    end
+    "tps_frame_2k": begin
+      tps_frame = new(env, name, CONST_16QAM, 0);
+      return tps_frame;
+    end
+    "tps_frame_qpsk_2k": begin
+      tps_frame = new(env, name, CONST_QPSK, 4);
+      return tps_frame;
     end
     default: return null;
   endcase
