@@ -87,14 +87,13 @@ KNOWN_FAIL += highway_1d_8k
 
 # Cover points of dv/top/vb_cover.sv that no test of make test reaches. make
 # coverage lists each as a known miss and does not fail on it.
-# Every 8K top-level test is in make long, and no test programs 16-QAM.
-KNOWN_MISS += cover_out_8k cover_out_16qam
+# Every 8K top-level test is in make long.
+KNOWN_MISS += cover_out_8k
 
-# No test of make test runs a whole frame after frame sync, so no TPS frame is
-# latched (no log prints one), and the transmitter sends code rate 2/3 only
-KNOWN_MISS += cover_tps_frame cover_irq_tps_ready cover_tps_qpsk cover_tps_16qam \
-  cover_tps_64qam cover_tps_rate_1_2 cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6 \
-  cover_tps_rate_7_8
+# The frames latched in make test are those of tps_frame_2k (16-QAM, rate 1/2)
+# and tps_frame_qpsk_2k (QPSK, rate 7/8). Every other constellation and rate
+# would take another run of about 100 symbols.
+KNOWN_MISS += cover_tps_64qam cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6
 
 # tap_iter_cap_2k (ITER_CAP 3, TAP_CAP 8, echo -3 dB 196 samples after the
 # main path): every grid search stops at the iteration cap with taps at 16,
