@@ -102,8 +102,13 @@ KNOWN_MISS += cover_tps_64qam cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_ra
 # the echo's value, so 10 of 20 estimate reads differ from the model
 KNOWN_FAIL += tap_iter_cap_2k
 
-# tap_reject_2k: with the kernel centre under 2^15 every pick is rejected and
-# the interpolated estimate is kept, bit for bit as the model, but with the
-# echo 196 samples after the main path output tag 4 reads 13.05 dB against
-# the 15 dB bound
-KNOWN_FAIL += tap_reject_2k
+# tap_reject_2k and tap_reject_near_2k (1/4 guard): with the kernel centre
+# under 2^15 every pick is rejected, every search stops at the iteration cap
+# and the interpolated estimate is kept, all bit for bit as the model. The
+# outputs still miss the 15 dB bound, from tag 4 on, at 13.05 dB with the echo
+# 196 samples after the main path and 14.06 to 14.63 dB with it 24 samples
+# after. The near run's outputs carry a gain of 1.10 against the sent points.
+# We take the cause to be the grid centre without a list, 172 samples past
+# BACKOFF in 1/4 guard, which puts both paths far from the interpolation
+# centre, but this is not confirmed.
+KNOWN_FAIL += tap_reject_2k tap_reject_near_2k

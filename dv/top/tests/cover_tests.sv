@@ -344,12 +344,17 @@ endclass
 // the search runs to ITER_CAP. The receiver then keeps the interpolated
 // estimate, which must meet the MER bound. The near form fixes the echo 24
 // samples after the main path, the drawn one lies 196 samples after it.
+// Without a list the grid centre in 1/4 guard sits 172 samples past BACKOFF,
+// so the interpolation is centred far from both paths. The 1/32 form keeps
+// it at BACKOFF.
 class tap_reject_test extends tap_stop_test;
-  function new(vb_env env, string test_name, int echo_delay);
+  function new(vb_env env, string test_name, int echo_delay, guard_e guard);
     super.new(env, test_name);
     weak_kernel = 1'b1;
     iter_cap = 4;
     this.echo_delay = echo_delay;
+    this.guard = guard;
+    echo_delay_max = 2048 / (32 >> guard) / 2;
   endfunction
 
   virtual function void check_stats(string what);
@@ -497,11 +502,15 @@ function automatic vb_test create_cover_test(string name, vb_env env);
       return iter_cap;
     end
     "tap_reject_2k": begin
-      reject = new(env, name, 0);
+      reject = new(env, name, 0, GUARD_1_4);
       return reject;
     end
     "tap_reject_near_2k": begin
-      reject = new(env, name, 24);
+      reject = new(env, name, 24, GUARD_1_4);
+      return reject;
+    end
+    "tap_reject_g32_2k": begin
+      reject = new(env, name, 0, GUARD_1_32);
       return reject;
     end
     "tap_lse_stop_2k": begin
