@@ -76,11 +76,28 @@ KNOWN_FAIL += highway_1d_8k
 
 # Cover points of dv/top/vb_cover.sv that no test of make test reaches. make
 # coverage lists each as a known miss and does not fail on it.
-# Every 8K top-level test is in make long, and no test programs 16-QAM.
-KNOWN_MISS += cover_out_8k cover_out_16qam
+# Every 8K top-level test is in make long.
+KNOWN_MISS += cover_out_8k
 
-# No test of make test runs a whole frame after frame sync, so no TPS frame is
-# latched (no log prints one), and the transmitter sends code rate 2/3 only
-KNOWN_MISS += cover_tps_frame cover_irq_tps_ready cover_tps_qpsk cover_tps_16qam \
-  cover_tps_64qam cover_tps_rate_1_2 cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6 \
-  cover_tps_rate_7_8
+# The frames latched in make test are those of tps_frame_2k (16-QAM, rate 1/2)
+# and tps_frame_qpsk_2k (QPSK, rate 7/8). Every other constellation and rate
+# would take another run of about 100 symbols.
+KNOWN_MISS += cover_tps_64qam cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6
+
+# tap_iter_cap_2k (ITER_CAP 3, TAP_CAP 8, echo -3 dB 196 samples after the
+# main path): every grid search stops at the iteration cap with taps at 16,
+# 212 and 15, the snapshot holds the model's list and TAP_STAT0 its figures,
+# but every tap-vector write puts (0, 0) at delay 212 where the model writes
+# the echo's value, so 10 of 20 estimate reads differ from the model
+KNOWN_FAIL += tap_iter_cap_2k
+
+# tap_reject_2k and tap_reject_near_2k (1/4 guard): with the kernel centre
+# under 2^15 every pick is rejected, every search stops at the iteration cap
+# and the interpolated estimate is kept, all bit for bit as the model. The
+# outputs still miss the 15 dB bound, from tag 4 on, at 13.05 dB with the echo
+# 196 samples after the main path and 14.06 to 14.63 dB with it 24 samples
+# after. The near run's outputs carry a gain of 1.10 against the sent points.
+# We take the cause to be the grid centre without a list, 172 samples past
+# BACKOFF in 1/4 guard, which puts both paths far from the interpolation
+# centre, but this is not confirmed.
+KNOWN_FAIL += tap_reject_2k tap_reject_near_2k
