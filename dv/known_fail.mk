@@ -88,10 +88,10 @@ KNOWN_MISS += cover_tps_64qam cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_ra
 # main path): every grid search stops at the iteration cap with taps at 16,
 # 212 and 15, and every job and output matches the model, but the outputs
 # read 13.97 to 14.41 dB against the 15 dB bound. Three taps do not hold the
-# two paths. The echo's list is armed for the alias trial on every symbol
-# (196 >= S - G = 171), which the trial keeps as found. An earlier reading
-# of this run saw a write without the echo's tap, which was the trial
-# vector against a model without the trial.
+# two paths. An earlier reading of this run saw a tap-vector write without
+# the echo's tap: that write was the alias trial's vector (the list is armed,
+# as 196 >= S - G = 171), compared with a model that did not yet have the
+# trial.
 KNOWN_FAIL += tap_iter_cap_2k
 
 # tap_reject_2k and tap_reject_near_2k (1/4 guard): with the kernel centre
