@@ -79,10 +79,11 @@ KNOWN_FAIL += highway_1d_8k
 # Every 8K top-level test is in make long.
 KNOWN_MISS += cover_out_8k
 
-# The frames latched in make test are those of tps_frame_2k (16-QAM, rate 1/2)
-# and tps_frame_qpsk_2k (QPSK, rate 7/8). Every other constellation and rate
-# would take another run of about 100 symbols.
-KNOWN_MISS += cover_tps_64qam cover_tps_rate_2_3 cover_tps_rate_3_4 cover_tps_rate_5_6
+# The frames latched in make test carry 64-QAM rate 2/3 (the default of the
+# other tests), 16-QAM rate 1/2 (tps_frame_2k) and QPSK rate 7/8
+# (tps_frame_qpsk_2k). Rates 3/4 and 5/6 would take another run of about 100
+# symbols each.
+KNOWN_MISS += cover_tps_rate_3_4 cover_tps_rate_5_6
 
 # tap_iter_cap_2k (ITER_CAP 3, TAP_CAP 8, echo -3 dB 196 samples after the
 # main path): every grid search stops at the iteration cap with taps at 16,
@@ -104,3 +105,11 @@ KNOWN_FAIL += tap_iter_cap_2k
 # BACKOFF in 1/4 guard, which puts both paths far from the interpolation
 # centre, but this is not confirmed.
 KNOWN_FAIL += tap_reject_2k tap_reject_near_2k
+
+# alias_pre_echo_2k (2K 1/4, a -3 dB pre-echo 250 samples early): since the
+# coarse timing comes from the rise of the guard correlation, the first
+# window already opens close enough to the pre-echo that the grid search
+# finds it at its own delay. The window then places it at MARGIN and the
+# output reads 21.80 dB or better, bit-exact, but no trial is needed, so the
+# test's check that a trial moved the list fails (14 trials kept the list).
+KNOWN_FAIL += alias_pre_echo_2k

@@ -45,6 +45,7 @@ function automatic vb_test create_alias_test(string name, vb_env env);
   case (name)
     "alias_pre_echo_8k": alias_trial = new(env, MODE_8K, 1000);
     "alias_pre_echo_2k": alias_trial = new(env, MODE_2K, 250);
+    "alias_pre_echo_400_2k": alias_trial = new(env, MODE_2K, 400);
     default: return null;
   endcase
   return alias_trial;
