@@ -95,16 +95,16 @@ KNOWN_MISS += cover_tps_rate_3_4 cover_tps_rate_5_6
 # trial.
 KNOWN_FAIL += tap_iter_cap_2k
 
-# tap_reject_2k and tap_reject_near_2k (1/4 guard): with the kernel centre
-# under 2^15 every pick is rejected, every search stops at the iteration cap
-# and the interpolated estimate is kept, all bit for bit as the model. The
-# outputs still miss the 15 dB bound, from tag 4 on, at 13.05 dB with the echo
-# 196 samples after the main path and 14.06 to 14.63 dB with it 24 samples
-# after. The near run's outputs carry a gain of 1.10 against the sent points.
-# We take the cause to be the grid centre without a list, 172 samples past
-# BACKOFF in 1/4 guard, which puts both paths far from the interpolation
-# centre, but this is not confirmed.
-KNOWN_FAIL += tap_reject_2k tap_reject_near_2k
+# tap_reject_2k (1/4 guard, echo 196 samples after the main path): with the
+# kernel centre under 2^15 every pick is rejected, every search stops at the
+# iteration cap and the interpolated estimate is kept, all bit for bit as the
+# model. The outputs still miss the 15 dB bound from tag 4 on (12.60 to
+# 13.52 dB, with a best-fit gain of 1.08 to 1.09). We take the cause to be the
+# grid centre without a list, 172 samples past BACKOFF at a 1/4 guard, which
+# puts both paths far from the interpolation centre, but this is not
+# confirmed. tap_reject_near_2k (echo 24 samples late) passes at 15.55 dB
+# lowest since the rise timing.
+KNOWN_FAIL += tap_reject_2k
 
 # alias_pre_echo_2k (2K 1/4, a -3 dB pre-echo 250 samples early): since the
 # coarse timing comes from the rise of the guard correlation, the first
