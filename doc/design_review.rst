@@ -77,7 +77,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Frequency interpolation is centred on a delay chosen by the loops, each
        search covers only the span its input density represents, and the
        window is placed only from taps inside that span.
-     - Not covered yet: needs the tap estimator.
+     - ``place_late_echo_8k`` (``make long``): the echo is found at its own
+       delay, the window stays, 18.45 dB lowest after the snapshot at seed 1.
    * - 6
      - In one-dimensional mode a 0 dB echo at 1,000 samples aliases on the
        twelve-carrier grid, most first decisions are wrong, and the
@@ -172,8 +173,12 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Each committed tap is divided by the interpolator's gain at its
        distance from the centre delay, from a small table loaded with the
        coefficient sets. MER is also checked against the true channel.
-     - Not covered yet: needs the tap estimator. The rule is in the
-       architecture's Estimation section.
+     - ``tap_far_path_2040_8k`` (``make long``): paths 2,040 samples apart
+       at 8K 1/4, each 1,020 from the centre, carry the channel's power
+       within 0.02 dB in the snapshot, and the output reads 24.91 dB or
+       better against the true channel, bit-exact against the model. With
+       the paths exactly 2,048 apart (``tap_far_path_8k``) the receiver
+       acquires 2K first and the case is not reached.
    * - R2-2
      - The rotation that centres the interpolator had the wrong sign. With
        the FFT convention a path at delay τ gives e^(-j2πkτ/N), so rotating by
