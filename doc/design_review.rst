@@ -68,7 +68,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        the known ramp. Tap delays are read against the tap list's own window
        offset.
      - ``tint`` unit test (rotation by window offset), ``pilot`` unit test
-       (ramp removal). Top-level window-move test not yet written.
+       (ramp removal), and ``tap_window_move_2k``, in which the move that the
+       first tap list causes reaches the later lists and the search centre
+       exactly once, every output matching the model.
    * - 5
      - In 8K with a 1/4 guard, an echo 1,500 samples late aliases on the
        third-carrier grid to a 1,231-sample pre-echo, and the window is moved
@@ -213,8 +215,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        the skipped FFT: frequency interpolation runs again for H_interp, and
        the first pass's tap list, kept until the output step, is transformed
        again for H1.
-     - ``seq`` unit test for the re-interpolation steps. The tap estimator,
-       which must keep its previous tap list, is not built yet.
+     - ``seq`` unit test for the re-interpolation steps, and
+       ``tap_deep_fade_taps32_2k``, whose grid searches in the fade commit
+       nothing and are each followed by the interpolation that rebuilds the
+       estimate, every output matching the model.
    * - R2-5
      - With no signal or no input there is no symbol boundary, so a stop
        requested by clearing the enable bit never completes and every table
