@@ -97,7 +97,7 @@ at `-O1` and share one compiler cache per build folder.
 | FFT bank addressing never conflicts, at 64 and 128 points | Proved (abc pdr, unbounded) | `make formal` |
 | Each carrier leaves exactly once per symbol, in order, at 64 points | A carrier leaves only in a job, with its tag, and a final pass sends no decision: proved (pdr, unbounded). Order, `tlast` and completion: bounded at 46 cycles from reset, which covers about 10 of a symbol's 13 data carriers | `make formal` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
-| Unit and top-level tests | @@TESTS@@ | `make test` |
+| Unit and top-level tests | 100 of 108 pass. 8 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `alias_pre_echo_2k`, `tap_deep_fade_2k`, `tap_iter_cap_2k` and `tap_reject_2k` | `make test` |
 | Planted faults | 33 rows over every unit (M22 left when its line was rewritten, M31 to M33 were drawn since): 30 killed, 2 (M15, M27) proved equivalent and waived | `make mutants` |
 | Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.1% of branches over the tests that pass, every unit at 93.8% of lines and 95.8% of branches or above, five generated tables excluded with their reason. 50 of the 53 cover points of `dv/top/vb_cover.sv` hit; `cover_out_8k`, `cover_tps_rate_3_4` and `cover_tps_rate_5_6` are listed misses | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K, measured before the tap values went to half scale. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass the one run made loses lock (known issues). Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
@@ -107,7 +107,7 @@ at `-O1` and share one compiler cache per build folder.
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
 | Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 19.12 dB against 17.05 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
-| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | Met: the pre-echo is found at `MARGIN` after one won trial, 21.88 dB lowest after the snapshot, bit-exact (`alias_pre_echo_8k`); 2K 1/4 with the pre-echo 250 samples early, 19.97 dB | `make long`, `make test-alias_pre_echo_2k` |
+| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact | `make long`, `make test-alias_pre_echo_400_2k` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work: worst setup slack +153.4 ps, 857,480 cells, 71 macros, worst path APB address into the coefficient table. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +254.0 ps (after its alias-group logic was rewritten; it first failed by 2,889.9 ps), `vb_tapest` +182.9 ps, `vb_eq` +234.9 ps, `vb_seq` +211.8 ps and `vb_gisync` +192.0 ps. The merged full build was not synthesized. Fast-corner hold before clock-tree synthesis is not met (known issues) | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm². Other units not laid out | `make pnr BLOCK=vb_seq` |
@@ -152,7 +152,7 @@ the plan's figure (about 33 macros per branch).
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proof is bounded at 46 cycles from reset, which covers about the first ten data carriers of a 64-point symbol. The last flag and the end of a symbol are checked in simulation only (`ap_tlast_count`, `ap_symbol_complete`).
 - Cover points that no CI test reaches are listed as known misses in `dv/known_fail.mk`: 8K output (every 8K test is in `make long`) and TPS code rates 3/4 and 5/6.
-- CI time: @@CITIME@@
+- CI time: `.ci/run` (105 checks, coverage included) took 22 minutes 57 seconds on this 8-core machine, inside the half-hour aim once coverage, proofs and planted faults are in CI. On 2 cores it would take well over half an hour.
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. `make pnr` was run for `vb_seq` only in an earlier landing; `vb_loops` was stopped in detailed routing there, and the other units were not laid out. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`). The two-branch build was not synthesized, and the synthesized netlist has not been run through a top-level test (`make netlist` covers `vb_seq` alone).
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
 - `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
