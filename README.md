@@ -139,7 +139,7 @@ the plan's figure (about 33 macros per branch).
 - `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K and reads -4 dB. Paths 2,040 samples apart pass.
 - `highway_1d_8k` (`make long`, listed): one of 16 symbols reads 10.44 dB channel-weighted MER against its bound of 10.76 dB. Its own Doppler realization puts the ICI at -13.6 dB, 2.2 dB over the test's allowance of twice the Jakes mean. Lock held and the output is bit-exact. The highway tests run with the tap search off.
 - `float_2k_g8_highway_20_1d_taps` (`make long`, listed, one sweep, no decision-directed pass) loses lock because its channel draw fades 6 to 9 dB for the whole signal, and pilot quality (268 to 753) stays under `LOCK_CTRL.THRESH` (1,024), which does not scale with the signal level. After the restart its output matches no sent symbol (-4.9 to -3.8 dB) with or without the tap search, and the cause is not found.
-- The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
+- `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: the occupancy runs stop after four output symbols instead of the frame after lock that the target asks for. The full-frame runs `occupancy_frame_8k[_1d][_2b]` (`make long`) did not finish in the time available, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11).
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
