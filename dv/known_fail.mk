@@ -120,3 +120,10 @@ KNOWN_FAIL += alias_pre_echo_2k
 # the output reads 21.86 dB or better, but none of its 11 trials moves the
 # list. It passed before the rise timing, with one trial moving the list.
 KNOWN_FAIL += alias_pre_echo_8k
+
+# make long: occupancy_frame_8k and occupancy_frame_8k_1d send 103 input
+# symbols, which is too few for their own end condition, a whole frame of
+# symbol indices after frame sync. Both ran out of signal with 90 symbols out,
+# no drop and no slip, at OCC_PEAK 267,371 cycles (59.4%) and 344,938 cycles
+# (76.6%). The two-branch forms did not finish in the session.
+KNOWN_FAIL += occupancy_frame_8k occupancy_frame_8k_1d

@@ -102,7 +102,7 @@ at `-O1` and share one compiler cache per build folder.
 | Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.1% of branches over the tests that pass, every unit at 93.8% of lines and 95.8% of branches or above, five generated tables excluded with their reason. 50 of the 53 cover points of `dv/top/vb_cover.sv` hit; `cover_out_8k`, `cover_tps_rate_3_4` and `cover_tps_rate_5_6` are listed misses | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K, measured before the tap values went to half scale. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass the one run made loses lock (known issues). Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured on the rise timing and, separately, on the sampling loop's gears, not on the merged tree | `make long` (`acq_8k`), seed 1 |
-| No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. The full-frame runs did not finish in the time available (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`), seed 1 |
+| No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. Over 90 output symbols in one branch (more than a frame after lock): no drop, 267,371 cycles (59.4%) and 344,938 cycles (76.6%), but those runs end on their own signal length before a whole frame of symbol indices after frame sync has left (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`, `occupancy_frame_8k_1d`), seed 1 |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
 | Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 19.12 dB against 17.05 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
@@ -140,7 +140,7 @@ the plan's figure (about 33 macros per branch).
 - `highway_1d_8k` (`make long`, listed): one of 16 symbols reads 10.44 dB channel-weighted MER against its bound of 10.76 dB. Its own Doppler realization puts the ICI at -13.6 dB, 2.2 dB over the test's allowance of twice the Jakes mean. Lock held and the output is bit-exact. The highway tests run with the tap search off.
 - `float_2k_g8_highway_20_1d_taps` (`make long`, listed, one sweep, no decision-directed pass) loses lock because its channel draw fades 6 to 9 dB for the whole signal, and pilot quality (268 to 753) stays under `LOCK_CTRL.THRESH` (1,024), which does not scale with the signal level. After the restart its output matches no sent symbol (-4.9 to -3.8 dB) with or without the tap search, and the cause is not found.
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
-- Occupancy: the occupancy runs stop after four output symbols instead of the frame after lock that the target asks for. The full-frame runs `occupancy_frame_8k[_1d][_2b]` (`make long`) did not finish in the time available, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11).
+- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. `occupancy_frame_8k` and `occupancy_frame_8k_1d` (`make long`, listed) send 103 input symbols, too few for their own end condition of a whole frame of symbol indices after frame sync; they ran out with 90 symbols out, no drop, at 59.4% and 76.6%. The two-branch frame runs did not finish in the time available, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). The 32-path occupancy channel reads 4 to 6 dB at the output, which the occupancy tests do not judge, and this was not analysed.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
 - After a `TAP_CAP` write in mid-frame in two-dimensional mode at a 1/4 guard, the symbols up to the next frame start are interpolated around the clamped centre (188 in 2K) while the path is at 16. By the float model this costs about 0.6 dB of in-phase gain. This was found by reasoning and is not tested.
