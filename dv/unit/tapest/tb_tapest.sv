@@ -246,6 +246,32 @@ module tb_tapest;
     end
   endtask
 
+  // One write job over a scrambled set: every group written once, the read
+  // set untouched, and the vector's nonzero words dumped for the checker
+  task automatic write_vector(input bit is_trial, input int size);
+    string label = is_trial ? "trial" : "write";
+    for (int delay = 0; delay < size; delay++) begin
+      memory[tm_wr_set][delay] = cplx18_t'($urandom);
+    end
+    foreach (group_writes[set, group]) group_writes[set][group] = 0;
+    trial = is_trial;
+    run_job(TAP_OP_WRITE, label);
+    trial = 1'b0;
+    for (int group = 0; group < size / 4; group++) begin
+      if (group_writes[tm_wr_set][group] != 1 || group_writes[tm_rd_set][group] != 0) begin
+        $display("ERROR: %s group %0d written %0d times, read set %0d times", label, group,
+                 group_writes[tm_wr_set][group], group_writes[tm_rd_set][group]);
+        errors++;
+      end
+    end
+    for (int delay = 0; delay < size; delay++) begin
+      if (memory[tm_wr_set][delay] != '0) begin
+        $fdisplay(result, "%s %0d %0d %0d", is_trial ? "t" : "w", delay,
+                  int'(memory[tm_wr_set][delay].re), int'(memory[tm_wr_set][delay].im));
+      end
+    end
+  endtask
+
   task automatic dump_changes(input string tag, input int size);
     for (int delay = 0; delay < size; delay++) begin
       if (memory[tm_rd_set][delay] != case_start[delay]) begin
@@ -440,50 +466,11 @@ module tb_tapest;
         dump_list();
       end
 
-      // Tap vector
-      if (run_write != 0) begin
-        for (int delay = 0; delay < size; delay++) begin
-          memory[tm_wr_set][delay] = cplx18_t'($urandom);
-        end
-        foreach (group_writes[set, group]) group_writes[set][group] = 0;
-        run_job(TAP_OP_WRITE, "write");
-        for (int group = 0; group < size / 4; group++) begin
-          if (group_writes[tm_wr_set][group] != 1 || group_writes[tm_rd_set][group] != 0) begin
-            $display("ERROR: group %0d written %0d times, read set %0d times", group,
-                     group_writes[tm_wr_set][group], group_writes[tm_rd_set][group]);
-            errors++;
-          end
-        end
-        for (int delay = 0; delay < size; delay++) begin
-          if (memory[tm_wr_set][delay] != '0) begin
-            $fdisplay(result, "w %0d %0d %0d", delay, int'(memory[tm_wr_set][delay].re),
-                      int'(memory[tm_wr_set][delay].im));
-          end
-        end
-      end
-      // Trial vector after the ordinary one, with any snapshot request still standing
+      // Tap vector, then the trial vector with any snapshot request still standing
+      if (run_write != 0) write_vector(1'b0, size);
       if (alias_value >= 0) begin
-        for (int delay = 0; delay < size; delay++) begin
-          memory[tm_wr_set][delay] = cplx18_t'($urandom);
-        end
-        foreach (group_writes[set, group]) group_writes[set][group] = 0;
-        trial = 1'b1;
         alias_from = (DELAY_W - 1)'(alias_value);
-        run_job(TAP_OP_WRITE, "trial");
-        trial = 1'b0;
-        for (int group = 0; group < size / 4; group++) begin
-          if (group_writes[tm_wr_set][group] != 1 || group_writes[tm_rd_set][group] != 0) begin
-            $display("ERROR: trial group %0d written %0d times, read set %0d times", group,
-                     group_writes[tm_wr_set][group], group_writes[tm_rd_set][group]);
-            errors++;
-          end
-        end
-        for (int delay = 0; delay < size; delay++) begin
-          if (memory[tm_wr_set][delay] != '0) begin
-            $fdisplay(result, "t %0d %0d %0d", delay, int'(memory[tm_wr_set][delay].re),
-                      int'(memory[tm_wr_set][delay].im));
-          end
-        end
+        write_vector(1'b1, size);
       end
       foreach (snap_lines[line]) $fdisplay(result, "%s", snap_lines[line]);
       snap_lines.delete();
