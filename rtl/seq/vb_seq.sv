@@ -907,6 +907,81 @@ module vb_seq
     end
   end
 
+  // Final passes against the symbols of the data delay, numbered in push
+  // order, and the equalizer's busy span from a start through its done. These
+  // mirror the properties proved on formal/out_once.
+  logic [2:0] chk_pushed_r;
+  logic [2:0] chk_head_r;
+  logic [2:0] chk_selected_r;
+  logic chk_selected_valid_r;
+  logic chk_eq_busy_r;
+  logic chk_eq_final_r;
+  logic chk_final_open_r;
+  sym_desc_t chk_eq_desc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_pushed_r         <= '0;
+      chk_head_r           <= '0;
+      chk_selected_r       <= '0;
+      chk_selected_valid_r <= 1'b0;
+      chk_eq_busy_r        <= 1'b0;
+      chk_eq_final_r       <= 1'b0;
+      chk_final_open_r     <= 1'b0;
+      chk_eq_desc_r        <= '0;
+    end else begin
+      chk_pushed_r <= chk_pushed_r + 3'(delay_push);
+      if (discard_now) begin
+        chk_head_r <= chk_pushed_r + 3'(delay_push);
+        chk_selected_valid_r <= 1'b0;
+      end else begin
+        if (delay_pop) begin
+          chk_head_r <= chk_head_r + 1'b1;
+        end
+        if (out_select) begin
+          chk_selected_r       <= chk_head_r;
+          chk_selected_valid_r <= 1'b1;
+        end
+      end
+      if (o_eq_start) begin
+        chk_eq_busy_r  <= 1'b1;
+        chk_eq_final_r <= o_eq_final;
+        chk_eq_desc_r  <= out_desc;
+      end else if (i_eq_done) begin
+        chk_eq_busy_r <= 1'b0;
+      end
+      if (o_eq_start && o_eq_final) begin
+        chk_final_open_r <= 1'b1;
+      end else if (out_symbol) begin
+        chk_final_open_r <= 1'b0;
+      end
+    end
+  end
+
+  ap_eq_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eq_start |-> !chk_eq_busy_r)
+  else $error("vb_seq: equalizer started while busy");
+
+  ap_final_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_eq_start && o_eq_final |-> !chk_final_open_r)
+  else $error("vb_seq: second final pass before the output symbol left the delay");
+
+  ap_out_after_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_symbol |-> chk_final_open_r)
+  else $error("vb_seq: output symbol left the delay without a final pass");
+
+  ap_final_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_eq_start && o_eq_final |-> chk_selected_valid_r &&
+                   (chk_selected_r == chk_head_r) && (chk_head_r != chk_pushed_r))
+  else $error("vb_seq: final pass not on the oldest unsent symbol");
+
+  ap_out_desc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   chk_eq_busy_r && chk_eq_final_r |-> (out_desc == chk_eq_desc_r))
+  else $error("vb_seq: output descriptor changed during the final pass");
+
   ap_cur_half_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (step_r != STEP_IDLE) |-> half_owned[cur_half_r] ||
