@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys task under formal/; an undecided or missing proof fails
+# Run every SymbiYosys task under formal/; a bounded, undecided or missing proof fails
 set -uo pipefail
 out=${1:-build/formal}
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -17,9 +17,16 @@ for sby_file in "${jobs[@]}"; do
   name=$(basename "$sby_file" .sby)
   work=$out/$name
   rm -rf "$work" "$work.log"
+  # A bounded run passes to its depth only, so it is no proof
+  if ! grep -qx "mode prove" "$sby_file"; then
+    echo "FAIL formal $name (bounded, not a proof)"
+    fail=$((fail + 1))
+    continue
+  fi
+  start=$SECONDS
   if (cd "$(dirname "$sby_file")" && sby -f -d "$work" "$(basename "$sby_file")" > "$work.log" 2>&1) \
       && grep -q "DONE (PASS" "$work.log"; then
-    echo "PASS formal $name"
+    echo "PASS formal $name ($((SECONDS - start)) s)"
     pass=$((pass + 1))
   else
     echo "FAIL formal $name (log $work.log)"

@@ -2,11 +2,12 @@
 //
 // The equalizer is built with 17 active carriers on a 64-point and on a
 // 32-point transform, with fixed pilot tables that leave 13 data carriers at
-// every pilot phase. Every final pass must send each data carrier of its symbol
+// every pilot phase, and runs final passes back to back under free output
+// backpressure. Every final pass must send each data carrier of its symbol
 // exactly once, in carrier order, with tlast on the last one and the tag of its
-// own symbol. With ORDER defined the harness asserts order, last flag and
-// completion, which are proved to a bound, and otherwise the properties that
-// are proved without one.
+// own symbol. The lemmas below describe the carrier map, the counts of
+// carriers in flight and one watched carrier, and make the properties
+// inductive, so k-induction proves them without a bound.
 module out_order
   import vb_pkg::*;
 #(
@@ -25,10 +26,13 @@ module out_order
     input logic                             i_rd_valid,
     input cplx18_t                          i_rd_data,
     input logic                             i_m_tready,
-    input logic                             i_dec_ready
+    input logic                             i_dec_ready,
+    input logic           [            1:0] i_skipped,
+    input logic           [            3:0] i_watch
 );
 
   typedef logic [CARRIER_W-1:0] carrier_t;
+  typedef logic [4:0] count_t;
 
   // Carriers and pilot tables. Phases 0 and 1 have two scattered pilots and
   // phases 2 and 3 one, and a continual pilot sits on one scattered position
@@ -41,28 +45,109 @@ module out_order
   localparam carrier_t [TPS_USED-1:0] TPS = '{5};
   localparam carrier_t NONE = carrier_t'(ACTIVE);
 
-  function automatic logic is_data(input logic [1:0] phase, input int c);
-    logic pilot;
-    pilot = (c % SP_SPACING) == SP_STEP * int'(phase);
-    for (int entry = 0; entry < CP_USED; entry++) begin
-      pilot = pilot || (c == int'(CP[entry]));
-    end
-    for (int entry = 0; entry < TPS_USED; entry++) begin
-      pilot = pilot || (c == int'(TPS[entry]));
-    end
-    return !pilot;
-  endfunction
+  // Equalizer internals named by the lemmas
+  localparam int OUT_DEPTH = 32;
+  localparam int OUT_PTR_W = 5;
+  localparam int DP_LAT = vb_eq_pkg::DP_OUT_LAT;
+  localparam int DRAIN_LAST = vb_eq_pkg::DP_STAT_LAT + 3;
+  localparam logic [2:0] EQ_IDLE = 3'd0;
+  localparam logic [2:0] EQ_PREP = 3'd1;
+  localparam logic [2:0] EQ_RUN = 3'd2;
+  localparam logic [2:0] EQ_DRAIN = 3'd3;
+  localparam logic [2:0] EQ_FINAL = 3'd4;
+  localparam logic [2:0] EQ_FLUSH = 3'd5;
 
-  // First data carrier at or after c, or NONE when none is left
-  function automatic carrier_t data_from(input logic [1:0] phase, input carrier_t c);
-    carrier_t found;
-    found = NONE;
-    for (int k = ACTIVE - 1; k >= 0; k--) begin
-      if (carrier_t'(k) >= c && is_data(phase, k)) begin
-        found = carrier_t'(k);
-      end
+  function automatic logic is_continual(input int c);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < CP_USED; entry++) begin
+      found = found || (c == int'(CP[entry]));
     end
     return found;
+  endfunction
+
+  function automatic logic is_tps(input int c);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < TPS_USED; entry++) begin
+      found = found || (c == int'(TPS[entry]));
+    end
+    return found;
+  endfunction
+
+  function automatic logic is_data(input logic [1:0] phase, input int c);
+    return !((c % SP_SPACING) == SP_STEP * int'(phase) || is_continual(c) || is_tps(c));
+  endfunction
+
+  // Data carrier number n of every phase, and the data carriers below each
+  // carrier, as tables, so that the lemmas index them instead of counting
+  typedef carrier_t [3:0][15:0] data_table_t;
+  typedef logic [3:0][31:0][4:0] rank_table_t;
+
+  function automatic data_table_t data_table();
+    data_table_t table_out;
+    int seen;
+    table_out = '{default: NONE};
+    for (int phase = 0; phase < 4; phase++) begin
+      seen = 0;
+      for (int k = 0; k < ACTIVE; k++) begin
+        if (is_data(2'(phase), k)) begin
+          table_out[phase][seen] = carrier_t'(k);
+          seen++;
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  function automatic rank_table_t rank_table();
+    rank_table_t table_out;
+    int seen;
+    for (int phase = 0; phase < 4; phase++) begin
+      seen = 0;
+      for (int k = 0; k < 32; k++) begin
+        table_out[phase][k] = 5'(seen);
+        if (k < ACTIVE && is_data(2'(phase), k)) begin
+          seen++;
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam data_table_t DATA_TABLE = data_table();
+  localparam rank_table_t RANK_TABLE = rank_table();
+
+  // Data carrier number n of the symbol, or NONE past the last one
+  function automatic carrier_t data_at(input logic [1:0] phase, input logic [5:0] n);
+    return (n < 6'(DATA)) ? DATA_TABLE[phase][n[3:0]] : NONE;
+  endfunction
+
+  function automatic logic [4:0] rank(input logic [1:0] phase, input carrier_t c);
+    return RANK_TABLE[phase][c[4:0]];
+  endfunction
+
+  // Table entries below carrier c, the walker's pointer before it reaches c
+  function automatic int cp_below(input carrier_t c);
+    int seen;
+    seen = 0;
+    for (int entry = 0; entry < CP_USED; entry++) begin
+      if (int'(CP[entry]) < int'(c)) begin
+        seen++;
+      end
+    end
+    return seen;
+  endfunction
+
+  function automatic int tps_below(input carrier_t c);
+    int seen;
+    seen = 0;
+    for (int entry = 0; entry < TPS_USED; entry++) begin
+      if (int'(TPS[entry]) < int'(c)) begin
+        seen++;
+      end
+    end
+    return seen;
   endfunction
 
   // Tables as the register file presents them
@@ -130,8 +215,10 @@ module out_order
       .i_desc         (i_desc),
       .i_constellation(i_constellation),
       .i_h_set        (i_h_set),
+      .i_est_exp      ('0),
       .i_avg_shift    (i_avg_shift),
       .i_noise_clear  (i_noise_clear),
+      .i_branch_ok    (1'b1),
       .o_busy         (busy),
       .o_done         (done),
       .i_cp_table     (cp_table),
@@ -152,53 +239,73 @@ module out_order
       .i_dec_ready    (i_dec_ready),
       .o_dec_data     (dec_data),
       .o_dec_carrier  (dec_carrier),
+      .o_dec_kind     (),
       .o_dec_last     (dec_last),
+      .o_dec_y        (),
+      .o_dec_h        (),
       .o_dec_err      (),
       .o_mer          (mer),
       .o_mer_valid    (mer_valid),
       .o_mer_tag      (mer_tag)
   );
 
-  // Expected carrier of every transfer. The index of the carrier at the head of
-  // the output FIFO is visible on o_dec_carrier in both passes.
+  // Job and output count. The index of the carrier at the head of the output
+  // FIFO is visible on o_dec_carrier in both passes.
   logic job_r;
   logic [1:0] phase_r;
-  logic [TAG_W-1:0] tag_r;
   sym_desc_t desc_r;
-  carrier_t expect_r;
-  carrier_t following;
-  carrier_t sent_r;
-  logic sent_any_r;
+  count_t sent_r;
   logic transfer;
 
-  assign transfer  = m_tvalid && i_m_tready;
-  assign following = data_from(phase_r, expect_r + 1'b1);
+  assign transfer = m_tvalid && i_m_tready;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     if (!i_rst_n) begin
-      job_r <= 1'b0;
+      job_r   <= 1'b0;
       phase_r <= '0;
-      tag_r <= '0;
-      desc_r <= '0;
-      expect_r <= '0;
-      sent_r <= '0;
-      sent_any_r <= 1'b0;
+      desc_r  <= '0;
+      sent_r  <= '0;
     end else if (i_start) begin
-      job_r <= 1'b1;
+      job_r   <= 1'b1;
       phase_r <= i_desc.pilot_phase;
-      tag_r <= i_desc.tag;
-      desc_r <= i_desc;
-      expect_r <= data_from(i_desc.pilot_phase, '0);
-      sent_any_r <= 1'b0;
+      desc_r  <= i_desc;
+      sent_r  <= '0;
     end else begin
       if (done) begin
         job_r <= 1'b0;
       end
       if (transfer) begin
-        expect_r <= following;
-        sent_r <= dec_carrier;
-        sent_any_r <= 1'b1;
+        sent_r <= sent_r + 1'b1;
+      end
+    end
+  end
+
+  // Tags of successive symbols. The sequencer starts one final pass per
+  // stored symbol, and a window dropped since the last one (i_skipped, up to
+  // three) moves the next tag on by the same count.
+  logic [TAG_W-1:0] last_tag_r;
+  logic [TAG_W-1:0] tag_step_r;
+  logic tagged_r;
+  logic [TAG_W-1:0] sent_tag_r;
+  logic sent_tagged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_tag_r    <= '0;
+      tag_step_r    <= '0;
+      tagged_r      <= 1'b0;
+      sent_tag_r    <= '0;
+      sent_tagged_r <= 1'b0;
+    end else begin
+      if (i_start) begin
+        last_tag_r <= i_desc.tag;
+        tag_step_r <= TAG_W'(i_skipped) + 1'b1;
+        tagged_r   <= 1'b1;
+      end
+      if (transfer) begin
+        sent_tag_r    <= m_tuser[TAG_W-1:0];
+        sent_tagged_r <= 1'b1;
       end
     end
   end
@@ -207,42 +314,260 @@ module out_order
 
   assign checking = started_r && i_rst_n;
 
-  // Environment
-  am_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  // Lemmas on the carrier map. The walker's next carrier, its table pointers
+  // and the presented carrier agree with the tables, and every data carrier
+  // before the presented one has entered the datapath.
+  logic [2:0] state;
+  logic map_run;
+  logic map_valid;
+  carrier_t walk;
+  carrier_t shown;
+  logic [DP_LAT:1] dp_valid;
+  logic map_ok;
 
-  // The sequencer holds the descriptor for the whole job, because the carrier
-  // map reads mode and pilot phase from it while it walks.
-  am_desc_held :
-  assume property (@(posedge i_clk) !job_r || i_start || (i_desc == desc_r));
+  assign state     = u_eq.state_r;
+  assign map_run   = u_eq.u_cmap.run_r;
+  assign map_valid = u_eq.u_cmap.valid_r;
+  assign walk      = u_eq.u_cmap.carrier_r;
+  assign shown     = u_eq.u_cmap.out_carrier_r;
+  assign dp_valid  = u_eq.u_dp.valid_r[DP_LAT:1];
 
-  am_start_idle :
-  assume property (@(posedge i_clk) !i_start || !busy);
+  always_comb begin
+    map_ok = 1'b1;
+    begin
+      map_ok &= (state <= EQ_FLUSH);
+      map_ok &= (phase_r == desc_r.pilot_phase);
+      map_ok &= (job_r == ((state != EQ_IDLE) || u_eq.done_r));
+      map_ok &= (!u_eq.done_r || (state == EQ_IDLE));
+      map_ok &= (!u_eq.done_r || (int'(sent_r) == DATA));
+      map_ok &= (int'(sent_r) <= DATA);
+      if ((state == EQ_PREP) || (state == EQ_RUN)) begin
+        map_ok &= (u_eq.final_r && !u_eq.trial_r);
+        map_ok &= (u_eq.mode_r == desc_r.mode);
+        map_ok &= (u_eq.user_r.tag == desc_r.tag);
+        map_ok &= (map_run || map_valid);
+        map_ok &= (int'(walk) <= ACTIVE);
+        map_ok &= (int'(u_eq.u_cmap.offset_r) == ((walk < carrier_t'(SP_SPACING)) ? int'(walk) : int'(walk) - SP_SPACING));
+        map_ok &= (int'(u_eq.u_cmap.cp_ptr_r) == cp_below(walk));
+        map_ok &= (u_eq.u_cmap.cp_left_r == (cp_below(walk) < CP_USED));
+        map_ok &= (!u_eq.u_cmap.cp_left_r || (u_eq.u_cmap.cp_entry_r == CP[cp_below(walk)]));
+        map_ok &= (int'(u_eq.u_cmap.tps_ptr_r) == tps_below(walk));
+        map_ok &= (u_eq.u_cmap.tps_left_r == (tps_below(walk) < TPS_USED));
+        map_ok &= (!u_eq.u_cmap.tps_left_r || (u_eq.u_cmap.tps_entry_r == TPS[tps_below(walk)]));
+        if (map_valid) begin
+          map_ok &= (int'(walk) == int'(shown) + 1);
+          map_ok &= (map_run == (int'(shown) != ACTIVE - 1));
+          map_ok &= (u_eq.u_cmap.out_last_r == (int'(shown) == ACTIVE - 1));
+          map_ok &= ((u_eq.u_cmap.out_kind_r == CARRIER_DATA) == is_data(phase_r, int'(shown)));
+          map_ok &= ((u_eq.data_count_r == rank(phase_r, shown)) && (int'(shown) < ACTIVE));
+        end else begin
+          map_ok &= (walk == '0);
+          map_ok &= (u_eq.data_count_r == '0);
+        end
+      end else begin
+        map_ok &= (!map_run && !map_valid);
+      end
+      if (state == EQ_DRAIN) begin
+        map_ok &= (int'(u_eq.drain_r) <= DRAIN_LAST);
+      end
+      if ((state == EQ_DRAIN) || (state == EQ_FINAL) || (state == EQ_FLUSH)) begin
+        map_ok &= (u_eq.final_r && !u_eq.trial_r);
+        map_ok &= (u_eq.user_r.tag == desc_r.tag);
+        map_ok &= (int'(u_eq.data_count_r) == DATA);
+      end
+      if (state == EQ_IDLE) begin
+        map_ok &= (u_eq.u_out.count_r == '0);
+      end
+    end
+  end
 
-  // Properties
-`ifdef ORDER
-  ap_transfer_expected :
-  assert property (@(posedge i_clk) !checking || !transfer ||
-      ((expect_r != NONE) && (dec_carrier == expect_r)));
+  // Watched carrier. Any data-carrier number may be watched, and it stays
+  // fixed for the whole run, so a property shown for the watched number holds
+  // for every number. The harness follows that carrier from the cycle it
+  // enters the join register through the scaling stage and the datapath
+  // (stage 0 is the join register, 1 the scaling stage and 2 to 16 the
+  // datapath) into its FIFO slot.
+  localparam int STAGES = DP_LAT + 2;
 
-  ap_transfer_ascending :
-  assert property (@(posedge i_clk) !checking || !transfer || !sent_any_r ||
-      (dec_carrier > sent_r));
+  logic [3:0] watch_r;
+  logic [4:0] watch_stage_r;
+  logic watch_in_pipe_r;
+  logic watch_in_fifo_r;
+  logic [OUT_PTR_W-1:0] watch_slot_r;
+  logic watch_enter;
+  logic watch_push;
+  carrier_t watch_carrier;
+  logic watch_last;
 
-  ap_last_flag :
-  assert property (@(posedge i_clk) !checking || !transfer || (m_tlast == (following == NONE)));
+  assign watch_enter   = u_eq.enter && (u_eq.data_count_r == 5'(watch_r));
+  assign watch_push    = watch_in_pipe_r && (int'(watch_stage_r) == STAGES - 1);
+  assign watch_carrier = data_at(phase_r, 6'(watch_r));
+  assign watch_last    = (int'(watch_r) == DATA - 1);
 
-  ap_symbol_complete :
-  assert property (@(posedge i_clk) !checking || !done || (expect_r == NONE));
-`else
-  ap_transfer_in_job :
-  assert property (@(posedge i_clk) !checking || !transfer || job_r);
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+    if (!i_rst_n || i_start) begin
+      watch_in_pipe_r <= 1'b0;
+      watch_in_fifo_r <= 1'b0;
+      watch_stage_r   <= '0;
+      watch_slot_r    <= '0;
+    end else begin
+      if (watch_enter) begin
+        watch_in_pipe_r <= 1'b1;
+        watch_stage_r   <= '0;
+      end else if (watch_push) begin
+        watch_in_pipe_r <= 1'b0;
+        watch_in_fifo_r <= 1'b1;
+        watch_slot_r    <= u_eq.u_out.wr_ptr_r;
+      end else if (watch_in_pipe_r) begin
+        watch_stage_r <= watch_stage_r + 1'b1;
+      end
+      if (watch_in_fifo_r && transfer && (sent_r == 5'(watch_r))) begin
+        watch_in_fifo_r <= 1'b0;
+      end
+    end
+  end
 
-  ap_tag :
-  assert property (@(posedge i_clk) !checking || !transfer || (m_tuser[TAG_W-1:0] == tag_r));
+  // Valid bit, carrier and last flag of every stage, oldest last
+  logic [STAGES-1:0] stage_valid;
+  carrier_t [STAGES-1:0] stage_carrier;
+  logic [STAGES-1:0] stage_last;
 
-  ap_no_decisions :
-  assert property (@(posedge i_clk) !checking || !dec_valid);
-`endif
+  always_comb begin
+    stage_valid[0]   = u_eq.enter_r;
+    stage_carrier[0] = u_eq.entry_carrier_r;
+    stage_last[0]    = u_eq.entry_last_r;
+    stage_valid[1]   = u_eq.scaled_valid_r;
+    stage_carrier[1] = u_eq.scaled_carrier_r;
+    stage_last[1]    = u_eq.scaled_last_r;
+    for (int stage = 1; stage <= DP_LAT; stage++) begin
+      stage_valid[stage+1]   = dp_valid[stage];
+      stage_carrier[stage+1] = u_eq.u_dp.tag_r[stage].carrier;
+      stage_last[stage+1]    = u_eq.u_dp.tag_r[stage].last;
+    end
+  end
+
+  // Lemmas on the carriers in flight. The FIFO holds the carriers from the
+  // next one to leave, the stages the ones after them up to the data count.
+  // The watched carrier sits in its own stage or slot, and as many carriers
+  // are older than it there as its number is ahead of the FIFO head.
+  logic [5:0] in_stages;
+  logic [5:0] older;
+  logic [OUT_PTR_W-1:0] watch_offset;
+  logic flight_ok;
+
+  always_comb begin
+    in_stages = '0;
+    older = '0;
+    flight_ok = 1'b1;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      in_stages = in_stages + 6'(stage_valid[stage]);
+      if (watch_in_pipe_r && (stage > int'(watch_stage_r))) begin
+        older = older + 6'(stage_valid[stage]);
+      end
+      if ((state == EQ_DRAIN) && stage_valid[stage]) begin
+        flight_ok &= (int'(u_eq.drain_r) <= stage);
+      end
+    end
+    watch_offset = watch_slot_r - u_eq.u_out.rd_ptr_r;
+
+    flight_ok &= (int'(u_eq.u_out.count_r) <= OUT_DEPTH);
+    flight_ok &= (u_eq.u_out.wr_ptr_r ==
+        OUT_PTR_W'(u_eq.u_out.rd_ptr_r + OUT_PTR_W'(u_eq.u_out.count_r)));
+    flight_ok &= (!job_r || (u_eq.u_out.count_r == '0) || u_eq.final_r);
+    flight_ok &= (6'(u_eq.in_flight_r) == in_stages);
+    flight_ok &= ((state == EQ_IDLE) ||
+        (6'(u_eq.data_count_r) == 6'(sent_r) + 6'(u_eq.u_out.count_r) + in_stages));
+    flight_ok &= ((state != EQ_IDLE) || ((u_eq.u_out.count_r == '0) && (in_stages == '0)));
+    flight_ok &= (int'(u_eq.u_out.count_r) + int'(u_eq.in_flight_r) <= OUT_DEPTH);
+    flight_ok &= (((state != EQ_FINAL) && (state != EQ_FLUSH) && (state != EQ_IDLE)) ||
+        (in_stages == '0));
+    flight_ok &= (job_r || (sent_r == '0) || (int'(sent_r) == DATA));
+
+    // Watched carrier
+    flight_ok &= (int'(watch_r) < DATA);
+    flight_ok &= !(watch_in_pipe_r && watch_in_fifo_r);
+    if (job_r && (state != EQ_IDLE)) begin
+      flight_ok &= (watch_in_pipe_r == ((5'(watch_r) < u_eq.data_count_r) &&
+          (6'(watch_r) >= 6'(sent_r) + 6'(u_eq.u_out.count_r))));
+      flight_ok &= (watch_in_fifo_r == ((5'(watch_r) >= sent_r) &&
+          (6'(watch_r) < 6'(sent_r) + 6'(u_eq.u_out.count_r))));
+    end
+    if (watch_in_pipe_r) begin
+      flight_ok &= (int'(watch_stage_r) < STAGES);
+      flight_ok &= stage_valid[watch_stage_r];
+      flight_ok &= (stage_carrier[watch_stage_r] == watch_carrier);
+      flight_ok &= (stage_last[watch_stage_r] == watch_last);
+      flight_ok &= (6'(watch_r) == 6'(sent_r) + 6'(u_eq.u_out.count_r) + older);
+    end
+    if (watch_in_fifo_r) begin
+      flight_ok &= (u_eq.u_out.entries_r[watch_slot_r][CARRIER_W+2:3] == watch_carrier);
+      flight_ok &= (u_eq.u_out.entries_r[watch_slot_r][0] == watch_last);
+      flight_ok &= (6'(watch_offset) == 6'(watch_r) - 6'(sent_r));
+    end
+
+    // Tags
+    if (sent_tagged_r && job_r) begin
+      flight_ok &= ((sent_r == '0) ?
+          ((desc_r.tag == sent_tag_r + tag_step_r) && tagged_r && (last_tag_r == desc_r.tag)) :
+          (sent_tag_r == desc_r.tag));
+    end
+    if (job_r) begin
+      flight_ok &= (tagged_r && (last_tag_r == desc_r.tag));
+    end else if (sent_tagged_r) begin
+      flight_ok &= (tagged_r && (sent_tag_r == last_tag_r));
+    end
+  end
+
+  // Environment. The assumptions are immediate, like the assertions below,
+  // so that they hold in the cycle they name.
+  always_comb begin
+    am_reset_first : assume (started_r || !i_rst_n);
+
+    // The sequencer holds the descriptor for the whole job, because the carrier
+    // map reads mode and pilot phase from it while it walks.
+    am_desc_held : assume (!job_r || i_start || (i_desc == desc_r));
+
+    am_start_idle : assume (!i_start || !busy);
+
+    am_tag_sequence :
+    assume (!i_start || !tagged_r || (i_desc.tag == last_tag_r + TAG_W'(i_skipped) + 1'b1));
+
+    am_watch_fixed : assume (!started_r || (i_watch == watch_r));
+
+    am_watch_data : assume (int'(i_watch) < DATA);
+  end
+
+  // Properties. Each one is asserted together with the lemmas, so that every
+  // output of the model is inductive on its own. They are immediate
+  // assertions, which check the present cycle, because a clocked assertion
+  // samples the cycle before and would leave the induction step one cycle
+  // without its lemmas.
+  logic lemmas;
+
+  assign lemmas = map_ok && flight_ok;
+
+  always_comb begin
+    if (checking) begin
+      ap_transfer_in_job : assert (lemmas && (!transfer || job_r));
+
+      ap_transfer_expected :
+      assert (lemmas && (!transfer || ((int'(sent_r) < DATA) &&
+          ((sent_r != 5'(watch_r)) || (dec_carrier == watch_carrier)))));
+
+      ap_last_flag :
+      assert (lemmas && (!transfer || (sent_r != 5'(watch_r)) || (m_tlast == watch_last)));
+
+      ap_symbol_complete : assert (lemmas && (!done || (int'(sent_r) == DATA)));
+
+      ap_tag : assert (lemmas && (!transfer || (m_tuser[TAG_W-1:0] == desc_r.tag)));
+
+      ap_tag_consecutive :
+      assert (lemmas && (!transfer || !sent_tagged_r || (m_tuser[TAG_W-1:0] == sent_tag_r) ||
+          ((sent_r == '0) && (m_tuser[TAG_W-1:0] == sent_tag_r + tag_step_r))));
+
+      ap_no_decisions : assert (lemmas && !dec_valid);
+    end
+  end
 
 endmodule

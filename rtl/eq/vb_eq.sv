@@ -699,6 +699,39 @@ module vb_eq
     out_pop && (beats_r != '0) |-> (out_head.index > sent_carrier_r))
   else $error("vb_eq: carrier %0d left after carrier %0d", out_head.index, sent_carrier_r);
 
+  // Final-pass stream, as proved on formal/out_order at 64 and 32 points
+  sym_desc_t start_desc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      start_desc_r <= i_desc;
+    end
+  end
+
+  ap_desc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != EQ_IDLE) || done_r |-> (i_desc == start_desc_r))
+  else $error("vb_eq: descriptor changed during a job");
+
+  ap_out_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_tvalid || o_dec_valid |-> (state_r != EQ_IDLE))
+  else $error("vb_eq: carrier sent outside a job");
+
+  ap_out_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_tvalid |-> (o_m_tuser[TAG_W-1:0] == start_desc_r.tag))
+  else $error("vb_eq: tag %0d sent in the job of tag %0d", o_m_tuser[TAG_W-1:0], start_desc_r.tag);
+
+  ap_final_data_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_tvalid |-> (out_head.kind == CARRIER_DATA))
+  else $error("vb_eq: carrier %0d of kind %0d in a final pass", out_head.index, out_head.kind);
+
+  ap_final_no_decisions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) final_r |-> !o_dec_valid)
+  else $error("vb_eq: decision sent by a final pass");
+
   ap_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(out_count) + 32'(in_flight_r) <= OUT_DEPTH)
