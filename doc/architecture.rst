@@ -337,6 +337,7 @@ SystemVerilog under Verilator: a transmitter and channel, a down-converter
 model that honours ``tready`` pacing, an APB driver, an output monitor with
 random backpressure and a scoreboard. NumPy checks the transmitter and the FFT.
 SymbiYosys proves at 64 and 128 points that the FFT bank addressing never
-conflicts. It also checks the output order of ``vb_eq`` built at 64 and 32
-points, as the equalizer chapter describes. Only part of that check is
-unbounded.
+conflicts. It also proves, without a bound, the output order, last flag,
+completion and tags of ``vb_eq`` built at 64 and 32 points, as the equalizer
+chapter describes, and the sequencer's part of it, one final pass per symbol
+with its descriptor held, as the sequencer chapter describes.

@@ -455,17 +455,38 @@ The test does not check the MER or the reliability against a floating-point
 reference, and it does not run the equalizer against ``vb_tint`` or
 ``vb_seq``.
 
-``make formal`` checks the output order with SymbiYosys on ``formal/out_order``.
-For this the unit and its carrier map take the transform size and the active
-and data carrier counts of each mode as parameters (``LOG2_8K``,
-``LOG2_2K``, ``ACTIVE_8K``, ``ACTIVE_2K``, ``DATA_8K``, ``DATA_2K``), which
-default to the DVB-T values. The harness builds 17 active carriers on a
-64-point and on a 32-point transform, with a continual pilot at carriers 0 and
-15 and a TPS carrier at 5, so that every pilot phase leaves 13 data carriers.
-The transform memory answers after its fixed latency, every other input is
-free, resets may come at any time, and the descriptor is held during a job.
-Every final-pass transfer is checked against a count of the data carriers
-worked out from the tables.
+``make formal`` proves the output order with SymbiYosys on
+``formal/out_order``. For this the unit and its carrier map take the transform
+size and the active and data carrier counts of each mode as parameters
+(``LOG2_8K``, ``LOG2_2K``, ``ACTIVE_8K``, ``ACTIVE_2K``, ``DATA_8K``,
+``DATA_2K``), which default to the DVB-T values. The harness builds 49 active
+carriers on a 64-point transform and 25 on a 32-point transform. A continual
+pilot at carriers 0 and 29 and TPS carriers at 5 and 40 leave 41 and 21 data
+carriers at every pilot phase, so a 64-point symbol has more data carriers
+than the 32-entry output FIFO holds and the room check before the datapath
+is exercised. Final passes run back to back in both modes. The transform
+memory answers after its fixed latency, every other input is free (output
+backpressure, data-delay gaps, resets at any time), and the descriptor is held
+during a job. The tag of each job is that of the job before plus one plus a
+free count of zero to three dropped windows.
+
+The proof abstracts the data. The arithmetic outputs of the datapath and all
+outputs of ``vb_eq_stats`` are cut points, which take any value in every
+cycle, so the end of the preparation and of the noise update may come at any
+time. What is proved therefore holds for any channel, carrier values and
+statistics timing.
+
+A property of the output stream is not inductive by itself, because it
+depends on every carrier in flight. The harness adds lemmas for that: the
+carrier map's walker, its table pointers and the presented carrier agree with
+the tables, the data count equals the carriers sent plus those in the FIFO
+and in the 17 stages from the join register to the FIFO, and in the drain
+only the stages a carrier can still occupy are valid. One data-carrier number
+is watched. It is free but fixed for the run, so what is shown for it holds
+for every number. The harness follows that carrier from the join register
+through the stages into its FIFO slot, and the lemmas fix its value, its last
+flag and how many carriers are ahead of it. With the lemmas every property
+is inductive, and k-induction of depth 1 proves it.
 
 .. list-table::
    :header-rows: 1
@@ -474,17 +495,39 @@ worked out from the tables.
      - Result
    * - A carrier leaves only while a job runs, with that job's tag, and a
        final pass sends no decision
-     - Proved, unbounded (abc pdr, ``out_order_prove``)
-   * - Each carrier that leaves is the next data carrier of the symbol in
-       carrier order, ``tlast`` marks the last one, and ``o_done`` comes only
-       after all of them
-     - Bounded at 46 cycles from reset (abc bmc3, ``out_order``)
+     - Proved, unbounded
+   * - Transfer k of a symbol is data carrier k of its pilot phase, so every
+       data carrier leaves exactly once and in carrier order, and ``tlast``
+       marks the last one
+     - Proved, unbounded
+   * - ``o_done`` comes only after all data carriers of the symbol have left
+     - Proved, unbounded
+   * - The first carrier of a symbol carries the tag of the symbol before
+       plus one plus the dropped windows between them
+     - Proved, unbounded
 
-The bound is short. A symbol started right after reset sends its first carrier
-32 cycles later and ends after about 66, so the bounded check covers at most
-the first ten or so carriers of the first symbol, and the last flag and the end
-of a symbol lie beyond it. The bounded run took 4 to 10 minutes on a shared
-8-core machine, each further cycle roughly doubles the solver's time, and PDR
-did not converge on these properties within 15 minutes. In simulation the same
-order is checked at full size by ``ap_out_ascending``, ``ap_tlast_count`` and
-``ap_symbol_complete``.
+The engine is smtbmc with yices. In ``make formal`` the proof took 123 s of
+wall time and 45 s of process time on the shared 8-core machine at a load of
+about 25. All four proofs of ``make formal`` took 4 minutes 3 seconds there.
+
+The harness assumes three promises of ``vb_seq``: a job starts only while the
+equalizer is idle, the descriptor stays unchanged until ``o_done``, and every
+final pass belongs to a new symbol. ``formal/out_once`` proves them of
+``vb_seq`` (see the sequencer chapter). The tag steps themselves come from
+``vb_loops`` and are assumed.
+
+Four faults planted in copies of the RTL each make the proof fail: the last
+flag one carrier early, the FIFO read from the write pointer, a TPS carrier
+one place early in the carrier map, and the room check before the datapath
+removed. These are deliberate test bugs, and the failures are failed
+induction steps, not traces from reset.
+
+The same properties run in simulation. ``make test-out_order`` drives the
+harness with random jobs in both modes, random phases, tag jumps, bursts of
+output backpressure that fill the FIFO, data-delay gaps and resets in
+mid-job, and checks them as concurrent assertions on every carrier, not only
+the watched one, with the lemmas as one more assertion. At full size,
+``vb_eq`` itself checks the final-pass stream in every test that runs it:
+``ap_out_ascending``, ``ap_final_data_only``, ``ap_tlast_count``,
+``ap_symbol_complete``, ``ap_out_in_job``, ``ap_out_tag``,
+``ap_final_no_decisions`` and ``ap_desc_held``.

@@ -625,6 +625,37 @@ Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made
 the test fail.
 
+``make formal`` proves on ``formal/out_once`` the promises that the
+equalizer's output-order proof takes from the sequencer. Every input of
+``vb_seq`` is free there (windows, so that some are dropped, unit dones,
+measurement decisions, stops and flushes), and the equalizer is modelled only
+by its busy span, so that its done comes once per start. The harness numbers
+the symbols as they enter the data delay. The properties are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Result
+   * - The equalizer is never started while it is busy
+     - Proved, unbounded
+   * - A final pass starts only on the oldest symbol of the delay that has not
+       been sent, after its descriptor was copied to ``o_out_desc``
+     - Proved, unbounded
+   * - No second final pass starts before that symbol has left the delay,
+       and a symbol leaves only after its final pass started
+     - Proved, unbounded
+   * - ``o_out_desc`` stays unchanged from a final start until its done
+     - Proved, unbounded
+
+The engine is abc pdr. In ``make formal`` the proof took 40 s of wall time
+and 22 s of process time on the shared 8-core machine at a load of about 25. That the delay slot read for a
+symbol holds the descriptor written for it is left to this unit test, which
+predicts every output descriptor. The same properties are concurrent
+assertions at the end of ``vb_seq`` (``ap_eq_start_idle``,
+``ap_final_oldest``, ``ap_final_once``, ``ap_out_after_final`` and
+``ap_out_desc_held``) and pass in this test.
+
 Not covered here: the timing of the real units and the occupancy target,
 which needs the real units at 8K and is measured by the top-level test. The
 ``vb_eq`` and ``vb_dd`` interleaving on one client port in ``EQ_FIRST`` is

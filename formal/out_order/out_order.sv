@@ -1,9 +1,10 @@
 // Output-order proof harness for the equalizer at 64 and 32 points
 //
-// The equalizer is built with 17 active carriers on a 64-point and on a
-// 32-point transform, with fixed pilot tables that leave 13 data carriers at
-// every pilot phase, and runs final passes back to back under free output
-// backpressure. Every final pass must send each data carrier of its symbol
+// The equalizer is built with 49 active carriers on a 64-point transform and
+// 25 on a 32-point transform, with fixed pilot tables that leave 41 and 21
+// data carriers at every pilot phase, and runs final passes back to back under
+// free output backpressure. A 64-point symbol has more data carriers than the
+// 32-entry output FIFO, so its room check is exercised. Every final pass must send each data carrier of its symbol
 // exactly once, in carrier order, with tlast on the last one and the tag of its
 // own symbol. The lemmas below describe the carrier map, the counts of
 // carriers in flight and one watched carrier, and make the properties
@@ -28,22 +29,24 @@ module out_order
     input logic                             i_m_tready,
     input logic                             i_dec_ready,
     input logic           [            1:0] i_skipped,
-    input logic           [            3:0] i_watch
+    input logic           [            5:0] i_watch
 );
 
   typedef logic [CARRIER_W-1:0] carrier_t;
-  typedef logic [4:0] count_t;
+  typedef logic [5:0] count_t;
 
-  // Carriers and pilot tables. Phases 0 and 1 have two scattered pilots and
-  // phases 2 and 3 one, and a continual pilot sits on one scattered position
-  // of each of phases 0 and 1, so every phase has 4 pilot and TPS carriers.
-  localparam int ACTIVE = 17;
+  // Carriers and pilot tables. At 64 points phase 0 has five scattered
+  // pilots and the others four, and the continual pilot at carrier 0 sits on
+  // one of phase 0. With the continual pilot at 29 and the TPS carriers at 5
+  // and 40, which are no scattered positions, every phase has 8 pilot and TPS
+  // carriers. At 32 points the same tables give 4 in every phase.
+  localparam int ACTIVE_LARGE = 49;
+  localparam int ACTIVE_SMALL = 25;
   localparam int CP_USED = 2;
-  localparam int TPS_USED = 1;
-  localparam int DATA = 13;
-  localparam carrier_t [CP_USED-1:0] CP = '{15, 0};
-  localparam carrier_t [TPS_USED-1:0] TPS = '{5};
-  localparam carrier_t NONE = carrier_t'(ACTIVE);
+  localparam int TPS_USED = 2;
+  localparam carrier_t [CP_USED-1:0] CP = '{29, 0};
+  localparam carrier_t [TPS_USED-1:0] TPS = '{40, 5};
+  localparam carrier_t NONE = carrier_t'(ACTIVE_LARGE);
 
   // Equalizer internals named by the lemmas
   localparam int OUT_DEPTH = 32;
@@ -79,21 +82,49 @@ module out_order
     return !((c % SP_SPACING) == SP_STEP * int'(phase) || is_continual(c) || is_tps(c));
   endfunction
 
-  // Data carrier number n of every phase, and the data carriers below each
-  // carrier, as tables, so that the lemmas index them instead of counting
-  typedef carrier_t [3:0][15:0] data_table_t;
-  typedef logic [3:0][31:0][4:0] rank_table_t;
+  function automatic int data_count(input logic [1:0] phase, input int active);
+    int seen;
+    seen = 0;
+    for (int k = 0; k < active; k++) begin
+      if (is_data(phase, k)) begin
+        seen++;
+      end
+    end
+    return seen;
+  endfunction
+
+  localparam int DATA_LARGE = data_count(2'd0, ACTIVE_LARGE);
+  localparam int DATA_SMALL = data_count(2'd0, ACTIVE_SMALL);
+
+  for (genvar phase = 1; phase < 4; phase++) begin : g_table_check
+    if ((data_count(
+            2'(phase), ACTIVE_LARGE
+        ) != DATA_LARGE) || (data_count(
+            2'(phase), ACTIVE_SMALL
+        ) != DATA_SMALL)) begin : g_error
+      $error("out_order: pilot tables leave phase %0d another data-carrier count", phase);
+    end
+  end
+
+  // Data carrier number n of every mode and phase, the data carriers below
+  // each carrier, and each carrier modulo the pilot spacing, as tables, so
+  // that the lemmas index them instead of counting
+  typedef carrier_t [1:0][3:0][63:0] data_table_t;
+  typedef logic [1:0][3:0][63:0][5:0] rank_table_t;
+  typedef logic [63:0][3:0] offset_table_t;
 
   function automatic data_table_t data_table();
     data_table_t table_out;
     int seen;
     table_out = '{default: NONE};
-    for (int phase = 0; phase < 4; phase++) begin
-      seen = 0;
-      for (int k = 0; k < ACTIVE; k++) begin
-        if (is_data(2'(phase), k)) begin
-          table_out[phase][seen] = carrier_t'(k);
-          seen++;
+    for (int large_mode = 0; large_mode < 2; large_mode++) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        seen = 0;
+        for (int k = 0; k < (large_mode ? ACTIVE_LARGE : ACTIVE_SMALL); k++) begin
+          if (is_data(2'(phase), k)) begin
+            table_out[large_mode][phase][seen] = carrier_t'(k);
+            seen++;
+          end
         end
       end
     end
@@ -103,28 +134,41 @@ module out_order
   function automatic rank_table_t rank_table();
     rank_table_t table_out;
     int seen;
-    for (int phase = 0; phase < 4; phase++) begin
-      seen = 0;
-      for (int k = 0; k < 32; k++) begin
-        table_out[phase][k] = 5'(seen);
-        if (k < ACTIVE && is_data(2'(phase), k)) begin
-          seen++;
+    for (int large_mode = 0; large_mode < 2; large_mode++) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        seen = 0;
+        for (int k = 0; k < 64; k++) begin
+          table_out[large_mode][phase][k] = 6'(seen);
+          if (k < (large_mode ? ACTIVE_LARGE : ACTIVE_SMALL) && is_data(2'(phase), k)) begin
+            seen++;
+          end
         end
       end
     end
     return table_out;
   endfunction
 
-  localparam data_table_t DATA_TABLE = data_table();
-  localparam rank_table_t RANK_TABLE = rank_table();
-
-  // Data carrier number n of the symbol, or NONE past the last one
-  function automatic carrier_t data_at(input logic [1:0] phase, input logic [5:0] n);
-    return (n < 6'(DATA)) ? DATA_TABLE[phase][n[3:0]] : NONE;
+  function automatic offset_table_t offset_table();
+    offset_table_t table_out;
+    for (int k = 0; k < 64; k++) begin
+      table_out[k] = 4'(k % SP_SPACING);
+    end
+    return table_out;
   endfunction
 
-  function automatic logic [4:0] rank(input logic [1:0] phase, input carrier_t c);
-    return RANK_TABLE[phase][c[4:0]];
+  localparam data_table_t DATA_TABLE = data_table();
+  localparam rank_table_t RANK_TABLE = rank_table();
+  localparam offset_table_t OFFSET_TABLE = offset_table();
+
+  // Data carrier number n of the symbol, or NONE past the last one
+  function automatic carrier_t data_at(input logic large_mode, input logic [1:0] phase,
+                                       input logic [6:0] n);
+    return (n < 7'(64)) ? DATA_TABLE[large_mode][phase][n[5:0]] : NONE;
+  endfunction
+
+  function automatic logic [5:0] rank(input logic large_mode, input logic [1:0] phase,
+                                      input carrier_t c);
+    return RANK_TABLE[large_mode][phase][c[5:0]];
   endfunction
 
   // Table entries below carrier c, the walker's pointer before it reaches c
@@ -202,10 +246,10 @@ module out_order
       .NUM_BRANCHES(1),
       .LOG2_8K     (LARGE_LOG2),
       .LOG2_2K     (SMALL_LOG2),
-      .ACTIVE_8K   (ACTIVE),
-      .ACTIVE_2K   (ACTIVE),
-      .DATA_8K     (DATA),
-      .DATA_2K     (DATA)
+      .ACTIVE_8K   (ACTIVE_LARGE),
+      .ACTIVE_2K   (ACTIVE_SMALL),
+      .DATA_8K     (DATA_LARGE),
+      .DATA_2K     (DATA_SMALL)
   ) u_eq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -281,6 +325,15 @@ module out_order
     end
   end
 
+  // Carrier counts of the job's mode
+  logic large_mode;
+  int   active_carriers;
+  int   data_carriers;
+
+  assign large_mode = (desc_r.mode == MODE_8K);
+  assign active_carriers = large_mode ? ACTIVE_LARGE : ACTIVE_SMALL;
+  assign data_carriers = large_mode ? DATA_LARGE : DATA_SMALL;
+
   // Tags of successive symbols. The sequencer starts one final pass per
   // stored symbol, and a window dropped since the last one (i_skipped, up to
   // three) moves the next tag on by the same count.
@@ -339,15 +392,15 @@ module out_order
       map_ok &= (phase_r == desc_r.pilot_phase);
       map_ok &= (job_r == ((state != EQ_IDLE) || u_eq.done_r));
       map_ok &= (!u_eq.done_r || (state == EQ_IDLE));
-      map_ok &= (!u_eq.done_r || (int'(sent_r) == DATA));
-      map_ok &= (int'(sent_r) <= DATA);
+      map_ok &= (!u_eq.done_r || (int'(sent_r) == data_carriers));
+      map_ok &= (int'(sent_r) <= data_carriers);
       if ((state == EQ_PREP) || (state == EQ_RUN)) begin
         map_ok &= (u_eq.final_r && !u_eq.trial_r);
         map_ok &= (u_eq.mode_r == desc_r.mode);
         map_ok &= (u_eq.user_r.tag == desc_r.tag);
         map_ok &= (map_run || map_valid);
-        map_ok &= (int'(walk) <= ACTIVE);
-        map_ok &= (int'(u_eq.u_cmap.offset_r) == ((walk < carrier_t'(SP_SPACING)) ? int'(walk) : int'(walk) - SP_SPACING));
+        map_ok &= (int'(walk) <= active_carriers);
+        map_ok &= (u_eq.u_cmap.offset_r == OFFSET_TABLE[walk[5:0]]);
         map_ok &= (int'(u_eq.u_cmap.cp_ptr_r) == cp_below(walk));
         map_ok &= (u_eq.u_cmap.cp_left_r == (cp_below(walk) < CP_USED));
         map_ok &= (!u_eq.u_cmap.cp_left_r || (u_eq.u_cmap.cp_entry_r == CP[cp_below(walk)]));
@@ -356,10 +409,12 @@ module out_order
         map_ok &= (!u_eq.u_cmap.tps_left_r || (u_eq.u_cmap.tps_entry_r == TPS[tps_below(walk)]));
         if (map_valid) begin
           map_ok &= (int'(walk) == int'(shown) + 1);
-          map_ok &= (map_run == (int'(shown) != ACTIVE - 1));
-          map_ok &= (u_eq.u_cmap.out_last_r == (int'(shown) == ACTIVE - 1));
+          map_ok &= (map_run == (int'(shown) != active_carriers - 1));
+          map_ok &= (u_eq.u_cmap.out_last_r == (int'(shown) == active_carriers - 1));
           map_ok &= ((u_eq.u_cmap.out_kind_r == CARRIER_DATA) == is_data(phase_r, int'(shown)));
-          map_ok &= ((u_eq.data_count_r == rank(phase_r, shown)) && (int'(shown) < ACTIVE));
+          map_ok &= ((u_eq.data_count_r == rank(
+              large_mode, phase_r, shown
+          )) && (int'(shown) < active_carriers));
         end else begin
           map_ok &= (walk == '0);
           map_ok &= (u_eq.data_count_r == '0);
@@ -373,7 +428,7 @@ module out_order
       if ((state == EQ_DRAIN) || (state == EQ_FINAL) || (state == EQ_FLUSH)) begin
         map_ok &= (u_eq.final_r && !u_eq.trial_r);
         map_ok &= (u_eq.user_r.tag == desc_r.tag);
-        map_ok &= (int'(u_eq.data_count_r) == DATA);
+        map_ok &= (int'(u_eq.data_count_r) == data_carriers);
       end
       if (state == EQ_IDLE) begin
         map_ok &= (u_eq.u_out.count_r == '0);
@@ -389,7 +444,7 @@ module out_order
   // datapath) into its FIFO slot.
   localparam int STAGES = DP_LAT + 2;
 
-  logic [3:0] watch_r;
+  logic [5:0] watch_r;
   logic [4:0] watch_stage_r;
   logic watch_in_pipe_r;
   logic watch_in_fifo_r;
@@ -399,10 +454,10 @@ module out_order
   carrier_t watch_carrier;
   logic watch_last;
 
-  assign watch_enter   = u_eq.enter && (u_eq.data_count_r == 5'(watch_r));
+  assign watch_enter   = u_eq.enter && (u_eq.data_count_r == 6'(watch_r));
   assign watch_push    = watch_in_pipe_r && (int'(watch_stage_r) == STAGES - 1);
-  assign watch_carrier = data_at(phase_r, 6'(watch_r));
-  assign watch_last    = (int'(watch_r) == DATA - 1);
+  assign watch_carrier = data_at(large_mode, phase_r, 7'(watch_r));
+  assign watch_last    = (int'(watch_r) == data_carriers - 1);
 
   always_ff @(posedge i_clk) begin
     watch_r <= i_watch;
@@ -422,7 +477,7 @@ module out_order
       end else if (watch_in_pipe_r) begin
         watch_stage_r <= watch_stage_r + 1'b1;
       end
-      if (watch_in_fifo_r && transfer && (sent_r == 5'(watch_r))) begin
+      if (watch_in_fifo_r && transfer && (sent_r == 6'(watch_r))) begin
         watch_in_fifo_r <= 1'b0;
       end
     end
@@ -451,8 +506,8 @@ module out_order
   // next one to leave, the stages the ones after them up to the data count.
   // The watched carrier sits in its own stage or slot, and as many carriers
   // are older than it there as its number is ahead of the FIFO head.
-  logic [5:0] in_stages;
-  logic [5:0] older;
+  logic [6:0] in_stages;
+  logic [6:0] older;
   logic [OUT_PTR_W-1:0] watch_offset;
   logic flight_ok;
 
@@ -461,9 +516,9 @@ module out_order
     older = '0;
     flight_ok = 1'b1;
     for (int stage = 0; stage < STAGES; stage++) begin
-      in_stages = in_stages + 6'(stage_valid[stage]);
+      in_stages = in_stages + 7'(stage_valid[stage]);
       if (watch_in_pipe_r && (stage > int'(watch_stage_r))) begin
-        older = older + 6'(stage_valid[stage]);
+        older = older + 7'(stage_valid[stage]);
       end
       if ((state == EQ_DRAIN) && stage_valid[stage]) begin
         flight_ok &= (int'(u_eq.drain_r) <= stage);
@@ -475,35 +530,35 @@ module out_order
     flight_ok &= (u_eq.u_out.wr_ptr_r ==
         OUT_PTR_W'(u_eq.u_out.rd_ptr_r + OUT_PTR_W'(u_eq.u_out.count_r)));
     flight_ok &= (!job_r || (u_eq.u_out.count_r == '0) || u_eq.final_r);
-    flight_ok &= (6'(u_eq.in_flight_r) == in_stages);
+    flight_ok &= (7'(u_eq.in_flight_r) == in_stages);
     flight_ok &= ((state == EQ_IDLE) ||
-        (6'(u_eq.data_count_r) == 6'(sent_r) + 6'(u_eq.u_out.count_r) + in_stages));
+        (7'(u_eq.data_count_r) == 7'(sent_r) + 7'(u_eq.u_out.count_r) + in_stages));
     flight_ok &= ((state != EQ_IDLE) || ((u_eq.u_out.count_r == '0) && (in_stages == '0)));
     flight_ok &= (int'(u_eq.u_out.count_r) + int'(u_eq.in_flight_r) <= OUT_DEPTH);
     flight_ok &= (((state != EQ_FINAL) && (state != EQ_FLUSH) && (state != EQ_IDLE)) ||
         (in_stages == '0));
-    flight_ok &= (job_r || (sent_r == '0) || (int'(sent_r) == DATA));
+    flight_ok &= (job_r || (sent_r == '0) || (int'(sent_r) == data_carriers));
 
     // Watched carrier
-    flight_ok &= (int'(watch_r) < DATA);
+    flight_ok &= (int'(watch_r) < DATA_LARGE);
     flight_ok &= !(watch_in_pipe_r && watch_in_fifo_r);
     if (job_r && (state != EQ_IDLE)) begin
-      flight_ok &= (watch_in_pipe_r == ((5'(watch_r) < u_eq.data_count_r) &&
-          (6'(watch_r) >= 6'(sent_r) + 6'(u_eq.u_out.count_r))));
-      flight_ok &= (watch_in_fifo_r == ((5'(watch_r) >= sent_r) &&
-          (6'(watch_r) < 6'(sent_r) + 6'(u_eq.u_out.count_r))));
+      flight_ok &= (watch_in_pipe_r == ((7'(watch_r) < u_eq.data_count_r) &&
+          (7'(watch_r) >= 7'(sent_r) + 7'(u_eq.u_out.count_r))));
+      flight_ok &= (watch_in_fifo_r == ((7'(watch_r) >= sent_r) &&
+          (7'(watch_r) < 7'(sent_r) + 7'(u_eq.u_out.count_r))));
     end
     if (watch_in_pipe_r) begin
       flight_ok &= (int'(watch_stage_r) < STAGES);
       flight_ok &= stage_valid[watch_stage_r];
       flight_ok &= (stage_carrier[watch_stage_r] == watch_carrier);
       flight_ok &= (stage_last[watch_stage_r] == watch_last);
-      flight_ok &= (6'(watch_r) == 6'(sent_r) + 6'(u_eq.u_out.count_r) + older);
+      flight_ok &= (7'(watch_r) == 7'(sent_r) + 7'(u_eq.u_out.count_r) + older);
     end
     if (watch_in_fifo_r) begin
       flight_ok &= (u_eq.u_out.entries_r[watch_slot_r][CARRIER_W+2:3] == watch_carrier);
       flight_ok &= (u_eq.u_out.entries_r[watch_slot_r][0] == watch_last);
-      flight_ok &= (6'(watch_offset) == 6'(watch_r) - 6'(sent_r));
+      flight_ok &= (7'(watch_offset) == 7'(watch_r) - 7'(sent_r));
     end
 
     // Tags
@@ -519,8 +574,17 @@ module out_order
     end
   end
 
-  // Environment. The assumptions are immediate, like the assertions below,
-  // so that they hold in the cycle they name.
+  // Environment
+  logic lemmas;
+
+  assign lemmas = map_ok && flight_ok;
+
+`ifdef SYNTHESIS
+  // SymbiYosys reads the harness with SYNTHESIS defined. The assumptions and
+  // assertions are immediate there, so that they hold in the cycle they name,
+  // because a clocked assertion samples the cycle before and would leave the
+  // induction step one cycle without its lemmas. Each property is asserted
+  // together with the lemmas, so that it is inductive on its own.
   always_comb begin
     am_reset_first : assume (started_r || !i_rst_n);
 
@@ -535,30 +599,21 @@ module out_order
 
     am_watch_fixed : assume (!started_r || (i_watch == watch_r));
 
-    am_watch_data : assume (int'(i_watch) < DATA);
+    am_watch_data : assume (int'(i_watch) < DATA_LARGE);
   end
-
-  // Properties. Each one is asserted together with the lemmas, so that every
-  // output of the model is inductive on its own. They are immediate
-  // assertions, which check the present cycle, because a clocked assertion
-  // samples the cycle before and would leave the induction step one cycle
-  // without its lemmas.
-  logic lemmas;
-
-  assign lemmas = map_ok && flight_ok;
 
   always_comb begin
     if (checking) begin
       ap_transfer_in_job : assert (lemmas && (!transfer || job_r));
 
       ap_transfer_expected :
-      assert (lemmas && (!transfer || ((int'(sent_r) < DATA) &&
-          ((sent_r != 5'(watch_r)) || (dec_carrier == watch_carrier)))));
+      assert (lemmas && (!transfer || ((int'(sent_r) < data_carriers) &&
+          ((sent_r != 6'(watch_r)) || (dec_carrier == watch_carrier)))));
 
       ap_last_flag :
-      assert (lemmas && (!transfer || (sent_r != 5'(watch_r)) || (m_tlast == watch_last)));
+      assert (lemmas && (!transfer || (sent_r != 6'(watch_r)) || (m_tlast == watch_last)));
 
-      ap_symbol_complete : assert (lemmas && (!done || (int'(sent_r) == DATA)));
+      ap_symbol_complete : assert (lemmas && (!done || (int'(sent_r) == data_carriers)));
 
       ap_tag : assert (lemmas && (!transfer || (m_tuser[TAG_W-1:0] == desc_r.tag)));
 
@@ -569,5 +624,46 @@ module out_order
       ap_no_decisions : assert (lemmas && !dec_valid);
     end
   end
+`else
+  // In simulation the same properties are concurrent and check every carrier,
+  // not only the watched one, and the lemmas are checked on their own
+  default clocking checks_clock @(posedge i_clk);
+  endclocking
+  default disable iff (!checking); am_desc_held :
+  assume property (job_r && !i_start |-> (i_desc == desc_r));
+
+  am_start_idle :
+  assume property (i_start |-> !busy);
+
+  am_tag_sequence :
+  assume property (i_start && tagged_r |-> (i_desc.tag == last_tag_r + TAG_W'(i_skipped) + 1'b1));
+
+  ap_lemmas :
+  assert property (lemmas);
+
+  ap_transfer_in_job :
+  assert property (transfer |-> job_r);
+
+  ap_transfer_expected :
+  assert property (transfer |-> (int'(sent_r) < data_carriers) && (dec_carrier == data_at(
+      large_mode, phase_r, 7'(sent_r)
+  )));
+
+  ap_last_flag :
+  assert property (transfer |-> (m_tlast == (int'(sent_r) == data_carriers - 1)));
+
+  ap_symbol_complete :
+  assert property (done |-> (int'(sent_r) == data_carriers));
+
+  ap_tag :
+  assert property (transfer |-> (m_tuser[TAG_W-1:0] == desc_r.tag));
+
+  ap_tag_consecutive :
+  assert property (transfer && (sent_r == '0) && sent_tagged_r |->
+                   (m_tuser[TAG_W-1:0] == sent_tag_r + tag_step_r));
+
+  ap_no_decisions :
+  assert property (!dec_valid);
+`endif
 
 endmodule
