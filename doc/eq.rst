@@ -526,7 +526,10 @@ The same properties run in simulation. ``make test-out_order`` drives the
 harness with random jobs in both modes, random phases, tag jumps, bursts of
 output backpressure that fill the FIFO, data-delay gaps and resets in
 mid-job, and checks them as concurrent assertions on every carrier, not only
-the watched one, with the lemmas as one more assertion. At full size,
+the watched one, with the lemmas as one more assertion. At seed 1 it runs 600
+symbols (310 of them at 64 points) with the FIFO full in 2,106 cycles, 463
+tag jumps and 6 resets. The copy with the early last flag fails there on
+``ap_last_flag``. At full size,
 ``vb_eq`` itself checks the final-pass stream in every test that runs it:
 ``ap_out_ascending``, ``ap_final_data_only``, ``ap_tlast_count``,
 ``ap_symbol_complete``, ``ap_out_in_job``, ``ap_out_tag``,

@@ -654,7 +654,10 @@ symbol holds the descriptor written for it is left to this unit test, which
 predicts every output descriptor. The same properties are concurrent
 assertions at the end of ``vb_seq`` (``ap_eq_start_idle``,
 ``ap_final_oldest``, ``ap_final_once``, ``ap_out_after_final`` and
-``ap_out_desc_held``) and pass in this test.
+``ap_out_desc_held``) and pass in this test. A copy of ``vb_seq`` that runs
+``EQ_OUT`` a second time (a deliberate test bug) makes ``ap_final_oldest``
+fail here. The proof was not run on that copy, because its trace would be
+about a hundred cycles long.
 
 Not covered here: the timing of the real units and the occupancy target,
 which needs the real units at 8K and is measured by the top-level test. The
