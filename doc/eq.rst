@@ -460,8 +460,8 @@ reference, and it does not run the equalizer against ``vb_tint`` or
 size and the active and data carrier counts of each mode as parameters
 (``LOG2_8K``, ``LOG2_2K``, ``ACTIVE_8K``, ``ACTIVE_2K``, ``DATA_8K``,
 ``DATA_2K``), which default to the DVB-T values. The harness builds 49 active
-carriers on a 64-point transform and 25 on a 32-point transform. A continual
-pilot at carriers 0 and 29 and TPS carriers at 5 and 40 leave 41 and 21 data
+carriers on a 64-point transform and 25 on a 32-point transform. Continual
+pilots at carriers 0 and 29 and TPS carriers at 5 and 40 leave 41 and 21 data
 carriers at every pilot phase, so a 64-point symbol has more data carriers
 than the 32-entry output FIFO holds and the room check before the datapath
 is exercised. Final passes run back to back in both modes. The transform
@@ -529,8 +529,9 @@ mid-job, and checks them as concurrent assertions on every carrier, not only
 the watched one, with the lemmas as one more assertion. At seed 1 it runs 600
 symbols (310 of them at 64 points) with the FIFO full in 2,106 cycles, 463
 tag jumps and 6 resets. The copy with the early last flag fails there on
-``ap_last_flag``. At full size,
-``vb_eq`` itself checks the final-pass stream in every test that runs it:
-``ap_out_ascending``, ``ap_final_data_only``, ``ap_tlast_count``,
-``ap_symbol_complete``, ``ap_out_in_job``, ``ap_out_tag``,
-``ap_final_no_decisions`` and ``ap_desc_held``.
+``ap_last_flag``.
+
+At full size ``vb_eq`` checks the final-pass stream itself in every test that
+runs it, with ``ap_out_ascending``, ``ap_final_data_only``,
+``ap_tlast_count``, ``ap_symbol_complete``, ``ap_out_in_job``,
+``ap_out_tag``, ``ap_final_no_decisions`` and ``ap_desc_held``.
