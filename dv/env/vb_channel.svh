@@ -53,6 +53,12 @@ class vb_channel;
   // clock as step_degrees, for a fade that is constant within each symbol.
   // Symbols past the end keep unit amplitude.
   real symbol_gain[];
+
+  // Gain in front of the ADC for each block of level_period received samples,
+  // which scales signal and noise alike. Samples past the end keep unit gain.
+  real input_level[];
+  int level_period = 0;
+
   int adc_max = 2047;
   int adc_min = -2048;
   int resample_half = 16;
@@ -117,6 +123,18 @@ class vb_channel;
     start_time = real'(start_micro) * 1e-6;
     snr_db = real'(snr_centi) * 1e-2;
     noise = noise_on;
+  endfunction
+
+  // New carrier and sampling offsets and a new resampler start on the same
+  // paths, as after the tuner has been retuned or the signal has come back
+  function void retune(int cfo_micro, int ppm_milli, int start_micro);
+    this.cfo_micro = cfo_micro;
+    this.ppm_milli = ppm_milli;
+    this.start_micro = start_micro;
+    cfo = real'(cfo_micro) * 1e-6;
+    cfo_phase = 2.0 * PI * uniform();
+    ppm = real'(ppm_milli) * 1e-3;
+    start_time = real'(start_micro) * 1e-6;
   endfunction
 
   // Fixed channels of the corner cases, main path at delay 64, no offsets or noise
@@ -392,10 +410,14 @@ class vb_channel;
   endfunction
 
   function void adc(input real re[], input real im[], output cplx12_t samples[]);
+    real level;
     samples = new[re.size()];
     foreach (samples[n]) begin
-      samples[n].re = SAMPLE_W'(quantize(re[n]));
-      samples[n].im = SAMPLE_W'(quantize(im[n]));
+      level = 1.0;
+      if (level_period > 0 && n / level_period < input_level.size())
+        level = input_level[n/level_period];
+      samples[n].re = SAMPLE_W'(quantize(re[n] * level));
+      samples[n].im = SAMPLE_W'(quantize(im[n] * level));
     end
   endfunction
 
