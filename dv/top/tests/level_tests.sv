@@ -1,0 +1,242 @@
+// Lock against the input level, with LOCK_CTRL at its reset value
+
+// Lock is judged here by its behaviour at the ports and in STATUS, never by
+// the metric behind it. The top of the level range is the ADC gain of the
+// datapath tests plus 6 dB, which puts the complex RMS of the signal about
+// 9.8 dB under the ADC's full scale, so that about one sample component in
+// 10^5 clips. REF_SCALE stays at the value for the datapath tests' gain,
+// as firmware does not follow the level.
+//
+// sweep       locked at the top, the input (signal and noise) falls 1 dB per
+//             symbol down 30 dB and stays there; lock must hold
+// rise        acquisition from cold 30 dB under the top, then 1 dB per symbol
+//             up to the top; lock must come and hold
+// fade_frame  a 10 dB channel fade (SNR 25 dB down to 15 dB) held for a
+//             whole frame of 68 symbols; lock must hold
+// no_pilots   the guard-repeated signal of no_pilots, 20 symbols at each of
+//             0, -10, -20 and -30 dB; acquisition must reach tracking at
+//             every level and lock must never be set
+class level_test extends status_test;
+  localparam real SPAN_DB = 30.0;
+  localparam real STEP_DB = 1.0;
+  localparam int SWEEP_FROM = 24;
+  localparam int HOLD = 10;
+  localparam real FADE_DB = 10.0;
+  localparam int FADE_FROM = SWEEP_FROM;
+  localparam int FADE_SYMBOLS = SYMBOLS_PER_FRAME;
+  localparam int TAIL = 8;
+  localparam int PILOTLESS_LEVELS = 4;
+  localparam real PILOTLESS_STEP_DB = 10.0;
+  localparam int PILOTLESS_HOLD = 20;
+  localparam int STATE_TRACK = 6;
+
+  string test_name;
+  string kind;
+  real level_db[];
+  real fade[];
+  longint lock_rise_cycle = -1;
+  longint lock_rise_sample = -1;
+  int tracked_at_level[PILOTLESS_LEVELS];
+
+  function new(vb_env env, string test_name, string kind, fft_mode_e mode);
+    real period;
+    super.new(env);
+    this.test_name = test_name;
+    this.kind = kind;
+    this.mode = mode;
+    guard = GUARD_1_32;
+    paths = 2;
+    echo_fixed = 1'b1;
+    echo_db = -3.0;
+    echo_delay_max = ((mode == MODE_8K) ? 8192 : 2048) / 32 / 2;
+    first_symbol = 48;
+    salt = 171 + kind.len() + ((mode == MODE_8K) ? 20 : 0);
+    case (kind)
+      "sweep": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
+      "rise": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
+      "fade_frame": signal_symbols = FADE_FROM + FADE_SYMBOLS + TAIL;
+      default: begin
+        signal_symbols = PILOTLESS_LEVELS * PILOTLESS_HOLD;
+        paths = 1;
+      end
+    endcase
+    if (mode == MODE_8K) begin
+      rate_num = 10;
+      rate_den = 533;
+      poll_cycles = 20_000;
+    end
+    period = real'((mode == MODE_8K) ? 8192 : 2048) * (1.0 + 1.0 / 32.0);
+    cycle_limit = longint'(real'(signal_symbols + 8) * period * real'(rate_den) /
+                           real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {test_name, ": level ", kind, (mode == MODE_8K) ? " 8K 1/32" : " 2K 1/32"};
+  endfunction
+
+  // Level of every transmitted symbol in dB under the top
+  function void plan_levels();
+    level_db = new[signal_symbols];
+    fade = new[signal_symbols];
+    foreach (level_db[s]) begin
+      fade[s] = 0.0;
+      case (kind)
+        "sweep":
+        level_db[s] = (s < SWEEP_FROM) ? 0.0 : -STEP_DB * real'(s - SWEEP_FROM + 1);
+        "rise":
+        level_db[s] = (s < SWEEP_FROM) ? -SPAN_DB : -SPAN_DB + STEP_DB * real'(s - SWEEP_FROM + 1);
+        "fade_frame": begin
+          level_db[s] = 0.0;
+          if (s >= FADE_FROM && s < FADE_FROM + FADE_SYMBOLS) fade[s] = -FADE_DB;
+        end
+        default: level_db[s] = -PILOTLESS_STEP_DB * real'(s / PILOTLESS_HOLD);
+      endcase
+      if (level_db[s] < -SPAN_DB) level_db[s] = -SPAN_DB;
+      if (level_db[s] > 0.0) level_db[s] = 0.0;
+    end
+  endfunction
+
+  // REF_SCALE was taken from the datapath tests' ADC gain in build_signal;
+  // the ADC then runs 6 dB above it and the level follows the plan symbol by
+  // symbol
+  virtual function void shape_signal();
+    real rms;
+    plan_levels();
+    if (kind == "no_pilots") tx.pilots_off = 1'b1;
+    foreach (source.channels[b]) begin
+      vb_channel path = source.channels[b];
+      path.adc_gain = 2.0 * path.adc_gain;
+      path.level_period = period_samples;
+      path.input_level = new[signal_symbols];
+      foreach (path.input_level[s]) path.input_level[s] = 10.0 ** (level_db[s] / 20.0);
+      if (kind == "fade_frame") begin
+        path.symbol_period = period_samples;
+        path.symbol_gain = new[signal_symbols];
+        foreach (path.symbol_gain[s]) path.symbol_gain[s] = 10.0 ** (fade[s] / 20.0);
+      end
+    end
+    rms = $sqrt(real'(tx.carrier_count)) / real'(tx.fft_size) * source.channels[0].adc_gain;
+    $display("signal: top level %.1f dB under full scale (complex RMS %.0f), %s", 20.0 * $log10(
+             rms / 2047.0), rms, describe_plan());
+  endfunction
+
+  function string describe_plan();
+    case (kind)
+      "sweep":
+      return $sformatf("from sent symbol %0d down %.0f dB per symbol to -%.0f dB", SWEEP_FROM,
+                       STEP_DB, SPAN_DB);
+      "rise":
+      return $sformatf("-%.0f dB from cold, from sent symbol %0d up %.0f dB per symbol to 0 dB",
+                       SPAN_DB, SWEEP_FROM, STEP_DB);
+      "fade_frame":
+      return $sformatf("channel fade of %.0f dB from sent symbol %0d for %0d symbols", FADE_DB,
+                       FADE_FROM, FADE_SYMBOLS);
+      default:
+      return $sformatf("no pilots, %0d symbols at each of 0 to -%.0f dB", PILOTLESS_HOLD,
+                       PILOTLESS_STEP_DB * real'(PILOTLESS_LEVELS - 1));
+    endcase
+  endfunction
+
+  // Sent symbol whose samples are at the ADC now
+  function int input_record();
+    int record = 0;
+    foreach (source.truth[s])
+    if (longint'(source.truth[s].start_sample) <= env.ddc.accepted) record = s;
+    return record;
+  endfunction
+
+  virtual task body();
+    logic [31:0] status;
+    logic [31:0] value;
+    int record;
+    int lock_record;
+    string what = name();
+
+    build_signal();
+    model = null;
+    check_comparison();
+    foreach (tracked_at_level[l]) tracked_at_level[l] = 0;
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    load_tables();
+    env.expect_reg(REG_LOCK_CTRL, 32'h0804_0400, {what, ": LOCK_CTRL at reset"});
+    env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
+    start_watch();
+    start_events();
+    fork
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.lock && lock_rise_cycle < 0) begin
+          lock_rise_cycle = longint'(env.vif.cycle);
+          lock_rise_sample = env.ddc.accepted;
+        end
+      end
+    join_none
+    enable(ctrl_value());
+    start_signal();
+
+    while (env.ddc.produced + period_samples < env.ddc.queued[0].size()) begin
+      env.cycles(poll_cycles);
+      poll();
+      env.read(REG_STATUS, status);
+      record = input_record();
+      if (kind == "no_pilots" && int'(status[11:9]) == STATE_TRACK)
+        tracked_at_level[record/PILOTLESS_HOLD]++;
+      if (lock_falls != 0) begin
+        report_state(what);
+        $fatal(1, "%s: lock fell at cycle %0d with sent symbol %0d at the ADC (%.1f dB, fade %.1f dB)",
+               what, lock_fall_cycle, record, level_db[record], fade[record]);
+      end
+    end
+    settle();
+    env.read(REG_STATUS, status);
+    env.read(REG_CNT_LOSS, value);
+
+    if (kind == "no_pilots") begin
+      $display("%s: polls in tracking per level %p, %0d symbols out", what, tracked_at_level,
+               board.items.size());
+      if (lock_rise_cycle >= 0)
+        $fatal(1, "%s: lock set at cycle %0d with sent symbol %0d at the ADC (%.1f dB)", what,
+               lock_rise_cycle, input_record(), level_db[input_record()]);
+      foreach (tracked_at_level[l])
+      if (tracked_at_level[l] == 0)
+        $fatal(1, "%s: acquisition never reached tracking at %.0f dB", what,
+               -PILOTLESS_STEP_DB * real'(l));
+      if (status[1] || value != 0)
+        $fatal(1, "%s: STATUS 0x%08h, CNT_LOSS %0d without pilots", what, status, value);
+      env.finish(1'b1);
+      return;
+    end
+
+    if (lock_rise_cycle < 0) begin
+      report_state(what);
+      $fatal(1, "%s: lock never set (STATUS 0x%08h, %0d symbols out)", what, status,
+             board.items.size());
+    end
+    lock_record = int'(lock_rise_sample / longint'(period_samples));
+    $display("%s: lock at cycle %0d after %.2f input symbols (sent symbol %0d at %.1f dB), %0d symbols out, CNT_LOSS %0d",
+             what, lock_rise_cycle, real'(lock_rise_sample) / real'(period_samples), lock_record,
+             level_db[lock_record], board.items.size(), value);
+    if (lock_record >= SWEEP_FROM)
+      $fatal(1, "%s: lock came with sent symbol %0d, before the level moves at %0d expected", what,
+             lock_record, SWEEP_FROM);
+    if (!status[1] || value != 0 || lock_falls != 0)
+      $fatal(1, "%s: STATUS 0x%08h, CNT_LOSS %0d, %0d lock falls at the end", what, status, value,
+             lock_falls);
+    env.finish(1'b1);
+  endtask
+endclass
+
+function automatic vb_test create_level_test(string name, vb_env env);
+  level_test level;
+  fft_mode_e mode;
+  string kind;
+  if (name.len() < 10 || name.substr(0, 5) != "level_") return null;
+  if (name.substr(name.len() - 3, name.len() - 1) == "_2k") mode = MODE_2K;
+  else if (name.substr(name.len() - 3, name.len() - 1) == "_8k") mode = MODE_8K;
+  else return null;
+  kind = name.substr(6, name.len() - 4);
+  if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "no_pilots") return null;
+  level = new(env, name, kind, mode);
+  return level;
+endfunction
