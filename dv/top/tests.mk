@@ -56,12 +56,13 @@ TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)
 # Restarts (cut, change of the transmitter, false first acquisition, one
 # branch fading out and back) and lock against the input level
 RESTART_CI_TESTS := restart_cut_2k restart_cut_1d_2k restart_cut_taps_2k restart_cut_1d_taps_2k \
-  restart_mode_change_2k restart_false_acq_2k restart_branch_fade_2k_2b
+  restart_mode_change_2k restart_false_acq_2k restart_no_lock_2k restart_branch_fade_2k_2b
 LEVEL_CI_TESTS := level_sweep_2k level_rise_2k level_fade_frame_2k level_no_pilots_2k
 TOP_TESTS += $(RESTART_CI_TESTS) $(LEVEL_CI_TESTS)
 TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_cut_1d_taps_8k \
   restart_mode_change_8k restart_false_acq_8k restart_branch_fade_8k_2b \
   restart_mode_change_1d_2k restart_mode_change_taps_2k restart_mode_change_1d_taps_2k \
-  restart_false_acq_1d_2k restart_false_acq_taps_2k restart_false_acq_1d_taps_2k \
+  restart_false_acq_1d_2k restart_false_acq_taps_2k restart_false_acq_1d_taps_2k restart_no_lock_8k \
+  restart_no_lock_1d_taps_2k \
   restart_branch_fade_taps_2k_2b \
   level_sweep_8k level_rise_8k level_fade_frame_8k level_no_pilots_8k

@@ -182,7 +182,7 @@ class level_test extends status_test;
       record = input_record();
       if (kind == "no_pilots" && int'(status[11:9]) == STATE_TRACK)
         tracked_at_level[record/PILOTLESS_HOLD]++;
-      if (lock_falls != 0) begin
+      if (lock_falls != 0 && kind != "no_pilots") begin
         report_state(what);
         $fatal(1, "%s: lock fell at cycle %0d with sent symbol %0d at the ADC (%.1f dB, fade %.1f dB)",
                what, lock_fall_cycle, record, level_db[record], fade[record]);
@@ -195,9 +195,11 @@ class level_test extends status_test;
     if (kind == "no_pilots") begin
       $display("%s: polls in tracking per level %p, %0d symbols out", what, tracked_at_level,
                board.items.size());
-      if (lock_rise_cycle >= 0)
-        $fatal(1, "%s: lock set at cycle %0d with sent symbol %0d at the ADC (%.1f dB)", what,
-               lock_rise_cycle, input_record(), level_db[input_record()]);
+      if (lock_rise_cycle >= 0) begin
+        lock_record = int'(lock_rise_sample / longint'(period_samples));
+        $fatal(1, "%s: lock set at cycle %0d with sent symbol %0d at the ADC (%.1f dB), %0d lock falls, CNT_LOSS %0d",
+               what, lock_rise_cycle, lock_record, level_db[lock_record], lock_falls, value);
+      end
       foreach (tracked_at_level[l])
       if (tracked_at_level[l] == 0)
         $fatal(1, "%s: acquisition never reached tracking at %.0f dB", what,

@@ -19,8 +19,10 @@ class restart_test extends status_test;
   localparam int GAP_PERIODS = 10;
   localparam int PREAMBLE = 7;
   localparam int LOCK_THRESH_RESET = 1024;
-  localparam int TAP_CAP_ON = 8;
-  localparam int ITER_CAP = 8;
+  // A path between samples spreads over several taps, so the tap search runs
+  // with room for four taps per path, and a cap of 8 is not judged here
+  localparam int TAP_CAP_ON = 32;
+  localparam int ITER_CAP = 48;
   localparam logic [15:0] THRESH_START = 16'd2048;
   localparam logic [15:0] THRESH_FALL = 16'hE000;
   localparam int GAIN_WORDS = 64;
@@ -52,6 +54,7 @@ class restart_test extends status_test;
   int faded_branch = 1;
   bit branch_out_seen = 1'b0;
   bit branch_back_seen = 1'b0;
+  bit thresh_restored = 1'b0;
 
   // kind is cut, mode_change, false_acq or branch_fade, mode the mode of the
   // signal that the receiver must end on
@@ -93,6 +96,11 @@ class restart_test extends status_test;
         signal_symbols = PREAMBLE;
         if (mode == MODE_2K) after_symbols = 80;
       end
+      "no_lock": begin
+        // The first acquisition tracks with THRESH above any pilot quality,
+        // so it restarts without lock after LOSS_SYMBOLS symbols
+        signal_symbols = BEFORE + AFTER;
+      end
       "branch_fade": begin
         fade_end = FADE_FROM + 2 * FADE_STEPS + FADE_OUT;
         signal_symbols = fade_end + FADE_TAIL;
@@ -101,10 +109,14 @@ class restart_test extends status_test;
       default: ;
     endcase
 
-    // The echo stays within half of the smallest guard of the run
+    // The echo stays within half of the smallest guard of the run. In
+    // one-dimensional mode the own pilots 12 carriers apart reach N/24 each
+    // side of the centre, which sits at BACKOFF without a list, so the echo
+    // stays within N/64.
     echo_delay_max = 2048 / 32 / 2;
     if (kind == "cut" || kind == "branch_fade")
       echo_delay_max = ((mode == MODE_8K) ? 8192 : 2048) / 8 / 2;
+    if (est_1d) echo_delay_max = ((mode == MODE_8K) ? 8192 : 2048) / 64;
 
     // The tap jobs need a sample every 20 cycles in 2K. A run that ends in 8K
     // goes at 10 Msps, and the 8K preamble of a 2K run may drop windows.
@@ -205,6 +217,10 @@ class restart_test extends status_test;
         tx.next_symbol += GAP_PERIODS;
         change_record = append_run(tx, after_symbols);
       end
+      "no_lock": begin
+        change_sample = 0;
+        change_record = 0;
+      end
       "mode_change", "false_acq": begin
         change_sample = env.ddc.queued[0].size();
         tx_after = new_transmitter(mode_final, guard_final, 0);
@@ -228,6 +244,13 @@ class restart_test extends status_test;
     if (status[5] && status[2] != mode_final) other_mode_seen = 1'b1;
     if (change_seen && state >= STATE_DETECT && state < STATE_TRACK)
       after_item = board.items.size() + ((open_carriers != 0) ? 1 : 0);
+    if (kind == "no_lock" && !thresh_restored && states.size() > 1 && states[$-1] == STATE_TRACK &&
+        state < STATE_TRACK) begin
+      env.write(REG_LOCK_CTRL, {8'(loss_symbols), 8'(lock_symbols), 16'(LOCK_THRESH_RESET)});
+      thresh_restored = 1'b1;
+      $display("%s: restart without lock at cycle %0d, THRESH back to %0d", test_name,
+               env.vif.cycle, LOCK_THRESH_RESET);
+    end
     if (kind == "branch_fade" && lock_cycle >= 0) begin
       int record = input_record();
       if (fade_db(record) < -100.0 && status[13:12] == 2'(1 << (1 - faded_branch)))
@@ -277,7 +300,7 @@ class restart_test extends status_test;
     int expected;
     int limit = (after_item < 0) ? board.items.size() : after_item;
     last_tag = -1;
-    if (kind == "false_acq" || kind == "branch_fade") return;
+    if (kind == "false_acq" || kind == "branch_fade" || kind == "no_lock") return;
     for (int i = 0; i < limit; i++) begin
       if (!have) begin
         if (out_record[i] < 0 || out_mer[i] < mer_min_db || out_record[i] >= change_record - 3)
@@ -345,7 +368,8 @@ class restart_test extends status_test;
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
     if (tap_cap > 0) load_estimator();
-    env.write(REG_LOCK_CTRL, {8'(loss_symbols), 8'(lock_symbols), 16'(LOCK_THRESH_RESET)});
+    env.write(REG_LOCK_CTRL, {8'(loss_symbols), 8'(lock_symbols),
+                              16'((kind == "no_lock") ? 16'hFFFF : LOCK_THRESH_RESET)});
     env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
     start_watch();
     start_events();
@@ -378,6 +402,9 @@ class restart_test extends status_test;
       "cut", "mode_change":
       if (value != 1 || lock_falls != 1)
         $fatal(1, "%s: CNT_LOSS %0d and %0d lock falls, one loss expected", what, value, lock_falls);
+      "no_lock":
+      if (value != 0 || !thresh_restored)
+        $fatal(1, "%s: CNT_LOSS %0d, restart without lock seen %0d", what, value, thresh_restored);
       "false_acq":
       if (!other_mode_seen)
         $fatal(1, "%s: the receiver never reported the other mode, no false acquisition", what);
@@ -406,7 +433,7 @@ endclass
 function automatic vb_test create_restart_test(string name, vb_env env);
   restart_test restart;
   string rest;
-  string kinds[4] = '{"cut", "mode_change", "false_acq", "branch_fade"};
+  string kinds[5] = '{"cut", "mode_change", "false_acq", "no_lock", "branch_fade"};
   fft_mode_e mode;
   bit est_1d = 1'b0;
   bit taps = 1'b0;
