@@ -752,6 +752,52 @@ acquisition limit) and each made the test fail.
 Not covered: the 8K gains other than 1/16, and the closed loop with the real
 front end and pilot unit, which the top-level acquisition test has to provide.
 
+Restarts and lock against the input level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests ``restart_KIND[_1d][_taps]_2k`` (or ``_8k``, and ``_2b``
+for the two-branch build) drive the receiver through a restart and then
+judge the acquisition that follows. ``_1d`` runs one-dimensional mode and
+``_taps`` the tap search with ``TAP_CAP`` 32, which leaves room for four taps
+per path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Stimulus
+   * - ``cut``
+     - Ten symbol periods of silence while locked, then the same paths with a
+       new carrier offset, sampling offset and resampler phase
+   * - ``mode_change``
+     - The transmitter goes from 2K 1/32 to 2K 1/4 (``_2k``) or to 8K 1/8
+       (``_8k``) while locked, without a gap
+   * - ``false_acq``
+     - Seven symbols of the other mode ahead of the signal, so the first
+       acquisition takes the wrong mode
+   * - ``no_lock``
+     - ``THRESH`` at 65,535 until the first acquisition has tracked and
+       restarted without lock, then back to 1,024
+   * - ``branch_fade``
+     - Two branches. One fades by 3 dB per symbol, is silent for eight
+       symbols and comes back, while the other holds
+
+Every run is compared with the top-level model bit for bit from cold to the
+end. Every output of the last acquisition must match the next sent symbol at
+15 dB of MER or better (the datapath tests' bound), with tags stepping by
+one, and lock must be set at the end. ``cut`` and ``mode_change`` must count
+exactly one lock loss, and ``branch_fade`` none.
+
+The ``level_*`` tests keep ``LOCK_CTRL`` at its reset value and judge lock
+alone. The top of their range is 6 dB above the datapath tests' ADC gain, with
+the signal's RMS 9.8 dB under full scale, and ``REF_SCALE`` does not follow the
+level. ``level_sweep`` locks at the top and then lowers signal and noise by
+1 dB per symbol down 30 dB. ``level_rise`` acquires 30 dB down and rises to the
+top. Lock must hold through both. In ``level_fade_frame`` a 10 dB fade of the
+channel holds for a whole frame, and lock must hold. In ``level_no_pilots`` the
+signal without pilots sits for 20 symbols at each of 0, -10, -20 and -30 dB,
+acquisition must reach tracking at every level and lock must never be set.
+
 Placement
 ~~~~~~~~~
 

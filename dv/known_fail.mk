@@ -127,3 +127,34 @@ KNOWN_FAIL += alias_pre_echo_8k
 # no drop and no slip, at OCC_PEAK 267,371 cycles (59.4%) and 344,938 cycles
 # (76.6%). The two-branch forms did not finish in the session.
 KNOWN_FAIL += occupancy_frame_8k occupancy_frame_8k_1d
+
+# level_sweep_2k (LOCK_CTRL at reset, 2K 1/32, 25 dB SNR): locked at the top
+# level, then signal and noise fall 1 dB per symbol. Lock fell with sent
+# symbol 42 at the ADC, 19 dB down, so the bad run of LOSS_SYMBOLS (8) began
+# about 11 dB down, while every output up to sent symbol 37 (14 dB down)
+# read 16.65 to 19.37 dB against the transmitted points. The lock metric
+# follows the input level.
+KNOWN_FAIL += level_sweep_2k
+
+# level_rise_2k: from cold 30 dB under the top level the receiver tracks and
+# its first four outputs read 16.81 to 17.60 dB, but lock is not set and the
+# bad run restarts acquisition twice. Lock comes only with sent symbol 52, at
+# 1 dB under the top. The outputs after each restart without lock (tags 19
+# to 22, and 33 to 35, which left with lock set) match no sent symbol
+# (-2.16 to -2.79 dB, best-fit gain 0.006 to 0.042), with no mismatch
+# against the model.
+KNOWN_FAIL += level_rise_2k
+
+# level_no_pilots_2k: the guard-repeated 2K 1/32 signal without pilots, with
+# LOCK_CTRL at reset, locks at the top level (lock at cycle 282,241 with sent
+# symbol 13 at the ADC, 6 dB above the level of no_pilots_reset, which does
+# not lock) and loses it 10 dB down (CNT_LOSS 1). Acquisition reached
+# tracking at all four levels.
+KNOWN_FAIL += level_no_pilots_2k
+
+# restart_cut_1d_2k: every output before the cut and after the restart reads
+# 18.05 to 19.49 dB and matches the model, but after the restart the window
+# captured at cycles 926,969 to 947,440 (between SFO and tracking) holds
+# 2,049 samples, not 2,048, and the model cannot check the two transforms of
+# that half. restart_cut_2k, on another draw, does not show it.
+KNOWN_FAIL += restart_cut_1d_2k

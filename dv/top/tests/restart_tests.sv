@@ -98,8 +98,10 @@ class restart_test extends status_test;
       end
       "no_lock": begin
         // The first acquisition tracks with THRESH above any pilot quality,
-        // so it restarts without lock after LOSS_SYMBOLS symbols
+        // so it restarts without lock after LOSS_SYMBOLS symbols. Eight of
+        // them let the first outputs leave before the restart.
         signal_symbols = BEFORE + AFTER;
+        loss_symbols = 8;
       end
       "branch_fade": begin
         fade_end = FADE_FROM + 2 * FADE_STEPS + FADE_OUT;
