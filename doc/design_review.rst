@@ -773,3 +773,64 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-V1
+     - After acquisition restarts without lock from a tracking run that has
+       already sent outputs, the first outputs of the next acquisition match
+       no sent symbol. In ``level_rise_2k`` (2K 1/32, 30 dB under the top
+       level, ``LOCK_CTRL`` at reset) the first run sends four outputs at
+       16.81 to 17.60 dB and restarts. Tags 19 to 22 of the second run and 33
+       to 35 of the third read -2.16 to -2.79 dB with a best-fit gain of 0.006
+       to 0.042, and tags 33 to 35 leave with lock set. Tag 36 on reads 16.48
+       to 19.20 dB. The model follows every output bit for bit, so the fault
+       lies in a decision taken from the RTL or in state that the model keeps
+       as the RTL does.
+     - Serious
+     - None yet.
+     - ``level_rise_2k`` (listed). ``restart_no_lock_2k`` restarts a run
+       without lock on purpose.
+   * - R6-V2
+     - Lock follows the input level. With ``LOCK_CTRL`` at reset, lock falls
+       when the input is about 11 dB under the top level
+       (``level_sweep_2k``), is not set 30 dB down although the outputs read
+       16.8 dB or better (``level_rise_2k``), and a signal without pilots
+       locks at the top level (``level_no_pilots_2k``), which lies 6 dB above
+       the datapath tests' level.
+     - Serious
+     - None yet.
+     - ``level_sweep_2k``, ``level_rise_2k`` and ``level_no_pilots_2k``
+       (listed). The 8K forms are in ``make long`` and were not run.
+   * - R6-V3
+     - A forced mode or guard only narrows the guard correlator's search, so
+       forcing the wrong value gives no acquisition at all, never a false
+       one (``lock_forced_wrong_guard_2k`` checks this). A false first
+       acquisition of a DVB-T signal needs a signal that fools the
+       correlator.
+     - Minor
+     - The ``false_acq`` tests put seven symbols of the other mode ahead of
+       the signal.
+     - ``restart_false_acq_2k`` and its ``make long`` forms.
+   * - R6-V4
+     - The specification does not say whether a restart clears the
+       equalizer's noise estimates and the combining weights built from them
+       (``i_noise_clear`` of ``vb_eq`` has no stated source), nor whether
+       ``WINDOW`` restarts from 0. The restart tests judge the outputs and do
+       not test either.
+     - Minor
+     - None yet. Open for the specification.
+     - Not covered.
+   * - R6-V5
+     - After a cut and restart with ``TAP_CAP`` 8 the outputs read 13.00 to
+       13.49 dB against 16.15 to 16.85 dB before the cut. The resampler phase
+       after the cut is 0.615 of a sample, so each path spreads over several
+       taps, as in ``tap_deep_fade_2k``. With ``TAP_CAP`` 32 the same test
+       reads 19.52 dB or better after the restart.
+     - Minor
+     - The restart tests run the tap search with ``TAP_CAP`` 32.
+     - ``restart_cut_taps_2k``. The cap of 8 is not judged after a restart.
+   * - R6-V6
+     - After the restart of ``restart_cut_1d_2k`` the window captured at
+       cycles 926,969 to 947,440, between ``SFO`` and tracking, holds 2,049
+       samples. The outputs are not affected at seed 1.
+     - Minor
+     - None yet.
+     - ``restart_cut_1d_2k`` (listed).
