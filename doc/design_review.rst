@@ -783,11 +783,15 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        to 0.042, and tags 33 to 35 leave with lock set. Tag 36 on reads 16.48
        to 19.20 dB. The model follows every output bit for bit, so the fault
        lies in a decision taken from the RTL or in state that the model keeps
-       as the RTL does.
+       as the RTL does. The same restart at the datapath tests' level, with
+       four outputs before it, gives good outputs (``restart_no_lock_2k``,
+       18.53 dB lowest), so the fault needs the low level. A symbol under
+       ``THRESH`` is never counted as a slip, so a wrong pilot phase after
+       the restart would stay until the level rises, but this was not
+       checked.
      - Serious
      - None yet.
-     - ``level_rise_2k`` (listed). ``restart_no_lock_2k`` restarts a run
-       without lock on purpose.
+     - ``level_rise_2k`` (listed).
    * - R6-V2
      - Lock follows the input level. With ``LOCK_CTRL`` at reset, lock falls
        when the input is about 11 dB under the top level
