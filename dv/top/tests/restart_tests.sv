@@ -143,11 +143,6 @@ class restart_test extends status_test;
     return text;
   endfunction
 
-  function logic [31:0] restart_ctrl();
-    logic [31:0] ctrl = ctrl_value();
-    return ctrl;
-  endfunction
-
   task load_estimator();
     logic [15:0] gain_words[GAIN_WORDS];
     gain_words[GAIN_WORDS-1] = 'x;
@@ -376,7 +371,7 @@ class restart_test extends status_test;
     start_watch();
     start_events();
     start_lock_watch();
-    enable(restart_ctrl());
+    enable(ctrl_value());
     start_signal();
 
     while (!enough()) begin
