@@ -5,7 +5,8 @@
 // the quality test that contains the peak as its edge. Edges give the spacing and centre the next
 // block, because a strong echo turns the peak into a plateau while the rising flank stays steep.
 // The timing comes from the rise, where the flank reaches 3/4 of the previous peak, or from the
-// peak itself for guards of 64 and 128 samples.
+// peak itself for guards of 64 and 128 samples. A peak is good only in a block that also dips to
+// noise somewhere, which a real guard correlation always does.
 module vb_gicorr #(
     parameter int LAG_LOG2 = 13,
     parameter int GUARD_MIN_LOG2 = 8,
@@ -283,8 +284,9 @@ module vb_gicorr #(
     s5_energy_triple_r <= s4_energy_triple_r;
   end
 
-  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8
+  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8, and the trough test, below 1/16
   logic s6_good_r;
+  logic s6_trough_r;
   logic [SUM_W-1:0] s6_mag_r;
   logic signed [SUM_W-1:0] s6_re_r;
   logic signed [SUM_W-1:0] s6_im_r;
@@ -293,6 +295,7 @@ module vb_gicorr #(
 
   always_ff @(posedge i_clk) begin
     s6_good_r   <= ({s5_mag_r, 4'b0} >= (SUM_W + 4)'(s5_energy_triple_r)) && (s5_energy_r != '0);
+    s6_trough_r <= {s5_mag_r, 5'b0} < (SUM_W + 5)'(s5_energy_r);
     s6_mag_r    <= s5_mag_r;
     s6_re_r     <= s5_re_r;
     s6_im_r     <= s5_im_r;
@@ -310,6 +313,7 @@ module vb_gicorr #(
   logic [REM_W-1:0] remain_r[GUARDS];
   logic [TAG_W-1:0] peak_edge_r[GUARDS];
   logic [TAG_W-1:0] peak_rise_r[GUARDS];
+  logic trough_r[GUARDS];
   logic good_open_r[GUARDS];
   logic [TAG_W-1:0] good_start_r[GUARDS];
   logic high_open_r[GUARDS];
@@ -331,6 +335,7 @@ module vb_gicorr #(
   logic blanked;
   logic better;
   logic sample_good;
+  logic block_trough;
   logic [TAG_W-1:0] run_start;
   logic sample_high;
   logic sample_hold;
@@ -344,6 +349,10 @@ module vb_gicorr #(
   assign blanked = prev_good_r[peak_guard] && (since_prev < (period(peak_guard) >> 1));
   assign better = !blanked && (s6_mag_r > peak_mag_r[peak_guard]);
   assign sample_good = !blanked && s6_good_r;
+  // A peak counts only if its block also holds a sample under 1/16. The correlation of the right
+  // mode falls to noise for most of each period, but an echo delayed by the lag itself (8K 1/4,
+  // a path 2,048 samples late) correlates every sample at lag 2,048 and looks like a 2K guard.
+  assign block_trough = trough_r[peak_guard] || (!blanked && s6_trough_r);
   assign run_start = good_open_r[peak_guard] ? good_start_r[peak_guard] : s6_tag_r;
   assign sample_high = !blanked && (s6_mag_r >= level_r[peak_guard]);
   assign sample_hold = !blanked && (s6_mag_r >= hold_level_r[peak_guard]);
@@ -367,7 +376,7 @@ module vb_gicorr #(
 
   always_ff @(posedge i_clk) begin
     s7_mag_r      <= better ? s6_mag_r : peak_mag_r[peak_guard];
-    s7_good_r     <= better ? s6_good_r : peak_good_r[peak_guard];
+    s7_good_r     <= (better ? s6_good_r : peak_good_r[peak_guard]) && block_trough;
     s7_tag_r      <= better ? s6_tag_r : peak_tag_r[peak_guard];
     s7_re_r       <= better ? s6_re_r : peak_re_r[peak_guard];
     s7_im_r       <= better ? s6_im_r : peak_im_r[peak_guard];
@@ -511,6 +520,7 @@ module vb_gicorr #(
         peak_good_r[guard]    <= 1'b0;
         good_open_r[guard]    <= 1'b0;
         high_open_r[guard]    <= 1'b0;
+        trough_r[guard]       <= 1'b0;
         level_r[guard]        <= '0;
         hold_level_r[guard]   <= '0;
         remain_r[guard]       <= period(guard_index_t'(guard));
@@ -522,6 +532,7 @@ module vb_gicorr #(
       if (stage_valid_r[STAGES-1]) begin
         good_open_r[peak_guard] <= sample_good && !block_end;
         high_open_r[peak_guard] <= in_rise && !block_end;
+        trough_r[peak_guard]    <= block_trough && !block_end;
         if (block_end) begin
           peak_mag_r[peak_guard]  <= '0;
           peak_good_r[peak_guard] <= 1'b0;

@@ -23,6 +23,10 @@ LAGS = (2048, 8192)
 MID_RESET_SCENARIO = 3
 MID_RESET_SYMBOLS = 2
 
+# An echo exactly one 2K useful period late at 8K 1/4 correlates every sample at lag 2,048
+FAR_ECHO = dict(mode=1, guard=3, force=0, delay=2048, gain=10 ** (-3 / 20), cfo=3.3)
+FAR_ECHO_SNR_DB = 30.0
+
 # Forcing per scenario: 0 none, 1 mode and guard, 2 mode only, 3 guard only
 FORCE_NONE, FORCE_BOTH, FORCE_MODE, FORCE_GUARD = range(4)
 
@@ -140,26 +144,10 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
     cases = scenario_list(rng, gains, delays)
     with open(os.path.join(outdir, "gisync_stim.txt"), "w") as stim, \
             open(os.path.join(outdir, "gisync_front.txt"), "w") as front:
-        stim.write(f"{len(cases) + 3} {branches}\n")
+        stim.write(f"{len(cases) + 4} {branches}\n")
         for index, case in enumerate(cases):
-            rx, first_useful, period = build(rng, case, branches, snr_db)
-            frac = case["cfo"] - np.round(case["cfo"])
-            frac_units = int(np.round(frac * 65536))
-            force_mode = case["force"] in (FORCE_BOTH, FORCE_MODE)
-            force_guard = case["force"] in (FORCE_BOTH, FORCE_GUARD)
-            # Header: samples, expect detection, mode, guard, force mode, force guard, forced mode,
-            # forced guard, first useful sample, period, echo delay, cfo
-            stim.write(
-                f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
-                f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
-            )
-            parts = write_samples(stim, rx)
-            write_front(front, parts, MID_RESET_SYMBOLS * period if index == MID_RESET_SCENARIO else -1)
-            print(
-                f"gen: mode {'8K' if case['mode'] else '2K'} guard 1/{GUARD_DIV[case['guard']]} "
-                f"force {case['force']} echo {case['delay']} gain {case['gain']:.2f} cfo {case['cfo']:+.3f} "
-                f"samples {len(rx[0])} first useful {first_useful}"
-            )
+            reset_symbols = MID_RESET_SYMBOLS if index == MID_RESET_SCENARIO else -1
+            write_case(stim, front, rng, case, branches, snr_db, reset_symbols)
 
         # A signal forced to the wrong guard must not be detected
         case = dict(mode=0, guard=2, force=FORCE_BOTH, delay=4, gain=0.5, cfo=0.2)
@@ -189,6 +177,30 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
         stim.write(f"{FULL_SCALE_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
         write_front(front, write_samples(stim, loud), -1)
         print(f"gen: full-scale noise with every input code, samples {FULL_SCALE_SAMPLES}")
+
+        # Last, so that the draws of the scenarios above stay as they were
+        write_case(stim, front, rng, FAR_ECHO, branches, FAR_ECHO_SNR_DB, -1)
+
+
+def write_case(stim, front, rng, case, branches, snr_db, reset_symbols):
+    rx, first_useful, period = build(rng, case, branches, snr_db)
+    frac = case["cfo"] - np.round(case["cfo"])
+    frac_units = int(np.round(frac * 65536))
+    force_mode = case["force"] in (FORCE_BOTH, FORCE_MODE)
+    force_guard = case["force"] in (FORCE_BOTH, FORCE_GUARD)
+    # Header: samples, expect detection, mode, guard, force mode, force guard, forced mode,
+    # forced guard, first useful sample, period, echo delay, cfo
+    stim.write(
+        f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
+        f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
+    )
+    parts = write_samples(stim, rx)
+    write_front(front, parts, reset_symbols * period if reset_symbols >= 0 else -1)
+    print(
+        f"gen: mode {'8K' if case['mode'] else '2K'} guard 1/{GUARD_DIV[case['guard']]} "
+        f"force {case['force']} echo {case['delay']} gain {case['gain']:.2f} cfo {case['cfo']:+.3f} "
+        f"snr {snr_db:.0f} dB samples {len(rx[0])} first useful {first_useful}"
+    )
 
 
 if __name__ == "__main__":
