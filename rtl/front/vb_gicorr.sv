@@ -644,6 +644,17 @@ module vb_gicorr #(
     s7_valid_r && stage_valid_r[STAGES-1] |-> s7_guard_r != peak_guard)
   else $error("vb_gicorr: level written while stage 7 reads it");
 
+  // A block is judged only on its own last sample, and never on one in flight at a restart
+  ap_block_judged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s7_valid_r |-> $past(stage_valid_r[STAGES-1] && block_end && !i_restart))
+  else $error("vb_gicorr: block judged without its last sample");
+
+  // Only a good peak that follows a good, consistent one is paired, so it always continues a run
+  ap_pair_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s9_valid_r && paired |-> run_nxt >= 2'd2)
+  else $error("vb_gicorr: peak paired outside a run");
+
   ap_remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[peak_guard] != '0)
   else $error("vb_gicorr: empty block");
