@@ -22,3 +22,9 @@ Row M22 (`vb_eq`) left the table when the first-pass stream rewrote its line,
 and M33 was drawn for `vb_eq` in its place. M31 and M32 were drawn for the
 one-dimensional tap-value job and the window placement, in the landing where
 their tests first passed.
+
+M34 and M35 were drawn over `vb_gicorr.sv` when the trough test of the guard
+correlator went in. The draw cannot pick lines, and neither row falls on the
+trough logic itself. Both survived the `gisync` test as it stood, and both
+are killed since the assertions `ap_block_judged` and `ap_pair_in_run` were
+added to `vb_gicorr`.
