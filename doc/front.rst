@@ -317,7 +317,9 @@ A block ends with the sample at which it is judged, and that sample takes part i
 choices. A run of good samples never reaches back into the previous block. At the end of a
 block:
 
-* the peak is judged good or not by the test above;
+* the peak is judged good when it passes the test above and the block also holds a trough, a
+  sample whose magnitude is under 1/32 of its energy (``32 * mag < E``, a ratio 2\|S\|/E under
+  1/16). Samples that are left out of the block do not count;
 * it is consistent when its edge lies P from the edge of the previous block, within a quarter of
   the hypothesis guard length, or 3/8 of it for the shortest guard (24, 32, 64 and 128 samples
   in 2K, 96, 128, 256 and 512 in 8K). A wrong guard of the same mode misses its own period by at
@@ -378,6 +380,29 @@ path sits at the same place on its flank at any SNR. With several paths it moves
 quarter of their power-weighted mean delay, because the top loses
 what the flank gains. In ``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5
 samples.
+
+The trough keeps an echo from posing as the other mode. A path delayed by exactly the lag of a
+correlator correlates every sample at that lag. With an echo of gain g at 2,048 samples,
+r(n) r*(n - 2,048) holds g \|s(n - 2,048)\|^2 for every n, so the 2K correlator reads a flat ratio
+of about g / (1 + g^2) with no structure, 0.47 for the -3 dB echo of ``tap_far_path_8k``. That is
+above the 3/8 of a good sample, noise breaks the good run now and then, and three edges in a row
+can fall one 2K period apart. Before the trough test the far-echo scenario of
+``make test-gisync`` (8K 1/4, -3 dB at 2,048 samples, 30 dB SNR) was detected as 2K 1/32. Only
+8K 1/4 can hold such an echo, because no shorter guard reaches the 2K lag.
+
+The correlation of the right mode falls to noise for at least P - 3G samples of every period (the
+guard of the first path, an echo up to G later and the window of G), and a block holds a whole
+period of samples that are not left out, so the right mode always shows a trough. In noise
+2\|S\|/E is about R / sqrt(G), with R Rayleigh of unit power, so the shortest window (G = 64) is
+the hardest case on both sides. ``make test-py_gisync_trough`` measures the margins on the
+signals of the unit test with a floating-point copy of the sums and the magnitude. With an echo of
+0.95 at G, every period of every mode and guard held at least 155 trough samples (2K 1/32, 30 dB
+SNR), and the flat ratio of the far echo never fell under 0.085 (G = 64, 10 dB SNR), against
+the threshold of 0.0625.
+
+A strong narrowband interferer or a DC offset correlates every sample at every lag too. From about
+-12 dB against the signal it holds every sample over 1/16, and then no mode is detected at all.
+This was found by reasoning and is not tested.
 
 Timing, offset and quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,6 +602,19 @@ Verification
      - All detected within 4 to 5 symbols (7 with the reset), starts at worst 10 samples early
        and 70 late (echo 622), offset error at worst 1,760 LSB, one move in 5 of the 16
        scenarios
+   * - A -3 dB echo exactly 2,048 samples late at 8K 1/4, 30 dB SNR and +3.3 carriers, the last
+       scenario of each of the four tests (one signal for the three one-branch tests), is detected
+       as 8K 1/4 with the checks above
+     - ``make test-gisync``, ``make test-gisync2``, ``make test-gisync_echo``,
+       ``make test-gisync_echo_long``
+     - Detected after 4 symbols in all four, starts at worst 73 samples early and 1 late, offset
+       error at worst 325 LSB. Without the trough test the one-branch signal was detected as 2K
+       1/32 and the two-branch one as 8K 1/4
+   * - The right mode holds a trough in every period and the flat correlation of the far echo
+       never does, on the same signals in floating point
+     - ``make test-py_gisync_trough``
+     - At least 155 trough samples per period (2K 1/32, echo of 0.95 at G), far echo at 0.085 or
+       more against 0.0625
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks
 to a ratio of about 0.6, and its offset error (1,760 LSB in the first scenario of
