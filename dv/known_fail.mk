@@ -58,11 +58,15 @@ KNOWN_FAIL += rand_2k_e rand_2k_g
 KNOWN_FAIL += tap_deep_fade_2k
 
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
-# the main path, which the guard correlator reads as the guard of a 2K
-# signal. The receiver first acquires it as 2K (four outputs of 1,512
-# carriers), restarts, locks on 8K, and then its outputs read -4.0 and
-# -2.2 dB and its snapshot holds eight taps from 18 to 485 samples, none on a
-# path, so the gain correction 1,024 samples from the centre is not reached.
+# the main path at 8K 1/4. Since the trough test of the guard correlator the
+# receiver detects 8K at once and locks without a restart, but the tags of
+# its outputs jump by slips (6, 7, 10, 14, 18, 19), the outputs match sent
+# symbols at -11.7 to 1.9 dB, and the snapshot of tag 22 holds eight taps
+# from 1,636 to 1,858 samples, none on a path (paths at 24 and 2,072). By
+# reasoning, not probed: an echo at N/4 gives each pilot-phase class
+# (k mod 12 = 0, 3, 6, 9) its own channel gain over the whole band, up to
+# 15 dB apart, against the pilots' boost of 2.5 dB, so the phase with the
+# largest energy follows the channel rather than the pilots.
 # With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
 # locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
