@@ -773,3 +773,48 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-M1
+     - 8K 1/4 with a -3 dB echo exactly 2,048 samples after the main path.
+       The echo correlates every sample at lag 2,048, so the 2K correlator
+       reads a flat ratio of about 0.47 with no structure, and three of its
+       edges fell one 2K 1/32 period apart. The receiver acquired 2K first,
+       restarted and locked on 8K.
+     - Serious
+     - A peak is good only when its block also holds a trough, a sample with
+       2\|S\|/E under 1/16. The right mode falls to noise for at least
+       N - 2G samples of every period, a flat correlation does not.
+     - The far-echo scenario of the ``gisync`` unit tests (detected as 2K
+       1/32 in ``gisync``, ``gisync_echo`` and ``gisync_echo_long`` before
+       the fix), ``py_gisync_trough`` (margins of the threshold), and
+       ``tap_far_path_8k`` (``make long``), which now detects 8K at once and
+       locks without a restart but still fails on R6-M4.
+   * - R6-M2
+     - A narrowband interferer or DC offset from about -12 dB against the
+       signal correlates every sample at every lag and holds the ratio over
+       1/16, so no mode is detected.
+     - Minor
+     - None yet.
+     - Not covered. Found by reasoning.
+   * - R6-M3
+     - A wrong mode that still reaches the loops is found only by lock loss
+       in tracking, after carriers of the wrong mode have left. No pilot
+       check stands between detection and tracking.
+     - Minor
+     - None yet. A check that the symbol which ends ``SFO`` passes
+       ``LOCK_CTRL.THRESH`` before tracking starts was considered and not
+       built.
+     - Not covered.
+   * - R6-M4
+     - 8K 1/4 with a -3 dB echo exactly N/4 (2,048 samples) after the main
+       path. The channel then repeats every 4 carriers, so each pilot-phase
+       class (k mod 12 = 0, 3, 6, 9) sees its own gain over the whole band,
+       up to 15.3 dB apart, against the 2.5 dB boost of the scattered
+       pilots. The class of largest energy follows the channel. Over every
+       echo phase and pilot phase the true phase wins in 47% of the cases.
+     - Serious
+     - None yet. Comparing each class with the carriers that share its
+       k mod 4 but carry no scattered pilot (k mod 12 = 3p + 4 and 3p + 8)
+       would cancel any channel that repeats every 4 carriers.
+     - ``tap_far_path_8k`` (``make long``, listed): output tags jump by
+       slips and the outputs match no sent symbol. The cause is worked out,
+       not probed.
