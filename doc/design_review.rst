@@ -810,8 +810,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        class (k mod 12 = 0, 3, 6, 9) sees its own gain over the whole band,
        up to 15.3 dB apart, against the 2.5 dB boost of the scattered
        pilots. The class of largest energy follows the channel. Worked out
-       over every
-       echo phase and pilot phase, the true phase wins in 47% of the cases.
+       over every echo phase and pilot phase, the true phase wins in 47% of
+       the cases.
      - Serious
      - None yet. Comparing each class with the carriers that share its
        k mod 4 but carry no scattered pilot (k mod 12 = 3p + 4 and 3p + 8)
