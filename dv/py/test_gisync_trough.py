@@ -1,4 +1,4 @@
-"""Margins of the guard correlator's trough test (2|S|/E under 1/16) on the vb_gisync test signals."""
+"""Margins of the guard correlator's good and trough tests on the vb_gisync test signals."""
 
 import sys
 from pathlib import Path
@@ -17,6 +17,8 @@ TRIALS = 6
 TROUGH_MIN = 64
 LAG_2K = 2048
 FAR_ECHO_GAIN = 10.0 ** (-3.0 / 20.0)
+# Share of good samples that the far echo may keep once its flat part is removed
+GOOD_SHARE_MAX = 0.01
 
 
 def ratios(x, lag, guard_len):
@@ -30,6 +32,26 @@ def ratios(x, lag, guard_len):
     big = np.maximum(np.abs(s.real), np.abs(s.imag))
     small = np.minimum(np.abs(s.real), np.abs(s.imag))
     return 2.0 * (big + 0.375 * small) / e
+
+
+def corrected(x, lag, guard_len):
+    """2|S|/E after S loses the mean of S over the previous period, as in the unit, where the
+    period sum is scaled by 1/N and by 1 - G/N + (G/N)^2 instead of divided by N + G."""
+    product = x[lag:] * np.conj(x[:-lag])
+    energy = np.abs(x[lag:]) ** 2 + np.abs(x[:-lag]) ** 2
+    corr = np.concatenate([[0], np.cumsum(product)])
+    power = np.concatenate([[0], np.cumsum(energy)])
+    s = corr[guard_len:] - corr[:-guard_len]
+    e = power[guard_len:] - power[:-guard_len]
+    period = lag + guard_len
+    share = guard_len / lag
+    mean = np.zeros(len(s), dtype=complex)
+    for k in range(1, len(s) // period + 1):
+        mean[k * period:(k + 1) * period] = s[(k - 1) * period:k * period].sum() / lag * (1 - share + share**2)
+    s = s - mean
+    big = np.maximum(np.abs(s.real), np.abs(s.imag))
+    small = np.minimum(np.abs(s.real), np.abs(s.imag))
+    return 2.0 * (big + 0.375 * small) / e, period
 
 
 def test_right_mode_has_trough():
@@ -71,6 +93,25 @@ def test_far_echo_has_no_trough():
               + ", ".join(f"G {g} {v:.3f}" for g, v in sorted(lowest.items()))
               + "; share of good samples " + ", ".join(f"{v:.2f}" for _, v in sorted(good.items())))
         assert min(lowest.values()) >= TROUGH, "the flat correlation of the far echo dips under 1/16"
+
+
+def test_far_echo_flat_part_removed():
+    # After the mean is removed the flat correlation of the far echo no longer passes the good
+    # test, so its few good samples fall at random places and the spacing test drops them
+    rng = np.random.default_rng(4)
+    case = dict(mode=1, guard=3, force=0, delay=LAG_2K, gain=FAR_ECHO_GAIN, cfo=0.3)
+    for snr_db in (30.0, 10.0):
+        share = {}
+        for _ in range(TRIALS):
+            rx, _, _ = gen.build(rng, case, 1, snr_db)
+            for guard in range(4):
+                guard_len = gen.USEFUL[0] // gen.GUARD_DIV[guard]
+                fixed, period = corrected(rx[0], LAG_2K, guard_len)
+                fixed = fixed[period:]
+                share[guard_len] = max(share.get(guard_len, 0.0), float(np.mean(fixed >= GOOD)))
+        print(f"far echo, {snr_db:.0f} dB: largest share of good samples at lag 2,048 after the mean "
+              + ", ".join(f"G {g} {v:.4f}" for g, v in sorted(share.items())))
+        assert max(share.values()) < GOOD_SHARE_MAX, "the far echo still passes the good test widely"
 
 
 if __name__ == "__main__":
