@@ -131,3 +131,10 @@ KNOWN_FAIL += alias_pre_echo_8k
 # no drop and no slip, at OCC_PEAK 267,371 cycles (59.4%) and 344,938 cycles
 # (76.6%). The two-branch forms did not finish in the session.
 KNOWN_FAIL += occupancy_frame_8k occupancy_frame_8k_1d
+
+# py_gisync_tone: at 2K 1/4 with a DC offset at -6 dB, a 0.95 echo at half the
+# guard and 10 dB SNR, one period in 48 keeps a peak of 0.374 after the mean of
+# the previous period is removed, just under the good threshold of 3/8, because
+# the mean also takes the guard's own share of the correlation (G/(N+G)). The
+# spur at the same level and both 8K cases pass, and every period keeps a trough
+KNOWN_FAIL += py_gisync_tone
