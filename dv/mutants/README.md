@@ -27,4 +27,6 @@ M34 and M35 were drawn over `vb_gicorr.sv` when the trough test of the guard
 correlator went in. The draw cannot pick lines, and neither row falls on the
 trough logic itself. Both survived the `gisync` test as it stood, and both
 are killed since the assertions `ap_block_judged` and `ap_pair_in_run` were
-added to `vb_gicorr`.
+added to `vb_gicorr`. Both were run again, and killed by the same assertions,
+after the mean of the previous period went into the correlator and moved
+their lines.
