@@ -5,9 +5,9 @@
 // the quality test that contains the peak as its edge. Edges give the spacing and centre the next
 // block, because a strong echo turns the peak into a plateau while the rising flank stays steep.
 // The timing comes from the rise, where the flank reaches 3/4 of the previous peak, or from the
-// peak itself for guards of 64 and 128 samples. Every sum first loses the mean of the sums over the
-// previous window of one lag, which removes what a tone, a DC offset or an echo at the lag adds
-// alike to every sample. A peak is then good only in a block that also dips to noise somewhere,
+// peak itself for guards of 64 and 128 samples. Every sum first loses the mean of the sums of its
+// hypothesis over the previous period, which removes what a tone, a DC offset or an echo at the
+// lag adds alike to every sample. A peak is then good only in a block that also dips to noise somewhere,
 // which a real guard correlation always does, unless the mode of this correlator is forced.
 module vb_gicorr #(
     parameter int LAG_LOG2 = 13,
@@ -203,7 +203,7 @@ module vb_gicorr #(
     s1_tag_r    <= s0_tag_r;
   end
 
-  // Stage 2: moving sums, and the same less the mean of the previous window
+  // Stage 2: moving sums, and the same less the mean of the previous period
   logic signed [SUM_W-1:0] sum_re_r[GUARDS];
   logic signed [SUM_W-1:0] sum_im_r[GUARDS];
   logic signed [SUM_W-1:0] sum_energy_r[GUARDS];
