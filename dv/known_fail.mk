@@ -74,17 +74,6 @@ KNOWN_FAIL += tap_far_path_8k
 # matches the model bit for bit, lock held, and no symbol was dropped.
 KNOWN_FAIL += highway_1d_8k
 
-# Cover points of dv/top/vb_cover.sv that no test of make test reaches. make
-# coverage lists each as a known miss and does not fail on it.
-# Every 8K top-level test is in make long.
-KNOWN_MISS += cover_out_8k
-
-# The frames latched in make test carry 64-QAM rate 2/3 (the default of the
-# other tests), 16-QAM rate 1/2 (tps_frame_2k) and QPSK rate 7/8
-# (tps_frame_qpsk_2k). Rates 3/4 and 5/6 would take another run of about 100
-# symbols each.
-KNOWN_MISS += cover_tps_rate_3_4 cover_tps_rate_5_6
-
 # tap_iter_cap_2k (ITER_CAP 3, TAP_CAP 8, echo -3 dB 196 samples after the
 # main path): every grid search stops at the iteration cap with taps at 16,
 # 212 and 15, and every job and output matches the model, but the outputs

@@ -11,7 +11,7 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   highway_1d_2k mode_change_1d_2k \
   alias_pre_echo_2k tap_deep_fade_taps32_2k lock_forced_2k lock_forced_wrong_guard_2k \
   tap_iter_cap_2k tap_reject_2k tap_reject_near_2k tap_reject_g32_2k tap_lse_stop_2k tps_frame_2k \
-  tps_frame_qpsk_2k alias_pre_echo_400_2k
+  tps_frame_qpsk_2k alias_pre_echo_400_2k lock_forced_8k tps_rate_change_2k
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \

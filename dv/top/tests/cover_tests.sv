@@ -1,4 +1,4 @@
-// Forced-mode lock, the stop rules of the grid search and a whole TPS frame at 2K
+// Forced-mode lock, the stop rules of the grid search and whole TPS frames
 
 // Acquisition from cold with CTRL.FORCE_MODE and FORCE_GUARD set to the sent
 // mode and guard. A forced selection only narrows the guard search, so the
@@ -7,14 +7,31 @@
 // signal does not have, and nothing may be detected or leave.
 class lock_forced_test extends path_test;
   localparam int WRONG_GUARD_PERIODS = 10;
+  localparam int OUTPUTS_8K = 3;
   bit wrong_guard;
 
-  function new(vb_env env, bit wrong_guard);
-    super.new(env, MODE_2K, GUARD_1_8, 2);
+  function new(vb_env env, bit wrong_guard, fft_mode_e mode = MODE_2K);
+    super.new(env, mode, (mode == MODE_8K) ? GUARD_1_32 : GUARD_1_8, 2);
     this.wrong_guard = wrong_guard;
     salt = 131;
     signal_symbols = wrong_guard ? 30 + WRONG_GUARD_PERIODS + 4 : 30;
-    cycle_limit = longint'(real'(signal_symbols + 8) * 2304.0 * real'(rate_den) / real'(rate_num));
+
+    // 8K keeps to a few output symbols, and its input runs at one sample in 20
+    // cycles, above 10 Msps, as in the recorded 8K runs. The interpolation
+    // path's job list still fits a symbol at that rate.
+    if (mode == MODE_8K) begin
+      outputs_wanted = OUTPUTS_8K;
+      signal_symbols = 24;
+      rate_num = 1;
+      rate_den = 20;
+    end
+    cycle_limit = longint'(real'(signal_symbols + 8) * real'(period_length()) * real'(rate_den) /
+                           real'(rate_num));
+  endfunction
+
+  function int period_length();
+    int fft_size = (mode == MODE_8K) ? 8192 : 2048;
+    return fft_size + fft_size / (32 >> guard);
   endfunction
 
   virtual function string name();
@@ -425,6 +442,11 @@ class tps_frame_test extends vb_datapath_test;
     return tps_bits.size() > 0;
   endfunction
 
+  // Rate sent in the frame of the n-th latch
+  virtual function int rate_of_latch(int n);
+    return sent_rate;
+  endfunction
+
   // Constellation and high-priority rate of every latched frame, as sent
   function void check_fields(string what);
     logic [1:0] constellation;
@@ -435,9 +457,9 @@ class tps_frame_test extends vb_datapath_test;
                n, tps_mask[n]);
       constellation = {tps_bits[n][TPS_CONSTELLATION], tps_bits[n][TPS_CONSTELLATION+1]};
       rate = {tps_bits[n][TPS_RATE_HP], tps_bits[n][TPS_RATE_HP+1], tps_bits[n][TPS_RATE_HP+2]};
-      if (constellation != 2'(sent_constellation) || rate != 3'(sent_rate))
+      if (constellation != 2'(sent_constellation) || rate != 3'(rate_of_latch(n)))
         $fatal(1, "%s: TPS frame %0d gives constellation %0d and rate %0d, sent %0d and %0d", what,
-               n, constellation, rate, sent_constellation, sent_rate);
+               n, constellation, rate, sent_constellation, rate_of_latch(n));
     end
   endfunction
 
@@ -482,9 +504,39 @@ class tps_frame_test extends vb_datapath_test;
   endtask
 endclass
 
+// Two whole frames in one run, the first at one high-priority rate and the
+// second at another. Every frame is latched on its own, so the second latch
+// must follow the rate change at the frame boundary.
+class tps_rate_change_test extends tps_frame_test;
+  int later_rate;
+
+  function new(vb_env env, string test_name, int rate, int later_rate);
+    super.new(env, test_name, CONST_64QAM, rate);
+    this.later_rate = later_rate;
+    signal_symbols = 104 + SYMBOLS_PER_FRAME;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2112.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  // Frame 1 is the first latched one, frame 2 the second
+  virtual function void shape_signal();
+    super.shape_signal();
+    tx.code_rate_hp = later_rate;
+    for (int f = 2; f < FRAMES_PER_SUPERFRAME; f++) tx.build_tps_frame(f);
+  endfunction
+
+  virtual function bit enough();
+    return tps_bits.size() >= 2;
+  endfunction
+
+  virtual function int rate_of_latch(int n);
+    return (n == 0) ? sent_rate : later_rate;
+  endfunction
+endclass
+
 function automatic vb_test create_cover_test(string name, vb_env env);
   lock_forced_test lock_forced;
   tps_frame_test tps_frame;
+  tps_rate_change_test rate_change;
   tap_iter_cap_test iter_cap;
   tap_reject_test reject;
   tap_lse_stop_test lse_stop;
@@ -495,6 +547,10 @@ function automatic vb_test create_cover_test(string name, vb_env env);
     end
     "lock_forced_wrong_guard_2k": begin
       lock_forced = new(env, 1'b1);
+      return lock_forced;
+    end
+    "lock_forced_8k": begin
+      lock_forced = new(env, 1'b0, MODE_8K);
       return lock_forced;
     end
     "tap_iter_cap_2k": begin
@@ -524,6 +580,10 @@ function automatic vb_test create_cover_test(string name, vb_env env);
     "tps_frame_qpsk_2k": begin
       tps_frame = new(env, name, CONST_QPSK, 4);
       return tps_frame;
+    end
+    "tps_rate_change_2k": begin
+      rate_change = new(env, name, 2, 3);
+      return rate_change;
     end
     default: return null;
   endcase
