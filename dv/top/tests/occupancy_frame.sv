@@ -5,13 +5,15 @@
 // the scattered pilots fall and on the TPS and frame state, so four symbols
 // are not enough to show the peak. The run ends once every symbol index of a
 // frame has been seen with frame sync, and no window may be dropped on the way.
+// The signal allows two frames after acquisition, because a sync word missed
+// at the first frame start is found only one frame later.
 class occupancy_frame_test extends occupancy_test;
   localparam int EXTRA_SYMBOLS = 4;
 
   function new(vb_env env, bit est_1d);
     super.new(env, est_1d);
     outputs_wanted = SYMBOLS_PER_FRAME + EXTRA_SYMBOLS;
-    signal_symbols = 30 + SYMBOLS_PER_FRAME + 2 * EXTRA_SYMBOLS;
+    signal_symbols = 30 + 2 * SYMBOLS_PER_FRAME + 2 * EXTRA_SYMBOLS;
     cycle_limit = longint'(real'(signal_symbols + 6) * 8448.0 * real'(rate_den) / real'(rate_num));
   endfunction
 
