@@ -21,7 +21,7 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   occupancy_8k_2b occupancy_8k_1d_2b occupancy_frame_8k occupancy_frame_8k_1d occupancy_frame_8k_2b \
   occupancy_frame_8k_1d_2b \
   highway_1d_8k \
-  alias_pre_echo_8k tap_far_path_2040_8k
+  alias_pre_echo_8k tap_far_path_2040_8k float_occupancy_8k
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named

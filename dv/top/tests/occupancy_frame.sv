@@ -38,8 +38,39 @@ class occupancy_frame_test extends occupancy_test;
   endfunction
 endclass
 
+// occupancy_8k with a record and more output symbols, so that
+// dv/top/check.py runs the float model on the same received carriers.
+// The tap path's float model needs three recorded symbols on each side of a
+// target, so the first and last outputs are not judged.
+class occupancy_float_test extends occupancy_test;
+  localparam int FLOAT_OUTPUTS = 12;
+  string test_name;
+  float_record record;
+
+  function new(vb_env env, string test_name);
+    super.new(env, 1'b0);
+    this.test_name = test_name;
+    outputs_wanted = FLOAT_OUTPUTS;
+    signal_symbols = 30 + FLOAT_OUTPUTS;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 8448.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    record = new(this);
+    record.open(test_name, "occupancy", 0.0, CONST_64QAM, dd_enable);
+  endtask
+
+  virtual function void check_passes(string what);
+    super.check_passes(what);
+    record.close();
+    $display("%s: float_record.txt written for dv/top/check.py", what);
+  endfunction
+endclass
+
 function automatic vb_test create_occupancy_frame_test(string name, vb_env env);
   occupancy_frame_test occupancy;
+  occupancy_float_test recorded;
   case (name)
     "occupancy_frame_8k": begin
       occupancy = new(env, 1'b0);
@@ -48,6 +79,10 @@ function automatic vb_test create_occupancy_frame_test(string name, vb_env env);
     "occupancy_frame_8k_1d": begin
       occupancy = new(env, 1'b1);
       return occupancy;
+    end
+    "float_occupancy_8k": begin
+      recorded = new(env, name);
+      return recorded;
     end
     default: return null;
   endcase
