@@ -773,3 +773,15 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-C1
+     - 8K 1/32 at 25 dB SNR with the 32 paths of the occupancy runs, all
+       within 128 samples, ``TAP_CAP`` 32, ``ITER_CAP`` 48 and the
+       decision-directed pass. The tap estimate reads 4.33 dB of output MER,
+       and the float model of the same search on the same received carriers
+       4.31 dB, while the interpolated estimate alone would give 14.56 dB. A
+       higher start threshold or no decision-directed pass leaves the float
+       figure at 4.3 to 4.8 dB. This is the case of R3-7 at the top level.
+     - Serious
+     - None yet (see R3-7).
+     - ``float_occupancy_8k`` (``make long``), which holds the RTL to the
+       float model only.
