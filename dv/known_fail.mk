@@ -110,9 +110,9 @@ KNOWN_FAIL += alias_pre_echo_2k
 # list. It passed before the rise timing, with one trial moving the list.
 KNOWN_FAIL += alias_pre_echo_8k
 
-# make long: occupancy_frame_8k and occupancy_frame_8k_1d send 103 input
-# symbols, which is too few for their own end condition, a whole frame of
-# symbol indices after frame sync. Both ran out of signal with 90 symbols out,
-# no drop and no slip, at OCC_PEAK 267,371 cycles (59.4%) and 344,938 cycles
-# (76.6%). The two-branch forms did not finish in the session.
-KNOWN_FAIL += occupancy_frame_8k occupancy_frame_8k_1d
+# make long: occupancy_frame_8k_1d runs until a whole frame of symbol indices
+# has left with frame sync. With the old signal of 106 input symbols it ran out
+# with 90 symbols out, no drop and no slip, at OCC_PEAK 344,938 cycles (76.6%).
+# It has not been run on the 174-symbol signal, on which occupancy_frame_8k
+# reaches the end condition after 103 input symbols.
+KNOWN_FAIL += occupancy_frame_8k_1d
