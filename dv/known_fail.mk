@@ -78,17 +78,6 @@ KNOWN_FAIL += tap_far_path_8k
 # matches the model bit for bit, lock held, and no symbol was dropped.
 KNOWN_FAIL += highway_1d_8k
 
-# Cover points of dv/top/vb_cover.sv that no test of make test reaches. make
-# coverage lists each as a known miss and does not fail on it.
-# Every 8K top-level test is in make long.
-KNOWN_MISS += cover_out_8k
-
-# The frames latched in make test carry 64-QAM rate 2/3 (the default of the
-# other tests), 16-QAM rate 1/2 (tps_frame_2k) and QPSK rate 7/8
-# (tps_frame_qpsk_2k). Rates 3/4 and 5/6 would take another run of about 100
-# symbols each.
-KNOWN_MISS += cover_tps_rate_3_4 cover_tps_rate_5_6
-
 # tap_iter_cap_2k (ITER_CAP 3, TAP_CAP 8, echo -3 dB 196 samples after the
 # main path): every grid search stops at the iteration cap with taps at 16,
 # 212 and 15, and every job and output matches the model, but the outputs
@@ -125,13 +114,6 @@ KNOWN_FAIL += alias_pre_echo_2k
 # list. It passed before the rise timing, with one trial moving the list.
 KNOWN_FAIL += alias_pre_echo_8k
 
-# make long: occupancy_frame_8k and occupancy_frame_8k_1d send 103 input
-# symbols, which is too few for their own end condition, a whole frame of
-# symbol indices after frame sync. Both ran out of signal with 90 symbols out,
-# no drop and no slip, at OCC_PEAK 267,371 cycles (59.4%) and 344,938 cycles
-# (76.6%). The two-branch forms did not finish in the session.
-KNOWN_FAIL += occupancy_frame_8k occupancy_frame_8k_1d
-
 # level_sweep_2k (LOCK_CTRL at reset, 2K 1/32, 25 dB SNR): locked at the top
 # level, then signal and noise fall 1 dB per symbol. Lock fell with sent
 # symbol 42 at the ADC, 19 dB down, so the bad run of LOSS_SYMBOLS (8) began
@@ -162,9 +144,16 @@ KNOWN_FAIL += level_no_pilots_2k
 # 2,049 samples, not 2,048, and the model cannot check the two transforms of
 # that half. restart_cut_2k, on another draw, does not show it.
 KNOWN_FAIL += restart_cut_1d_2k
+
 # py_gisync_tone: at 2K 1/4 with a DC offset at -6 dB, a 0.95 echo at half the
 # guard and 10 dB SNR, one period in 48 keeps a peak of 0.374 after the mean of
 # the previous period is removed, just under the good threshold of 3/8, because
 # the mean also takes the guard's own share of the correlation (G/(N+G)). The
 # spur at the same level and both 8K cases pass, and every period keeps a trough
 KNOWN_FAIL += py_gisync_tone
+# make long: occupancy_frame_8k_1d runs until a whole frame of symbol indices
+# has left with frame sync. With the old signal of 106 input symbols it ran out
+# with 90 symbols out, no drop and no slip, at OCC_PEAK 344,938 cycles (76.6%).
+# It has not been run on the 174-symbol signal, on which occupancy_frame_8k
+# reaches the end condition after 103 input symbols.
+KNOWN_FAIL += occupancy_frame_8k_1d

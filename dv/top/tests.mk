@@ -11,7 +11,7 @@ TOP_TESTS := regs_reset regs_tables regs_reset_traffic stop_no_signal input_paci
   highway_1d_2k mode_change_1d_2k \
   alias_pre_echo_2k tap_deep_fade_taps32_2k lock_forced_2k lock_forced_wrong_guard_2k \
   tap_iter_cap_2k tap_reject_2k tap_reject_near_2k tap_reject_g32_2k tap_lse_stop_2k tps_frame_2k \
-  tps_frame_qpsk_2k alias_pre_echo_400_2k
+  tps_frame_qpsk_2k alias_pre_echo_400_2k lock_forced_8k tps_rate_change_2k
 
 # Longer than a CI test should be, run on their own
 TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
@@ -21,7 +21,7 @@ TOP_LONG_TESTS := acq_8k backpressure_drop_tps slip_drop_tps slip_insert_tps \
   occupancy_8k_2b occupancy_8k_1d_2b occupancy_frame_8k occupancy_frame_8k_1d occupancy_frame_8k_2b \
   occupancy_frame_8k_1d_2b \
   highway_1d_8k \
-  alias_pre_echo_8k tap_far_path_2040_8k
+  alias_pre_echo_8k tap_far_path_2040_8k float_occupancy_8k
 
 # Float-model comparison and constrained-random runs, judged after the run by
 # dv/top/check.py: float_MODE_gGUARD_CHANNEL_SNR[_1d][_taps[_dd]] on the named
