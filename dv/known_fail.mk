@@ -151,6 +151,7 @@ KNOWN_FAIL += restart_cut_1d_2k
 # the mean also takes the guard's own share of the correlation (G/(N+G)). The
 # spur at the same level and both 8K cases pass, and every period keeps a trough
 KNOWN_FAIL += py_gisync_tone
+
 # make long: occupancy_frame_8k_1d runs until a whole frame of symbol indices
 # has left with frame sync. With the old signal of 106 input symbols it ran out
 # with 90 symbols out, no drop and no slip, at OCC_PEAK 344,938 cycles (76.6%).
