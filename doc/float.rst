@@ -654,7 +654,12 @@ Tap path
 ~~~~~~~~
 
 The runs below were made with ``make test-<name>`` at seed 1, and
-``float_tap_echo_2k`` also with ``SEED`` 2, 3 and 5. Every output symbol
+``float_tap_echo_2k`` also with ``SEED`` 2, 3 and 5. The four runs
+``float_2k_g8_echo_10_taps_dd``, ``float_2k_g8_echo_20_taps``,
+``float_2k_g8_echo_30_taps_dd`` and ``float_2k_g8_preecho_20_taps`` were made
+again after the tap values went to half scale, and their rows give the new
+figures, within 0.01 dB of the float model. The other rows predate that
+change. Every output symbol
 matched the top-level model bit for bit. The float model ran the same searches
 with the same registers on the same received carriers, and the RTL's
 channel-estimate MSE and output MER were each within 0.05 dB of its figures,
@@ -674,16 +679,16 @@ others thirteen.
      - Residual (dB)
    * - ``float_2k_g8_echo_10_taps_dd``
      - 10.0
-     - -12.87, -12.87
-     - 4.68, 4.68
-     - 5.02
-     - +0.01
+     - -12.95, -12.95
+     - 4.72, 4.72
+     - 5.00
+     - -0.02
    * - ``float_2k_g8_echo_20_taps``
      - 20.0
-     - -6.46, -6.46
-     - 12.49, 12.48
-     - 14.84
-     - +2.40
+     - -6.66, -6.66
+     - 14.88, 14.87
+     - 14.86
+     - +0.15
    * - ``float_2k_g8_echo_20_taps_dd``
      - 20.0
      - -10.34, -10.35
@@ -692,9 +697,9 @@ others thirteen.
      - +0.04
    * - ``float_2k_g8_echo_30_taps_dd``
      - 30.0
-     - 1.52, 1.55
-     - 21.87, 21.86
-     - 21.56
+     - 1.43, 1.44
+     - 21.89, 21.88
+     - 21.32
      - +0.44
    * - ``float_8k_g8_echo_20_taps_dd``
      - 20.0
@@ -704,10 +709,10 @@ others thirteen.
      - +0.12
    * - ``float_2k_g8_preecho_20_taps``
      - 20.0
-     - -1.70, -1.70
-     - 14.14, 14.14
-     - 14.16
-     - +0.39
+     - -2.55, -2.55
+     - 14.44, 14.45
+     - 14.36
+     - +0.17
    * - ``float_tap_echo_2k``, seed 1
      - 25.0
      - -3.46, -3.46
