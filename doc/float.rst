@@ -777,8 +777,8 @@ the 501-sample spread of ``rand_2k_b``. It loses 2.0 dB at 30 dB, 2.2 dB on
 the twelve paths within 59 samples of ``rand_2k_a`` and 1.1 dB on
 ``rand_2k_c``, in RTL and float alike, because a path between samples spreads
 over several taps and close paths share them. The
-window of ``float_2k_g8_echo_20_taps`` and of both random runs lets in
-interference (residual 2.4 to 4.0 dB), which no estimator removes.
+window of both random runs lets in interference (residual 3.6 and 4.0 dB),
+which no estimator removes.
 ``rand_2k_b_taps_dd`` misses the ideal-reception bound by 0.82 dB and is a
 known failure, like ``rand_2k_b``.
 
