@@ -157,6 +157,8 @@
 #define VB_LOCK_CTRL_LOCK_SYMBOLS_MASK VB_FIELD_MASK(16, 8)
 #define VB_LOCK_CTRL_LOSS_SYMBOLS_SHIFT 24
 #define VB_LOCK_CTRL_LOSS_SYMBOLS_MASK VB_FIELD_MASK(24, 8)
+/* THRESH for a pilot quality equal to the mean pilot power of the two symbols */
+#define VB_LOCK_THRESH_ONE 4096u
 
 /* CFO_LOOP and SFO_LOOP */
 #define VB_LOOP_KP_SHIFT_SHIFT 0

@@ -55,7 +55,6 @@ package vb_pkg;
   // Measurements passed between units
   localparam int CORR_W = 32;
   localparam int METRIC_W = 32;
-  localparam int QUALITY_W = 16;
   localparam int ANGLE_W = 16;
   // Timing ramp across the band, 2^-28 of a turn per carrier
   localparam int RAMP_W = 28;

@@ -42,7 +42,8 @@ module vb_loops
     input corr_t [NUM_BRANCHES-1:0] i_cpe_corr,
     input corr_t [NUM_BRANCHES-1:0] i_slope_corr,
     input logic [NUM_BRANCHES-1:0][METRIC_W-1:0] i_tps_metric,
-    input logic [NUM_BRANCHES-1:0][QUALITY_W-1:0] i_pilot_quality,
+    input logic [NUM_BRANCHES-1:0][METRIC_W-1:0] i_pilot_quality,
+    input logic [NUM_BRANCHES-1:0][METRIC_W-1:0] i_pilot_power,
 
     // Registers
     input logic [ 3:0] i_cfo_range,
@@ -683,6 +684,7 @@ module vb_loops
       .i_slope_corr    (i_slope_corr),
       .i_tps_metric    (i_tps_metric),
       .i_pilot_quality (i_pilot_quality),
+      .i_pilot_power   (i_pilot_power),
       .i_lock_thresh   (i_lock_thresh),
       .i_cfo_range     (i_cfo_range),
       .o_done          (meas_done),

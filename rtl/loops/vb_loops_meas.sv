@@ -1,7 +1,9 @@
 // Reduction of one symbol's pilot metrics over the branches
 //
-// A start latches which branches pass the quality threshold, sums every
-// metric over those branches (all of them when none passes), picks the
+// A start first decides which branches pass the lock ratio, comparing each
+// branch's pilot quality with THRESH times its own pilot power through a
+// three-stage multiply and compare. It then sums every metric over those
+// branches (all of them when none passes), picks the
 // strongest pilot phase and the strongest integer offset within the range,
 // and turns the summed CPE and slope correlations into angles with one shared
 // CORDIC. Done pulses when every result is valid; results hold until the
@@ -21,7 +23,8 @@ module vb_loops_meas
     input corr_t [NUM_BRANCHES-1:0]                                i_cpe_corr,
     input corr_t [NUM_BRANCHES-1:0]                                i_slope_corr,
     input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_tps_metric,
-    input logic  [NUM_BRANCHES-1:0][  QUALITY_W-1:0]               i_pilot_quality,
+    input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_quality,
+    input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_power,
     input logic  [            15:0]                                i_lock_thresh,
     input logic  [             3:0]                                i_cfo_range,
 
@@ -40,9 +43,20 @@ module vb_loops_meas
   localparam int SCAN_W = $clog2(CFO_OFFSETS + 1);
   localparam logic [SCAN_W-1:0] SCAN_CENTER = SCAN_W'(CFO_RANGE_MAX);
   localparam logic [3:0] RANGE_MAX = 4'(CFO_RANGE_MAX);
+  localparam int THRESH_W = 16;
+  localparam int POWER_HALF_W = METRIC_W / 2;
+  localparam int PART_W = THRESH_W + POWER_HALF_W;
+  localparam int BOUND_W = THRESH_W + METRIC_W;
 
-  typedef enum logic [2:0] {
+  // THRESH is the ratio of quality to mean power in units of 2^-12, and
+  // the power input is the sum over two symbols, hence 13
+  localparam int RATIO_SHIFT = 13;
+
+  typedef enum logic [3:0] {
     M_IDLE,
+    M_LOCK_MULTIPLY,
+    M_LOCK_ADD,
+    M_LOCK_COMPARE,
     M_SUM,
     M_PHASE_PAIR,
     M_PHASE_BEST,
@@ -80,6 +94,10 @@ module vb_loops_meas
   logic signed [ANGLE_W-1:0] cpe_angle_r, cpe_angle_nxt;
   logic signed [ANGLE_W-1:0] slope_angle_r, slope_angle_nxt;
   logic [3:0] cfo_range;
+  logic [NUM_BRANCHES-1:0][PART_W-1:0] bound_low_r;
+  logic [NUM_BRANCHES-1:0][PART_W-1:0] bound_high_r;
+  logic [NUM_BRANCHES-1:0][BOUND_W-1:0] bound_r;
+  logic [NUM_BRANCHES-1:0][BOUND_W-1:0] quality_scaled;
 
   assign cfo_range = (i_cfo_range > RANGE_MAX) ? RANGE_MAX : i_cfo_range;
 
@@ -136,16 +154,22 @@ module vb_loops_meas
     case (state_r)
       M_IDLE: begin
         if (i_start) begin
-          for (int b = 0; b < NUM_BRANCHES; b++) begin
-            branch_ok_nxt[b] = i_pilot_quality[b] >= i_lock_thresh;
-          end
-          good_nxt = |branch_ok_nxt;
-          include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
-          scan_idx_nxt = SCAN_CENTER - SCAN_W'(cfo_range);
-          scan_last_nxt = SCAN_CENTER + SCAN_W'(cfo_range);
-          scan_have_nxt = 1'b0;
-          state_nxt = M_SUM;
+          state_nxt = M_LOCK_MULTIPLY;
         end
+      end
+      M_LOCK_MULTIPLY: state_nxt = M_LOCK_ADD;
+      M_LOCK_ADD: state_nxt = M_LOCK_COMPARE;
+      M_LOCK_COMPARE: begin
+        // Strictly greater, so a silent branch (quality and power 0) never passes
+        for (int b = 0; b < NUM_BRANCHES; b++) begin
+          branch_ok_nxt[b] = quality_scaled[b] > bound_r[b];
+        end
+        good_nxt = |branch_ok_nxt;
+        include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
+        scan_idx_nxt = SCAN_CENTER - SCAN_W'(cfo_range);
+        scan_last_nxt = SCAN_CENTER + SCAN_W'(cfo_range);
+        scan_have_nxt = 1'b0;
+        state_nxt = M_SUM;
       end
       M_SUM: state_nxt = M_PHASE_PAIR;
       M_PHASE_PAIR: state_nxt = M_PHASE_BEST;
@@ -223,6 +247,25 @@ module vb_loops_meas
       scan_valid_r <= scan_feed_r;
       scan_have_r <= scan_have_nxt;
       cordic_start_r <= cordic_start_nxt;
+    end
+  end
+
+  // Lock bound THRESH * power, one stage for two half products and one for their sum
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (state_r == M_LOCK_MULTIPLY) begin
+        bound_low_r[b]  <= i_lock_thresh * i_pilot_power[b][POWER_HALF_W-1:0];
+        bound_high_r[b] <= i_lock_thresh * i_pilot_power[b][METRIC_W-1:POWER_HALF_W];
+      end
+      if (state_r == M_LOCK_ADD) begin
+        bound_r[b] <= (BOUND_W'(bound_high_r[b]) << POWER_HALF_W) + BOUND_W'(bound_low_r[b]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      quality_scaled[b] = BOUND_W'(i_pilot_quality[b]) << RATIO_SHIFT;
     end
   end
 

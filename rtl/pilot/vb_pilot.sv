@@ -47,7 +47,8 @@ module vb_pilot
     output corr_t                                        o_slope_corr,
     output logic signed [     CORR_W-1:0]                o_tps_metric,
     output logic        [CFO_OFFSETS-1:0][ METRIC_W-1:0] o_cfo_metric,
-    output logic        [  QUALITY_W-1:0]                o_quality,
+    output logic        [   METRIC_W-1:0]                o_quality,
+    output logic        [   METRIC_W-1:0]                o_power,
     output logic                                         o_prev_valid,
     output logic                                         o_pilot_valid,
     input  logic                                         i_pilot_ready,
@@ -495,7 +496,6 @@ module vb_pilot
       .i_tag_6         (tag_r[6]),
       .i_value_6       (value_6),
       .i_finish        (finish_start && !extract_r),
-      .i_mode          (i_desc.mode),
       .o_results_ready (meas_results_ready),
       .i_expected_phase(i_desc.pilot_phase),
       .o_last_done     (meas_last_done),
@@ -506,7 +506,8 @@ module vb_pilot
       .o_slope_corr    (o_slope_corr),
       .o_tps_metric    (o_tps_metric),
       .o_cfo_metric    (o_cfo_metric),
-      .o_quality       (o_quality)
+      .o_quality       (o_quality),
+      .o_power         (o_power)
   );
 
   vb_pilot_ext #(

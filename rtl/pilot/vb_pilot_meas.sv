@@ -5,8 +5,9 @@
 // bank of the previous-symbol store while this symbol is written to the other.
 // The previous value is first rotated by the window-move ramp, then the
 // products feed the phase-energy, common-phase, band-half, TPS and
-// integer-offset accumulators. i_finish starts a short sequence that turns the
-// accumulators into the job's results and ends with o_results_ready.
+// integer-offset accumulators, and the continual-pilot energy is summed for
+// the lock ratio. i_finish starts a short sequence that turns the accumulators
+// into the job's results and ends with o_results_ready.
 module vb_pilot_meas
   import vb_pkg::*;
   import vb_pilot_pkg::*;
@@ -26,7 +27,6 @@ module vb_pilot_meas
     input  carrier_tag_t                                 i_tag_6,
     input  cplx18_t                                      i_value_6,
     input  logic                                         i_finish,
-    input  fft_mode_e                                    i_mode,
     output logic                                         o_results_ready,
     input  logic         [            1:0]               i_expected_phase,
     output logic                                         o_last_done,
@@ -37,7 +37,8 @@ module vb_pilot_meas
     output corr_t                                        o_slope_corr,
     output logic signed  [     CORR_W-1:0]               o_tps_metric,
     output logic         [CFO_OFFSETS-1:0][METRIC_W-1:0] o_cfo_metric,
-    output logic         [  QUALITY_W-1:0]               o_quality
+    output logic         [   METRIC_W-1:0]               o_quality,
+    output logic         [   METRIC_W-1:0]               o_power
 );
 
   localparam int PRODUCT_W = 2 * MANT_W;
@@ -50,8 +51,6 @@ module vb_pilot_meas
   localparam int ACC_STAGE = 10;
   localparam int WINDOW_LOW = ACC_STAGE - CFO_RANGE_MAX - 1;
   localparam int CP_LINE_W = WINDOW_LOW + CFO_OFFSETS;
-  localparam logic [3:0] QUALITY_DROP_2K = 4'(unsigned'(QUALITY_SHIFT_2K));
-  localparam logic [3:0] QUALITY_DROP_8K = 4'(unsigned'(QUALITY_SHIFT_8K));
 
   // Previous-symbol store
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,10 +104,11 @@ module vb_pilot_meas
   logic signed  [         CORR_W-1:0]               tps_acc_r;
   corr_t        [    CFO_OFFSETS-1:0]               cfo_acc_r;
   logic         [    CFO_OFFSETS-1:0][METRIC_W-1:0] cfo_metric_r;
-  logic         [      QUALITY_W-1:0]               quality_r;
+  logic         [       METRIC_W-1:0]               quality_r;
   logic         [       METRIC_W-1:0]               cpe_magnitude_r;
-  logic         [       METRIC_W-1:0]               quality_shifted;
-  logic         [                3:0]               quality_shift;
+  logic         [       METRIC_W-1:0]               power_acc_r;
+  logic         [       METRIC_W-1:0]               power_previous_r;
+  logic         [       METRIC_W-1:0]               power_r;
   logic         [         CORR_W-1:0]               half_bits;
   logic         [         CORR_W-1:0]               half_bits_r;
   logic         [  SLOPE_SHIFT_W-1:0]               half_shift;
@@ -267,6 +267,7 @@ module vb_pilot_meas
     if (i_clear) begin
       energy_acc_r <= '0;
       cpe_acc_r    <= '0;
+      power_acc_r  <= '0;
       tps_acc_r    <= '0;
       cfo_acc_r    <= '0;
       upper_acc_r  <= '0;
@@ -279,6 +280,7 @@ module vb_pilot_meas
       if (acc_valid_r && acc_tag_r.continual) begin
         cpe_acc_r.re <= cpe_acc_r.re + CORR_W'(z_re_r);
         cpe_acc_r.im <= cpe_acc_r.im + CORR_W'(z_im_r);
+        power_acc_r  <= power_acc_r + METRIC_W'(energy_r);
       end
       if (acc_valid_r && acc_tag_r.tps) begin
         tps_acc_r <= tps_acc_r + CORR_W'(z_re_r);
@@ -350,6 +352,22 @@ module vb_pilot_meas
     end
   end
 
+  // Continual-pilot power of this and the previous measured symbol. The
+  // previous sum is reset because it is a result after the first measurement.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      power_previous_r <= '0;
+    end else if (i_finish) begin
+      power_previous_r <= power_acc_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_finish) begin
+      power_r <= power_acc_r + power_previous_r;
+    end
+  end
+
   // Phase decision, reset because the sequencer acts on it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -361,10 +379,7 @@ module vb_pilot_meas
     end
   end
 
-  // Quality, and both band halves scaled by one common shift into 16 bits
-  assign quality_shift   = (i_mode == MODE_8K) ? QUALITY_DROP_8K : QUALITY_DROP_2K;
-  assign quality_shifted = cpe_magnitude_r >> quality_shift;
-
+  // Both band halves scaled by one common shift into 16 bits
   always_comb begin
     half_shift = '0;
     for (int bit_index = SLOPE_IN_W - 1; bit_index < CORR_W; bit_index++) begin
@@ -376,8 +391,7 @@ module vb_pilot_meas
 
   always_ff @(posedge i_clk) begin
     if (finish_r[0]) begin
-      quality_r <= (quality_shifted > METRIC_W'({QUALITY_W{1'b1}})) ? '1 :
-          QUALITY_W'(quality_shifted);
+      quality_r  <= cpe_magnitude_r;
       upper_re_r <= SLOPE_IN_W'(upper_acc_r.re >>> half_shift);
       upper_im_r <= SLOPE_IN_W'(upper_acc_r.im >>> half_shift);
       lower_re_r <= SLOPE_IN_W'(lower_acc_r.re >>> half_shift);
@@ -409,6 +423,7 @@ module vb_pilot_meas
   assign o_tps_metric     = tps_acc_r;
   assign o_cfo_metric     = cfo_metric_r;
   assign o_quality        = quality_r;
+  assign o_power          = power_r;
 
 `ifndef SYNTHESIS
   default clocking checks_clock @(posedge i_clk);

@@ -14,8 +14,6 @@ package vb_pilot_pkg;
   localparam int Z_W = 24;
   localparam int Z_SHIFT = 13;
   localparam int ENERGY_W = 32;
-  localparam int QUALITY_SHIFT_2K = 8;
-  localparam int QUALITY_SHIFT_8K = 10;
   localparam int SLOPE_IN_W = 16;
 
   // Previous-symbol store, sized for every table the registers accept: each

@@ -182,7 +182,8 @@ module vb_top
   corr_t [NUM_BRANCHES-1:0] cpe_corr;
   corr_t [NUM_BRANCHES-1:0] slope_corr;
   logic [NUM_BRANCHES-1:0][31:0] tps_metric;
-  logic [NUM_BRANCHES-1:0][15:0] pilot_quality;
+  logic [NUM_BRANCHES-1:0][METRIC_W-1:0] pilot_quality;
+  logic [NUM_BRANCHES-1:0][METRIC_W-1:0] pilot_power;
   logic [NUM_BRANCHES-1:0][15:0] sat_count;
   logic [15:0] sat_total;
 
@@ -473,6 +474,7 @@ module vb_top
       .i_slope_corr     (slope_corr),
       .i_tps_metric     (tps_metric),
       .i_pilot_quality  (pilot_quality),
+      .i_pilot_power    (pilot_power),
       .i_cfo_range      (cfg_cfo_range),
       .i_meas_symbols   (cfg_meas_symbols),
       .i_lock_thresh    (cfg_lock_thresh),
@@ -801,6 +803,7 @@ module vb_top
         .o_tps_metric    (pilot_tps_metric),
         .o_cfo_metric    (cfo_metric[branch]),
         .o_quality       (pilot_quality[branch]),
+        .o_power         (pilot_power[branch]),
         .o_prev_valid    (pilot_prev_valid),
         .o_pilot_valid   (pilot_valid),
         .i_pilot_ready   (pilot_ready),

@@ -9,7 +9,7 @@ module tb_loops;
   localparam int PERIOD_MAX = 8192 + 8192 / 4;
   localparam int SAMPLE_SPACING = 2;
   localparam int BACKOFF = 16;
-  localparam int LOCK_THRESH = 1000;
+  localparam int LOCK_THRESH = 2500;
   localparam int LOSS_SYMBOLS = 8;
   localparam int LOCK_SYMBOLS = 4;
   localparam int CFO_KP = 2;
@@ -53,7 +53,8 @@ module tb_loops;
   corr_t [NB-1:0] cpe_corr;
   corr_t [NB-1:0] slope_corr;
   logic [NB-1:0][METRIC_W-1:0] tps_metric;
-  logic [NB-1:0][QUALITY_W-1:0] quality;
+  logic [NB-1:0][METRIC_W-1:0] quality;
+  logic [NB-1:0][METRIC_W-1:0] power;
   logic signed [PHASE_W-1:0] cfo;
   logic [ANGLE_W-1:0] cpe;
   logic [RAMP_W-1:0] ramp;
@@ -101,6 +102,7 @@ module tb_loops;
       .i_slope_corr     (slope_corr),
       .i_tps_metric     (tps_metric),
       .i_pilot_quality  (quality),
+      .i_pilot_power    (power),
       .i_cfo_range      (4'd8),
       .i_meas_symbols   (meas_symbols),
       .i_lock_thresh    (16'(LOCK_THRESH)),
@@ -350,11 +352,7 @@ module tb_loops;
           tracking ? $urandom_range(600, 0) - 300 : slope_acq
       ) * 3.14159265 / 32768.0;
       real magnitude = $itor($urandom_range(2_000_000, 200_000));
-      quality[b] <= (quality_low || dead) ? 16'($urandom_range(
-          LOCK_THRESH - 1, 0
-      )) : 16'($urandom_range(
-          60000, LOCK_THRESH
-      ));
+      draw_quality(!(quality_low || dead), quality[b], power[b]);
       // A dead branch that is left out carries a strong wrong phase, which wins
       // the phase pick if the sums ever take the previous symbol's branches
       for (int p = 0; p < SP_PHASES; p++) begin
@@ -435,6 +433,44 @@ module tb_loops;
     end
   end
 
+  // Lock ratio: quality * 2^13 above THRESH times the power of both symbols
+  function automatic logic [NB-1:0] passing();
+    for (int b = 0; b < NB; b++) begin
+      passing[b] = (longint'(quality[b]) * 8192) > (longint'(LOCK_THRESH) * longint'(power[b]));
+    end
+  endfunction
+
+  // Power at any level up to 2^31, log-uniform, with quality on the wanted
+  // side of the bound and now and then exactly at it, or silence
+  function automatic void draw_quality(bit pass, output logic [METRIC_W-1:0] quality_value,
+                                       output logic [METRIC_W-1:0] power_value);
+    longint power_draw;
+    longint bound;
+    int bits = $urandom_range(31, 4);
+    power_draw = longint'($urandom_range((1 << (bits - 1)) - 1, 0)) + (longint'(1) << (bits - 1));
+    if (power_draw > 32'h7FFF_FFFF) power_draw = 32'h7FFF_FFFF;
+    bound = (longint'(LOCK_THRESH) * power_draw) / 8192;
+    if (!pass && $urandom_range(15, 0) == 0) begin
+      quality_value = '0;
+      power_value   = '0;
+      return;
+    end
+    power_value = METRIC_W'(power_draw);
+    case ($urandom_range(7, 0))
+      0: begin
+        // A power in whole units of 2^13 puts the bound exactly on an integer quality
+        power_draw  = (power_draw >> 13 == 0) ? 8192 : (power_draw >> 13) << 13;
+        power_value = METRIC_W'(power_draw);
+        bound = (longint'(LOCK_THRESH) * power_draw) / 8192;
+        quality_value = METRIC_W'(pass ? bound + 1 : bound);
+      end
+      default: begin
+        if (pass) quality_value = METRIC_W'(bound + 1 + longint'($urandom_range(32'(bound * 3), 0)));
+        else quality_value = METRIC_W'(longint'($urandom_range(32'(bound), 0)));
+      end
+    endcase
+  endfunction
+
   // Expected sums of the included branches
   function automatic void included_sums(output longint cpe_re, output longint cpe_im,
                                         output longint slope_re, output longint slope_im,
@@ -445,7 +481,7 @@ module tb_loops;
     slope_re = 0;
     slope_im = 0;
     tps_sum  = 0;
-    for (int b = 0; b < NB; b++) ok[b] = quality[b] >= LOCK_THRESH;
+    ok = passing();
     if (ok == '0) ok = '1;
     for (int b = 0; b < NB; b++) begin
       if (ok[b]) begin
@@ -557,7 +593,10 @@ module tb_loops;
       if (state_at_meas == ACQ_TRACK) begin
         bit good_now;
         good_now = 0;
-        for (int b = 0; b < NB; b++) good_now |= (quality[b] >= LOCK_THRESH);
+        good_now = |passing();
+        if (branch_ok != passing()) begin
+          $fatal(1, "branch_ok %b, quality %p power %p", branch_ok, quality, power);
+        end
         if (good_now) begin
           good_run++;
           bad_run = 0;

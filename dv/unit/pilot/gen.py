@@ -133,7 +133,8 @@ def main():
             meas = model.measure(job, bins)
             lines.append(" ".join(str(v) for v in (
                 meas["energy"] + [meas["best"], meas["mismatch"]] + meas["cpe"] + meas["slope"]
-                + [meas["tps"], meas["quality"], meas["prev_valid"]] + meas["cfo"])))
+                + [meas["tps"], meas["quality"], meas["prev_valid"]] + meas["cfo"]
+                + [meas["power"]])))
             data, pilots, saturated, grid_saturated = model.extract(job, bins)
             lines.append(f"{len(data)} {len(pilots)} {saturated} {grid_saturated}")
             lines += [f"{re} {im}" for re, im in data]

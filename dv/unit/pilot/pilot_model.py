@@ -87,6 +87,7 @@ class PilotModel:
     def reset(self):
         self.prev_valid, self.prev_mode, self.prev_offset = False, 0, 0
         self.prev_store = []
+        self.prev_power = 0
 
     def carriers(self, job, spectrum):
         cmap = CarrierMap(job["mode"], self.cp_table[:job["cp_count"]],
@@ -103,7 +104,7 @@ class PilotModel:
         units = 65536 // cmap.points
         step = (((job["win"] - self.prev_offset) % 8192) * units) & 0xFFFF
         energy = [0] * 4
-        cpe, upper, lower, tps = [0, 0], [0, 0], [0, 0], 0
+        cpe, upper, lower, tps, power = [0, 0], [0, 0], [0, 0], 0, 0
         cfo = [[0, 0] for _ in range(2 * CFO_RANGE + 1)]
         store = []
         for k, y in enumerate(values):
@@ -119,6 +120,7 @@ class PilotModel:
             z = ((y[0] * p[0] + y[1] * p[1] + 4096) >> 13, (y[1] * p[0] - y[0] * p[1] + 4096) >> 13)
             if k in cmap.cp:
                 cpe = [cpe[0] + z[0], cpe[1] + z[1]]
+                power += (y[0] * y[0] + y[1] * y[1] + 4096) >> 13
                 if k > cmap.center:
                     upper = [upper[0] + z[0], upper[1] + z[1]]
                 if k < cmap.center:
@@ -130,8 +132,7 @@ class PilotModel:
                     cfo[index] = [cfo[index][0] + z[0], cfo[index][1] + z[1]]
         best = max(range(4), key=lambda phase: (energy[phase], -phase))
         cpe, upper, lower = ([wrap(v, 32) for v in pair] for pair in (cpe, upper, lower))
-        magnitude = abs(cpe[0]) + abs(cpe[1])
-        quality = min(magnitude >> (10 if job["mode"] else 8), 65535)
+        quality = abs(cpe[0]) + abs(cpe[1])
         result = {
             "energy": [e & 0xFFFFFFFF for e in energy],
             "best": best,
@@ -140,11 +141,13 @@ class PilotModel:
             "slope": half_product(upper, lower),
             "tps": wrap(tps, 32),
             "quality": quality,
+            "power": power + self.prev_power,
             "cfo": [(abs(wrap(v[0], 32)) + abs(wrap(v[1], 32))) & 0xFFFFFFFF for v in cfo],
             "prev_valid": int(self.prev_valid and self.prev_mode == job["mode"]),
         }
         self.prev_valid, self.prev_mode, self.prev_offset = True, job["mode"], job["win"]
         self.prev_store = store
+        self.prev_power = power
         return result
 
     def extract(self, job, spectrum):

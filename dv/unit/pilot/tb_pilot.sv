@@ -37,7 +37,8 @@ module tb_pilot;
   corr_t                                        slope_corr;
   logic signed [     CORR_W-1:0]                tps_metric;
   logic        [CFO_OFFSETS-1:0][ METRIC_W-1:0] cfo_metric;
-  logic        [  QUALITY_W-1:0]                quality;
+  logic        [   METRIC_W-1:0]                quality;
+  logic        [   METRIC_W-1:0]                power;
   logic                                         prev_valid;
   logic                                         pilot_valid;
   logic                                         pilot_ready;
@@ -81,6 +82,7 @@ module tb_pilot;
       .o_tps_metric    (tps_metric),
       .o_cfo_metric    (cfo_metric),
       .o_quality       (quality),
+      .o_power         (power),
       .o_prev_valid    (prev_valid),
       .o_pilot_valid   (pilot_valid),
       .i_pilot_ready   (pilot_ready),
@@ -131,7 +133,7 @@ module tb_pilot;
     longint pilot_rows[$][5];
 
     function new();
-      meas = new[13 + CFO_OFFSETS];
+      meas = new[14 + CFO_OFFSETS];
     endfunction
 
     function void load(string path, bit with_meas);
@@ -226,6 +228,7 @@ module tb_pilot;
     compare({tag, " best"}, phase_best, expected.meas[4]);
     compare({tag, " mismatch"}, phase_mismatch, expected.meas[5]);
     compare({tag, " prev_valid"}, prev_valid, expected.meas[12]);
+    compare({tag, " power"}, longint'(power), expected.meas[13+CFO_OFFSETS]);
     if (expected.meas[12] == 0) return;
     compare({tag, " cpe re"}, cpe_corr.re, expected.meas[6]);
     compare({tag, " cpe im"}, cpe_corr.im, expected.meas[7]);
