@@ -671,6 +671,45 @@ module vb_alias_result_probe
   end
 endmodule
 
+// Lock ratio of every measured symbol, written to lock_metric.txt in the run folder. The
+// metric column is quality * 2^13 / power in units of LOCK_CTRL.THRESH, rounded down.
+module vb_lock_probe
+  import vb_pkg::*;
+  import vb_loops_pkg::*;
+#(
+    parameter int NUM_BRANCHES = 1
+) (
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_done,
+    input acq_state_e                            i_acq_state,
+    input logic       [       TAG_W-1:0]         i_tag,
+    input logic       [NUM_BRANCHES-1:0][31:0]   i_quality,
+    input logic       [NUM_BRANCHES-1:0][31:0]   i_power,
+    input logic       [NUM_BRANCHES-1:0]         i_branch_ok
+);
+  int file = 0;
+
+  initial begin
+    string folder;
+    if ($value$plusargs("out=%s", folder)) file = $fopen({folder, "/lock_metric.txt"}, "w");
+    if (file != 0) $fwrite(file, "cycle acq_state raw_tag branch quality power metric ok\n");
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_done && file != 0) begin
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        longint metric;
+        metric = (i_power[b] == 0) ? -1 : (longint'(i_quality[b]) * 8192) / longint'(i_power[b]);
+        $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", $time / 2, int'(i_acq_state),
+                int'(i_tag), b, i_quality[b], i_power[b], metric, i_branch_ok[b]);
+      end
+    end
+  end
+
+  final if (file != 0) $fclose(file);
+endmodule
+
 // Probes of every instance, both builds
 module vb_probe_binds;
   bind vb_eq vb_eq_probe #(
@@ -862,5 +901,18 @@ module vb_probe_binds;
       .o_grid_ready(o_grid_ready),
       .i_grid(i_grid),
       .o_tm_req(o_tm_req)
+  );
+
+  bind vb_loops vb_lock_probe #(
+      .NUM_BRANCHES(NUM_BRANCHES)
+  ) u_lock_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_done(meas_done),
+      .i_acq_state(acq_r),
+      .i_tag(raw_tag),
+      .i_quality(i_pilot_quality),
+      .i_power(i_pilot_power),
+      .i_branch_ok(branch_ok)
   );
 endmodule

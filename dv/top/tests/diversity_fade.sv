@@ -12,9 +12,9 @@
 // exp(c s) the error in the middle of the span is 2 c^2 of the amplitude. At
 // 1 dB per symbol c is 0.115, so that error is -31.5 dB of the faded branch,
 // well below the noise at 25 dB SNR, and the diversity test's 3 dB holds.
-// Lock must hold throughout, and STATUS.BRANCH_OK must drop the branch in the
-// bottom of the fade, where its pilot quality is far below the threshold,
-// and take it back afterwards.
+// Lock must hold throughout. The faded branch is still at 10 dB SNR in the
+// bottom of the fade, and the lock ratio does not depend on the level, so
+// STATUS.BRANCH_OK must show both branches before, in and after the fade.
 class fade_test extends diversity_test;
   localparam int FADE_FROM = 16;
   localparam real FADE_STEP_DB = 1.0;
@@ -97,7 +97,7 @@ class fade_test extends diversity_test;
     real bound;
     real worst_margin = 1000.0;
     logic [31:0] status;
-    bit dropped_out = 1'b0;
+    bit left_out = 1'b0;
     bit back = 1'b0;
     bit both_before = 1'b0;
     string what = name();
@@ -138,8 +138,7 @@ class fade_test extends diversity_test;
                  status[13:12], record, faded_branch, fade_db(record));
       end
       if (record < FADE_FROM && status[13:12] == 2'b11) both_before = 1'b1;
-      if (fade_db(record) <= -FADE_DEPTH_DB && status[13:12] == 2'(2 - faded_branch))
-        dropped_out = 1'b1;
+      if (fade_db(record) <= -FADE_DEPTH_DB && status[13:12] != 2'b11) left_out = 1'b1;
       if (record >= fade_end + 1 && status[13:12] == 2'b11) back = 1'b1;
     end
     settle();
@@ -148,13 +147,8 @@ class fade_test extends diversity_test;
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     check_model(what);
     if (!both_before) $fatal(1, "%s: BRANCH_OK never showed both branches before the fade", what);
-    if (!dropped_out)
-      $fatal(
-          1,
-          "%s: BRANCH_OK never showed branch %0d alone out in the bottom of the fade",
-          what,
-          faded_branch
-      );
+    if (left_out)
+      $fatal(1, "%s: BRANCH_OK left branch %0d out in the bottom of the fade", what, faded_branch);
     if (!back) $fatal(1, "%s: BRANCH_OK did not show both branches after the fade", what);
 
     // Every output against the better branch of its own symbol

@@ -3,8 +3,8 @@
 // The signal has the 2K 1/32 symbol and guard structure, so the guard
 // correlator detects it, but every active carrier carries 64-QAM data. The
 // pilot quality of such a symbol is the magnitude of a sum of random products
-// over the continual-pilot positions, about a tenth of a unit channel's, so
-// with LOCK_CTRL.THRESH at a quarter of a unit channel no symbol is good and
+// over the continual-pilot positions, about a sixth of its pilot power in 2K, so
+// with LOCK_CTRL.THRESH at the lock ratio of its reset value no symbol is good and
 // lock is never set, while every run of LOSS_SYMBOLS bad tracked symbols
 // sends acquisition back to DETECT. As no_pilots_reset, or with +lock_ctrl_reset,
 // the test leaves LOCK_CTRL at its reset value instead.

@@ -14,9 +14,9 @@ class vb_search_board extends vb_truth_board;
 endclass
 
 class status_test extends vb_datapath_test;
-  // A unit channel reads a pilot quality of about 2,500, so a quarter of it
-  // tells a carrier from silence or noise
-  localparam int QUALITY_THRESH = 625;
+  // Lock ratio of LOCK_CTRL.THRESH at reset, which tells pilots from data or
+  // noise at any level
+  localparam int QUALITY_THRESH = 2560;
 
   int lock_symbols = 4;
   int loss_symbols = 8;

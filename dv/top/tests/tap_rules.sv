@@ -394,7 +394,7 @@ class tap_deep_fade_test extends tap_echo_test;
 
   virtual task load_estimator();
     super.load_estimator();
-    env.write(REG_LOCK_CTRL, {8'(LOSS_SYMBOLS), 8'd4, 16'd1024});
+    env.write(REG_LOCK_CTRL, {8'(LOSS_SYMBOLS), 8'd4, 16'd2560});
   endtask
 
   function bit clean(int record);
