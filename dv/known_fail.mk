@@ -13,14 +13,6 @@ KNOWN_FAIL += py_float_dense
 # centre (make test-py_epoch_start), so holding is kept
 KNOWN_FAIL += step_2k
 
-# make long: float_2k_g8_highway_20_1d_taps (one sweep, no decision-directed
-# pass) loses lock because its channel draw fades 6 to 9 dB for the whole
-# signal. Pilot quality reads 268 to 753 against LOCK_CTRL.THRESH 1,024, and
-# the same signal with the tap search off restarts at the same symbol. After
-# the restart the output matches no sent symbol with or without the tap
-# search (-4.9 to -3.8 dB), and the cause of that is not found.
-KNOWN_FAIL += float_2k_g8_highway_20_1d_taps
-
 # make long: rand_2k_b_taps_dd, the signal of rand_2k_b through the tap path,
 # reads 10.01 dB against the float model's 10.83 dB on ideal reception, while
 # it matches the float model on its own received carriers within 0.01 dB
@@ -127,3 +119,12 @@ KNOWN_FAIL += alias_pre_echo_8k
 # no drop and no slip, at OCC_PEAK 267,371 cycles (59.4%) and 344,938 cycles
 # (76.6%). The two-branch forms did not finish in the session.
 KNOWN_FAIL += occupancy_frame_8k occupancy_frame_8k_1d
+
+# lock_level_sweep_2k acquires 30 dB below full scale, sweeps to full scale and
+# back at 1.5 dB per symbol, and holds lock throughout with LOCK_CTRL at reset,
+# all 61 outputs bit-exact against the model (seed 1). The MER check fails on
+# the symbols where the ramp starts or ends (14.21, 14.44 and 14.95 dB against
+# 15 dB), because time interpolation over four symbols cannot follow the bend.
+# Symbols held at -30 dB read 15.16 to 15.89 dB, about 3 dB under those at full
+# scale, which is the quantization of the 12-bit input at that level.
+KNOWN_FAIL += lock_level_sweep_2k

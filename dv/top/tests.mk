@@ -52,3 +52,8 @@ FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
   float_2k_g8_echo_30_taps_dd rand_2k_a_taps_dd rand_2k_b_taps_dd rand_2k_c_taps_dd \
   rand_2k_h_taps_dd float_8k_g8_echo_20_taps_dd float_place_close_2k float_place_pre_echo_2k
 TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)
+
+# Lock at every input level and never without pilots, and through a frame-long
+# fade (over two minutes, so run on its own)
+TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
+TOP_LONG_TESTS += lock_fade_frame_2k

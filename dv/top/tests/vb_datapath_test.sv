@@ -190,6 +190,7 @@ class vb_datapath_test extends vb_test;
       env.ddc.queued[b].delete();
       source.append_to(b, env.ddc.queued[b]);
     end
+    shape_input();
 
     $display(
         "signal: %s guard 1/%0d, %0d symbols from symbol %0d, echo %.1f dB at %0d samples, carrier offset %.3f carriers, %.1f ppm, SNR %.1f dB, %0d ADC clips, REF_SCALE %0d",
@@ -206,6 +207,10 @@ class vb_datapath_test extends vb_test;
 
   // Changes to the transmitter or the channels before the signal is made
   virtual function void shape_signal();
+  endfunction
+
+  // Changes to the sampled input of every branch, after the ADC
+  virtual function void shape_input();
   endfunction
 
   // Firmware setup

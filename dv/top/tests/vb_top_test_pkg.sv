@@ -26,6 +26,7 @@ package vb_top_test_pkg;
   `include "snapshot.sv"
   `include "counters.sv"
   `include "no_pilots.sv"
+  `include "lock_level.sv"
   `include "mode_change.sv"
   `include "lock_reset.sv"
   `include "tap_rules.sv"
@@ -40,6 +41,9 @@ package vb_top_test_pkg;
     no_pilots_test no_pilots;
     mode_loss_change_test mode_change;
     lock_low_snr_test low_snr;
+    lock_level_sweep_test level_sweep;
+    lock_fade_frame_test fade_frame;
+    no_pilots_levels_test no_pilots_levels;
     case (name)
       "mrc_fade_2k_g8": begin
         fade = new(env);
@@ -65,6 +69,18 @@ package vb_top_test_pkg;
       "lock_snr10": begin
         low_snr = new(env);
         return low_snr;
+      end
+      "lock_level_sweep_2k": begin
+        level_sweep = new(env);
+        return level_sweep;
+      end
+      "lock_fade_frame_2k": begin
+        fade_frame = new(env);
+        return fade_frame;
+      end
+      "no_pilots_levels_2k": begin
+        no_pilots_levels = new(env);
+        return no_pilots_levels;
       end
       "mode_change": begin
         mode_change = new(env);
