@@ -22,3 +22,6 @@ Row M22 (`vb_eq`) left the table when the first-pass stream rewrote its line,
 and M33 was drawn for `vb_eq` in its place. M31 and M32 were drawn for the
 one-dimensional tap-value job and the window placement, in the landing where
 their tests first passed.
+
+M34 to M36 were drawn over the lock-ratio lines of `vb_loops_meas` and
+`vb_pilot_meas` when the lock test became a ratio to the pilot power.
