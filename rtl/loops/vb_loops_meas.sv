@@ -1,10 +1,9 @@
 // Reduction of one symbol's pilot metrics over the branches
 //
 // A start first decides which branches pass the lock ratio, comparing each
-// branch's pilot quality with THRESH times its own pilot power through a
-// three-stage multiply and compare. It then sums every metric over those
-// branches (all of them when none passes), picks the
-// strongest pilot phase and the strongest integer offset within the range,
+// branch's pilot quality with THRESH times its own pilot power in four stages
+// (load, multiply, add, compare). It then sums every metric over those
+// branches (all of them when none passes), picks the strongest pilot phase and the strongest integer offset within the range,
 // and turns the summed CPE and slope correlations into angles with one shared
 // CORDIC. Done pulses when every result is valid; results hold until the
 // next start.
@@ -54,6 +53,7 @@ module vb_loops_meas
 
   typedef enum logic [3:0] {
     M_IDLE,
+    M_LOCK_LOAD,
     M_LOCK_MULTIPLY,
     M_LOCK_ADD,
     M_LOCK_COMPARE,
@@ -94,6 +94,9 @@ module vb_loops_meas
   logic signed [ANGLE_W-1:0] cpe_angle_r, cpe_angle_nxt;
   logic signed [ANGLE_W-1:0] slope_angle_r, slope_angle_nxt;
   logic [3:0] cfo_range;
+  logic [THRESH_W-1:0] thresh_r;
+  logic [NUM_BRANCHES-1:0][METRIC_W-1:0] power_r;
+  logic [NUM_BRANCHES-1:0][METRIC_W-1:0] quality_r;
   logic [NUM_BRANCHES-1:0][PART_W-1:0] bound_low_r;
   logic [NUM_BRANCHES-1:0][PART_W-1:0] bound_high_r;
   logic [NUM_BRANCHES-1:0][BOUND_W-1:0] bound_r;
@@ -154,9 +157,10 @@ module vb_loops_meas
     case (state_r)
       M_IDLE: begin
         if (i_start) begin
-          state_nxt = M_LOCK_MULTIPLY;
+          state_nxt = M_LOCK_LOAD;
         end
       end
+      M_LOCK_LOAD: state_nxt = M_LOCK_MULTIPLY;
       M_LOCK_MULTIPLY: state_nxt = M_LOCK_ADD;
       M_LOCK_ADD: state_nxt = M_LOCK_COMPARE;
       M_LOCK_COMPARE: begin
@@ -250,12 +254,18 @@ module vb_loops_meas
     end
   end
 
-  // Lock bound THRESH * power, one stage for two half products and one for their sum
+  // Lock bound THRESH * power. The operands are registered first, because the
+  // half products do not fit one cycle behind the input ports.
   always_ff @(posedge i_clk) begin
+    if (state_r == M_LOCK_LOAD) begin
+      thresh_r  <= i_lock_thresh;
+      power_r   <= i_pilot_power;
+      quality_r <= i_pilot_quality;
+    end
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (state_r == M_LOCK_MULTIPLY) begin
-        bound_low_r[b]  <= i_lock_thresh * i_pilot_power[b][POWER_HALF_W-1:0];
-        bound_high_r[b] <= i_lock_thresh * i_pilot_power[b][METRIC_W-1:POWER_HALF_W];
+        bound_low_r[b]  <= thresh_r * power_r[b][POWER_HALF_W-1:0];
+        bound_high_r[b] <= thresh_r * power_r[b][METRIC_W-1:POWER_HALF_W];
       end
       if (state_r == M_LOCK_ADD) begin
         bound_r[b] <= (BOUND_W'(bound_high_r[b]) << POWER_HALF_W) + BOUND_W'(bound_low_r[b]);
@@ -265,7 +275,7 @@ module vb_loops_meas
 
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      quality_scaled[b] = BOUND_W'(i_pilot_quality[b]) << RATIO_SHIFT;
+      quality_scaled[b] = BOUND_W'(quality_r[b]) << RATIO_SHIFT;
     end
   end
 
