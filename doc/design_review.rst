@@ -773,3 +773,50 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-L1
+     - A 2K signal that fades by 6 to 9 dB for a whole run
+       (``float_2k_g8_highway_20_1d_taps``). Pilot quality was compared
+       with ``LOCK_CTRL.THRESH`` as an absolute number and read 268 to 753
+       against 1,024, so every symbol was bad and lock was lost. Any input
+       level 6 dB or more under the one the threshold was set for does the
+       same.
+     - Serious
+     - A branch passes when its quality times 2^13 exceeds ``THRESH`` times
+       the continual-pilot power of the symbol and the one before, so the
+       decision does not depend on the level. ``THRESH`` resets to 2,560, a
+       ratio of 0.625. A branch faded by 15 dB at 25 dB SNR now stays in
+       ``BRANCH_OK``.
+     - ``pilot`` and ``loops`` unit tests, ``lock_fade_frame_2k`` (``make
+       long``), ``no_pilots_levels_2k``, ``mrc_fade_2k_g8_2b``, and
+       ``float_2k_g8_highway_20_1d_taps`` (``make long``), which now holds
+       lock. ``lock_level_sweep_2k`` holds lock from -30 dB to full scale
+       but fails its MER check (R6-L3).
+   * - R6-L2
+     - A branch that carries only channel noise. A ratio to the branch's
+       own power reads noise like data, 690 on average in 2K, at any level,
+       so such a branch can pass and join the sums and the tap list for one
+       symbol.
+     - Minor
+     - None. At the reset ``THRESH`` the chance is below 6 × 10^-5 per
+       symbol in 2K and far lower in 8K, and a silent branch never passes
+       because the compare is strict.
+     - ``lock_loss_guard`` (noise read 40 to 1,440 at seeds 1 to 3) and
+       ``dead_branch_2b`` (silent branch).
+   * - R6-L3
+     - The input level ramps by 1.5 dB per symbol. On the symbols where the
+       ramp starts or ends, time interpolation over four symbols cannot follow
+       the bend and the output reads 14.21 to 14.95 dB against 15 dB.
+     - Minor
+     - None yet. Lock is not affected.
+     - ``lock_level_sweep_2k`` (listed as a known failure).
+   * - R6-L4
+     - The guard changes while the receiver tracks (``lock_loss_guard``, run
+       with ``THRESH`` at 625 so that it kept tracking). Windows that keep
+       the old timing catch part of the new signal's continual pilots and
+       read up to 2,430, 0.95 of the reset ``THRESH``, so a symbol can pass
+       now and then and hold off the lock loss.
+     - Minor
+     - None. Lock still falls when ``LOSS_SYMBOLS`` bad symbols run in a
+       row. With ``THRESH`` at reset, lock fell 4.23 symbol periods after
+       the cut at seeds 1 to 3.
+     - ``lock_loss_guard``, ``lock_forced_wrong_guard_2k``.

@@ -253,8 +253,8 @@ point described under `Mode changes`_.
      - 0x0000_0001
      - 0 ``STOPPED``, 1 ``LOCK``, 2 ``MODE``, 4:3 ``GUARD``, 5
        ``MODE_VALID``, 6 ``FRAME_SYNC``, 7 ``EST_MODE`` (active), 8
-       ``DD_ACTIVE``, 11:9 ``ACQ_STATE``, 13:12 ``BRANCH_OK`` (branch quality
-       above the lock threshold, one bit per branch)
+       ``DD_ACTIVE``, 11:9 ``ACQ_STATE``, 13:12 ``BRANCH_OK`` (the branch passes
+       the lock ratio of ``LOCK_CTRL.THRESH``, one bit per branch)
    * - 0x0018
      - ``IRQ_STATUS``
      - W1C
@@ -303,13 +303,15 @@ point described under `Mode changes`_.
    * - 0x0034
      - ``LOCK_CTRL``
      - RW
-     - 0x0804_0400
-     - 15:0 ``THRESH`` (pilot quality for lock), 23:16 ``LOCK_SYMBOLS``,
-       31:24 ``LOSS_SYMBOLS``. The reset ``THRESH`` of 1,024 lies between
-       the quality of a 2K signal at 10 dB SNR, the lowest the
-       specification names, and that of a guard-repeated signal without
-       pilots, so the second never locks at reset (see the lock section
-       of the loops document).
+     - 0x0804_0A00
+     - 15:0 ``THRESH`` (lock ratio in units of 2^-12), 23:16
+       ``LOCK_SYMBOLS``, 31:24 ``LOSS_SYMBOLS``. A branch passes when its
+       pilot quality times 2^13 is greater than ``THRESH`` times its pilot
+       power, which does not depend on the signal level (the lock section of
+       the loops document gives the arithmetic). The reset ``THRESH`` of
+       2,560 lies between a 2K signal at 10 dB SNR, the lowest the
+       specification names, and a guard-repeated signal without pilots or
+       noise alone, so neither of the last two locks at reset.
    * - 0x0038
      - ``CFO_LOOP``
      - RW
@@ -615,9 +617,9 @@ phase before anything of that symbol is extracted, starts a new epoch, counts
 the slip and moves the symbol tag forward by the phase step (1 to 3). An
 inserted symbol therefore moves the tag forward by 3. A slip also clears the
 frame-sync flag until the sync word is found again, so later TPS bits are not
-written to wrong positions as valid. A symbol whose pilot quality is below
-``LOCK_CTRL.THRESH`` on every branch is never counted as a slip, so a silent
-or faded stretch of signal moves neither ``CNT_SLIP`` nor the tag.
+written to wrong positions as valid. A symbol on which no branch passes the
+lock ratio of ``LOCK_CTRL.THRESH`` is never counted as a slip, so a silent
+stretch or one without pilots moves neither ``CNT_SLIP`` nor the tag.
 
 TPS bits
 --------

@@ -89,10 +89,9 @@ eight windows.
 Measurement reduction
 ---------------------
 
-A branch is included when its ``i_pilot_quality`` is at least
-``LOCK_CTRL.THRESH``. When no branch is, all are included. A symbol is good
-when at least one branch passes. ``o_branch_ok`` shows the last symbol's
-branches.
+A branch is included when it passes the lock ratio (see the lock section
+below). When no branch does, all are included. A symbol is good when at least
+one branch passes. ``o_branch_ok`` shows the last symbol's branches.
 
 Over the included branches we sum the four phase energies (33 bits unsigned),
 the CPE correlation and the slope correlation (33 bits signed, each part), the
@@ -331,8 +330,8 @@ window start of the searched symbol:
 
 A pre-echo therefore reads negative even though the transform holds it at the
 end of its buffer. Each branch keeps its earliest and latest ``p`` and a count.
-When the search has ended on every branch, the branches whose pilot quality
-passes ``LOCK_CTRL.THRESH`` (all of them when none passes, as in the
+When the search has ended on every branch, the branches that pass the lock
+ratio (all of them when none passes, as in the
 measurement reduction) and that committed a tap are merged into one list: the
 earliest tap ``e``, the latest tap ``l`` and the number of taps. The list is
 tagged with the searched symbol's tag, epoch, window offset ``W``, mode and
@@ -582,20 +581,99 @@ lock was set, acknowledges the symbol with keep low, disarms the window
 timing, clears both loops and the TPS state and returns to ``DETECT``. Lock
 stays set until a restart or ``COLD``.
 
-The reset ``THRESH`` of 1,024 was set from the pilot quality of tracked
-symbols, printed from the loops input in runs of two top-level tests at
-seeds 1 to 3. A 2K 1/8 signal over two paths at 10 dB SNR (``make
-test-lock_snr10``) read 2,412 to 2,954, and a 2K 1/32 guard-repeated signal
-whose carriers all carry data (``make test-no_pilots_reset``) read 25 to 642.
-So 1,024 sits 2.3 times below the weakest signal symbol and 1.6 times above
-the strongest symbol without pilots. Symbols measured during acquisition are
-left out of these figures. Without pilots they read up to 2,403 there, just
-after a loop load, but they never count towards lock.
-Channel noise alone, 25 dB below the signal, read 0 to 5 (``make
-test-lock_loss_guard``). In 8K a signal without pilots should read about
-half its 2K quality, because a sum of random products grows with the square
-root of the 177 continual pilots while the shift grows by 2 bits. The 8K
-figures were not measured.
+Lock ratio
+~~~~~~~~~~
+
+A symbol is judged by how well the continual pilots of two consecutive
+symbols agree, measured against their own power, so a fade or a weak input
+does not look like a lost signal. For every branch ``vb_pilot`` gives the
+quality ``Q = |C.re| + |C.im|`` of the common-phase correlation ``C`` and the
+power ``P``, the sum of the continual-pilot energies of this symbol and the
+previous one (see the pilot document). The branch passes when
+
+.. code-block:: text
+
+   Q * 2^13 > THRESH * P
+
+so ``THRESH`` is the least ratio of ``Q`` to the mean power per symbol
+``P / 2``, in units of 2^-12. The test is exact and takes four cycles of the
+reduction, with the multipliers in a stage of their own behind registered
+operands:
+
+.. list-table:: Lock ratio arithmetic (``vb_loops_meas``)
+   :header-rows: 1
+
+   * - Stage
+     - Operation
+     - Width
+   * - ``M_LOCK_LOAD``
+     - ``THRESH``, ``Q`` and ``P`` into registers
+     - 16, 32 and 32 bits
+   * - ``M_LOCK_MULTIPLY``
+     - ``THRESH * P[15:0]`` and ``THRESH * P[31:16]``
+     - 16 × 16 unsigned, 32 bits each
+   * - ``M_LOCK_ADD``
+     - ``(high << 16) + low``
+     - 48 bits
+   * - ``M_LOCK_COMPARE``
+     - ``(Q << 13) > sum``
+     - 48 bits
+
+Nothing is rounded or saturated, so the decision is exact for any 32-bit
+``Q`` and ``P``. Because the compare is strict, a silent branch (``Q = P =
+0``) never passes, and ``THRESH`` = 0 passes every branch with ``Q > 0``.
+``M_LOCK_LOAD`` takes ``i_pilot_quality``, ``i_pilot_power`` and the
+``LOCK_CTRL`` field in the cycle after the start, and a later write of
+``THRESH`` counts from the next symbol on.
+
+In the figures below we give the lock metric ``m = Q * 2^13 / P`` in the
+units of ``THRESH``, so a branch passes when ``m > THRESH``. This is what a
+few cases read:
+
+* The same pilots at the same level in both symbols, without noise: ``m`` is
+  4,096 times ``|cos t| + |sin t|`` for a common phase ``t`` between the
+  two, so 4,096 to 5,793. In tracking ``t`` is small.
+* Noise with a pilot SNR of ``r`` (the boosted pilots are 2.5 dB above the
+  data carriers) scales ``m`` by about ``r / (1 + r)``, so about 3,870 at
+  10 dB SNR. A common level in both symbols cancels.
+* A level step by an amplitude ratio ``a`` from one symbol to the next scales
+  the one symbol at the step by ``2a / (1 + a^2)``, 0.80 for 6 dB and 0.57 for
+  10 dB.
+* Data instead of pilots, or noise alone, makes ``C`` a sum of ``n`` random
+  products, where ``n`` is 45 in 2K and 177 in 8K. Then ``Q / (P / 2)`` is
+  distributed as ``(|u| + |v|) / sqrt(2n)`` for two standard normal ``u`` and ``v``, so
+  ``m`` averages 690 in 2K and 350 in 8K and exceeds ``4,096 x`` with a
+  probability below ``4 Qn(x sqrt(n))``, where ``Qn`` is the normal tail.
+
+The reset ``THRESH`` is 2,560 (a ratio of 0.625). By the last item a
+symbol without pilots passes it with a probability below 6 × 10^-5 in 2K
+and 10^-15 in 8K, and lock needs ``LOCK_SYMBOLS`` good symbols in a row.
+
+The top-level testbench writes the metric of every measured symbol into
+``lock_metric.txt`` in the run folder, and these figures count tracked
+symbols only. At seeds 1 to 3 a 2K 1/8 signal over two paths at 10 dB SNR
+(``make test-lock_snr10``) read 3,817 to 4,331, and the 2K 1/32 signal whose
+carriers all carry data (``make test-no_pilots_reset``) read 20 to 1,828
+over six runs, seeds 1 to 3 each at two settings of ``THRESH``, which does
+not change the metric.
+Over the 88 symbols without pilots of ``no_pilots``, ``no_pilots_reset`` and
+``no_pilots_levels_2k`` at seed 1 the mean was 659, against 690 from the
+formula. Channel noise alone, in the gap of ``make test-lock_loss_guard``,
+read 40 to 1,440. So 2,560 sits 1.49 times below the weakest signal symbol and
+1.40 times above the strongest symbol without pilots. In 8K, ``acq_8k``
+(``make long``, seed 1, 25 dB SNR) read 4,089 to 4,127. No 8K signal without
+pilots was run. Two acquisition symbols of that run, measured before the
+integer offset was corrected, when the continual pilots do not line up, read
+287 and 307, near the 350 of the formula. Symbols measured
+during acquisition are left out. They read up to 38,321 just after a loop
+load, because the two symbols of the correlation then straddle the load, but
+they never count towards lock.
+
+A level change of the whole input leaves the metric where it was. ``make
+test-lock_level_sweep_2k`` read 4,163 to 4,352 from 30 dB below full scale up to
+full scale and back, and the 10 dB fade of ``lock_fade_frame_2k`` (``make
+long``) read 4,056 to 4,216. The long run ``float_2k_g8_highway_20_1d_taps``,
+whose channel fades 6 to 9 dB, read 3,863 or more and holds lock.
 
 TPS
 ---
@@ -657,9 +735,9 @@ Ports
    * - ``o_meas_ack``, ``o_meas_keep``, ``o_meas_desc``, ``o_flush``
      - out
      - Decision, final descriptor, lock-loss flush to ``vb_seq``
-   * - ``i_phase_energy[b]``, ``i_cfo_metric[b]``, ``i_cpe_corr[b]``, ``i_slope_corr[b]``, ``i_tps_metric[b]``, ``i_pilot_quality[b]``
+   * - ``i_phase_energy[b]``, ``i_cfo_metric[b]``, ``i_cpe_corr[b]``, ``i_slope_corr[b]``, ``i_tps_metric[b]``, ``i_pilot_quality[b]``, ``i_pilot_power[b]``
      - in
-     - Measurement results of ``vb_pilot`` (32-bit metrics, 16-bit quality)
+     - Measurement results of ``vb_pilot`` (32 bits each)
    * - ``i_cfo_range``, ``i_meas_symbols``
      - in
      - ``ACQ_CTRL`` fields
@@ -728,8 +806,12 @@ symbol, every loop output against a model of the arithmetic above (the
 model's own angle is checked against ``atan2``), lock after exactly
 ``LOCK_SYMBOLS`` and loss after exactly ``LOSS_SYMBOLS``, window moves of one
 sample each way, the window position of every symbol start, and the TPS frame
-fields, latched bits and masks against a model of the rules above. The script
-includes a second branch with noise-only metrics and low quality, a dropped
+fields, latched bits and masks against a model of the rules above. Every
+branch gets a pilot power drawn log-uniformly from 2^3 to 2^31 and a quality
+on the side of the lock ratio that the script wants, one symbol in eight
+exactly on the bound and some silent (quality and power 0), and
+``o_branch_ok`` of every tracked symbol is checked against the ratio. The
+script includes a second branch with noise-only metrics that fail the ratio, a dropped
 window, an upstream symbol loss (slip of one), an inserted symbol (slip of
 three, so the tag steps by four), an acquisition held back by
 ``MEAS_SYMBOLS`` until it gives up after 32 symbols without a lock-loss event,
@@ -751,6 +833,22 @@ acquisition limit) and each made the test fail.
 
 Not covered: the 8K gains other than 1/16, and the closed loop with the real
 front end and pilot unit, which the top-level acquisition test has to provide.
+
+Three top-level tests cover the lock ratio with ``LOCK_CTRL`` at reset.
+``lock_level_sweep_2k`` scales the ADC samples so that the receiver acquires
+from cold 30 dB below full scale, then sweeps the level to full scale and back
+at 1.5 dB per symbol. ``REG_SCALE`` stays at the full-scale value. Lock must
+be set at -30 dB and never fall, and every output is compared with the model
+and judged at 15 dB. ``lock_fade_frame_2k`` (``make long``) fades a flat
+channel at 30 dB SNR by 10 dB, 1 dB per symbol, holds the fade for 68 symbols
+and brings it back. Lock must hold, every held symbol must leave, and every
+output is compared with the model and judged at 15 dB (17.32 dB lowest at
+seed 1). ``no_pilots_levels_2k`` sends the pilotless signal of ``no_pilots``
+at 0 to -30 dB in steps of 6 dB, 24 symbols each. Lock must never be set,
+tracking must go back to ``DETECT`` at every level, and no lock loss may be
+counted. At seed 1 the last two pass, and ``lock_level_sweep_2k`` holds lock,
+matches the model on all 61 outputs and fails only its MER check on the bends
+of the ramp (known issues).
 
 Placement
 ~~~~~~~~~

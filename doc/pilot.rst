@@ -340,15 +340,27 @@ Results
      - 17 × 32 unsigned
      - ``|R_j.re| + |R_j.im|`` for the offset ``j - 8``
    * - ``o_quality``
-     - 16 unsigned
-     - ``min((|cpe.re| + |cpe.im|) >> q, 65535)``, ``q`` = 10 in 8K and 8 in 2K
+     - 32 unsigned
+     - ``|cpe.re| + |cpe.im|``
+   * - ``o_power``
+     - 32 unsigned
+     - Sum of ``e_k`` over the continual pilots of this measurement, plus the
+       same sum of the previous finished measurement (0 after reset)
    * - ``o_prev_valid``
      - 1
      - The differential results are meaningful
 
-The common phase error is the angle of ``o_cpe_corr``. The quality shift
-makes a unit channel read about 2,500 in both modes (177 continual pilots in
-8K, 45 in 2K).
+The common phase error is the angle of ``o_cpe_corr``. The quality and the
+power together give ``vb_loops`` a lock measure that does not depend on the
+signal level. The power uses the same ``e_k`` as the phase energies, taken over
+the carriers that feed ``o_cpe_corr``, and the previous symbol's sum is kept in
+a register that is loaded when a measurement finishes, as the store's banks
+swap. So when two consecutive symbols carry the same pilots at the same level
+without noise, the quality is between half the power and 0.71 of it,
+depending on the common phase. A unit channel gives a power of about 29,100
+per continual pilot (14,564 in each symbol). Both results stay below 2^31,
+because ``e_k`` and ``|z_k.re| + |z_k.im|`` stay below 2^23 and there are at
+most 177 continual pilots.
 
 For the sampling offset we sum ``z_k`` separately over the continual pilots
 above and below the centre carrier (``k > c`` into ``U``, ``k < c`` into
@@ -380,8 +392,7 @@ around each continual pilot. We do not hold the 17 windows separately. Each
 ``z_k`` is added to every ``R_j`` whose pilot ``k - (j - 8)`` is a continual
 pilot, using a 17-bit line of continual-pilot flags that runs 8 carriers ahead
 of ``z``. The search covers the specification's ±8 carrier range. The
-accumulators cannot overflow, and no result here saturates except
-``o_quality``.
+accumulators cannot overflow, and no result here saturates.
 
 Extraction job
 --------------
@@ -473,7 +484,9 @@ transform memory and sign table are testbench models with the port latencies
 above. Output readiness is random per symbol. One reset falls in a
 measurement and one in a data extraction, the unit must be idle in the first
 cycle after each, and the next job starts in that cycle. The differential
-results are compared only where the model says ``o_prev_valid`` is set.
+results are compared only where the model says ``o_prev_valid`` is set. The
+power is compared after every measurement, also the first after a reset or a
+mode change.
 
 The unit test holds ``i_ramp`` at 0. A nonzero timing ramp is compared
 only at the top level, where the model checks every extracted carrier
