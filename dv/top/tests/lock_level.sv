@@ -28,9 +28,10 @@ endfunction
 // LOCK_CTRL at reset. The receiver acquires from cold 30 dB below full scale,
 // the level then rises to full scale and falls back by 1.5 dB per symbol, and
 // lock must be set at the low level and never fall. Every output symbol is
-// compared with the model and judged at the MER bound. The steps are slow
-// enough for time interpolation across four symbols, which misses 2 c^2 of
-// the amplitude with c = 0.173 per symbol, 24 dB under the signal.
+// compared with the model and judged at the MER bound. Along the ramp, time
+// interpolation across four symbols misses 2 c^2 of the amplitude with
+// c = 0.173 per symbol, 24 dB under the signal, but where the ramp starts or
+// ends it misses more.
 class lock_level_sweep_test extends vb_datapath_test;
   localparam real LOW_DB = -30.0;
   localparam real STEP_DB = 1.5;
