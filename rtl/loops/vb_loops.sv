@@ -162,6 +162,8 @@ module vb_loops
   logic [NUM_BRANCHES-1:0] branch_ok;
   logic good;
   logic [1:0] phase_best;
+  logic phase_clear;
+  logic phase_doubt_r, phase_doubt_nxt;
   logic signed [4:0] integer_offset;
   logic signed [ANGLE_W-1:0] cpe_angle;
   logic signed [ANGLE_W-1:0] slope_angle;
@@ -338,6 +340,7 @@ module vb_loops
     tag_c_nxt = tag_c_r;
     clean_nxt = clean_r;
     slip_found_nxt = slip_found_r;
+    phase_doubt_nxt = phase_doubt_r;
     sym_phase_nxt = sym_phase_r;
     sym_epoch_nxt = sym_epoch_r;
     keep_nxt = keep_r;
@@ -417,8 +420,10 @@ module vb_loops
       P_TAG: begin
         // A pilot-phase mismatch in tracking is a slip and moves the tag forward.
         // A symbol that no branch passes is not judged, because silence ties
-        // every phase energy at phase 0.
-        slip_found_nxt = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0);
+        // every phase energy at phase 0. A mismatch whose phase does not win by
+        // the margin is no slip but a bad symbol, as it is mostly noise.
+        slip_found_nxt = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0) && phase_clear;
+        phase_doubt_nxt = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0) && !phase_clear;
         if (slip_found_nxt) begin
           tag_c_nxt   = tag_c_r + TAG_W'(slip_steps);
           tag_adj_nxt = tag_adj_r + TAG_W'(slip_steps);
@@ -495,7 +500,7 @@ module vb_loops
             tps_advance_nxt = (!have_last_r || (tag_step > TAG_ADVANCE_MAX)) ? 7'd127 : 7'(tag_step);
 
             // Lock from pilot quality
-            if (good) begin
+            if (good && !phase_doubt_r) begin
               bad_run_nxt  = '0;
               good_run_nxt = (good_run_r == COUNT_MAX) ? COUNT_MAX : good_run_r + 1'b1;
               if (good_run_nxt >= i_lock_symbols) begin
@@ -595,6 +600,7 @@ module vb_loops
       tag_c_r <= '0;
       clean_r <= 1'b0;
       slip_found_r <= 1'b0;
+      phase_doubt_r <= 1'b0;
       sym_phase_r <= '0;
       sym_epoch_r <= '0;
       keep_r <= 1'b0;
@@ -638,6 +644,7 @@ module vb_loops
       tag_c_r <= tag_c_nxt;
       clean_r <= clean_nxt;
       slip_found_r <= slip_found_nxt;
+      phase_doubt_r <= phase_doubt_nxt;
       sym_phase_r <= sym_phase_nxt;
       sym_epoch_r <= sym_epoch_nxt;
       keep_r <= keep_nxt;
@@ -678,6 +685,7 @@ module vb_loops
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (meas_start_r),
+      .i_clear         (flush_r || !i_run),
       .i_phase_energy  (i_phase_energy),
       .i_cfo_metric    (i_cfo_metric),
       .i_cpe_corr      (i_cpe_corr),
@@ -691,6 +699,7 @@ module vb_loops
       .o_branch_ok     (branch_ok),
       .o_good          (good),
       .o_phase_best    (phase_best),
+      .o_phase_clear   (phase_clear),
       .o_integer_offset(integer_offset),
       .o_cpe_angle     (cpe_angle),
       .o_slope_angle   (slope_angle),

@@ -16,6 +16,7 @@ module vb_loops_meas
     input logic i_clk,
     input logic i_rst_n,
     input logic i_start,
+    input logic i_clear,
 
     input logic  [NUM_BRANCHES-1:0][  SP_PHASES-1:0][METRIC_W-1:0] i_phase_energy,
     input logic  [NUM_BRANCHES-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] i_cfo_metric,
@@ -31,6 +32,7 @@ module vb_loops_meas
     output logic        [NUM_BRANCHES-1:0] o_branch_ok,
     output logic                           o_good,
     output logic        [             1:0] o_phase_best,
+    output logic                           o_phase_clear,
     output logic signed [             4:0] o_integer_offset,
     output logic signed [     ANGLE_W-1:0] o_cpe_angle,
     output logic signed [     ANGLE_W-1:0] o_slope_angle,
@@ -46,6 +48,12 @@ module vb_loops_meas
   localparam int POWER_HALF_W = METRIC_W / 2;
   localparam int PART_W = THRESH_W + POWER_HALF_W;
   localparam int BOUND_W = THRESH_W + METRIC_W;
+
+  // A branch must also keep an eighth of its recent pilot power, and a new
+  // pilot phase must beat the runner-up by a quarter
+  localparam int FLOOR_SHIFT = 3;
+  localparam int FLOOR_W = METRIC_W + FLOOR_SHIFT;
+  localparam int MARGIN_W = SUM_W + 3;
 
   // THRESH is the ratio of quality to mean power in units of 2^-12, and
   // the power input is the sum over two symbols, hence 13
@@ -101,6 +109,11 @@ module vb_loops_meas
   logic [NUM_BRANCHES-1:0][PART_W-1:0] bound_high_r;
   logic [NUM_BRANCHES-1:0][BOUND_W-1:0] bound_r;
   logic [NUM_BRANCHES-1:0][BOUND_W-1:0] quality_scaled;
+  logic [NUM_BRANCHES-1:0][METRIC_W-1:0] power_avg_r;
+  logic [NUM_BRANCHES-1:0] floor_ok;
+  logic [1:0][SUM_W-1:0] pair_low_r;
+  logic [SUM_W-1:0] phase_top_r, phase_second_r;
+  logic phase_clear_r;
 
   assign cfo_range = (i_cfo_range > RANGE_MAX) ? RANGE_MAX : i_cfo_range;
 
@@ -166,7 +179,7 @@ module vb_loops_meas
       M_LOCK_COMPARE: begin
         // Strictly greater, so a silent branch (quality and power 0) never passes
         for (int b = 0; b < NUM_BRANCHES; b++) begin
-          branch_ok_nxt[b] = quality_scaled[b] > bound_r[b];
+          branch_ok_nxt[b] = (quality_scaled[b] > bound_r[b]) && floor_ok[b];
         end
         good_nxt = |branch_ok_nxt;
         include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
@@ -276,6 +289,19 @@ module vb_loops_meas
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       quality_scaled[b] = BOUND_W'(quality_r[b]) << RATIO_SHIFT;
+      floor_ok[b] = (FLOOR_W'(power_r[b]) << FLOOR_SHIFT) >= FLOOR_W'(power_avg_r[b]);
+    end
+  end
+
+  // Recent pilot power of the passing branches, halved towards each new value.
+  // It starts from 0 after a restart, so the first symbols pass the floor.
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (!i_rst_n || i_clear) begin
+        power_avg_r[b] <= '0;
+      end else if ((state_r == M_SUM) && branch_ok_r[b]) begin
+        power_avg_r[b] <= METRIC_W'(({1'b0, power_avg_r[b]} + {1'b0, power_r[b]}) >> 1);
+      end
     end
   end
 
@@ -292,12 +318,27 @@ module vb_loops_meas
     for (int pair = 0; pair < 2; pair++) begin
       if (energy_r[2*pair+1] > energy_r[2*pair]) begin
         pair_val_r[pair] <= energy_r[2*pair+1];
+        pair_low_r[pair] <= energy_r[2*pair];
         pair_idx_r[pair] <= {pair[0], 1'b1};
       end else begin
         pair_val_r[pair] <= energy_r[2*pair];
+        pair_low_r[pair] <= energy_r[2*pair+1];
         pair_idx_r[pair] <= {pair[0], 1'b0};
       end
     end
+
+    // Phase margin, best times 4 against the runner-up times 5
+    if (state_r == M_PHASE_BEST) begin
+      if (pair_val_r[1] > pair_val_r[0]) begin
+        phase_top_r <= pair_val_r[1];
+        phase_second_r <= (pair_low_r[1] > pair_val_r[0]) ? pair_low_r[1] : pair_val_r[0];
+      end else begin
+        phase_top_r <= pair_val_r[0];
+        phase_second_r <= (pair_low_r[0] > pair_val_r[1]) ? pair_low_r[0] : pair_val_r[1];
+      end
+    end
+    phase_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
+        (MARGIN_W'(phase_second_r) << 2) + MARGIN_W'(phase_second_r);
     scan_sum_r <= scan_sum_nxt;
     scan_pos_r <= scan_idx_r;
     best_val_r <= best_val_nxt;
@@ -325,6 +366,7 @@ module vb_loops_meas
   assign o_branch_ok = branch_ok_r;
   assign o_good = good_r;
   assign o_phase_best = phase_best_r;
+  assign o_phase_clear = phase_clear_r;
   assign o_integer_offset = signed'(best_idx_r) - signed'(SCAN_CENTER);
   assign o_cpe_angle = cpe_angle_r;
   assign o_slope_angle = slope_angle_r;

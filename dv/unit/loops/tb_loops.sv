@@ -199,6 +199,9 @@ module tb_loops;
   int slope_acq;
   bit dead_branch;
   bit quality_low;
+  int narrow_requests;
+  int narrow_seen;
+  bit narrow_now;
   int drop_requests;
   int drops_done;
   int skip_requests;
@@ -345,6 +348,9 @@ module tb_loops;
     bit tps_bit = frame_bits[frame%2][position];
     int applied = (int'(cfo) + (carrier_step / 2)) >>> (PHASE_W - log2n);
     int residual = integer_offset - applied;
+    // A wrong phase that wins by less than a quarter is neither a slip nor a good symbol
+    narrow_now = tracking && !quality_low && (narrow_requests > 0);
+    if (narrow_now) narrow_requests--;
     for (int b = 0; b < NB; b++) begin
       bit dead = (b == 1) && dead_branch;
       real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
@@ -352,11 +358,19 @@ module tb_loops;
           tracking ? $urandom_range(600, 0) - 300 : slope_acq
       ) * 3.14159265 / 32768.0;
       real magnitude = $itor($urandom_range(2_000_000, 200_000));
-      draw_quality(!(quality_low || dead), quality[b], power[b]);
+      case ($urandom_range(3, 0))
+        0: power_bits[b] = (power_bits[b] < 31) ? power_bits[b] + 1 : 31;
+        1: power_bits[b] = (power_bits[b] > 4) ? power_bits[b] - 1 : 4;
+        default: ;
+      endcase
+      draw_quality(b, !(quality_low || dead), quality[b], power[b]);
       // A dead branch that is left out carries a strong wrong phase, which wins
       // the phase pick if the sums ever take the previous symbol's branches
       for (int p = 0; p < SP_PHASES; p++) begin
-        if (p == phase && !dead) begin
+        if (narrow_now && !dead && (p == phase || p == decoy)) begin
+          phase_energy[b][p] <= (p == phase) ? METRIC_W'(1_600_000) :
+              METRIC_W'($urandom_range(1_900_000, 1_700_000));
+        end else if (p == phase && !dead) begin
           phase_energy[b][p] <= METRIC_W'($urandom_range(2_000_000, 1_500_000));
         end else if (dead && !quality_low && p == decoy) begin
           phase_energy[b][p] <= METRIC_W'($urandom_range(3_500_000, 3_000_000));
@@ -433,20 +447,37 @@ module tb_loops;
     end
   end
 
-  // Lock ratio: quality * 2^13 above THRESH times the power of both symbols
-  function automatic logic [NB-1:0] passing();
+  // Lock ratio: quality * 2^13 above THRESH times the power of both symbols,
+  // and the power at least an eighth of the recent power of passing symbols
+  longint power_recent[NB];
+  logic [NB-1:0] pass_now;
+  int floor_blocks;
+  int power_bits[NB];
+
+  function automatic logic [NB-1:0] ratio_pass();
     for (int b = 0; b < NB; b++) begin
-      passing[b] = (longint'(quality[b]) * 8192) > (longint'(LOCK_THRESH) * longint'(power[b]));
+      ratio_pass[b] = ((longint'(quality[b]) * 8192) > (longint'(LOCK_THRESH) * longint'(power[b])))
+          && (longint'(power[b]) * 8 >= power_recent[b]);
+    end
+  endfunction
+
+  function automatic void update_recent(logic [NB-1:0] pass, bit clear);
+    for (int b = 0; b < NB; b++) begin
+      if (clear) power_recent[b] = 0;
+      else if (pass[b]) power_recent[b] = (power_recent[b] + longint'(power[b])) / 2;
     end
   endfunction
 
   // Power at any level up to 2^31, log-uniform, with quality on the wanted
   // side of the bound and now and then exactly at it, or silence
-  function automatic void draw_quality(bit pass, output logic [METRIC_W-1:0] quality_value,
+  function automatic void draw_quality(int branch, bit pass, output logic [METRIC_W-1:0] quality_value,
                                        output logic [METRIC_W-1:0] power_value);
     longint power_draw;
     longint bound;
-    int bits = $urandom_range(31, 4);
+    int bits = power_bits[branch];
+    // A passing symbol now and then drops 32 times below the level, so
+    // the ratio passes and the floor fails
+    if (pass && $urandom_range(23, 0) == 0) bits = (bits > 9) ? bits - 5 : 4;
     power_draw = longint'($urandom_range((1 << (bits - 1)) - 1, 0)) + (longint'(1) << (bits - 1));
     if (power_draw > 32'h7FFF_FFFF) power_draw = 32'h7FFF_FFFF;
     bound = (longint'(LOCK_THRESH) * power_draw) / 8192;
@@ -481,7 +512,7 @@ module tb_loops;
     slope_re = 0;
     slope_im = 0;
     tps_sum  = 0;
-    ok = passing();
+    ok = pass_now;
     if (ok == '0) ok = '1;
     for (int b = 0; b < NB; b++) begin
       if (ok[b]) begin
@@ -584,6 +615,12 @@ module tb_loops;
     end
     if (rst_n && meas_ack) begin
       measured++;
+      pass_now = ratio_pass();
+      for (int b = 0; b < NB; b++) begin
+        if (!pass_now[b] && (longint'(quality[b]) * 8192 > longint'(LOCK_THRESH) * longint'(power[b])))
+          floor_blocks++;
+      end
+      update_recent(pass_now, flush_seen);
       if (trace) begin
         $display("[%0d] ack raw %0d true %0d state %s keep %0b tag %0d phase %0d cfo %0d sfo %0d",
                  cycle, meas_desc.tag, meas_true, state_at_meas.name(), meas_keep, ack_desc.tag,
@@ -593,9 +630,11 @@ module tb_loops;
       if (state_at_meas == ACQ_TRACK) begin
         bit good_now;
         good_now = 0;
-        good_now = |passing();
-        if (branch_ok != passing()) begin
-          $fatal(1, "branch_ok %b, quality %p power %p", branch_ok, quality, power);
+        good_now = |pass_now && !narrow_now;
+        if (narrow_now && |pass_now) narrow_seen++;
+        if (branch_ok != pass_now) begin
+          $fatal(1, "branch_ok %b, quality %p power %p recent %p", branch_ok, quality, power,
+                 power_recent);
         end
         if (good_now) begin
           good_run++;
@@ -880,6 +919,12 @@ module tb_loops;
     slope_acq = $urandom_range(3000, 0) - 1500;
     dead_branch = 0;
     quality_low = 0;
+    narrow_requests = 0;
+    narrow_seen = 0;
+    foreach (power_bits[b]) begin
+      power_bits[b] = $urandom_range(28, 8);
+      power_recent[b] = 0;
+    end
     drop_requests = 0;
     drops_done = 0;
     skip_requests = 0;
@@ -948,7 +993,14 @@ module tb_loops;
     skip_requests = 2;
     wait_kept(4);
     if (slips_seen != 2) $fatal(1, "slip count %0d", slips_seen);
-    wait_kept(110);
+    wait_kept(20);
+
+    // Three symbols whose wrong phase wins narrowly
+    narrow_requests = 3;
+    wait_kept(6);
+    if (slips_seen != 2) $fatal(1, "narrow phase win taken as a slip");
+    if (narrow_seen != 3) $fatal(1, "%0d narrow phase wins judged", narrow_seen);
+    wait_kept(90);
 
     // Lock loss and a new acquisition; sync now in an even frame
     quality_low = 1;
@@ -1031,6 +1083,8 @@ module tb_loops;
       $fatal(1, "the sampling-loop gear never reached KI_SHIFT");
     end
     if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
+    $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
+    if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
     if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin
