@@ -820,3 +820,53 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        row. With ``THRESH`` at reset, lock fell 4.23 symbol periods after
        the cut at seeds 1 to 3.
      - ``lock_loss_guard``, ``lock_forced_wrong_guard_2k``.
+   * - R6-L5
+     - A tone on a continual pilot keeps the ratio up after the signal is
+       lost. In 8K at integer offset 0 the DC bin is the continual pilot
+       3408, and noise plus a DC offset within about 14 dB of the noise
+       power passes every symbol, so lock never falls and the output stays
+       marked as locked. In 2K a tone within about half a carrier of any of
+       the 45 pilots does the same, and with two branches a dead branch
+       carrying such a tone joins the sums.
+     - Serious
+     - A branch must also keep ``8 P >= A``, where ``A`` is the recent power
+       of its passing symbols (``A = (A + P) >> 1`` on each of them, cleared
+       by a restart). ``A`` does not follow a fall of more than 9 dB at
+       once, so the branch stays bad until lock falls. This does not help
+       when a gain control ahead of the receiver restores the level, when
+       the tone stays within 9 dB of the lost signal, or when a branch
+       carries the tone from the start of an acquisition. A per-pilot vote
+       would cover those cases and was not built.
+     - ``loops`` unit test (fails on the old RTL with the floor modelled).
+       The floor held on ``lock_level_sweep_2k`` (``8 P`` at least 3.29
+       times ``A``), ``mrc_fade_2k_g8_2b`` (4.72), ``lock_snr10`` (7.52) and
+       ``highway_1d_8k`` (``make long``, 5.27). No top-level test of a
+       tone after signal loss was built.
+   * - R6-L6
+     - Deep fades now pass the ratio, and in 2K at 0 to 1 dB SNR the wrong
+       pilot-phase class has the largest energy on 0.6 to 3 symbols in
+       1,000. Each was taken as a slip, which moves the tag for good, clears
+       frame sync and ends the epoch.
+     - Serious
+     - A mismatch is a slip only if the best class has at least 5/4 of the
+       runner-up's energy. Otherwise the symbol is no slip and counts as
+       bad. ``make test-py_phase_margin`` found 613 and 115 wrong best
+       classes in 200,000 symbols at 0 and 1 dB, none of them by the
+       margin, and a real slip clear on all 10,000 symbols at 10 dB.
+     - ``loops`` unit test (plants three narrow wrong wins in tracking,
+       fails on the old RTL) and ``py_phase_margin``. ``slip_drop`` and
+       ``slip_insert`` still find their slips.
+   * - R6-L7
+     - High Doppler lowers the lock metric. Two equal paths at plus and
+       minus ``f_d`` give about ``4,096 cos(2 pi f_d T_s)``, so in 8K 1/4
+       the reset ``THRESH`` of 2,560 holds to about 125 Hz (about
+       195 km/h at 690 MHz) and reads about 3,100 at 100 Hz.
+     - Minor
+     - None yet. ``highway_1d_8k`` (``make long``, seed 1, 8K 1/32, six
+       Rayleigh paths at 100 Hz) read 3,803 to 4,231 on its tracked
+       symbols, 1.49 times ``THRESH``. A lower 8K threshold (for example
+       three quarters of ``THRESH``, 1,920, which a symbol without pilots
+       passes with a probability below 10^-9 in 8K) would hold two such
+       paths to about 150 Hz. It was not built.
+     - ``highway_1d_8k`` (``make long``, listed as a known failure for its
+       MER).

@@ -307,8 +307,9 @@ point described under `Mode changes`_.
      - 15:0 ``THRESH`` (lock ratio in units of 2^-12), 23:16
        ``LOCK_SYMBOLS``, 31:24 ``LOSS_SYMBOLS``. A branch passes when its
        pilot quality times 2^13 is greater than ``THRESH`` times its pilot
-       power, which does not depend on the signal level (the lock section of
-       the loops document gives the arithmetic). The reset ``THRESH`` of
+       power, which does not depend on the signal level, and eight times its
+       pilot power is at least the recent power of its passing symbols (the
+       lock section of the loops document gives the arithmetic). The reset ``THRESH`` of
        2,560 lies between a 2K signal at 10 dB SNR, the lowest the
        specification names, and a guard-repeated signal without pilots or
        noise alone, so neither of the last two locks at reset.
@@ -618,8 +619,10 @@ the slip and moves the symbol tag forward by the phase step (1 to 3). An
 inserted symbol therefore moves the tag forward by 3. A slip also clears the
 frame-sync flag until the sync word is found again, so later TPS bits are not
 written to wrong positions as valid. A symbol on which no branch passes the
-lock ratio of ``LOCK_CTRL.THRESH`` is never counted as a slip, so a silent
-stretch or one without pilots moves neither ``CNT_SLIP`` nor the tag.
+lock test of ``LOCK_CTRL`` is never counted as a slip, so a silent
+stretch or one without pilots moves neither ``CNT_SLIP`` nor the tag. Nor is
+a mismatch whose best phase energy is less than 5/4 of the runner-up. Such a
+symbol counts as bad for lock instead.
 
 TPS bits
 --------

@@ -101,7 +101,9 @@ signal, and none of these sums can overflow.
 
 * The pilot phase ``p`` is the index of the largest energy. Energies 0 and 1,
   and 2 and 3, are compared first, then the two winners. The higher index wins
-  only if strictly larger, so ties go to the lower index.
+  only if strictly larger, so ties go to the lower index. The runner-up is the
+  larger of the other pair's winner and the loser of the winning pair, and
+  ``p`` is clear when ``4 * best >= 5 * runner-up`` (35-bit compare).
 * The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
   ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
   index replaces the best only if strictly larger, so ties go to the most
@@ -138,10 +140,21 @@ window started since reset, dropped ones included. At the ack we set
 ``phase_offset`` is set during acquisition so that ``expected`` is the measured
 phase of that symbol, and ``adjust`` starts at 0. In tracking, on a good
 symbol, a measured phase ``p`` different from ``expected`` is a slip of
-``s = (p - expected) mod 4`` symbols: ``tag`` and ``adjust`` both grow by
-``s``, ``o_slip`` pulses, and frame sync is cleared. A symbol that no branch
-passes is never taken as a slip, because in a silent window the four phase
-energies tie and ``p`` reads 0. An inserted symbol therefore moves the tag forward by 3.
+``s = (p - expected) mod 4`` symbols when ``p`` is clear: ``tag`` and
+``adjust`` both grow by ``s``, ``o_slip`` pulses, and frame sync is cleared.
+A mismatch whose ``p`` is not clear is no slip, and the symbol counts as bad
+for lock. A symbol that no branch passes is never taken as a slip, because in
+a silent window the four phase energies tie and ``p`` reads 0. An inserted
+symbol therefore moves the tag forward by 3.
+
+We need the margin because a deep fade still passes the lock ratio. In 2K at
+0 dB SNR the wrong class has the largest energy on about 3 symbols in 1,000
+(613 of 200,000 in ``make test-py_phase_margin``, 115 at 1 dB), and each of
+them would be a false slip that ends the epoch and moves the tag for good. No
+wrong class won by a quarter in those runs, while at 10 dB SNR the right class
+was clear on all 10,000 symbols, so a real slip is still found. A real slip
+that is not clear (below about -3 dB SNR on average) gives bad symbols
+instead, and lock falls after ``LOSS_SYMBOLS`` of them.
 A dropped window shows as a step of 2 in ``w``. The descriptor's pilot phase
 is ``expected`` after the slip correction.
 
@@ -572,7 +585,8 @@ pilots.
 Lock
 ----
 
-Lock is judged on tracked symbols only. A good symbol (see above) counts up a
+Lock is judged on tracked symbols only. A good symbol (see above) that is
+not a mismatch without a clear phase counts up a
 run of good symbols and resets the run of bad ones, and lock is set when the
 good run reaches ``LOCK_SYMBOLS``. A bad symbol resets the good run, and when
 the bad run reaches ``LOSS_SYMBOLS`` (0 acts as 1) acquisition restarts. The
@@ -618,6 +632,20 @@ operands:
    * - ``M_LOCK_COMPARE``
      - ``(Q << 13) > sum``
      - 48 bits
+
+A branch must also pass a power floor against its own recent history:
+
+.. code-block:: text
+
+   8 * P >= A
+
+where ``A`` is the recent power. Every symbol on which the branch passes
+both tests sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A restart, a
+stopped receiver and reset clear ``A`` to 0, so the first symbols of an
+acquisition always pass the floor. Because ``A`` only follows passing
+symbols, it stays at the level of the lost signal once ``P`` has fallen more
+than 9 dB at once, and the branch stays bad until lock falls and the restart
+clears it.
 
 Nothing is rounded or saturated, so the decision is exact for any 32-bit
 ``Q`` and ``P``. Because the compare is strict, a silent branch (``Q = P =
@@ -669,11 +697,33 @@ during acquisition are left out. They read up to 38,321 just after a loop
 load, because the two symbols of the correlation then straddle the load, but
 they never count towards lock.
 
+The floor is there for inputs that keep a strong tone on a continual pilot
+after the signal is gone. With a DC offset in 8K at integer offset 0 the
+centre carrier 3408 is a continual pilot, and noise plus DC passes the ratio
+on every symbol once the DC is within about 14 dB of the noise power. Any tone
+within about half a carrier of one of the 45 pilots does the same in 2K. The
+ratio cannot tell these from a signal, because one strong carrier makes both
+``Q`` and ``P``. The floor catches such a loss only when the pilots' power
+falls by more than 9 dB with it, which is the case without a gain control
+ahead of the receiver that restores the level. A steady fall is followed as
+long as ``P`` drops by less than 2.7 dB per symbol (``A / P`` then stays below
+8), which covers the 1.5 dB per symbol of ``lock_level_sweep_2k``. A tone that
+stays within 9 dB of the lost signal, or that a branch carries from the start
+of an acquisition, still passes.
+
 A level change of the whole input leaves the metric where it was. ``make
 test-lock_level_sweep_2k`` read 4,163 to 4,352 from 30 dB below full scale up to
 full scale and back, and the 10 dB fade of ``lock_fade_frame_2k`` (``make
 long``) read 4,056 to 4,216. The long run ``float_2k_g8_highway_20_1d_taps``,
 whose channel fades 6 to 9 dB, read 3,863 or more and holds lock.
+
+High Doppler lowers the metric. Two equal paths at plus and minus ``f_d``
+give about ``4,096 cos(2 pi f_d T_s)`` for a symbol period ``T_s``, so in 8K
+1/4 at 20 dB SNR the reset ``THRESH`` holds to about 125 Hz and reads about
+3,100 at 100 Hz. ``highway_1d_8k`` (``make long``, seed 1, 8K 1/32, six
+Rayleigh paths at 100 Hz) read 3,803 to 4,231 on its 19 tracked symbols,
+1.49 times the reset ``THRESH``, and its pilot power never came near the
+floor (``8 P`` at least 5.3 times ``A``).
 
 TPS
 ---
