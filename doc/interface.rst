@@ -254,7 +254,7 @@ point described under `Mode changes`_.
      - 0 ``STOPPED``, 1 ``LOCK``, 2 ``MODE``, 4:3 ``GUARD``, 5
        ``MODE_VALID``, 6 ``FRAME_SYNC``, 7 ``EST_MODE`` (active), 8
        ``DD_ACTIVE``, 11:9 ``ACQ_STATE``, 13:12 ``BRANCH_OK`` (the branch passes
-       the lock ratio of ``LOCK_CTRL.THRESH``, one bit per branch)
+       the lock ratio and power floor of ``LOCK_CTRL``, one bit per branch)
    * - 0x0018
      - ``IRQ_STATUS``
      - W1C

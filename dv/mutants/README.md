@@ -25,3 +25,6 @@ their tests first passed.
 
 M34 to M36 were drawn over the lock-ratio lines of `vb_loops_meas` and
 `vb_pilot_meas` when the lock test became a ratio to the pilot power.
+
+M37 to M41 were drawn over the power floor and the phase margin of the lock
+test when those were added to `vb_loops_meas` and `vb_loops`.
