@@ -202,6 +202,7 @@ module tb_loops;
   int narrow_requests;
   int narrow_seen;
   bit narrow_now;
+  bit narrow_then_low;
   int drop_requests;
   int drops_done;
   int skip_requests;
@@ -350,7 +351,10 @@ module tb_loops;
     int residual = integer_offset - applied;
     // A wrong phase that wins by less than a quarter is neither a slip nor a good symbol
     narrow_now = tracking && !quality_low && (narrow_requests > 0);
-    if (narrow_now) narrow_requests--;
+    if (narrow_now) begin
+      narrow_requests--;
+      if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
+    end
     for (int b = 0; b < NB; b++) begin
       bit dead = (b == 1) && dead_branch;
       real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
@@ -921,6 +925,7 @@ module tb_loops;
     quality_low = 0;
     narrow_requests = 0;
     narrow_seen = 0;
+    narrow_then_low = 0;
     foreach (power_bits[b]) begin
       power_bits[b] = $urandom_range(28, 8);
       power_recent[b] = 0;
@@ -1002,9 +1007,12 @@ module tb_loops;
     if (narrow_seen != 3) $fatal(1, "%0d narrow phase wins judged", narrow_seen);
     wait_kept(90);
 
-    // Lock loss and a new acquisition; sync now in an even frame
-    quality_low = 1;
-    wait_state(ACQ_DETECT, LOSS_SYMBOLS + 4);
+    // Lock loss and a new acquisition; sync now in an even frame. Three narrow
+    // phase wins lead the bad run, so lock falls five symbols after them.
+    narrow_then_low = 1;
+    narrow_requests = 3;
+    wait_state(ACQ_DETECT, LOSS_SYMBOLS + 7);
+    narrow_then_low = 0;
     wait_cycles(4);
     if (losses_seen != 1) $fatal(1, "lock loss event count %0d", losses_seen);
     if (cfo != 0 || sfo != 0 || lock) $fatal(1, "loops not cleared at lock loss");
