@@ -1,12 +1,14 @@
 // Reduction of one symbol's pilot metrics over the branches
 //
-// A start first decides which branches pass the lock ratio, comparing each
+// A start first decides which branches pass the lock test, comparing each
 // branch's pilot quality with THRESH times its own pilot power in four stages
-// (load, multiply, add, compare). It then sums every metric over those
-// branches (all of them when none passes), picks the strongest pilot phase
-// and the strongest integer offset within the range, and turns the summed CPE
-// and slope correlations into angles with one shared CORDIC. Done pulses when
-// every result is valid; results hold until the next start.
+// (load, multiply, add, compare) and its power with an eighth of its recent
+// power. It then sums every metric over those branches (all of them when none
+// passes), picks the strongest pilot phase, flags whether it beats the
+// runner-up by a quarter, picks the strongest integer offset within the range,
+// and turns the summed CPE and slope correlations into angles with one shared
+// CORDIC. Done pulses when every result is valid; results hold until the next
+// start.
 module vb_loops_meas
   import vb_pkg::*;
   import vb_loops_pkg::*;
