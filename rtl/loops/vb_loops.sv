@@ -422,7 +422,7 @@ module vb_loops
         // A symbol that no branch passes is not judged, because silence ties
         // every phase energy at phase 0. A mismatch whose phase does not win by
         // the margin is no slip but a bad symbol, as it is mostly noise.
-        slip_found_nxt = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0) && phase_clear;
+        slip_found_nxt  = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0) && phase_clear;
         phase_doubt_nxt = (acq_r == ACQ_TRACK) && good && (slip_steps != 2'd0) && !phase_clear;
         if (slip_found_nxt) begin
           tag_c_nxt   = tag_c_r + TAG_W'(slip_steps);
