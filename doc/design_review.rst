@@ -838,10 +838,11 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        carries the tone from the start of an acquisition. A per-pilot vote
        would cover those cases and was not built.
      - ``loops`` unit test (fails on the old RTL with the floor modelled).
-       The floor held on ``lock_level_sweep_2k`` (``8 P`` at least 3.29
-       times ``A``), ``mrc_fade_2k_g8_2b`` (4.72), ``lock_snr10`` (7.52) and
-       ``highway_1d_8k`` (``make long``, 5.27). No top-level test of a
-       tone after signal loss was built.
+       Replaying the floor on the probe's ``lock_metric.txt`` gives ``8 P``
+       at least 3.29 times ``A`` in ``lock_level_sweep_2k``, 4.72 in
+       ``mrc_fade_2k_g8_2b``, 7.52 in ``lock_snr10`` and 5.27 in
+       ``highway_1d_8k`` (``make long``, run before the floor was added).
+       No top-level test of a tone after signal loss was built.
    * - R6-L6
      - Deep fades now pass the ratio, and in 2K at 0 to 1 dB SNR the wrong
        pilot-phase class has the largest energy on 0.6 to 3 symbols in

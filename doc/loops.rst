@@ -722,8 +722,9 @@ give about ``4,096 cos(2 pi f_d T_s)`` for a symbol period ``T_s``, so in 8K
 1/4 at 20 dB SNR the reset ``THRESH`` holds to about 125 Hz and reads about
 3,100 at 100 Hz. ``highway_1d_8k`` (``make long``, seed 1, 8K 1/32, six
 Rayleigh paths at 100 Hz) read 3,803 to 4,231 on its 19 tracked symbols,
-1.49 times the reset ``THRESH``, and its pilot power never came near the
-floor (``8 P`` at least 5.3 times ``A``).
+1.49 times the reset ``THRESH``. That run was made before the floor was
+added, and replaying the floor on its metric file gives ``8 P`` at least 5.3
+times ``A``.
 
 TPS
 ---
