@@ -907,3 +907,101 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - None yet (see R3-7).
      - ``float_occupancy_8k`` (``make long``), which holds the RTL to the
        float model only.
+   * - R6-L1
+     - A 2K signal that fades by 6 to 9 dB for a whole run
+       (``float_2k_g8_highway_20_1d_taps``). Pilot quality was compared
+       with ``LOCK_CTRL.THRESH`` as an absolute number and read 268 to 753
+       against 1,024, so every symbol was bad and lock was lost. Any input
+       level 6 dB or more under the one the threshold was set for does the
+       same.
+     - Serious
+     - A branch passes when its quality times 2^13 exceeds ``THRESH`` times
+       the continual-pilot power of the symbol and the one before, so the
+       decision does not depend on the level. ``THRESH`` resets to 2,560, a
+       ratio of 0.625. A branch faded by 15 dB at 25 dB SNR now stays in
+       ``BRANCH_OK``.
+     - ``pilot`` and ``loops`` unit tests, ``lock_fade_frame_2k`` (``make
+       long``), ``no_pilots_levels_2k``, ``mrc_fade_2k_g8_2b``, and
+       ``float_2k_g8_highway_20_1d_taps`` (``make long``), which now holds
+       lock. ``lock_level_sweep_2k`` holds lock from -30 dB to full scale
+       but fails its MER check (R6-L3).
+   * - R6-L2
+     - A branch that carries only channel noise. A ratio to the branch's
+       own power reads noise like data, 690 on average in 2K, at any level,
+       so such a branch can pass and join the sums and the tap list for one
+       symbol.
+     - Minor
+     - None. At the reset ``THRESH`` the chance is below 6 × 10^-5 per
+       symbol in 2K and far lower in 8K, and a silent branch never passes
+       because the compare is strict.
+     - ``lock_loss_guard`` (noise read 40 to 1,440 at seeds 1 to 3) and
+       ``dead_branch_2b`` (silent branch).
+   * - R6-L3
+     - The input level ramps by 1.5 dB per symbol. On the symbols where the
+       ramp starts or ends, time interpolation over four symbols cannot follow
+       the bend and the output reads 14.21 to 14.95 dB against 15 dB.
+     - Minor
+     - None yet. Lock is not affected.
+     - ``lock_level_sweep_2k`` (listed as a known failure).
+   * - R6-L4
+     - The guard changes while the receiver tracks (``lock_loss_guard``, run
+       with ``THRESH`` at 625 so that it kept tracking). Windows that keep
+       the old timing catch part of the new signal's continual pilots and
+       read up to 2,430, 0.95 of the reset ``THRESH``, so a symbol can pass
+       now and then and hold off the lock loss.
+     - Minor
+     - None. Lock still falls when ``LOSS_SYMBOLS`` bad symbols run in a
+       row. With ``THRESH`` at reset, lock fell 4.23 symbol periods after
+       the cut at seeds 1 to 3.
+     - ``lock_loss_guard``, ``lock_forced_wrong_guard_2k``.
+   * - R6-L5
+     - A tone on a continual pilot keeps the ratio up after the signal is
+       lost. In 8K at integer offset 0 the DC bin is the continual pilot
+       3408, and noise plus a DC offset within about 14 dB of the noise
+       power passes every symbol, so lock never falls and the output stays
+       marked as locked. In 2K a tone within about half a carrier of any of
+       the 45 pilots does the same, and with two branches a dead branch
+       carrying such a tone joins the sums.
+     - Serious
+     - A branch must also keep ``8 P >= A``, where ``A`` is the recent power
+       of its passing symbols (``A = (A + P) >> 1`` on each of them, cleared
+       by a restart). ``A`` does not follow a fall of more than 9 dB at
+       once, so the branch stays bad until lock falls. This does not help
+       when a gain control ahead of the receiver restores the level, when
+       the tone stays within 9 dB of the lost signal, or when a branch
+       carries the tone from the start of an acquisition. A per-pilot vote
+       would cover those cases and was not built.
+     - ``loops`` unit test (fails on the old RTL with the floor modelled).
+       Replaying the floor on the probe's ``lock_metric.txt`` gives ``8 P``
+       at least 3.29 times ``A`` in ``lock_level_sweep_2k``, 4.72 in
+       ``mrc_fade_2k_g8_2b``, 7.52 in ``lock_snr10`` and 5.27 in
+       ``highway_1d_8k`` (``make long``, run before the floor was added).
+       No top-level test of a tone after signal loss was built.
+   * - R6-L6
+     - Deep fades now pass the ratio, and in 2K at 0 to 1 dB SNR the wrong
+       pilot-phase class has the largest energy on 0.6 to 3 symbols in
+       1,000. Each was taken as a slip, which moves the tag for good, clears
+       frame sync and ends the epoch.
+     - Serious
+     - A mismatch is a slip only if the best class has at least 5/4 of the
+       runner-up's energy. Otherwise the symbol is no slip and counts as
+       bad. ``make test-py_phase_margin`` found 613 and 115 wrong best
+       classes in 200,000 symbols at 0 and 1 dB, none of them by the
+       margin, and a real slip clear on all 10,000 symbols at 10 dB.
+     - ``loops`` unit test (plants three narrow wrong wins in tracking,
+       fails on the old RTL) and ``py_phase_margin``. ``slip_drop`` and
+       ``slip_insert`` still find their slips.
+   * - R6-L7
+     - High Doppler lowers the lock metric. Two equal paths at plus and
+       minus ``f_d`` give about ``4,096 cos(2 pi f_d T_s)``, so in 8K 1/4
+       the reset ``THRESH`` of 2,560 holds to about 125 Hz (about
+       195 km/h at 690 MHz) and reads about 3,100 at 100 Hz.
+     - Minor
+     - None yet. ``highway_1d_8k`` (``make long``, seed 1, 8K 1/32, six
+       Rayleigh paths at 100 Hz) read 3,803 to 4,231 on its tracked
+       symbols, 1.49 times ``THRESH``. A lower 8K threshold (for example
+       three quarters of ``THRESH``, 1,920, which a symbol without pilots
+       passes with a probability below 10^-9 in 8K) would hold two such
+       paths to about 150 Hz. It was not built.
+     - ``highway_1d_8k`` (``make long``, listed as a known failure for its
+       MER).

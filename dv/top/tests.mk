@@ -66,3 +66,8 @@ TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_c
   restart_no_lock_1d_taps_2k \
   restart_branch_fade_taps_2k_2b \
   level_sweep_8k level_rise_8k level_fade_frame_8k level_no_pilots_8k
+
+# Lock at every input level and never without pilots, and through a frame-long
+# fade (over two minutes, so run on its own)
+TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
+TOP_LONG_TESTS += lock_fade_frame_2k
