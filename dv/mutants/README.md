@@ -32,9 +32,9 @@ after the mean of the previous period went into the correlator and moved
 their lines.
 
 M36 to M38 were drawn over the lock-ratio lines of `vb_loops_meas` and
-`vb_pilot_meas` when the lock test became a ratio to the pilot power. Rows M36 to M43 were drawn with the
-script from the changed lines of those files only, so that they fall on the
-new logic.
+`vb_pilot_meas` when the lock test became a ratio to the pilot power. Rows
+M36 to M43 were drawn with the script from the changed lines of those files
+only, so that they fall on the new logic.
 
 M39 to M43 were drawn over the power floor and the phase margin of the lock
 test when those were added to `vb_loops_meas` and `vb_loops`.
