@@ -238,6 +238,11 @@ point described under `Mode changes`_.
      - build
      - 3:0 ``NUM_BRANCHES``, 15:8 tap cap limit (32), 23:16 iteration cap
        limit (48)
+   * - 0x0008
+     - ``VERSION``
+     - RO
+     - 0x0000_0100
+     - 7:0 ``MINOR``, 15:8 ``MAJOR`` (release 1.0)
    * - 0x0010
      - ``CTRL``
      - RW

@@ -22,6 +22,13 @@ reset even in the first reset cycle.
 Status fields (``STATUS``, ``FRAME``, ``CFO``, ``SFO``, ``WINDOW``, ``TAU_C``)
 are not registered here. They are read straight from the receiver's ports.
 
+``ID``, ``BUILD`` and ``VERSION`` are constants of the address decode and have
+no flops. ``VERSION`` gives the release of the register map and the
+behaviour behind it, major number in 15:8 and minor number in 7:0, so this
+release reads 0x0000_0100 (1.0). We raise the minor number for additions that
+leave every existing field as it was, and the major number for anything
+else, so firmware only needs to check ``MAJOR``.
+
 Tables
 ------
 

@@ -114,6 +114,7 @@ package vb_env_pkg;
       logic [31:0] build = {8'd0, 8'(ITER_MAX), 8'(TAP_MAX), 4'd0, 4'(branches)};
       add_reg("ID", REG_ID, ACC_RO, ID_VALUE, '0);
       add_reg("BUILD", REG_BUILD, ACC_RO, build, '0);
+      add_reg("VERSION", REG_VERSION, ACC_RO, 32'h0000_0100, '0);
       add_reg("CTRL", REG_CTRL, ACC_RW, 32'h0, 32'h0000_0F3F);
       add_reg("STATUS", REG_STATUS, ACC_RO, 32'h1, '0);
       add_reg("IRQ_STATUS", REG_IRQ_STATUS, ACC_W1C, 32'h0, 32'h7);

@@ -24,6 +24,7 @@ class vb_reg_model;
     define(REG_ID, ACCESS_RO, ID_VALUE, '1);
     define(REG_BUILD, ACCESS_RO, 32'(num_branches) | (32'(TAP_MAX) << 8) | (32'(ITER_MAX) << 16),
            '1);
+    define(REG_VERSION, ACCESS_RO, 32'h0000_0100, '1);
     define(REG_CTRL, ACCESS_RW, '0, 32'h0000_0F3F);
     define(REG_STATUS, ACCESS_RO, 32'h0000_0001, '1);
     define(REG_IRQ_STATUS, ACCESS_W1C, '0, 32'h0000_0007);
@@ -172,7 +173,8 @@ class vb_reg_model;
       case (map[address].access)
         ACCESS_RO: begin
           if (write) error = 1'b1;
-          else if (address == REG_ID || address == REG_BUILD) rdata = value[address];
+          else if (address == REG_ID || address == REG_BUILD || address == REG_VERSION)
+            rdata = value[address];
           else if ((address == REG_SNAP_INFO1 || address == REG_TAP_STAT1) && num_branches == 1)
             rdata = '0;
           else known = 1'b0;

@@ -183,6 +183,7 @@ package vb_pkg;
 
   localparam logic [15:0] REG_ID          = 16'h0000;
   localparam logic [15:0] REG_BUILD       = 16'h0004;
+  localparam logic [15:0] REG_VERSION     = 16'h0008;
   localparam logic [15:0] REG_CTRL        = 16'h0010;
   localparam logic [15:0] REG_STATUS      = 16'h0014;
   localparam logic [15:0] REG_IRQ_STATUS  = 16'h0018;
@@ -247,6 +248,10 @@ package vb_pkg;
   localparam int          TBL_SNAP_WORDS  = 2 * TAP_MAX;
 
   localparam logic [31:0] ID_VALUE = 32'h5642_4F46;
+
+  // Release 1.0, major in 15:8 and minor in 7:0
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
 
   // Interrupt bits
   localparam int IRQ_LOCK_LOSS = 0;

@@ -132,6 +132,7 @@ module vb_regs
 );
 
   localparam logic [31:0] BUILD_VALUE = {8'd0, 8'(ITER_MAX), 8'(TAP_MAX), 4'd0, 4'(NUM_BRANCHES)};
+  localparam logic [31:0] VERSION_VALUE = {16'd0, VERSION_MAJOR, VERSION_MINOR};
   localparam logic [31:0] COUNT_MAX = '1;
   localparam logic [5:0] WINDOW_SIGN = 6'(TBL_SIGN_BASE >> 10);
   localparam logic [5:0] WINDOW_CP = 6'(TBL_CP_BASE >> 10);
@@ -280,6 +281,7 @@ module vb_regs
     case (i_paddr)
       REG_ID: reg_rdata = ID_VALUE;
       REG_BUILD: reg_rdata = BUILD_VALUE;
+      REG_VERSION: reg_rdata = VERSION_VALUE;
       REG_CTRL: begin
         reg_ro = 1'b0;
         reg_rdata = ctrl_r;

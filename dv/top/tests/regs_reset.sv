@@ -143,6 +143,7 @@ class regs_reset_test extends vb_test;
       env.apb.fixed_prot = prot;
       write_and_track(env.map.find(REG_TAP_THRESH), $urandom(), 4'hF);
       env.expect_reg(REG_ID, ID_VALUE, $sformatf("ID with pprot %0d", prot));
+      env.expect_reg(REG_VERSION, 32'h0000_0100, $sformatf("VERSION with pprot %0d", prot));
     end
     env.apb.fixed_prot = -1;
     env.apb.max_idle   = 2;
