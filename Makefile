@@ -107,13 +107,19 @@ synth:
 pnr:
 	@bash syn/run.sh pnr $(BUILD)/pnr $(BLOCK)
 
-# Synthesized and routed vb_seq from make pnr BLOCK=vb_seq, in Icarus from unknown state.
-# Outside CI, because it needs the layout.
+# Netlists in Icarus from unknown state, outside CI because they need the flow's results:
+# the one-branch vb_top from make synth, or with BLOCK=vb_seq the synthesized and routed
+# vb_seq from make pnr BLOCK=vb_seq
+NETLIST_BLOCK := $(or $(BLOCK),vb_top)
+ifeq ($(NETLIST_BLOCK),vb_seq)
 NETLIST_DIR := $(BUILD)/pnr/vb_seq/results/asap7/vb_seq/base
 NETLISTS ?= $(NETLIST_DIR)/1_2_yosys.v $(NETLIST_DIR)/6_final.v
+else
+NETLISTS ?= $(BUILD)/syn/$(NETLIST_BLOCK)/results/asap7/$(NETLIST_BLOCK)/base/1_2_yosys.v
+endif
 
 netlist:
-	@bash dv/netlist/run.sh $(BUILD)/netlist $(NETLISTS)
+	@bash dv/netlist/run.sh $(NETLIST_BLOCK) $(BUILD)/netlist $(NETLISTS)
 
 mutants:
 	@bash scripts/mutants.sh run $(BUILD)/mutants

@@ -1,0 +1,26 @@
+// Behavioural model of the ASAP7 fakeram7_256x32 macro for netlist simulation
+`timescale 1ns / 10ps
+
+module fakeram7_256x32 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 7:0] addr_in,
+    input  [31:0] wd_in,
+    output [31:0] rd_out
+);
+
+  reg [31:0] mem[0:255];
+  reg [31:0] rdata;
+
+  // Same behaviour as the project's single-port model: a write leaves the read data as it was
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rdata <= mem[addr_in];
+    end
+  end
+
+  assign rd_out = rdata;
+
+endmodule
