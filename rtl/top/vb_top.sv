@@ -287,6 +287,7 @@ module vb_top
   logic [NUM_BRANCHES-1:0] eq_rd_ready;
   cplx18_t [NUM_BRANCHES-1:0] tint_rd_data;
   logic eq_tvalid;
+  logic eq_tlast;
   /* verilator lint_off UNUSEDSIGNAL */
   // Job state of the equalizer is tracked by vb_seq from its done
   logic eq_busy;
@@ -993,7 +994,7 @@ module vb_top
       .i_m_tready     (i_m_axis_tready),
       .o_m_tdata      (o_m_axis_tdata),
       .o_m_tuser      (o_m_axis_tuser),
-      .o_m_tlast      (o_m_axis_tlast),
+      .o_m_tlast      (eq_tlast),
       .o_dec_valid    (dec_valid),
       .i_dec_ready    (dec_ready),
       .o_dec_data     (dec_data),
@@ -1009,6 +1010,10 @@ module vb_top
   );
 
   assign o_m_axis_tvalid = i_rst_n && eq_tvalid;
+
+  // The last flag is read from the output FIFO, whose storage has no reset.
+  // Gate it with tvalid so that it leaves reset known.
+  assign o_m_axis_tlast  = o_m_axis_tvalid && eq_tlast;
 
   // Checks
   if (vb_loops_pkg::GRID_SPAN_2K != vb_tapest_pkg::SPAN_GRID_2K ||
