@@ -14,7 +14,9 @@ rule and estimate scale by a reviewer who had only the requirements and the
 plan. The cases marked R5-1 to R5-10 were found by a review of the alias trial,
 again by a reviewer who had only the requirements and the plan, and R5-11
 to R5-13 while the trial, the rise timing and the one-dimensional tap path
-were brought up at the top level. Each row gives the failing case, its severity, the fix that
+were brought up at the top level. The cases marked R6-S were found when the
+full one-branch build was synthesized and its netlist was run from unknown
+state. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -773,3 +775,23 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-S1
+     - Firmware cannot tell which release of the register map it drives.
+       ``BUILD`` gives only the build parameters, so a driver written for a
+       later map reads an older block without noticing.
+     - Minor
+     - ``VERSION`` at 0x0008 reads 0x0000_0100, major number 1 in 15:8 and
+       minor number 0 in 7:0. A minor step only adds fields.
+     - ``regs_reset`` (reset value, refused write, every ``pprot``), the
+       ``refmodel`` unit test and ``make netlist``.
+   * - R6-S2
+     - The synthesized one-branch ``vb_top``, started from unknown state in
+       Icarus, leaves reset with ``o_m_axis_tlast`` unknown, and it stays
+       unknown until the first carrier is written into the output FIFO,
+       because the flag is read from the FIFO storage, which has no reset.
+       AXI4-Stream ignores it while ``tvalid`` is low, but an X check at the
+       SoC level does not.
+     - Minor
+     - ``o_m_axis_tlast`` is gated with ``o_m_axis_tvalid`` in ``vb_top``.
+     - ``make netlist`` on a netlist synthesized after the fix. The netlist
+       of the last ``make synth`` predates it and shows the unknown flag.
