@@ -155,7 +155,7 @@ scattered pilot, continual pilot or TPS carrier of that symbol. ``tvalid``
 stays high until the transfer, and ``tdata``, ``tuser`` and ``tlast`` are
 stable meanwhile. Backpressure is unlimited. A symbol that has started on the
 output always finishes, and a partial symbol is never sent. ``tvalid`` is low
-while ``i_rst_n`` is low.
+while ``i_rst_n`` is low, and ``tlast`` is low whenever ``tvalid`` is.
 
 The symbol tag of a symbol is the number of FFT windows started since reset,
 dropped windows included, plus the forward moves of every slip so far, modulo
