@@ -155,7 +155,7 @@ scattered pilot, continual pilot or TPS carrier of that symbol. ``tvalid``
 stays high until the transfer, and ``tdata``, ``tuser`` and ``tlast`` are
 stable meanwhile. Backpressure is unlimited. A symbol that has started on the
 output always finishes, and a partial symbol is never sent. ``tvalid`` is low
-while ``i_rst_n`` is low.
+while ``i_rst_n`` is low, and ``tlast`` is low whenever ``tvalid`` is.
 
 The symbol tag of a symbol is the number of FFT windows started since reset,
 dropped windows included, plus the forward moves of every slip so far, modulo
@@ -238,6 +238,11 @@ point described under `Mode changes`_.
      - build
      - 3:0 ``NUM_BRANCHES``, 15:8 tap cap limit (32), 23:16 iteration cap
        limit (48)
+   * - 0x0008
+     - ``VERSION``
+     - RO
+     - 0x0000_0100
+     - 7:0 ``MINOR``, 15:8 ``MAJOR`` (release 1.0)
    * - 0x0010
      - ``CTRL``
      - RW
