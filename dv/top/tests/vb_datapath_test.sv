@@ -534,7 +534,11 @@ class vb_datapath_test extends vb_test;
     end
     while (analysed < board.items.size()) begin
       vb_sym_item item = board.items[analysed];
-      bit first = analysed == 0 || board.item_segment[analysed-1] != board.item_segment[analysed];
+      // A tag that does not follow the last one by one (a drop, slip or
+      // restart) can stand for any number of input symbols, so its record is
+      // searched over the whole signal too
+      bit first = analysed == 0 || board.item_segment[analysed-1] != board.item_segment[analysed] ||
+          16'(tag_of(analysed) - tag_of(analysed - 1)) != 16'd1;
       int low = first ? 0 : out_record[analysed-1];
       int high = first ? source.truth.size() - 1 : out_record[analysed-1] + 8;
       int best = -1;
