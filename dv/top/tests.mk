@@ -52,3 +52,6 @@ FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
   float_2k_g8_echo_30_taps_dd rand_2k_a_taps_dd rand_2k_b_taps_dd rand_2k_c_taps_dd \
   rand_2k_h_taps_dd float_8k_g8_echo_20_taps_dd float_place_close_2k float_place_pre_echo_2k
 TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)
+
+# Restarts while the signal goes on
+TOP_TESTS += restart_fade_2k restart_fade_1d_2k

@@ -20,6 +20,7 @@ package vb_top_test_pkg;
   `include "alias_tests.sv"
   `include "dd_tests.sv"
   `include "status_tests.sv"
+  `include "restart_fade.sv"
   `include "one_dim_tests.sv"
   `include "float_tests.sv"
   `include "diversity_fade.sv"
@@ -232,6 +233,7 @@ package vb_top_test_pkg;
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);
+        if (found == null) found = create_restart_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
       end
