@@ -773,3 +773,28 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-R1
+     - A restart while the signal goes on, for example a fade in
+       ``float_2k_g8_highway_20_1d_taps``. The outputs after the restart
+       were read as matching no sent symbol (-4.9 to -3.8 dB). Probes of the
+       loops and the job list showed the second acquisition as a copy of the
+       first, with every job bit for bit as the model. No window is started
+       while the guard correlator detects, so the tag stepped about ten
+       records further than the outputs before it, and the testbench searched
+       each output's record only among the eight after the last one.
+     - Serious
+     - The testbench searches the whole signal after any tag step other
+       than one. The loops chapter now lists what a restart clears and what
+       it keeps in every unit. No RTL change.
+     - ``restart_fade_2k`` and ``restart_fade_1d_2k`` (a 9 dB fade of 20
+       symbols with two restarts, plain record search). Before the change
+       ``restart_fade_2k`` read its outputs after the restarts at -2.95 dB
+       and ran out of signal, after it they read 22.92 dB or better.
+   * - R6-R2
+     - ``float_2k_g8_highway_20_1d_taps`` after its restart. With the
+       records found, the outputs are the sent symbols (best gain 0.95 to
+       1.00) but read -0.09 to 1.03 dB, against 7.49 to 9.92 dB before the
+       restart on a channel whose pilot quality is higher after it.
+     - Serious
+     - None yet. The cause is not found.
+     - ``float_2k_g8_highway_20_1d_taps`` (``make long``, listed).

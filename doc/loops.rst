@@ -597,6 +597,75 @@ half its 2K quality, because a sum of random products grows with the square
 root of the 177 continual pilots while the shift grows by 2 bits. The 8K
 figures were not measured.
 
+What a restart keeps
+~~~~~~~~~~~~~~~~~~~~
+
+A restart (a lock loss, or an acquisition that gives up after 32 measured
+symbols) must leave the receiver as a cold start would, apart from the
+symbol numbering, which carries on so that tags never repeat. The table
+gives what each unit does at the restart pulse. Memory contents are never
+cleared, and each row says what keeps a stale entry from being read.
+
+.. list-table:: State at a restart
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Unit
+     - Cleared
+     - Kept
+   * - ``vb_loops``
+     - Acquisition state (back to ``DETECT``), lock, mode valid, both loop
+       filters and their integrators, the sampling-loop gear, window timing
+       (disarmed, offset 0 at the next arming), tap list, both centres, the
+       ramps of the last four kept symbols, TPS shift register, frame sync
+       and frame register. The run counters, clean run and measurement count
+       restart at detection.
+     - Window count ``w`` and ``adjust``, so tags keep counting. The epoch
+       grows by one, and the first kept symbol after it (a gap) by one
+       more. ``phase_offset`` is set again in ``ICFO`` or ``PHASE``.
+   * - ``vb_gisync``
+     - Detection, schedule, moving sums and fill counts (see the front-end
+       chapter).
+     - FIFO and delay-line pointer. Memory reads are masked until written.
+   * - ``vb_seq``
+     - The symbol in the job list and every captured or capturing half are
+       discarded once no symbol is on the output, and the data delay count
+       goes to 0. No window is granted until jobs already started have
+       drained.
+     - Data-delay head, transform-memory set, estimate exponents and the
+       tap flags of the last search. Each is written again before the first
+       symbol of the new acquisition reads it.
+   * - ``vb_tapest``
+     - Held list and snapshot (a search that is running is dropped when it
+       ends).
+     - RAM contents.
+   * - ``vb_eq``
+     - Noise average.
+     - Everything else.
+   * - ``vb_tint``, ``vb_fint``, ``vb_pilot``, ``vb_dd``, ``vb_fft``
+     - Nothing at the restart itself.
+     - Store slots, latest-pilot RAM, data delay and the previous-symbol
+       pilots. The store takes neighbours by tag and epoch, and the
+       interpolation reads the latest-pilot RAM only for the target's epoch,
+       whose first four kept symbols write every grid position before the
+       first of them is output. The data delay is read only at slots written
+       since the restart. The loops take a differential metric only from a
+       symbol whose predecessor was measured clean in the same acquisition.
+
+``make test-restart_fade_2k`` and ``make test-restart_fade_1d_2k`` fade a 2K
+1/8 signal by 9 dB for 20 symbols while locked. The receiver restarts,
+acquires the faded signal at once, restarts again at the next bad run, and
+locks a third time after the fade. Every output matches the model bit for
+bit, and every output whose estimate takes no faded pilot reaches the 15 dB
+bound (22.92 dB lowest in two-dimensional and 21.56 dB in one-dimensional
+mode, seed 1). No window is started while the guard correlator detects, so
+across the two restarts the tag moves 21 while the sent symbol moves 31.
+The testbench's record search used to look for each output's record only
+among the eight after the last one, and so read the outputs after a restart
+as matching no sent symbol (-2.95 dB in ``restart_fade_2k``, -4.9 to
+-3.8 dB in ``float_2k_g8_highway_20_1d_taps``). It now searches the whole
+signal after any tag step other than one.
+
 TPS
 ---
 

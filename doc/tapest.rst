@@ -911,9 +911,15 @@ which is not part of the project. Up to
 the restart the job gives the float model's estimate to 0.04 dB (decision MER
 of the received carriers over the estimate, 14.58 dB at tag 7 for both), and
 six or twelve sweeps would add only 0.4 dB there, so one sweep does not
-diverge on the fast paths. After the restart every estimator fails on the
-received carriers, the float model's grid taps included (0.6 to 6.2 dB at
-tag 19), while the recorded pilot phase matches the boosted carriers. The
-run with the tap search off also puts out symbols that match no sent symbol
-after its restart (-4.9 to -3.8 dB). That points at the second acquisition
-rather than at this job, and the cause is not found.
+diverge on the fast paths. After the restart the testbench once read the
+outputs as matching no sent symbol (-4.9 to -3.8 dB), because it looked for
+each output's record only among the eight after the last one, while no
+window is started during detection. With the whole signal searched they are
+sent symbols 27 to 30 (best gain 0.95 to 1.00), but they read -0.09 to
+1.03 dB against 7.49 to 9.92 dB before the restart, although the pilot
+quality after the restart (485 to 766) is no lower than before it. The run
+restarts again and runs out of signal with 8 symbols out, so the float
+comparison is not reached, and the cause of the low MER is not found. An
+earlier probe read the float model's estimators on the received carriers of
+tag 19 at 0.6 to 6.2 dB, which would put the loss ahead of the estimate, but
+which record that probe compared with is not known.

@@ -16,9 +16,12 @@ KNOWN_FAIL += step_2k
 # make long: float_2k_g8_highway_20_1d_taps (one sweep, no decision-directed
 # pass) loses lock because its channel draw fades 6 to 9 dB for the whole
 # signal. Pilot quality reads 268 to 753 against LOCK_CTRL.THRESH 1,024, and
-# the same signal with the tap search off restarts at the same symbol. After
-# the restart the output matches no sent symbol with or without the tap
-# search (-4.9 to -3.8 dB), and the cause of that is not found.
+# the same signal with the tap search off restarts at the same symbol. The
+# run restarts twice and runs out of signal with 8 symbols out. The outputs
+# after the first restart were once read as matching no sent symbol, which
+# was the testbench's record search. They are sent symbols 27 to 30 (best
+# gain 0.95 to 1.00) but read -0.09 to 1.03 dB, against 7.49 to 9.92 dB
+# before the restart, and the cause of that is not found.
 KNOWN_FAIL += float_2k_g8_highway_20_1d_taps
 
 # make long: rand_2k_b_taps_dd, the signal of rand_2k_b through the tap path,
@@ -60,9 +63,11 @@ KNOWN_FAIL += tap_deep_fade_2k
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
 # the main path, which the guard correlator reads as the guard of a 2K
 # signal. The receiver first acquires it as 2K (four outputs of 1,512
-# carriers), restarts, locks on 8K, and then its outputs read -4.0 and
-# -2.2 dB and its snapshot holds eight taps from 18 to 485 samples, none on a
-# path, so the gain correction 1,024 samples from the centre is not reached.
+# carriers), restarts, locks on 8K, and its snapshot holds eight taps from 18
+# to 485 samples, none on a path, so the gain correction 1,024 samples from
+# the centre is not reached. Its outputs after the restart read -4.0 and
+# -2.2 dB when the testbench searched each record among the eight after the
+# last 2K output's. The run was not repeated with the whole-signal search.
 # With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
 # locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
