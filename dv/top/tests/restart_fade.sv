@@ -112,7 +112,7 @@ class restart_fade_test extends status_test;
   endtask
 endclass
 
-function automatic vb_test create_restart_test(string name, vb_env env);
+function automatic vb_test create_restart_fade_test(string name, vb_env env);
   restart_fade_test fade;
   case (name)
     "restart_fade_2k": fade = new(env, name, 1'b0);

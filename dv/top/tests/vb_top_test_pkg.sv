@@ -233,7 +233,7 @@ package vb_top_test_pkg;
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);
-        if (found == null) found = create_restart_test(name, env);
+        if (found == null) found = create_restart_fade_test(name, env);
         if (found == null) found = create_event_test(name, env);
         return found;
       end
