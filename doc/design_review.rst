@@ -776,9 +776,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
    * - R6-R1
      - A restart while the signal goes on, for example a fade in
        ``float_2k_g8_highway_20_1d_taps``. The outputs after the restart
-       were read as matching no sent symbol (-4.9 to -3.8 dB). Probes of the
-       loops and the job list showed the second acquisition as a copy of the
-       first, with every job bit for bit as the model. No window is started
+       were read as matching no sent symbol (-4.9 to -3.8 dB). A temporary
+       trace bound into ``vb_loops`` and ``vb_seq`` showed the second
+       acquisition as a copy of the first (loads, pilot phase, epochs, steps
+       and descriptors), with every job bit for bit as the model. No window is started
        while the guard correlator detects, so the tag stepped about ten
        records further than the outputs before it, and the testbench searched
        each output's record only among the eight after the last one.
