@@ -792,10 +792,15 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        ``restart_fade_2k`` read its outputs after the restarts at -2.95 dB
        and ran out of signal, after it they read 22.92 dB or better.
    * - R6-R2
-     - ``float_2k_g8_highway_20_1d_taps`` after its restart. With the
-       records found, the outputs are the sent symbols (best gain 0.95 to
-       1.00) but read -0.09 to 1.03 dB, against 7.49 to 9.92 dB before the
-       restart on a channel whose pilot quality is higher after it.
+     - Outputs after a restart that are the right symbols at a low MER.
+       In ``float_2k_g8_highway_20_1d_taps`` they are sent symbols 27 to 30
+       (best gain 0.95 to 1.00) at -0.09 to 1.03 dB, against 7.49 to 9.92 dB
+       before the restart on a channel whose pilot quality is no lower after
+       it. In ``tap_far_path_8k`` the first two 8K outputs after the 2K
+       acquisition are sent symbols 13 and 14 at -4.26 and 1.73 dB. The fade
+       runs in CI, with signal back at full power after the restart, reach
+       their bound.
      - Serious
      - None yet. The cause is not found.
-     - ``float_2k_g8_highway_20_1d_taps`` (``make long``, listed).
+     - ``float_2k_g8_highway_20_1d_taps`` and ``tap_far_path_8k``
+       (``make long``, both listed).
