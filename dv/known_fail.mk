@@ -69,7 +69,8 @@ KNOWN_FAIL += tap_deep_fade_2k
 # -2.2 dB when the testbench searched each record among the eight after the
 # last 2K output's. With the whole signal searched, the first two 8K outputs
 # (tags 18 and 19) are sent symbols 13 and 14, but at -4.26 and 1.73 dB
-# (best gain 0.35 and 0.57). The run was stopped there, before its own checks.
+# (best gain 0.35 and 0.57), and the run then fails its list check: the
+# snapshot of tag 22 holds eight taps from 22 to 556 samples, none on a path.
 # With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
 # locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
