@@ -867,5 +867,21 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        cycles 926,969 to 947,440, between ``SFO`` and tracking, holds 2,049
        samples. The outputs are not affected at seed 1.
      - Minor
-     - None yet.
-     - ``restart_cut_1d_2k`` (listed).
+     - A testbench fault, see R6-R3.
+     - ``restart_cut_1d_2k``.
+   * - R6-R3
+     - The 2,049th sample of R6-V6 came in cycle 947,440, the cycle of
+       ``o_cap_done``, with 2,048 samples already collected. The resampler
+       gives two samples in consecutive cycles when an input yields two
+       outputs, and ``o_cap_done`` is registered one cycle after the last
+       write, so the transform's probe took the sample after the window
+       into it. The sample buffer writes exactly N samples
+       from the start and ignores that one. Neither the restart nor a window
+       move is involved.
+     - Minor
+     - The probe ends a capture at ``o_cap_done`` before it takes the
+       samples of that cycle. The transform chapter now says that a sample
+       can come in the cycle of ``o_cap_done`` and belongs to no window. No
+       RTL change.
+     - ``restart_cut_1d_2k`` passes (33 captures and 16 outputs, none
+       differing from the model, MER after the restart 18.53 dB lowest).

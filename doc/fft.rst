@@ -79,6 +79,10 @@ four banks of one half in one cycle. Capture and transform use separate halves,
 so a window can be captured while the other half is transformed. An assertion
 checks that capture never writes the half that a transform in progress reads.
 A new ``i_cap_start`` during a capture restarts the window.
+Exactly N samples are written from the start. The resampler can give two
+samples in consecutive cycles, so a sample can arrive in the cycle of
+``o_cap_done``. It belongs to no window and is not written, and a testbench
+that collects a window must end it at the last write, not at ``o_cap_done``.
 
 Each half also records the peak magnitude of its window (see below), which sets
 the first pass's shift. Reset clears these peaks and leaves the RAM contents

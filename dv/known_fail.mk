@@ -159,10 +159,3 @@ KNOWN_FAIL += level_rise_2k
 # not lock) and loses it 10 dB down (CNT_LOSS 1). Acquisition reached
 # tracking at all four levels.
 KNOWN_FAIL += level_no_pilots_2k
-
-# restart_cut_1d_2k: every output before the cut and after the restart reads
-# 18.05 to 19.49 dB and matches the model, but after the restart the window
-# captured at cycles 926,969 to 947,440 (between SFO and tracking) holds
-# 2,049 samples, not 2,048, and the model cannot check the two transforms of
-# that half. restart_cut_2k, on another draw, does not show it.
-KNOWN_FAIL += restart_cut_1d_2k

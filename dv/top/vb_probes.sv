@@ -328,6 +328,14 @@ module vb_fft_probe
     end else begin
       in_reset = 1'b0;
 
+      // The done flag is registered, so it comes in the cycle after the last
+      // write. Close first, because the resampler can give a sample in that
+      // cycle too, and it belongs to no window.
+      if (o_cap_done && capture != null) begin
+        vb_probes::close(capture, cycle);
+        capture = null;
+      end
+
       // An abort ends the capture and ignores a start or sample in its cycle
       if (i_cap_abort) begin
         vb_probes::abandon(capture, cycle);
@@ -343,10 +351,6 @@ module vb_fft_probe
           capture.sample_re.push_back(int'(i_cap_sample.re));
           capture.sample_im.push_back(int'(i_cap_sample.im));
         end
-      end
-      if (o_cap_done && capture != null) begin
-        vb_probes::close(capture, cycle);
-        capture = null;
       end
 
       if (i_start) begin
