@@ -885,3 +885,18 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        RTL change.
      - ``restart_cut_1d_2k`` passes (33 captures and 16 outputs, none
        differing from the model, MER after the restart 18.53 dB lowest).
+   * - R6-R4
+     - The wrong pilot phase suggested in R6-V1 does not fit the log of
+       ``level_rise_2k``. A slip found on the first good symbol would move its
+       tag by two to four, but tags 33 to 36 step by one while the outputs go
+       from -2.78 dB to 18.75 dB. The bad outputs are the first three or four
+       of the two tracking runs whose acquisition overlapped the rise, which
+       starts at sent symbol 24, and the first run, acquired at a constant
+       level, is good.
+       A decision taken during the rise (the fractional or integer carrier
+       offset, the first sampling offset or the window placement) that the
+       loops correct only once the level is higher would give this pattern,
+       but no decision was traced and the restart state was not excluded.
+     - Serious
+     - None yet. The cause is not found.
+     - ``level_rise_2k`` (listed).
