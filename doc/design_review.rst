@@ -886,17 +886,16 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``restart_cut_1d_2k`` passes (33 captures and 16 outputs, none
        differing from the model, MER after the restart 18.53 dB lowest).
    * - R6-R4
-     - The wrong pilot phase suggested in R6-V1 does not fit the log of
-       ``level_rise_2k``. A slip found on the first good symbol would move its
-       tag by two to four, but tags 33 to 36 step by one while the outputs go
-       from -2.78 dB to 18.75 dB. The bad outputs are the first three or four
-       of the two tracking runs whose acquisition overlapped the rise, which
-       starts at sent symbol 24, and the first run, acquired at a constant
-       level, is good.
-       A decision taken during the rise (the fractional or integer carrier
-       offset, the first sampling offset or the window placement) that the
-       loops correct only once the level is higher would give this pattern,
-       but no decision was traced and the restart state was not excluded.
-     - Serious
-     - None yet. The cause is not found.
-     - ``level_rise_2k`` (listed).
+     - The outputs of R6-V1 that matched no sent symbol were misread by the
+       testbench's record search, which R6-R1 fixed. With that search the
+       outputs after the two restarts of ``level_rise_2k`` are sent symbols
+       29 to 32 (tags 19 to 22) and 48 to 51 (tags 33 to 36) at 13.24 to
+       18.75 dB. Their best-fit gain rises from 0.838 to 0.996 over the first
+       four symbols of each run. The level rises 1 dB per symbol, and the
+       first symbols of an epoch take pilots of later symbols in place of
+       interpolated ones, so their estimate is high by the rise. No restart
+       fault was found.
+     - Minor
+     - No RTL change. The test stays listed because lock follows the level
+       (R6-V2).
+     - ``level_rise_2k`` (listed, fails at the lock check only).

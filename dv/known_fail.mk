@@ -147,10 +147,9 @@ KNOWN_FAIL += level_sweep_2k
 # level_rise_2k: from cold 30 dB under the top level the receiver tracks and
 # its first four outputs read 16.81 to 17.60 dB, but lock is not set and the
 # bad run restarts acquisition twice. Lock comes only with sent symbol 52, at
-# 1 dB under the top. The outputs after each restart without lock (tags 19
-# to 22, and 33 to 35, which left with lock set) match no sent symbol
-# (-2.16 to -2.79 dB, best-fit gain 0.006 to 0.042), with no mismatch
-# against the model.
+# 1 dB under the top. The outputs after the two restarts are sent symbols
+# 29 to 32 and 48 to 51 at 13.24 to 18.75 dB (best-fit gain 0.838 rising to
+# 0.996), with no mismatch against the model.
 KNOWN_FAIL += level_rise_2k
 
 # level_no_pilots_2k: the guard-repeated 2K 1/32 signal without pilots, with
