@@ -893,8 +893,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        18.75 dB. Their best-fit gain rises from 0.838 to 0.996 over the first
        four symbols of each run. The level rises 1 dB per symbol, and the
        first symbols of an epoch take pilots of later symbols in place of
-       interpolated ones, so their estimate is high by the rise. No restart
-       fault was found.
+       interpolated ones, which would put their estimate high by the rise
+       (0.838 is 1.5 dB, the mean of 0 to 3 dB). This was worked out and not
+       traced. No restart fault was found.
      - Minor
      - No RTL change. The test stays listed because lock follows the level
        (R6-V2).
