@@ -775,6 +775,37 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        searched symbol, rounded. The list and both centres keep the taps as
        found.
      - ``place`` unit test. No top-level test reaches half a sample of drift.
+   * - R6-R1
+     - A restart while the signal goes on, for example a fade in
+       ``float_2k_g8_highway_20_1d_taps``. The outputs after the restart
+       were read as matching no sent symbol (-4.9 to -3.8 dB). A temporary
+       trace bound into ``vb_loops`` and ``vb_seq`` showed the second
+       acquisition as a copy of the first (loads, pilot phase, epochs, steps
+       and descriptors), with every job bit for bit as the model. No window is started
+       while the guard correlator detects, so the tag stepped about ten
+       records further than the outputs before it, and the testbench searched
+       each output's record only among the eight after the last one.
+     - Serious
+     - The testbench searches the whole signal after any tag step other
+       than one. The loops chapter now lists what a restart clears and what
+       it keeps in every unit. No RTL change.
+     - ``restart_fade_2k`` and ``restart_fade_1d_2k`` (a 9 dB fade of 20
+       symbols with two restarts, plain record search). Before the change
+       ``restart_fade_2k`` read its outputs after the restarts at -2.95 dB
+       and ran out of signal, after it they read 22.92 dB or better.
+   * - R6-R2
+     - Outputs after a restart that are the right symbols at a low MER.
+       In ``float_2k_g8_highway_20_1d_taps`` they are sent symbols 27 to 30
+       (best gain 0.95 to 1.00) at -0.09 to 1.03 dB, against 7.49 to 9.92 dB
+       before the restart on a channel whose pilot quality is no lower after
+       it. In ``tap_far_path_8k`` the first two 8K outputs after the 2K
+       acquisition are sent symbols 13 and 14 at -4.26 and 1.73 dB. The fade
+       runs in CI, with signal back at full power after the restart, reach
+       their bound.
+     - Serious
+     - None yet. The cause is not found.
+     - ``float_2k_g8_highway_20_1d_taps`` and ``tap_far_path_8k``
+       (``make long``, both listed).
    * - R6-V1
      - After acquisition restarts without lock from a tracking run that has
        already sent outputs, the first outputs of the next acquisition match
@@ -1027,3 +1058,36 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``o_m_axis_tlast`` is gated with ``o_m_axis_tvalid`` in ``vb_top``.
      - ``make netlist`` on a netlist synthesized after the fix. The netlist
        of the last ``make synth`` predates it and shows the unknown flag.
+     - A testbench fault, see R6-R3.
+     - ``restart_cut_1d_2k``.
+   * - R6-R3
+     - The 2,049th sample of R6-V6 came in cycle 947,440, the cycle of
+       ``o_cap_done``, with 2,048 samples already collected. The resampler
+       gives two samples in consecutive cycles when an input yields two
+       outputs, and ``o_cap_done`` is registered one cycle after the last
+       write, so the transform's probe took the sample after the window
+       into it. The sample buffer writes exactly N samples
+       from the start and ignores that one. Neither the restart nor a window
+       move is involved.
+     - Minor
+     - The probe ends a capture at ``o_cap_done`` before it takes the
+       samples of that cycle. The transform chapter now says that a sample
+       can come in the cycle of ``o_cap_done`` and belongs to no window. No
+       RTL change.
+     - ``restart_cut_1d_2k`` passes (33 captures and 16 outputs, none
+       differing from the model, MER after the restart 18.53 dB lowest).
+   * - R6-R4
+     - The outputs of R6-V1 that matched no sent symbol were misread by the
+       testbench's record search, which R6-R1 fixed. With that search the
+       outputs after the two restarts of ``level_rise_2k`` are sent symbols
+       29 to 32 (tags 19 to 22) and 48 to 51 (tags 33 to 36) at 13.24 to
+       18.75 dB. Their best-fit gain rises from 0.838 to 0.996 over the first
+       four symbols of each run. The level rises 1 dB per symbol, and the
+       first symbols of an epoch take pilots of later symbols in place of
+       interpolated ones, which would put their estimate high by the rise
+       (0.838 is 1.5 dB, the mean of 0 to 3 dB). This was worked out and not
+       traced. No restart fault was found.
+     - Minor
+     - No RTL change. The test stays listed because lock follows the level
+       (R6-V2).
+     - ``level_rise_2k`` (listed, fails at the lock check only).

@@ -117,10 +117,9 @@ KNOWN_FAIL += level_sweep_2k
 # level_rise_2k: from cold 30 dB under the top level the receiver tracks and
 # its first four outputs read 16.81 to 17.60 dB, but lock is not set and the
 # bad run restarts acquisition twice. Lock comes only with sent symbol 52, at
-# 1 dB under the top. The outputs after each restart without lock (tags 19
-# to 22, and 33 to 35, which left with lock set) match no sent symbol
-# (-2.16 to -2.79 dB, best-fit gain 0.006 to 0.042), with no mismatch
-# against the model.
+# 1 dB under the top. The outputs after the two restarts are sent symbols
+# 29 to 32 and 48 to 51 at 13.24 to 18.75 dB (best-fit gain 0.838 rising to
+# 0.996), with no mismatch against the model.
 KNOWN_FAIL += level_rise_2k
 
 # level_no_pilots_2k: the guard-repeated 2K 1/32 signal without pilots, with
@@ -129,13 +128,6 @@ KNOWN_FAIL += level_rise_2k
 # not lock) and loses it 10 dB down (CNT_LOSS 1). Acquisition reached
 # tracking at all four levels.
 KNOWN_FAIL += level_no_pilots_2k
-
-# restart_cut_1d_2k: every output before the cut and after the restart reads
-# 18.05 to 19.49 dB and matches the model, but after the restart the window
-# captured at cycles 926,969 to 947,440 (between SFO and tracking) holds
-# 2,049 samples, not 2,048, and the model cannot check the two transforms of
-# that half. restart_cut_2k, on another draw, does not show it.
-KNOWN_FAIL += restart_cut_1d_2k
 
 # py_gisync_tone: at 2K 1/4 with a DC offset at -6 dB, a 0.95 echo at half the
 # guard and 10 dB SNR, one period in 48 keeps a peak of 0.374 after the mean of

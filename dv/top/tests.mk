@@ -53,6 +53,8 @@ FLOAT_TAP_TESTS := float_2k_g8_echo_20_taps float_2k_g8_preecho_20_taps \
   rand_2k_h_taps_dd float_8k_g8_echo_20_taps_dd float_place_close_2k float_place_pre_echo_2k
 TOP_LONG_TESTS += $(FLOAT_TAP_TESTS)
 
+# Restarts while the signal goes on
+TOP_TESTS += restart_fade_2k restart_fade_1d_2k
 # Restarts (cut, change of the transmitter, false first acquisition, one
 # branch fading out and back) and lock against the input level
 RESTART_CI_TESTS := restart_cut_2k restart_cut_1d_2k restart_cut_taps_2k restart_cut_1d_taps_2k \
