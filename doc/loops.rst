@@ -979,7 +979,7 @@ per path.
        acquisition takes the wrong mode
    * - ``no_lock``
      - ``THRESH`` at 65,535 until the first acquisition has tracked and
-       restarted without lock, then back to 1,024
+       restarted without lock, then back to the reset value of 2,560
    * - ``branch_fade``
      - Two branches. One fades by 3 dB per symbol, is silent for eight
        symbols and comes back, while the other holds

@@ -183,8 +183,7 @@ class vb_pilot_model;
     half_product(32'(upper[0]), 32'(upper[1]), 32'(lower[0]), 32'(lower[1]));
     foreach (cfo_metric[j])
     cfo_metric[j] = 32'(magnitude(32'(cfo[j][0])) + magnitude(32'(cfo[j][1])));
-    quality = int'((magnitude(cpe_re) + magnitude(cpe_im)) >> ((mode == MODE_8K) ? 10 : 8));
-    if (quality > 65535) quality = 65535;
+    quality = int'(magnitude(cpe_re) + magnitude(cpe_im));
 
     measured = 1'b1;
     previous_mode = mode;

@@ -159,7 +159,7 @@ class level_test extends status_test;
     env.reset($urandom_range(1, 12));
     @(posedge env.vif.clk);
     load_tables();
-    env.expect_reg(REG_LOCK_CTRL, 32'h0804_0400, {what, ": LOCK_CTRL at reset"});
+    env.expect_reg(REG_LOCK_CTRL, 32'h0804_0A00, {what, ": LOCK_CTRL at reset"});
     env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
     start_watch();
     start_events();

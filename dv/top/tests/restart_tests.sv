@@ -18,7 +18,7 @@ class restart_test extends status_test;
   localparam int OUTPUTS_AFTER = 6;
   localparam int GAP_PERIODS = 10;
   localparam int PREAMBLE = 7;
-  localparam int LOCK_THRESH_RESET = 1024;
+  localparam int LOCK_THRESH_RESET = 2560;
   // A path between samples spreads over several taps, so the tap search runs
   // with room for four taps per path, and a cap of 8 is not judged here
   localparam int TAP_CAP_ON = 32;
