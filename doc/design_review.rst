@@ -14,9 +14,14 @@ rule and estimate scale by a reviewer who had only the requirements and the
 plan. The cases marked R5-1 to R5-10 were found by a review of the alias trial,
 again by a reviewer who had only the requirements and the plan, and R5-11
 to R5-13 while the trial, the rise timing and the one-dimensional tap path
-were brought up at the top level. The cases marked R6-S were found when the
-full one-branch build was synthesized and its netlist was run from unknown
-state. Each row gives the failing case, its severity, the fix that
+were brought up at the top level. The cases marked R6 were found while
+restarts, lock against the input level and mode detection were worked on:
+R6-R by probing restarts, R6-V by the restart and level tests, R6-M and R6-L
+while the mode check and the lock ratio were built, R6-C by the occupancy and
+float runs, and R6-S when the full one-branch build was synthesized and its
+netlist was run from unknown state. R6-L5 to R6-L7 and the severity of R6-M2
+come from a review of the lock ratio and the mode check by a reviewer who had
+only the requirements, the plan and the changed chapters. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -803,9 +808,13 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        runs in CI, with signal back at full power after the restart, reach
        their bound.
      - Serious
-     - None yet. The cause is not found.
-     - ``float_2k_g8_highway_20_1d_taps`` and ``tap_far_path_8k``
-       (``make long``, both listed).
+     - None needed for the first run. With the lock ratio of R6-L1 it holds
+       lock through its fade and no longer restarts, and it matches the float
+       model (2.61 dB both). The second is R6-M4, and with the mode check of
+       R6-M1 it no longer takes the 2K acquisition.
+     - ``float_2k_g8_highway_20_1d_taps`` (``make long``, passes on the lock
+       branch before the merge) and ``tap_far_path_8k`` (``make long``,
+       listed under R6-M4).
    * - R6-V1
      - After acquisition restarts without lock from a tracking run that has
        already sent outputs, the first outputs of the next acquisition match
@@ -823,8 +832,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        the restart would stay until the level rises, but this was not
        checked.
      - Serious
-     - None yet.
-     - ``level_rise_2k`` (listed).
+     - None needed. The outputs are the right symbols, misread by the record
+       search of R6-R1 (see R6-R4).
+     - ``level_rise_2k``.
    * - R6-V2
      - Lock follows the input level. With ``LOCK_CTRL`` at reset, lock falls
        when the input is about 11 dB under the top level
@@ -833,9 +843,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        locks at the top level (``level_no_pilots_2k``), which lies 6 dB above
        the datapath tests' level.
      - Serious
-     - None yet.
-     - ``level_sweep_2k``, ``level_rise_2k`` and ``level_no_pilots_2k``
-       (listed). The 8K forms are in ``make long`` and were not run.
+     - The lock ratio of R6-L1, with the floor and margin of R6-L5 and
+       R6-L6.
+     - ``level_sweep_2k``, ``level_rise_2k`` and ``level_no_pilots_2k``.
+       The 8K forms are in ``make long`` and were not run.
    * - R6-V3
      - A forced mode or guard only narrows the guard correlator's search, so
        forcing the wrong value gives no acquisition at all, never a false
