@@ -889,32 +889,27 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        edges fell one 2K 1/32 period apart. The receiver acquired 2K first,
        restarted and locked on 8K.
      - Serious
-     - A peak is good only when its block also holds a trough, a sample with
-       2\|S\|/E under 1/16. The right mode falls to noise for at least
-       N - 2G samples of every period, a flat correlation does not. With
-       the mean of R6-M2 the flat part is removed, and the far echo fails
-       the good test instead.
-     - The far-echo scenario of the ``gisync`` unit tests (detected as 2K
-       1/32 in ``gisync``, ``gisync_echo`` and ``gisync_echo_long`` before
-       the fix), ``py_gisync_trough`` (margins of the threshold), and
-       ``tap_far_path_8k`` (``make long``), which now detects 8K at once and
-       locks without a restart but still fails on R6-M4.
+     - None yet. A trough test was built: a peak counted only when its block
+       also held a sample with 2\|S\|/E under 1/16, and with the mean of
+       R6-M2 removed first. It fixed this case in the ``gisync`` unit tests
+       and ``tap_far_path_8k`` then locked on 8K at once, but it moved symbol
+       starts later under strong echoes, and four top-level tests that had
+       passed failed with it (``rand_2k_a``, ``rand_2k_b``,
+       ``tap_window_move_2k`` and ``tap_reject_near_2k``), so it was
+       withdrawn before the merge. It is kept on the branch ``trough-test``.
+     - ``tap_far_path_8k`` (``make long``, listed).
    * - R6-M2
-     - A spur or a DC offset from about -12 dB against the signal
-       correlates every sample at every lag and holds the ratio over 1/16,
-       so no mode is detected, forced or not, and every restart hangs in
-       detection again.
+     - With the trough test of R6-M1, a spur or a DC offset from about -12 dB
+       against the signal correlates every sample at every lag and holds the
+       ratio over 1/16, so no mode is detected, forced or not, and every
+       restart hangs in detection again.
      - Serious
-     - Fixed. Every hypothesis subtracts from S the mean of S over its
-       previous period (a running sum, a shift by log2 N and a scale by
-       1 - G/N + (G/N)^2) before the good and trough tests, which removes
-       the tone and the flat far echo alike. A forced mode skips the trough
-       test. The mean also takes the guard's own share of the peak, a fifth
-       at a quarter guard.
-     - The four spur and DC scenarios of the ``gisync`` unit tests (three
-       of them fail before the fix), ``py_gisync_tone`` (listed: one period
-       in 48 under 3/8 at 2K 1/4 with a DC offset, a 0.95 echo and 10 dB
-       SNR) and ``py_gisync_trough``.
+     - Withdrawn with R6-M1. On its branch the mean of S over the previous
+       period of each hypothesis was removed before the good and trough
+       tests, which fixed the spur and DC scenarios of the ``gisync`` unit
+       tests but moved the starts late under echoes. The design without the
+       trough test detects these spurs, because the plateau stays over 3/8.
+     - The spur and DC scenarios on the branch ``trough-test``.
    * - R6-M3
      - A wrong mode that still reaches the loops is found only by lock loss
        in tracking, after carriers of the wrong mode have left. No pilot

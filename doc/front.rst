@@ -289,14 +289,8 @@ Detection
 ~~~~~~~~~
 
 Every hypothesis (mode, guard) divides the sample stream into blocks of its own period
-P = N + G. Before any test, S loses the mean of S over the previous window of P samples of the
-same hypothesis. The windows are counted from the restart and need not line up with the blocks,
-because a window of one period holds one guard correlation wherever it falls. The mean is the
-window sum shifted right by log2 N and then scaled by 1 - G/N + (G/N)^2, which stands for
-N/(N + G) and is 1.6 % high at a quarter guard. It is 0 in the first window. From here on S and
-its magnitude mag are the corrected ones, for the tests, the timing, the angle and the quality.
-A sample is good when ``16 * mag >= 3 * E`` and E is not zero, that is when 2\|S\|/E is at least
-3/8. In each block the hypothesis keeps three samples:
+P = N + G. A sample is good when ``16 * mag >= 3 * E`` and E is not zero, that is when 2\|S\|/E
+is at least 3/8. In each block the hypothesis keeps three samples:
 
 * the peak, the first sample of largest magnitude, which gives the angle and the quality;
 * the edge of the peak, the first sample of the unbroken run of good samples in the block that
@@ -323,10 +317,7 @@ A block ends with the sample at which it is judged, and that sample takes part i
 choices. A run of good samples never reaches back into the previous block. At the end of a
 block:
 
-* the peak is judged good when it passes the test above and the block also holds a trough, a
-  sample whose magnitude is under 1/32 of its energy (``32 * mag < E``, a ratio 2\|S\|/E under
-  1/16). Samples that are left out of the block do not count. When the mode is forced
-  (``i_force_mode`` with that mode), the trough is not asked for;
+* the peak is judged good or not by the test above;
 * it is consistent when its edge lies P from the edge of the previous block, within a quarter of
   the hypothesis guard length, or 3/8 of it for the shortest guard (24, 32, 64 and 128 samples
   in 2K, 96, 128, 256 and 512 in 8K). A wrong guard of the same mode misses its own period by at
@@ -387,42 +378,6 @@ path sits at the same place on its flank at any SNR. With several paths it moves
 quarter of their power-weighted mean delay, because the top loses
 what the flank gains. In ``path2_8k_g32`` (8K 1/32, an echo at -3 dB and 57 samples) that is 5
 samples.
-
-The trough keeps an echo from posing as the other mode. A path delayed by exactly the lag of a
-correlator correlates every sample at that lag. With an echo of gain g at 2,048 samples,
-r(n) r*(n - 2,048) holds g \|s(n - 2,048)\|^2 for every n, so the 2K correlator reads a flat ratio
-of about g / (1 + g^2) with no structure, 0.47 for the -3 dB echo of ``tap_far_path_8k``. That is
-above the 3/8 of a good sample, noise breaks the good run now and then, and three edges in a row
-can fall one 2K period apart. Before the trough test the far-echo scenario of
-``make test-gisync`` (8K 1/4, -3 dB at 2,048 samples, 30 dB SNR) was detected as 2K 1/32. Only
-8K 1/4 can hold such an echo, because no shorter guard reaches the 2K lag.
-
-The correlation of the right mode falls to noise for at least P - 3G samples of every period (the
-guard of the first path, an echo up to G later and the window of G), and a block holds a whole
-period of samples that are not left out, so the right mode always shows a trough. In noise
-2\|S\|/E is about R / sqrt(G), with R Rayleigh of unit power, so the shortest window (G = 64) is
-the hardest case on both sides. ``make test-py_gisync_trough`` measures the margins on the
-signals of the unit test with a floating-point copy of the sums and the magnitude. With an echo of
-0.95 at G, every period of every mode and guard held at least 155 trough samples (2K 1/32, 30 dB
-SNR), and the flat ratio of the far echo never fell under 0.085 (G = 64, 10 dB SNR), against
-the threshold of 0.0625.
-
-A spur or a DC offset correlates every sample at every lag too. A tone of power T against a
-signal of power S adds a fixed vector of ratio about T / (S + T + noise) to every sample, 0.18
-for a spur at -6 dB under 10 dB SNR, so without the mean no sample of any mode would dip under
-1/16 and nothing would be detected, whether the mode was forced or not. The tone's vector is the
-same in every window, so the mean takes it out exactly. It also takes out the flat correlation of
-the far echo, and then the far echo fails the good test instead of the trough test.
-
-The mean costs the right mode its own share of the correlation, G/(N + G) of the peak (a fifth at
-a quarter guard), and its off-peak samples sit at minus that share. A trough still exists,
-because the flank of the peak passes through the mean. The rise level comes from the corrected
-top, and we work out that the rise moves later by about a quarter of that share of G (26 samples
-at 2K 1/4). The weak case is a quarter guard with a strong echo and a tone. At 2K 1/4 with a 0.95
-echo at G/2, 10 dB SNR and a DC offset at -6 dB, one period in 48 keeps a peak of 0.374, under
-3/8 (``make test-py_gisync_tone``, listed as a known failure). The tone still adds its power to E,
-so from about the level of the signal itself a quarter-guard peak no longer reaches 3/8. An
-interferer wider than a few carriers does not correlate alike on every sample and is not removed.
 
 Timing, offset and quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -598,63 +553,33 @@ Verification
        forcing, at 10 dB SNR with an echo of 0.3 to 0.7 amplitude at up to G/4, carrier offset
        up to ±8.45 carriers, a reset in mid-stream, two samples in one slot now and then
      - ``make test-gisync`` and ``make test-gisync2`` (two branches)
-     - All detected within 4 to 5 symbols (7 with one branch and 6 with two after the reset at
-       two symbols)
+     - All detected within 4 to 5 symbols (6 with the reset after two symbols)
    * - Every ``o_sym_start`` within G/8 early or G/8 plus the echo delay late of the first
        useful sample of the direct path, none skipped or doubled, and at most one move of the
        schedule after detection
      - ``make test-gisync``, ``make test-gisync2``
-     - Worst 8 samples early (8K 1/32) and 2 late with one branch, 1 early and 4 late with
-       two. No move in the 32 scenarios
+     - Worst 33 samples early (8K 1/4) and 2 late with one branch, 44 early (8K 1/4) and 3
+       late with two. No move in the 32 scenarios
    * - ``o_frac_cfo`` within 0.05 carrier spacing (3,277 LSB) of the fractional offset, valid
        as ``o_det_valid`` rises and at every later start
      - ``make test-gisync``, ``make test-gisync2``
-     - Worst 917 LSB (0.014 spacing)
+     - Worst 798 LSB (0.012 spacing)
    * - No detection on noise alone or on a signal forced to the wrong guard
      - ``make test-gisync``, ``make test-gisync2``
      - None
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/4 to G/2
      - ``make test-gisync_echo``
      - All detected within 4 to 5 symbols (7 with the reset), starts at worst 7 samples early
-       and 115 late (echo 810), offset error at worst 1,113 LSB, one move in 7 of the 16
+       and 48 late (echo 810), offset error at worst 1,100 LSB, one move in 7 of the 16
        scenarios
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/2 to G
      - ``make test-gisync_echo_long``
-     - All detected within 4 to 5 symbols (7 with the reset), starts never early and at worst
-       126 late (echo 622), offset error at worst 1,926 LSB, one move in 4 of the 16 scenarios
-   * - A -3 dB echo exactly 2,048 samples late at 8K 1/4, 30 dB SNR and +3.3 carriers, the last
-       scenario of each of the four tests (one signal for the three one-branch tests), is detected
-       as 8K 1/4 with the checks above
-     - ``make test-gisync``, ``make test-gisync2``, ``make test-gisync_echo``,
-       ``make test-gisync_echo_long``
-     - Detected after 4 symbols with one branch and 5 with two, starts never early and at worst
-       11 late, offset error at worst 400 LSB. Without the trough test the one-branch signal was
-       detected as 2K 1/32 and the two-branch one as 8K 1/4
-   * - The right mode holds a trough in every period and the flat correlation of the far echo
-       never does, on the same signals in floating point. After the mean is removed the far echo
-       keeps almost no good samples
-     - ``make test-py_gisync_trough``
-     - At least 155 trough samples per period (2K 1/32, echo of 0.95 at G), far echo at 0.085 or
-       more against 0.0625, and at most 0.47 % good samples after the mean (G = 64, 30 dB SNR)
-   * - A spur at -6 dB (+311.4 carriers, 2K 1/4), a spur at -12 dB (-1,905.6 carriers, 8K 1/4),
-       a DC offset at -6 dB (2K 1/4) and a DC offset at -6 dB with the mode forced (2K 1/8),
-       each with an echo of 0.4 and 10 dB SNR, after the far-echo scenario of each of the four
-       tests
-     - ``make test-gisync``, ``make test-gisync2``, ``make test-gisync_echo``,
-       ``make test-gisync_echo_long``
-     - Detected after 5 to 6 symbols with one branch and 4 to 5 with two, starts at worst 4
-       samples early and 3 late, offset error at worst 579 LSB. Without the mean the -6 dB spur
-       and both DC offsets were never detected in ``make test-gisync`` (the DC cases run on
-       their own, so with other draws). The -12 dB spur was detected before too
-   * - Spur at +311.4 carriers and DC offset, both at -6 dB, at 2K and 8K 1/4 with a 0.95 echo at
-       G/2 and 10 dB SNR, in floating point: no trough without the mean, a trough and a good
-       peak in every period with it
-     - ``make test-py_gisync_tone``
-     - Fails (listed). Every raw period lacks a trough. After the mean the fewest trough samples
-       per period are 13, and one period in 48 peaks at 0.374 (2K 1/4, DC offset)
+     - All detected within 4 to 5 symbols (7 with the reset), starts at worst 10 samples early
+       and 70 late (echo 622), offset error at worst 1,760 LSB, one move in 5 of the 16
+       scenarios
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks
-to a ratio of about 0.6, and its offset error (1,926 LSB in the first scenario of
+to a ratio of about 0.6, and its offset error (1,760 LSB in the first scenario of
 ``make test-gisync_echo_long``) comes closest to the tolerance.
 
 Scenario 9 of ``make test-gisync_echo_long`` (2K 1/16, an echo of 0.87 at 124 samples) is the

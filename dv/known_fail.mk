@@ -50,15 +50,11 @@ KNOWN_FAIL += rand_2k_e rand_2k_g
 KNOWN_FAIL += tap_deep_fade_2k
 
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
-# the main path at 8K 1/4. Since the trough test of the guard correlator the
-# receiver detects 8K at once and locks without a restart, but the tags of
-# its outputs jump by slips (6, 7, 10, 14, 18, 19), the outputs match sent
-# symbols at -11.7 to 1.9 dB, and the snapshot of tag 22 holds eight taps
-# from 1,636 to 1,858 samples, none on a path (paths at 24 and 2,072). By
-# reasoning, not probed: an echo at N/4 gives each pilot-phase class
-# (k mod 12 = 0, 3, 6, 9) its own channel gain over the whole band, up to
-# 15 dB apart, against the pilots' boost of 2.5 dB, so the phase with the
-# largest energy follows the channel rather than the pilots.
+# the main path, which the guard correlator reads as the guard of a 2K
+# signal. The receiver first acquires it as 2K (four outputs of 1,512
+# carriers), restarts, locks on 8K, and then its outputs read -4.0 and
+# -2.2 dB and its snapshot holds eight taps from 18 to 485 samples, none on a
+# path, so the gain correction 1,024 samples from the centre is not reached.
 # With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
 # locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k
@@ -128,13 +124,6 @@ KNOWN_FAIL += level_rise_2k
 # not lock) and loses it 10 dB down (CNT_LOSS 1). Acquisition reached
 # tracking at all four levels.
 KNOWN_FAIL += level_no_pilots_2k
-
-# py_gisync_tone: at 2K 1/4 with a DC offset at -6 dB, a 0.95 echo at half the
-# guard and 10 dB SNR, one period in 48 keeps a peak of 0.374 after the mean of
-# the previous period is removed, just under the good threshold of 3/8, because
-# the mean also takes the guard's own share of the correlation (G/(N+G)). The
-# spur at the same level and both 8K cases pass, and every period keeps a trough
-KNOWN_FAIL += py_gisync_tone
 
 # make long: occupancy_frame_8k_1d runs until a whole frame of symbol indices
 # has left with frame sync. With the old signal of 106 input symbols it ran out

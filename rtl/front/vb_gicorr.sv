@@ -5,10 +5,7 @@
 // the quality test that contains the peak as its edge. Edges give the spacing and centre the next
 // block, because a strong echo turns the peak into a plateau while the rising flank stays steep.
 // The timing comes from the rise, where the flank reaches 3/4 of the previous peak, or from the
-// peak itself for guards of 64 and 128 samples. Every sum first loses the mean of the sums of its
-// hypothesis over the previous period, which removes what a tone, a DC offset or an echo at the
-// lag adds alike to every sample. A peak is then good only in a block that also dips to noise somewhere,
-// which a real guard correlation always does, unless the mode of this correlator is forced.
+// peak itself for guards of 64 and 128 samples.
 module vb_gicorr #(
     parameter int LAG_LOG2 = 13,
     parameter int GUARD_MIN_LOG2 = 8,
@@ -20,7 +17,6 @@ module vb_gicorr #(
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_restart,
-    input  logic                       i_forced,
     input  logic                       i_valid,
     input  logic signed [  CORR_W-1:0] i_corr_re,
     input  logic signed [  CORR_W-1:0] i_corr_im,
@@ -44,7 +40,6 @@ module vb_gicorr #(
   localparam int WORD_W = 2 * CORR_W + ENERGY_W;
   localparam int DIFF_W = CORR_W + 1;
   localparam int REM_W = TAG_W;
-  localparam int MEAN_SUM_W = SUM_W + LAG_LOG2;
   localparam logic [1:0] RUN_MAX = 2'd3;
   localparam int SHORT_GUARD_LOG2 = 7;
   localparam logic [ADDR_W:0] FILL_FULL = (ADDR_W + 1)'(DEPTH);
@@ -203,14 +198,10 @@ module vb_gicorr #(
     s1_tag_r    <= s0_tag_r;
   end
 
-  // Stage 2: moving sums, and the same less the mean of the previous period
+  // Stage 2: moving sums
   logic signed [SUM_W-1:0] sum_re_r[GUARDS];
   logic signed [SUM_W-1:0] sum_im_r[GUARDS];
   logic signed [SUM_W-1:0] sum_energy_r[GUARDS];
-  logic signed [SUM_W-1:0] mean_re_r[GUARDS];
-  logic signed [SUM_W-1:0] mean_im_r[GUARDS];
-  logic signed [SUM_W-1:0] s2_raw_re_r;
-  logic signed [SUM_W-1:0] s2_raw_im_r;
   logic signed [SUM_W-1:0] s2_re_r;
   logic signed [SUM_W-1:0] s2_im_r;
   logic signed [SUM_W-1:0] s2_energy_r;
@@ -237,72 +228,11 @@ module vb_gicorr #(
     end
   end
 
-  // The corrected sum is one three-input add, in parallel with the moving sum itself
   always_ff @(posedge i_clk) begin
-    s2_raw_re_r <= next_re;
-    s2_raw_im_r <= next_im;
-    s2_re_r     <= sum_re_r[stage_guard_r[1]] + SUM_W'(s1_re_r) - mean_re_r[stage_guard_r[1]];
-    s2_im_r     <= sum_im_r[stage_guard_r[1]] + SUM_W'(s1_im_r) - mean_im_r[stage_guard_r[1]];
+    s2_re_r     <= next_re;
+    s2_im_r     <= next_im;
     s2_energy_r <= next_energy;
     s2_tag_r    <= s1_tag_r;
-  end
-
-  // Mean of the raw sums over windows of one period of the hypothesis, which hold the same share
-  // of the guard correlation wherever they fall. The sum is scaled by 1/N and then by
-  // 1 - G/N + (G/N)^2 in place of N/(N + G), which is 1.6 % high at a quarter guard.
-  logic signed [MEAN_SUM_W-1:0] mean_sum_re_r[GUARDS];
-  logic signed [MEAN_SUM_W-1:0] mean_sum_im_r[GUARDS];
-  logic [REM_W-1:0] window_left_r[GUARDS];
-  logic signed [MEAN_SUM_W-1:0] mean_next_re;
-  logic signed [MEAN_SUM_W-1:0] mean_next_im;
-  logic window_end;
-  logic window_valid_r;
-  guard_index_t window_guard_r;
-  logic signed [SUM_W-1:0] window_re_r;
-  logic signed [SUM_W-1:0] window_im_r;
-  int unsigned ratio_log2;
-
-  assign mean_next_re = mean_sum_re_r[stage_guard_r[2]] + MEAN_SUM_W'(s2_raw_re_r);
-  assign mean_next_im = mean_sum_im_r[stage_guard_r[2]] + MEAN_SUM_W'(s2_raw_im_r);
-  assign window_end   = window_left_r[stage_guard_r[2]] == REM_W'(1'b1);
-  assign ratio_log2   = LAG_LOG2 - GUARD_MIN_LOG2 - int'(window_guard_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart) begin
-      window_valid_r <= 1'b0;
-      for (int guard = 0; guard < GUARDS; guard++) begin
-        mean_sum_re_r[guard] <= '0;
-        mean_sum_im_r[guard] <= '0;
-        window_left_r[guard] <= period(guard_index_t'(guard));
-        mean_re_r[guard]     <= '0;
-        mean_im_r[guard]     <= '0;
-      end
-    end else begin
-      window_valid_r <= stage_valid_r[2] && window_end;
-      if (stage_valid_r[2]) begin
-        if (window_end) begin
-          mean_sum_re_r[stage_guard_r[2]] <= '0;
-          mean_sum_im_r[stage_guard_r[2]] <= '0;
-          window_left_r[stage_guard_r[2]] <= period(stage_guard_r[2]);
-        end else begin
-          mean_sum_re_r[stage_guard_r[2]] <= mean_next_re;
-          mean_sum_im_r[stage_guard_r[2]] <= mean_next_im;
-          window_left_r[stage_guard_r[2]] <= window_left_r[stage_guard_r[2]] - REM_W'(1'b1);
-        end
-      end
-      if (window_valid_r) begin
-        mean_re_r[window_guard_r] <= window_re_r - (window_re_r >>> ratio_log2)
-            + (window_re_r >>> (2 * ratio_log2));
-        mean_im_r[window_guard_r] <= window_im_r - (window_im_r >>> ratio_log2)
-            + (window_im_r >>> (2 * ratio_log2));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    window_guard_r <= stage_guard_r[2];
-    window_re_r    <= SUM_W'(mean_next_re >>> LAG_LOG2);
-    window_im_r    <= SUM_W'(mean_next_im >>> LAG_LOG2);
   end
 
   // Stages 3 to 5: magnitude as max + 3/8 min, three times the energy
@@ -353,10 +283,8 @@ module vb_gicorr #(
     s5_energy_triple_r <= s4_energy_triple_r;
   end
 
-  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8, and the trough test, below 1/16,
-  // both on the corrected sum
+  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8
   logic s6_good_r;
-  logic s6_trough_r;
   logic [SUM_W-1:0] s6_mag_r;
   logic signed [SUM_W-1:0] s6_re_r;
   logic signed [SUM_W-1:0] s6_im_r;
@@ -365,7 +293,6 @@ module vb_gicorr #(
 
   always_ff @(posedge i_clk) begin
     s6_good_r   <= ({s5_mag_r, 4'b0} >= (SUM_W + 4)'(s5_energy_triple_r)) && (s5_energy_r != '0);
-    s6_trough_r <= {s5_mag_r, 5'b0} < (SUM_W + 5)'(s5_energy_r);
     s6_mag_r    <= s5_mag_r;
     s6_re_r     <= s5_re_r;
     s6_im_r     <= s5_im_r;
@@ -383,7 +310,6 @@ module vb_gicorr #(
   logic [REM_W-1:0] remain_r[GUARDS];
   logic [TAG_W-1:0] peak_edge_r[GUARDS];
   logic [TAG_W-1:0] peak_rise_r[GUARDS];
-  logic trough_r[GUARDS];
   logic good_open_r[GUARDS];
   logic [TAG_W-1:0] good_start_r[GUARDS];
   logic high_open_r[GUARDS];
@@ -405,7 +331,6 @@ module vb_gicorr #(
   logic blanked;
   logic better;
   logic sample_good;
-  logic block_trough;
   logic [TAG_W-1:0] run_start;
   logic sample_high;
   logic sample_hold;
@@ -419,11 +344,6 @@ module vb_gicorr #(
   assign blanked = prev_good_r[peak_guard] && (since_prev < (period(peak_guard) >> 1));
   assign better = !blanked && (s6_mag_r > peak_mag_r[peak_guard]);
   assign sample_good = !blanked && s6_good_r;
-  // A peak counts only if its block also holds a sample under 1/16. The correlation of the right
-  // mode falls to noise for most of each period, but an echo delayed by the lag itself (8K 1/4,
-  // a path 2,048 samples late) correlates every sample at lag 2,048 and looks like a 2K guard.
-  // A forced mode needs no such check.
-  assign block_trough = trough_r[peak_guard] || (!blanked && s6_trough_r) || i_forced;
   assign run_start = good_open_r[peak_guard] ? good_start_r[peak_guard] : s6_tag_r;
   assign sample_high = !blanked && (s6_mag_r >= level_r[peak_guard]);
   assign sample_hold = !blanked && (s6_mag_r >= hold_level_r[peak_guard]);
@@ -447,7 +367,7 @@ module vb_gicorr #(
 
   always_ff @(posedge i_clk) begin
     s7_mag_r      <= better ? s6_mag_r : peak_mag_r[peak_guard];
-    s7_good_r     <= (better ? s6_good_r : peak_good_r[peak_guard]) && block_trough;
+    s7_good_r     <= better ? s6_good_r : peak_good_r[peak_guard];
     s7_tag_r      <= better ? s6_tag_r : peak_tag_r[peak_guard];
     s7_re_r       <= better ? s6_re_r : peak_re_r[peak_guard];
     s7_im_r       <= better ? s6_im_r : peak_im_r[peak_guard];
@@ -591,7 +511,6 @@ module vb_gicorr #(
         peak_good_r[guard]    <= 1'b0;
         good_open_r[guard]    <= 1'b0;
         high_open_r[guard]    <= 1'b0;
-        trough_r[guard]       <= 1'b0;
         level_r[guard]        <= '0;
         hold_level_r[guard]   <= '0;
         remain_r[guard]       <= period(guard_index_t'(guard));
@@ -603,7 +522,6 @@ module vb_gicorr #(
       if (stage_valid_r[STAGES-1]) begin
         good_open_r[peak_guard] <= sample_good && !block_end;
         high_open_r[peak_guard] <= in_rise && !block_end;
-        trough_r[peak_guard]    <= block_trough && !block_end;
         if (block_end) begin
           peak_mag_r[peak_guard]  <= '0;
           peak_good_r[peak_guard] <= 1'b0;
@@ -714,25 +632,6 @@ module vb_gicorr #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s7_valid_r && stage_valid_r[STAGES-1] |-> s7_guard_r != peak_guard)
   else $error("vb_gicorr: level written while stage 7 reads it");
-
-  // A block is judged only on its own last sample, and never on one in flight at a restart
-  ap_block_judged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s7_valid_r |-> $past(
-      stage_valid_r[STAGES-1] && block_end && !i_restart
-  ))
-  else $error("vb_gicorr: block judged without its last sample");
-
-  // Only a good peak that follows a good, consistent one is paired, so it always continues a run
-  ap_pair_in_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s9_valid_r && paired |-> run_nxt >= 2'd2)
-  else $error("vb_gicorr: peak paired outside a run");
-
-  // The mean of a hypothesis is written two cycles after stage 2 read it, and stage 2 is on another
-  // hypothesis by then
-  ap_mean_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    window_valid_r && stage_valid_r[1] |-> window_guard_r != stage_guard_r[1])
-  else $error("vb_gicorr: mean written while stage 2 reads it");
 
   ap_remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) remain_r[peak_guard] != '0)

@@ -291,7 +291,6 @@ module vb_gisync
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_restart     (i_restart),
-        .i_forced      (i_force_mode && i_mode == ((lag == 0) ? MODE_2K : MODE_8K)),
         .i_valid       (slot_valid_r[5]),
         .i_corr_re     (lag_re_r[lag]),
         .i_corr_im     (lag_im_r[lag]),

@@ -23,20 +23,6 @@ LAGS = (2048, 8192)
 MID_RESET_SCENARIO = 3
 MID_RESET_SYMBOLS = 2
 
-# An echo exactly one 2K useful period late at 8K 1/4 correlates every sample at lag 2,048
-FAR_ECHO = dict(mode=1, guard=3, force=0, delay=2048, gain=10 ** (-3 / 20), cfo=3.3)
-FAR_ECHO_SNR_DB = 30.0
-
-# A receiver spur or a DC offset correlates every sample alike at any lag. Tone power is in dB
-# against the signal, its frequency in carrier spacings from the centre of the band, between
-# carriers and away from every continual pilot. Both are added at the receiver, after the offset.
-TONES = [
-    dict(mode=1, guard=3, force=0, delay=40, gain=0.4, cfo=-1.3, tone_db=-12.0, tone_bin=-1905.6),
-    dict(mode=0, guard=3, force=0, delay=9, gain=0.4, cfo=2.2, tone_db=-6.0, tone_bin=311.4),
-    dict(mode=0, guard=3, force=0, delay=21, gain=0.4, cfo=4.4, tone_db=-6.0, tone_bin=None),
-    dict(mode=0, guard=2, force=2, delay=35, gain=0.4, cfo=-6.1, tone_db=-6.0, tone_bin=None),
-]
-
 # Forcing per scenario: 0 none, 1 mode and guard, 2 mode only, 3 guard only
 FORCE_NONE, FORCE_BOTH, FORCE_MODE, FORCE_GUARD = range(4)
 
@@ -88,10 +74,6 @@ def build(rng, case, branches, snr_db):
         rx = tx.copy()
         rx[delay:] += echo * tx[:-delay]
         rx *= np.exp(2j * np.pi * case["cfo"] * n / size)
-        if "tone_db" in case:
-            level = np.sqrt(np.mean(np.abs(rx) ** 2) * 10 ** (case["tone_db"] / 10))
-            cycles = 0.0 if case["tone_bin"] is None else case["tone_bin"]
-            rx += level * np.exp(1j * (2 * np.pi * cycles * n / size + rng.uniform(0, 2 * np.pi)))
 
         # Drop part of the first symbol so the stream starts at a random point
         rx = rx[offset : offset + SYMBOLS * period]
@@ -158,10 +140,26 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
     cases = scenario_list(rng, gains, delays)
     with open(os.path.join(outdir, "gisync_stim.txt"), "w") as stim, \
             open(os.path.join(outdir, "gisync_front.txt"), "w") as front:
-        stim.write(f"{len(cases) + 4 + len(TONES)} {branches}\n")
+        stim.write(f"{len(cases) + 3} {branches}\n")
         for index, case in enumerate(cases):
-            reset_symbols = MID_RESET_SYMBOLS if index == MID_RESET_SCENARIO else -1
-            write_case(stim, front, rng, case, branches, snr_db, reset_symbols)
+            rx, first_useful, period = build(rng, case, branches, snr_db)
+            frac = case["cfo"] - np.round(case["cfo"])
+            frac_units = int(np.round(frac * 65536))
+            force_mode = case["force"] in (FORCE_BOTH, FORCE_MODE)
+            force_guard = case["force"] in (FORCE_BOTH, FORCE_GUARD)
+            # Header: samples, expect detection, mode, guard, force mode, force guard, forced mode,
+            # forced guard, first useful sample, period, echo delay, cfo
+            stim.write(
+                f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
+                f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
+            )
+            parts = write_samples(stim, rx)
+            write_front(front, parts, MID_RESET_SYMBOLS * period if index == MID_RESET_SCENARIO else -1)
+            print(
+                f"gen: mode {'8K' if case['mode'] else '2K'} guard 1/{GUARD_DIV[case['guard']]} "
+                f"force {case['force']} echo {case['delay']} gain {case['gain']:.2f} cfo {case['cfo']:+.3f} "
+                f"samples {len(rx[0])} first useful {first_useful}"
+            )
 
         # A signal forced to the wrong guard must not be detected
         case = dict(mode=0, guard=2, force=FORCE_BOTH, delay=4, gain=0.5, cfo=0.2)
@@ -191,40 +189,6 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
         stim.write(f"{FULL_SCALE_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
         write_front(front, write_samples(stim, loud), -1)
         print(f"gen: full-scale noise with every input code, samples {FULL_SCALE_SAMPLES}")
-
-        # Last, so that the draws of the scenarios above stay as they were
-        write_case(stim, front, rng, FAR_ECHO, branches, FAR_ECHO_SNR_DB, -1)
-        for case in TONES:
-            write_case(stim, front, rng, case, branches, snr_db, -1)
-
-
-def write_case(stim, front, rng, case, branches, snr_db, reset_symbols):
-    rx, first_useful, period = build(rng, case, branches, snr_db)
-    frac = case["cfo"] - np.round(case["cfo"])
-    frac_units = int(np.round(frac * 65536))
-    force_mode = case["force"] in (FORCE_BOTH, FORCE_MODE)
-    force_guard = case["force"] in (FORCE_BOTH, FORCE_GUARD)
-    # Header: samples, expect detection, mode, guard, force mode, force guard, forced mode,
-    # forced guard, first useful sample, period, echo delay, cfo
-    stim.write(
-        f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
-        f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
-    )
-    parts = write_samples(stim, rx)
-    write_front(front, parts, reset_symbols * period if reset_symbols >= 0 else -1)
-    print(
-        f"gen: mode {'8K' if case['mode'] else '2K'} guard 1/{GUARD_DIV[case['guard']]} "
-        f"force {case['force']} echo {case['delay']} gain {case['gain']:.2f} cfo {case['cfo']:+.3f} "
-        f"snr {snr_db:.0f} dB samples {len(rx[0])} first useful {first_useful}{tone_label(case)}"
-    )
-
-
-def tone_label(case):
-    if "tone_db" not in case:
-        return ""
-    if case["tone_bin"] is None:
-        return f" dc {case['tone_db']:.0f} dB"
-    return f" tone {case['tone_db']:.0f} dB at {case['tone_bin']:+.1f}"
 
 
 if __name__ == "__main__":

@@ -23,18 +23,10 @@ and M33 was drawn for `vb_eq` in its place. M31 and M32 were drawn for the
 one-dimensional tap-value job and the window placement, in the landing where
 their tests first passed.
 
-M34 and M35 were drawn over `vb_gicorr.sv` when the trough test of the guard
-correlator went in. The draw cannot pick lines, and neither row falls on the
-trough logic itself. Both survived the `gisync` test as it stood, and both
-are killed since the assertions `ap_block_judged` and `ap_pair_in_run` were
-added to `vb_gicorr`. Both were run again, and killed by the same assertions,
-after the mean of the previous period went into the correlator and moved
-their lines.
-
-M36 to M38 were drawn over the lock-ratio lines of `vb_loops_meas` and
+M34 to M36 were drawn over the lock-ratio lines of `vb_loops_meas` and
 `vb_pilot_meas` when the lock test became a ratio to the pilot power. Rows
-M36 to M43 were drawn with the script from the changed lines of those files
+M34 to M41 were drawn with the script from the changed lines of those files
 only, so that they fall on the new logic.
 
-M39 to M43 were drawn over the power floor and the phase margin of the lock
+M37 to M41 were drawn over the power floor and the phase margin of the lock
 test when those were added to `vb_loops_meas` and `vb_loops`.
