@@ -810,11 +810,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Serious
      - None needed for the first run. With the lock ratio of R6-L1 it holds
        lock through its fade and no longer restarts, and it matches the float
-       model (2.61 dB both). The second is R6-M4, and with the mode check of
-       R6-M1 it no longer takes the 2K acquisition.
+       model (2.61 dB both). The second belongs to R6-M1 and R6-M4.
      - ``float_2k_g8_highway_20_1d_taps`` (``make long``, passes on the lock
        branch before the merge) and ``tap_far_path_8k`` (``make long``,
-       listed under R6-M4).
+       listed under R6-M1 and R6-M4).
    * - R6-V1
      - After acquisition restarts without lock from a tracking run that has
        already sent outputs, the first outputs of the next acquisition match

@@ -52,9 +52,17 @@ KNOWN_FAIL += tap_deep_fade_2k
 # make long: tap_far_path_8k puts its -3 dB echo exactly 2,048 samples after
 # the main path, which the guard correlator reads as the guard of a 2K
 # signal. The receiver first acquires it as 2K (four outputs of 1,512
-# carriers), restarts, locks on 8K, and then its outputs read -4.0 and
-# -2.2 dB and its snapshot holds eight taps from 18 to 485 samples, none on a
-# path, so the gain correction 1,024 samples from the centre is not reached.
+# carriers), restarts, locks on 8K, and its snapshot holds eight taps from 18
+# to 485 samples, none on a path, so the gain correction 1,024 samples from
+# the centre is not reached. With the whole signal searched, the first two 8K
+# outputs (tags 18 and 19) are sent symbols 13 and 14, but at -4.26 and
+# 1.73 dB (best gain 0.35 and 0.57), and the run then fails its list check:
+# the snapshot of tag 22 holds eight taps from 22 to 556 samples, none on a
+# path. With a trough test in mode detection (withdrawn) it locked on 8K at
+# once, and its tags still jumped by slips, its outputs read -11.7 to 1.9 dB
+# and no snapshot tap sat on a path. By reasoning, an echo at N/4 gives each
+# pilot-phase class its own channel gain, up to 15 dB apart against the
+# pilots' 2.5 dB boost, so the pilot phase follows the channel (R6-M4).
 # With the paths 2,040 samples apart (tap_far_path_2040_8k) the receiver
 # locks on 8K, finds both paths and passes.
 KNOWN_FAIL += tap_far_path_8k

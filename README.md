@@ -47,10 +47,7 @@ Features that work:
 - resampler and derotator, with an eight-tap cubic Farrow kernel flat to the
   DVB-T band edge, and sampling-offset tracking with a per-epoch timing ramp;
 - mode and guard detection, also under an echo of 0.95 of the main path late
-  in the guard, under a spur or DC offset at -6 dB, and under an echo exactly
-  2,048 samples late in 8K (the mean of the previous period is removed from
-  the guard correlation, and a peak counts only in a block that also has a
-  trough), and coarse timing from the rise of the guard correlation for
+  in the guard, and coarse timing from the rise of the guard correlation for
   guards of 256 samples and more (from its peak for 64 and 128);
 - lock judged by the ratio of continual-pilot quality to the pilots' own
   power, so it does not depend on the input level, with a floor against the
@@ -119,7 +116,7 @@ at `-O1` and share one compiler cache per build folder.
 | Planted faults | 33 rows over every unit (M22 left when its line was rewritten, M31 to M33 were drawn since): 30 killed, 2 (M15, M27) proved equivalent and waived | `make mutants` |
 | Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.1% of branches over the tests that pass, every unit at 93.8% of lines and 95.8% of branches or above, five generated tables excluded with their reason. 50 of the 53 cover points of `dv/top/vb_cover.sv` hit; `cover_out_8k`, `cover_tps_rate_3_4` and `cover_tps_rate_5_6` are listed misses | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
-| First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio and on the trough test of mode detection, each on its own branch. Not measured on the merged tree, which also removes the mean of the guard correlation | `make long` (`acq_8k`), seed 1 |
+| First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. Over a whole frame after frame sync in one branch, two-dimensional mode: no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, on the tree before this landing's merges. The one-dimensional and two-branch frame runs were not run on the longer signal (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
 | Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. `lock_level_sweep_2k` acquires 30 dB under full scale and holds lock through a sweep to full scale and back, `no_pilots_levels_2k` never locks from 0 to -30 dB, and `lock_fade_frame_2k` holds lock through a 10 dB fade of a whole frame (17.32 dB lowest). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-no_pilots_reset`, `test-lock_level_sweep_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`, `highway_1d_8k`) |
 | Restarts recover to a correct output | RESTART_FIGURES | `make test-restart_<kind>_2k`, `make long` |
@@ -129,7 +126,7 @@ at `-O1` and share one compiler cache per build folder.
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
 | Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact | `make long`, `make test-alias_pre_echo_400_2k` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), `vb_gisync` +188.8 ps (mean and trough), `vb_pilot` PILOT_SYNTH. `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), `vb_pilot` PILOT_SYNTH. `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. `vb_dd` (13,771 cells) was stopped in detailed routing with 722 violations left after 80% of the first pass, after clock-tree synthesis had given +61.5 ps setup at the slow corner and +0.07 ps hold at the fast one. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); the others were not laid out | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
 | Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of `make synth`: every control output but `o_m_axis_tlast` known from the first cycle after reset, 331 register and table accesses over 1,339 cycles match the register table except `VERSION`, which that netlist predates. `o_m_axis_tlast` is now gated with `tvalid` and `VERSION` is built, but no netlist with both has been made, so the test does not pass yet (known issues). 363 s to compile, 481 s CPU to run | `make netlist` |
 
@@ -179,8 +176,7 @@ the plan's figure (about 33 macros per branch).
 - The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 12.8 and 14.7 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`). The bound is not met by any estimator on this draw.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
-- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. Mode detection now takes it for 8K at once and locks without a restart, but its output tags jump by slips and its outputs read -11.7 to 1.9 dB with lock set. By reasoning, not probed: an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M4). Paths 2,040 samples apart pass. This is data corruption with lock set, on a channel with an echo at exactly N/4, and it blocks release 1.0.
-- `highway_1d_8k` (`make long`, listed): one of 16 symbols reads 10.44 dB channel-weighted MER against its bound of 10.76 dB. Its own Doppler realization puts the ICI at -13.6 dB, 2.2 dB over the test's allowance of twice the Jakes mean. Lock held and the output is bit-exact. The highway tests run with the tap search off.
+- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0.
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search, which looked for each output only among the eight records after the last one, while the tag steps further across a restart. The outputs were the right symbols and bit-exact (design review R6-R1, R6-R4). No restart fault in the RTL was found, and no check asserts that every unit's control state equals its reset value after a restart; the loops chapter's table of what a restart keeps was written from reading the RTL.
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs now send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) and both two-branch frame runs were not run on the longer signal, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial or a mode change. `occupancy_frame_8k` was timed out at its wall-clock limit on a loaded machine after its own pass line; it needs about 2,430 s of CPU.
@@ -192,7 +188,7 @@ the plan's figure (about 33 macros per branch).
 - The noise estimate comes from decision errors. With 64-QAM at 10 dB SNR it reads 2.8 to 4.8 dB under the AWGN, and at 20 to 30 dB 0.1 to 2.2 dB over, because the estimate's own error counts as noise.
 - Lock ratio (design review R6-L5 to R6-L7, from a review of the change): the power floor does not catch a tone on a continual pilot when the pilot power falls by 9 dB or less at the loss (for example behind a gain control that restores the level), or when a branch carries the tone from acquisition on, so such a branch can hold lock on no signal; a per-pilot vote would be needed. A noise-only branch passes the reset ratio with a probability under 6·10^-5 per symbol in 2K. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz (195 km/h at 690 MHz), which was worked out, not run. No 8K pilotless signal was run. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. LEVEL_LINE
-- Mode detection (design review R6-M2, R6-M3): `py_gisync_tone` (listed) finds one period in 48 just under the good threshold (0.374 against 3/8) at 2K 1/4 with a DC offset at -6 dB, a 0.95 echo at G/2 and 10 dB SNR, because removing the mean also removes the guard's own share of the correlation. By reasoning, a tone at about the signal's own level still stops detection at a quarter guard, and an interferer wider than a few carriers is not removed by the mean. The mean moves starts later under strong echoes (worst late start in `gisync_echo_long` from 70 to 126 samples against its limit of 750), and `acq_2k` now locks after 14.19 input symbols instead of 13.19. A wrong mode that still reaches the loops is found only by lock loss in tracking.
+- A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
 - Carrier tables that mark fewer data carriers than the mode's count leave a symbol without `tlast` (an assertion fires). A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
 - In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
