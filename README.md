@@ -126,7 +126,7 @@ at `-O1` and share one compiler cache per build folder.
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
 | Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact | `make long`, `make test-alias_pre_echo_400_2k` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), `vb_pilot` PILOT_SYNTH. `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), and `vb_pilot` fails by 2.7 ps on one endpoint, the port path `i_desc[18]` into `ramp_first_r` of the timing ramp, which the lock change did not touch (known issues). `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. `vb_dd` (13,771 cells) was stopped in detailed routing with 722 violations left after 80% of the first pass, after clock-tree synthesis had given +61.5 ps setup at the slow corner and +0.07 ps hold at the fast one. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); the others were not laid out | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
 | Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of `make synth`: every control output but `o_m_axis_tlast` known from the first cycle after reset, 331 register and table accesses over 1,339 cycles match the register table except `VERSION`, which that netlist predates. `o_m_axis_tlast` is now gated with `tvalid` and `VERSION` is built, but no netlist with both has been made, so the test does not pass yet (known issues). 363 s to compile, 481 s CPU to run | `make netlist` |
 
@@ -195,6 +195,7 @@ the plan's figure (about 33 macros per branch).
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: CI_TIME_LINE On 2 cores it would take well over half an hour.
+- `make synth BLOCK=vb_pilot` (107,323 cells) fails setup by 2.7 ps on one endpoint, from the input port `i_desc[18]` into `ramp_first_r`. In the full build the same unit met +275.0 ps before the lock change, where `i_desc` comes from a register in `vb_seq`, and the full build was not synthesized again. Not fixed.
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_seq` passes `make pnr` from an earlier landing, `vb_dd` was stopped in detailed routing, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
 - The twelve `vb_rotate` instances take a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Sharing one table per unit, or a ROM macro, was not tried.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
