@@ -798,6 +798,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        symbols with two restarts, plain record search). Before the change
        ``restart_fade_2k`` read its outputs after the restarts at -2.95 dB
        and ran out of signal, after it they read 22.92 dB or better.
+       With the lock ratio of R6-L1 the 9 dB fade no longer drops lock, so
+       both runs now end while waiting for the restart and are listed; the
+       restart tests of R6-V cover the record search since.
    * - R6-R2
      - Outputs after a restart that are the right symbols at a low MER.
        In ``float_2k_g8_highway_20_1d_taps`` they are sent symbols 27 to 30
@@ -1096,3 +1099,14 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - No RTL change. The test stays listed because lock follows the level
        (R6-V2).
      - ``level_rise_2k`` (listed, fails at the lock check only).
+   * - R6-L8
+     - The channel fades by 10 dB at once and holds the fade for a frame
+       (``level_fade_frame_2k``). The power floor of R6-L5 passes a branch
+       only while its pilot power stays within 9 dB of its recent power, so
+       every faded symbol is bad and lock falls with the first of them.
+     - Serious
+     - None yet. A floor of 12 dB (``16 P >= A``) would keep a sudden 10 dB
+       fade and still catch the loss of a signal at 25 dB SNR, but it was
+       not built or run.
+     - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
+       long``) fades by 1 dB per symbol and holds lock.
