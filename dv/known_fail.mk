@@ -110,29 +110,6 @@ KNOWN_FAIL += alias_pre_echo_2k
 # list. It passed before the rise timing, with one trial moving the list.
 KNOWN_FAIL += alias_pre_echo_8k
 
-# level_sweep_2k (LOCK_CTRL at reset, 2K 1/32, 25 dB SNR): locked at the top
-# level, then signal and noise fall 1 dB per symbol. Lock fell with sent
-# symbol 42 at the ADC, 19 dB down, so the bad run of LOSS_SYMBOLS (8) began
-# about 11 dB down, while every output up to sent symbol 37 (14 dB down)
-# read 16.65 to 19.37 dB against the transmitted points. The lock metric
-# follows the input level.
-KNOWN_FAIL += level_sweep_2k
-
-# level_rise_2k: from cold 30 dB under the top level the receiver tracks and
-# its first four outputs read 16.81 to 17.60 dB, but lock is not set and the
-# bad run restarts acquisition twice. Lock comes only with sent symbol 52, at
-# 1 dB under the top. The outputs after the two restarts are sent symbols
-# 29 to 32 and 48 to 51 at 13.24 to 18.75 dB (best-fit gain 0.838 rising to
-# 0.996), with no mismatch against the model.
-KNOWN_FAIL += level_rise_2k
-
-# level_no_pilots_2k: the guard-repeated 2K 1/32 signal without pilots, with
-# LOCK_CTRL at reset, locks at the top level (lock at cycle 282,241 with sent
-# symbol 13 at the ADC, 6 dB above the level of no_pilots_reset, which does
-# not lock) and loses it 10 dB down (CNT_LOSS 1). Acquisition reached
-# tracking at all four levels.
-KNOWN_FAIL += level_no_pilots_2k
-
 # make long: occupancy_frame_8k_1d runs until a whole frame of symbol indices
 # has left with frame sync. With the old signal of 106 input symbols it ran out
 # with 90 symbols out, no drop and no slip, at OCC_PEAK 344,938 cycles (76.6%).
