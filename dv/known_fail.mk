@@ -129,8 +129,8 @@ KNOWN_FAIL += lock_level_sweep_2k
 # restart_fade_2k and restart_fade_1d_2k fade a 2K 1/8 signal by 9 dB for 20
 # symbols and wait for the restart that the absolute pilot quality gave. With
 # the lock ratio the fade no longer drops lock, as intended, so the run ends
-# its signal while waiting for lock to fall (54 symbols out, every output
-# matching the model). The test needs a cut or a deeper fade to restart.
+# its signal while waiting for lock to fall, with 54 symbols out. The test
+# needs a cut or a deeper fade to restart.
 KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
 
 # level_fade_frame_2k fades the channel by 10 dB at once and holds the fade for
