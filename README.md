@@ -112,14 +112,14 @@ at `-O1` and share one compiler cache per build folder.
 | FFT bank addressing never conflicts, at 64 and 128 points | Proved (abc pdr, unbounded) | `make formal` |
 | Each carrier leaves exactly once per symbol, in order, at 64 points | Proved without a bound (smtbmc k-induction) on the equalizer's final passes at 64 points with 49 active and 41 data carriers, and at 32 points with 25 and 21: every data carrier once, in carrier order, `tlast` on the last, done after all, the job's tag, tags of back-to-back symbols stepping by one plus the dropped windows, no decision in a final pass, under free backpressure that fills the output FIFO. The sequencer's part (one final pass per symbol of the data delay, on the oldest, with its descriptor held) is proved of `vb_seq` (abc pdr, unbounded). Four proofs in 4 min 3 s on a loaded machine; each property also runs as SVA in the `out_order` unit test and in `vb_eq` and `vb_seq` | `make formal`, `make test-out_order` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
-| Unit and top-level tests | 100 of 108 pass. 8 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `alias_pre_echo_2k`, `tap_deep_fade_2k`, `tap_iter_cap_2k` and `tap_reject_2k` | `make test` |
-| Planted faults | 33 rows over every unit (M22 left when its line was rewritten, M31 to M33 were drawn since): 30 killed, 2 (M15, M27) proved equivalent and waived | `make mutants` |
-| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.1% of branches over the tests that pass, every unit at 93.8% of lines and 95.8% of branches or above, five generated tables excluded with their reason. 50 of the 53 cover points of `dv/top/vb_cover.sv` hit; `cover_out_8k`, `cover_tps_rate_3_4` and `cover_tps_rate_5_6` are listed misses | `make coverage-report` after `make test COVERAGE=1` |
+| Unit and top-level tests | 116 of 128 pass. 12 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `alias_pre_echo_2k`, `tap_deep_fade_2k`, `tap_iter_cap_2k`, `tap_reject_2k`, `lock_level_sweep_2k`, `level_fade_frame_2k`, `restart_fade_2k` and `restart_fade_1d_2k` | `make test` |
+| Planted faults | 40 rows over every unit (M22 left when its line was rewritten; M31 to M41 were drawn since, M34 to M41 over the lock ratio, its floor and its margin): 38 killed, 2 (M15, M27) proved equivalent and waived. No row falls on the alias trial or the restart path | `make mutants` |
+| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.0% of branches over the 109 testbench runs that pass, every unit at 93.8% of lines and 95.7% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. Over a whole frame after frame sync in one branch, two-dimensional mode: no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, on the tree before this landing's merges. The one-dimensional and two-branch frame runs were not run on the longer signal (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
 | Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. `lock_level_sweep_2k` acquires 30 dB under full scale and holds lock through a sweep to full scale and back, `no_pilots_levels_2k` never locks from 0 to -30 dB, and `lock_fade_frame_2k` holds lock through a 10 dB fade of a whole frame (17.32 dB lowest). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-no_pilots_reset`, `test-lock_level_sweep_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`, `highway_1d_8k`) |
-| Restarts recover to a correct output | RESTART_FIGURES | `make test-restart_<kind>_2k`, `make long` |
+| Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k` (a tracking run that restarts without lock) and `restart_branch_fade_2k_2b` (one branch fades out and back, lock held). Before the lock ratio was merged they read 16.60 to 19.52 dB lowest, and five `make long` 2K forms 16.00 to 19.43 dB. The 8K forms and three 2K forms in `make long` were not run. `restart_fade_2k` and `restart_fade_1d_2k` no longer restart in their 9 dB fade since the lock ratio (listed) | `make test-restart_<kind>_2k`, `make long` |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
 | Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 19.12 dB against 17.05 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
@@ -187,14 +187,14 @@ the plan's figure (about 33 macros per branch).
 - The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
 - The noise estimate comes from decision errors. With 64-QAM at 10 dB SNR it reads 2.8 to 4.8 dB under the AWGN, and at 20 to 30 dB 0.1 to 2.2 dB over, because the estimate's own error counts as noise.
 - Lock ratio (design review R6-L5 to R6-L7, from a review of the change): the power floor does not catch a tone on a continual pilot when the pilot power falls by 9 dB or less at the loss (for example behind a gain control that restores the level), or when a branch carries the tone from acquisition on, so such a branch can hold lock on no signal; a per-pilot vote would be needed. A noise-only branch passes the reset ratio with a probability under 6·10^-5 per symbol in 2K. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz (195 km/h at 690 MHz), which was worked out, not run. No 8K pilotless signal was run. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
-- `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. LEVEL_LINE
+- `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `level_sweep_2k`, `level_rise_2k` and `level_no_pilots_2k` pass with the lock ratio. `level_fade_frame_2k` (listed) fades by 10 dB at once, which the power floor (9 dB) takes for a lost signal, so lock falls (design review R6-L8). `restart_fade_2k` and `restart_fade_1d_2k` (listed) wait for a restart in a 9 dB fade that no longer comes.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
 - Carrier tables that mark fewer data carriers than the mode's count leave a symbol without `tlast` (an assertion fires). A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
 - In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
-- CI time: CI_TIME_LINE On 2 cores it would take well over half an hour.
+- CI time: `.ci/run` (coverage included) took 25 minutes 8 seconds on this 8-core machine with three of the fade and level tests not yet listed, inside the half-hour aim. On 2 cores it would take well over half an hour.
 - `make synth BLOCK=vb_pilot` (107,323 cells) fails setup by 2.7 ps on one endpoint, from the input port `i_desc[18]` into `ramp_first_r`. In the full build the same unit met +275.0 ps before the lock change, where `i_desc` comes from a register in `vb_seq`, and the full build was not synthesized again. Not fixed.
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_seq` passes `make pnr` from an earlier landing, `vb_dd` was stopped in detailed routing, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
 - The twelve `vb_rotate` instances take a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Sharing one table per unit, or a ROM macro, was not tried.
