@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # OpenROAD flow on ASAP7: run.sh synth|pnr OUTDIR [BLOCK]
 #   synth: synthesis and timing before placement of the full one-branch
-#          vb_top, of every unit (BLOCK=units) or of BLOCK alone
+#          vb_top, of the two-branch build (BLOCK=vb_top_2b), of every unit
+#          (BLOCK=units) or of BLOCK alone
 #   pnr:   each unit, or BLOCK alone, through routing and the sign-off checks
 set -euo pipefail
 step=$1
@@ -29,6 +30,7 @@ units=(
   vb_dd:dd
 )
 full=vb_top:vb_top
+full_two=vb_top_2b:vb_top
 
 # Other simulations share the machine, so the flow gets four cores at most
 cores=$(nproc)
@@ -38,10 +40,20 @@ flow() {
   local name=$1 list=$2
   shift 2
   local dir=$out/$name
+  local design=$name
+  local params=()
+
+  # The two-branch build is vb_top with its branch count set, under its own name
+  if [ "$name" = vb_top_2b ]; then
+    design=vb_top
+    params=(VERILOG_TOP_PARAMS="NUM_BRANCHES 2")
+  fi
+
   mkdir -p "$dir"
   if ! (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    DESIGN_NAME="$name" VB_FILE_LIST="$root/rtl/$list.f" VB_ROOT="$root" \
-    WORK_HOME="$dir" NUM_CORES="$cores" "$@") >> "$dir/flow.log" 2>&1; then
+    DESIGN_NAME="$design" DESIGN_NICKNAME="$name" VB_FILE_LIST="$root/rtl/$list.f" \
+    VB_ROOT="$root" WORK_HOME="$dir" NUM_CORES="$cores" "${params[@]}" "$@") \
+    >> "$dir/flow.log" 2>&1; then
     echo "flow failed for $name: see $dir/flow.log"
     tail -n 20 "$dir/flow.log"
     return 1
@@ -55,6 +67,8 @@ elif [ -z "$only" ] || [ "$only" = units ]; then
   blocks=("${units[@]}")
 elif [ "$only" = vb_top ]; then
   blocks=("$full")
+elif [ "$only" = vb_top_2b ]; then
+  blocks=("$full_two")
 else
   for entry in "${units[@]}"; do
     [ "${entry%%:*}" = "$only" ] && blocks=("$entry")
