@@ -1,4 +1,4 @@
-// Behavioural model of the ASAP7 fakeram7_256x32 macro for netlist simulation
+// Model of the ASAP7 fakeram7_256x32 macro for netlist simulation
 `timescale 1ns / 10ps
 
 module fakeram7_256x32 (
@@ -10,17 +10,17 @@ module fakeram7_256x32 (
     output [31:0] rd_out
 );
 
-  reg [31:0] mem[0:255];
-  reg [31:0] rdata;
-
-  // Same behaviour as the project's single-port model: a write leaves the read data as it was
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rdata <= mem[addr_in];
-    end
-  end
-
-  assign rd_out = rdata;
+  fakeram7_sp_core #(
+      .WORDS     (256),
+      .WIDTH     (32),
+      .ADDR_WIDTH(8)
+  ) core (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
