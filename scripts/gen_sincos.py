@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Writes the sine tables and the CORDIC arctangent table as packages: gen_sincos.py [RTLDIR].
 
-vb_sine_pkg holds the NCO quarter wave and the Q1.14 quarter wave with the
-pilot unit's coarse and fine slices of it. vb_atan_table_pkg holds the
+vb_sine_pkg holds the NCO quarter wave and the Q1.14 quarter wave, as two
+octant tables for the rotators and as the pilot unit's coarse and fine slices. vb_atan_table_pkg holds the
 arctangent steps of the guard-interval correlator.
 """
 import math
@@ -14,9 +14,9 @@ SIN_MAG_W = 15
 SIN_AMPLITUDE = (1 << SIN_MAG_W) - 1
 
 # Q1.14 quarter wave on the 2 pi / 8192 grid, both ends included
-QUARTER_INDEX_W = 12
 QUARTER_W = 15
 QUARTER_POINTS = 2049
+OCTANT_INDEX_W = 11
 TRIG_W = 16
 TRIG_FRAC = 14
 COARSE_STEP = 64
@@ -90,8 +90,8 @@ def sine_package():
     body = [
         f"  localparam int SIN_INDEX_W = {SIN_INDEX_W};",
         f"  localparam int SIN_MAG_W = {SIN_MAG_W};",
-        f"  localparam int QUARTER_INDEX_W = {QUARTER_INDEX_W};",
         f"  localparam int QUARTER_W = {QUARTER_W};",
+        f"  localparam int OCTANT_INDEX_W = {OCTANT_INDEX_W};",
         f"  localparam int TRIG_W = {TRIG_W};",
         f"  localparam int TRIG_FRAC = {TRIG_FRAC};",
         "",
@@ -100,15 +100,21 @@ def sine_package():
     body += paged_rom("sin_quarter", "SIN_MAG_W", SIN_MAG_W, "SIN_INDEX_W", SIN_INDEX_W, sin_table())
     body += [
         "",
-        "  // Rotators: floor(2^14 * sin(2 pi index / 8192) + 0.5), index 0 to 2048",
+        "  // Rotators: the quarter wave floor(2^14 * sin(2 pi index / 8192) + 0.5),",
+        "  // index 0 to 2048, as its first octant and the mirrored second octant",
     ]
-    body += paged_rom("quarter_sine", "QUARTER_W", QUARTER_W, "QUARTER_INDEX_W", QUARTER_INDEX_W, quarter)
+    half = QUARTER_POINTS - 1
+    octant = half // 2
+    body += paged_rom("octant_sine", "QUARTER_W", QUARTER_W, "OCTANT_INDEX_W", OCTANT_INDEX_W,
+                      quarter[:octant + 1])
+    body.append("")
+    body += paged_rom("octant_cosine", "QUARTER_W", QUARTER_W, "OCTANT_INDEX_W", OCTANT_INDEX_W,
+                      [quarter[half - i] for i in range(octant + 1)])
     body += [
         "",
         "  // Pilot rotator slices of the quarter wave above: coarse steps of",
         "  // 2 pi / 128 and fine steps of 2 pi / 8192, cosine read from the far end",
     ]
-    half = QUARTER_POINTS - 1
     body += signed_rom("coarse_cos", 5, [quarter[half - COARSE_STEP * i] for i in range(COARSE_POINTS)])
     body += signed_rom("coarse_sin", 5, [quarter[COARSE_STEP * i] for i in range(COARSE_POINTS)])
     body += signed_rom("fine_cos", 6, [quarter[half - i] for i in range(FINE_POINTS)])

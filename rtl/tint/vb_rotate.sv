@@ -1,7 +1,7 @@
 // Pipelined rotation of a carrier value by exp(+j 2 pi phase / 8192)
 //
-// The angle is folded into one quadrant and looked up in the shared
-// quarter-wave table (Q1.14), the four products get a stage of their own, and
+// The angle is folded into one octant and looked up in the two octant tables
+// of the Q1.14 quarter wave, the four products get a stage of their own, and
 // the sums are rounded half up and saturated symmetrically to 18 bits. The
 // pipeline never stalls, so clients reserve room for its five stages up front.
 module vb_rotate
@@ -9,7 +9,10 @@ module vb_rotate
   import vb_tint_pkg::ROTATE_LATENCY;
   import vb_sine_pkg::TRIG_W;
   import vb_sine_pkg::TRIG_FRAC;
-  import vb_sine_pkg::quarter_sine;
+  import vb_sine_pkg::QUARTER_W;
+  import vb_sine_pkg::OCTANT_INDEX_W;
+  import vb_sine_pkg::octant_sine;
+  import vb_sine_pkg::octant_cosine;
 #(
     parameter int SIDE_W = 1
 ) (
@@ -27,28 +30,34 @@ module vb_rotate
   localparam int PROD_W = MANT_W + TRIG_W;
   localparam int SUM_W = PROD_W + 1;
   localparam logic [11:0] QUARTER = 12'd2048;
+  localparam logic [11:0] OCTANT = 12'd1024;
   localparam logic signed [MANT_W-1:0] MANT_MAX = (MANT_W)'((1 << (MANT_W - 1)) - 1);
 
   logic [ROTATE_LATENCY-1:0] valid_r;
 
   // Stage 0: fold the angle
-  logic [11:0] index_sin_r;
-  logic [11:0] index_cos_r;
+  logic [11:0] quarter_angle;
+  logic [OCTANT_INDEX_W-1:0] octant_index_r;
+  logic octant_swap_r;
   logic [1:0] quadrant_r;
   cplx18_t value_0_r;
   logic [SIDE_W-1:0] side_0_r;
 
+  assign quarter_angle = {1'b0, i_phase[10:0]};
+
   always_ff @(posedge i_clk) begin
-    index_sin_r <= {1'b0, i_phase[10:0]};
-    index_cos_r <= QUARTER - {1'b0, i_phase[10:0]};
+    octant_swap_r <= quarter_angle > OCTANT;
+    octant_index_r <= OCTANT_INDEX_W'((quarter_angle > OCTANT) ? QUARTER - quarter_angle : quarter_angle);
     quadrant_r <= i_phase[12:11];
     value_0_r <= i_value;
     side_0_r <= i_side;
   end
 
   // Stage 1: table and quadrant signs
-  logic [14:0] table_sin;
-  logic [14:0] table_cos;
+  logic [QUARTER_W-1:0] octant_low;
+  logic [QUARTER_W-1:0] octant_high;
+  logic [QUARTER_W-1:0] table_sin;
+  logic [QUARTER_W-1:0] table_cos;
   logic signed [TRIG_W-1:0] sin_positive;
   logic signed [TRIG_W-1:0] cos_positive;
   logic signed [TRIG_W-1:0] sin_nxt;
@@ -58,8 +67,10 @@ module vb_rotate
   cplx18_t value_1_r;
   logic [SIDE_W-1:0] side_1_r;
 
-  assign table_sin = quarter_sine(index_sin_r);
-  assign table_cos = quarter_sine(index_cos_r);
+  assign octant_low = octant_sine(octant_index_r);
+  assign octant_high = octant_cosine(octant_index_r);
+  assign table_sin = octant_swap_r ? octant_high : octant_low;
+  assign table_cos = octant_swap_r ? octant_low : octant_high;
 
   assign sin_positive = $signed({1'b0, table_sin});
   assign cos_positive = $signed({1'b0, table_cos});
