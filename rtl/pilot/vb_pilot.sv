@@ -108,6 +108,7 @@ module vb_pilot
   logic          [      RAMP_W-1:0]                   ramp_step_r;
   logic          [      RAMP_W-1:0]                   times_213_r;
   logic          [      RAMP_W-1:0]                   ramp_first_r;
+  logic                                               ramp_8k_r;
 
   // Carrier-map walker
   logic                                               grid_walk;
@@ -250,6 +251,7 @@ module vb_pilot
     if (start) begin
       left_shift_r <= $unsigned(SHIFT_W'(clamped_shift - (EXP_W + 1)'(SHIFT_MIN)));
       cpe_angle_r  <= i_start_ext ? i_cpe : '0;
+      ramp_8k_r    <= (i_desc.mode == MODE_8K);
       if (i_start_ext) begin
         unit_step_r <= -i_ramp;
         ramp_step_r <= i_ext_data ? -i_ramp : -(i_ramp + (i_ramp << 1));
@@ -263,12 +265,14 @@ module vb_pilot
     end
 
     // The centre carrier is 213 times 4 in 2K and 213 times 16 in 8K, so the
-    // ramp start takes shifts and adds over two of the preparation cycles
+    // ramp start takes shifts and adds over two of the preparation cycles. The
+    // mode is taken from a register, because the descriptor port is too late
+    // for the shift in front of this subtraction.
     if (state_r == STATE_PREP) begin
       times_213_r <= (unit_step_r << 7) + (unit_step_r << 6) + (unit_step_r << 4) +
           (unit_step_r << 2) + unit_step_r;
       ramp_first_r <= -(RAMP_W'(cpe_angle_r) << (RAMP_W - ANGLE_W)) -
-          (times_213_r << ((i_desc.mode == MODE_8K) ? 4 : 2));
+          (times_213_r << (ramp_8k_r ? 4 : 2));
     end
   end
 
