@@ -1110,3 +1110,58 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        not built or run.
      - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
        long``) fades by 1 dB per symbol and holds lock.
+   * - R7-M1
+     - R6-M4 probed. A NumPy model of one symbol behind a -3 dB echo
+       exactly N/4 late (standard pilot positions, 64-QAM, 25 dB SNR), over
+       72 echo phases, the four pilot phases and four symbols each, gives
+       the sent class the largest energy on 515 of 1,152 symbols in 8K and
+       512 of 1,152 in 2K (echo 512 samples late). The four class energies
+       of one symbol lie up to 17.4 dB apart. The energies of the top-level
+       run were not traced.
+     - Serious
+     - None in the design. A ratio rule was built and run: four reference
+       sums, each the energy of the off-grid carriers with a class's k mod 4,
+       and the phase taken from the largest class energy over its
+       reference. It gave the sent phase on all 1,152 model symbols, and in
+       ``tap_far_path_8k`` the first 8K outputs became the right symbols at a
+       best gain of 1.05, but it was withdrawn because of R7-M2.
+     - ``tap_far_path_8k`` (``make long``, listed).
+   * - R7-M2
+     - The ratio rule of R7-M1 in a flat 2K channel. Its reference carriers
+       add their own data noise, so at 0 dB SNR a wrong class is best on
+       3,953 of 200,000 symbols and wins by the quarter margin on 4 of them
+       (a false slip), on 1 at 1 dB, and at 10 dB the sent class clears the
+       margin on 9,981 of 10,000 symbols. The class energies alone give 613,
+       0, 0 and 10,000, and ``py_phase_margin`` fails with the ratio.
+     - Serious
+     - The ratio rule is not in the design. A reference summed over two
+       symbols still gave 3 false slips in 200,000 at 0 dB in a NumPy
+       trial. Choosing by energy while the four references lie within a
+       fixed ratio of each other, and by the ratio otherwise, would keep the
+       flat-channel figures, but it was not built.
+     - ``py_phase_margin`` (passes without the ratio).
+   * - R7-M3
+     - ``vb_pilot`` synthesized alone failed setup by 2.7 ps on the port path
+       from ``i_desc.mode`` (bit 18 of the descriptor) through the mode's
+       shift into the ramp start ``ramp_first_r``.
+     - Minor
+     - The mode is registered with the other job parameters at the start
+       pulse, and the ramp start reads the register. The descriptor is held
+       for the whole job, so the unit behaves the same cycle for cycle.
+     - ``make test-pilot``, ``make synth BLOCK=vb_pilot``.
+   * - R7-M4
+     - ``tap_far_path_8k`` with the ratio rule of R7-M1. After the 2K detour
+       of R6-M1 the receiver locks on 8K, and its first outputs (tags 16 and
+       17) read -2.92 and -2.78 dB at the right gain. By the loops chapter's
+       rule the search before the first list is centred at 700 (``BACKOFF``
+       plus the guard less half the grid span, plus one) and spans about
+       -665 to 2,065. The echo sits at 2,072 with ``MARGIN`` 24, 7 samples
+       past that span, and aliases by N/3 to -659. The snapshot of tag 18
+       holds the main path at 20 to 24 and the alias at -659 to -661, and
+       the list check fails. This was read from the run and worked out from
+       the rule, not traced in the loops.
+     - Serious
+     - None yet. The search before the first list would have to reach the
+       end of a 1/4 guard after ``MARGIN``, or the alias trial would have
+       to move a list whose earliest tap is an alias of a late echo.
+     - ``tap_far_path_8k`` (``make long``, listed).
