@@ -222,7 +222,7 @@ class vb_channel;
     end
   endfunction
 
-  function void tap_gain(int tap, real time_index, output real re, output real im);
+  virtual function void tap_gain(int tap, real time_index, output real re, output real im);
     real step;
     real angle;
     real sum_re;

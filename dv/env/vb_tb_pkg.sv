@@ -18,6 +18,7 @@ package vb_tb_pkg;
   `include "vb_fft_model.svh"
   `include "vb_tx.svh"
   `include "vb_channel.svh"
+  `include "vb_ramp_channel.svh"
   `include "vb_source.svh"
 
 endpackage

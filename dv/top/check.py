@@ -1,4 +1,4 @@
-"""Float-model comparison after the recorded top-level runs (float_* and rand_*)."""
+"""Float-model comparison after the recorded top-level runs (float_*, rand_* and highway_echo_*)."""
 
 import sys
 from pathlib import Path
@@ -7,7 +7,10 @@ sys.dont_write_bytecode = True
 
 if __name__ == "__main__":
     folder = Path(sys.argv[1])
-    if not folder.name.startswith(("float_", "rand_")):
+    # The float model has one branch, so the two-branch highway run writes no record
+    recorded = folder.name.startswith(("float_", "rand_")) or (
+        folder.name.startswith("highway_echo_") and not folder.name.endswith("_2b"))
+    if not recorded:
         sys.exit(0)
     sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "py"))
     import top_float

@@ -73,3 +73,10 @@ TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_c
 # fade (over two minutes, so run on its own)
 TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
 TOP_LONG_TESTS += lock_fade_frame_2k
+
+# Highway Doppler through long echoes with the tap search and the
+# decision-directed pass, and the alias trial on a pre-echo that comes after
+# lock and on a real late echo that it must leave alone
+TOP_TESTS += highway_echo_1d_2k alias_after_lock_2k alias_after_lock_1d_2k alias_late_echo_2k
+TOP_LONG_TESTS += highway_echo_1d_8k highway_echo_1d_2k_2b alias_after_lock_8k \
+  alias_after_lock_1d_8k alias_late_echo_8k

@@ -33,6 +33,8 @@ package vb_top_test_pkg;
   `include "tap_rules.sv"
   `include "occupancy_frame.sv"
   `include "highway_tests.sv"
+  `include "highway_echo.sv"
+  `include "alias_after_lock.sv"
   `include "cover_tests.sv"
   `include "restart_tests.sv"
   `include "level_tests.sv"
@@ -246,6 +248,10 @@ package vb_top_test_pkg;
         found = create_occupancy_frame_test(name, env);
         if (found != null) return found;
         found = create_highway_test(name, env);
+        if (found != null) return found;
+        found = create_highway_echo_test(name, env);
+        if (found != null) return found;
+        found = create_alias_after_lock_test(name, env);
         if (found != null) return found;
         found = create_cover_test(name, env);
         if (found != null) return found;
