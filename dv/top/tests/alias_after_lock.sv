@@ -6,8 +6,9 @@
 // path, so the pre-echo lies beyond the grid span before the window start
 // and the grid first sees it S samples later, as a late echo. Once the fade
 // has ended and SETTLE_SYMBOLS more symbols have been searched, we take a
-// snapshot and require what the placement tests require: every path at its
-// own delay, the pre-echo at MARGIN and TAU_C by the centre rule. The output
+// snapshot and require what the placement tests require, with every path
+// found within one sample of its delay: the earliest tap at MARGIN, no
+// strong stray and TAU_C by the centre rule. The output
 // symbols after the snapshot must reach the 15 dB bound, every output must
 // match the model bit for bit, and lock must hold from lock to the end. In
 // two-dimensional mode at least one trial must have moved the list. The
@@ -37,8 +38,51 @@ class alias_after_lock_test extends place_test;
   endfunction
 
   virtual function string name();
+    string estimation = est_1d ? " one-dimensional" : "";
     return $sformatf("alias after lock %s 1/4%s, pre-echo %0d samples early fading in",
-                     (mode == MODE_8K) ? "8K" : "2K", est_1d ? " one-dimensional" : "", lead);
+                     (mode == MODE_8K) ? "8K" : "2K", estimation, lead);
+  endfunction
+
+  // The list against the paths, as check_list does it, but a path counts as
+  // found with a tap within one sample of its delay. When the pre-echo comes
+  // in, the timing loop follows the channel's new centre by a fraction of a
+  // sample, so each path leaves a weaker tap beside it, and the earliest of
+  // those is the one placed at MARGIN. Strays are taps more than one sample
+  // from every path, and fail as in check_list.
+  function void check_list_near(string what, int delay[$], real power[$], int tag,
+                                int path_delays[$]);
+    int found[$];
+    int earliest = 1 << 20;
+    int wanted = 0;
+    int bad = 0;
+    int near;
+    real strongest = 0.0;
+    real relative_db;
+    foreach (power[i]) if (power[i] > strongest) strongest = power[i];
+    foreach (path_delays[t]) found.push_back(0);
+    foreach (delay[i]) begin
+      near = -1;
+      foreach (path_delays[t])
+        if (delay[i] >= margin + path_delays[t] - 1 && delay[i] <= margin + path_delays[t] + 1)
+          near = t;
+      relative_db = (power[i] > 0.0) ? 10.0 * $log10(power[i] / strongest) : -100.0;
+      $display("%s: tap at %0d, %.1f dB, %0s", what, delay[i], relative_db,
+               (near < 0) ? "on no path" : $sformatf("path %0d", near));
+      if (near < 0 && (delay[i] < margin || relative_db > -STRAY_DB)) bad++;
+      if (near >= 0) found[near]++;
+      if (delay[i] < earliest) earliest = delay[i];
+    end
+    foreach (found[t]) if (found[t] != 0) wanted++;
+    $display("%s: snapshot of tag %0d holds %0d taps from %0d, %0d of %0d paths found, %0d failing strays",
+             what, tag, delay.size(), earliest, wanted, path_delays.size(), bad);
+    if (delay.size() == 0) $fatal(1, "%s: empty tap list", what);
+    if (earliest != margin)
+      $fatal(1, "%s: earliest tap at %0d, MARGIN is %0d", what, earliest, margin);
+    if (wanted < path_delays.size())
+      $fatal(1, "%s: %0d of %0d paths in the list", what, wanted, path_delays.size());
+    if (bad != 0)
+      $fatal(1, "%s: %0d stray taps before the channel or within %.0f dB of the strongest", what,
+             bad, STRAY_DB);
   endfunction
 
   // The placement tests' fixed paths on one branch, the pre-echo silent up
@@ -176,7 +220,7 @@ class alias_after_lock_test extends place_test;
     env.read(REG_WINDOW, value);
     $display("%s: TAU_C %0d, centre of the snapshot's list %0d, window offset %0d", what, tau_c,
              centre, value[12:0]);
-    check_list(what, delays[0], powers[0], tags[0], branch_delays[0]);
+    check_list_near(what, delays[0], powers[0], tags[0], branch_delays[0]);
     if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
 
     // Output after the snapshot against the transmitted points

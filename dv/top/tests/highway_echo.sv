@@ -70,9 +70,10 @@ class highway_echo_test extends highway_test;
   endfunction
 
   virtual function string name();
-    return $sformatf("%s: %0d paths %s 1/4 one-dimensional, taps and decision-directed pass, %0d branch%s, 100 Hz",
-                     test_name, profile_delays.size(), (mode == MODE_8K) ? "8K" : "2K",
-                     env.branches, (env.branches > 1) ? "es" : "");
+    string branches = (env.branches > 1) ? "two branches" : "one branch";
+    string size = (mode == MODE_8K) ? "8K" : "2K";
+    return $sformatf("%s: %0d paths %s 1/4 one-dimensional, taps and decision-directed pass, %s, 100 Hz",
+                     test_name, profile_delays.size(), size, branches);
   endfunction
 
   // Output symbols that left after lock
