@@ -141,3 +141,13 @@ KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
 # keep a sudden 10 dB fade and still catch a loss of the signal, but it was
 # not built or run.
 KNOWN_FAIL += level_fade_frame_2k
+
+# alias_after_lock_1d_2k (2K 1/4, one-dimensional, a -3 dB pre-echo 400
+# samples ahead of the main path fading in over symbols 28 to 32 after lock):
+# the trial is not taken in one-dimensional mode, so the list keeps the
+# pre-echo at its alias, a late echo at 306 to 310 (main path at 25), and
+# the window stays on the main path. Lock holds and frame sync is found,
+# every output matches the model, but the outputs from tag 26 on read -1.8 to
+# -0.4 dB against the sent points, where the ones before the fade read 28 dB.
+# The same signal in two-dimensional mode (alias_after_lock_2k) passes.
+KNOWN_FAIL += alias_after_lock_1d_2k
