@@ -146,8 +146,10 @@ KNOWN_FAIL += level_fade_frame_2k
 # samples ahead of the main path fading in over symbols 28 to 32 after lock):
 # the trial is not taken in one-dimensional mode, so the list keeps the
 # pre-echo at its alias, a late echo at 306 to 310 (main path at 25), and
-# the window stays on the main path. Lock holds and frame sync is found,
-# every output matches the model, but the outputs from tag 26 on read -1.8 to
-# -0.4 dB against the sent points, where the ones before the fade read 28 dB.
-# The same signal in two-dimensional mode (alias_after_lock_2k) passes.
+# the window stays on the main path. The run stops at the snapshot's list
+# check (1 of 2 paths found). Lock holds and frame sync is found, and none of
+# the 38 outputs up to then differed from the model, but from tag 26 on they
+# read -1.8 to -0.4 dB against the sent points, where the ones before the
+# fade read 28 dB. The same signal in two-dimensional mode
+# (alias_after_lock_2k) passes.
 KNOWN_FAIL += alias_after_lock_1d_2k
