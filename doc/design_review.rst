@@ -1110,3 +1110,43 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        not built or run.
      - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
        long``) fades by 1 dB per symbol and holds lock.
+   * - R7-H1
+     - One-dimensional mode, 2K 1/4, single path locked, then a -3 dB pre-echo
+       400 samples ahead fades in over four symbols. The trial is not taken
+       in one-dimensional mode, so the list keeps the pre-echo at its alias
+       (taps at 306 to 310, main path at 25) and the window stays. Lock and
+       frame sync hold while every later output reads -1.8 to -0.4 dB
+       against the sent points (R5-1 after lock).
+     - Serious
+     - None yet (the proposal of R5-1).
+     - ``alias_after_lock_1d_2k`` (listed, fails). The two-dimensional form
+       ``alias_after_lock_2k`` passes.
+   * - R7-H2
+     - Two-dimensional mode, the same pre-echo coming in after lock. Until a
+       trial moves the list, eight output symbols (tags 23 to 30) leave with
+       lock set at 4.3 to 12.0 dB against the sent points, then one of 25
+       trials moves the list and the output returns to 16.4 dB or better.
+     - Moderate
+     - None yet. No status bit marks the symbols that left before the move.
+     - ``alias_after_lock_2k`` prints these symbols and does not judge them.
+   * - R7-H3
+     - When the pre-echo comes in, the snapshot holds each path one sample
+       after its place with weaker taps beside it (-25 to -29 dB), and the
+       earliest of those is the one placed at ``MARGIN``. We take it that
+       the timing loop follows the channel's new centre by a fraction of a
+       sample. This was worked out from the list and not traced.
+     - Minor
+     - None. The window keeps one sample more of margin.
+     - ``alias_after_lock_2k`` accepts a path within one sample of its delay.
+   * - R7-H4
+     - One-dimensional mode with the tap search and one decision-directed
+       pass, 2K 1/4, six Rayleigh paths at 100 Hz from a pre-echo 60 samples
+       ahead to an echo 300 samples late, 25 dB SNR. Lock holds and the
+       output matches the model and the float model, but 67 of 70 symbols
+       miss the weighted MER bound from their own ICI and noise by up to
+       4.5 dB. The float model's own estimate error is 4.2 dB over the
+       carrier noise on the same received carriers.
+     - Serious
+     - None yet. The loss belongs to the specified algorithm, not to the
+       RTL, and its cause was not traced.
+     - ``highway_echo_1d_2k`` (listed, fails).

@@ -153,3 +153,14 @@ KNOWN_FAIL += level_fade_frame_2k
 # fade read 28 dB. The same signal in two-dimensional mode
 # (alias_after_lock_2k) passes.
 KNOWN_FAIL += alias_after_lock_1d_2k
+
+# highway_echo_1d_2k (2K 1/4, one-dimensional, taps and one decision-directed
+# pass, six Rayleigh paths at 100 Hz from a -6 dB pre-echo 60 samples ahead
+# to an echo 300 samples late, 25 dB SNR): lock holds over 70 output symbols
+# with no drop, every output matches the model, and the float comparison
+# passes (MSE 4.19 dB over the carrier noise in both, MER 11.46 dB in both).
+# The weighted MER of 67 of the 70 symbols is under its bound from the
+# symbol's own ICI and noise, by 0.7 to 4.5 dB (tag 29: 19.15 dB against
+# 23.60 dB). The estimate error of the specified algorithm itself sits 4.2 dB
+# over the carrier noise on this channel.
+KNOWN_FAIL += highway_echo_1d_2k
