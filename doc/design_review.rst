@@ -1150,3 +1150,12 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - None yet. The loss belongs to the specified algorithm, not to the
        RTL, and its cause was not traced.
      - ``highway_echo_1d_2k`` (listed, fails).
+   * - R7-H5
+     - The channel of R7-H4 on two branches with independent fading. Lock
+       holds and every output matches the model, but 66 of 70 symbols miss
+       the combined bound by up to 9.3 dB, against 4.5 dB for one branch, and
+       only tags 4, 5, 7 and 9 after lock reach it. The float model has one
+       branch, so the loss was not split between estimation and combining.
+     - Serious
+     - None yet.
+     - ``highway_echo_1d_2k_2b`` (``make long``, listed, fails).

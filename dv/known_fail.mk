@@ -164,3 +164,12 @@ KNOWN_FAIL += alias_after_lock_1d_2k
 # 23.60 dB). The estimate error of the specified algorithm itself sits 4.2 dB
 # over the carrier noise on this channel.
 KNOWN_FAIL += highway_echo_1d_2k
+
+# make long: highway_echo_1d_2k_2b, the channel of highway_echo_1d_2k on both
+# branches with independent fading: lock holds over 70 output symbols with no
+# drop and every output matches the model, but 66 of the 70 symbols miss
+# their weighted MER bound by 0.2 to 9.3 dB (tag 44: 17.46 dB against
+# 26.75 dB). Only the first symbols after lock (tags 4, 5, 7 and 9) reach it.
+# The float model has one branch, so this run has no float comparison to
+# tell the algorithm's loss from the combining's.
+KNOWN_FAIL += highway_echo_1d_2k_2b
