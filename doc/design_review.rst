@@ -1144,8 +1144,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        ahead to an echo 300 samples late, 25 dB SNR. Lock holds and the
        output matches the model and the float model, but 67 of 70 symbols
        miss the weighted MER bound from their own ICI and noise by up to
-       4.5 dB. The float model's own estimate error is 4.2 dB over the
-       carrier noise on the same received carriers.
+       4.5 dB. Only the first three symbols after lock (tags 4 to 6) reach
+       it. The float model's own estimate error is 4.2 dB over the carrier
+       noise on the same received carriers.
      - Serious
      - None yet. The loss belongs to the specified algorithm, not to the
        RTL, and its cause was not traced.
