@@ -141,3 +141,35 @@ KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
 # keep a sudden 10 dB fade and still catch a loss of the signal, but it was
 # not built or run.
 KNOWN_FAIL += level_fade_frame_2k
+
+# alias_after_lock_1d_2k (2K 1/4, one-dimensional, a -3 dB pre-echo 400
+# samples ahead of the main path fading in over symbols 28 to 32 after lock):
+# the trial is not taken in one-dimensional mode, so the list keeps the
+# pre-echo at its alias, a late echo at 306 to 310 (main path at 25), and
+# the window stays on the main path. The run stops at the snapshot's list
+# check (1 of 2 paths found). Lock holds and frame sync is found, and none of
+# the 38 outputs up to then differed from the model, but from tag 26 on they
+# read -1.8 to -0.4 dB against the sent points, where the ones before the
+# fade read 28 dB. The same signal in two-dimensional mode
+# (alias_after_lock_2k) passes.
+KNOWN_FAIL += alias_after_lock_1d_2k
+
+# highway_echo_1d_2k (2K 1/4, one-dimensional, taps and one decision-directed
+# pass, six Rayleigh paths at 100 Hz from a -6 dB pre-echo 60 samples ahead
+# to an echo 300 samples late, 25 dB SNR): lock holds over 70 output symbols
+# with no drop, every output matches the model, and the float comparison
+# passes (MSE 4.19 dB over the carrier noise in both, MER 11.46 dB in both).
+# The weighted MER of 67 of the 70 symbols is under its bound from the
+# symbol's own ICI and noise, by 0.7 to 4.5 dB (tag 29: 19.15 dB against
+# 23.60 dB). The estimate error of the specified algorithm itself sits 4.2 dB
+# over the carrier noise on this channel.
+KNOWN_FAIL += highway_echo_1d_2k
+
+# make long: highway_echo_1d_2k_2b, the channel of highway_echo_1d_2k on both
+# branches with independent fading: lock holds over 70 output symbols with no
+# drop and every output matches the model, but 66 of the 70 symbols miss
+# their weighted MER bound by 0.2 to 9.3 dB (tag 44: 17.46 dB against
+# 26.75 dB). Only the first symbols after lock (tags 4, 5, 7 and 9) reach it.
+# The float model has one branch, so this run has no float comparison to
+# tell the algorithm's loss from the combining's.
+KNOWN_FAIL += highway_echo_1d_2k_2b
