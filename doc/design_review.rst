@@ -882,8 +882,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        cycles 926,969 to 947,440, between ``SFO`` and tracking, holds 2,049
        samples. The outputs are not affected at seed 1.
      - Minor
-     - None yet.
-     - ``restart_cut_1d_2k`` (listed).
+     - A testbench fault, see R6-R3.
+     - ``restart_cut_1d_2k``.
    * - R6-M1
      - 8K 1/4 with a -3 dB echo exactly 2,048 samples after the main path.
        The echo correlates every sample at lag 2,048, so the 2K correlator
@@ -1066,8 +1066,6 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``o_m_axis_tlast`` is gated with ``o_m_axis_tvalid`` in ``vb_top``.
      - ``make netlist`` on a netlist synthesized after the fix. The netlist
        of the last ``make synth`` predates it and shows the unknown flag.
-     - A testbench fault, see R6-R3.
-     - ``restart_cut_1d_2k``.
    * - R6-R3
      - The 2,049th sample of R6-V6 came in cycle 947,440, the cycle of
        ``o_cap_done``, with 2,048 samples already collected. The resampler
