@@ -795,8 +795,8 @@ phasor ``exp(-j 2π b d / N)`` and ``rot(E, +α)`` is the residual turned back.
 The correction of the last visit is added to its tap but not removed from the
 residual. ``R`` is formed by restoring division over 21 cycles after the load.
 
-Scale
-~~~~~
+Value scale
+~~~~~~~~~~~
 
 The values ``h_t`` are on the carrier scale, while the list holds taps on the
 scale of the grid CIR (see `Scale`_). A tap of ``h`` reads ``h · N / 2`` times
