@@ -135,7 +135,8 @@ A job runs through five phases:
    output FIFO has room. The channel buffer is popped after lane 3 of a group
    and after the last active carrier.
 3. Drain (23 cycles): the last carrier leaves the statistics pipeline.
-4. Final pass only (11 cycles): noise update over four steps, then MER.
+4. Final pass only (18 cycles): the MER ratio, the decision-error correction
+   of the branch noise sums, and the noise update (see `Noise estimate`_).
 5. Flush: ``o_done`` follows once the output FIFO is empty.
 
 The descriptor must stay unchanged from ``i_start`` until ``o_done``, because
@@ -279,19 +280,68 @@ of a final pass. With ``X`` the decided point on the output scale:
    e_re  = sat18(Re y_b - ((p_re + 256) >> 9))    same for e_im
    Q_b   = sum over data carriers of e_re^2 + e_im^2     48 bits
 
+A wrong decision hides part of the noise, because the error is then taken
+to a nearer point than the one sent. At 10 dB SNR this alone makes ``Q_b``
+read 1.6 dB under the noise with 16-QAM and 5.7 dB under with 64-QAM. We
+take the bias out with a gain that depends on the constellation and on the
+MER ratio ``r`` of the same pass (the ``L(Ps) - L(Pe)`` of `MER`_, 256 LSB
+per octave, signed):
+
+.. code-block:: text
+
+   i     = min(max(r, 0) >> 4, 159)
+   G     = NOISE_CORR[c][i]                        16 bits, 2^12 = 1
+   Q'_b  = min((Q_b * G + 2^11) >> 12, 2^48 - 1)
+
+``c`` is the job's constellation, with code 3 taken as 64-QAM. Row ``c`` of
+the table holds, for every step of 1/16 octave of measured MER, the true noise
+over the expected decision-error power at the Es/N0 where the slicer of that
+constellation measures the step's centre, ``(16 i + 8) / 256`` octaves. For
+Gaussian noise of Es/N0 = g on the unit-power constellation, ``S(g)`` is the
+expected power of the decided point and ``D(g)`` that of the decision error,
+each found by integrating the Gaussian exactly over every decision interval
+of every level, one axis at a time. ``g`` solves ``S(g) / D(g) = 2^((16 i +
+8) / 256)`` by bisection, and the entry is ``round(2^12 / (g D(g)))``, at most
+65,535. ``scripts/gen_eq_tables.py`` writes the three rows (QPSK, 16-QAM,
+64-QAM, 160 entries each) into ``rtl/eq/vb_eq_tables_pkg.sv``. For example a
+64-QAM symbol at 10 dB SNR measures a MER of 15.7 dB (index 83), and the entry
+there is 15,300, a gain of 3.74 or 5.7 dB. At high MER every entry is 4,096.
+Against the exact correction the step size leaves at most 0.19 dB from 10 to
+30 dB (64-QAM, where the true SNR moves 2.6 dB per dB of measured MER), as
+``scripts/gen_eq_tables.py --report`` prints.
+
+The correction assumes what the decisions see is Gaussian noise on one
+branch with a flat channel, so that the MER of the output points and the
+decision errors of ``Q_b`` measure the same noise. In a frequency-selective
+channel the MER gives more weight to carriers in fades, and with two
+branches it measures the combined noise, which is lower than that of either
+branch. In both cases the gain is taken from the combined MER and applied to
+every branch alike, so the weights keep their ratio, and only the combined
+noise ``Ln`` moves.
+
 The smoothed sum ``s_b`` (48 bits) is updated after the pass with
 ``k = AVG_SHIFT``:
 
 .. code-block:: text
 
-   first pass after reset or noise clear:  s_b = Q_b
-   later:                                  s_b = s_b + ((Q_b - s_b + h) >> k),  h = 2^(k-1), or 0 for k = 0
+   first pass after reset or noise clear:  s_b = Q'_b
+   later:                                  s_b = s_b + ((Q'_b - s_b + h) >> k),  h = 2^(k-1), or 0 for k = 0
    then s_b = max(s_b, 1)
 
 ``s_b`` is a sum over the symbol, not a mean. The carrier count is taken out in
 the log domain with ``C = 3216`` in 8K and ``2704`` in 2K (round(256 * log2)
-of 6,048 and 1,512). The estimate is biased low at low SNR, because a wrong
-decision hides part of the error.
+of 6,048 and 1,512).
+
+What the estimate measures is the noise at the decision, which is what the
+reliability must describe. Besides the noise of the channel it contains the
+channel estimate's own error, ``|H_b - Ĥ_b|^2`` per unit point, and what the
+front end adds (the resampler's -36.7 dB of the front-end chapter). The
+correction leaves both in. At high SNR they make the estimate read above the
+noise of the channel alone, by about 10 log10(1 + v) where ``v`` is the
+estimate's error power over the channel noise, plus the front end's share.
+The quantization of the carriers and of the output scale is far below both
+(the transform's SQNR is over 65 dB, and the output grid adds 1/6 LSB^2 at
+512 LSB per unit, -62 dB).
 
 Branch weights and combined noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
