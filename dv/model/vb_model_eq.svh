@@ -5,6 +5,8 @@ class vb_eq_model;
   localparam longint LOG_NOISE_INIT = 5120;
   localparam longint REL_GAIN = 1541;
   localparam longint MER_GAIN = 12330;
+  localparam int NOISE_CORR_LAST = 159;
+  localparam longint NOISE_MAX = (longint'(1) << 48) - 1;
 
   typedef logic signed [127:0] wide_t;
 
@@ -172,6 +174,10 @@ class vb_eq_model;
     longint noise_sums[MAX_BRANCHES];
     longint measured;
     longint offset;
+    longint ratio;
+    longint gain;
+    wide_t corrected;
+    int index;
     out_carrier_t point;
     cplx18_t hk[MAX_BRANCHES];
     carrier_kind_e kind;
@@ -254,10 +260,20 @@ class vb_eq_model;
       end
     end
 
-    // noise update and MER
+    // MER ratio, decision-error correction, noise update
     if (final_pass) begin
+      ratio = log2_fixed(signal) - log2_fixed((error == 0) ? 1 : error);
+      index = (ratio < 0) ? 0 : int'(ratio >>> 4);
+      if (index > NOISE_CORR_LAST) index = NOISE_CORR_LAST;
+      // The rows are constants of the specification, taken from the generated package
+      case (constellation)
+        0: gain = longint'(vb_eq_tables_pkg::NOISE_CORR_QPSK[index]);
+        1: gain = longint'(vb_eq_tables_pkg::NOISE_CORR_QAM16[index]);
+        default: gain = longint'(vb_eq_tables_pkg::NOISE_CORR_QAM64[index]);
+      endcase
       for (int b = 0; b < branches; b++) begin
-        measured = noise_sums[b];
+        corrected = (wide_t'(noise_sums[b]) * wide_t'(gain) + wide_t'(1 << 11)) >>> 12;
+        measured = (corrected > wide_t'(NOISE_MAX)) ? NOISE_MAX : longint'(corrected);
         if (noise_valid) begin
           offset   = (avg_shift == 0) ? 0 : longint'(1) << (avg_shift - 1);
           noise[b] = noise[b] + ((measured - noise[b] + offset) >>> avg_shift);
@@ -267,7 +283,7 @@ class vb_eq_model;
         if (noise[b] < 1) noise[b] = 1;
       end
       noise_valid = 1'b1;
-      product = (log2_fixed(signal) - log2_fixed((error == 0) ? 1 : error)) * MER_GAIN;
+      product = ratio * MER_GAIN;
       mer = (product < 0) ? 0 : (((product + (1 << 15)) >>> 16) > 65535) ? 65535 :
           int'((product + (1 << 15)) >>> 16);
     end
