@@ -76,9 +76,9 @@ module vb_eq
 
     // Decision error and symbol MER
     output logic [POWER_W-1:0] o_dec_err,
-    output logic [MER_W-1:0] o_mer,
-    output logic [TAG_W-1:0] o_mer_tag,
-    output logic             o_mer_valid
+    output logic [  MER_W-1:0] o_mer,
+    output logic [  TAG_W-1:0] o_mer_tag,
+    output logic               o_mer_valid
 );
 
   localparam int HBUF_DEPTH = 8;
@@ -116,109 +116,109 @@ module vb_eq
   } side_entry_t;
 
   // Job state
-  eq_state_e                                              state_r;
-  eq_state_e                                              state_nxt;
-  logic           [      GROUP_W-1:0]                     start_group;
-  logic           [GROUP_COUNT_W-1:0]                     start_groups;
-  logic                                                   final_r;
-  logic                                                   trial_r;
-  fft_mode_e                                              mode_r;
-  out_user_t                                              user_r;
-  constellation_e                                         constellation_r;
-  logic           [ NUM_BRANCHES-1:0]                     h_set_r;
-  logic           [ NUM_BRANCHES-1:0][     EST_EXP_W-1:0] est_exp_r;
-  logic           [ NUM_BRANCHES-1:0]                     branch_ok_r;
-  logic           [ DATA_COUNT_W-1:0]                     data_count_r;
-  logic           [ DATA_COUNT_W-1:0]                     data_count_nxt;
-  logic           [ DATA_COUNT_W-1:0]                     data_expected;
-  logic           [      DRAIN_W-1:0]                     drain_r;
-  logic           [      DRAIN_W-1:0]                     drain_nxt;
-  logic                                                   done_r;
-  logic                                                   done_nxt;
+  eq_state_e                                                     state_r;
+  eq_state_e                                                     state_nxt;
+  logic           [             GROUP_W-1:0]                     start_group;
+  logic           [       GROUP_COUNT_W-1:0]                     start_groups;
+  logic                                                          final_r;
+  logic                                                          trial_r;
+  fft_mode_e                                                     mode_r;
+  out_user_t                                                     user_r;
+  constellation_e                                                constellation_r;
+  logic           [        NUM_BRANCHES-1:0]                     h_set_r;
+  logic           [        NUM_BRANCHES-1:0][     EST_EXP_W-1:0] est_exp_r;
+  logic           [        NUM_BRANCHES-1:0]                     branch_ok_r;
+  logic           [        DATA_COUNT_W-1:0]                     data_count_r;
+  logic           [        DATA_COUNT_W-1:0]                     data_count_nxt;
+  logic           [        DATA_COUNT_W-1:0]                     data_expected;
+  logic           [             DRAIN_W-1:0]                     drain_r;
+  logic           [             DRAIN_W-1:0]                     drain_nxt;
+  logic                                                          done_r;
+  logic                                                          done_nxt;
 
   // Channel fetch
-  logic           [      GROUP_W-1:0]                     group_r;
-  logic           [      GROUP_W-1:0]                     group_nxt;
-  logic           [GROUP_COUNT_W-1:0]                     groups_left_r;
-  logic           [GROUP_COUNT_W-1:0]                     groups_left_nxt;
-  logic           [ HBUF_COUNT_W-1:0]                     outstanding_r;
-  logic           [ HBUF_COUNT_W-1:0]                     hbuf_count;
-  logic                                                   hbuf_empty;
-  logic           [       HBUF_W-1:0]                     hbuf_push_data;
-  logic           [       HBUF_W-1:0]                     hbuf_head;
-  logic                                                   fetch;
-  logic                                                   hbuf_pop;
-  logic           [      GROUP_W-1:0]                     group_mask;
+  logic           [             GROUP_W-1:0]                     group_r;
+  logic           [             GROUP_W-1:0]                     group_nxt;
+  logic           [       GROUP_COUNT_W-1:0]                     groups_left_r;
+  logic           [       GROUP_COUNT_W-1:0]                     groups_left_nxt;
+  logic           [        HBUF_COUNT_W-1:0]                     outstanding_r;
+  logic           [        HBUF_COUNT_W-1:0]                     hbuf_count;
+  logic                                                          hbuf_empty;
+  logic           [              HBUF_W-1:0]                     hbuf_push_data;
+  logic           [              HBUF_W-1:0]                     hbuf_head;
+  logic                                                          fetch;
+  logic                                                          hbuf_pop;
+  logic           [             GROUP_W-1:0]                     group_mask;
 
   // Carrier map
-  logic                                                   map_start;
-  logic                                                   map_valid;
-  logic                                                   map_ready;
-  logic           [    CARRIER_W-1:0]                     map_carrier;
-  carrier_kind_e                                          map_kind;
-  logic           [              1:0]                     map_lane;
-  logic                                                   map_last;
-  logic                                                   map_busy;
+  logic                                                          map_start;
+  logic                                                          map_valid;
+  logic                                                          map_ready;
+  logic           [           CARRIER_W-1:0]                     map_carrier;
+  carrier_kind_e                                                 map_kind;
+  logic           [                     1:0]                     map_lane;
+  logic                                                          map_last;
+  logic                                                          map_busy;
 
   // Join
-  logic                                                   inputs_valid;
-  logic                                                   is_data;
-  logic                                                   room;
-  logic                                                   take;
-  logic                                                   enter;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     entry_h;
-  cplx18_t        [ NUM_BRANCHES-1:0][               3:0] head_group;
-  logic           [  OUT_COUNT_W-1:0]                     in_flight_r;
-  logic                                                   enter_r;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     entry_h_r;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     entry_y_r;
-  logic           [    CARRIER_W-1:0]                     entry_carrier_r;
-  logic                                                   entry_last_r;
-  carrier_kind_e                                          entry_kind_r;
-  logic                                                   entry_last;
+  logic                                                          inputs_valid;
+  logic                                                          is_data;
+  logic                                                          room;
+  logic                                                          take;
+  logic                                                          enter;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     entry_h;
+  cplx18_t        [        NUM_BRANCHES-1:0][               3:0] head_group;
+  logic           [         OUT_COUNT_W-1:0]                     in_flight_r;
+  logic                                                          enter_r;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     entry_h_r;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     entry_y_r;
+  logic           [           CARRIER_W-1:0]                     entry_carrier_r;
+  logic                                                          entry_last_r;
+  carrier_kind_e                                                 entry_kind_r;
+  logic                                                          entry_last;
 
   // Estimate scaling
-  logic                                                   scaled_valid_r;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     scaled_h_r;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     scaled_y_r;
-  logic           [    CARRIER_W-1:0]                     scaled_carrier_r;
-  carrier_kind_e                                          scaled_kind_r;
-  logic                                                   scaled_last_r;
-  logic           [  OUT_COUNT_W-1:0]                     in_flight_nxt;
+  logic                                                          scaled_valid_r;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     scaled_h_r;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     scaled_y_r;
+  logic           [           CARRIER_W-1:0]                     scaled_carrier_r;
+  carrier_kind_e                                                 scaled_kind_r;
+  logic                                                          scaled_last_r;
+  logic           [         OUT_COUNT_W-1:0]                     in_flight_nxt;
 
   // Datapath and statistics
-  logic           [ NUM_BRANCHES-1:0][      WEIGHT_W-1:0] weight;
-  logic signed    [        LOG_W-1:0]                     log_noise;
-  logic                                                   dp_out_valid;
-  cplx_out_t                                              dp_out_z;
-  cplx_out_t                                              dp_out_decision;
-  logic           [        REL_W-1:0]                     dp_out_rel;
-  logic           [    CARRIER_W-1:0]                     dp_out_carrier;
-  carrier_kind_e                                          dp_out_kind;
-  logic                                                   dp_out_last;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     dp_out_h;
-  cplx18_t        [ NUM_BRANCHES-1:0]                     dp_out_y;
-  logic                                                   dp_stat_valid;
-  logic           [      POWER_W-1:0]                     dp_stat_signal;
-  logic           [      POWER_W-1:0]                     dp_stat_error;
-  logic           [ NUM_BRANCHES-1:0][BRANCH_NOISE_W-1:0] dp_stat_noise;
-  logic           [      POWER_W-1:0]                     signal_sum_r;
-  logic           [      POWER_W-1:0]                     error_sum_r;
-  logic           [  DP_STAT_LAT-DP_OUT_LAT:1]            stat_data_r;
-  logic           [ NUM_BRANCHES-1:0][       NOISE_W-1:0] noise_sum_r;
-  logic                                                   prep_done;
-  logic                                                   final_done;
+  logic           [        NUM_BRANCHES-1:0][      WEIGHT_W-1:0] weight;
+  logic signed    [               LOG_W-1:0]                     log_noise;
+  logic                                                          dp_out_valid;
+  cplx_out_t                                                     dp_out_z;
+  cplx_out_t                                                     dp_out_decision;
+  logic           [               REL_W-1:0]                     dp_out_rel;
+  logic           [           CARRIER_W-1:0]                     dp_out_carrier;
+  carrier_kind_e                                                 dp_out_kind;
+  logic                                                          dp_out_last;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     dp_out_h;
+  cplx18_t        [        NUM_BRANCHES-1:0]                     dp_out_y;
+  logic                                                          dp_stat_valid;
+  logic           [             POWER_W-1:0]                     dp_stat_signal;
+  logic           [             POWER_W-1:0]                     dp_stat_error;
+  logic           [        NUM_BRANCHES-1:0][BRANCH_NOISE_W-1:0] dp_stat_noise;
+  logic           [             POWER_W-1:0]                     signal_sum_r;
+  logic           [             POWER_W-1:0]                     error_sum_r;
+  logic           [DP_STAT_LAT-DP_OUT_LAT:1]                     stat_data_r;
+  logic           [        NUM_BRANCHES-1:0][       NOISE_W-1:0] noise_sum_r;
+  logic                                                          prep_done;
+  logic                                                          final_done;
 
   // Output FIFO
-  out_entry_t                                             out_push_data;
-  out_entry_t                                             out_head;
-  side_entry_t    [ NUM_BRANCHES-1:0]                     side_head;
-  logic                                                   out_empty;
-  logic           [  OUT_COUNT_W-1:0]                     out_count;
-  logic                                                   out_pop;
-  logic                                                   m_valid;
-  logic                                                   dec_valid;
-  logic           [ DATA_COUNT_W-1:0]                     beats_expected;
+  out_entry_t                                                    out_push_data;
+  out_entry_t                                                    out_head;
+  side_entry_t    [        NUM_BRANCHES-1:0]                     side_head;
+  logic                                                          out_empty;
+  logic           [         OUT_COUNT_W-1:0]                     out_count;
+  logic                                                          out_pop;
+  logic                                                          m_valid;
+  logic                                                          dec_valid;
+  logic           [        DATA_COUNT_W-1:0]                     beats_expected;
 
   // Mode constants
   always_comb begin
@@ -473,23 +473,24 @@ module vb_eq
   vb_eq_stats #(
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_stats (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_prep       (map_start),
-      .i_final      ((state_r == EQ_DRAIN) && (state_nxt == EQ_FINAL)),
-      .i_noise_clear(i_noise_clear),
-      .i_branch_ok  (branch_ok_r),
-      .i_mode       (mode_r),
-      .i_avg_shift  (i_avg_shift),
-      .o_prep_done  (prep_done),
-      .o_final_done (final_done),
-      .i_signal     (signal_sum_r),
-      .i_error      (error_sum_r),
-      .i_noise      (noise_sum_r),
-      .o_weight     (weight),
-      .o_log_noise  (log_noise),
-      .o_mer        (o_mer),
-      .o_mer_valid  (o_mer_valid)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_prep         (map_start),
+      .i_final        ((state_r == EQ_DRAIN) && (state_nxt == EQ_FINAL)),
+      .i_noise_clear  (i_noise_clear),
+      .i_branch_ok    (branch_ok_r),
+      .i_mode         (mode_r),
+      .i_constellation(constellation_r),
+      .i_avg_shift    (i_avg_shift),
+      .o_prep_done    (prep_done),
+      .o_final_done   (final_done),
+      .i_signal       (signal_sum_r),
+      .i_error        (error_sum_r),
+      .i_noise        (noise_sum_r),
+      .o_weight       (weight),
+      .o_log_noise    (log_noise),
+      .o_mer          (o_mer),
+      .o_mer_valid    (o_mer_valid)
   );
 
   // Output FIFO, the first pass sends decisions and the final pass equalized carriers
@@ -553,10 +554,9 @@ module vb_eq
     stat_data_r <= {stat_data_r[DP_STAT_LAT-DP_OUT_LAT-1:1], dp_out_kind == CARRIER_DATA};
   end
 
-  assign m_valid   = !out_empty && final_r && i_rst_n;
+  assign m_valid = !out_empty && final_r && i_rst_n;
   assign dec_valid = !out_empty && !final_r && !trial_r && i_rst_n;
-  assign out_pop   = (m_valid && i_m_tready) || (dec_valid && i_dec_ready) ||
-      (!out_empty && trial_r);
+  assign out_pop = (m_valid && i_m_tready) || (dec_valid && i_dec_ready) || (!out_empty && trial_r);
 
   // Registers
   always_ff @(posedge i_clk) begin

@@ -3,12 +3,14 @@
 // Before a symbol the branch weights a_b = 2^16 s_other / (s_0 + s_1) and the
 // log2 of the combined noise s_0 s_1 / (s_0 + s_1) are formed from the
 // smoothed noise sums, through one reciprocal and the log table. After a final
-// pass the new noise sums are smoothed in and the MER is taken from the log
-// ratio of decision power to decision-error power. Both run as short fixed
-// step sequences, because they happen once per symbol.
+// pass the MER is taken from the log ratio of decision power to decision-error
+// power, and the same ratio picks the gain that takes the decision-error bias
+// out of the new noise sums before they are smoothed in. Both run as short
+// fixed step sequences, because they happen once per symbol.
 module vb_eq_stats
   import vb_pkg::*;
   import vb_eq_pkg::*;
+  import vb_eq_tables_pkg::*;
 #(
     parameter int NUM_BRANCHES = 1
 ) (
@@ -16,14 +18,15 @@ module vb_eq_stats
     input logic i_rst_n,
 
     // Control
-    input  logic                         i_prep,
-    input  logic                         i_final,
-    input  logic                         i_noise_clear,
-    input  logic      [NUM_BRANCHES-1:0] i_branch_ok,
-    input  fft_mode_e                    i_mode,
-    input  logic      [ AVG_SHIFT_W-1:0] i_avg_shift,
-    output logic                         o_prep_done,
-    output logic                         o_final_done,
+    input  logic                              i_prep,
+    input  logic                              i_final,
+    input  logic                              i_noise_clear,
+    input  logic           [NUM_BRANCHES-1:0] i_branch_ok,
+    input  fft_mode_e                         i_mode,
+    input  constellation_e                    i_constellation,
+    input  logic           [ AVG_SHIFT_W-1:0] i_avg_shift,
+    output logic                              o_prep_done,
+    output logic                              o_final_done,
 
     // Symbol sums
     input logic [     POWER_W-1:0]              i_signal,
@@ -39,28 +42,40 @@ module vb_eq_stats
 
   localparam int SUM_W = NOISE_W + 1;
   localparam int LZ_W = $clog2(SUM_W);
-  localparam int STEP_W = 4;
+  localparam int STEP_W = 5;
   localparam int PART_PROD_W = MANTISSA_W + RECIP_W;
   localparam int MER_PROD_W = LOG_W + 1 + 15;
+  localparam int CORR_INDEX_W = $clog2(NOISE_CORR_ENTRIES);
+  localparam int CORR_SHIFT = $clog2(NOISE_CORR_STEP);
+  localparam int SLICE_W = 16;
+  localparam int SLICES = NOISE_W / SLICE_W;
+  localparam int SLICE_PROD_W = SLICE_W + NOISE_CORR_W;
+  localparam int CORR_LOW_W = 2 * SLICE_W + 1 + SLICE_W;
+  localparam int CORR_HIGH_W = SLICE_PROD_W + 1;
+  localparam int CORR_TOTAL_W = CORR_HIGH_W + 2 * SLICE_W;
   localparam logic [WEIGHT_W-1:0] WEIGHT_FULL = WEIGHT_W'(WEIGHT_ONE);
   localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(WEIGHT_ONE / 2);
 
   // Step numbers of the two sequences
-  localparam logic [STEP_W-1:0] PREP_SUM = 4'd0;
-  localparam logic [STEP_W-1:0] PREP_NORM = 4'd1;
-  localparam logic [STEP_W-1:0] PREP_PART = 4'd7;
-  localparam logic [STEP_W-1:0] PREP_WEIGHT = 4'd8;
-  localparam logic [STEP_W-1:0] PREP_LOG = 4'd11;
-  localparam logic [STEP_W-1:0] PREP_LAST = 4'd12;
-  localparam logic [STEP_W-1:0] FINAL_DIFF = 4'd0;
-  localparam logic [STEP_W-1:0] FINAL_SCALE = 4'd1;
-  localparam logic [STEP_W-1:0] FINAL_SMOOTH = 4'd2;
-  localparam logic [STEP_W-1:0] FINAL_FLOOR = 4'd3;
-  localparam logic [STEP_W-1:0] FINAL_SIGNAL = 4'd3;
-  localparam logic [STEP_W-1:0] FINAL_ERROR = 4'd7;
-  localparam logic [STEP_W-1:0] FINAL_RATIO = 4'd8;
-  localparam logic [STEP_W-1:0] FINAL_PRODUCT = 4'd9;
-  localparam logic [STEP_W-1:0] FINAL_LAST = 4'd10;
+  localparam logic [STEP_W-1:0] PREP_SUM = 5'd0;
+  localparam logic [STEP_W-1:0] PREP_NORM = 5'd1;
+  localparam logic [STEP_W-1:0] PREP_PART = 5'd7;
+  localparam logic [STEP_W-1:0] PREP_WEIGHT = 5'd8;
+  localparam logic [STEP_W-1:0] PREP_LOG = 5'd11;
+  localparam logic [STEP_W-1:0] PREP_LAST = 5'd12;
+  localparam logic [STEP_W-1:0] FINAL_SIGNAL = 5'd3;
+  localparam logic [STEP_W-1:0] FINAL_ERROR = 5'd7;
+  localparam logic [STEP_W-1:0] FINAL_RATIO = 5'd8;
+  localparam logic [STEP_W-1:0] FINAL_INDEX = 5'd9;
+  localparam logic [STEP_W-1:0] FINAL_GAIN = 5'd10;
+  localparam logic [STEP_W-1:0] FINAL_SLICES = 5'd11;
+  localparam logic [STEP_W-1:0] FINAL_LOW = 5'd12;
+  localparam logic [STEP_W-1:0] FINAL_CORRECT = 5'd13;
+  localparam logic [STEP_W-1:0] FINAL_DIFF = 5'd14;
+  localparam logic [STEP_W-1:0] FINAL_SCALE = 5'd15;
+  localparam logic [STEP_W-1:0] FINAL_SMOOTH = 5'd16;
+  localparam logic [STEP_W-1:0] FINAL_FLOOR = 5'd17;
+  localparam logic [STEP_W-1:0] FINAL_LAST = 5'd17;
 
   typedef enum logic [1:0] {
     STATS_IDLE,
@@ -112,6 +127,13 @@ module vb_eq_stats
   logic signed  [       SUM_W-1:0]               noise_diff_r    [NUM_BRANCHES];
   logic signed  [       SUM_W-1:0]               noise_step_r    [NUM_BRANCHES];
   logic         [NUM_BRANCHES-1:0][ NOISE_W-1:0] noise_sum_r;
+  logic         [CORR_INDEX_W-1:0]               corr_index_r;
+  logic         [NOISE_CORR_W-1:0]               corr_gain_r;
+  logic         [SLICE_PROD_W-1:0]               corr_slice_r    [NUM_BRANCHES] [SLICES];
+  logic         [  CORR_LOW_W-1:0]               corr_low_r      [NUM_BRANCHES];
+  logic         [SLICE_PROD_W-1:0]               corr_high_r     [NUM_BRANCHES];
+  logic         [CORR_TOTAL_W-1:0]               corr_total      [NUM_BRANCHES];
+  logic         [NUM_BRANCHES-1:0][ NOISE_W-1:0] corrected_r;
 
 
   // Sequencer
@@ -141,6 +163,54 @@ module vb_eq_stats
     endcase
   end
 
+  // Decision-error correction of each branch sum, Q' = (Q G + 2^11) >> 12 with
+  // G from the MER ratio. The 48 x 16 product is taken as three 16 x 16 slices
+  // and summed over two steps.
+  always_ff @(posedge i_clk) begin
+    if ((state_r == STATS_FINAL) && (step_r == FINAL_INDEX)) begin
+      if (ratio_r < 0) begin
+        corr_index_r <= '0;
+      end else if ((ratio_r >>> CORR_SHIFT) > (LOG_W + 1)'(NOISE_CORR_ENTRIES - 1)) begin
+        corr_index_r <= CORR_INDEX_W'(NOISE_CORR_ENTRIES - 1);
+      end else begin
+        corr_index_r <= CORR_INDEX_W'(ratio_r >>> CORR_SHIFT);
+      end
+    end
+    if ((state_r == STATS_FINAL) && (step_r == FINAL_GAIN)) begin
+      case (i_constellation)
+        CONST_QPSK:  corr_gain_r <= NOISE_CORR_QPSK[corr_index_r];
+        CONST_16QAM: corr_gain_r <= NOISE_CORR_QAM16[corr_index_r];
+        default:     corr_gain_r <= NOISE_CORR_QAM64[corr_index_r];
+      endcase
+    end
+    for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+      if ((state_r == STATS_FINAL) && (step_r == FINAL_SLICES)) begin
+        for (int slice = 0; slice < SLICES; slice++) begin
+          corr_slice_r[branch][slice] <= i_noise[branch][slice*SLICE_W+:SLICE_W] * corr_gain_r;
+        end
+      end
+      if ((state_r == STATS_FINAL) && (step_r == FINAL_LOW)) begin
+        corr_low_r[branch] <= CORR_LOW_W'(corr_slice_r[branch][0]) +
+            (CORR_LOW_W'(corr_slice_r[branch][1]) << SLICE_W) +
+            CORR_LOW_W'(1 << (NOISE_CORR_FRAC_W - 1));
+        corr_high_r[branch] <= corr_slice_r[branch][2];
+      end
+      if ((state_r == STATS_FINAL) && (step_r == FINAL_CORRECT)) begin
+        corrected_r[branch] <= (corr_total[branch][CORR_TOTAL_W-1:NOISE_W+NOISE_CORR_FRAC_W] != '0) ?
+            '1 : corr_total[branch][NOISE_W+NOISE_CORR_FRAC_W-1:NOISE_CORR_FRAC_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
+      corr_total[branch] = {
+        CORR_HIGH_W'(corr_high_r[branch]) + CORR_HIGH_W'(corr_low_r[branch][CORR_LOW_W-1:2*SLICE_W]),
+        corr_low_r[branch][2*SLICE_W-1:0]
+      };
+    end
+  end
+
   // Noise smoothing s += round((meas - s) / 2^AVG_SHIFT), floored at one, over four steps.
   // The shift is sampled with the difference, so the port path ends in a register.
   always_ff @(posedge i_clk) begin
@@ -150,14 +220,15 @@ module vb_eq_stats
     end
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
       if ((state_r == STATS_FINAL) && (step_r == FINAL_DIFF)) begin
-        noise_diff_r[branch] <= $signed({1'b0, i_noise[branch]}) - $signed({1'b0, noise_r[branch]});
+        noise_diff_r[branch] <= $signed({1'b0, corrected_r[branch]}) -
+            $signed({1'b0, noise_r[branch]});
       end
       if ((state_r == STATS_FINAL) && (step_r == FINAL_SCALE)) begin
         noise_step_r[branch] <= (noise_diff_r[branch] + smooth_offset_r) >>> avg_shift_r;
       end
       if ((state_r == STATS_FINAL) && (step_r == FINAL_SMOOTH)) begin
         noise_sum_r[branch] <= noise_valid_r ?
-            NOISE_W'($signed({1'b0, noise_r[branch]}) + noise_step_r[branch]) : i_noise[branch];
+            NOISE_W'($signed({1'b0, noise_r[branch]}) + noise_step_r[branch]) : corrected_r[branch];
       end
     end
   end
@@ -320,7 +391,7 @@ module vb_eq_stats
     if ((state_r == STATS_FINAL) && (step_r == FINAL_RATIO)) begin
       ratio_r <= $signed({1'b0, log_signal_r}) - $signed({1'b0, log_error_r});
     end
-    if ((state_r == STATS_FINAL) && (step_r == FINAL_PRODUCT)) begin
+    if ((state_r == STATS_FINAL) && (step_r == FINAL_INDEX)) begin
       mer_prod_r <= MER_PROD_W'(ratio_r) * MER_PROD_W'(MER_GAIN);
     end
   end
