@@ -12,6 +12,71 @@ MER_GAIN = 12330
 RECIP_SEED = [round(2**16 / (1 + (i + 0.5) / 128)) for i in range(128)]
 LOG2_FRAC = [round(256 * math.log2(1 + (i + 0.5) / 128)) for i in range(128)]
 
+# Decision-error correction: levels per axis and mean power of each
+# constellation, and the table layout (1/16 octave of MER per entry, 2^12 = 1)
+AXIS_LEVELS = {0: (2, 2.0), 1: (4, 10.0), 2: (8, 42.0)}
+NOISE_CORR_ENTRIES = 160
+NOISE_CORR_LIMIT = 65535
+
+
+def _phi(t):
+    return 0.0 if math.isinf(t) else math.exp(-t * t / 2) / math.sqrt(2 * math.pi)
+
+
+def _tail(t):
+    """Probability that a standard normal lies above t."""
+    return 0.5 * math.erfc(t / math.sqrt(2))
+
+
+def slicer_powers(constellation, snr):
+    """Expected decided power and decision-error power per point at Es/N0 snr."""
+    levels, power = AXIS_LEVELS[constellation]
+    sigma = math.sqrt(1 / (2 * snr))
+    step = 2 / math.sqrt(power)
+    points = [(i - (levels - 1) / 2) * step for i in range(levels)]
+    decided = error = 0.0
+    for sent in points:
+        for index, level in enumerate(points):
+            low = -math.inf if index == 0 else level - step / 2
+            high = math.inf if index == levels - 1 else level + step / 2
+            # z = sent + u with u ~ N(0, sigma^2), error z - level = u + offset
+            a, b = (low - sent) / sigma, (high - sent) / sigma
+            offset = sent - level
+            mass = _tail(a) - _tail(b)
+            first = sigma * (_phi(a) - _phi(b))
+            second = sigma * sigma * (mass + (0 if math.isinf(a) else a * _phi(a)) -
+                                      (0 if math.isinf(b) else b * _phi(b)))
+            decided += mass * level * level
+            error += second + 2 * offset * first + offset * offset * mass
+    return 2 * decided / levels, 2 * error / levels
+
+
+def noise_correction_row(constellation):
+    row = []
+    for index in range(NOISE_CORR_ENTRIES):
+        target = (16 * index + 8) / 256
+        low, high = -20.0, 80.0
+        if math.log2(_mer(constellation, low)) >= target:
+            low = high = -20.0
+        for _ in range(80):
+            middle = (low + high) / 2
+            if math.log2(_mer(constellation, middle)) < target:
+                low = middle
+            else:
+                high = middle
+        snr = 10 ** ((low + high) / 20)
+        error = slicer_powers(constellation, snr)[1]
+        row.append(min(round(4096 / (snr * error)), NOISE_CORR_LIMIT))
+    return row
+
+
+def _mer(constellation, snr_db):
+    decided, error = slicer_powers(constellation, 10 ** (snr_db / 10))
+    return decided / error
+
+
+NOISE_CORR = {c: noise_correction_row(c) for c in AXIS_LEVELS}
+
 # Constellation levels and decision edges on the output scale (unit amplitude 512)
 LEVELS = {
     0: ([362], []),
@@ -149,9 +214,12 @@ class EqModel:
             noise.append(e_re * e_re + e_im * e_im)
         return (z_re, z_im), (x_re, x_im), rel, signal, error, noise
 
-    def finish(self, noise_sums, signal, error, shift):
+    def finish(self, noise_sums, signal, error, shift, constellation):
+        ratio = log2_fixed(signal) - log2_fixed(max(error, 1))
+        gain = NOISE_CORR[constellation_of(constellation)][min(max(ratio, 0) >> 4,
+                                                              NOISE_CORR_ENTRIES - 1)]
         for branch in range(self.branches):
-            measured = noise_sums[branch]
+            measured = min((noise_sums[branch] * gain + (1 << 11)) >> 12, (1 << 48) - 1)
             if self.noise_valid:
                 current = self.noise[branch]
                 offset = (1 << (shift - 1)) if shift else 0
@@ -160,7 +228,7 @@ class EqModel:
                 value = measured
             self.noise[branch] = max(value, 1)
         self.noise_valid = True
-        product = (log2_fixed(signal) - log2_fixed(max(error, 1))) * MER_GAIN
+        product = ratio * MER_GAIN
         return 0 if product < 0 else min((product + (1 << 15)) >> 16, 65535)
 
     def symbol(self, job, kinds):
@@ -208,6 +276,6 @@ class EqModel:
                 noise_sums[b] += noise[b]
         mer = None
         if final:
-            mer = self.finish(noise_sums, signal, error, job["avg_shift"])
+            mer = self.finish(noise_sums, signal, error, job["avg_shift"], job["constellation"])
         self.dec_err = dec_err
         return outputs, mer

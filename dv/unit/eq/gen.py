@@ -45,6 +45,10 @@ JOBS = {
         (0, 2, 2, 2, 4, 0, 0, (25,), (1.0,), False, 60, 70, 0, None),
         (0, 1, 1, 2, 4, 0, 1, (15,), (1.0,), True, 100, 100, 0, None),
         (0, 1, 2, 1, 4, 0, 0, (25,), (1.0,), False, 100, 100, 0, None),
+        (0, 2, 2, 1, 0, 0, 0, (10,), (1.0,), False, 100, 100, 0, None),
+        (0, 3, 1, 1, 1, 0, 0, (11,), (1.0,), False, 100, 100, 0, None),
+        (0, 0, 0, 1, 0, 0, 0, (2,), (1.0,), False, 100, 100, 0, None),
+        (0, 1, 3, 1, 2, 0, 0, (14,), (1.0,), False, 100, 100, 0, None),
     ],
     2: [
         (0, 0, 2, 1, 4, 1, 0, (25, 18), (1.0, 0.7), False, 100, 100, 0, None),
@@ -62,8 +66,23 @@ JOBS = {
         (0, 1, 1, 0, 4, 0, 1, (25, 25), (1.0, 1.0), False, 100, 100, 0, (-4, 1)),
         (0, 3, 2, 2, 4, 0, 0, (22, 18), (1.0, 0.7), True, 70, 80, 0, None),
         (0, 0, 2, 1, 4, 0, 0, (25, 20), (1.0, 0.8), False, 100, 100, 0, None),
+        (0, 2, 2, 1, 0, 0, 0, (10, 8), (1.0, 1.0), False, 100, 100, 0, None),
+        (0, 3, 1, 1, 1, 0, 0, (9, 12), (1.0, 1.0), False, 100, 100, 0, None),
     ],
 }
+
+
+def check_noise_correction():
+    """The generated correction rows against the model's own integration."""
+    text = open(os.path.join(ROOT, "rtl", "eq", "vb_eq_tables_pkg.sv")).read()
+    for code, name in ((0, "QPSK"), (1, "QAM16"), (2, "QAM64")):
+        body = text[text.index(f"NOISE_CORR_{name}["):]
+        body = body[body.index("{") + 1:body.index("}")]
+        values = [int(word.split("'d")[1]) for word in body.replace(",", " ").split()]
+        if values != eq_model.NOISE_CORR[code]:
+            wrong = [i for i, (a, b) in enumerate(zip(values, eq_model.NOISE_CORR[code])) if a != b]
+            sys.exit(f"gen.py: NOISE_CORR_{name} has {len(values)} entries and differs from the "
+                     f"model at {wrong[:8]}")
 
 
 def read_tables():
@@ -163,6 +182,7 @@ def make_job(rng, spec, branches):
 def main():
     out, seed = sys.argv[1], int(sys.argv[2])
     rng = np.random.default_rng(seed)
+    check_noise_correction()
     cps, tpss = read_tables()
     with open(os.path.join(out, "tables.txt"), "w") as handle:
         handle.write(f"{len(cps)} {len(tpss)}\n")
