@@ -183,7 +183,9 @@ estimate's error (twice ``noise_vs_residual_db``, with the opposite sign) and
 the channel estimate's (``rel_channel_part_lsb``). Both belong to the
 algorithms, and the float model shares them, so only the log scale itself is
 held to a bound against floating point. A wrong decision hides part of its
-error, so the noise estimate reads low when many decisions fail.
+error, and both the RTL and the float equalizer take that bias out with the
+decision-error correction of the equalizer chapter (the float one from the
+same curve without the table's steps).
 
 Channel set
 -----------
@@ -645,10 +647,12 @@ against ideal reception:
   ``rand_2k_g`` (1/16, still timed from the peak) miss the ideal-reception
   bound by 3.88 and 0.66 dB and are known failures.
 * With 64-QAM at 10 dB SNR about three quarters of the decisions are wrong,
-  and the noise estimate reads 2.8 to 4.8 dB under the AWGN in the runs whose
-  estimate MSE is below the noise and whose residual is under 1 dB. In the
-  same runs at 20 to 30 dB it reads 0.1 to 2.2 dB above the AWGN, because the
-  estimate's own error and the front end's count as noise.
+  and before the decision-error correction the noise estimate read 2.8 to
+  4.8 dB under the AWGN in the runs whose estimate MSE is below the noise and
+  whose residual is under 1 dB. In the same runs at 20 to 30 dB it read 0.1
+  to 2.2 dB above the AWGN, because the estimate's own error and the front
+  end's count as noise. These figures were not measured again with the
+  correction.
 
 Tap path
 ~~~~~~~~

@@ -383,6 +383,44 @@ def slice_points(points, constellation):
     return axis(points.real) + 1j * axis(points.imag)
 
 
+def _slicer_powers(levels, divisor, snr):
+    """Expected decided and decision-error power per point at Es/N0 snr (arrays)."""
+    sigma = np.sqrt(0.5 / snr)[:, None]
+    points = (2.0 * np.arange(levels) - (levels - 1)) / divisor
+    step = 2.0 / divisor
+    grid = np.linspace(-12.0, 12.0, 4801)
+    weight = np.exp(-0.5 * grid ** 2)
+    weight /= weight.sum()
+    decided = np.zeros(snr.size)
+    error = np.zeros(snr.size)
+    for sent in points:
+        z = sent + sigma * grid
+        index = np.clip(np.floor((z - points[0]) / step + 0.5), 0, levels - 1)
+        level = points[0] + step * index
+        decided += (level ** 2 * weight).sum(axis=1)
+        error += ((z - level) ** 2 * weight).sum(axis=1)
+    return 2.0 * decided / levels, 2.0 * error / levels
+
+
+_CORRECTION_CURVES = {}
+
+
+def noise_correction(constellation, mer):
+    """True noise over the decision-error power that the slicer measures at a measured MER.
+
+    A wrong decision hides part of the noise. The curve is the one the
+    equalizer's table samples, here in floating point on a sum over the
+    Gaussian and interpolated in the MER, without the table's steps.
+    """
+    if constellation not in _CORRECTION_CURVES:
+        levels, divisor = dvbt.CONSTELLATIONS[constellation]
+        snr = 10.0 ** (np.arange(-400, 1201) / 200.0)
+        decided, error = _slicer_powers(levels, divisor, snr)
+        _CORRECTION_CURVES[constellation] = (np.log(decided / error), np.log(1.0 / (snr * error)))
+    measured, gain = _CORRECTION_CURVES[constellation]
+    return float(np.exp(np.interp(np.log(max(mer, 1e-30)), measured, gain)))
+
+
 @dataclass
 class SymbolResult:
     target: int
@@ -516,16 +554,17 @@ class FloatReceiver:
         safe = np.where(estimate == 0, 1, estimate)
         equalized = np.where(estimate == 0, 0, y / safe)
         decisions = slice_points(equalized, config.constellation)
+        signal = np.sum(np.abs(decisions[data]) ** 2)
+        distortion = np.sum(np.abs(equalized[data] - decisions[data]) ** 2)
+        mer = 10.0 * np.log10(signal / max(distortion, 1e-30))
         error = np.abs(y[data] - estimate[data] * decisions[data]) ** 2
-        symbol_noise = float(np.mean(error))
+        symbol_noise = float(np.mean(error)) * noise_correction(
+            config.constellation, signal / max(distortion, 1e-30))
         if self.noise is None:
             self.noise = symbol_noise
         reliability = self.reliability_db(estimate)
         shift = config.noise_avg_shift
         self.noise = self.noise + (symbol_noise - self.noise) / 2 ** shift
-        signal = np.sum(np.abs(decisions[data]) ** 2)
-        distortion = np.sum(np.abs(equalized[data] - decisions[data]) ** 2)
-        mer = 10.0 * np.log10(signal / max(distortion, 1e-30))
         return equalized, decisions, reliability, mer
 
     def run(self, carriers, phases):

@@ -434,7 +434,9 @@ def compare(run):
 
         # Noise update of the float equalizer
         decided = float_model.slice_points(z_float, run.constellation)
-        errors = float(np.sum(np.abs(y - h_float * decided) ** 2))
+        measured_mer = np.sum(np.abs(decided) ** 2) / max(np.sum(np.abs(z_float - decided) ** 2), 1e-30)
+        errors = float(np.sum(np.abs(y - h_float * decided) ** 2)) * float_model.noise_correction(
+            run.constellation, measured_mer)
         if noise_first:
             noise_state = errors
             noise_first = False
