@@ -47,6 +47,7 @@ module vb_eq_stats
   localparam int MER_PROD_W = LOG_W + 1 + 15;
   localparam int CORR_INDEX_W = $clog2(NOISE_CORR_ENTRIES);
   localparam int CORR_SHIFT = $clog2(NOISE_CORR_STEP);
+  localparam logic signed [LOG_W:0] CORR_RATIO_LIMIT = (LOG_W + 1)'(NOISE_CORR_ENTRIES * NOISE_CORR_STEP);
   localparam int SLICE_W = 16;
   localparam int SLICES = NOISE_W / SLICE_W;
   localparam int SLICE_PROD_W = SLICE_W + NOISE_CORR_W;
@@ -170,7 +171,7 @@ module vb_eq_stats
     if ((state_r == STATS_FINAL) && (step_r == FINAL_INDEX)) begin
       if (ratio_r < 0) begin
         corr_index_r <= '0;
-      end else if ((ratio_r >>> CORR_SHIFT) > (LOG_W + 1)'(NOISE_CORR_ENTRIES - 1)) begin
+      end else if (ratio_r >= CORR_RATIO_LIMIT) begin
         corr_index_r <= CORR_INDEX_W'(NOISE_CORR_ENTRIES - 1);
       end else begin
         corr_index_r <= CORR_INDEX_W'(ratio_r >>> CORR_SHIFT);
