@@ -73,3 +73,13 @@ TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_c
 # fade (over two minutes, so run on its own)
 TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
 TOP_LONG_TESTS += lock_fade_frame_2k
+
+# Noise estimate against the AWGN and against the noise at the decision, one
+# path in 2K, per constellation and SNR, on the tap path and (_interp) on the
+# interpolated estimate. CI takes the ends of the SNR range.
+NOISE_CI_TESTS := $(foreach c,qpsk 16qam 64qam,noise_2k_$(c)_10 noise_2k_$(c)_30) \
+  noise_2k_64qam_10_interp
+NOISE_TESTS := $(foreach c,qpsk 16qam 64qam,$(foreach s,10 15 20 25 30,noise_2k_$(c)_$(s) \
+  noise_2k_$(c)_$(s)_interp))
+TOP_TESTS += $(NOISE_CI_TESTS)
+TOP_LONG_TESTS += $(filter-out $(NOISE_CI_TESTS),$(NOISE_TESTS))
