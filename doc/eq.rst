@@ -35,10 +35,10 @@ the output FIFO, so the stream needs no search. The FIFOs are separate
 because one FIFO for two branches would hold 4,608 bits, above the 4,096 bits
 at which an array must become a RAM macro.
 
-Without backpressure a final pass takes the active carrier count plus 50
-cycles (1,755 cycles in 2K) and a first pass the carrier count plus 39
+Without backpressure a final pass takes the active carrier count plus 57
+cycles (1,762 cycles in 2K) and a first pass the carrier count plus 39
 (1,744 in 2K, 6,856 in 8K), measured by ``make test-eq``. An 8K final pass
-therefore needs about 6,867 cycles against the 8,200 budgeted for its step.
+therefore needs about 6,874 cycles against the 8,200 budgeted for its step.
 
 Ports
 -----
@@ -335,7 +335,8 @@ of 6,048 and 1,512).
 What the estimate measures is the noise at the decision, which is what the
 reliability must describe. Besides the noise of the channel it contains the
 channel estimate's own error, ``|H_b - Ĥ_b|^2`` per unit point, and what the
-front end adds (the resampler's -36.7 dB of the front-end chapter). The
+front end adds (the part of the resampler error that changes with the
+fractional delay, -36.7 dB rms in the front-end chapter). The
 correction leaves both in. At high SNR they make the estimate read above the
 noise of the channel alone, by about 10 log10(1 + v) where ``v`` is the
 estimate's error power over the channel noise, plus the front end's share.
@@ -387,6 +388,10 @@ point and ``X`` its decision:
    MER = 0 if P < 0, else min((P + 2^15) >> 16, 65535)
 
 12330 is round(256 * 16 * 10 log10(2)), so the MER is in 1/16 dB.
+
+The MER is taken against the decisions and is not corrected, so where many
+decisions fail it reads above the SNR of the points (64-QAM at 10 dB reads
+about 15.7 dB). Its ratio ``L(Ps) - L(Pe)`` is what picks the noise correction.
 
 Decision error
 ~~~~~~~~~~~~~~
@@ -458,7 +463,14 @@ Pipeline
      - Decision powers, ``H * X``, branch errors, their squares and sums
 
 Every multiply has a stage of its own. The largest is ``S * R`` (20 x 18 bits)
-in stage 13. The unit has not been through ``make synth`` yet.
+in stage 13. The noise correction of ``vb_eq_stats`` runs in its final-pass
+step sequence, one register per step, and takes the 48 x 16 product as three
+16 x 16 slices whose sums are spread over two steps.
+
+``make synth BLOCK=vb_eq`` gives 96,113 cells and, before placement with reset
+paths excluded, a worst setup slack of 251.6 ps at the slow corner (the
+combinational ``i_rd_valid`` to ``o_rd_ready`` port path) and a worst hold
+slack of 12.1 ps at the fast corner, with no failing endpoint.
 
 Verification
 ------------
@@ -487,17 +499,37 @@ the middle of a job followed by a start in the first cycle after it. The
 reciprocal is run over every mantissa and compared with the model exactly and
 with NumPy's 2^31 / M within 2 LSB.
 
+The noise sums compared after every final pass are the corrected ones. Six
+final passes at low SNR (64-QAM at 10 dB, 16-QAM at 11 dB, QPSK at 2 dB and
+the reserved code at 14 dB on one branch, 64-QAM and 16-QAM near 10 dB on
+two) put the MER ratio on the steep part of the rows and, where fades pull
+the MER below zero, on the clamp at index 0. ``eq_model.py`` computes the
+three correction rows itself, from its own integration of the Gaussian, and
+``gen.py`` stops unless every entry of ``rtl/eq/vb_eq_tables_pkg.sv`` equals
+them.
+
+The noise estimate itself is judged at the top level by ``make
+test-noise_2k_<constellation>_<snr>`` (``dv/top/tests/noise_tests.sv``), for
+QPSK, 16-QAM and 64-QAM at 10, 15, 20, 25 and 30 dB SNR. Each run is one path
+in 2K with 1/8 guard and ``AVG_SHIFT`` = 2, and is compared bit for bit with
+the model. Over 12 output symbols, after the first 6, the mean reliability
+over 2 LSB per dB is the channel-to-noise ratio that the block reports, and
+with one path of unit power the true one is the SNR of the channel. The test
+requires the two within 1 dB, and the reported ratio within 1 dB of the MER of
+the output points against the sent points, which is the noise the decisions
+see.
+
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result (``make test-eq``, seed 1)
    * - Carriers compared, one branch and two branches
-     - 33,100 and 26,476, all equal to the model
+     - 39,148 and 29,500, all equal to the model
    * - Reciprocal, worst error against 2^31 / M
      - 1.703 LSB (mantissa 33,789)
    * - 2K final pass without backpressure
-     - 1,755 cycles
+     - 1,762 cycles
    * - 2K trial pass without input gaps
      - 1,744 cycles, as a first pass
 
