@@ -76,9 +76,10 @@ TOP_LONG_TESTS += lock_fade_frame_2k
 
 # Noise estimate against the AWGN and against the noise at the decision, one
 # path in 2K, per constellation and SNR, on the tap path and (_interp) on the
-# interpolated estimate. CI takes the ends of the SNR range.
-NOISE_CI_TESTS := $(foreach c,qpsk 16qam 64qam,noise_2k_$(c)_10 noise_2k_$(c)_30) \
-  noise_2k_64qam_10_interp
+# interpolated estimate. A tap-path run takes about two minutes of CPU, so CI
+# takes the low end where the correction is largest, one high end and one
+# interpolated run, and make long the rest.
+NOISE_CI_TESTS := noise_2k_64qam_10 noise_2k_16qam_10 noise_2k_64qam_30 noise_2k_64qam_10_interp
 NOISE_TESTS := $(foreach c,qpsk 16qam 64qam,$(foreach s,10 15 20 25 30,noise_2k_$(c)_$(s) \
   noise_2k_$(c)_$(s)_interp))
 TOP_TESTS += $(NOISE_CI_TESTS)
