@@ -1110,3 +1110,51 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        not built or run.
      - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
        long``) fades by 1 dB per symbol and holds lock.
+   * - R7-N1
+     - A 64-QAM symbol at 10 dB SNR has about three quarters of its decisions
+       wrong, and a wrong decision takes the error to a nearer point than the
+       one sent. The decision-error noise sum read 2.8 to 4.8 dB under the
+       AWGN in the float runs (5.7 dB for the slicer alone, by integration),
+       so every reliability read 6 to 10 LSB high where the decoder leans on
+       it most.
+     - Serious
+     - The noise sum of every branch is multiplied, before smoothing, by a
+       gain from a table indexed by the constellation and the MER ratio of
+       the same pass (160 steps of 1/16 octave per constellation, written by
+       ``scripts/gen_eq_tables.py`` from an exact Gaussian integration). The
+       equalizer chapter, the top-level model, the float model and
+       ``vb_eq_stats`` all apply it.
+     - ``make test-eq`` (corrected sums equal to the model after every final
+       pass, the table equal to the model's own integration) and
+       ``noise_2k_64qam_10`` (estimate 0.16 dB over the AWGN, 0.09 dB over
+       the noise at the decision).
+   * - R7-N2
+     - At 20 to 30 dB SNR the estimate read 0.1 to 2.2 dB over the AWGN. The
+       cause is what the decisions see besides the AWGN: the channel
+       estimate's own error and the receiver's residual impairments. With the
+       interpolated estimate of one flat path the output points against the
+       sent points show 1.2 to 1.5 dB more noise than the AWGN from 10 to
+       20 dB, and with the tap path 0.1 dB at 10 and 15 dB and 0.8 dB at
+       20 dB. Quantization (the output grid at -62 dB, the transform above
+       65 dB SQNR) and the equalizer's scale (levels rounded to better than
+       -64 dB) are far below both.
+     - Minor
+     - Specified, not removed. The estimate is the noise at the decision,
+       which the reliability must describe, and the equalizer chapter says
+       so. The noise runs judge it against that noise as well as against the
+       AWGN.
+     - ``noise_2k_*_interp`` (within 1 dB of the noise at the decision).
+       Against the AWGN the tap-path runs at high SNR carry the receiver's
+       own impairment, see the known issues.
+   * - R7-N3
+     - With two branches the MER that picks the correction measures the
+       combined noise, which is below that of either branch, and in a
+       frequency-selective channel it weighs carriers in fades more than the
+       branch sums do. The gain is then only close to right.
+     - Minor
+     - None. One gain is applied to every branch, so the combining weights
+       keep their ratio and only the combined noise term moves. The
+       equalizer chapter states the limit.
+     - Not covered for accuracy. Bit-exact only, in ``make test-eq`` (two
+       two-branch passes near 10 dB), ``mrc_2k_g8_2b`` and
+       ``dead_branch_2b``.
