@@ -1134,18 +1134,20 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        estimate's own error and the receiver's residual impairments. With the
        interpolated estimate of one flat path the output points against the
        sent points show 1.2 to 1.5 dB more noise than the AWGN from 10 to
-       20 dB, and with the tap path 0.1 dB at 10 and 15 dB and 0.8 dB at
-       20 dB. Quantization (the output grid at -62 dB, the transform above
-       65 dB SQNR) and the equalizer's scale (levels rounded to better than
-       -64 dB) are far below both.
+       25 dB and 2.3 dB at 30 dB. With the tap path they show 0.1 dB at 10
+       and 15 dB, 0.8 dB at 20 dB and 4.4 dB at 30 dB, a residual near
+       -26 dB of the signal whose source was not traced. Quantization (the
+       output grid at -62 dB, the transform above 65 dB SQNR) and the
+       equalizer's scale (levels rounded to better than -64 dB) are far
+       below both.
      - Minor
      - Specified, not removed. The estimate is the noise at the decision,
        which the reliability must describe, and the equalizer chapter says
        so. The noise runs judge it against that noise as well as against the
        AWGN.
      - ``noise_2k_*_interp`` (within 1 dB of the noise at the decision).
-       Against the AWGN the tap-path runs at high SNR carry the receiver's
-       own impairment, see the known issues.
+       ``noise_2k_64qam_30`` follows the noise at the decision within
+       0.22 dB but fails against the AWGN by 4.17 dB and is listed.
    * - R7-N3
      - With two branches the MER that picks the correction measures the
        combined noise, which is below that of either branch, and in a

@@ -337,9 +337,12 @@ reliability must describe. Besides the noise of the channel it contains the
 channel estimate's own error, ``|H_b - Ĥ_b|^2`` per unit point, and what the
 front end adds (the part of the resampler error that changes with the
 fractional delay, -36.7 dB rms in the front-end chapter). The
-correction leaves both in. At high SNR they make the estimate read above the
-noise of the channel alone, by about 10 log10(1 + v) where ``v`` is the
-estimate's error power over the channel noise, plus the front end's share.
+correction leaves both in, so the estimate reads above the noise of the
+channel alone by about 10 log10(1 + v), where ``v`` is the estimate's error
+power over the channel noise, and at high SNR by the front end's share as
+well. For one flat path the interpolated estimate gives 1.2 to 1.5 dB from
+10 to 25 dB (``v`` near 0.3), and the tap path 0.1 dB at 10 and 15 dB (see
+Verification).
 The quantization of the carriers and of the output scale is far below both
 (the transform's SQNR is over 65 dB, and the output grid adds 1/6 LSB^2 at
 512 LSB per unit, -62 dB).
@@ -515,9 +518,65 @@ in 2K with 1/8 guard and ``AVG_SHIFT`` = 2, and is compared bit for bit with
 the model. Over 12 output symbols, after the first 6, the mean reliability
 over 2 LSB per dB is the channel-to-noise ratio that the block reports, and
 with one path of unit power the true one is the SNR of the channel. The test
-requires the two within 1 dB, and the reported ratio within 1 dB of the MER of
-the output points against the sent points, which is the noise the decisions
-see.
+requires the reported ratio within 1 dB of the MER of the output points
+against the sent points, which is the noise the decisions see. On the tap
+path (``noise_2k_<constellation>_<snr>``), whose estimate error is small at low
+SNR, it also requires the reported ratio within 1 dB of the SNR of the
+channel. On the interpolated estimate (``_interp``) the estimate's own error
+is part of the noise at the decision, so the AWGN figure is printed only.
+Figures are in dB, positive where more noise is read than there is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (seed 1)
+     - Estimate over the AWGN
+     - Estimate over the noise at the decision
+     - Noise at the decision over the AWGN
+   * - ``noise_2k_64qam_10``
+     - 0.16
+     - 0.09
+     - 0.07
+   * - ``noise_2k_64qam_15``
+     - 0.11
+     - 0.01
+     - 0.09
+   * - ``noise_2k_64qam_20``
+     - 0.59
+     - -0.20
+     - 0.80
+   * - ``noise_2k_64qam_30``
+     - 4.17 (fails, listed)
+     - -0.22
+     - 4.39
+   * - ``noise_2k_64qam_10_interp``
+     - 2.05
+     - 0.60
+     - 1.45
+   * - ``noise_2k_64qam_15_interp``
+     - 2.07
+     - 0.84
+     - 1.24
+   * - ``noise_2k_64qam_20_interp``
+     - 1.38
+     - 0.06
+     - 1.32
+   * - ``noise_2k_64qam_25_interp``
+     - 1.48
+     - 0.01
+     - 1.47
+   * - ``noise_2k_64qam_30_interp``
+     - 2.36
+     - 0.05
+     - 2.32
+
+The other runs of the sweep were not completed on the shared machine
+(``noise_2k_64qam_25`` passed its wall-clock limit of 900 s). With 64-QAM at
+15 dB on the interpolated estimate the margin is 0.16 dB, because the
+estimate's error multiplies the point and is not Gaussian, while the table
+assumes Gaussian noise where its slope is steepest. At 30 dB on the tap path
+the output points carry a residual near -26 dB of the signal whose source was
+not traced, and the estimate follows it.
 
 .. list-table::
    :header-rows: 1
