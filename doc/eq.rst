@@ -549,6 +549,10 @@ Figures are in dB, positive where more noise is read than there is.
      - 4.17 (fails, listed)
      - -0.22
      - 4.39
+   * - ``noise_2k_16qam_10``
+     - 0.08
+     - -0.04
+     - 0.11
    * - ``noise_2k_64qam_10_interp``
      - 2.05
      - 0.60
@@ -569,6 +573,22 @@ Figures are in dB, positive where more noise is read than there is.
      - 2.36
      - 0.05
      - 2.32
+   * - ``noise_2k_16qam_10_interp``
+     - 1.85
+     - 0.55
+     - 1.30
+   * - ``noise_2k_16qam_30_interp``
+     - 1.35
+     - 0.10
+     - 1.25
+   * - ``noise_2k_qpsk_10_interp``
+     - 1.29
+     - -0.10
+     - 1.40
+   * - ``noise_2k_qpsk_30_interp``
+     - 2.35
+     - 0.09
+     - 2.26
 
 The other runs of the sweep were not completed on the shared machine
 (``noise_2k_64qam_25`` passed its wall-clock limit of 900 s). With 64-QAM at
