@@ -1146,8 +1146,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        so. The noise runs judge it against that noise as well as against the
        AWGN.
      - ``noise_2k_*_interp`` (within 1 dB of the noise at the decision).
-       ``noise_2k_64qam_30`` follows the noise at the decision within
-       0.22 dB but fails against the AWGN by 4.17 dB and is listed.
+       ``noise_2k_64qam_30``, ``noise_2k_qpsk_30`` and ``noise_2k_64qam_25``
+       follow the noise at the decision within 0.22 dB but fail against the
+       AWGN by 4.17, 4.13 and 1.71 dB and are listed.
    * - R7-N3
      - With two branches the MER that picks the correction measures the
        combined noise, which is below that of either branch, and in a

@@ -545,6 +545,10 @@ Figures are in dB, positive where more noise is read than there is.
      - 0.59
      - -0.20
      - 0.80
+   * - ``noise_2k_64qam_25``
+     - 1.71 (fails, listed)
+     - -0.11
+     - 1.82
    * - ``noise_2k_64qam_30``
      - 4.17 (fails, listed)
      - -0.22
@@ -553,6 +557,18 @@ Figures are in dB, positive where more noise is read than there is.
      - 0.08
      - -0.04
      - 0.11
+   * - ``noise_2k_16qam_20``
+     - 0.54
+     - -0.04
+     - 0.58
+   * - ``noise_2k_qpsk_10``
+     - 0.11
+     - -0.11
+     - 0.22
+   * - ``noise_2k_qpsk_30``
+     - 4.13 (fails, listed)
+     - 0.00
+     - 4.13
    * - ``noise_2k_64qam_10_interp``
      - 2.05
      - 0.60
@@ -590,8 +606,9 @@ Figures are in dB, positive where more noise is read than there is.
      - 0.09
      - 2.26
 
-The other runs of the sweep were not completed on the shared machine
-(``noise_2k_64qam_25`` passed its wall-clock limit of 900 s). With 64-QAM at
+The remaining runs of the sweep (16-QAM and QPSK at 15 and 25 dB on the tap
+path, 16-QAM at 30 dB and QPSK at 20 dB on it, and the interpolated runs not in
+the table) were not run. With 64-QAM at
 15 dB on the interpolated estimate the margin is 0.16 dB, because the
 estimate's error multiplies the point and is not Gaussian, while the table
 assumes Gaussian noise where its slope is steepest. At 30 dB on the tap path
