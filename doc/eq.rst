@@ -593,6 +593,18 @@ Figures are in dB, positive where more noise is read than there is.
      - 1.85
      - 0.55
      - 1.30
+   * - ``noise_2k_16qam_15_interp``
+     - 1.39
+     - 0.07
+     - 1.32
+   * - ``noise_2k_16qam_20_interp``
+     - 1.37
+     - 0.02
+     - 1.36
+   * - ``noise_2k_16qam_25_interp``
+     - 1.26
+     - 0.03
+     - 1.23
    * - ``noise_2k_16qam_30_interp``
      - 1.35
      - 0.10
@@ -601,14 +613,25 @@ Figures are in dB, positive where more noise is read than there is.
      - 1.29
      - -0.10
      - 1.40
+   * - ``noise_2k_qpsk_15_interp``
+     - 1.32
+     - -0.05
+     - 1.37
+   * - ``noise_2k_qpsk_20_interp``
+     - 1.16
+     - -0.00
+     - 1.16
+   * - ``noise_2k_qpsk_25_interp``
+     - 1.36
+     - 0.05
+     - 1.31
    * - ``noise_2k_qpsk_30_interp``
      - 2.35
      - 0.09
      - 2.26
 
-The remaining runs of the sweep (16-QAM and QPSK at 15 and 25 dB on the tap
-path, 16-QAM at 30 dB and QPSK at 20 dB on it, and the interpolated runs not in
-the table) were not run. With 64-QAM at
+The remaining six runs of the sweep (16-QAM at 15, 25 and 30 dB and QPSK at
+15, 20 and 25 dB, all on the tap path) were not run. With 64-QAM at
 15 dB on the interpolated estimate the margin is 0.16 dB, because the
 estimate's error multiplies the point and is not Gaussian, while the table
 assumes Gaussian noise where its slope is steepest. At 30 dB on the tap path

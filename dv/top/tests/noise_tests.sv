@@ -7,10 +7,10 @@
 // mean reliability over 2 LSB per dB is the SNR that the block reports. It
 // must come within 1 dB of the MER of the output points against the sent
 // points, which is the noise the decisions see. With the tap path the channel
-// estimate's own error is far below the noise, so the report must also come
-// within 1 dB of the SNR of the channel. With the interpolated estimate that
-// error adds about 1.4 dB to what the decisions see, which the estimate
-// rightly includes, so there the SNR of the channel is reported only.
+// estimate's own error is far below the noise at low SNR, so the report must
+// also come within 1 dB of the SNR of the channel. With the interpolated
+// estimate that error adds about 1.4 dB to what the decisions see, which the
+// estimate rightly includes, so there the SNR of the channel is printed only.
 class noise_test extends float_test;
   localparam real BOUND_DB = 1.0;
   localparam int SKIPPED = 6;
