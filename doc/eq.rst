@@ -35,10 +35,10 @@ the output FIFO, so the stream needs no search. The FIFOs are separate
 because one FIFO for two branches would hold 4,608 bits, above the 4,096 bits
 at which an array must become a RAM macro.
 
-Without backpressure a final pass takes the active carrier count plus 50
-cycles (1,755 cycles in 2K) and a first pass the carrier count plus 39
+Without backpressure a final pass takes the active carrier count plus 57
+cycles (1,762 cycles in 2K) and a first pass the carrier count plus 39
 (1,744 in 2K, 6,856 in 8K), measured by ``make test-eq``. An 8K final pass
-therefore needs about 6,867 cycles against the 8,200 budgeted for its step.
+therefore needs about 6,874 cycles against the 8,200 budgeted for its step.
 
 Ports
 -----
@@ -135,7 +135,8 @@ A job runs through five phases:
    output FIFO has room. The channel buffer is popped after lane 3 of a group
    and after the last active carrier.
 3. Drain (23 cycles): the last carrier leaves the statistics pipeline.
-4. Final pass only (11 cycles): noise update over four steps, then MER.
+4. Final pass only (18 cycles): the MER ratio, the decision-error correction
+   of the branch noise sums, and the noise update (see `Noise estimate`_).
 5. Flush: ``o_done`` follows once the output FIFO is empty.
 
 The descriptor must stay unchanged from ``i_start`` until ``o_done``, because
@@ -279,19 +280,72 @@ of a final pass. With ``X`` the decided point on the output scale:
    e_re  = sat18(Re y_b - ((p_re + 256) >> 9))    same for e_im
    Q_b   = sum over data carriers of e_re^2 + e_im^2     48 bits
 
+A wrong decision hides part of the noise, because the error is then taken
+to a nearer point than the one sent. At 10 dB SNR this alone makes ``Q_b``
+read 1.6 dB under the noise with 16-QAM and 5.7 dB under with 64-QAM. We
+take the bias out with a gain that depends on the constellation and on the
+MER ratio ``r`` of the same pass (the ``L(Ps) - L(Pe)`` of `MER`_, 256 LSB
+per octave, signed):
+
+.. code-block:: text
+
+   i     = min(max(r, 0) >> 4, 159)
+   G     = NOISE_CORR[c][i]                        16 bits, 2^12 = 1
+   Q'_b  = min((Q_b * G + 2^11) >> 12, 2^48 - 1)
+
+``c`` is the job's constellation, with code 3 taken as 64-QAM. Row ``c`` of
+the table holds, for every step of 1/16 octave of measured MER, the true noise
+over the expected decision-error power at the Es/N0 where the slicer of that
+constellation measures the step's centre, ``(16 i + 8) / 256`` octaves. For
+Gaussian noise of Es/N0 = g on the unit-power constellation, ``S(g)`` is the
+expected power of the decided point and ``D(g)`` that of the decision error,
+each found by integrating the Gaussian exactly over every decision interval
+of every level, one axis at a time. ``g`` solves ``S(g) / D(g) = 2^((16 i +
+8) / 256)`` by bisection, and the entry is ``round(2^12 / (g D(g)))``, at most
+65,535. ``scripts/gen_eq_tables.py`` writes the three rows (QPSK, 16-QAM,
+64-QAM, 160 entries each) into ``rtl/eq/vb_eq_tables_pkg.sv``. For example a
+64-QAM symbol at 10 dB SNR measures a MER of 15.7 dB (index 83), and the entry
+there is 15,300, a gain of 3.74 or 5.7 dB. At high MER every entry is 4,096.
+Against the exact correction the step size leaves at most 0.19 dB from 10 to
+30 dB (64-QAM, where the true SNR moves 2.6 dB per dB of measured MER), as
+``scripts/gen_eq_tables.py --report`` prints.
+
+The correction assumes what the decisions see is Gaussian noise on one
+branch with a flat channel, so that the MER of the output points and the
+decision errors of ``Q_b`` measure the same noise. In a frequency-selective
+channel the MER gives more weight to carriers in fades, and with two
+branches it measures the combined noise, which is lower than that of either
+branch. In both cases the gain is taken from the combined MER and applied to
+every branch alike, so the weights keep their ratio, and only the combined
+noise ``Ln`` moves.
+
 The smoothed sum ``s_b`` (48 bits) is updated after the pass with
 ``k = AVG_SHIFT``:
 
 .. code-block:: text
 
-   first pass after reset or noise clear:  s_b = Q_b
-   later:                                  s_b = s_b + ((Q_b - s_b + h) >> k),  h = 2^(k-1), or 0 for k = 0
+   first pass after reset or noise clear:  s_b = Q'_b
+   later:                                  s_b = s_b + ((Q'_b - s_b + h) >> k),  h = 2^(k-1), or 0 for k = 0
    then s_b = max(s_b, 1)
 
 ``s_b`` is a sum over the symbol, not a mean. The carrier count is taken out in
 the log domain with ``C = 3216`` in 8K and ``2704`` in 2K (round(256 * log2)
-of 6,048 and 1,512). The estimate is biased low at low SNR, because a wrong
-decision hides part of the error.
+of 6,048 and 1,512).
+
+What the estimate measures is the noise at the decision, which is what the
+reliability must describe. Besides the noise of the channel it contains the
+channel estimate's own error, ``|H_b - Ĥ_b|^2`` per unit point, and what the
+front end adds (the part of the resampler error that changes with the
+fractional delay, -36.7 dB rms in the front-end chapter). The
+correction leaves both in, so the estimate reads above the noise of the
+channel alone by about 10 log10(1 + v), where ``v`` is the estimate's error
+power over the channel noise, and at high SNR by the front end's share as
+well. For one flat path the interpolated estimate gives 1.2 to 1.5 dB from
+10 to 25 dB (``v`` near 0.3), and the tap path 0.1 dB at 10 and 15 dB (see
+Verification).
+The quantization of the carriers and of the output scale is far below both
+(the transform's SQNR is over 65 dB, and the output grid adds 1/6 LSB^2 at
+512 LSB per unit, -62 dB).
 
 Branch weights and combined noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,6 +391,10 @@ point and ``X`` its decision:
    MER = 0 if P < 0, else min((P + 2^15) >> 16, 65535)
 
 12330 is round(256 * 16 * 10 log10(2)), so the MER is in 1/16 dB.
+
+The MER is taken against the decisions and is not corrected, so where many
+decisions fail it reads above the SNR of the points (64-QAM at 10 dB reads
+about 15.7 dB). Its ratio ``L(Ps) - L(Pe)`` is what picks the noise correction.
 
 Decision error
 ~~~~~~~~~~~~~~
@@ -408,7 +466,14 @@ Pipeline
      - Decision powers, ``H * X``, branch errors, their squares and sums
 
 Every multiply has a stage of its own. The largest is ``S * R`` (20 x 18 bits)
-in stage 13. The unit has not been through ``make synth`` yet.
+in stage 13. The noise correction of ``vb_eq_stats`` runs in its final-pass
+step sequence, one register per step, and takes the 48 x 16 product as three
+16 x 16 slices whose sums are spread over two steps.
+
+``make synth BLOCK=vb_eq`` gives 96,113 cells and, before placement with reset
+paths excluded, a worst setup slack of 251.6 ps at the slow corner (the
+combinational ``i_rd_valid`` to ``o_rd_ready`` port path) and a worst hold
+slack of 12.1 ps at the fast corner, with no failing endpoint.
 
 Verification
 ------------
@@ -437,17 +502,153 @@ the middle of a job followed by a start in the first cycle after it. The
 reciprocal is run over every mantissa and compared with the model exactly and
 with NumPy's 2^31 / M within 2 LSB.
 
+The noise sums compared after every final pass are the corrected ones. Six
+final passes at low SNR (64-QAM at 10 dB, 16-QAM at 11 dB, QPSK at 2 dB and
+the reserved code at 14 dB on one branch, 64-QAM and 16-QAM near 10 dB on
+two) put the MER ratio on the steep part of the rows and, where fades pull
+the MER below zero, on the clamp at index 0. ``eq_model.py`` computes the
+three correction rows itself, from its own integration of the Gaussian, and
+``gen.py`` stops unless every entry of ``rtl/eq/vb_eq_tables_pkg.sv`` equals
+them.
+
+The noise estimate itself is judged at the top level by ``make
+test-noise_2k_<constellation>_<snr>`` (``dv/top/tests/noise_tests.sv``), for
+QPSK, 16-QAM and 64-QAM at 10, 15, 20, 25 and 30 dB SNR. Each run is one path
+in 2K with 1/8 guard and ``AVG_SHIFT`` = 2, and is compared bit for bit with
+the model. Over 12 output symbols, after the first 6, the mean reliability
+over 2 LSB per dB is the channel-to-noise ratio that the block reports, and
+with one path of unit power the true one is the SNR of the channel. The test
+requires the reported ratio within 1 dB of the MER of the output points
+against the sent points, which is the noise the decisions see. On the tap
+path (``noise_2k_<constellation>_<snr>``), whose estimate error is small at low
+SNR, it also requires the reported ratio within 1 dB of the SNR of the
+channel. On the interpolated estimate (``_interp``) the estimate's own error
+is part of the noise at the decision, so the AWGN figure is printed only.
+Figures are in dB, positive where more noise is read than there is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (seed 1)
+     - Estimate over the AWGN
+     - Estimate over the noise at the decision
+     - Noise at the decision over the AWGN
+   * - ``noise_2k_64qam_10``
+     - 0.16
+     - 0.09
+     - 0.07
+   * - ``noise_2k_64qam_15``
+     - 0.11
+     - 0.01
+     - 0.09
+   * - ``noise_2k_64qam_20``
+     - 0.59
+     - -0.20
+     - 0.80
+   * - ``noise_2k_64qam_25``
+     - 1.71 (fails, listed)
+     - -0.11
+     - 1.82
+   * - ``noise_2k_64qam_30``
+     - 4.17 (fails, listed)
+     - -0.22
+     - 4.39
+   * - ``noise_2k_16qam_10``
+     - 0.08
+     - -0.04
+     - 0.11
+   * - ``noise_2k_16qam_20``
+     - 0.54
+     - -0.04
+     - 0.58
+   * - ``noise_2k_qpsk_10``
+     - 0.11
+     - -0.11
+     - 0.22
+   * - ``noise_2k_qpsk_30``
+     - 4.13 (fails, listed)
+     - 0.00
+     - 4.13
+   * - ``noise_2k_64qam_10_interp``
+     - 2.05
+     - 0.60
+     - 1.45
+   * - ``noise_2k_64qam_15_interp``
+     - 2.07
+     - 0.84
+     - 1.24
+   * - ``noise_2k_64qam_20_interp``
+     - 1.38
+     - 0.06
+     - 1.32
+   * - ``noise_2k_64qam_25_interp``
+     - 1.48
+     - 0.01
+     - 1.47
+   * - ``noise_2k_64qam_30_interp``
+     - 2.36
+     - 0.05
+     - 2.32
+   * - ``noise_2k_16qam_10_interp``
+     - 1.85
+     - 0.55
+     - 1.30
+   * - ``noise_2k_16qam_15_interp``
+     - 1.39
+     - 0.07
+     - 1.32
+   * - ``noise_2k_16qam_20_interp``
+     - 1.37
+     - 0.02
+     - 1.36
+   * - ``noise_2k_16qam_25_interp``
+     - 1.26
+     - 0.03
+     - 1.23
+   * - ``noise_2k_16qam_30_interp``
+     - 1.35
+     - 0.10
+     - 1.25
+   * - ``noise_2k_qpsk_10_interp``
+     - 1.29
+     - -0.10
+     - 1.40
+   * - ``noise_2k_qpsk_15_interp``
+     - 1.32
+     - -0.05
+     - 1.37
+   * - ``noise_2k_qpsk_20_interp``
+     - 1.16
+     - -0.00
+     - 1.16
+   * - ``noise_2k_qpsk_25_interp``
+     - 1.36
+     - 0.05
+     - 1.31
+   * - ``noise_2k_qpsk_30_interp``
+     - 2.35
+     - 0.09
+     - 2.26
+
+The remaining six runs of the sweep (16-QAM at 15, 25 and 30 dB and QPSK at
+15, 20 and 25 dB, all on the tap path) were not run. With 64-QAM at
+15 dB on the interpolated estimate the margin is 0.16 dB, because the
+estimate's error multiplies the point and is not Gaussian, while the table
+assumes Gaussian noise where its slope is steepest. At 30 dB on the tap path
+the output points carry a residual near -26 dB of the signal whose source was
+not traced, and the estimate follows it.
+
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result (``make test-eq``, seed 1)
    * - Carriers compared, one branch and two branches
-     - 33,100 and 26,476, all equal to the model
+     - 39,148 and 29,500, all equal to the model
    * - Reciprocal, worst error against 2^31 / M
      - 1.703 LSB (mantissa 33,789)
    * - 2K final pass without backpressure
-     - 1,755 cycles
+     - 1,762 cycles
    * - 2K trial pass without input gaps
      - 1,744 cycles, as a first pass
 
