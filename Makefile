@@ -102,6 +102,20 @@ long:
 	  VB_TEST_TIMEOUT=3600 bash scripts/run_test.sh $$t $(BUILD)/tests/$$t $(SEED) || status=1; \
 	done; exit $$status
 
+# Float-model bounds over the random channel set, outside CI (FLOAT_SET_TESTS in
+# dv/top/tests.mk), FLOAT_SET_JOBS runs at a time. FLOAT_SET_KEEP=1 keeps the runs
+# made since the last build, and float-set-report judges the finished runs without
+# running any.
+.PHONY: float-set float-set-report
+FLOAT_SET_JOBS ?= 2
+float-set:
+	@$(PYTHON) dv/py/float_set.py --build $(BUILD) --jobs $(FLOAT_SET_JOBS) --seed $(SEED) \
+	  --known "$(KNOWN_FAIL)" $(if $(FLOAT_SET_KEEP),--keep) $(FLOAT_SET_TESTS)
+
+float-set-report:
+	@$(PYTHON) dv/py/float_set.py --build $(BUILD) --report --known "$(KNOWN_FAIL)" \
+	  $(FLOAT_SET_TESTS)
+
 # synth takes the full one-branch vb_top, BLOCK=units every unit, BLOCK=vb_<unit> one
 synth:
 	@bash syn/run.sh synth $(BUILD)/syn $(BLOCK)

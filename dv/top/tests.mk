@@ -73,3 +73,19 @@ TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_c
 # fade (over two minutes, so run on its own)
 TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
 TOP_LONG_TESTS += lock_fade_frame_2k
+
+# Float-model bounds over the random channel set, run by make float-set and not
+# by CI or make long: rand_MODE_NAME_SNR with the interpolated estimate and with
+# the tap path and the decision-directed pass, each in two and in one dimension,
+# on eight 2K channels at every SNR and on eight 8K channels at 10, 20 and 30 dB,
+# channel by channel
+FLOAT_SET_CHANNELS := a b c d e f g h
+FLOAT_SET_ESTIMATES := 2d 1d 2d_taps_dd 1d_taps_dd
+float_set_names = $(foreach c,$(FLOAT_SET_CHANNELS),$(foreach s,$(2),$(foreach e,$(FLOAT_SET_ESTIMATES), \
+  $(subst _2d,,rand_$(1)_$(c)_$(s)_$(e)))))
+FLOAT_SET_2K := $(call float_set_names,2k,10 15 20 25 30)
+FLOAT_SET_8K := $(call float_set_names,8k,10 20 30)
+FLOAT_SET_TESTS ?= $(FLOAT_SET_2K) $(FLOAT_SET_8K)
+
+# Occupancy over a frame with CTRL.EST_MODE changed inside the run
+TOP_LONG_TESTS += occupancy_frame_8k_mode_change

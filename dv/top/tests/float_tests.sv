@@ -395,6 +395,8 @@ endclass
 // from the channel.
 class rand_float_test extends float_test;
   bit any_mode;
+  bit mode_8k = 1'b0;
+  int snr_fixed_centi = -1;
 
   function new(vb_env env, string test_name, bit any_mode);
     super.new(env, test_name);
@@ -411,7 +413,7 @@ class rand_float_test extends float_test;
     repeat (salt) void'($urandom());
     draw = new();
     if (!draw.randomize()) $fatal(1, "%s: transmitter randomize() failed", test_name);
-    if (!any_mode) draw.mode = MODE_2K;
+    if (!any_mode) draw.mode = mode_8k ? MODE_8K : MODE_2K;
     mode = draw.mode;
     guard = draw.guard;
     constellation = draw.constellation;
@@ -425,6 +427,13 @@ class rand_float_test extends float_test;
     channel.doppler_limit_micro = int'(1e6 * doppler_carriers(HIGHWAY_HZ));
     if (!channel.randomize() with {noise_on == 1'b1;})
       $fatal(1, "%s: channel randomize() failed", test_name);
+
+    // A fixed SNR replaces the drawn one after the draw, so that every SNR
+    // of a name runs the same paths, offsets and Doppler
+    if (snr_fixed_centi >= 0) begin
+      channel.snr_centi = snr_fixed_centi;
+      channel.snr_db = real'(snr_fixed_centi) * 1e-2;
+    end
     doppler_hz = channel.doppler / (real'(tx.fft_size) * USEFUL_US_PER_SAMPLE * 1e-6);
     snr_centi  = int'(channel.snr_centi);
   endfunction
@@ -462,6 +471,7 @@ function automatic vb_test create_float_test(string name, vb_env env);
   string parts[$];
   int start = 0;
   int divisor;
+  int next;
 
   if (name == "float_tap_echo_2k") begin
     tap_echo = new(env);
@@ -475,18 +485,35 @@ function automatic vb_test create_float_test(string name, vb_env env);
     end
   end
 
-  // rand_2k_NAME draws a 2K signal, rand_any_NAME either mode. The suffixes
-  // _taps and _dd switch on the tap search and the decision-directed pass on
-  // the signal that the name without them draws.
-  if (parts.size() >= 3 && parts.size() <= 5 && parts[0] == "rand" &&
-      (parts[1] == "2k" || parts[1] == "any")) begin
+  // rand_2k_NAME draws a 2K signal, rand_8k_NAME an 8K one and rand_any_NAME
+  // either mode. A number after the name fixes the SNR in dB on the same
+  // draw, and the suffixes _1d, _taps and _dd switch on one-dimensional
+  // estimation, the tap search and the decision-directed pass, in that order,
+  // on the signal that the name without them draws.
+  if (parts.size() >= 3 && parts.size() <= 7 && parts[0] == "rand" &&
+      (parts[1] == "2k" || parts[1] == "8k" || parts[1] == "any")) begin
     random = new(env, name, parts[1] == "any");
+    random.mode_8k = parts[1] == "8k";
     random.salt = float_test::salt_of({parts[0], "_", parts[1], "_", parts[2]});
-    for (int i = 3; i < parts.size(); i++) begin
-      if (parts[i] == "taps" && i == 3) random.taps = 1'b1;
-      else if (parts[i] == "dd" && i == 4 && random.taps) random.dd = 1'b1;
-      else return null;
+    next = 3;
+    if (next < parts.size() && parts[next].len() > 0 && parts[next][0] >= "0" &&
+        parts[next][0] <= "9") begin
+      random.snr_fixed_centi = 100 * parts[next].atoi();
+      next++;
     end
+    if (next < parts.size() && parts[next] == "1d") begin
+      random.est_1d = 1'b1;
+      next++;
+    end
+    if (next < parts.size() && parts[next] == "taps") begin
+      random.taps = 1'b1;
+      next++;
+      if (next < parts.size() && parts[next] == "dd") begin
+        random.dd = 1'b1;
+        next++;
+      end
+    end
+    if (next != parts.size()) return null;
     random.draw_transmitter();
     return random;
   end

@@ -38,6 +38,114 @@ class occupancy_frame_test extends occupancy_test;
   endfunction
 endclass
 
+// occupancy_frame_8k with CTRL.EST_MODE written inside the run. The run starts
+// in two dimensions and asks for one once an output early in a frame has left,
+// so the new mode takes over at the next frame start and both job lists and
+// the change between them count in the peak. The run ends once a whole frame
+// of indices has been seen and EXTRA_SYMBOLS outputs have left in the new mode.
+// The one-dimensional part sweeps 12 times, as occupancy_frame_8k_1d does.
+class occupancy_frame_mode_test extends occupancy_frame_test;
+  localparam int WRITE_FROM = 3;
+  localparam int WRITE_TO = 10;
+
+  longint write_cycle = -1;
+  int first_new = -1;
+
+  function new(vb_env env);
+    super.new(env, 1'b0);
+    sweeps = 12;
+    signal_symbols = 30 + 3 * SYMBOLS_PER_FRAME + 2 * EXTRA_SYMBOLS;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 8448.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {super.name(), ", estimation mode changed"};
+  endfunction
+
+  // First output that starts a frame after the write
+  function int first_in_new_mode();
+    if (write_cycle < 0) return -1;
+    foreach (board.items[i]) begin
+      if (board.items[i].user[16] && board.items[i].user[23:17] == '0 &&
+          board.item_cycle[i] > write_cycle)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  virtual function bit enough();
+    int first = first_in_new_mode();
+    return indices_seen() == SYMBOLS_PER_FRAME && first >= 0 &&
+        board.items.size() >= first + EXTRA_SYMBOLS;
+  endfunction
+
+  task maybe_write(string what);
+    logic [31:0] user;
+    if (write_cycle >= 0 || board.items.size() == 0) return;
+    user = board.items[board.items.size()-1].user;
+    if (!user[16] || int'(user[23:17]) < WRITE_FROM || int'(user[23:17]) > WRITE_TO) return;
+    est_1d = 1'b1;
+    enable(tap_ctrl_value());
+    write_cycle = longint'(env.vif.cycle);
+    $display("%s: CTRL.EST_MODE 1 written at cycle %0d after output tag %0d (symbol %0d of its frame)",
+             what, write_cycle, tag_of(board.items.size() - 1), user[23:17]);
+  endtask
+
+  // Outputs with a one-dimensional interpolation job, which the values step of
+  // the tap path runs only in one-dimensional mode
+  function bit one_dimensional(int i);
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      if (vb_model_pkg::vb_probes::jobs[n].kind == vb_model_pkg::JOB_INTERP &&
+          vb_model_pkg::vb_probes::jobs[n].desc.tag == board.items[i].tag() &&
+          vb_model_pkg::vb_probes::jobs[n].est_mode == EST_1D)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    int drops;
+    int after = 0;
+    logic [31:0] peak;
+    real budget;
+    acquire_with_estimator();
+    while (!enough()) begin
+      poll_step(what);
+      maybe_write(what);
+    end
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(1, "%s: the model predicted %0d tap jobs and missed %0d", what, model.tap_jobs,
+             model.unknown_jobs);
+    check_passes(what);
+
+    // The old mode up to the frame start after the write, the new one after it
+    first_new = first_in_new_mode();
+    foreach (board.items[i]) begin
+      if (i < first_new && one_dimensional(i))
+        $fatal(1, "%s: output tag %0d before the frame start of tag %0d ran one-dimensional",
+               what, tag_of(i), tag_of(first_new));
+      if (i >= first_new) after += int'(one_dimensional(i));
+    end
+    $display("%s: %0d of %0d outputs from tag %0d on ran one-dimensional values", what, after,
+             board.items.size() - first_new, tag_of(first_new));
+    if (after == 0) $fatal(1, "%s: no output ran one-dimensional after the change", what);
+
+    env.read(REG_OCC_PEAK, peak);
+    budget = BUDGET_SHARE * real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS;
+    $display(
+        "%s: peak occupancy %0d cycles, %.1f%% of the 10 Msps symbol period, limit %.0f (85%%)",
+        what, peak, 100.0 * real'(peak) / (real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS),
+        budget);
+    if (real'(peak) >= budget) $fatal(1, "%s: OCC_PEAK above 85%% of the symbol period", what);
+    env.finish();
+  endtask
+endclass
+
 // occupancy_8k with a record and more output symbols, so that
 // dv/top/check.py runs the float model on the same received carriers.
 // The tap path's float model needs three recorded symbols on each side of a
@@ -71,6 +179,7 @@ endclass
 function automatic vb_test create_occupancy_frame_test(string name, vb_env env);
   occupancy_frame_test occupancy;
   occupancy_float_test recorded;
+  occupancy_frame_mode_test mode_change;
   case (name)
     "occupancy_frame_8k": begin
       occupancy = new(env, 1'b0);
@@ -79,6 +188,10 @@ function automatic vb_test create_occupancy_frame_test(string name, vb_env env);
     "occupancy_frame_8k_1d": begin
       occupancy = new(env, 1'b1);
       return occupancy;
+    end
+    "occupancy_frame_8k_mode_change": begin
+      mode_change = new(env);
+      return mode_change;
     end
     "float_occupancy_8k": begin
       recorded = new(env, name);
