@@ -227,12 +227,15 @@ decision-directed pass as well, in that order. ``float_tap_echo_2k`` is
 Random channels
 ~~~~~~~~~~~~~~~
 
-``rand_2k_<name>`` and ``rand_any_<name>`` draw the transmitter and the
-channel with ``randomize()``, on the test seed salted by the name, so every
-name is a fixed seed. The suffixes ``_taps`` and ``_taps_dd`` run the same
-signal as the name without them through the tap path. The transmitter draws
-the mode (2K only for ``rand_2k``), the guard interval and the constellation.
-The channel draws:
+``rand_2k_<name>``, ``rand_8k_<name>`` and ``rand_any_<name>`` draw the
+transmitter and the channel with ``randomize()``, on the test seed salted by
+the name, so every name is a fixed seed. A number after the name replaces the
+drawn SNR with that many dB on the same draw, so ``rand_2k_c_15`` is the
+channel of ``rand_2k_c`` at 15 dB. The suffix ``_1d`` then selects
+one-dimensional estimation, and ``_taps`` and ``_taps_dd`` run the same
+signal through the tap path. The transmitter draws the mode (2K only for
+``rand_2k`` and 8K only for ``rand_8k``), the guard interval and the
+constellation. The channel draws:
 
 .. list-table::
    :header-rows: 1
@@ -260,7 +263,16 @@ Runs
 
 CI runs a short 2K set (``FLOAT_CI_TESTS`` in ``dv/top/tests.mk``) and
 ``make long`` a larger one (``FLOAT_LONG_TESTS``). Both hold runs of the
-interpolation path and of the tap path.
+interpolation path and of the tap path. ``make float-set`` runs the random
+set of ``FLOAT_SET_TESTS`` outside both, two runs at a time: every shipped
+configuration (two- and one-dimensional, each with the interpolated estimate
+and with the tap path and the decision-directed pass) on the channels ``a``
+to ``h`` of ``rand_2k`` at 10, 15, 20, 25 and 30 dB, and of ``rand_8k`` at
+10, 20 and 30 dB. It prints the worst MSE and MER difference of each
+configuration with the run that gave it, and fails on a run that fails its
+comparison and is not a listed known failure, or that has not run.
+``make float-set-report`` judges the finished runs again without running
+any.
 
 A tap-path run loads the kernel and the gain table that
 ``scripts/gen_tapest_gain.py`` gives for the Lagrange coefficients, and the

@@ -47,6 +47,7 @@ def run_one(name, build, seed):
     folder = build / "tests" / name
     log = build / "results" / f"{name}.log"
     (folder / "float_summary.txt").unlink(missing_ok=True)
+    (build / "results" / name).unlink(missing_ok=True)
     start = time.time()
     with open(log, "w") as out:
         status = subprocess.call(["bash", str(ROOT / "scripts" / "run_test.sh"), name, str(folder), str(seed)],
