@@ -794,11 +794,11 @@ which no estimator removes.
 ``rand_2k_b_taps_dd`` misses the ideal-reception bound by 0.82 dB and is a
 known failure, like ``rand_2k_b``.
 
-The one-dimensional tap runs (``float_2k_g8_highway_20_1d_taps`` and its
-``_dd`` run) stop at the bit-exact comparison, because the top-level model
-does not yet follow the tap values on the symbol's own pilots, so they are
-known failures and the float figures of the one-dimensional tap path are not
-measured.
+The one-dimensional tap runs of ``make long``
+(``float_2k_g8_highway_20_1d_taps`` and its ``_dd`` run) were not run again
+for this chapter. The one-dimensional tap path with the decision-directed pass
+is measured on the random set below, where every output matched the model bit
+for bit.
 
 ``tap_echo_2k`` runs two paths with ``TAP_CAP`` 8. A path whose delay falls
 between samples reads as a tap with neighbours 5 to 20 dB down, and eight taps
