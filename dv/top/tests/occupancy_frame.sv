@@ -87,8 +87,9 @@ class occupancy_frame_mode_test extends occupancy_frame_test;
     est_1d = 1'b1;
     enable(tap_ctrl_value());
     write_cycle = longint'(env.vif.cycle);
-    $display("%s: CTRL.EST_MODE 1 written at cycle %0d after output tag %0d (symbol %0d of its frame)",
-             what, write_cycle, tag_of(board.items.size() - 1), user[23:17]);
+    $display(
+        "%s: CTRL.EST_MODE 1 written at cycle %0d after output tag %0d (symbol %0d of its frame)",
+        what, write_cycle, tag_of(board.items.size() - 1), user[23:17]);
   endtask
 
   // Outputs with a one-dimensional interpolation job, which the values step of
@@ -119,16 +120,30 @@ class occupancy_frame_mode_test extends occupancy_frame_test;
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     check_model(what);
     if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(1, "%s: the model predicted %0d tap jobs and missed %0d", what, model.tap_jobs,
-             model.unknown_jobs);
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
     check_passes(what);
 
     // The old mode up to the frame start after the write, the new one after it
     first_new = first_in_new_mode();
     foreach (board.items[i]) begin
       if (i < first_new && one_dimensional(i))
-        $fatal(1, "%s: output tag %0d before the frame start of tag %0d ran one-dimensional",
-               what, tag_of(i), tag_of(first_new));
+        $fatal(
+            1,
+            "%s: output tag %0d before the frame start of tag %0d ran one-dimensional",
+            what,
+            tag_of(
+                i
+            ),
+            tag_of(
+                first_new
+            )
+        );
       if (i >= first_new) after += int'(one_dimensional(i));
     end
     $display("%s: %0d of %0d outputs from tag %0d on ran one-dimensional values", what, after,
