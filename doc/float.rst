@@ -825,3 +825,286 @@ the specified search at that cap, as in ``tap_echo_2k`` at seed 5.
 ``tap_deep_fade_taps32_2k`` runs the same signal with ``TAP_CAP`` 32 and
 ``ITER_CAP`` 48 and reads 16.80 dB at its lowest symbol.
 
+
+Random channel set
+~~~~~~~~~~~~~~~~~~
+
+The runs below were made with ``make float-set`` (``FLOAT_SET_TESTS``) at
+seed 1, two at a time on a loaded machine, in the list's order until the time
+set aside for them ran out. They cover all four configurations at 10, 15, 20,
+25 and 30 dB on ``rand_2k_a`` (1/32, 12 paths within 59 samples, 97.7 Hz),
+``rand_2k_b`` (1/4, 28 paths, 2.4 Hz) in all four at 10 and 15 dB, and
+``rand_8k_a`` (1/16, 32 paths, 97.1 Hz) with the interpolated
+estimate in two dimensions at 10 dB, which timed the 8K runs. That is 29 of
+the 256 runs of the set. ``rand_2k_b`` from 20 dB up, the channels ``c`` to
+``h`` of ``rand_2k`` and the other 95 runs of ``rand_8k`` were not run. A 2K
+run took 27 to 47 s of CPU time with the interpolated estimate and 119 to
+319 s with the tap path, and the 8K run 302 s.
+
+Every output symbol of every run matched the top-level model bit for bit,
+the one-dimensional tap path included. The RTL's channel-estimate MSE and
+output MER were within 0.03 dB of the float model's on the same received
+carriers in every run, against the specification's 0.5 dB. The first table
+gives the worst difference of each configuration and the run that gave it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Estimation
+     - Estimate
+     - Runs
+     - Worst MSE difference (dB)
+     - Worst MER difference (dB)
+   * - 2K
+     - 2D
+     - interpolated
+     - 7
+     - -0.00 (``rand_2k_a_10``)
+     - -0.00 (``rand_2k_a_10``)
+   * - 2K
+     - 2D
+     - tap path and pass
+     - 7
+     - -0.03 (``rand_2k_b_10_taps_dd``)
+     - -0.01 (``rand_2k_a_25_taps_dd``)
+   * - 2K
+     - 1D
+     - interpolated
+     - 7
+     - -0.00 (``rand_2k_a_10_1d``)
+     - -0.00 (``rand_2k_a_10_1d``)
+   * - 2K
+     - 1D
+     - tap path and pass
+     - 7
+     - -0.00 (``rand_2k_a_10_1d_taps_dd``)
+     - -0.03 (``rand_2k_a_30_1d_taps_dd``)
+   * - 8K
+     - 2D
+     - interpolated
+     - 1
+     - -0.00 (``rand_8k_a_10``)
+     - -0.00 (``rand_8k_a_10``)
+   * - 8K
+     - 2D
+     - tap path and pass
+     - 0
+     - not run
+     - not run
+   * - 8K
+     - 1D
+     - interpolated
+     - 0
+     - not run
+     - not run
+   * - 8K
+     - 1D
+     - tap path and pass
+     - 0
+     - not run
+     - not run
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Guard
+     - MSE RTL, float (dB)
+     - MER RTL, float (dB)
+     - MER ideal (dB)
+     - Residual (dB)
+   * - ``rand_2k_a_10``
+     - 1/32
+     - -4.75, -4.75
+     - 1.62, 1.62
+     - 1.54
+     - +0.04
+   * - ``rand_2k_a_10_1d``
+     - 1/32
+     - -3.50, -3.50
+     - 1.52, 1.52
+     - 1.10
+     - +0.03
+   * - ``rand_2k_a_10_taps_dd``
+     - 1/32
+     - -9.35, -9.35
+     - 1.80, 1.80
+     - 2.01
+     - +0.16
+   * - ``rand_2k_a_10_1d_taps_dd``
+     - 1/32
+     - -7.83, -7.83
+     - 2.04, 2.05
+     - 2.06
+     - +0.16
+   * - ``rand_2k_a_15``
+     - 1/32
+     - -4.47, -4.47
+     - 5.37, 5.37
+     - 5.57
+     - +0.21
+   * - ``rand_2k_a_15_1d``
+     - 1/32
+     - -3.20, -3.20
+     - 5.48, 5.48
+     - 5.21
+     - +0.19
+   * - ``rand_2k_a_15_taps_dd``
+     - 1/32
+     - -5.82, -5.82
+     - 5.56, 5.56
+     - 5.34
+     - +0.27
+   * - ``rand_2k_a_15_1d_taps_dd``
+     - 1/32
+     - -4.22, -4.22
+     - 5.43, 5.44
+     - 5.21
+     - +0.27
+   * - ``rand_2k_a_20``
+     - 1/32
+     - -3.46, -3.46
+     - 8.84, 8.84
+     - 8.98
+     - +0.91
+   * - ``rand_2k_a_20_1d``
+     - 1/32
+     - -2.05, -2.05
+     - 8.93, 8.93
+     - 8.84
+     - +0.82
+   * - ``rand_2k_a_20_taps_dd``
+     - 1/32
+     - -1.49, -1.49
+     - 8.56, 8.56
+     - 8.16
+     - +0.92
+   * - ``rand_2k_a_20_1d_taps_dd``
+     - 1/32
+     - -0.36, -0.36
+     - 7.91, 7.92
+     - 7.63
+     - +0.92
+   * - ``rand_2k_a_25``
+     - 1/32
+     - -1.19, -1.19
+     - 11.66, 11.66
+     - 11.79
+     - +2.57
+   * - ``rand_2k_a_25_1d``
+     - 1/32
+     - 0.29, 0.29
+     - 11.93, 11.93
+     - 12.08
+     - +2.36
+   * - ``rand_2k_a_25_taps_dd``
+     - 1/32
+     - 3.26, 3.26
+     - 10.22, 10.23
+     - 9.79
+     - +2.50
+   * - ``rand_2k_a_25_1d_taps_dd``
+     - 1/32
+     - 3.96, 3.96
+     - 9.52, 9.53
+     - 9.16
+     - +2.50
+   * - ``rand_2k_a_30``
+     - 1/32
+     - 2.37, 2.37
+     - 13.08, 13.08
+     - 13.61
+     - +5.60
+   * - ``rand_2k_a_30_1d``
+     - 1/32
+     - 3.86, 3.86
+     - 13.80, 13.80
+     - 14.23
+     - +5.26
+   * - ``rand_2k_a_30_taps_dd``
+     - 1/32
+     - 8.27, 8.28
+     - 10.68, 10.68
+     - 10.42
+     - +5.48
+   * - ``rand_2k_a_30_1d_taps_dd``
+     - 1/32
+     - 8.59, 8.59
+     - 10.03, 10.06
+     - 9.92
+     - +5.48
+   * - ``rand_2k_b_10``
+     - 1/4
+     - -0.96, -0.96
+     - -0.19, -0.19
+     - 0.04
+     - +0.08
+   * - ``rand_2k_b_10_1d``
+     - 1/4
+     - 8.29, 8.29
+     - -4.35, -4.35
+     - -4.24
+     - +0.03
+   * - ``rand_2k_b_10_taps_dd``
+     - 1/4
+     - -9.69, -9.66
+     - 1.20, 1.19
+     - 1.29
+     - +0.01
+   * - ``rand_2k_b_10_1d_taps_dd``
+     - 1/4
+     - -5.57, -5.57
+     - 0.85, 0.85
+     - 0.91
+     - +0.01
+   * - ``rand_2k_b_15``
+     - 1/4
+     - 2.69, 2.69
+     - 1.92, 1.91
+     - 2.11
+     - +0.26
+   * - ``rand_2k_b_15_1d``
+     - 1/4
+     - 13.11, 13.11
+     - -3.95, -3.95
+     - -3.79
+     - +0.18
+   * - ``rand_2k_b_15_taps_dd``
+     - 1/4
+     - -6.42, -6.42
+     - 4.84, 4.84
+     - 4.92
+     - +0.11
+   * - ``rand_2k_b_15_1d_taps_dd``
+     - 1/4
+     - -1.83, -1.83
+     - 3.85, 3.86
+     - 3.96
+     - +0.11
+   * - ``rand_8k_a_10``
+     - 1/16
+     - 0.31, 0.31
+     - -1.00, -1.00
+     - -1.18
+     - +0.72
+
+``rand_2k_a_30`` fails only the bound against ideal reception (13.08 dB
+against 13.61 dB) and is a known failure. Its received carriers carry noise
+3.3 to 3.9 dB over the AWGN up to tag 16, within the 4.5 dB that ideal
+reception allows for its Doppler and the front end, and 4.9 to 10.5 dB on tags
+17 to 20, after the window offset moved from 3 to 19 and then 32 samples
+inside the 64-sample guard (``dv/py/record_limits.py``). The float model on
+the same carriers reads what the RTL does, so we take the loss to be the
+window placement's.
+
+From 20 dB up the tap path reads 0.3 to 3.8 dB under the interpolated
+estimate on ``rand_2k_a``. On the received carriers of
+``rand_2k_a_20_taps_dd`` and ``rand_2k_a_30_taps_dd`` the float model with
+the interpolated estimate alone reads 8.84 and 13.25 dB (``--caps 0 0``),
+against 8.56 and 10.68 dB through the tap path in RTL and float model alike.
+The loss therefore belongs to the specified search, because the twelve close
+paths spread over shared taps, as for ``rand_2k_a_taps_dd`` above.
+``--caps 0 0`` does not run on a one-dimensional tap record, whose first
+interpolation is two-dimensional, so the one-dimensional runs were not split
+in this way.
