@@ -567,11 +567,11 @@ and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
      - +5.22
    * - ``rand_2k_a``
      - 28.3
-     - -0.05, -0.05
-     - 13.89, 13.89
-     - 13.24
-     - +2.93
-     - +12.67
+     - 0.98, 0.98
+     - 12.66, 12.66
+     - 13.11
+     - +4.36
+     - +12.61
    * - ``rand_2k_b``
      - 26.8
      - 11.18, 11.18
@@ -636,8 +636,10 @@ and the last two columns are ``residual_db`` and ``noise_vs_awgn_db``.
      - +16.21
      - +22.69
 
-``rand_any_a`` and ``rand_any_b`` drew 8K. Not measured on the interpolation
-path: the other 8K runs of ``make long``, and two branches.
+``rand_any_a`` and ``rand_any_b`` drew 8K. The row of ``rand_2k_a`` was
+measured again with ``make test-rand_2k_a`` on a later tree than the other
+rows, which were not. Not measured on the interpolation path: the other 8K
+runs of ``make long``, and two branches.
 
 The figures that do not concern the arithmetic show where the receiver loses
 against ideal reception:
