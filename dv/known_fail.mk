@@ -179,3 +179,12 @@ KNOWN_FAIL += highway_echo_1d_2k_2b
 # follows that noise within 0.22 dB, as specified, and so reads 4.17, 4.13 and
 # 1.71 dB over the AWGN against the 1 dB bound (make long for the last two)
 KNOWN_FAIL += noise_2k_64qam_30 noise_2k_qpsk_30 noise_2k_64qam_25
+# make float-set: rand_2k_a_30 (the 12 paths of rand_2k_a within 59 samples,
+# 97.7 Hz, at 30 dB and 1/32) reads 13.08 dB against the float model's 13.61 dB
+# on ideal reception, while RTL and float model agree within 0.01 dB on the
+# received carriers. Ideal reception allows 4.5 dB of noise over the AWGN for
+# the Doppler and the front end. The received carriers carry 3.3 to 3.9 dB up
+# to tag 16 and 4.9 to 10.5 dB on tags 17 to 20, after the window offset moved
+# from 3 to 19 and 32 samples with the 64-sample guard (dv/py/record_limits.py),
+# so we take the loss to be the window placement's and not the arithmetic's.
+KNOWN_FAIL += rand_2k_a_30

@@ -90,3 +90,18 @@ NOISE_TESTS := $(foreach c,qpsk 16qam 64qam,$(foreach s,10 15 20 25 30,noise_2k_
   noise_2k_$(c)_$(s)_interp))
 TOP_TESTS += $(NOISE_CI_TESTS)
 TOP_LONG_TESTS += $(filter-out $(NOISE_CI_TESTS),$(NOISE_TESTS))
+# Float-model bounds over the random channel set, run by make float-set and not
+# by CI or make long: rand_MODE_NAME_SNR with the interpolated estimate and with
+# the tap path and the decision-directed pass, each in two and in one dimension,
+# on eight 2K channels at every SNR and on eight 8K channels at 10, 20 and 30 dB,
+# channel by channel
+FLOAT_SET_CHANNELS := a b c d e f g h
+FLOAT_SET_ESTIMATES := 2d 1d 2d_taps_dd 1d_taps_dd
+float_set_names = $(foreach c,$(FLOAT_SET_CHANNELS),$(foreach s,$(2),$(foreach e,$(FLOAT_SET_ESTIMATES), \
+  $(subst _2d,,rand_$(1)_$(c)_$(s)_$(e)))))
+FLOAT_SET_2K := $(call float_set_names,2k,10 15 20 25 30)
+FLOAT_SET_8K := $(call float_set_names,8k,10 20 30)
+FLOAT_SET_TESTS ?= $(FLOAT_SET_2K) $(FLOAT_SET_8K)
+
+# Occupancy over a frame with CTRL.EST_MODE changed inside the run
+TOP_LONG_TESTS += occupancy_frame_8k_mode_change
