@@ -369,6 +369,15 @@ point described under `Mode changes`_.
      - 0
      - 31:0 residual-energy stop threshold of the decision-directed search,
        as in ``LSE_THRESH``
+   * - 0x005C
+     - ``FALLBACK``
+     - RW
+     - RESETVAL
+     - 15:0 ``LEVEL`` (grid search), 31:16 ``DD_LEVEL``
+       (decision-directed search): residual energy at or above which a
+       search that committed taps and did not stop on its LSE threshold
+       leaves the symbol with the interpolated estimate, in units of 2^24 on
+       the carrier scale in 2K and 2^26 in 8K. 0 turns the rule off.
    * - 0x0060 to 0x0068
      - ``TPS_BITS0`` to ``TPS_BITS2``
      - RO
@@ -481,6 +490,12 @@ point described under `Mode changes`_.
      - Branch 0 and 1: 5:0 tap count, 13:8 ``EXP`` (signed block exponent of
        the list's tap values, 0 for an empty list), 31:16 symbol tag of the
        snapshot
+   * - 0x00CC
+     - ``CNT_FALLBACK``
+     - RO
+     - 0
+     - Output symbols on which at least one branch kept the interpolated
+       estimate because a tap search fell back
 
 Counters are 32 bits and saturate at their maximum. When ``CNT_CLEAR`` and a
 counted event fall in the same cycle, the counter restarts from the event. A
@@ -499,6 +514,23 @@ setting holds for every symbol whatever exponent its transform took. The
 decision-directed thresholds reset to 0, as the grid thresholds do, and are
 used only once firmware has set ``CTRL.DD_ENABLE``, which also resets to 0.
 
+``FALLBACK`` is not shadowed. Each search takes the value it finds when it
+starts, so a write between the two searches of a symbol applies to the
+second. A search falls back when it committed at least one tap, did not stop
+on its LSE threshold and ends with a residual energy on the carrier scale at
+or above its level times 2^24 (2K) or 2^26 (8K). The exact rounding is given
+in ``tapest.rst``. A unit channel puts about 6,820 of these units into the
+impulse response in either size, so a level of 68 is 1% of its energy. A
+grid search that falls back leaves the branch with the interpolated estimate
+of the symbol's estimation mode and no tap job follows. The
+decision-directed pass then starts from that estimate. A decision-directed
+search that falls back also leaves the branch with the interpolated
+estimate, not with the tap estimate of the grid search, whose list its own
+taps have replaced. ``CNT_FALLBACK`` counts a symbol when it leaves, once
+whichever branches and searches fell back, and, like ``TAP_STAT``, a symbol
+discarded after its searches leaves its fallback to the next symbol that
+leaves if that symbol runs no grid search.
+
 ``TAP_STAT`` is taken when a symbol leaves the output. ``TAPS`` and
 ``ITERATIONS`` add the grid search and the decision-directed search of that
 symbol, so they reach at most 64 and 96, and read 0 for a symbol with
@@ -511,8 +543,8 @@ request, written whole. Each branch takes exactly one list per request, and
 the snapshot becomes readable, with ``READY`` set, only when every branch has
 taken its list. It then stays frozen until the next request. The tag in
 ``SNAP_INFO`` is the output symbol whose estimate the list built. A branch
-whose grid search commits no tap, under a request taken when that search
-started, takes an empty list (tap count 0) instead. When a symbol leaves with
+whose grid search commits no tap or falls back, under a request taken when
+that search started, takes an empty list (tap count 0) instead. When a symbol leaves with
 ``TAP_CAP`` at 0, every branch that has not taken a list takes an empty one
 with that symbol's tag. So a request completes within a few symbols whenever
 the receiver delivers symbols, and stays pending only while none leave. With

@@ -231,9 +231,12 @@ the run reads 11.94 dB against the float model's 11.70 dB on the same
 carriers over tags 7 to 19. The assertion ``ap_values_1d_not_search`` in
 ``vb_seq`` fails in the ``seq`` unit test when the op is left stale.
 
-T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` at the done of
-``SEARCH_GRID`` and ``SEARCH_DD``: 1 when the search committed at least one
-tap. A branch whose grid search committed nothing skips the tap values, the
+T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` and
+``i_tapest_fallback[b]`` at the done of ``SEARCH_GRID`` and ``SEARCH_DD``: 1
+when the search committed at least one tap and did not fall back (see the tap
+estimator chapter, section "Fallback to the interpolated estimate"). A
+``SEARCH_DD`` that falls back also clears T1, because its commits have
+replaced the grid list. A branch whose grid search committed nothing skips the tap values, the
 tap write and the transform, and instead runs the interpolation again, so that
 it keeps ``H_interp`` as its estimate. A branch whose full-density search
 committed nothing skips the value step. If its grid search had taps, the write

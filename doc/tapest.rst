@@ -95,6 +95,11 @@ Ports
      - 16, 16, 32
      - ``DD_TAP_THRESH.START``, ``FALL`` and ``DD_LSE_THRESH``, used by
        ``TAP_OP_SEARCH_FULL``
+   * - ``i_fallback_level``, ``i_dd_fallback_level``
+     - in
+     - 16, 16
+     - ``FALLBACK.LEVEL`` and ``DD_LEVEL`` (see `Fallback to the interpolated
+       estimate`_)
    * - ``i_kernel``
      - in
      - 33 × 18
@@ -134,6 +139,11 @@ Ports
      - out
      - 6, 2, 49
      - Iterations, stop reason and final LSE of the last search, valid like
+       ``o_search_taps``
+   * - ``o_search_fallback``
+     - out
+     - 1
+     - The last search falls back to the interpolated estimate, valid like
        ``o_search_taps``
    * - ``i_clear``
      - in
@@ -577,6 +587,74 @@ list against its own window offset, so the move is never counted a second
 time through the list. The assertion ``ap_list_own_symbol`` checks at the
 start of every values and write job on a list that is not empty that the
 list's tag, epoch, window offset, mode and guard equal those of ``i_desc``.
+
+Fallback to the interpolated estimate
+-------------------------------------
+
+The tap model assumes a few paths that lie apart by more than the kernel.
+With many paths closer together than its 33 words, the search commits taps
+between them, spends its iterations on their tails and ends with a tap
+estimate that is worse than the interpolated estimate it replaces (by 5 to
+11 dB in ``make test-py_float_dense``). Every search therefore ends with a
+check of how much energy its taps left in the span, and a branch whose search
+fails the check keeps the interpolated estimate for that symbol.
+
+The check takes the level of the search's own field of the ``FALLBACK``
+register, ``LEVEL`` for ``TAP_OP_SEARCH_GRID`` and ``DD_LEVEL`` for
+``TAP_OP_SEARCH_FULL``, sampled when the job starts (``i_fallback_level`` and
+``i_dd_fallback_level``). A level counts units of ``2^F`` on the carrier
+scale, with ``F`` = 24 in 2K and 26 in 8K. A unit channel leaves
+``2^26 · K`` of energy in the impulse response, so one unit is about
+1/6,820 of it in both sizes, and a level of 68 is 1% of it. The search turns
+the level into a limit on its own LSE, as it does for ``LSE_THRESH``:
+
+``Φ = min(ceil(LEVEL · 2^(F - 2e)), 2^49)``, and 0 for a level of 0.
+
+The search falls back when all of these hold at its end:
+
+* it committed at least one tap,
+* it did not stop on the LSE threshold (code 0, 1 or 3),
+* its level is not 0,
+* its final LSE (``o_lse``) is at or above ``Φ``.
+
+``o_search_fallback`` then goes high with ``o_done`` and stays valid like
+``o_search_taps``. A search that ends on the LSE threshold has met the energy
+that firmware asked for and never falls back, and a search that commits
+nothing keeps the previous list as before. Code 0 counts as well as the caps,
+because a search that runs out of candidates above its threshold with the
+energy still high has failed in the same way. A ``Φ`` of 2^49 is never
+reached, because the LSE has 49 bits.
+
+The unit changes nothing else on a fallback. The search has already replaced
+the held list with its commits, and ``o_search_taps``, the iteration record
+and the LSE report the search as it ran. What the flag changes is the job
+list of ``vb_seq``:
+
+* A grid search that falls back clears T1 for the branch, so the branch runs
+  no tap values, no alias trial, no tap write and no forward transform, and
+  ``REINTERP`` rebuilds the interpolated estimate, as after a grid search
+  that commits nothing. In two-dimensional mode that is ``H_interp`` of the
+  third-carrier grid. In one-dimensional mode ``REINTERP`` runs in the copied
+  mode, so the branch gets its own one-dimensional estimate and
+  ``VALUES_1D`` does not run.
+* With the decision-directed pass, ``EQ_FIRST`` then equalizes with the
+  interpolated estimate, and the full-density search runs as usual. If it
+  commits taps and does not fall back, ``H2`` comes from its list as before.
+* A full-density search that falls back clears both T1 and T2, and the
+  branch runs ``REINTERP_DD``. It cannot go back to ``H1``, because its own
+  first commit has replaced the grid list.
+
+Window placement is not affected. The loops build their list from the
+iteration record of every grid search, whether it falls back or not.
+
+So that a pending snapshot does not describe taps that no estimate used, a
+grid search that falls back under a snapshot request taken at its start
+reports an empty list, exactly as one that commits nothing. A full-density
+search that falls back leaves a snapshot already taken from ``WRITE_GRID``
+in place. ``TAP_STAT`` adds the taps and iterations of both searches
+whether they fell back or not, and ``CNT_FALLBACK`` counts the output
+symbols on which at least one branch fell back (see the interface
+specification).
 
 Implementation
 --------------

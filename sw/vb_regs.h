@@ -31,6 +31,7 @@
 #define VB_REG_NOISE_CTRL 0x0050u
 #define VB_REG_DD_TAP_THRESH 0x0054u
 #define VB_REG_DD_LSE_THRESH 0x0058u
+#define VB_REG_FALLBACK 0x005Cu
 #define VB_REG_TPS_BITS(word) (0x0060u + 4u * (word))
 #define VB_REG_TPS_MASK(word) (0x006Cu + 4u * (word))
 #define VB_REG_FRAME 0x0078u
@@ -50,6 +51,7 @@
 #define VB_REG_TAU_C 0x00BCu
 #define VB_REG_SNAP_CTRL 0x00C0u
 #define VB_REG_SNAP_INFO(branch) (0x00C4u + 4u * (branch))
+#define VB_REG_CNT_FALLBACK 0x00CCu
 
 #define VB_ID_VALUE 0x56424F46u
 #define VB_TPS_WORDS 3u
@@ -144,6 +146,14 @@
 #define VB_TAP_THRESH_FALL_MASK VB_FIELD_MASK(16, 16)
 #define VB_TAP_THRESH_START_UNIT_LOG2 8u
 #define VB_LSE_THRESH_UNIT_LOG2 32u
+
+/* FALLBACK. A level counts 2^24 on the carrier scale in 2K and 2^26 in 8K. */
+#define VB_FALLBACK_LEVEL_SHIFT 0
+#define VB_FALLBACK_LEVEL_MASK VB_FIELD_MASK(0, 16)
+#define VB_FALLBACK_DD_LEVEL_SHIFT 16
+#define VB_FALLBACK_DD_LEVEL_MASK VB_FIELD_MASK(16, 16)
+#define VB_FALLBACK_UNIT_LOG2_2K 24u
+#define VB_FALLBACK_UNIT_LOG2_8K 26u
 
 /* DD_CTRL */
 #define VB_DD_CTRL_REL_MIN_SHIFT 0

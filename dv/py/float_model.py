@@ -44,6 +44,8 @@ class EstimatorConfig:
     dd_min_reliability_db: float = 3.0
     constellation: str = "64qam"
     noise_avg_shift: int = 0
+    fallback_level: float = None
+    dd_fallback_level: float = None
 
 
 class Layout:
@@ -213,6 +215,7 @@ class SearchResult:
     iterations: int = 0
     stop: int = 0
     residual: np.ndarray = None
+    fallback: bool = False
 
 
 STOP_NO_CANDIDATE, STOP_TAP_CAP, STOP_LSE, STOP_ITER_CAP = 0, 1, 2, 3
@@ -318,6 +321,13 @@ def tap_search(cir, span, shape, config):
 
     result.residual = residual
     return result
+
+
+def falls_back(result, level):
+    """A search that committed taps, ended on a cap and left the LSE at or above the level."""
+    if not level or not result.delays:
+        return False
+    return result.stop in (STOP_TAP_CAP, STOP_ITER_CAP) and result.lse[-1] >= level
 
 
 def reestimate(result, shape):
@@ -471,12 +481,14 @@ class FloatReceiver:
         h1 = h_interp
         if config.tap_cap > 0:
             first = tap_search(to_cir(h_grid, layout), self.grid_span(), self.shape, config)
-            if first.delays and config.est_mode == "1d":
+            first.fallback = falls_back(first, config.fallback_level)
+            kept = bool(first.delays) and not first.fallback
+            if kept and config.est_mode == "1d":
                 delays = list(first.delays)
                 values = pilot_sweeps(delays, np.zeros(len(delays)), ls[target], own, layout,
                                       config.pilot_sweeps)
                 h1 = taps_to_response(delays, values, layout)
-            elif first.delays:
+            elif kept:
                 reestimate(first, self.shape)
                 delays, values = self.write_taps(first, config.gain_compensation)
                 h1 = taps_to_response(delays, values, layout)
@@ -499,8 +511,13 @@ class FloatReceiver:
             if config.dd_lse_threshold is not None:
                 second_config.lse_threshold = config.dd_lse_threshold
             second = tap_search(to_cir(pseudo, layout), self.full_span(), self.shape, second_config)
+            second.fallback = falls_back(second, config.dd_fallback_level)
             reestimate(second, self.shape)
-            if second.delays:
+            # A fallback of the second search drops the first list too, because
+            # its own commits have replaced it
+            if second.fallback:
+                h2 = h_interp
+            elif second.delays:
                 h2 = taps_to_response(second.delays, second.values, layout)
 
         return h_interp, h1, h2, first, second
