@@ -134,6 +134,7 @@ package vb_env_pkg;
       add_reg("NOISE_CTRL", REG_NOISE_CTRL, ACC_RW, 32'h4, 32'h0000_000F);
       add_reg("DD_TAP_THRESH", REG_DD_TAP_THRESH, ACC_RW, 32'h0, 32'hFFFF_FFFF);
       add_reg("DD_LSE_THRESH", REG_DD_LSE_THRESH, ACC_RW, 32'h0, 32'hFFFF_FFFF);
+      add_reg("FALLBACK", REG_FALLBACK, ACC_RW, 32'h0000_0000, 32'hFFFF_FFFF);
       add_reg("TPS_BITS0", REG_TPS_BITS0, ACC_RO, 32'h0, '0);
       add_reg("TPS_BITS1", REG_TPS_BITS1, ACC_RO, 32'h0, '0);
       add_reg("TPS_BITS2", REG_TPS_BITS2, ACC_RO, 32'h0, '0);
@@ -159,6 +160,7 @@ package vb_env_pkg;
       add_reg("SNAP_CTRL", REG_SNAP_CTRL, ACC_RW, 32'h0, 32'h1);
       add_reg("SNAP_INFO0", REG_SNAP_INFO0, ACC_RO, 32'h0, '0);
       add_reg("SNAP_INFO1", REG_SNAP_INFO1, ACC_RO, 32'h0, '0);
+      add_reg("CNT_FALLBACK", REG_CNT_FALLBACK, ACC_RO, 32'h0, '0);
 
       add_table("sign", TBL_SIGN_BASE, TBL_SIGN_WORDS, 32'hFFFF_FFFF, 1'b0);
       add_table("continual", TBL_CP_BASE, TBL_CP_WORDS, 32'h1FFF, 1'b0);

@@ -44,13 +44,14 @@ class vb_reg_model;
     define(REG_NOISE_CTRL, ACCESS_RW, 32'h0000_0004, 32'h0000_000F);
     define(REG_DD_TAP_THRESH, ACCESS_RW, '0, '1);
     define(REG_DD_LSE_THRESH, ACCESS_RW, '0, '1);
+    define(REG_FALLBACK, ACCESS_RW, 32'h0000_0000, '1);
     foreach (status_registers[n]) define(status_registers[n], ACCESS_RO, '0, '1);
     define(REG_CNT_CLEAR, ACCESS_WO, '0, 32'h0000_0001);
     define(REG_SNAP_CTRL, ACCESS_RW, '0, 32'h0000_0003);
     reset();
   endfunction
 
-  localparam logic [15:0] status_registers[23] = '{
+  localparam logic [15:0] status_registers[24] = '{
       REG_TPS_BITS0,
       REG_TPS_BITS1,
       REG_TPS_BITS2,
@@ -73,7 +74,8 @@ class vb_reg_model;
       REG_WINDOW,
       REG_TAU_C,
       REG_SNAP_INFO0,
-      REG_SNAP_INFO1
+      REG_SNAP_INFO1,
+      REG_CNT_FALLBACK
   };
 
   function void define(logic [15:0] address, access_e access, logic [31:0] reset,

@@ -15,6 +15,8 @@ class vb_tapest_model;
   localparam int LSE_SHIFT = 32;
   localparam longint MEASURE_LIMIT = (1 << 18) - 1;
   localparam int LSE_BITS = 49;
+  localparam int FALLBACK_SHIFT_2K = 24;
+  localparam int FALLBACK_SHIFT_8K = 26;
   // Tap values sit at half the CIR's LS scale, so the kernel share shifts by 15
   localparam int RECIP_LOG2 = 33;
   localparam int SHARE_SHIFT = 15;
@@ -126,6 +128,21 @@ class vb_tapest_model;
     longint value;
     value = scale_up(level, THRESH_SHIFT - exponent);
     return (value > MEASURE_LIMIT || value < 0) ? MEASURE_LIMIT : value;
+  endfunction
+
+  // Smallest LSE at which a search falls back, on the carrier scale of its size
+  static function longint fallback_limit(longint level, int exponent, fft_mode_e mode);
+    longint value;
+    int unit = (mode == MODE_8K) ? FALLBACK_SHIFT_8K : FALLBACK_SHIFT_2K;
+    value = scale_up(level, unit - 2 * exponent);
+    return (value > (longint'(1) << LSE_BITS) || value < 0) ? (longint'(1) << LSE_BITS) : value;
+  endfunction
+
+  // A search with taps that did not stop on its LSE threshold and left the
+  // LSE at or above the level keeps the interpolated estimate
+  function bit falls_back(int level, int exponent, fft_mode_e mode);
+    if (level == 0 || search_taps == 0 || stop == STOP_LSE) return 1'b0;
+    return lse >= fallback_limit(longint'(level), exponent, mode);
   endfunction
 
   static function longint lse_limit(longint level, int exponent);

@@ -59,6 +59,8 @@ class vb_unit_job;
   int wr_set;
   int search_taps;
   int alias_from;
+  int fallback_level;
+  bit search_fallback;
 
   // Alias-trial result of the sequencer
   bit alias_wins;
@@ -234,6 +236,16 @@ class vb_top_model;
   vb_tapest_model tapest[MAX_BRANCHES];
   int list_scale[MAX_BRANCHES];
   bit list_known[MAX_BRANCHES];
+
+  // Fallback to the interpolated estimate: searches checked, a fallback that
+  // no tap job may follow until the next search, each branch's fallback in
+  // the symbol on its way out, and the output symbols with one
+  int fallback_checked;
+  int fallback_searches;
+  bit fallback_open[MAX_BRANCHES];
+  bit fallback_symbol[MAX_BRANCHES];
+  int fallback_symbols;
+  bit search_fell;
   vb_pilot_ls_model pilot_ls;
 
   // Decision-directed pass: the first equalizer pass and its job meet here,
@@ -367,6 +379,8 @@ class vb_top_model;
           trial_open = 1'b0;
           alias_due.delete();
           after_grid[branch(job.path)] = 1'b0;
+          fallback_open[branch(job.path)] = 1'b0;
+          fallback_symbol[branch(job.path)] = 1'b0;
         end
       end
       JOB_EXTRACT: run_extract(job);
@@ -888,6 +902,13 @@ class vb_top_model;
     last_mer_tag = tag;
     symbol.job_cycle = job.start_cycle;
     expected.push_back(symbol);
+    for (int b = 0; b < branches; b++) begin
+      if (fallback_symbol[b]) begin
+        fallback_symbols++;
+        break;
+      end
+    end
+    fallback_symbol = '{default: 1'b0};
     if (!job.mer_seen || job.mer != eq.mer || job.mer_tag != tag)
       mismatch(JOB_EQ, $sformatf(
                "%s: MER %0d for tag %0d (seen %0d), model %0d",
@@ -906,8 +927,17 @@ class vb_top_model;
   function void run_tapest(vb_unit_job job);
     int b = branch(job.path);
     tapest[b].load_tables(job.kernel, job.gain);
+    if (fallback_open[b] && job.tap_op > 1)
+      mismatch(JOB_TAPEST, $sformatf(
+               "%s: tap operation %0d after a search that fell back", job.describe(), job.tap_op));
+    search_fell = job.search_fallback;
     run_tapest_op(job);
-    if (job.tap_op == 0) after_grid[b] = job.search_taps != 0;
+    if (job.tap_op <= 1) begin
+      fallback_open[b] = search_fell;
+      if (job.tap_op == 0) fallback_symbol[b] = search_fell;
+      else fallback_symbol[b] = fallback_symbol[b] || search_fell;
+    end
+    if (job.tap_op == 0) after_grid[b] = (job.search_taps != 0) && !search_fell;
     if (job.tap_op == 1) after_grid[b] = 1'b0;
     last_op[b] = job.trial ? 4 : job.tap_op;
   endfunction
@@ -968,6 +998,18 @@ class vb_top_model;
                    tapest[b].search_taps
                    ));
         if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd] + 1;
+        search_fell = tapest[b].falls_back(job.fallback_level, image_scale[b][rd], job.mode);
+        fallback_checked++;
+        if (search_fell) fallback_searches++;
+        if (search_fell != job.search_fallback)
+          mismatch(JOB_TAPEST, $sformatf(
+                   "%s: fallback %0d with LSE %0d and stop %0d, model %0d",
+                   job.describe(),
+                   job.search_fallback,
+                   tapest[b].lse,
+                   tapest[b].stop,
+                   search_fell
+                   ));
       end
       foreach (image[b][rd][n]) image[b][rd][n] = tapest[b].memory[rd][n];
     end
@@ -1092,6 +1134,9 @@ class vb_top_model;
   function void run_pilot_ls(vb_unit_job job);
     int b = branch(job.path);
     int cir_exp;
+    if (fallback_open[b])
+      mismatch(JOB_PILOT_LS, $sformatf(
+               "%s: one-dimensional values after a search that fell back", job.describe()));
     if (!list_known[b]) begin
       unknown_jobs++;
       return;
@@ -1283,6 +1328,12 @@ class vb_top_model;
   function string summary();
     string text = "";
     vb_job_kind_e kind;
+    text = $sformatf(
+        "searches checked for the fallback %0d, %0d fell back, %0d output symbols with one; ",
+        fallback_checked,
+        fallback_searches,
+        fallback_symbols
+    );
     foreach (checked[kind])
     text = {
       text, $sformatf("%s %0d jobs, %0d mismatched; ", kind.name(), checked[kind], mismatches[kind])

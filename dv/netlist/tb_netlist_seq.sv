@@ -218,6 +218,7 @@ module tb_netlist_seq;
       .o_tapest_op        (tapest_op),
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
+      .i_tapest_fallback  ('0),
       .o_tapest_values_1d (tapest_values_1d),
       .o_tapest_trial     (),
       .o_grid_est_mode    (grid_est_mode),

@@ -26,6 +26,9 @@ CONSTELLATIONS = {0: "qpsk", 1: "16qam", 2: "64qam", 3: "64qam"}
 THRESHOLD_LSB = 2.0 ** 8 / CARRIER_UNIT
 LSE_LSB = 2.0 ** 32 / CARRIER_UNIT ** 2
 GAIN_ONE = 16384.0
+
+# FALLBACK levels count 2^24 on the carrier scale in 2K and 2^26 in 8K
+FALLBACK_UNIT_LOG2 = {"2k": 24, "8k": 26}
 SWEEP_LIMIT = 12
 
 # Data carriers per symbol that the equalizer divides the noise sum by, and the
@@ -77,6 +80,8 @@ class Run:
     dd_threshold_start: int = 0
     dd_threshold_fall: int = 0
     dd_lse_threshold: int = 0
+    fallback_level: int = None
+    dd_fallback_level: int = None
     gain_words: list = None
     received: dict = field(default_factory=dict)
     centre: dict = field(default_factory=dict)
@@ -124,6 +129,8 @@ def read_record(path):
              run.lse_threshold, run.reliability_min, run.sweeps) = (int(v) for v in rest[11:18])
             run.dd_threshold_start, run.dd_threshold_fall, run.dd_lse_threshold = (
                 int(v) for v in rest[18:21])
+            if len(rest) >= 23:
+                run.fallback_level, run.dd_fallback_level = int(rest[21]), int(rest[22])
             header = True
         elif kind == "G":
             count = int(rest[0])
@@ -322,6 +329,9 @@ def compare(run):
     if run.dd_pass and not taps:
         figures.problems.append("decision-directed pass without the tap search")
         return figures
+    if taps and (run.fallback_level is None or run.dd_fallback_level is None):
+        figures.problems.append("the record does not give the FALLBACK levels")
+        return figures
     if not figures.targets:
         figures.problems.append("no output symbol has the recorded neighbours the float model needs")
         return figures
@@ -330,6 +340,7 @@ def compare(run):
     # by truncation on the count, and the float model scales them to its own
     # impulse response. The gain table is a register table like the others.
     size = layout.fft_size
+    fallback_lsb = 2.0 ** FALLBACK_UNIT_LOG2[run.mode] / CARRIER_UNIT ** 2 / size ** 2
     config = float_model.EstimatorConfig(
         est_mode="1d" if run.est_1d else "2d", tap_cap=run.tap_cap, iteration_cap=run.iteration_cap,
         threshold_start=float(run.threshold_start), threshold_fall=run.threshold_fall / 65536.0,
@@ -342,7 +353,9 @@ def compare(run):
         search_window=run.search_window, gain_compensation=True,
         pilot_sweeps=min(max(run.sweeps, 1), SWEEP_LIMIT),
         dd_pass=run.dd_pass, dd_min_reliability_db=reliability_floor_db(run.reliability_min),
-        constellation=run.constellation, noise_avg_shift=run.avg_shift)
+        constellation=run.constellation, noise_avg_shift=run.avg_shift,
+        fallback_level=(run.fallback_level or 0) * fallback_lsb,
+        dd_fallback_level=(run.dd_fallback_level or 0) * fallback_lsb)
     receiver = float_model.FloatReceiver(run.mode, config)
     totals = dict.fromkeys((
         "signal", "genie", "rtl", "float", "ideal", "mse_rtl", "mse_float", "carriers", "symbols",
@@ -596,10 +609,29 @@ def other_caps(tap_cap, iteration_cap, folder):
     return 0
 
 
+def other_fallback(level, dd_level, folder):
+    """Float figures of a finished run with other FALLBACK levels on the same received carriers."""
+    run = read_record(Path(folder) / "float_record.txt")
+    recorded = (run.fallback_level, run.dd_fallback_level)
+    run.fallback_level, run.dd_fallback_level = level, dd_level
+    figures = compare(run)
+    for problem in figures.problems:
+        print(f"FAIL: {run.name}: {problem}")
+    if figures.problems:
+        return 1
+    print(f"{run.name}: FALLBACK {level} and {dd_level} instead of {recorded[0]} and "
+          f"{recorded[1]}: float MSE {figures.mse_float_db:.2f} dB, float MER "
+          f"{figures.mer_float_db:.2f} dB, ideal reception {figures.mer_ideal_db:.2f} dB, "
+          f"against the RTL's {figures.mer_rtl_db:.2f} dB at the recorded levels")
+    return 0
+
+
 if __name__ == "__main__":
     if len(sys.argv) > 2 and sys.argv[1] == "--table":
         table(sys.argv[2:])
         sys.exit(0)
     if len(sys.argv) == 5 and sys.argv[1] == "--caps":
         sys.exit(other_caps(int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]))
+    if len(sys.argv) == 5 and sys.argv[1] == "--fallback":
+        sys.exit(other_fallback(int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]))
     sys.exit(main(sys.argv[1]))

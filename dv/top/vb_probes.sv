@@ -464,6 +464,8 @@ module vb_tapest_probe
     input logic        [                15:0]                 i_dd_thresh_start,
     input logic        [                15:0]                 i_dd_thresh_fall,
     input logic        [                31:0]                 i_dd_lse_thresh,
+    input logic        [                15:0]                 i_fallback_level,
+    input logic        [                15:0]                 i_dd_fallback_level,
     input logic        [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] i_kernel,
     input logic        [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] i_gain,
     input logic                                               i_tm_rd_set,
@@ -472,7 +474,8 @@ module vb_tapest_probe
     input logic        [                11:0]                 i_alias_from,
     input logic                                               o_done,
     input tm_req_t                                            o_tm_req,
-    input logic        [           TAP_W-1:0]                 o_search_taps
+    input logic        [           TAP_W-1:0]                 o_search_taps,
+    input logic                                               o_search_fallback
 );
   vb_unit_job job;
   bit in_reset;
@@ -501,10 +504,12 @@ module vb_tapest_probe
           job.thresh_start = int'(i_dd_thresh_start);
           job.thresh_fall  = int'(i_dd_thresh_fall);
           job.lse_thresh   = longint'(i_dd_lse_thresh);
+          job.fallback_level = int'(i_dd_fallback_level);
         end else begin
           job.thresh_start = int'(i_thresh_start);
           job.thresh_fall  = int'(i_thresh_fall);
           job.lse_thresh   = longint'(i_lse_thresh);
+          job.fallback_level = int'(i_fallback_level);
         end
         foreach (job.kernel[j]) job.kernel[j] = int'($signed(i_kernel[j]));
         foreach (job.gain[k]) job.gain[k] = int'(i_gain[k]);
@@ -521,6 +526,7 @@ module vb_tapest_probe
       end
       if (job != null && o_done) begin
         job.search_taps = int'(o_search_taps);
+        job.search_fallback = o_search_fallback;
         vb_probes::close(job, cycle);
         job = null;
       end
@@ -833,6 +839,8 @@ module vb_probe_binds;
       .i_dd_thresh_start(i_dd_thresh_start),
       .i_dd_thresh_fall(i_dd_thresh_fall),
       .i_dd_lse_thresh(i_dd_lse_thresh),
+      .i_fallback_level(i_fallback_level),
+      .i_dd_fallback_level(i_dd_fallback_level),
       .i_kernel(i_kernel),
       .i_gain(i_gain),
       .i_tm_rd_set(i_tm_rd_set),
@@ -841,7 +849,8 @@ module vb_probe_binds;
       .i_alias_from(i_alias_from),
       .o_done(o_done),
       .o_tm_req(o_tm_req),
-      .o_search_taps(o_search_taps)
+      .o_search_taps(o_search_taps),
+      .o_search_fallback(o_search_fallback)
   );
 
   bind vb_seq vb_alias_result_probe u_alias_result_probe (

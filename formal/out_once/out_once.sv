@@ -136,6 +136,7 @@ module out_once
       .o_tapest_op        (),
       .i_tapest_done      (i_tapest_done),
       .i_tapest_taps      (i_tapest_taps),
+      .i_tapest_fallback  ('0),
       .o_tapest_values_1d (),
       .o_tapest_trial     (),
       .o_grid_est_mode    (),

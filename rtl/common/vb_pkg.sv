@@ -202,6 +202,7 @@ package vb_pkg;
   localparam logic [15:0] REG_NOISE_CTRL  = 16'h0050;
   localparam logic [15:0] REG_DD_TAP_THRESH = 16'h0054;
   localparam logic [15:0] REG_DD_LSE_THRESH = 16'h0058;
+  localparam logic [15:0] REG_FALLBACK    = 16'h005C;
   localparam logic [15:0] REG_TPS_BITS0   = 16'h0060;
   localparam logic [15:0] REG_TPS_BITS1   = 16'h0064;
   localparam logic [15:0] REG_TPS_BITS2   = 16'h0068;
@@ -227,6 +228,7 @@ package vb_pkg;
   localparam logic [15:0] REG_SNAP_CTRL   = 16'h00C0;
   localparam logic [15:0] REG_SNAP_INFO0  = 16'h00C4;
   localparam logic [15:0] REG_SNAP_INFO1  = 16'h00C8;
+  localparam logic [15:0] REG_CNT_FALLBACK = 16'h00CC;
 
   // Table windows, each a base and a word count
   localparam logic [15:0] TBL_SIGN_BASE   = 16'h1000;

@@ -48,6 +48,8 @@ module vb_regs
     output logic           [            31:0] o_cfg_lse_thresh,
     output logic           [            31:0] o_cfg_dd_tap_thresh,
     output logic           [            31:0] o_cfg_dd_lse_thresh,
+    output logic           [            15:0] o_cfg_fallback_level,
+    output logic           [            15:0] o_cfg_dd_fallback_level,
     output logic           [       REL_W-1:0] o_cfg_rel_min,
     output logic           [             3:0] o_cfg_sweeps,
     output logic           [             3:0] o_cfg_cfo_range,
@@ -96,6 +98,7 @@ module vb_regs
     input logic [NUM_BRANCHES-1:0]             i_search_grid,
     input logic [NUM_BRANCHES-1:0][ TAP_W-1:0] i_search_taps,
     input logic [NUM_BRANCHES-1:0][ITER_W-1:0] i_search_iterations,
+    input logic [NUM_BRANCHES-1:0]             i_search_fallback,
 
     // Events
     input  logic                   i_evt_lock_loss,
@@ -191,6 +194,8 @@ module vb_regs
   tap_thresh_t                                     dd_tap_thresh_nxt;
   logic        [            31:0]                  dd_lse_thresh_r;
   logic        [            31:0]                  dd_lse_thresh_nxt;
+  logic        [            31:0]                  fallback_r;
+  logic        [            31:0]                  fallback_nxt;
   dd_ctrl_t                                        dd_ctrl_r;
   dd_ctrl_t                                        dd_ctrl_nxt;
   acq_ctrl_t                                       acq_ctrl_r;
@@ -231,6 +236,8 @@ module vb_regs
   logic        [            31:0]                  cnt_slip_r;
   logic        [            31:0]                  cnt_sat_r;
   logic        [            31:0]                  cnt_loss_r;
+  logic        [            31:0]                  cnt_fallback_r;
+  logic        [NUM_BRANCHES-1:0]                  stat_fallback_r;
   logic        [TPS_WORDS*32-1:0]                  tps_bits_words;
   tap_stat_t   [NUM_BRANCHES-1:0]                  tap_stat_r;
   tap_stat_t   [NUM_BRANCHES-1:0]                  tap_stat_nxt;
@@ -326,6 +333,10 @@ module vb_regs
         reg_ro = 1'b0;
         reg_rdata = dd_lse_thresh_r;
       end
+      REG_FALLBACK: begin
+        reg_ro = 1'b0;
+        reg_rdata = fallback_r;
+      end
       REG_DD_CTRL: begin
         reg_ro = 1'b0;
         reg_rdata = dd_ctrl_r;
@@ -385,6 +396,7 @@ module vb_regs
       REG_CNT_SLIP: reg_rdata = cnt_slip_r;
       REG_CNT_SAT: reg_rdata = cnt_sat_r;
       REG_CNT_LOSS: reg_rdata = cnt_loss_r;
+      REG_CNT_FALLBACK: reg_rdata = cnt_fallback_r;
       REG_CNT_CLEAR: reg_ro = 1'b0;
       REG_TAP_STAT0: reg_rdata = tap_stat_r[0];
       REG_TAP_STAT1: reg_rdata = (NUM_BRANCHES > 1) ? tap_stat_r[NUM_BRANCHES-1] : '0;
@@ -485,6 +497,7 @@ module vb_regs
     lse_thresh_nxt = lse_thresh_r;
     dd_tap_thresh_nxt = dd_tap_thresh_r;
     dd_lse_thresh_nxt = dd_lse_thresh_r;
+    fallback_nxt = fallback_r;
     dd_ctrl_nxt = dd_ctrl_r;
     acq_ctrl_nxt = acq_ctrl_r;
     lock_ctrl_nxt = lock_ctrl_r;
@@ -522,6 +535,7 @@ module vb_regs
         REG_LSE_THRESH: lse_thresh_nxt = merge(lse_thresh_r, '1, byte_mask, i_pwdata);
         REG_DD_TAP_THRESH: dd_tap_thresh_nxt = merge(dd_tap_thresh_r, '1, byte_mask, i_pwdata);
         REG_DD_LSE_THRESH: dd_lse_thresh_nxt = merge(dd_lse_thresh_r, '1, byte_mask, i_pwdata);
+        REG_FALLBACK: fallback_nxt = merge(fallback_r, '1, byte_mask, i_pwdata);
         REG_DD_CTRL: begin
           dd_ctrl_nxt = merge(dd_ctrl_r, DD_CTRL_MASK, byte_mask, i_pwdata);
           if (dd_ctrl_nxt.sweeps == '0) begin
@@ -598,21 +612,25 @@ module vb_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_stat_r  <= '0;
-      stat_taps_r <= '0;
-      stat_iter_r <= '0;
+      tap_stat_r      <= '0;
+      stat_taps_r     <= '0;
+      stat_iter_r     <= '0;
+      stat_fallback_r <= '0;
     end else begin
       tap_stat_r <= tap_stat_nxt;
       for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
         if (i_evt_symbol_out) begin
-          stat_taps_r[branch] <= '0;
-          stat_iter_r[branch] <= '0;
+          stat_taps_r[branch]     <= '0;
+          stat_iter_r[branch]     <= '0;
+          stat_fallback_r[branch] <= 1'b0;
         end else if (i_search_done[branch] && i_search_grid[branch]) begin
-          stat_taps_r[branch] <= STAT_TAPS_W'(i_search_taps[branch]);
-          stat_iter_r[branch] <= STAT_ITER_W'(i_search_iterations[branch]);
+          stat_taps_r[branch]     <= STAT_TAPS_W'(i_search_taps[branch]);
+          stat_iter_r[branch]     <= STAT_ITER_W'(i_search_iterations[branch]);
+          stat_fallback_r[branch] <= i_search_fallback[branch];
         end else if (i_search_done[branch]) begin
           stat_taps_r[branch] <= stat_taps_r[branch] + STAT_TAPS_W'(i_search_taps[branch]);
           stat_iter_r[branch] <= stat_iter_r[branch] + STAT_ITER_W'(i_search_iterations[branch]);
+          stat_fallback_r[branch] <= stat_fallback_r[branch] || i_search_fallback[branch];
         end
       end
     end
@@ -631,6 +649,7 @@ module vb_regs
       lse_thresh_r    <= '0;
       dd_tap_thresh_r <= '0;
       dd_lse_thresh_r <= '0;
+      fallback_r      <= FALLBACK_RESET;
       dd_ctrl_r       <= DD_CTRL_RESET;
       acq_ctrl_r      <= ACQ_CTRL_RESET;
       lock_ctrl_r     <= LOCK_CTRL_RESET;
@@ -653,6 +672,7 @@ module vb_regs
       cnt_slip_r      <= '0;
       cnt_sat_r       <= '0;
       cnt_loss_r      <= '0;
+      cnt_fallback_r  <= '0;
     end else begin
       pready_r        <= first;
       pslverr_r       <= pslverr_nxt;
@@ -665,6 +685,7 @@ module vb_regs
       lse_thresh_r    <= lse_thresh_nxt;
       dd_tap_thresh_r <= dd_tap_thresh_nxt;
       dd_lse_thresh_r <= dd_lse_thresh_nxt;
+      fallback_r      <= fallback_nxt;
       dd_ctrl_r       <= dd_ctrl_nxt;
       acq_ctrl_r      <= acq_ctrl_nxt;
       lock_ctrl_r     <= lock_ctrl_nxt;
@@ -693,6 +714,9 @@ module vb_regs
       cnt_slip_r    <= count_add(cnt_slip_r, count_clear, 32'(i_evt_slip));
       cnt_sat_r     <= count_add(cnt_sat_r, count_clear, i_evt_sat ? 32'(i_sat_count) : 32'd0);
       cnt_loss_r    <= count_add(cnt_loss_r, count_clear, 32'(i_evt_lock_loss));
+      cnt_fallback_r <= count_add(
+          cnt_fallback_r, count_clear, 32'(i_evt_symbol_out && (stat_fallback_r != '0))
+      );
     end
   end
 
@@ -767,6 +791,8 @@ module vb_regs
   assign o_cfg_lse_thresh = lse_thresh_r;
   assign o_cfg_dd_tap_thresh = dd_tap_thresh_r;
   assign o_cfg_dd_lse_thresh = dd_lse_thresh_r;
+  assign o_cfg_fallback_level = fallback_r[15:0];
+  assign o_cfg_dd_fallback_level = fallback_r[31:16];
   assign o_cfg_rel_min = dd_ctrl_r.rel_min;
   assign o_cfg_sweeps = dd_ctrl_r.sweeps;
   assign o_cfg_cfo_range = acq_ctrl_r.cfo_range;

@@ -131,5 +131,6 @@ package vb_regs_pkg;
   localparam logic [31:0] WIN_CTRL_RESET = 32'h0010_0010;
   localparam logic [31:0] TPS_SYNC_RESET = 32'h0000_35EE;
   localparam logic [31:0] NOISE_CTRL_RESET = 32'h0000_0004;
+  localparam logic [31:0] FALLBACK_RESET = 32'h0000_0000;
 
 endpackage

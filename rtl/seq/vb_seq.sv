@@ -119,6 +119,7 @@ module vb_seq
     output tap_op_e                                 o_tapest_op,
     input  logic      [NUM_BRANCHES-1:0]            i_tapest_done,
     input  logic      [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_taps,
+    input  logic      [NUM_BRANCHES-1:0]            i_tapest_fallback,
     output logic                                    o_tapest_values_1d,
     output logic                                    o_tapest_trial,
     output est_mode_e                               o_grid_est_mode,
@@ -414,10 +415,12 @@ module vb_seq
         data_set_nxt[b] = i_fft_result_set[b];
       end
       if (i_tapest_done[b] && (step_r == STEP_SEARCH_GRID)) begin
-        taps_grid_nxt[b] = (i_tapest_taps[b] != '0);
+        taps_grid_nxt[b] = (i_tapest_taps[b] != '0) && !i_tapest_fallback[b];
       end
+      // A decision-directed fallback has replaced the grid list as well
       if (i_tapest_done[b] && (step_r == STEP_SEARCH_DD)) begin
-        taps_dd_nxt[b] = (i_tapest_taps[b] != '0);
+        taps_dd_nxt[b] = (i_tapest_taps[b] != '0) && !i_tapest_fallback[b];
+        if (i_tapest_fallback[b]) taps_grid_nxt[b] = 1'b0;
       end
     end
 

@@ -33,6 +33,8 @@ module vb_tapest
     input  logic        [    THRESH_W-1:0]               i_dd_thresh_start,
     input  logic        [    THRESH_W-1:0]               i_dd_thresh_fall,
     input  logic        [LSE_THRESH_W-1:0]               i_dd_lse_thresh,
+    input  logic        [  FALLBACK_W-1:0]               i_fallback_level,
+    input  logic        [  FALLBACK_W-1:0]               i_dd_fallback_level,
     input  logic        [KERNEL_WORDS-1:0][KERNEL_W-1:0] i_kernel,
     input  logic        [  GAIN_WORDS-1:0][  GAIN_W-1:0] i_gain,
     input  logic                                         i_trial,
@@ -51,6 +53,7 @@ module vb_tapest
     output logic        [      ITER_W-1:0]               o_iterations,
     output stop_e                                        o_stop,
     output logic        [       LSE_W-1:0]               o_lse,
+    output logic                                         o_search_fallback,
     output logic                                         o_iter_valid,
     output logic                                         o_iter_commit,
     output logic        [     DELAY_W-1:0]               o_iter_delay,
@@ -120,6 +123,10 @@ module vb_tapest
   logic        [      THRESH_W-1:0]              fall_r;
   logic        [  LSE_THRESH_W-1:0]              lse_thresh_r;
   logic        [   LSE_LIMIT_W-1:0]              lse_limit_r;
+  logic        [    FALLBACK_W-1:0]              fallback_level_r;
+  logic        [   LSE_LIMIT_W-1:0]              fallback_limit_r;
+  logic                                          fallback;
+  logic                                          fallback_r;
 
   // Search state
   logic        [      THRESH_W-1:0]              thresh_r;
@@ -258,20 +265,38 @@ module vb_tapest
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       if (i_op == TAP_OP_SEARCH_FULL) begin
-        start_r      <= i_dd_thresh_start;
-        fall_r       <= i_dd_thresh_fall;
-        lse_thresh_r <= i_dd_lse_thresh;
+        start_r          <= i_dd_thresh_start;
+        fall_r           <= i_dd_thresh_fall;
+        lse_thresh_r     <= i_dd_lse_thresh;
+        fallback_level_r <= i_dd_fallback_level;
       end else begin
-        start_r      <= i_thresh_start;
-        fall_r       <= i_thresh_fall;
-        lse_thresh_r <= i_lse_thresh;
+        start_r          <= i_thresh_start;
+        fall_r           <= i_thresh_fall;
+        lse_thresh_r     <= i_lse_thresh;
+        fallback_level_r <= i_fallback_level;
       end
     end
   end
 
   // LSE limit of the job, first needed after the first scan
   always_ff @(posedge i_clk) begin
-    lse_limit_r <= lse_limit(lse_thresh_r, exp_r);
+    lse_limit_r      <= lse_limit(lse_thresh_r, exp_r);
+    fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, i_mode);
+  end
+
+  // Fallback of a search whose taps leave too much energy in the span
+  assign fallback = (search_taps_r != '0) && (stop_r != STOP_LSE) && (fallback_level_r != '0) &&
+      (LSE_LIMIT_W'(lse_r) >= fallback_limit_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fallback_r <= 1'b0;
+    end else if (state_r == STATE_SETUP && (op_r == TAP_OP_SEARCH_GRID || op_r == TAP_OP_SEARCH_FULL)) begin
+      fallback_r <= 1'b0;
+    end else if (state_r == STATE_FINISH &&
+                 (op_r == TAP_OP_SEARCH_GRID || op_r == TAP_OP_SEARCH_FULL)) begin
+      fallback_r <= fallback;
+    end
   end
 
   // Job control
@@ -799,8 +824,8 @@ module vb_tapest
       .o_snap_count(vector_snap_count)
   );
 
-  // A grid search that commits nothing writes no vector, so it reports an
-  // empty list to a snapshot request taken at its start
+  // A grid search that commits nothing or falls back writes no vector, so it
+  // reports an empty list to a snapshot request taken at its start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_empty_req_r <= 1'b0;
@@ -810,7 +835,8 @@ module vb_tapest
       if (i_start) begin
         snap_empty_req_r <= i_snap_req && (i_op == TAP_OP_SEARCH_GRID);
       end
-      snap_empty_r <= (state_r == STATE_FINISH) && snap_empty_req_r && (search_taps_r == '0);
+      snap_empty_r <= (state_r == STATE_FINISH) && snap_empty_req_r &&
+          ((search_taps_r == '0) || fallback);
       search_done_r <= (state_r == STATE_FINISH) &&
           (op_r == TAP_OP_SEARCH_GRID || op_r == TAP_OP_SEARCH_FULL);
     end
@@ -841,6 +867,7 @@ module vb_tapest
   assign o_iterations  = iter_r;
   assign o_stop        = stop_r;
   assign o_lse         = lse_r;
+  assign o_search_fallback = fallback_r;
   assign o_iter_valid  = iter_valid_r;
   assign o_iter_commit = iter_commit_r;
   assign o_iter_delay  = iter_delay_r;
@@ -921,6 +948,11 @@ module vb_tapest
       {scan_req.valid, update_req.valid, vector_req.valid}
   ))
   else $error("vb_tapest: two client requests in one cycle");
+
+  ap_fallback_with_taps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (search_done_r && fallback_r) |-> ((search_taps_r != '0) && (stop_r != STOP_LSE)))
+  else $error("vb_tapest: fallback of a search without taps or stopped by its LSE");
 
   ap_one_snapshot_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(vector_snap_done && snap_empty_r))

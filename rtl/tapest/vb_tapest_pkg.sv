@@ -36,6 +36,11 @@ package vb_tapest_pkg;
   localparam int LSE_SHIFT = 32;
   localparam int LSE_THRESH_W = 32;
   localparam int LSE_LIMIT_W = LSE_W + 1;
+  // Fallback levels count 2^24 on the carrier scale in 2K and 2^26 in 8K, the
+  // same share of a unit channel's energy in both sizes
+  localparam int FALLBACK_W = 16;
+  localparam int FALLBACK_SHIFT_2K = 24;
+  localparam int FALLBACK_SHIFT_8K = 26;
 
   localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
 
@@ -140,6 +145,30 @@ package vb_tapest_pkg;
     if (-shift >= (EXP_W + 3)'(LSE_THRESH_W)) return LSE_LIMIT_W'(1);
     quotient = level >> (-shift);
     dropped  = level & ~({LSE_THRESH_W{1'b1}} << (-shift));
+    return LSE_LIMIT_W'(quotient) + LSE_LIMIT_W'(dropped != '0);
+  endfunction
+
+  // Smallest LSE at which a search falls back, LSE * 2^(2 exponent) >= level * 2^unit. A
+  // limit of 2^LSE_W is never reached.
+  function automatic logic [LSE_LIMIT_W-1:0] fallback_limit(input logic [FALLBACK_W-1:0] level,
+                                                            input logic signed [EXP_W-1:0] exponent,
+                                                            input fft_mode_e mode);
+    logic signed [EXP_W+2:0] shift;
+    logic [FALLBACK_W+LSE_W-1:0] wide;
+    logic [FALLBACK_W-1:0] dropped;
+    logic [FALLBACK_W-1:0] quotient;
+    shift = (EXP_W + 3)'((mode == MODE_8K) ? FALLBACK_SHIFT_8K : FALLBACK_SHIFT_2K) -
+        ((EXP_W + 3)'(exponent) <<< 1);
+    if (level == '0) return '0;
+    if (shift >= 0) begin
+      if (shift >= (EXP_W + 3)'(LSE_W)) return LSE_LIMIT_W'(1) << LSE_W;
+      wide = (FALLBACK_W + LSE_W)'(level) << shift;
+      return (wide >= ((FALLBACK_W + LSE_W)'(1) << LSE_W)) ? LSE_LIMIT_W'(1) << LSE_W :
+                                                              LSE_LIMIT_W'(wide);
+    end
+    if (-shift >= (EXP_W + 3)'(FALLBACK_W)) return LSE_LIMIT_W'(1);
+    quotient = level >> (-shift);
+    dropped  = level & ~({FALLBACK_W{1'b1}} << (-shift));
     return LSE_LIMIT_W'(quotient) + LSE_LIMIT_W'(dropped != '0);
   endfunction
 

@@ -92,6 +92,8 @@ module vb_top
   logic [31:0] cfg_lse_thresh;
   logic [31:0] cfg_dd_tap_thresh;
   logic [31:0] cfg_dd_lse_thresh;
+  logic [15:0] cfg_fallback_level;
+  logic [15:0] cfg_dd_fallback_level;
   logic [REL_W-1:0] cfg_rel_min;
   logic [3:0] cfg_sweeps;
   logic [3:0] cfg_cfo_range;
@@ -130,6 +132,7 @@ module vb_top
   logic [NUM_BRANCHES-1:0] search_done;
   logic [NUM_BRANCHES-1:0] search_grid;
   logic [NUM_BRANCHES-1:0][ITER_W-1:0] search_iterations;
+  logic [NUM_BRANCHES-1:0] search_fallback;
   logic regs_pready;
 
   // Front end
@@ -337,6 +340,8 @@ module vb_top
       .o_cfg_lse_thresh   (cfg_lse_thresh),
       .o_cfg_dd_tap_thresh(cfg_dd_tap_thresh),
       .o_cfg_dd_lse_thresh(cfg_dd_lse_thresh),
+      .o_cfg_fallback_level(cfg_fallback_level),
+      .o_cfg_dd_fallback_level(cfg_dd_fallback_level),
       .o_cfg_rel_min      (cfg_rel_min),
       .o_cfg_sweeps       (cfg_sweeps),
       .o_cfg_cfo_range    (cfg_cfo_range),
@@ -405,6 +410,7 @@ module vb_top
       .i_search_grid      (search_grid),
       .i_search_taps      (tapest_taps),
       .i_search_iterations(search_iterations),
+      .i_search_fallback  (search_fallback),
       .i_snap_tag         (out_desc.tag),
       .i_snap_done        (snap_done),
       .o_snap_req         (snap_req)
@@ -617,6 +623,7 @@ module vb_top
       .o_tapest_op        (tapest_op),
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
+      .i_tapest_fallback  (search_fallback),
       .o_tapest_values_1d (tapest_values_1d),
       .o_tapest_trial     (tapest_trial),
       .o_grid_est_mode    (grid_est_mode),
@@ -898,6 +905,8 @@ module vb_top
         .i_dd_thresh_start(dd_tap_thresh[15:0]),
         .i_dd_thresh_fall (dd_tap_thresh[31:16]),
         .i_dd_lse_thresh  (dd_lse_thresh),
+        .i_fallback_level (cfg_fallback_level),
+        .i_dd_fallback_level(cfg_dd_fallback_level),
         .i_kernel         (kernel),
         .i_gain           (gain),
         .i_trial          (tapest_trial),
@@ -914,6 +923,7 @@ module vb_top
         .o_iterations     (search_iterations[branch]),
         .o_stop           (tapest_stop),
         .o_lse            (tapest_lse),
+        .o_search_fallback(search_fallback[branch]),
         .o_iter_valid     (iter_valid),
         .o_iter_commit    (iter_commit),
         .o_iter_delay     (iter_delay),

@@ -26,6 +26,7 @@ class float_record;
     logic [31:0] dd_ctrl;
     logic [31:0] dd_tap_thresh;
     logic [31:0] dd_lse_thresh;
+    logic [31:0] fallback;
     logic [31:0] word;
     test.env.read(REG_NOISE_CTRL, noise_ctrl);
     test.env.read(REG_EST_CTRL, est_ctrl);
@@ -34,14 +35,16 @@ class float_record;
     test.env.read(REG_DD_CTRL, dd_ctrl);
     test.env.read(REG_DD_TAP_THRESH, dd_tap_thresh);
     test.env.read(REG_DD_LSE_THRESH, dd_lse_thresh);
+    test.env.read(REG_FALLBACK, fallback);
     fd = $fopen("float_record.txt", "w");
     if (fd == 0) $fatal(1, "%s: cannot open float_record.txt", test_name);
     $fwrite(fd, "P %s %s %0d %0d %.2f %0d %0d %0d %.3f %0d %0d", test_name, channel_name,
             int'(test.mode), test.tx.guard_divisor(), test.channel.snr_db, int'(constellation),
             int'(test.est_1d), noise_ctrl[3:0], doppler_hz, est_ctrl[5:0], dd);
-    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", est_ctrl[13:8], est_ctrl[29:16],
-            tap_thresh[15:0], tap_thresh[31:16], lse_thresh, dd_ctrl[7:0], dd_ctrl[11:8],
-            dd_tap_thresh[15:0], dd_tap_thresh[31:16], dd_lse_thresh);
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", est_ctrl[13:8],
+            est_ctrl[29:16], tap_thresh[15:0], tap_thresh[31:16], lse_thresh, dd_ctrl[7:0],
+            dd_ctrl[11:8], dd_tap_thresh[15:0], dd_tap_thresh[31:16], dd_lse_thresh,
+            fallback[15:0], fallback[31:16]);
 
     // Inverse gain table of the grid taps
     $fwrite(fd, "G %0d", TBL_GAIN_WORDS);

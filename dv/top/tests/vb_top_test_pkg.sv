@@ -36,6 +36,7 @@ package vb_top_test_pkg;
   `include "cover_tests.sv"
   `include "restart_tests.sv"
   `include "level_tests.sv"
+  `include "fallback_tests.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -252,6 +253,8 @@ package vb_top_test_pkg;
         found = create_restart_test(name, env);
         if (found != null) return found;
         found = create_level_test(name, env);
+        if (found != null) return found;
+        found = create_fallback_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);

@@ -77,6 +77,7 @@ module tb_regs_stat;
       .i_search_grid      (search_grid),
       .i_search_taps      (search_taps),
       .i_search_iterations(search_iterations),
+      .i_search_fallback  ('0),
       .i_evt_lock_loss    (1'b0),
       .i_evt_drop         (1'b0),
       .i_evt_slip         (1'b0),

@@ -256,6 +256,7 @@ module tb_seq;
       .o_grid_est_mode    (grid_est_mode),
       .i_tapest_done      (tap_done),
       .i_tapest_taps      (tap_count),
+      .i_tapest_fallback  ('0),
       .o_dd_start         (dd_start),
       .i_dd_done          (dd_done),
       .o_eq_start         (eq_start),

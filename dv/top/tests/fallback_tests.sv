@@ -1,0 +1,153 @@
+// Fallback to the interpolated estimate at the top level
+
+// All three tests run the signal of dd_echo_2k (2K 1/4, a -3 dB echo,
+// TAP_CAP 8, ITER_CAP 8 and LSE_THRESH 0, so every search that commits a tap
+// ends on a cap) with the decision-directed pass on. The model decides the
+// fallback of every search from its own LSE and checks the flag of the RTL,
+// that no tap job follows a fallback before the next search, and counts the
+// output symbols with a fallback. We check CNT_FALLBACK against that count,
+// every output against the model bit for bit and the MER bound.
+//
+// fallback_2k sets both levels to 1, so every search with taps falls back and
+// every symbol leaves with the interpolated estimate. A snapshot taken then
+// must be empty, and every grid search that fell back must be followed by
+// the interpolation that rebuilds the estimate. fallback_grid_2k sets only the
+// grid level, so the decision-directed search starts from the interpolated
+// estimate and its own taps make the output estimate. fallback_none_2k keeps
+// the reset levels, at which this channel must never fall back.
+class fallback_test extends dd_echo_test;
+  logic [15:0] level = 16'd1;
+  logic [15:0] dd_level = 16'd1;
+  bit reset_levels = 1'b0;
+  bit expect_fallback = 1'b1;
+  string test_name = "fallback_2k";
+
+  function new(vb_env env);
+    super.new(env);
+    salt = 137;
+  endfunction
+
+  virtual function string name();
+    return {test_name, ": ", super.name()};
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    if (!reset_levels) env.write(REG_FALLBACK, {dd_level, level});
+  endtask
+
+  // Every grid search that fell back is followed by the interpolation
+  function int check_rebuilt(string what);
+    int fell = 0;
+    vb_model_pkg::vb_unit_job jobs[$] = vb_model_pkg::vb_probes::jobs;
+    foreach (jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = jobs[n];
+      bit rebuilt = 1'b0;
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) || !job.search_fallback) continue;
+      fell++;
+      for (int m = n + 1; m < jobs.size(); m++) begin
+        if (jobs[m].aborted || jobs[m].path != job.path) continue;
+        if (jobs[m].kind == vb_model_pkg::JOB_FINT) begin
+          rebuilt = 1'b1;
+          break;
+        end
+        if (jobs[m].kind == vb_model_pkg::JOB_TAPEST) break;
+      end
+      if (!rebuilt)
+        $fatal(1, "%s: no interpolation after the fallback of tag %0d", what, job.desc.tag);
+    end
+    return fell;
+  endfunction
+
+  task wait_snapshot(string what);
+    logic [31:0] value;
+    longint waited = 0;
+    longint limit = longint'(4.0 * period_cycles());
+    env.write(REG_SNAP_CTRL, 32'h1);
+    do begin
+      if (waited > limit || !signal_left()) begin
+        report_state(what);
+        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
+      end
+      env.cycles(poll_cycles);
+      waited += poll_cycles;
+      poll();
+      env.read(REG_SNAP_CTRL, value);
+    end while (!value[1]);
+  endtask
+
+  virtual task body();
+    string what = name();
+    logic [31:0] value;
+    int drops;
+    int fell;
+
+    acquire_with_estimator();
+    env.read(REG_FALLBACK, value);
+    $display("%s: FALLBACK 0x%08h", what, value);
+    run_until_outputs(2, what);
+
+    // Under a fallback of every grid search the snapshot holds no tap
+    if (expect_fallback && level == 16'd1) begin
+      wait_snapshot(what);
+      env.read(REG_SNAP_INFO0, value);
+      $display("%s: snapshot of tag %0d holds %0d taps", what, value[31:16], value[5:0]);
+      if (value[5:0] != 0)
+        $fatal(1, "%s: snapshot holds %0d taps with every grid search falling back", what,
+               value[5:0]);
+    end
+
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
+    check_passes(what);
+    fell = check_rebuilt(what);
+
+    env.read(REG_CNT_FALLBACK, value);
+    $display(
+        "%s: %0d of %0d searches fell back (%0d of them grid searches), CNT_FALLBACK %0d, model %0d of %0d output symbols",
+        what, model.fallback_searches, model.fallback_checked, fell, value, model.fallback_symbols,
+        board.items.size());
+    if (value != 32'(model.fallback_symbols))
+      $fatal(1, "%s: CNT_FALLBACK %0d, model %0d", what, value, model.fallback_symbols);
+    if (expect_fallback && (model.fallback_symbols == 0 || fell == 0))
+      $fatal(1, "%s: no symbol fell back", what);
+    if (!expect_fallback && model.fallback_searches != 0)
+      $fatal(1, "%s: %0d searches fell back at the reset levels", what, model.fallback_searches);
+    if (mer_bound) check_outputs(0, what);
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_fallback_test(string name, vb_env env);
+  fallback_test test;
+  case (name)
+    "fallback_2k": begin
+      test = new(env);
+    end
+    "fallback_grid_2k": begin
+      test = new(env);
+      test.dd_level = 16'd0;
+      test.test_name = name;
+    end
+    "fallback_none_2k": begin
+      test = new(env);
+      test.reset_levels = 1'b1;
+      test.expect_fallback = 1'b0;
+      test.test_name = name;
+    end
+    default: return null;
+  endcase
+  return test;
+endfunction
