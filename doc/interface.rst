@@ -376,8 +376,8 @@ point described under `Mode changes`_.
      - 15:0 ``LEVEL`` (grid search), 31:16 ``DD_LEVEL``
        (decision-directed search): residual energy at or above which a
        search that committed taps and did not stop on its LSE threshold
-       leaves the symbol with the interpolated estimate, in units of 2^24 on
-       the carrier scale in 2K and 2^26 in 8K. 0 turns the rule off.
+       leaves the symbol with the interpolated estimate, in units of 2^32 on
+       the carrier scale in 2K and 2^36 in 8K. 0 turns the rule off.
    * - 0x0060 to 0x0068
      - ``TPS_BITS0`` to ``TPS_BITS2``
      - RO
@@ -518,9 +518,9 @@ used only once firmware has set ``CTRL.DD_ENABLE``, which also resets to 0.
 starts, so a write between the two searches of a symbol applies to the
 second. A search falls back when it committed at least one tap, did not stop
 on its LSE threshold and ends with a residual energy on the carrier scale at
-or above its level times 2^24 (2K) or 2^26 (8K). The exact rounding is given
-in ``tapest.rst``. A unit channel puts about 6,820 of these units into the
-impulse response in either size, so a level of 68 is 1% of its energy. A
+or above its level times 2^32 (2K) or 2^36 (8K). The exact rounding is given
+in ``tapest.rst``. A unit channel puts about 54,560 of these units into the
+impulse response in either size, so a level of 546 is 1% of its energy. A
 grid search that falls back leaves the branch with the interpolated estimate
 of the symbol's estimation mode and no tap job follows. The
 decision-directed pass then starts from that estimate. A decision-directed

@@ -603,9 +603,9 @@ The check takes the level of the search's own field of the ``FALLBACK``
 register, ``LEVEL`` for ``TAP_OP_SEARCH_GRID`` and ``DD_LEVEL`` for
 ``TAP_OP_SEARCH_FULL``, sampled when the job starts (``i_fallback_level`` and
 ``i_dd_fallback_level``). A level counts units of ``2^F`` on the carrier
-scale, with ``F`` = 24 in 2K and 26 in 8K. A unit channel leaves
-``2^26 · K`` of energy in the impulse response, so one unit is about
-1/6,820 of it in both sizes, and a level of 68 is 1% of it. The search turns
+scale, with ``F`` = 32 in 2K and 36 in 8K. A unit channel leaves
+``2^26 · N · K`` of energy in the impulse response, which is 54,560 units in
+2K and 54,536 in 8K, so a level of 546 is 1% of it in both sizes. The search turns
 the level into a limit on its own LSE, as it does for ``LSE_THRESH``:
 
 ``Φ = min(ceil(LEVEL · 2^(F - 2e)), 2^49)``, and 0 for a level of 0.

@@ -147,13 +147,13 @@
 #define VB_TAP_THRESH_START_UNIT_LOG2 8u
 #define VB_LSE_THRESH_UNIT_LOG2 32u
 
-/* FALLBACK. A level counts 2^24 on the carrier scale in 2K and 2^26 in 8K. */
+/* FALLBACK. A level counts 2^32 on the carrier scale in 2K and 2^36 in 8K. */
 #define VB_FALLBACK_LEVEL_SHIFT 0
 #define VB_FALLBACK_LEVEL_MASK VB_FIELD_MASK(0, 16)
 #define VB_FALLBACK_DD_LEVEL_SHIFT 16
 #define VB_FALLBACK_DD_LEVEL_MASK VB_FIELD_MASK(16, 16)
-#define VB_FALLBACK_UNIT_LOG2_2K 24u
-#define VB_FALLBACK_UNIT_LOG2_8K 26u
+#define VB_FALLBACK_UNIT_LOG2_2K 32u
+#define VB_FALLBACK_UNIT_LOG2_8K 36u
 
 /* DD_CTRL */
 #define VB_DD_CTRL_REL_MIN_SHIFT 0

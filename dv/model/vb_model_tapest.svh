@@ -15,8 +15,8 @@ class vb_tapest_model;
   localparam int LSE_SHIFT = 32;
   localparam longint MEASURE_LIMIT = (1 << 18) - 1;
   localparam int LSE_BITS = 49;
-  localparam int FALLBACK_SHIFT_2K = 24;
-  localparam int FALLBACK_SHIFT_8K = 26;
+  localparam int FALLBACK_SHIFT_2K = 32;
+  localparam int FALLBACK_SHIFT_8K = 36;
   // Tap values sit at half the CIR's LS scale, so the kernel share shifts by 15
   localparam int RECIP_LOG2 = 33;
   localparam int SHARE_SHIFT = 15;

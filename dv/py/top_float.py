@@ -27,8 +27,8 @@ THRESHOLD_LSB = 2.0 ** 8 / CARRIER_UNIT
 LSE_LSB = 2.0 ** 32 / CARRIER_UNIT ** 2
 GAIN_ONE = 16384.0
 
-# FALLBACK levels count 2^24 on the carrier scale in 2K and 2^26 in 8K
-FALLBACK_UNIT_LOG2 = {"2k": 24, "8k": 26}
+# FALLBACK levels count 2^32 on the carrier scale in 2K and 2^36 in 8K
+FALLBACK_UNIT_LOG2 = {"2k": 32, "8k": 36}
 SWEEP_LIMIT = 12
 
 # Data carriers per symbol that the equalizer divides the noise sum by, and the

@@ -36,11 +36,11 @@ package vb_tapest_pkg;
   localparam int LSE_SHIFT = 32;
   localparam int LSE_THRESH_W = 32;
   localparam int LSE_LIMIT_W = LSE_W + 1;
-  // Fallback levels count 2^24 on the carrier scale in 2K and 2^26 in 8K, the
+  // Fallback levels count 2^32 on the carrier scale in 2K and 2^36 in 8K, the
   // same share of a unit channel's energy in both sizes
   localparam int FALLBACK_W = 16;
-  localparam int FALLBACK_SHIFT_2K = 24;
-  localparam int FALLBACK_SHIFT_8K = 26;
+  localparam int FALLBACK_SHIFT_2K = 32;
+  localparam int FALLBACK_SHIFT_8K = 36;
 
   localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
 
