@@ -324,10 +324,10 @@ def tap_search(cir, span, shape, config):
 
 
 def falls_back(result, level):
-    """A search that committed taps, ended on a cap and left the LSE at or above the level."""
+    """A search that committed taps, did not stop on its LSE threshold and left the LSE at or above the level."""
     if not level or not result.delays:
         return False
-    return result.stop in (STOP_TAP_CAP, STOP_ITER_CAP) and result.lse[-1] >= level
+    return result.stop != STOP_LSE and result.lse[-1] >= level
 
 
 def reestimate(result, shape):
