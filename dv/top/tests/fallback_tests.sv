@@ -13,12 +13,12 @@
 // must be empty, and every grid search that fell back must be followed by
 // the interpolation that rebuilds the estimate. fallback_grid_2k sets only the
 // grid level, so the decision-directed search starts from the interpolated
-// estimate and its own taps make the output estimate. fallback_none_2k keeps
-// the reset levels, at which this channel must never fall back.
+// estimate and its own taps make the output estimate. fallback_none_2k sets
+// both levels to 509, the firmware rule of the tap estimator chapter at the
+// run's 25 dB SNR, at which this channel must never fall back.
 class fallback_test extends dd_echo_test;
   logic [15:0] level = 16'd1;
   logic [15:0] dd_level = 16'd1;
-  bit reset_levels = 1'b0;
   bit expect_fallback = 1'b1;
   string test_name = "fallback_2k";
 
@@ -33,7 +33,7 @@ class fallback_test extends dd_echo_test;
 
   virtual task load_estimator();
     super.load_estimator();
-    if (!reset_levels) env.write(REG_FALLBACK, {dd_level, level});
+    env.write(REG_FALLBACK, {dd_level, level});
   endtask
 
   // Every grid search that fell back is followed by the interpolation
@@ -143,7 +143,8 @@ function automatic vb_test create_fallback_test(string name, vb_env env);
     end
     "fallback_none_2k": begin
       test = new(env);
-      test.reset_levels = 1'b1;
+      test.level = 16'd509;
+      test.dd_level = 16'd509;
       test.expect_fallback = 1'b0;
       test.test_name = name;
     end
