@@ -73,3 +73,7 @@ TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_c
 # fade (over two minutes, so run on its own)
 TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
 TOP_LONG_TESTS += lock_fade_frame_2k
+
+# Fallback of the tap estimate to the interpolated estimate, taken on every
+# search, on the grid search only, and not at all at the level of the run's SNR
+TOP_TESTS += fallback_2k fallback_grid_2k fallback_none_2k
