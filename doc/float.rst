@@ -813,3 +813,70 @@ the specified search at that cap, as in ``tap_echo_2k`` at seed 5.
 ``tap_deep_fade_taps32_2k`` runs the same signal with ``TAP_CAP`` 32 and
 ``ITER_CAP`` 48 and reads 16.80 dB at its lowest symbol.
 
+
+Fallback
+~~~~~~~~
+
+The runs of this section were recorded before the fallback existed, so they
+ran with it off, as ``FALLBACK`` resets. On their received carriers we ran
+the float model again with both levels set by the rule of the tap estimator
+chapter, section "Choosing the level", at each run's SNR
+(``python3 dv/py/top_float.py --fallback LEVEL LEVEL`` on the folder of
+``make test-<name>`` at seed 1). Grid only is the same with ``DD_LEVEL`` at
+0. The interpolated estimate alone is the figure of the ``--caps 0 0`` run
+given above.
+
+.. list-table:: Float output MER (dB) with the fallback off and on
+   :header-rows: 1
+
+   * - Test
+     - SNR (dB)
+     - Level
+     - Off
+     - On
+     - Grid only
+     - Interpolation alone
+   * - ``float_2k_g8_echo_30_taps_dd``
+     - 30.0
+     - 421
+     - 21.88
+     - 23.89
+     - 22.09
+     - 23.91
+   * - ``rand_2k_a_taps_dd``
+     - 28.3
+     - 441
+     - 10.58
+     - 12.84
+     - 11.37
+     - 12.67
+   * - ``rand_2k_c_taps_dd``
+     - 26.8
+     - 465
+     - 14.97
+     - 16.23
+     - 16.01
+     - 16.55
+   * - ``float_tap_echo_2k``
+     - 25.0
+     - 509
+     - 19.26
+     - 19.26
+     - 19.26
+     - 13.80
+   * - ``float_2k_g8_echo_20_taps``
+     - 20.0
+     - 789
+     - 14.87
+     - 14.87
+     - 14.87
+     - 13.86
+
+The three losses of the tap path go, to within 0.3 dB of the interpolated
+estimate or above it, and the two runs that the tap path wins keep their
+figures because no search falls back. The RTL figures of these runs are
+those of the table above, because the RTL ran them with the fallback off.
+The other runs of ``FLOAT_TAP_TESTS``, ``float_occupancy_8k`` and the 10 dB
+runs, where the level rises to about 4,500, have not been run again with the
+rule, so the rule is not shown to leave the 10 dB gain of the tap path in
+place.

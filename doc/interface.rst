@@ -372,7 +372,7 @@ point described under `Mode changes`_.
    * - 0x005C
      - ``FALLBACK``
      - RW
-     - RESETVAL
+     - 0
      - 15:0 ``LEVEL`` (grid search), 31:16 ``DD_LEVEL``
        (decision-directed search): residual energy at or above which a
        search that committed taps and did not stop on its LSE threshold

@@ -656,6 +656,31 @@ whether they fell back or not, and ``CNT_FALLBACK`` counts the output
 symbols on which at least one branch fell back (see the interface
 specification).
 
+Choosing the level
+~~~~~~~~~~~~~~~~~~
+
+The LSE at the end of a search is the noise that the grid response carries
+in the span, plus the kernel tails of the committed taps, plus whatever the
+taps did not model. The tails are about 0.7% of the channel energy for the
+channels we ran (380 in level units), and the noise is about half the
+carrier noise times the channel energy, ``0.5 · 54,560 / SNR`` in level units
+with the SNR as a power ratio. The tap estimate loses to the interpolated one
+when the unmodelled part is no longer small against that noise, so the level
+has to follow the SNR. We use
+
+``LEVEL = 380 + 40,920 · 10^(-SNR/10)``
+
+for both fields, which allows the tails and 1.5 times the noise energy. It
+gives 421 at 30 dB, 509 at 25 dB, 789 at 20 dB and 4,472 at 10 dB. No single
+level serves the whole range. In the recorded runs of "Floating-point
+comparison", section "Fallback", the grid searches end at 398 to 411 (25 dB)
+and 684 to 727 (20 dB) where the tap estimate wins, and at 424 to 437
+(30 dB) and 592 to 1,196 (27 to 28 dB) where it loses. So
+``FALLBACK`` resets to 0, which keeps the rule off until firmware sets the
+level from its noise estimate, and leaves the receiver as it was before the
+rule existed. The 380 and the factor of 1.5 were fitted to those runs and
+have not been tried on channels held out from them.
+
 Implementation
 --------------
 
