@@ -823,8 +823,7 @@ the float model again with both levels set by the rule of the tap estimator
 chapter, section "Choosing the level", at each run's SNR
 (``python3 dv/py/top_float.py --fallback LEVEL LEVEL`` on the folder of
 ``make test-<name>`` at seed 1). Grid only is the same with ``DD_LEVEL`` at
-0. The interpolated estimate alone is the figure of the ``--caps 0 0`` run
-given above.
+0. The interpolated estimate alone is ``--caps 0 0`` on the same folder.
 
 .. list-table:: Float output MER (dB) with the fallback off and on
    :header-rows: 1
@@ -842,38 +841,39 @@ given above.
      - 21.88
      - 23.89
      - 22.09
-     - 23.91
+     - 23.89
    * - ``rand_2k_a_taps_dd``
      - 28.3
      - 441
      - 10.58
      - 12.84
      - 11.37
-     - 12.67
+     - 12.84
    * - ``rand_2k_c_taps_dd``
      - 26.8
      - 465
      - 14.97
      - 16.23
      - 16.01
-     - 16.55
+     - 16.23
    * - ``float_tap_echo_2k``
      - 25.0
      - 509
      - 19.26
      - 19.26
      - 19.26
-     - 13.80
+     - 13.46
    * - ``float_2k_g8_echo_20_taps``
      - 20.0
      - 789
      - 14.87
      - 14.87
      - 14.87
-     - 13.86
+     - 13.95
 
-The three losses of the tap path go, to within 0.3 dB of the interpolated
-estimate or above it, and the two runs that the tap path wins keep their
+The three losses of the tap path go. With both levels set each of those runs
+reads exactly its interpolated figure, because every search of it falls
+back, and with the grid level alone only part of the loss goes. The two runs that the tap path wins keep their
 figures because no search falls back. The RTL figures of these runs are
 those of the table above, because the RTL ran them with the fallback off.
 The other runs of ``FLOAT_TAP_TESTS``, ``float_occupancy_8k`` and the 10 dB
