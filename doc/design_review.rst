@@ -1110,3 +1110,47 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        not built or run.
      - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
        long``) fades by 1 dB per symbol and holds lock.
+   * - R7-F1
+     - Many paths closer together than the 33-word kernel (R6-C1, the dense
+       cases of ``py_float_dense``) and a 30 dB echo between samples
+       (``float_2k_g8_echo_30_taps_dd``): the tap estimate ends 1.1 to 11 dB
+       worse than the interpolated estimate it replaces.
+     - Serious
+     - A search that commits taps, does not stop on its LSE threshold and
+       leaves its LSE at or above the ``FALLBACK`` level of its kind keeps
+       the branch on the interpolated estimate (tap estimator chapter,
+       section "Fallback to the interpolated estimate"). With the level of
+       the firmware rule the float model on the recorded carriers of
+       ``float_2k_g8_echo_30_taps_dd``, ``rand_2k_a_taps_dd`` and
+       ``rand_2k_c_taps_dd`` reads the interpolated figure.
+     - Float figures in "Floating-point comparison", section "Fallback"
+       (recorded before the rule, so RTL figures with the rule are not
+       measured). ``fallback_2k``, ``fallback_grid_2k`` and
+       ``fallback_none_2k`` for the RTL against the model.
+   * - R7-F2
+     - A decision-directed search that falls back after a grid search that
+       kept its taps. Its first commit has replaced the grid list, so the
+       write and transform of ``H1`` would build the estimate from the wrong
+       list.
+     - Serious
+     - The fallback of ``SEARCH_DD`` clears T1 as well as T2, and the branch
+       runs ``REINTERP_DD``. The model reports any tap job after a fallback
+       before the next search.
+     - ``fallback_2k`` (both levels at 1).
+   * - R7-F3
+     - The LSE at the end of a search holds the noise of the span as well
+       as the kernel tails, so a level that catches the 30 dB losses (424 to
+       437) falls back on the 20 dB echo that the tap path wins (684 to
+       727), and any fixed level costs one end of the 10 to 30 dB range.
+       The level is also absolute on the carrier scale, so a stronger input
+       than the runs' raises the LSE and can cause a fallback.
+     - Serious
+     - ``FALLBACK`` resets to 0 and firmware sets it from its noise estimate
+       by the rule of the tap estimator chapter, whose constants were fitted
+       to five recorded runs. A level taken relative to the span energy of
+       the first scan would remove the dependence on the input level but
+       was not built. ``random_e`` of ``py_float_dense`` ends at an LSE no
+       higher than ``random_f``, which the tap path wins by 13 dB, so no
+       level removes that loss.
+     - Not covered at 10 dB or on held-out channels. ``py_float_dense``
+       stays listed.
