@@ -679,7 +679,11 @@ and 684 to 727 (20 dB) where the tap estimate wins, and at 424 to 437
 ``FALLBACK`` resets to 0, which keeps the rule off until firmware sets the
 level from its noise estimate, and leaves the receiver as it was before the
 rule existed. The 380 and the factor of 1.5 were fitted to those runs and
-have not been tried on channels held out from them.
+have not been tried on channels held out from them. The rule holds for the
+grid level only. The decision-directed searches of those runs were checked
+only where the tap path loses, and in ``fallback_none_2k`` (25 dB, a channel
+that the tap path wins) every decision-directed search falls back at 509
+while no grid search does.
 
 Implementation
 --------------

@@ -141,3 +141,9 @@ KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
 # keep a sudden 10 dB fade and still catch a loss of the signal, but it was
 # not built or run.
 KNOWN_FAIL += level_fade_frame_2k
+
+# fallback_none_2k sets both FALLBACK levels to 509, the rule of the tap
+# estimator chapter at its 25 dB SNR. No grid search falls back, but all six
+# decision-directed searches do (CNT_FALLBACK 6, as the model counts, every
+# output bit-exact), so the rule does not hold for DD_LEVEL on this channel.
+KNOWN_FAIL += fallback_none_2k

@@ -128,7 +128,8 @@ class fallback_test extends dd_echo_test;
     if (expect_fallback && (model.fallback_symbols == 0 || fell == 0))
       $fatal(1, "%s: no symbol fell back", what);
     if (!expect_fallback && model.fallback_searches != 0)
-      $fatal(1, "%s: %0d searches fell back at the reset levels", what, model.fallback_searches);
+      $fatal(1, "%s: %0d searches fell back at levels %0d and %0d", what, model.fallback_searches,
+             level, dd_level);
     if (mer_bound) check_outputs(0, what);
     env.finish();
   endtask
