@@ -1125,8 +1125,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        ``rand_2k_c_taps_dd`` reads the interpolated figure.
      - Float figures in "Floating-point comparison", section "Fallback"
        (recorded before the rule, so RTL figures with the rule are not
-       measured). ``fallback_2k``, ``fallback_grid_2k`` and
-       ``fallback_none_2k`` for the RTL against the model.
+       measured). ``fallback_2k`` and ``fallback_grid_2k`` pass, with the
+       RTL bit-exact against the model and ``CNT_FALLBACK`` equal to its
+       count. ``fallback_none_2k`` fails (R7-F3).
    * - R7-F2
      - A decision-directed search that falls back after a grid search that
        kept its taps. Its first commit has replaced the grid list, so the
@@ -1152,5 +1153,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        was not built. ``random_e`` of ``py_float_dense`` ends at an LSE no
        higher than ``random_f``, which the tap path wins by 13 dB, so no
        level removes that loss.
-     - Not covered at 10 dB or on held-out channels. ``py_float_dense``
-       stays listed.
+     - Not covered at 10 dB or on held-out channels. ``fallback_none_2k``
+       (listed) shows the rule too low for ``DD_LEVEL``: at 509 every
+       decision-directed search of its 25 dB channel falls back and no grid
+       search does. ``py_float_dense`` stays listed.
