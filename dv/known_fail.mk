@@ -188,3 +188,8 @@ KNOWN_FAIL += noise_2k_64qam_30 noise_2k_qpsk_30 noise_2k_64qam_25
 # from 3 to 19 and 32 samples with the 64-sample guard (dv/py/record_limits.py),
 # so we take the loss to be the window placement's and not the arithmetic's.
 KNOWN_FAIL += rand_2k_a_30
+# fallback_none_2k sets both FALLBACK levels to 509, the rule of the tap
+# estimator chapter at its 25 dB SNR. No grid search falls back, but all six
+# decision-directed searches do (CNT_FALLBACK 6, as the model counts, every
+# output bit-exact), so the rule does not hold for DD_LEVEL on this channel.
+KNOWN_FAIL += fallback_none_2k

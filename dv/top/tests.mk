@@ -105,3 +105,6 @@ FLOAT_SET_TESTS ?= $(FLOAT_SET_2K) $(FLOAT_SET_8K)
 
 # Occupancy over a frame with CTRL.EST_MODE changed inside the run
 TOP_LONG_TESTS += occupancy_frame_8k_mode_change
+# Fallback of the tap estimate to the interpolated estimate, taken on every
+# search, on the grid search only, and not at all at the level of the run's SNR
+TOP_TESTS += fallback_2k fallback_grid_2k fallback_none_2k

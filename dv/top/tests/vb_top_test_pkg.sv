@@ -39,6 +39,7 @@ package vb_top_test_pkg;
   `include "restart_tests.sv"
   `include "level_tests.sv"
   `include "noise_tests.sv"
+  `include "fallback_tests.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -261,6 +262,8 @@ package vb_top_test_pkg;
         found = create_level_test(name, env);
         if (found != null) return found;
         found = create_noise_test(name, env);
+        if (found != null) return found;
+        found = create_fallback_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);
