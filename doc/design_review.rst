@@ -1311,3 +1311,73 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        (listed) shows the rule too low for ``DD_LEVEL``: at 509 every
        decision-directed search of its 25 dB channel falls back and no grid
        search does. ``py_float_dense`` stays listed.
+   * - R7-P1
+     - A placement search on every output symbol at ``TAP_CAP`` 0 (the grid
+       search giving the placement list while the interpolated estimate
+       equalizes, with a placement floor and the interpolation around an
+       estimate centre) was specified and built, and fixed ``tap_reject_2k``
+       (15.53 to 16.05 dB, gain 1.00). At the tests' input rate of one sample
+       per 10 cycles its job list for a 2K 1/4 symbol takes 31,578 cycles
+       against a period of 25,600, so ``path1_2k_g4``, ``path1_2k_g8`` and
+       the four ``path2_2k_*`` runs, which had passed, dropped a window.
+     - Serious
+     - Not in the design. The window still comes from coarse timing alone at
+       ``TAP_CAP`` 0, and ``tap_reject_2k``, ``rand_2k_e`` and ``rand_2k_g``
+       stay listed.
+     - None (the change is not merged).
+   * - R7-P2
+     - Review of R7-P1, 8K 1/4 at ``TAP_CAP`` 0 with a -3 dB pre-echo 1,000
+       samples early. The placement search sees the pre-echo at its alias
+       (1,746.7), the list is armed but no trial runs at cap 0, and the
+       estimate centre (889) interpolates the pre-echo at its alias, so every
+       symbol would leave at -3 to 0 dB with lock set. Around ``BACKOFF`` the
+       old estimate holds the pre-echo at its own delay.
+     - Serious
+     - R7-P1 is not merged. Before the placement search returns, the trial
+       must run at cap 0 on an armed list, and the estimate centre must be
+       taken from the earliest tap until the list has been tried.
+     - None (worked out from the changed chapters).
+   * - R7-P3
+     - Review of R7-P1, one-dimensional mode at ``TAP_CAP`` 0, 8K 1/8, two
+       paths at ±100 Hz. Linear time interpolation over four symbols leaves
+       images at ±N/12 of each path, 6.5 dB under it, which pass the
+       placement floor and pull the window 691 samples early and the
+       own-pilot centre off both paths for good.
+     - Serious
+     - R7-P1 is not merged. A placement pick near ±k·N/12 of a stronger tap
+       would have to be rejected, or one-dimensional mode keep the guard
+       correlator's placement.
+     - None (worked out from the changed chapters).
+   * - R7-F4
+     - Review of the fallback, one-dimensional mode with ``FALLBACK`` set.
+       A grid search that falls back replaces the one-dimensional tap values
+       with the own-pilot interpolation, which aliases any echo beyond N/12
+       of its centre (``echo_1d_2k``'s echo 250 samples late behind a dense
+       cluster would read about -3 dB).
+     - Serious
+     - None yet. ``FALLBACK`` resets to 0, so the rule is off unless firmware
+       sets a level. In one-dimensional mode the fallback would have to be
+       off or judged on the pilot residual of the tap values.
+     - None (worked out from the tap-estimator chapter).
+   * - R7-F5
+     - Review of the fallback, an armed alias list with a search that falls
+       back on one branch. The trial runs only with T1 set on every branch,
+       and a fallback clears T1, so an aliased pre-echo is never tried while
+       that branch keeps falling back, and the output stays near -3 to 0 dB
+       with lock set.
+     - Serious
+     - None yet. The trial condition would have to be a committed tap, not
+       T1. Off at reset, as in R7-F4.
+     - None (worked out from the tap-estimator chapter).
+   * - R7-F6
+     - Review of the fallback. ``LEVEL`` and ``DD_LEVEL`` are absolute
+       energies, so at a fixed SNR 1.1 dB more input makes every search of
+       ``fallback_none_2k``'s channel fall back, and a full-window
+       decision-directed search always leaves more noise than the documented
+       ``DD_LEVEL`` rule allows, so every such search falls back and throws
+       H1 away.
+     - Moderate
+     - None yet. A level relative to the first scan's energy, and a
+       ``DD_LEVEL`` rule scaled by the window and the constellation, were
+       proposed.
+     - ``fallback_none_2k`` (listed, fails).
