@@ -900,6 +900,19 @@ module vb_loops
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> (acq_r == ACQ_TRACK))
   else $error("vb_loops: lock outside tracking");
 
+  ap_restart_to_detect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   restart_nxt && (acq_r != ACQ_COLD) && i_run |=> (acq_r == ACQ_DETECT) &&
+                   !lock_r && !mode_valid_r && flush_r && (epoch_r == $past(
+      epoch_r
+  ) + 1'b1))
+  else $error("vb_loops: restart without detection, lock cleared and the next epoch");
+
+  ap_clear_gear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   loops_clear |=> (sfo_gear_r == '0) && (sfo_left_r == '0))
+  else $error("vb_loops: sampling-loop gear left by a restart");
+
   ap_gear_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (sfo_gear_r != GEAR_MAX) |-> (32'(sfo_left_r) < (32'(1) << sfo_gear_r)))

@@ -387,6 +387,10 @@ module vb_loops_meas
       {1'b0, cfo_range}
   )))
   else $error("vb_loops_meas: integer offset %0d outside the range", o_integer_offset);
+
+  ap_clear_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (power_avg_r == '0))
+  else $error("vb_loops_meas: lock-floor power left by a restart");
 `endif
 
 endmodule

@@ -132,6 +132,11 @@ module vb_loops_pi #(
   ap_update_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |-> (stage_r == '0))
   else $error("vb_loops_pi: update while the previous one is in flight");
+
+  ap_clear_to_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_clear |=> (integ_r == '0) && (value_r == '0) && (stage_r == '0))
+  else $error("vb_loops_pi: integrator, output or update left by a clear");
 `endif
 
 endmodule

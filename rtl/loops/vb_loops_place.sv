@@ -626,6 +626,12 @@ module vb_loops_place
                    armed_r |-> (group_first_r > rest_last_r) && (group_first_r <= list_last_r))
   else $error("vb_loops_place: alias group not after the rest of the list");
 
+  ap_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_clear |=> !list_valid_r && !centre_valid_r && !armed_r && (pend_r == '0) &&
+                   (ramp_valid_r == '0))
+  else $error("vb_loops_place: list, centre, alias or ramp state left by a clear");
+
   ap_alias_result_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alias_done |=> !i_alias_done)
   else $error("vb_loops_place: alias result held for more than a cycle");

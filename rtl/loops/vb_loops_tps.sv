@@ -193,6 +193,11 @@ module vb_loops_tps
   ap_latch_in_sync :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_valid_r |-> $past(sync_r))
   else $error("vb_loops_tps: frame latched without sync");
+
+  ap_restart_unsynced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_restart |=> !sync_r && (recent_valid_r == '0) && (mask_r == '0))
+  else $error("vb_loops_tps: sync, valid flags or frame mask left by a restart");
 `endif
 
 endmodule

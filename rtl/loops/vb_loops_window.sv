@@ -241,6 +241,17 @@ module vb_loops_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_list_new && (state_r == WIN_RUN) |-> i_list_mode == i_mode)
   else $error("vb_loops_window: tap list of the other mode");
+
+  ap_disarm_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_disarm |=> (state_r == WIN_OFF) && !tap_mode_r)
+  else $error("vb_loops_window: window still armed after a disarm");
+
+  ap_arm_from_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == WIN_OFF) && (state_nxt == WIN_WAIT) |=> (offset_r == '0) &&
+                   (move_r == '0))
+  else $error("vb_loops_window: armed with offset %0d and move %0d", offset_r, move_r);
 `endif
 
 endmodule

@@ -104,6 +104,10 @@ module vb_seq_delay
   ap_pop_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_full && !i_push)
   else $error("vb_seq_delay: output pass without three stored symbols");
+
+  ap_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (count_r == '0))
+  else $error("vb_seq_delay: data delay not emptied by a clear");
 `endif
 
 endmodule

@@ -168,6 +168,12 @@ module vb_seq_halves
   ap_release_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> owned_r[i_release_half])
   else $error("vb_seq_halves: release of a free half");
+
+  ap_clear_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_clear |=> (owned_r == '0) && (ready_r == '0) && !capturing_r &&
+                   (queue_count_r == '0))
+  else $error("vb_seq_halves: half owned, captured or queued after a clear");
 `endif
 
 endmodule
