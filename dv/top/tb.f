@@ -7,6 +7,7 @@ dv/env/vb_top_if.sv
 dv/env/vb_env_pkg.sv
 dv/env/vb_tb_pkg.sv
 dv/top/vb_alias_watch.sv
+dv/top/vb_restart_check.sv
 dv/top/tests/vb_top_test_pkg.sv
 dv/top/vb_probes.sv
 dv/top/vb_cover.sv

@@ -83,6 +83,7 @@ module tb_top;
 
   vb_probe_binds u_probe_binds ();
   vb_alias_binds u_alias_binds ();
+  vb_restart_binds u_restart_binds ();
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -123,8 +124,11 @@ module tb_top;
     watchdog_limit = test.cycle_limit;
     $display("test %s, %0d branch build, seed %0d", name, branches, seed);
 
+    vb_restart_pkg::restart_check::on = test.check_restarts;
+
     env.start();
     test.body();
+    if (test.check_restarts) vb_restart_pkg::restart_check::finish(test.restarts_min);
     $display("TEST PASSED: %s after %0d cycles", name, vif.cycle);
     $finish;
   end

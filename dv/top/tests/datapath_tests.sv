@@ -214,6 +214,7 @@ class stop_running_test extends vb_datapath_test;
   function new(vb_env env);
     super.new(env);
     salt = 7;
+    check_restarts = 1'b1;
     first_symbol = 48;
     signal_symbols = 48;
     cycle_limit = longint'(real'(signal_symbols + 8) * real'(2560 * rate_den));

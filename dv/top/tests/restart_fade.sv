@@ -26,6 +26,8 @@ class restart_fade_test extends status_test;
     this.test_name = test_name;
     this.est_1d = est_1d;
     salt = 131;
+    check_restarts = 1'b1;
+    restarts_min = 1;
     mode = MODE_2K;
     guard = GUARD_1_8;
     first_symbol = 48;

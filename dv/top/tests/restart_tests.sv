@@ -25,7 +25,6 @@ class restart_test extends status_test;
   localparam int ITER_CAP = 48;
   localparam logic [15:0] THRESH_START = 16'd2048;
   localparam logic [15:0] THRESH_FALL = 16'hE000;
-  localparam int GAIN_WORDS = 64;
   localparam int STATE_DETECT = 1;
   localparam int STATE_TRACK = 6;
 
@@ -75,6 +74,8 @@ class restart_test extends status_test;
     lock_symbols = 4;
     loss_symbols = 4;
     drops_allowed = 1'b1;
+    check_restarts = 1'b1;
+    restarts_min = (kind == "branch_fade") ? 0 : 1;
     mode_final = mode;
     guard_final = GUARD_1_8;
     this.mode = mode;
@@ -142,19 +143,6 @@ class restart_test extends status_test;
     if (env.branches > 1) text = {text, $sformatf(", %0d branches", env.branches)};
     return text;
   endfunction
-
-  task load_estimator();
-    logic [15:0] gain_words[GAIN_WORDS];
-    gain_words[GAIN_WORDS-1] = 'x;
-    $readmemh("tapest_gain.txt", gain_words);
-    if ($isunknown(gain_words[GAIN_WORDS-1])) $fatal(1, "tapest_gain.txt is short or missing");
-    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
-      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
-    for (int k = 0; k < GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(gain_words[k]));
-    env.write(REG_EST_CTRL, {2'b0, 14'(8192), 2'b0, 6'(ITER_CAP), 2'b0, 6'(tap_cap)});
-    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
-    env.write(REG_LSE_THRESH, 32'h0);
-  endtask
 
   function vb_tx new_transmitter(fft_mode_e tx_mode, guard_e tx_guard, int first);
     vb_tx made = new();
@@ -364,7 +352,7 @@ class restart_test extends status_test;
     @(posedge env.vif.clk);
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
-    if (tap_cap > 0) load_estimator();
+    if (tap_cap > 0) load_estimator_tables(8192, ITER_CAP, tap_cap, THRESH_START, THRESH_FALL);
     env.write(REG_LOCK_CTRL, {8'(loss_symbols), 8'(lock_symbols),
                               16'((kind == "no_lock") ? 16'hFFFF : LOCK_THRESH_RESET)});
     env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));

@@ -177,6 +177,8 @@ class lock_loss_test extends status_test;
     signal_symbols = BEFORE;
     loss_symbols = 4;
     gap_periods = loss_symbols + 6;
+    check_restarts = 1'b1;
+    restarts_min = 1;
     cycle_limit = longint'(real'(BEFORE + gap_periods + AFTER + 8) * 2048.0 * 1.25 *
                            real'(rate_den) / real'(rate_num));
   endfunction
@@ -641,6 +643,7 @@ class reset_running_test extends vb_datapath_test;
   function new(vb_env env);
     super.new(env);
     salt = 61;
+    check_restarts = 1'b1;
     guard = GUARD_1_32;
     first_symbol = 48;
     signal_symbols = 48;

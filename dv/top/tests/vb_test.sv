@@ -4,6 +4,10 @@ virtual class vb_test;
   vb_env  env;
   longint cycle_limit = 1_000_000;
 
+  // Every start and restart compared with a cold start, and the restarts the run must see
+  bit check_restarts = 1'b0;
+  int restarts_min = 0;
+
   function new(vb_env env);
     this.env = env;
   endfunction
