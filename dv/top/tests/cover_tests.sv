@@ -240,13 +240,7 @@ class tap_stop_test extends tap_echo_test;
     int count;
     int want_re;
     int want_im;
-    do begin
-      if (waited > longint'(4.0 * period_cycles()))
-        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
-      env.cycles(poll_cycles);
-      waited += poll_cycles;
-      env.read(REG_SNAP_CTRL, value);
-    end while (!value[1]);
+    wait_snapshot(what, longint'(4.0 * period_cycles()), 1'b0, value, waited);
     env.read(REG_SNAP_INFO0, info);
     tag = int'(info[31:16]);
     count = int'(info[5:0]);

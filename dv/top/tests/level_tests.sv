@@ -145,24 +145,9 @@ class level_test extends status_test;
     return record;
   endfunction
 
-  virtual task body();
-    logic [31:0] status;
-    logic [31:0] value;
-    int record;
-    int lock_record;
-    string what = name();
-
-    build_signal();
-    model = null;
-    check_comparison();
-    foreach (tracked_at_level[l]) tracked_at_level[l] = 0;
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    load_tables();
-    env.expect_reg(REG_LOCK_CTRL, 32'h0804_0A00, {what, ": LOCK_CTRL at reset"});
-    env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
-    start_watch();
-    start_events();
+  // LOCK_CTRL at reset, and the first lock from then on
+  virtual task after_tables();
+    env.expect_reg(REG_LOCK_CTRL, 32'h0804_0A00, {name(), ": LOCK_CTRL at reset"});
     fork
       forever begin
         @(posedge env.vif.clk);
@@ -172,8 +157,17 @@ class level_test extends status_test;
         end
       end
     join_none
-    enable(ctrl_value());
-    start_signal();
+  endtask
+
+  virtual task body();
+    logic [31:0] status;
+    logic [31:0] value;
+    int record;
+    int lock_record;
+    string what = name();
+
+    foreach (tracked_at_level[l]) tracked_at_level[l] = 0;
+    start_without_model();
 
     while (env.ddc.produced + period_samples < env.ddc.queued[0].size()) begin
       env.cycles(poll_cycles);

@@ -216,17 +216,7 @@ class no_pilots_levels_test extends no_pilots_test;
     int left_tracking[LEVELS];
     string what = "no_pilots_levels_2k";
 
-    build_signal();
-    model = null;
-    check_comparison();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    load_tables();
-    env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
-    start_watch();
-    start_events();
-    enable(ctrl_value());
-    start_signal();
+    start_without_model();
 
     foreach (left_tracking[l]) left_tracking[l] = 0;
     while (env.ddc.produced + period_samples < env.ddc.queued[0].size()) begin

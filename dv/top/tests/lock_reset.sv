@@ -25,17 +25,7 @@ class lock_low_snr_test extends status_test;
     bit lock_before = 1'b0;
     string what = "lock_snr10";
 
-    build_signal();
-    model = null;
-    check_comparison();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    load_tables();
-    env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
-    start_watch();
-    start_events();
-    enable(ctrl_value());
-    start_signal();
+    start_without_model();
 
     while (env.ddc.produced + period_samples < env.ddc.queued[0].size()) begin
       env.cycles(poll_cycles);

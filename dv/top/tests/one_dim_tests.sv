@@ -61,16 +61,7 @@ class echo_1d_test extends tap_echo_test;
     // Snapshot of the next tap vector
     env.write(REG_SNAP_CTRL, 32'h1);
     limit = longint'(4.0 * period_cycles());
-    do begin
-      if (waited > limit || !signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
-      end
-      env.cycles(poll_cycles);
-      waited += poll_cycles;
-      poll();
-      env.read(REG_SNAP_CTRL, value);
-    end while (!value[1]);
+    wait_snapshot(what, limit, 1'b1, value, waited);
 
     env.read(REG_SNAP_INFO0, info);
     count = int'(info[5:0]);

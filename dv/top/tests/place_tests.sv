@@ -217,12 +217,7 @@ class place_test extends path_test;
   // Unit gains only scale the tap values, so the delays are those of the
   // specified search
   task load_estimator();
-    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
-      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
-    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(GAIN_ONE));
-    env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
-    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
-    env.write(REG_LSE_THRESH, 32'h0);
+    load_estimator_tables(tx.fft_size, iter_cap, tap_cap, THRESH_START, THRESH_FALL, GAIN_ONE);
     env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(margin)});
   endtask
 
@@ -241,16 +236,7 @@ class place_test extends path_test;
     longint limit = longint'(4.0 * period_cycles());
     int count;
     env.write(REG_SNAP_CTRL, 32'h1);
-    do begin
-      if (waited > limit || !signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
-      end
-      env.cycles(poll_cycles);
-      waited += poll_cycles;
-      poll();
-      env.read(REG_SNAP_CTRL, value);
-    end while (!value[1]);
+    wait_snapshot(what, limit, 1'b1, value, waited);
     delays.delete();
     powers.delete();
     tags.delete();

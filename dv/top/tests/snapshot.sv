@@ -52,16 +52,7 @@ class snapshot_test extends tap_echo_test;
     env.write(REG_SNAP_CTRL, 32'h1);
     env.read(REG_SNAP_CTRL, value);
     if (value[1:0] != 2'b01) $fatal(1, "%s: SNAP_CTRL reads 0x%08h after the request", what, value);
-    do begin
-      if (waited > limit || !signal_left()) begin
-        report_state(what);
-        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
-      end
-      env.cycles(poll_cycles);
-      waited += poll_cycles;
-      poll();
-      env.read(REG_SNAP_CTRL, value);
-    end while (!value[1]);
+    wait_snapshot(what, limit, 1'b1, value, waited);
     if (value[0]) $fatal(1, "%s: SNAP_CTRL reads 0x%08h, REQ still set with READY", what, value);
     env.read(REG_SNAP_INFO0, info[0]);
     env.read(REG_SNAP_INFO1, info[1]);

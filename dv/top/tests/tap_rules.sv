@@ -26,7 +26,6 @@ endfunction
 // move the window again and show the paths 8 samples off in the next list.
 class tap_window_move_test extends place_test;
   localparam int SNAPSHOTS = 3;
-  localparam int GAIN_WORDS = 64;
 
   function new(vb_env env);
     super.new(env, "guard_end", MODE_2K, GUARD_1_8);
@@ -114,16 +113,7 @@ class tap_window_move_test extends place_test;
 
   // Gain words from scripts/gen_tapest_gain.py, as the other tap tests load them
   task load_tap_estimator();
-    logic [15:0] gain_words[GAIN_WORDS];
-    gain_words[GAIN_WORDS-1] = 'x;
-    $readmemh("tapest_gain.txt", gain_words);
-    if ($isunknown(gain_words[GAIN_WORDS-1])) $fatal(1, "tapest_gain.txt is short or missing");
-    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
-      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
-    for (int k = 0; k < GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(gain_words[k]));
-    env.write(REG_EST_CTRL, {2'b0, 14'(tx.fft_size), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
-    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
-    env.write(REG_LSE_THRESH, 32'h0);
+    load_estimator_tables(tx.fft_size, iter_cap, tap_cap, THRESH_START, THRESH_FALL);
     env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(margin)});
   endtask
 
@@ -590,7 +580,6 @@ class tap_mode_change_test extends status_test;
   localparam int BEFORE = 20;
   localparam int AFTER = 30;
   localparam int OUTPUTS_AFTER = 6;
-  localparam int GAIN_WORDS = 64;
   localparam int TAP_CAP = 8;
   localparam int ITER_CAP = 16;
   localparam int BACKOFF = 16;
@@ -649,16 +638,7 @@ class tap_mode_change_test extends status_test;
   endtask
 
   task load_tap_estimator();
-    logic [15:0] gain_words[GAIN_WORDS];
-    gain_words[GAIN_WORDS-1] = 'x;
-    $readmemh("tapest_gain.txt", gain_words);
-    if ($isunknown(gain_words[GAIN_WORDS-1])) $fatal(1, "tapest_gain.txt is short or missing");
-    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
-      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
-    for (int k = 0; k < GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(gain_words[k]));
-    env.write(REG_EST_CTRL, {2'b0, 14'(8192), 2'b0, 6'(ITER_CAP), 2'b0, 6'(TAP_CAP)});
-    env.write(REG_TAP_THRESH, {THRESH_FALL, THRESH_START});
-    env.write(REG_LSE_THRESH, 32'h0);
+    load_estimator_tables(8192, ITER_CAP, TAP_CAP, THRESH_START, THRESH_FALL);
     env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(MARGIN)});
   endtask
 

@@ -868,6 +868,68 @@ class vb_datapath_test extends vb_test;
     start_signal();
   endtask
 
+  // Lock and interrupt events, watched by the status tests
+  virtual task start_events();
+  endtask
+
+  // Register checks between the tables and the enable
+  virtual task after_tables();
+  endtask
+
+  // Cold start on the built signal without the model, for runs judged on
+  // lock and MER alone
+  task start_without_model();
+    build_signal();
+    model = null;
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    load_tables();
+    after_tables();
+    env.write(REG_IRQ_ENABLE, 32'(1 << IRQ_LOCK_LOSS));
+    start_watch();
+    start_events();
+    enable(ctrl_value());
+    start_signal();
+  endtask
+
+  // SNAP_CTRL polled until READY after a request. With outputs polled, the run
+  // also fails when the signal ends first.
+  task wait_snapshot(string what, longint limit, bit with_outputs, output logic [31:0] ctrl,
+                     output longint waited);
+    waited = 0;
+    do begin
+      if (waited > limit || (with_outputs && !signal_left())) begin
+        if (with_outputs) report_state(what);
+        $fatal(1, "%s: no snapshot within %0d cycles of the request", what, waited);
+      end
+      env.cycles(poll_cycles);
+      waited += poll_cycles;
+      if (with_outputs) poll();
+      env.read(REG_SNAP_CTRL, ctrl);
+    end while (!ctrl[1]);
+  endtask
+
+  // Kernel, gain table and search settings of the tap estimator. The gain
+  // words are those of scripts/gen_tapest_gain.py unless one unit gain is given.
+  task load_estimator_tables(int search_win, int iter_cap, int tap_cap, logic [15:0] thresh_start,
+                             logic [15:0] thresh_fall, int unit_gain = -1);
+    logic [15:0] gain_words[TBL_GAIN_WORDS];
+    if (unit_gain >= 0) begin
+      foreach (gain_words[k]) gain_words[k] = 16'(unit_gain);
+    end else begin
+      gain_words[TBL_GAIN_WORDS-1] = 'x;
+      $readmemh("tapest_gain.txt", gain_words);
+      if ($isunknown(gain_words[TBL_GAIN_WORDS-1])) $fatal(1, "tapest_gain.txt is short or missing");
+    end
+    for (int j = -KERNEL_HALF; j <= KERNEL_HALF; j++)
+      env.write(TBL_KERNEL_BASE + 16'(4 * (j + KERNEL_HALF)), 32'(kernel_word(j)) & 32'h3_FFFF);
+    for (int k = 0; k < TBL_GAIN_WORDS; k++) env.write(TBL_GAIN_BASE + 16'(4 * k), 32'(gain_words[k]));
+    env.write(REG_EST_CTRL, {2'b0, 14'(search_win), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
+    env.write(REG_TAP_THRESH, {thresh_fall, thresh_start});
+    env.write(REG_LSE_THRESH, 32'h0);
+  endtask
+
   // Unit tap through the guard-band null over N, in 2^16 units, for the tap
   // estimator's kernel table
   function int kernel_word(int j);
