@@ -746,9 +746,9 @@ cleared, and each row says what keeps a stale entry from being read.
      - Acquisition state (back to ``DETECT``), lock, mode valid, both loop
        filters and their integrators, the sampling-loop gear, window timing
        (disarmed, offset 0 at the next arming), tap list, both centres, the
-       ramps of the last four kept symbols, TPS shift register, frame sync
-       and frame register. The run counters, clean run and measurement count
-       restart at detection.
+       ramps of the last four kept symbols, the recent pilot power of the
+       lock floor, TPS shift register, frame sync and frame register. The run
+       counters, clean run and measurement count restart at detection.
      - Window count ``w`` and ``adjust``, so tags keep counting. The epoch
        grows by one, and the first kept symbol after it (a gap) by one
        more. ``phase_offset`` is set again in ``ICFO`` or ``PHASE``.
