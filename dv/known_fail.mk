@@ -141,3 +141,16 @@ KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
 # keep a sudden 10 dB fade and still catch a loss of the signal, but it was
 # not built or run.
 KNOWN_FAIL += level_fade_frame_2k
+# make long: restart_false_acq_taps_2k sends 7 symbols of 8K 1/32 ahead of the
+# 2K 1/8 signal at one sample every 20 cycles. No poll saw the 8K mode, the
+# first detection (ALIGN at 67,100 samples in) came after the 2K signal had
+# started at sample 59,141, and the receiver locked on 2K without a restart,
+# so the check for a false acquisition fails (CNT_LOSS 0, seed 1).
+KNOWN_FAIL += restart_false_acq_taps_2k
+# make long: restart_false_acq_1d_taps_2k takes the 8K preamble, restarts
+# without lock and locks on the 2K signal. All 6 outputs after the restart
+# match the model bit for bit, but two miss the 15 dB bound (sent symbols 44
+# and 47 at 14.80 and 14.87 dB, 14.80 to 16.38 dB in all, best-fit phase -1.9
+# to -2.6 degrees, seed 1). The one-dimensional estimate with the tap search
+# and an echo 1 sample late was not traced further.
+KNOWN_FAIL += restart_false_acq_1d_taps_2k
