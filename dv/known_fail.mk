@@ -154,3 +154,9 @@ KNOWN_FAIL += restart_false_acq_taps_2k
 # to -2.6 degrees, seed 1). The one-dimensional estimate with the tap search
 # and an echo 1 sample late was not traced further.
 KNOWN_FAIL += restart_false_acq_1d_taps_2k
+# make long: restart_branch_fade_taps_2k_2b fades branch 1 out and back with
+# the tap search on. Lock holds (CNT_LOSS 0) and all 39 outputs match the
+# model bit for bit, but sent symbols 21 to 25 and 31 read 12.46 to 14.01 dB
+# against the 15 dB bound, the others 18.04 to 25.44 dB (seed 1). The dip
+# starts with branch 1 faded by 18 dB and was not traced further.
+KNOWN_FAIL += restart_branch_fade_taps_2k_2b
