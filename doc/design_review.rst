@@ -1110,3 +1110,30 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        not built or run.
      - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
        long``) fades by 1 dB per symbol and holds lock.
+   * - R7-R1
+     - The table of what a restart keeps in the loops chapter did not name
+       the recent pilot power ``A`` of the lock floor, although the lock
+       section and the RTL clear it at a restart and while stopped. A reader
+       of the table alone would expect ``A`` to carry over and the first
+       symbols after a lost signal to fail the floor.
+     - Minor
+     - The table names ``A`` among the cleared state. No RTL change.
+     - The restart check of the top-level testbench (``lock floor power``
+       in every restart test, ``lock_loss`` and ``lock_loss_guard``), and
+       ``ap_clear_floor`` in ``vb_loops_meas``.
+   * - R7-R2
+     - Found by reading the RTL, not seen in a run. An alias result that
+       arrives in the cycle of ``loops_clear`` (``i_alias_done`` with
+       ``armed_r`` still set and ``i_alias_wins``) raises ``list_new_r`` in
+       the cycle after the clear, and ``centre_valid_r`` a few cycles later,
+       because neither term is gated by ``i_clear``. The new acquisition would
+       then start with the centre of the old list moved by one span, where a
+       cold start has no centre. The sequencer suppresses the result only
+       once ``flush_pend_r`` is set, one cycle after the pulse, so the window
+       is the single cycle of the restart.
+     - Minor
+     - None yet. Gating the alias term of ``list_new_r`` and the list update
+       with ``!i_clear`` would remove it. The RTL was not changed.
+     - The restart check reports ``centre valid before the first list``
+       when it happens. No test aims an alias result at a restart, so the
+       case is not covered.
