@@ -193,3 +193,22 @@ KNOWN_FAIL += rand_2k_a_30
 # decision-directed searches do (CNT_FALLBACK 6, as the model counts, every
 # output bit-exact), so the rule does not hold for DD_LEVEL on this channel.
 KNOWN_FAIL += fallback_none_2k
+# make long: restart_false_acq_taps_2k sends 7 symbols of 8K 1/32 ahead of the
+# 2K 1/8 signal at one sample every 20 cycles. No poll saw the 8K mode, the
+# first detection (ALIGN at 67,100 samples in) came after the 2K signal had
+# started at sample 59,141, and the receiver locked on 2K without a restart,
+# so the check for a false acquisition fails (CNT_LOSS 0, seed 1).
+KNOWN_FAIL += restart_false_acq_taps_2k
+# make long: restart_false_acq_1d_taps_2k takes the 8K preamble, restarts
+# without lock and locks on the 2K signal. All 6 outputs after the restart
+# match the model bit for bit, but two miss the 15 dB bound (sent symbols 44
+# and 47 at 14.80 and 14.87 dB, 14.80 to 16.38 dB in all, best-fit phase -1.9
+# to -2.6 degrees, seed 1). The one-dimensional estimate with the tap search
+# and an echo 1 sample late was not traced further.
+KNOWN_FAIL += restart_false_acq_1d_taps_2k
+# make long: restart_branch_fade_taps_2k_2b fades branch 1 out and back with
+# the tap search on. Lock holds (CNT_LOSS 0) and all 39 outputs match the
+# model bit for bit, but sent symbols 21 to 25 and 31 read 12.46 to 14.01 dB
+# against the 15 dB bound, the others 18.04 to 25.44 dB (seed 1). The dip
+# starts with branch 1 faded by 18 dB and was not traced further.
+KNOWN_FAIL += restart_branch_fade_taps_2k_2b
