@@ -73,3 +73,7 @@ TOP_LONG_TESTS += restart_cut_8k restart_cut_1d_8k restart_cut_taps_8k restart_c
 # fade (over two minutes, so run on its own)
 TOP_TESTS += lock_level_sweep_2k no_pilots_levels_2k
 TOP_LONG_TESTS += lock_fade_frame_2k
+
+# Lock of two paths at plus and minus the Doppler frequency in 8K 1/4, within
+# and beyond the reach of the reset THRESH
+TOP_LONG_TESTS += level_doppler_100_8k level_doppler_150_8k

@@ -229,8 +229,96 @@ class level_test extends status_test;
   endtask
 endclass
 
+// Two equal paths 64 samples apart, one Doppler tone each at +fd and -fd, 8K
+// 1/4 at 20 dB SNR in one-dimensional mode. The lock metric of such a pair is
+// about 4,096 cos(2 pi fd Ts), so the reset THRESH holds it to about 125 Hz.
+// Lock must be set and never fall, no window may drop, tags must step by one
+// and every output must match the model. The weighted MER is printed only,
+// because a pair of tones puts the whole ICI of (pi fd Tu)^2 / 3 on every
+// symbol. The metric of every symbol is in lock_metric.txt.
+class level_doppler_test extends highway_test;
+  localparam int ECHO_DELAY = 64;
+
+  string test_name;
+  real doppler_hz;
+
+  function new(vb_env env, string test_name, real doppler_hz);
+    super.new(env, MODE_8K);
+    this.test_name = test_name;
+    this.doppler_hz = doppler_hz;
+    guard = GUARD_1_4;
+    salt = 177;
+    snr_centi = 2000;
+    signal_symbols = 36;
+    outputs_wanted = 14;
+    cycle_limit = longint'(real'(signal_symbols + 6) * real'(8192 + 2048) * real'(rate_den) /
+                           real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return $sformatf("%s: two paths at +-%.0f Hz, 8K 1/4 one-dimensional", test_name,
+                     doppler_hz);
+  endfunction
+
+  virtual function void shape_signal();
+    real phase;
+    channel.sinusoids = 1;
+    channel.tap_count = 2;
+    channel.delays = new[2];
+    channel.gain_re = new[2];
+    channel.gain_im = new[2];
+    channel.angles = new[2];
+    channel.phases = new[2];
+    foreach (channel.delays[t]) begin
+      channel.delays[t] = t * ECHO_DELAY;
+      phase = 2.0 * PI * vb_channel::uniform();
+      channel.gain_re[t] = $sqrt(0.5) * $cos(phase);
+      channel.gain_im[t] = $sqrt(0.5) * $sin(phase);
+      channel.angles[t] = new[1];
+      channel.phases[t] = new[1];
+      channel.angles[t][0] = (t == 0) ? 0.0 : PI;
+      channel.phases[t][0] = 2.0 * PI * vb_channel::uniform();
+    end
+    fd_tu = doppler_hz * real'(tx.fft_size) * USEFUL_US_PER_SAMPLE * 1e-6;
+    channel.doppler = fd_tu;
+    ici_jakes = jakes_ici(fd_tu);
+    estimate_noise = one_dim_estimate_noise();
+    $display("%s: fd Tu %.4f, expected metric about %.0f", test_name, fd_tu,
+             4096.0 * $cos(2.0 * PI * fd_tu * 1.25));
+  endfunction
+
+  virtual task body();
+    string what = name();
+    int drops;
+    int step;
+
+    acquire();
+    watch_lock();
+    run_until_enough(what);
+    settle();
+    if (lock_cycle < 0) $fatal(1, "%s: no lock with LOCK_CTRL at reset", what);
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    if (lock_falls != 0) $fatal(1, "%s: o_lock fell %0d times after lock", what, lock_falls);
+    check_outputs(0, what);
+    foreach (board.items[i]) begin
+      if (i > 0) begin
+        step = int'(16'(board.items[i].tag() - board.items[i-1].tag()));
+        if (step != 1 || out_record[i] != out_record[i-1] + 1)
+          $fatal(1, "%s: tag %0d follows tag %0d, record %0d after %0d", what, tag_of(i),
+                 tag_of(i - 1), out_record[i], out_record[i-1]);
+      end
+      judge(i);
+      $display("%s: tag %0d, realized ICI %.2f dB, weighted MER %.2f dB, plain MER %.2f dB",
+               what, tag_of(i), 10.0 * $log10(ici_seen[i]), weighted_db[i], out_mer[i]);
+    end
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_level_test(string name, vb_env env);
   level_test level;
+  level_doppler_test doppler;
   fft_mode_e mode;
   string kind;
   if (name.len() < 10 || name.substr(0, 5) != "level_") return null;
@@ -238,6 +326,10 @@ function automatic vb_test create_level_test(string name, vb_env env);
   else if (name.substr(name.len() - 3, name.len() - 1) == "_8k") mode = MODE_8K;
   else return null;
   kind = name.substr(6, name.len() - 4);
+  if (mode == MODE_8K && kind.len() > 8 && kind.substr(0, 7) == "doppler_") begin
+    doppler = new(env, name, real'(kind.substr(8, kind.len() - 1).atoi()));
+    return doppler;
+  end
   if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "no_pilots") return null;
   level = new(env, name, kind, mode);
   return level;
