@@ -37,6 +37,7 @@
 #define VB_REG_MER 0x0080u
 #define VB_REG_OCC_LAST 0x0084u
 #define VB_REG_OCC_PEAK 0x0088u
+#define VB_REG_LOCK_VOTE 0x008Cu
 #define VB_REG_CNT_SYMBOLS 0x0090u
 #define VB_REG_CNT_DROP 0x0094u
 #define VB_REG_CNT_SLIP 0x0098u
@@ -167,6 +168,10 @@
 #define VB_LOCK_CTRL_LOSS_SYMBOLS_MASK VB_FIELD_MASK(24, 8)
 /* THRESH for a pilot quality equal to the mean pilot power of the two symbols */
 #define VB_LOCK_THRESH_ONE 4096u
+
+/* LOCK_VOTE, in sixteenths of the continual pilots; 0 turns the vote off */
+#define VB_LOCK_VOTE_VOTE_SHIFT 0
+#define VB_LOCK_VOTE_VOTE_MASK VB_FIELD_MASK(0, 4)
 
 /* CFO_LOOP and SFO_LOOP */
 #define VB_LOOP_KP_SHIFT_SHIFT 0

@@ -144,6 +144,7 @@ package vb_env_pkg;
       add_reg("MER", REG_MER, ACC_RO, 32'h0, '0);
       add_reg("OCC_LAST", REG_OCC_LAST, ACC_RO, 32'h0, '0);
       add_reg("OCC_PEAK", REG_OCC_PEAK, ACC_RO, 32'h0, '0);
+      add_reg("LOCK_VOTE", REG_LOCK_VOTE, ACC_RW, 32'h0000_0007, 32'h0000_000F);
       add_reg("CNT_SYMBOLS", REG_CNT_SYMBOLS, ACC_RO, 32'h0, '0);
       add_reg("CNT_DROP", REG_CNT_DROP, ACC_RO, 32'h0, '0);
       add_reg("CNT_SLIP", REG_CNT_SLIP, ACC_RO, 32'h0, '0);

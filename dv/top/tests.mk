@@ -77,3 +77,7 @@ TOP_LONG_TESTS += lock_fade_frame_2k
 # Lock of two paths at plus and minus the Doppler frequency in 8K 1/4, within
 # and beyond the reach of the reset THRESH
 TOP_LONG_TESTS += level_doppler_100_8k level_doppler_150_8k
+
+# A tone on one continual pilot after a cut with the level restored, and from
+# the start on a signal without pilots
+TOP_TESTS += level_tone_cut_2k level_tone_start_2k

@@ -212,6 +212,7 @@ package vb_pkg;
   localparam logic [15:0] REG_MER         = 16'h0080;
   localparam logic [15:0] REG_OCC_LAST    = 16'h0084;
   localparam logic [15:0] REG_OCC_PEAK    = 16'h0088;
+  localparam logic [15:0] REG_LOCK_VOTE   = 16'h008C;
   localparam logic [15:0] REG_CNT_SYMBOLS = 16'h0090;
   localparam logic [15:0] REG_CNT_DROP    = 16'h0094;
   localparam logic [15:0] REG_CNT_SLIP    = 16'h0098;

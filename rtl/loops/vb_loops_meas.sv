@@ -2,8 +2,9 @@
 //
 // A start first decides which branches pass the lock test, comparing each
 // branch's pilot quality with THRESH times its own pilot power in four stages
-// (load, multiply, add, compare) and its power with an eighth of its recent
-// power. It then sums every metric over those branches (all of them when none
+// (load, multiply, add, compare), its power with a sixteenth of its recent
+// power, and its continual-pilot votes with the VOTE share of its pilots. It
+// then sums every metric over those branches (all of them when none
 // passes), picks the strongest pilot phase, flags whether it beats the
 // runner-up by a quarter, picks the strongest integer offset within the range,
 // and turns the summed CPE and slope correlations into angles with one shared
@@ -27,7 +28,10 @@ module vb_loops_meas
     input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_tps_metric,
     input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_quality,
     input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_power,
+    input logic  [NUM_BRANCHES-1:0][ CP_COUNT_W-1:0]               i_pilot_votes,
+    input logic  [NUM_BRANCHES-1:0][ CP_COUNT_W-1:0]               i_pilot_count,
     input logic  [            15:0]                                i_lock_thresh,
+    input logic  [             3:0]                                i_lock_vote,
     input logic  [             3:0]                                i_cfo_range,
 
     output logic                           o_done,
@@ -51,11 +55,15 @@ module vb_loops_meas
   localparam int PART_W = THRESH_W + POWER_HALF_W;
   localparam int BOUND_W = THRESH_W + METRIC_W;
 
-  // A branch must also keep an eighth of its recent pilot power, and a new
+  // A branch must also keep a sixteenth of its recent pilot power, and a new
   // pilot phase must beat the runner-up by a quarter
-  localparam int FLOOR_SHIFT = 3;
+  localparam int FLOOR_SHIFT = 4;
   localparam int FLOOR_W = METRIC_W + FLOOR_SHIFT;
   localparam int MARGIN_W = SUM_W + 3;
+
+  // VOTE is in sixteenths of the continual pilots
+  localparam int VOTE_W = 4;
+  localparam int VOTE_BOUND_W = CP_COUNT_W + VOTE_W;
 
   // THRESH is the ratio of quality to mean power in units of 2^-12, and
   // the power input is the sum over two symbols, hence 13
@@ -113,6 +121,11 @@ module vb_loops_meas
   logic [NUM_BRANCHES-1:0][BOUND_W-1:0] quality_scaled;
   logic [NUM_BRANCHES-1:0][METRIC_W-1:0] power_avg_r;
   logic [NUM_BRANCHES-1:0] floor_ok;
+  logic [VOTE_W-1:0] vote_r;
+  logic [NUM_BRANCHES-1:0][CP_COUNT_W-1:0] votes_r;
+  logic [NUM_BRANCHES-1:0][CP_COUNT_W-1:0] pilots_r;
+  logic [NUM_BRANCHES-1:0][VOTE_BOUND_W-1:0] vote_bound_r;
+  logic [NUM_BRANCHES-1:0] vote_ok;
   logic [1:0][SUM_W-1:0] pair_low_r;
   logic [SUM_W-1:0] phase_top_r, phase_second_r;
   logic phase_clear_r;
@@ -181,7 +194,7 @@ module vb_loops_meas
       M_LOCK_COMPARE: begin
         // Strictly greater, so a silent branch (quality and power 0) never passes
         for (int b = 0; b < NUM_BRANCHES; b++) begin
-          branch_ok_nxt[b] = (quality_scaled[b] > bound_r[b]) && floor_ok[b];
+          branch_ok_nxt[b] = (quality_scaled[b] > bound_r[b]) && floor_ok[b] && vote_ok[b];
         end
         good_nxt = |branch_ok_nxt;
         include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
@@ -276,11 +289,15 @@ module vb_loops_meas
       thresh_r  <= i_lock_thresh;
       power_r   <= i_pilot_power;
       quality_r <= i_pilot_quality;
+      vote_r    <= i_lock_vote;
+      votes_r   <= i_pilot_votes;
+      pilots_r  <= i_pilot_count;
     end
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (state_r == M_LOCK_MULTIPLY) begin
         bound_low_r[b]  <= thresh_r * power_r[b][POWER_HALF_W-1:0];
         bound_high_r[b] <= thresh_r * power_r[b][METRIC_W-1:POWER_HALF_W];
+        vote_bound_r[b] <= vote_r * pilots_r[b];
       end
       if (state_r == M_LOCK_ADD) begin
         bound_r[b] <= (BOUND_W'(bound_high_r[b]) << POWER_HALF_W) + BOUND_W'(bound_low_r[b]);
@@ -292,6 +309,7 @@ module vb_loops_meas
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       quality_scaled[b] = BOUND_W'(quality_r[b]) << RATIO_SHIFT;
       floor_ok[b] = (FLOOR_W'(power_r[b]) << FLOOR_SHIFT) >= FLOOR_W'(power_avg_r[b]);
+      vote_ok[b] = (VOTE_BOUND_W'(votes_r[b]) << VOTE_W) >= vote_bound_r[b];
     end
   end
 

@@ -49,6 +49,8 @@ module vb_pilot
     output logic        [CFO_OFFSETS-1:0][ METRIC_W-1:0] o_cfo_metric,
     output logic        [   METRIC_W-1:0]                o_quality,
     output logic        [   METRIC_W-1:0]                o_power,
+    output logic        [ CP_COUNT_W-1:0]                o_votes,
+    output logic        [ CP_COUNT_W-1:0]                o_pilots,
     output logic                                         o_prev_valid,
     output logic                                         o_pilot_valid,
     input  logic                                         i_pilot_ready,
@@ -507,7 +509,9 @@ module vb_pilot
       .o_tps_metric    (o_tps_metric),
       .o_cfo_metric    (o_cfo_metric),
       .o_quality       (o_quality),
-      .o_power         (o_power)
+      .o_power         (o_power),
+      .o_votes         (o_votes),
+      .o_pilots        (o_pilots)
   );
 
   vb_pilot_ext #(

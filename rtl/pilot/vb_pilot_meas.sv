@@ -38,7 +38,9 @@ module vb_pilot_meas
     output logic signed  [     CORR_W-1:0]               o_tps_metric,
     output logic         [CFO_OFFSETS-1:0][METRIC_W-1:0] o_cfo_metric,
     output logic         [   METRIC_W-1:0]               o_quality,
-    output logic         [   METRIC_W-1:0]               o_power
+    output logic         [   METRIC_W-1:0]               o_power,
+    output logic         [ CP_COUNT_W-1:0]               o_votes,
+    output logic         [ CP_COUNT_W-1:0]               o_pilots
 );
 
   localparam int PRODUCT_W = 2 * MANT_W;
@@ -93,6 +95,23 @@ module vb_pilot_meas
   logic signed  [            Z_W-1:0]               z_re_r;
   logic signed  [            Z_W-1:0]               z_im_r;
   logic         [            Z_W-1:0]               energy_r;
+
+  // Per-pilot vote
+  logic signed  [      PRODUCT_W-1:0]               pr_pr;
+  logic signed  [      PRODUCT_W-1:0]               pi_pi;
+  logic signed  [          SUM_W-1:0]               energy_previous_sum;
+  logic         [            Z_W-1:0]               energy_previous_r;
+  logic signed  [              Z_W:0]               vote_value;
+  logic                                             vote_pass;
+  logic                                             vote_pass_r;
+  logic                                             vote_valid_r;
+  logic         [         CORR_W-1:0]               phase_re_r;
+  logic         [         CORR_W-1:0]               phase_im_r;
+  logic         [                1:0]               quadrant_r;
+  logic         [     CP_COUNT_W-1:0]               vote_acc_r;
+  logic         [     CP_COUNT_W-1:0]               pilot_acc_r;
+  logic         [     CP_COUNT_W-1:0]               votes_r;
+  logic         [     CP_COUNT_W-1:0]               pilots_r;
 
   // Accumulators
   logic         [      CP_LINE_W-1:0]               cp_line_r;
@@ -413,6 +432,87 @@ module vb_pilot_meas
   assign slope_re_sum     = (SLOPE_PRODUCT_W + 1)'(ur_lr_r) + (SLOPE_PRODUCT_W + 1)'(ui_li_r);
   assign slope_im_sum     = (SLOPE_PRODUCT_W + 1)'(ui_lr_r) - (SLOPE_PRODUCT_W + 1)'(ur_li_r);
 
+  // Continual-pilot vote. Each pilot's product is turned by the quadrant of
+  // the last common-phase sum and votes when four times its real part exceeds
+  // the energy of the pilot in both symbols. The vote lags the accumulators
+  // by a cycle, so the counts are taken one cycle after the finish.
+  vb_pilot_mult u_pr_pr (
+      .i_clk    (i_clk),
+      .i_a      (previous_rotated.re),
+      .i_b      (previous_rotated.re),
+      .o_product(pr_pr)
+  );
+
+  vb_pilot_mult u_pi_pi (
+      .i_clk    (i_clk),
+      .i_a      (previous_rotated.im),
+      .i_b      (previous_rotated.im),
+      .o_product(pi_pi)
+  );
+
+  assign energy_previous_sum = SUM_W'(pr_pr) + SUM_W'(pi_pi) + SUM_W'(1 << (Z_SHIFT - 1));
+
+  always_ff @(posedge i_clk) begin
+    energy_previous_r <= $unsigned(Z_W'(energy_previous_sum >>> Z_SHIFT));
+  end
+
+  always_comb begin
+    case (quadrant_r)
+      2'd1: vote_value = (Z_W + 1)'(z_im_r);
+      2'd2: vote_value = -(Z_W + 1)'(z_re_r);
+      2'd3: vote_value = -(Z_W + 1)'(z_im_r);
+      default: vote_value = (Z_W + 1)'(z_re_r);
+    endcase
+  end
+
+  assign vote_pass = ((Z_W + 3)'(vote_value) <<< 2) >
+      $signed((Z_W + 3)'(energy_r) + (Z_W + 3)'(energy_previous_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      vote_valid_r <= 1'b0;
+      vote_pass_r  <= 1'b0;
+      vote_acc_r   <= '0;
+      pilot_acc_r  <= '0;
+    end else begin
+      vote_valid_r <= acc_valid_r && acc_tag_r.continual;
+      vote_pass_r  <= vote_pass;
+      if (vote_valid_r) begin
+        vote_acc_r  <= vote_acc_r + CP_COUNT_W'(vote_pass_r);
+        pilot_acc_r <= pilot_acc_r + 1'b1;
+      end
+    end
+  end
+
+  // Quadrant of the finished common-phase sum, for the next measurement
+  always_ff @(posedge i_clk) begin
+    if (finish_r[0]) begin
+      phase_re_r <= absolute(cpe_acc_r.re);
+      phase_im_r <= absolute(cpe_acc_r.im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quadrant_r <= '0;
+    end else if (finish_r[1]) begin
+      if (phase_re_r >= phase_im_r) begin
+        quadrant_r <= cpe_acc_r.re[CORR_W-1] ? 2'd2 : 2'd0;
+      end else begin
+        quadrant_r <= cpe_acc_r.im[CORR_W-1] ? 2'd3 : 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish_r[0]) begin
+      votes_r  <= vote_acc_r;
+      pilots_r <= pilot_acc_r;
+    end
+  end
+
+  assign o_votes          = votes_r;
+  assign o_pilots         = pilots_r;
   assign o_last_done      = done_valid_r && done_last_r;
   assign o_phase_energy   = energy_acc_r;
   assign o_phase_best     = best_r;

@@ -53,6 +53,7 @@ module vb_regs
     output logic           [             3:0] o_cfg_cfo_range,
     output logic           [             7:0] o_cfg_meas_symbols,
     output logic           [            15:0] o_cfg_lock_thresh,
+    output logic           [             3:0] o_cfg_lock_vote,
     output logic           [             7:0] o_cfg_lock_symbols,
     output logic           [             7:0] o_cfg_loss_symbols,
     output logic           [             4:0] o_cfg_cfo_kp,
@@ -197,6 +198,8 @@ module vb_regs
   acq_ctrl_t                                       acq_ctrl_nxt;
   lock_ctrl_t                                      lock_ctrl_r;
   lock_ctrl_t                                      lock_ctrl_nxt;
+  logic                  [                  3:0] lock_vote_r;
+  logic                  [                  3:0] lock_vote_nxt;
   loop_ctrl_t                                      cfo_loop_r;
   loop_ctrl_t                                      cfo_loop_nxt;
   loop_ctrl_t                                      sfo_loop_r;
@@ -337,6 +340,10 @@ module vb_regs
       REG_LOCK_CTRL: begin
         reg_ro = 1'b0;
         reg_rdata = lock_ctrl_r;
+      end
+      REG_LOCK_VOTE: begin
+        reg_ro = 1'b0;
+        reg_rdata = 32'(lock_vote_r);
       end
       REG_CFO_LOOP: begin
         reg_ro = 1'b0;
@@ -488,6 +495,7 @@ module vb_regs
     dd_ctrl_nxt = dd_ctrl_r;
     acq_ctrl_nxt = acq_ctrl_r;
     lock_ctrl_nxt = lock_ctrl_r;
+    lock_vote_nxt = lock_vote_r;
     cfo_loop_nxt = cfo_loop_r;
     sfo_loop_nxt = sfo_loop_r;
     win_ctrl_nxt = win_ctrl_r;
@@ -537,6 +545,7 @@ module vb_regs
           end
         end
         REG_LOCK_CTRL: lock_ctrl_nxt = merge(lock_ctrl_r, '1, byte_mask, i_pwdata);
+        REG_LOCK_VOTE: lock_vote_nxt = 4'(merge(32'(lock_vote_r), LOCK_VOTE_MASK, byte_mask, i_pwdata));
         REG_CFO_LOOP: cfo_loop_nxt = merge(cfo_loop_r, LOOP_CTRL_MASK, byte_mask, i_pwdata);
         REG_SFO_LOOP: sfo_loop_nxt = merge(sfo_loop_r, LOOP_CTRL_MASK, byte_mask, i_pwdata);
         REG_WIN_CTRL: win_ctrl_nxt = merge(win_ctrl_r, WIN_CTRL_MASK, byte_mask, i_pwdata);
@@ -634,6 +643,7 @@ module vb_regs
       dd_ctrl_r       <= DD_CTRL_RESET;
       acq_ctrl_r      <= ACQ_CTRL_RESET;
       lock_ctrl_r     <= LOCK_CTRL_RESET;
+      lock_vote_r     <= LOCK_VOTE_RESET[3:0];
       cfo_loop_r      <= CFO_LOOP_RESET;
       sfo_loop_r      <= SFO_LOOP_RESET;
       win_ctrl_r      <= WIN_CTRL_RESET;
@@ -668,6 +678,7 @@ module vb_regs
       dd_ctrl_r       <= dd_ctrl_nxt;
       acq_ctrl_r      <= acq_ctrl_nxt;
       lock_ctrl_r     <= lock_ctrl_nxt;
+      lock_vote_r     <= lock_vote_nxt;
       cfo_loop_r      <= cfo_loop_nxt;
       sfo_loop_r      <= sfo_loop_nxt;
       win_ctrl_r      <= win_ctrl_nxt;
@@ -772,6 +783,7 @@ module vb_regs
   assign o_cfg_cfo_range = acq_ctrl_r.cfo_range;
   assign o_cfg_meas_symbols = acq_ctrl_r.meas_symbols;
   assign o_cfg_lock_thresh = lock_ctrl_r.thresh;
+  assign o_cfg_lock_vote = lock_vote_r;
   assign o_cfg_lock_symbols = lock_ctrl_r.lock_symbols;
   assign o_cfg_loss_symbols = lock_ctrl_r.loss_symbols;
   assign o_cfg_cfo_kp = cfo_loop_r.kp_shift;

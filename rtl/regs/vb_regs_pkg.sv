@@ -120,12 +120,14 @@ package vb_regs_pkg;
   localparam logic [31:0] TABLE_SIZE_MASK = 32'h007F_00FF;
   localparam logic [31:0] NOISE_CTRL_MASK = 32'h0000_000F;
   localparam logic [31:0] IRQ_MASK = 32'h0000_0007;
+  localparam logic [31:0] LOCK_VOTE_MASK = 32'h0000_000F;
 
   // Reset values
   localparam logic [31:0] EST_CTRL_RESET = 32'h2000_3000;
   localparam logic [31:0] DD_CTRL_RESET = 32'h0000_0100;
   localparam logic [31:0] ACQ_CTRL_RESET = 32'h0000_0408;
   localparam logic [31:0] LOCK_CTRL_RESET = 32'h0804_0A00;
+  localparam logic [31:0] LOCK_VOTE_RESET = 32'h0000_0007;
   localparam logic [31:0] CFO_LOOP_RESET = 32'h0000_0804;
   localparam logic [31:0] SFO_LOOP_RESET = 32'h0000_0A06;
   localparam logic [31:0] WIN_CTRL_RESET = 32'h0010_0010;

@@ -97,6 +97,7 @@ module vb_top
   logic [3:0] cfg_cfo_range;
   logic [7:0] cfg_meas_symbols;
   logic [15:0] cfg_lock_thresh;
+  logic [3:0] cfg_lock_vote;
   logic [7:0] cfg_lock_symbols;
   logic [7:0] cfg_loss_symbols;
   logic [4:0] cfg_cfo_kp;
@@ -184,6 +185,8 @@ module vb_top
   logic [NUM_BRANCHES-1:0][31:0] tps_metric;
   logic [NUM_BRANCHES-1:0][METRIC_W-1:0] pilot_quality;
   logic [NUM_BRANCHES-1:0][METRIC_W-1:0] pilot_power;
+  logic [NUM_BRANCHES-1:0][CP_COUNT_W-1:0] pilot_votes;
+  logic [NUM_BRANCHES-1:0][CP_COUNT_W-1:0] pilot_count;
   logic [NUM_BRANCHES-1:0][15:0] sat_count;
   logic [15:0] sat_total;
 
@@ -342,6 +345,7 @@ module vb_top
       .o_cfg_cfo_range    (cfg_cfo_range),
       .o_cfg_meas_symbols (cfg_meas_symbols),
       .o_cfg_lock_thresh  (cfg_lock_thresh),
+      .o_cfg_lock_vote    (cfg_lock_vote),
       .o_cfg_lock_symbols (cfg_lock_symbols),
       .o_cfg_loss_symbols (cfg_loss_symbols),
       .o_cfg_cfo_kp       (cfg_cfo_kp),
@@ -476,9 +480,12 @@ module vb_top
       .i_tps_metric     (tps_metric),
       .i_pilot_quality  (pilot_quality),
       .i_pilot_power    (pilot_power),
+      .i_pilot_votes    (pilot_votes),
+      .i_pilot_count    (pilot_count),
       .i_cfo_range      (cfg_cfo_range),
       .i_meas_symbols   (cfg_meas_symbols),
       .i_lock_thresh    (cfg_lock_thresh),
+      .i_lock_vote      (cfg_lock_vote),
       .i_lock_symbols   (cfg_lock_symbols),
       .i_loss_symbols   (cfg_loss_symbols),
       .i_cfo_kp_shift   (cfg_cfo_kp),
@@ -805,6 +812,8 @@ module vb_top
         .o_cfo_metric    (cfo_metric[branch]),
         .o_quality       (pilot_quality[branch]),
         .o_power         (pilot_power[branch]),
+        .o_votes         (pilot_votes[branch]),
+        .o_pilots        (pilot_count[branch]),
         .o_prev_valid    (pilot_prev_valid),
         .o_pilot_valid   (pilot_valid),
         .i_pilot_ready   (pilot_ready),

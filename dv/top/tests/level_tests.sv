@@ -16,6 +16,12 @@
 // no_pilots   the guard-repeated signal of no_pilots, 20 symbols at each of
 //             0, -10, -20 and -30 dB; acquisition must reach tracking at
 //             every level and lock must never be set
+// tone_cut    locked at the top, the input is then cut to noise and a tone
+//             on the continual pilot 873, each at half the signal's power,
+//             as a gain control would restore it; lock must fall within
+//             TONE_FALL symbols and never come back
+// tone_start  the signal of no_pilots with that tone 6 dB under it from the
+//             start; tracking must be reached and lock must never be set
 class level_test extends status_test;
   localparam real SPAN_DB = 30.0;
   localparam real STEP_DB = 1.0;
@@ -29,6 +35,11 @@ class level_test extends status_test;
   localparam real PILOTLESS_STEP_DB = 10.0;
   localparam int PILOTLESS_HOLD = 20;
   localparam int STATE_TRACK = 6;
+  localparam int TONE_CARRIER = 873;
+  localparam int TONE_FROM = SWEEP_FROM;
+  localparam int TONE_SYMBOLS = 40;
+  localparam int TONE_FALL = 14;
+  localparam real TONE_START_DB = -6.0;
 
   string test_name;
   string kind;
@@ -37,6 +48,10 @@ class level_test extends status_test;
   longint lock_rise_cycle = -1;
   longint lock_rise_sample = -1;
   int tracked_at_level[PILOTLESS_LEVELS];
+  int tone_sample = 0;
+  int lock_rises = 0;
+  longint lock_fall_sample = -1;
+  bit lock_now = 1'b0;
 
   function new(vb_env env, string test_name, string kind, fft_mode_e mode);
     real period;
@@ -55,6 +70,11 @@ class level_test extends status_test;
       "sweep": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
       "rise": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
       "fade_frame": signal_symbols = FADE_FROM + FADE_SYMBOLS + TAIL;
+      "tone_cut": signal_symbols = TONE_FROM + TONE_SYMBOLS;
+      "tone_start": begin
+        signal_symbols = TONE_FROM + TONE_SYMBOLS;
+        paths = 1;
+      end
       default: begin
         signal_symbols = PILOTLESS_LEVELS * PILOTLESS_HOLD;
         paths = 1;
@@ -102,7 +122,7 @@ class level_test extends status_test;
   virtual function void shape_signal();
     real rms;
     plan_levels();
-    if (kind == "no_pilots") tx.pilots_off = 1'b1;
+    if (kind == "no_pilots" || kind == "tone_start") tx.pilots_off = 1'b1;
     foreach (source.channels[b]) begin
       vb_channel path = source.channels[b];
       path.adc_gain = 2.0 * path.adc_gain;
@@ -120,6 +140,68 @@ class level_test extends status_test;
              rms / 2047.0), rms, describe_plan());
   endfunction
 
+  // Noise and the tone after the ADC. The tone sits on the carrier's bin
+  // shifted by the channel's carrier offset, on the channel's sampling clock.
+  virtual function void shape_input();
+    real signal_power = 0.0;
+    real tone_db;
+    real tone_amplitude;
+    real noise_sigma;
+    real phase0;
+    real bin;
+    real t;
+    real re;
+    real im;
+    int from;
+    int to;
+    vb_channel path = source.channels[0];
+    if (kind != "tone_cut" && kind != "tone_start") return;
+    from = source.truth[TONE_FROM-8].start_sample;
+    to = source.truth[TONE_FROM].start_sample;
+    for (int n = from; n < to; n++) begin
+      signal_power += real'(env.ddc.queued[0][n].re) ** 2 + real'(env.ddc.queued[0][n].im) ** 2;
+    end
+    signal_power /= real'(to - from);
+    if (kind == "tone_cut") begin
+      tone_sample = to + path.delays[0];
+      tone_db = -3.0;
+      noise_sigma = $sqrt(signal_power / 4.0);
+    end else begin
+      tone_sample = 0;
+      tone_db = TONE_START_DB;
+      noise_sigma = 0.0;
+    end
+    tone_amplitude = $sqrt(signal_power * 10.0 ** (tone_db / 10.0));
+    bin = real'(TONE_CARRIER - (tx.carrier_count - 1) / 2) + path.cfo;
+    phase0 = 2.0 * PI * vb_channel::uniform();
+    for (int b = 0; b < env.branches; b++) begin
+      for (int n = tone_sample; n < env.ddc.queued[b].size(); n++) begin
+        t = path.start_time + real'(n) * (1.0 + path.ppm * 1e-6);
+        re = tone_amplitude * $cos(2.0 * PI * bin * t / real'(tx.fft_size) + phase0);
+        im = tone_amplitude * $sin(2.0 * PI * bin * t / real'(tx.fft_size) + phase0);
+        if (kind == "tone_cut") begin
+          re += noise_sigma * vb_channel::gaussian();
+          im += noise_sigma * vb_channel::gaussian();
+        end else begin
+          re += real'(env.ddc.queued[b][n].re);
+          im += real'(env.ddc.queued[b][n].im);
+        end
+        env.ddc.queued[b][n].re = SAMPLE_W'(clip_sample(re));
+        env.ddc.queued[b][n].im = SAMPLE_W'(clip_sample(im));
+      end
+    end
+    $display("signal: tone on carrier %0d at %.1f dB against the signal's power %.0f from sample %0d%s",
+             TONE_CARRIER, tone_db, signal_power, tone_sample,
+             (kind == "tone_cut") ? ", with noise at -3 dB in place of the signal" : "");
+  endfunction
+
+  static function int clip_sample(real value);
+    int rounded = $rtoi($floor(value + 0.5));
+    if (rounded > 2047) return 2047;
+    if (rounded < -2048) return -2048;
+    return rounded;
+  endfunction
+
   function string describe_plan();
     case (kind)
       "sweep":
@@ -131,6 +213,9 @@ class level_test extends status_test;
       "fade_frame":
       return $sformatf("channel fade of %.0f dB from sent symbol %0d for %0d symbols", FADE_DB,
                        FADE_FROM, FADE_SYMBOLS);
+      "tone_cut":
+      return $sformatf("cut to noise and a tone with sent symbol %0d", TONE_FROM);
+      "tone_start": return "no pilots, a tone on a continual pilot from the start";
       default:
       return $sformatf("no pilots, %0d symbols at each of 0 to -%.0f dB", PILOTLESS_HOLD,
                        PILOTLESS_STEP_DB * real'(PILOTLESS_LEVELS - 1));
@@ -150,6 +235,7 @@ class level_test extends status_test;
     logic [31:0] value;
     int record;
     int lock_record;
+    int tracked = 0;
     string what = name();
 
     build_signal();
@@ -170,6 +256,10 @@ class level_test extends status_test;
           lock_rise_cycle = longint'(env.vif.cycle);
           lock_rise_sample = env.ddc.accepted;
         end
+        if (env.vif.rst_n && env.vif.lock === 1'b1 && !lock_now) lock_rises++;
+        if (env.vif.rst_n && env.vif.lock !== 1'b1 && lock_now && lock_fall_sample < 0)
+          lock_fall_sample = env.ddc.accepted;
+        lock_now = env.vif.rst_n && env.vif.lock === 1'b1;
       end
     join_none
     enable(ctrl_value());
@@ -182,7 +272,8 @@ class level_test extends status_test;
       record = input_record();
       if (kind == "no_pilots" && int'(status[11:9]) == STATE_TRACK)
         tracked_at_level[record/PILOTLESS_HOLD]++;
-      if (lock_falls != 0 && kind != "no_pilots") begin
+      if (int'(status[11:9]) == STATE_TRACK) tracked++;
+      if (lock_falls != 0 && kind != "no_pilots" && kind != "tone_cut") begin
         report_state(what);
         $fatal(1, "%s: lock fell at cycle %0d with sent symbol %0d at the ADC (%.1f dB, fade %.1f dB)",
                what, lock_fall_cycle, record, level_db[record], fade[record]);
@@ -191,6 +282,38 @@ class level_test extends status_test;
     settle();
     env.read(REG_STATUS, status);
     env.read(REG_CNT_LOSS, value);
+
+    if (kind == "tone_start") begin
+      $display("%s: %0d polls in tracking, %0d lock rises, %0d symbols out", what, tracked,
+               lock_rises, board.items.size());
+      if (lock_rise_cycle >= 0)
+        $fatal(1, "%s: lock set at cycle %0d with sent symbol %0d at the ADC", what,
+               lock_rise_cycle, int'(lock_rise_sample / longint'(period_samples)));
+      if (tracked == 0) $fatal(1, "%s: acquisition never reached tracking", what);
+      if (status[1] || value != 0)
+        $fatal(1, "%s: STATUS 0x%08h, CNT_LOSS %0d with the tone", what, status, value);
+      env.finish(1'b1);
+      return;
+    end
+
+    if (kind == "tone_cut") begin
+      $display("%s: lock at sample %0d, cut at sample %0d, lock fell at sample %0d (%.2f symbol periods after the cut), %0d lock rises, CNT_LOSS %0d",
+               what, lock_rise_sample, tone_sample, lock_fall_sample,
+               real'(lock_fall_sample - longint'(tone_sample)) / real'(period_samples),
+               lock_rises, value);
+      if (lock_rise_cycle < 0 || lock_rise_sample >= longint'(tone_sample))
+        $fatal(1, "%s: no lock before the cut", what);
+      if (lock_fall_sample < 0) $fatal(1, "%s: lock held on the tone", what);
+      if (lock_fall_sample < longint'(tone_sample))
+        $fatal(1, "%s: lock fell before the cut", what);
+      if (lock_fall_sample > longint'(tone_sample) + longint'(TONE_FALL * period_samples))
+        $fatal(1, "%s: lock fell more than %0d symbol periods after the cut", what, TONE_FALL);
+      if (lock_rises != 1 || status[1] || value != 1)
+        $fatal(1, "%s: %0d lock rises, STATUS 0x%08h, CNT_LOSS %0d at the end", what,
+               lock_rises, status, value);
+      env.finish(1'b1);
+      return;
+    end
 
     if (kind == "no_pilots") begin
       $display("%s: polls in tracking per level %p, %0d symbols out", what, tracked_at_level,
@@ -330,7 +453,9 @@ function automatic vb_test create_level_test(string name, vb_env env);
     doppler = new(env, name, real'(kind.substr(8, kind.len() - 1).atoi()));
     return doppler;
   end
-  if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "no_pilots") return null;
+  if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "no_pilots" &&
+      kind != "tone_cut" && kind != "tone_start")
+    return null;
   level = new(env, name, kind, mode);
   return level;
 endfunction

@@ -10,6 +10,7 @@ module tb_loops;
   localparam int SAMPLE_SPACING = 2;
   localparam int BACKOFF = 16;
   localparam int LOCK_THRESH = 2500;
+  localparam int LOCK_VOTE = 7;
   localparam int LOSS_SYMBOLS = 8;
   localparam int LOCK_SYMBOLS = 4;
   localparam int CFO_KP = 2;
@@ -55,6 +56,8 @@ module tb_loops;
   logic [NB-1:0][METRIC_W-1:0] tps_metric;
   logic [NB-1:0][METRIC_W-1:0] quality;
   logic [NB-1:0][METRIC_W-1:0] power;
+  logic [NB-1:0][CP_COUNT_W-1:0] votes;
+  logic [NB-1:0][CP_COUNT_W-1:0] pilots;
   logic signed [PHASE_W-1:0] cfo;
   logic [ANGLE_W-1:0] cpe;
   logic [RAMP_W-1:0] ramp;
@@ -103,9 +106,12 @@ module tb_loops;
       .i_tps_metric     (tps_metric),
       .i_pilot_quality  (quality),
       .i_pilot_power    (power),
+      .i_pilot_votes    (votes),
+      .i_pilot_count    (pilots),
       .i_cfo_range      (4'd8),
       .i_meas_symbols   (meas_symbols),
       .i_lock_thresh    (16'(LOCK_THRESH)),
+      .i_lock_vote      (4'(LOCK_VOTE)),
       .i_lock_symbols   (8'(LOCK_SYMBOLS)),
       .i_loss_symbols   (8'(LOSS_SYMBOLS)),
       .i_cfo_kp_shift   (5'(CFO_KP)),
@@ -368,6 +374,7 @@ module tb_loops;
         default: ;
       endcase
       draw_quality(b, !(quality_low || dead), quality[b], power[b]);
+      draw_votes(!(quality_low || dead), votes[b], pilots[b]);
       // A dead branch that is left out carries a strong wrong phase, which wins
       // the phase pick if the sums ever take the previous symbol's branches
       for (int p = 0; p < SP_PHASES; p++) begin
@@ -452,16 +459,46 @@ module tb_loops;
   end
 
   // Lock ratio: quality * 2^13 above THRESH times the power of both symbols,
-  // and the power at least an eighth of the recent power of passing symbols
+  // the power at least a sixteenth of the recent power of passing symbols,
+  // and at least VOTE sixteenths of the continual pilots voting
   longint power_recent[NB];
   logic [NB-1:0] pass_now;
   int floor_blocks;
+  int vote_blocks;
   int power_bits[NB];
+
+  function automatic bit vote_pass(int b);
+    return int'(votes[b]) * 16 >= LOCK_VOTE * int'(pilots[b]);
+  endfunction
 
   function automatic logic [NB-1:0] ratio_pass();
     for (int b = 0; b < NB; b++) begin
       ratio_pass[b] = ((longint'(quality[b]) * 8192) > (longint'(LOCK_THRESH) * longint'(power[b])))
-          && (longint'(power[b]) * 8 >= power_recent[b]);
+          && (longint'(power[b]) * 16 >= power_recent[b]) && vote_pass(b);
+    end
+  endfunction
+
+  // Pilot counts of 2K, 8K or any table, votes on the wanted side of the
+  // share and now and then exactly at it. A passing symbol now and then loses
+  // the vote, as a tone on one pilot would.
+  function automatic void draw_votes(bit pass, output logic [CP_COUNT_W-1:0] votes_value,
+                                     output logic [CP_COUNT_W-1:0] pilots_value);
+    int count;
+    int least;
+    case ($urandom_range(3, 0))
+      0: count = 45;
+      1: count = 177;
+      default: count = $urandom_range(CP_MAX, 0);
+    endcase
+    least = (LOCK_VOTE * count + 15) / 16;
+    pilots_value = CP_COUNT_W'(count);
+    if (pass && $urandom_range(127, 0) != 0) begin
+      if ($urandom_range(7, 0) == 0) votes_value = CP_COUNT_W'(least);
+      else votes_value = CP_COUNT_W'($urandom_range(count, least));
+    end else if (pass || $urandom_range(1, 0) == 0) begin
+      votes_value = (least > 0) ? CP_COUNT_W'($urandom_range(least - 1, 0)) : '0;
+    end else begin
+      votes_value = CP_COUNT_W'($urandom_range(count, 0));
     end
   endfunction
 
@@ -479,9 +516,12 @@ module tb_loops;
     longint power_draw;
     longint bound;
     int bits = power_bits[branch];
-    // A passing symbol now and then drops 32 times below the level, so
-    // the ratio passes and the floor fails
-    if (pass && $urandom_range(23, 0) == 0) bits = (bits > 9) ? bits - 5 : 4;
+    // A passing symbol now and then drops 8 to 32 times below the level, so
+    // the ratio passes and the floor may fail
+    if (pass && $urandom_range(23, 0) == 0) begin
+      bits = bits - $urandom_range(5, 3);
+      if (bits < 4) bits = 4;
+    end
     power_draw = longint'($urandom_range((1 << (bits - 1)) - 1, 0)) + (longint'(1) << (bits - 1));
     if (power_draw > 32'h7FFF_FFFF) power_draw = 32'h7FFF_FFFF;
     bound = (longint'(LOCK_THRESH) * power_draw) / 8192;
@@ -621,8 +661,10 @@ module tb_loops;
       measured++;
       pass_now = ratio_pass();
       for (int b = 0; b < NB; b++) begin
-        if (!pass_now[b] && (longint'(quality[b]) * 8192 > longint'(LOCK_THRESH) * longint'(power[b])))
-          floor_blocks++;
+        if (!pass_now[b] && (longint'(quality[b]) * 8192 > longint'(LOCK_THRESH) * longint'(power[b]))) begin
+          if (longint'(power[b]) * 16 < power_recent[b]) floor_blocks++;
+          else vote_blocks++;
+        end
       end
       update_recent(pass_now, flush_seen);
       if (trace) begin
@@ -637,8 +679,8 @@ module tb_loops;
         good_now = |pass_now && !narrow_now;
         if (narrow_now && |pass_now) narrow_seen++;
         if (branch_ok != pass_now) begin
-          $fatal(1, "branch_ok %b, quality %p power %p recent %p", branch_ok, quality, power,
-                 power_recent);
+          $fatal(1, "branch_ok %b, quality %p power %p recent %p votes %p pilots %p", branch_ok,
+                 quality, power, power_recent, votes, pilots);
         end
         if (good_now) begin
           good_run++;
@@ -1093,6 +1135,9 @@ module tb_loops;
     if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
     $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
     if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
+    $display("loops: %0d branch symbols passed the ratio and the floor and failed the vote",
+             vote_blocks);
+    if (vote_blocks < 5) $fatal(1, "the continual-pilot vote was hardly reached");
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
     if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin

@@ -134,7 +134,7 @@ def main():
             lines.append(" ".join(str(v) for v in (
                 meas["energy"] + [meas["best"], meas["mismatch"]] + meas["cpe"] + meas["slope"]
                 + [meas["tps"], meas["quality"], meas["prev_valid"]] + meas["cfo"]
-                + [meas["power"]])))
+                + [meas["power"], meas["votes"], meas["pilots"], meas["votes_valid"]])))
             data, pilots, saturated, grid_saturated = model.extract(job, bins)
             lines.append(f"{len(data)} {len(pilots)} {saturated} {grid_saturated}")
             lines += [f"{re} {im}" for re, im in data]

@@ -88,6 +88,7 @@ class PilotModel:
         self.prev_valid, self.prev_mode, self.prev_offset = False, 0, 0
         self.prev_store = []
         self.prev_power = 0
+        self.quadrant, self.quadrant_valid = 0, False
 
     def carriers(self, job, spectrum):
         cmap = CarrierMap(job["mode"], self.cp_table[:job["cp_count"]],
@@ -107,6 +108,7 @@ class PilotModel:
         cpe, upper, lower, tps, power = [0, 0], [0, 0], [0, 0], 0, 0
         cfo = [[0, 0] for _ in range(2 * CFO_RANGE + 1)]
         store = []
+        votes, pilots = 0, 0
         for k, y in enumerate(values):
             if k % 3 == 0:
                 energy[(k % 12) // 3] += (y[0] * y[0] + y[1] * y[1] + 4096) >> 13
@@ -121,6 +123,11 @@ class PilotModel:
             if k in cmap.cp:
                 cpe = [cpe[0] + z[0], cpe[1] + z[1]]
                 power += (y[0] * y[0] + y[1] * y[1] + 4096) >> 13
+                # Vote: the product turned by the last quadrant against both energies
+                turned = (z[0], z[1], -z[0], -z[1])[self.quadrant]
+                both = ((y[0] * y[0] + y[1] * y[1] + 4096) >> 13) + ((p[0] * p[0] + p[1] * p[1] + 4096) >> 13)
+                votes += int(4 * turned > both)
+                pilots += 1
                 if k > cmap.center:
                     upper = [upper[0] + z[0], upper[1] + z[1]]
                 if k < cmap.center:
@@ -133,6 +140,7 @@ class PilotModel:
         best = max(range(4), key=lambda phase: (energy[phase], -phase))
         cpe, upper, lower = ([wrap(v, 32) for v in pair] for pair in (cpe, upper, lower))
         quality = abs(cpe[0]) + abs(cpe[1])
+        prev_valid = int(self.prev_valid and self.prev_mode == job["mode"])
         result = {
             "energy": [e & 0xFFFFFFFF for e in energy],
             "best": best,
@@ -143,8 +151,16 @@ class PilotModel:
             "quality": quality,
             "power": power + self.prev_power,
             "cfo": [(abs(wrap(v[0], 32)) + abs(wrap(v[1], 32))) & 0xFFFFFFFF for v in cfo],
-            "prev_valid": int(self.prev_valid and self.prev_mode == job["mode"]),
+            "prev_valid": prev_valid,
+            "votes": votes,
+            "pilots": pilots,
+            "votes_valid": int(prev_valid and self.quadrant_valid),
         }
+        if abs(cpe[0]) >= abs(cpe[1]):
+            self.quadrant = 2 if cpe[0] < 0 else 0
+        else:
+            self.quadrant = 3 if cpe[1] < 0 else 1
+        self.quadrant_valid = bool(prev_valid)
         self.prev_valid, self.prev_mode, self.prev_offset = True, job["mode"], job["win"]
         self.prev_store = store
         self.prev_power = power

@@ -39,6 +39,8 @@ module tb_pilot;
   logic        [CFO_OFFSETS-1:0][ METRIC_W-1:0] cfo_metric;
   logic        [   METRIC_W-1:0]                quality;
   logic        [   METRIC_W-1:0]                power;
+  logic        [ CP_COUNT_W-1:0]                votes;
+  logic        [ CP_COUNT_W-1:0]                pilot_count;
   logic                                         prev_valid;
   logic                                         pilot_valid;
   logic                                         pilot_ready;
@@ -83,6 +85,8 @@ module tb_pilot;
       .o_cfo_metric    (cfo_metric),
       .o_quality       (quality),
       .o_power         (power),
+      .o_votes         (votes),
+      .o_pilots        (pilot_count),
       .o_prev_valid    (prev_valid),
       .o_pilot_valid   (pilot_valid),
       .i_pilot_ready   (pilot_ready),
@@ -133,7 +137,7 @@ module tb_pilot;
     longint pilot_rows[$][5];
 
     function new();
-      meas = new[14 + CFO_OFFSETS];
+      meas = new[17 + CFO_OFFSETS];
     endfunction
 
     function void load(string path, bit with_meas);
@@ -229,6 +233,9 @@ module tb_pilot;
     compare({tag, " mismatch"}, phase_mismatch, expected.meas[5]);
     compare({tag, " prev_valid"}, prev_valid, expected.meas[12]);
     compare({tag, " power"}, longint'(power), expected.meas[13+CFO_OFFSETS]);
+    compare({tag, " pilots"}, longint'(pilot_count), expected.meas[15+CFO_OFFSETS]);
+    if (expected.meas[16+CFO_OFFSETS] != 0)
+      compare({tag, " votes"}, longint'(votes), expected.meas[14+CFO_OFFSETS]);
     if (expected.meas[12] == 0) return;
     compare({tag, " cpe re"}, cpe_corr.re, expected.meas[6]);
     compare({tag, " cpe im"}, cpe_corr.im, expected.meas[7]);
