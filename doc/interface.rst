@@ -259,7 +259,8 @@ point described under `Mode changes`_.
      - 0 ``STOPPED``, 1 ``LOCK``, 2 ``MODE``, 4:3 ``GUARD``, 5
        ``MODE_VALID``, 6 ``FRAME_SYNC``, 7 ``EST_MODE`` (active), 8
        ``DD_ACTIVE``, 11:9 ``ACQ_STATE``, 13:12 ``BRANCH_OK`` (the branch passes
-       the lock ratio and power floor of ``LOCK_CTRL``, one bit per branch)
+       the lock ratio and power floor of ``LOCK_CTRL`` and the vote of
+       ``LOCK_VOTE``, one bit per branch)
    * - 0x0018
      - ``IRQ_STATUS``
      - W1C
@@ -312,9 +313,10 @@ point described under `Mode changes`_.
      - 15:0 ``THRESH`` (lock ratio in units of 2^-12), 23:16
        ``LOCK_SYMBOLS``, 31:24 ``LOSS_SYMBOLS``. A branch passes when its
        pilot quality times 2^13 is greater than ``THRESH`` times its pilot
-       power, which does not depend on the signal level, and eight times its
-       pilot power is at least the recent power of its passing symbols (the
-       lock section of the loops document gives the arithmetic). The reset ``THRESH`` of
+       power, which does not depend on the signal level, sixteen times its
+       pilot power is at least the recent power of its passing symbols, and
+       its continual pilots pass the vote of ``LOCK_VOTE`` (the lock section
+       of the loops document gives the arithmetic). The reset ``THRESH`` of
        2,560 lies between a 2K signal at 10 dB SNR, the lowest the
        specification names, and a guard-repeated signal without pilots or
        noise alone, so neither of the last two locks at reset.
@@ -402,6 +404,15 @@ point described under `Mode changes`_.
      - RO
      - 0
      - 23:0 largest ``OCC_LAST`` since reset or counter clear
+   * - 0x008C
+     - ``LOCK_VOTE``
+     - RW
+     - 0x0000_0007
+     - 3:0 ``VOTE``. A branch passes the lock test only when at least
+       ``VOTE`` sixteenths of its continual pilots vote, each on its own
+       product with the previous symbol (the pilot document gives the rule).
+       0 turns the vote off. The reset value lies between the pilots of a 2K
+       signal at 10 dB SNR and noise with a tone on one pilot.
    * - 0x0090
      - ``CNT_SYMBOLS``
      - RO

@@ -633,19 +633,25 @@ operands:
      - ``(Q << 13) > sum``
      - 48 bits
 
-A branch must also pass a power floor against its own recent history:
+A branch must also pass a power floor against its own recent history and a
+vote of its continual pilots:
 
 .. code-block:: text
 
-   8 * P >= A
+   16 * P >= A
+   16 * V >= VOTE * N
 
-where ``A`` is the recent power. Every symbol on which the branch passes
-both tests sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A restart, a
-stopped receiver and reset clear ``A`` to 0, so the first symbols of an
-acquisition always pass the floor. Because ``A`` only follows passing
-symbols, it stays at the level of the lost signal once ``P`` has fallen more
-than 9 dB at once, and the branch stays bad until lock falls and the restart
-clears it.
+where ``A`` is the recent power, ``V`` and ``N`` are the votes and the
+continual pilots of the symbol from ``vb_pilot`` (see the pilot document),
+and ``VOTE`` is the field of ``LOCK_VOTE`` in sixteenths (reset 7, and 0
+turns the vote off). Every symbol on which the branch passes all three tests
+sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A restart, a stopped
+receiver and reset clear ``A`` to 0, so the first symbols of an acquisition
+always pass the floor. Because ``A`` only follows passing symbols, it stays at
+the level of the lost signal once ``P`` has fallen more than 12 dB at once,
+and the branch stays bad until lock falls and the restart clears it.
+``VOTE * N`` is formed in ``M_LOCK_MULTIPLY`` (4 × 8 bits) from the operands
+that ``M_LOCK_LOAD`` registers with the others.
 
 Nothing is rounded or saturated, so the decision is exact for any 32-bit
 ``Q`` and ``P``. Because the compare is strict, a silent branch (``Q = P =
@@ -697,19 +703,33 @@ during acquisition are left out. They read up to 38,321 just after a loop
 load, because the two symbols of the correlation then straddle the load, but
 they never count towards lock.
 
-The floor is there for inputs that keep a strong tone on a continual pilot
-after the signal is gone. With a DC offset in 8K at integer offset 0 the
-centre carrier 3408 is a continual pilot, and noise plus DC passes the ratio
-on every symbol once the DC is within about 14 dB of the noise power. Any tone
-within about half a carrier of one of the 45 pilots does the same in 2K. The
-ratio cannot tell these from a signal, because one strong carrier makes both
-``Q`` and ``P``. The floor catches such a loss only when the pilots' power
-falls by more than 9 dB with it, which is the case without a gain control
-ahead of the receiver that restores the level. A steady fall is followed as
-long as ``P`` drops by less than 2.7 dB per symbol (``A / P`` then stays below
-8), which covers the 1.5 dB per symbol of ``lock_level_sweep_2k``. A tone that
-stays within 9 dB of the lost signal, or that a branch carries from the start
-of an acquisition, still passes.
+The floor and the vote are there for inputs that keep a strong tone on a
+continual pilot after the signal is gone. With a DC offset in 8K at integer
+offset 0 the centre carrier 3408 is a continual pilot, and noise plus DC
+passes the ratio on every symbol once the DC is within about 14 dB of the
+noise power. Any tone within about half a carrier of one of the 45 pilots does
+the same in 2K. The ratio cannot tell these from a signal, because one strong
+carrier makes both ``Q`` and ``P``.
+
+The floor catches such a loss when the pilots' power falls by more than 12 dB
+with it, and a steady fall is followed as long as ``P`` drops by less than
+3.3 dB per symbol (``A / P`` then stays below 16), which covers the
+1.5 dB per symbol of ``lock_level_sweep_2k``. A fade of 10 dB at once, held
+for a whole frame, keeps lock (``level_fade_frame_2k``), while the loss of a
+signal at 25 dB SNR takes ``P`` down by about 25 dB and fails the floor.
+
+The vote catches the tone whatever the level. Every pilot of a signal votes
+unless the channel or the noise turns it away, while a pilot that carries
+noise votes with a probability of about 1/4, so a tone on one pilot with noise
+on the others gives ``V`` of about ``N / 4``. The reset share of 7/16 lies
+between the two. A 2K branch of noise alone gives 20 or more of 45 votes with
+a probability of about 3 × 10^-3, and an 8K branch 78 or more of 177 with a
+probability below 10^-9, so at most a symbol now and then passes and lock
+still falls after ``LOSS_SYMBOLS`` bad ones. Worked out for a pilot SNR of
+12.5 dB (10 dB SNR on the data) over two paths 3 dB apart, 94% of the pilots
+vote with the common phase on a quadrant's centre and 78% with it 45 degrees
+away. Two equal paths at ±100 Hz in 8K 1/4 at 20 dB SNR give 64% and 53%,
+and at ±150 Hz 50% and 39%, where the ratio has already failed.
 
 A level change of the whole input leaves the metric where it was. ``make
 test-lock_level_sweep_2k`` read 4,163 to 4,352 from 30 dB below full scale up to
@@ -780,6 +800,9 @@ cleared, and each row says what keeps a stale entry from being read.
        first of them is output. The data delay is read only at slots written
        since the restart. The loops take a differential metric only from a
        symbol whose predecessor was measured clean in the same acquisition.
+       The quadrant of the pilot vote is kept too, and every finished
+       measurement replaces it, so only the first measurement after the
+       restart votes on a stale one, and that one never counts for lock.
 
 ``make test-restart_fade_2k`` and ``make test-restart_fade_1d_2k`` fade a 2K
 1/8 signal by 9 dB for 20 symbols while locked. The receiver restarts,

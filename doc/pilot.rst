@@ -346,6 +346,12 @@ Results
      - 32 unsigned
      - Sum of ``e_k`` over the continual pilots of this measurement, plus the
        same sum of the previous finished measurement (0 after reset)
+   * - ``o_votes``
+     - 8 unsigned
+     - Continual pilots of this measurement that vote, see below
+   * - ``o_pilots``
+     - 8 unsigned
+     - Continual pilots of this measurement
    * - ``o_prev_valid``
      - 1
      - The differential results are meaningful
@@ -360,6 +366,26 @@ without noise, the quality is between half the power and 0.71 of it,
 depending on the common phase. A unit channel gives a power of about 29,100
 per continual pilot (14,564 in each symbol). Both results stay below 2^31,
 because ``e_k`` and ``|z_k.re| + |z_k.im|`` stay below 2^23 and there are at
+most 177 continual pilots.
+
+Each continual pilot also votes on its own, so that ``vb_loops`` can tell a
+set of pilots from one strong carrier (a tone) that makes both the quality and
+the power. We turn ``z_k`` by the quadrant ``q`` of the common-phase sum of
+the previous finished measurement and compare it with the energy of the pilot
+in both symbols:
+
+.. code-block:: text
+
+   w_k   = z_k.re, z_k.im, -z_k.re or -z_k.im for q = 0, 1, 2 or 3
+   e'_k  = (p.re^2 + p.im^2 + 2^12) >> 13
+   vote  = 4 * w_k > e_k + e'_k
+
+``q`` is 0 (or 2 when ``cpe.re`` is negative) if ``|cpe.re| >= |cpe.im|``,
+else 1 (or 3 when ``cpe.im`` is negative), so the turned sum lies within 45
+degrees of the real axis. It is taken from every finished measurement and is
+0 after reset. A pilot with the same value in both symbols and a common phase
+within 60 degrees of the quadrant's centre votes, while noise votes with a
+probability of about 1/4. The counts are 8 bits because a table holds at
 most 177 continual pilots.
 
 For the sampling offset we sum ``z_k`` separately over the continual pilots
@@ -484,9 +510,10 @@ transform memory and sign table are testbench models with the port latencies
 above. Output readiness is random per symbol. One reset falls in a
 measurement and one in a data extraction, the unit must be idle in the first
 cycle after each, and the next job starts in that cycle. The differential
-results are compared only where the model says ``o_prev_valid`` is set. The
-power is compared after every measurement, also the first after a reset or a
-mode change.
+results are compared only where the model says ``o_prev_valid`` is set, and
+the votes only where it was also set for the measurement before, which gave
+the quadrant. The power and the pilot count are compared after every
+measurement, also the first after a reset or a mode change.
 
 The unit test holds ``i_ramp`` at 0. A nonzero timing ramp is compared
 only at the top level, where the model checks every extracted carrier

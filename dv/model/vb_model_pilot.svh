@@ -26,6 +26,11 @@ class vb_pilot_model;
   logic signed [31:0] tps_metric;
   logic [31:0] cfo_metric[CFO_METRICS];
   int quality;
+  int votes;
+  int pilots;
+  bit votes_valid;
+  int quadrant;
+  bit quadrant_valid;
   bit prev_valid;
   int grid_sat_count;
 
@@ -57,6 +62,8 @@ class vb_pilot_model;
     previous_mode = MODE_2K;
     previous_offset = 0;
     previous.delete();
+    quadrant = 0;
+    quadrant_valid = 1'b0;
   endfunction
 
   // Angle of 2 pi / 2^16 per LSB to a 14-bit cosine and sine
@@ -117,6 +124,8 @@ class vb_pilot_model;
     longint lower[2];
     longint tps_sum;
     longint cfo[CFO_METRICS][2];
+    longint turned;
+    longint both;
     int centre;
     int pilot;
 
@@ -144,6 +153,9 @@ class vb_pilot_model;
     lower = '{0, 0};
     tps_sum = 0;
     foreach (cfo[j]) cfo[j] = '{0, 0};
+    votes = 0;
+    pilots = 0;
+    foreach (values[k]) if (map.is_continual[k]) pilots++;
     if (prev_valid) begin
       foreach (values[k]) begin
         ramp = (longint'(k - centre) * step) & 'hFFFF;
@@ -156,6 +168,17 @@ class vb_pilot_model;
         if (map.is_continual[k]) begin
           cpe[0] += z_re;
           cpe[1] += z_im;
+          // Vote of the pilot, its product turned by the last quadrant
+          case (quadrant)
+            1: turned = z_im;
+            2: turned = -z_re;
+            3: turned = -z_im;
+            default: turned = z_re;
+          endcase
+          both = ((longint'(values[k].re) * values[k].re + longint'(values[k].im) * values[k].im +
+                   4096) >>> 13) + ((longint'(rotated.re) * rotated.re +
+                                     longint'(rotated.im) * rotated.im + 4096) >>> 13);
+          if (4 * turned > both) votes++;
           if (k > centre) begin
             upper[0] += z_re;
             upper[1] += z_im;
@@ -184,6 +207,12 @@ class vb_pilot_model;
     foreach (cfo_metric[j])
     cfo_metric[j] = 32'(magnitude(32'(cfo[j][0])) + magnitude(32'(cfo[j][1])));
     quality = int'(magnitude(cpe_re) + magnitude(cpe_im));
+
+    // Votes count only on a quadrant from a measurement with a previous symbol
+    votes_valid = prev_valid && quadrant_valid;
+    if (magnitude(cpe_re) >= magnitude(cpe_im)) quadrant = (cpe_re < 0) ? 2 : 0;
+    else quadrant = (cpe_im < 0) ? 3 : 1;
+    quadrant_valid = prev_valid;
 
     measured = 1'b1;
     previous_mode = mode;

@@ -1,19 +1,19 @@
 // Restarts while the signal goes on
 
-// The channel fades by FADE_DB for FADE_SYMBOLS symbols while locked. Pilot
-// quality falls under THRESH, LOSS_SYMBOLS bad symbols end in a lock loss and
-// a restart, and the guard correlator finds the faded signal again at once,
-// so a second acquisition tracks it until the next bad run restarts it once
-// more. Once the fade ends the receiver locks a third time. No window is
-// started while the correlator detects, so the tags after each restart step
-// by more input symbols than the outputs before it suggest. The outputs are
-// judged with the plain truth board, whose record search must follow that
-// step. Every output must match the model bit for bit, and every output
-// whose estimate takes no faded pilot must reach the MER bound.
+// The channel fades out completely for LOST_SYMBOLS symbols while locked,
+// and its noise goes on, so the receiver sees noise alone. The lock test
+// fails on every symbol of the loss, LOSS_SYMBOLS bad symbols end in a lock
+// loss and a restart, and the receiver acquires and locks again once the
+// signal is back. A fade of 9 dB would not do, because lock is meant to hold
+// through a fade of 10 dB. No window is started while the correlator
+// detects, so the tags after the restart step by more input symbols than the
+// outputs before it suggest. The outputs are judged with the plain truth
+// board, whose record search must follow that step. Every output must match
+// the model bit for bit, and every output whose estimate takes no pilot of
+// the loss must reach the MER bound.
 class restart_fade_test extends status_test;
   localparam int BEFORE = 20;
-  localparam int FADE_SYMBOLS = 20;
-  localparam real FADE_DB = -9.0;
+  localparam int LOST_SYMBOLS = 20;
   localparam int AFTER = 30;
   localparam int OUTPUTS_AFTER = 8;
   localparam int CLEAN_SPAN = 3;
@@ -30,7 +30,7 @@ class restart_fade_test extends status_test;
     guard = GUARD_1_8;
     first_symbol = 48;
     loss_symbols = 4;
-    fade_end = BEFORE + FADE_SYMBOLS;
+    fade_end = BEFORE + LOST_SYMBOLS;
     signal_symbols = fade_end + AFTER;
     cycle_limit = longint'(real'(signal_symbols + 8) * 2560.0 * real'(rate_den) /
                            real'(rate_num));
@@ -40,12 +40,12 @@ class restart_fade_test extends status_test;
     channel.symbol_period = period_samples;
     channel.symbol_gain   = new[signal_symbols];
     foreach (channel.symbol_gain[s])
-    channel.symbol_gain[s] = (s >= BEFORE && s < fade_end) ? 10.0 ** (FADE_DB / 20.0) : 1.0;
-    $display("signal: sent symbols %0d to %0d faded by %.0f dB", BEFORE, fade_end - 1, -FADE_DB);
+    channel.symbol_gain[s] = (s >= BEFORE && s < fade_end) ? 0.0 : 1.0;
+    $display("signal: sent symbols %0d to %0d lost, noise only", BEFORE, fade_end - 1);
   endfunction
 
-  // Records whose estimate may take a faded pilot through the data delay or
-  // the interpolation are not judged on MER
+  // Records whose estimate may take a pilot of the loss through the data
+  // delay or the interpolation are not judged on MER
   function bit clean(int record);
     return record + CLEAN_SPAN < BEFORE || record >= fade_end + CLEAN_SPAN;
   endfunction
@@ -81,11 +81,11 @@ class restart_fade_test extends status_test;
     settle();
     check_model(what);
 
-    // Faded outputs after the restart are left out only up to the first one judged
+    // Outputs near the loss after the restart are left out only up to the first one judged
     foreach (board.items[i]) begin
       int record = out_record[i];
       if (record >= 0 && !clean(record) && (i < restart_item || judged_after == 0)) begin
-        $display("%s: tag %0d, sent symbol %0d, %.2f dB, estimated with faded pilots, not judged",
+        $display("%s: tag %0d, sent symbol %0d, %.2f dB, estimated with pilots of the loss, not judged",
                  what, tag_of(i), record, out_mer[i]);
         continue;
       end
