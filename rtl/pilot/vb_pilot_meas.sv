@@ -429,8 +429,8 @@ module vb_pilot_meas
   end
 
   // Upper half times the conjugate of the lower half
-  assign slope_re_sum     = (SLOPE_PRODUCT_W + 1)'(ur_lr_r) + (SLOPE_PRODUCT_W + 1)'(ui_li_r);
-  assign slope_im_sum     = (SLOPE_PRODUCT_W + 1)'(ui_lr_r) - (SLOPE_PRODUCT_W + 1)'(ur_li_r);
+  assign slope_re_sum = (SLOPE_PRODUCT_W + 1)'(ur_lr_r) + (SLOPE_PRODUCT_W + 1)'(ui_li_r);
+  assign slope_im_sum = (SLOPE_PRODUCT_W + 1)'(ui_lr_r) - (SLOPE_PRODUCT_W + 1)'(ur_li_r);
 
   // Continual-pilot vote. Each pilot's product is turned by the quadrant of
   // the last common-phase sum and votes when four times its real part exceeds
@@ -465,8 +465,9 @@ module vb_pilot_meas
     endcase
   end
 
-  assign vote_pass = ((Z_W + 3)'(vote_value) <<< 2) >
-      $signed((Z_W + 3)'(energy_r) + (Z_W + 3)'(energy_previous_r));
+  assign vote_pass = ((Z_W + 3)'(vote_value) <<< 2) > $signed(
+      (Z_W + 3)'(energy_r) + (Z_W + 3)'(energy_previous_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -198,8 +198,8 @@ module vb_regs
   acq_ctrl_t                                       acq_ctrl_nxt;
   lock_ctrl_t                                      lock_ctrl_r;
   lock_ctrl_t                                      lock_ctrl_nxt;
-  logic                  [                  3:0] lock_vote_r;
-  logic                  [                  3:0] lock_vote_nxt;
+  logic        [             3:0]                  lock_vote_r;
+  logic        [             3:0]                  lock_vote_nxt;
   loop_ctrl_t                                      cfo_loop_r;
   loop_ctrl_t                                      cfo_loop_nxt;
   loop_ctrl_t                                      sfo_loop_r;
@@ -545,7 +545,7 @@ module vb_regs
           end
         end
         REG_LOCK_CTRL: lock_ctrl_nxt = merge(lock_ctrl_r, '1, byte_mask, i_pwdata);
-        REG_LOCK_VOTE: lock_vote_nxt = 4'(merge(32'(lock_vote_r), LOCK_VOTE_MASK, byte_mask, i_pwdata));
+        REG_LOCK_VOTE: lock_vote_nxt = i_pstrb[0] ? i_pwdata[3:0] : lock_vote_r;
         REG_CFO_LOOP: cfo_loop_nxt = merge(cfo_loop_r, LOOP_CTRL_MASK, byte_mask, i_pwdata);
         REG_SFO_LOOP: sfo_loop_nxt = merge(sfo_loop_r, LOOP_CTRL_MASK, byte_mask, i_pwdata);
         REG_WIN_CTRL: win_ctrl_nxt = merge(win_ctrl_r, WIN_CTRL_MASK, byte_mask, i_pwdata);

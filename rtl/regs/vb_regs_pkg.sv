@@ -120,7 +120,6 @@ package vb_regs_pkg;
   localparam logic [31:0] TABLE_SIZE_MASK = 32'h007F_00FF;
   localparam logic [31:0] NOISE_CTRL_MASK = 32'h0000_000F;
   localparam logic [31:0] IRQ_MASK = 32'h0000_0007;
-  localparam logic [31:0] LOCK_VOTE_MASK = 32'h0000_000F;
 
   // Reset values
   localparam logic [31:0] EST_CTRL_RESET = 32'h2000_3000;
