@@ -109,6 +109,7 @@ class level_test extends status_test;
           level_db[s] = 0.0;
           if (s >= FADE_FROM && s < FADE_FROM + FADE_SYMBOLS) fade[s] = -FADE_DB;
         end
+        "tone_cut", "tone_start": level_db[s] = 0.0;
         default: level_db[s] = -PILOTLESS_STEP_DB * real'(s / PILOTLESS_HOLD);
       endcase
       if (level_db[s] < -SPAN_DB) level_db[s] = -SPAN_DB;
