@@ -723,9 +723,10 @@ unless the channel or the noise turns it away, while a pilot that carries
 noise votes with a probability of about 1/4, so a tone on one pilot with noise
 on the others gives ``V`` of about ``N / 4``. The reset share of 7/16 lies
 between the two. A 2K branch of noise alone gives 20 or more of 45 votes with
-a probability of about 3 × 10^-3, and an 8K branch 78 or more of 177 with a
-probability below 10^-9, so at most a symbol now and then passes and lock
-still falls after ``LOSS_SYMBOLS`` bad ones. Worked out for a pilot SNR of
+a probability of 3.5 × 10^-3 per symbol (6.4 × 10^-3 with the tone's own
+vote), and an 8K branch 78 or more of 177 with a probability of 3 × 10^-8,
+so at most a symbol now and then passes and lock still falls after
+``LOSS_SYMBOLS`` bad ones. Worked out for a pilot SNR of
 12.5 dB (10 dB SNR on the data) over two paths 3 dB apart, 94% of the pilots
 vote with the common phase on a quadrant's centre and 78% with it 45 degrees
 away. Two equal paths at ±100 Hz in 8K 1/4 at 20 dB SNR give 64% and 53%,
@@ -804,14 +805,15 @@ cleared, and each row says what keeps a stale entry from being read.
        measurement replaces it, so only the first measurement after the
        restart votes on a stale one, and that one never counts for lock.
 
-``make test-restart_fade_2k`` and ``make test-restart_fade_1d_2k`` fade a 2K
-1/8 signal by 9 dB for 20 symbols while locked. The receiver restarts,
-acquires the faded signal at once, restarts again at the next bad run, and
-locks a third time after the fade. Every output matches the model bit for
-bit, and every output whose estimate takes no faded pilot reaches the 15 dB
-bound (22.92 dB lowest in two-dimensional and 21.56 dB in one-dimensional
-mode, seed 1). No window is started while the guard correlator detects, so
-across the two restarts the tag moves 21 while the sent symbol moves 31.
+``make test-restart_fade_2k`` and ``make test-restart_fade_1d_2k`` take the
+signal of a locked 2K 1/8 receiver away for 20 symbols while its noise goes
+on. Lock falls, the receiver restarts and locks again once the signal is
+back. Every output matches the model bit for bit, and every output whose
+estimate takes no pilot of the loss reaches the 15 dB bound. No window is
+started while the guard correlator detects, so across the restart the tag
+moves by less than the sent symbol. These tests once faded the signal by
+9 dB, which restarted the receiver while lock followed the absolute pilot
+quality, but lock is now meant to hold through a fade of 10 dB.
 The testbench's record search used to look for each output's record only
 among the eight after the last one, and so read the outputs after a restart
 as matching no sent symbol (-2.95 dB in ``restart_fade_2k``, -4.9 to
@@ -1022,6 +1024,16 @@ top. Lock must hold through both. In ``level_fade_frame`` a 10 dB fade of the
 channel holds for a whole frame, and lock must hold. In ``level_no_pilots`` the
 signal without pilots sits for 20 symbols at each of 0, -10, -20 and -30 dB,
 acquisition must reach tracking at every level and lock must never be set.
+
+Two level tests put a tone on the continual pilot 873 (bin 21 in 2K, moved by
+the channel's carrier offset). In ``level_tone_cut`` the receiver locks, and
+then the input is cut to noise and the tone, each at half of the signal's
+power, as a gain control ahead of the receiver would restore the level. Lock
+must fall within 14 symbol periods of the cut and never come back, with one
+lock loss counted. In ``level_tone_start`` the signal without pilots carries
+the tone 6 dB under its own power from the start. Tracking must be reached and
+lock must never be set. Without the vote both hold or set lock, because the
+tone passes the ratio and keeps the power of the pilots.
 
 Three top-level tests cover the lock ratio with ``LOCK_CTRL`` at reset.
 ``lock_level_sweep_2k`` scales the ADC samples so that the receiver acquires
