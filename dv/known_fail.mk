@@ -132,12 +132,3 @@ KNOWN_FAIL += lock_level_sweep_2k
 # its signal while waiting for lock to fall, with 54 symbols out. The test
 # needs a cut or a deeper fade to restart.
 KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
-
-# level_fade_frame_2k fades the channel by 10 dB at once and holds the fade for
-# 68 symbols. The power floor of the lock test passes a branch only while its
-# pilot power stays within 9 dB of its recent power, so lock falls with sent
-# symbol 32 at the ADC, the first faded symbols. lock_fade_frame_2k (make
-# long), which fades by 1 dB per symbol, holds lock. A floor of 12 dB would
-# keep a sudden 10 dB fade and still catch a loss of the signal, but it was
-# not built or run.
-KNOWN_FAIL += level_fade_frame_2k
