@@ -1110,3 +1110,36 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        not built or run.
      - ``level_fade_frame_2k`` (listed). ``lock_fade_frame_2k`` (``make
        long``) fades by 1 dB per symbol and holds lock.
+   * - R7-L1
+     - The channel fades by 10 dB at once and holds the fade for a frame
+       (``level_fade_frame_2k``, R6-L8). With the floor at ``8 P >= A`` every
+       faded symbol was bad and lock fell with the first of them.
+     - Serious
+     - The floor is ``16 P >= A`` (12 dB). The faded symbols read ``P`` of
+       about 0.51 × 10^6 against 5.23 × 10^6 before the fade, a fall of
+       10.1 dB, and pass. When the signal of ``restart_fade_2k`` (25 dB SNR)
+       is lost, ``P`` falls from about 1.27 × 10^6 to about 2,000, or 28 dB,
+       so the floor still catches the loss as well as the ratio does.
+     - ``level_fade_frame_2k`` (passes at seed 1, taken off the known
+       failures) and the ``loops`` unit test, which now draws falls of about
+       6 to 18 dB, so the old floor fails it.
+   * - R7-L2
+     - A tone on a continual pilot holds lock after the signal is lost when a
+       gain control restores the level or the tone is there from the start
+       (R6-L5). In ``level_tone_cut_2k`` the tone and noise that replace the
+       signal read a lock metric of 3,549 to 4,705 with ``P`` above its
+       level before the cut, and in ``level_tone_start_2k`` the tracked
+       symbols read 2,897 to 3,908 at a steady ``P``, so ratio and floor pass
+       every symbol.
+     - Serious
+     - A vote of the continual pilots. ``vb_pilot`` counts the pilots whose
+       product with the previous symbol, turned by the quadrant of the last
+       common phase, has four times its real part above the pilot's energy
+       in both symbols, and a branch must have ``16 V >= VOTE * N`` with
+       ``LOCK_VOTE.VOTE`` at 7 after reset. Noise votes with a probability
+       of about 1/4, the pilots of a signal at 10 dB SNR over two paths with
+       about 0.8 to 0.94.
+     - ``level_tone_cut_2k`` (lock falls 8.23 symbol periods after the cut and
+       does not come back) and ``level_tone_start_2k`` (never locks), both in
+       CI, and the ``loops`` and ``pilot`` unit tests. That the old RTL holds
+       lock in both runs was read from their metric files, not run.
