@@ -412,7 +412,9 @@ point described under `Mode changes`_.
        ``VOTE`` sixteenths of its continual pilots vote, each on its own
        product with the previous symbol (the pilot document gives the rule).
        0 turns the vote off. The reset value lies between the pilots of a 2K
-       signal at 10 dB SNR and noise with a tone on one pilot.
+       signal at 10 dB SNR and noise with a tone on one pilot. The field is
+       read with ``THRESH`` when a symbol's lock test starts, so a write
+       counts from the next symbol on.
    * - 0x0090
      - ``CNT_SYMBOLS``
      - RO
