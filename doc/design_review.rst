@@ -1143,3 +1143,45 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        does not come back) and ``level_tone_start_2k`` (never locks), both in
        CI, and the ``loops`` and ``pilot`` unit tests. That the old RTL holds
        lock in both runs was read from their metric files, not run.
+   * - R7-L3
+     - ``restart_fade_2k`` and ``restart_fade_1d_2k`` faded a locked signal
+       by 9 dB for 20 symbols and waited for the restart that the absolute
+       pilot quality once gave. Lock is now meant to hold through a fade of
+       10 dB held for a frame, so the restart never came and both ran out of
+       signal. The premise of the tests, not the design, was wrong.
+     - Minor
+     - The tests take the signal away for the same 20 symbols while its noise
+       goes on, which is a true loss of the signal. Lock falls, the receiver
+       restarts and locks again once the signal is back. The bound on the
+       outputs (15 dB, bit-exact against the model) is unchanged.
+     - ``restart_fade_2k`` (7 outputs judged before the restart and 8 after,
+       22.97 dB lowest, seed 1) and ``restart_fade_1d_2k``, taken off the
+       known failures.
+   * - R7-L4
+     - The reach of the reset ``THRESH`` under Doppler (R6-L7) was worked
+       out and never run, and the vote adds a second limit. Worked out for
+       two equal paths at ±``f_d`` in 8K 1/4 at 20 dB SNR, 64% of the pilots
+       vote at 100 Hz with the common phase on a quadrant's centre (53% at
+       45 degrees from it) against the 44% that ``VOTE`` 7 needs, and 50% and
+       39% at 150 Hz, where the ratio fails first.
+     - Minor
+     - None yet. ``level_doppler_100_8k`` and ``level_doppler_150_8k``
+       (``make long``) send two equal paths 64 samples apart with one
+       Doppler tone each at +``f_d`` and -``f_d``, one-dimensional mode, and
+       require lock to be set and held, no drop, tags by one and every
+       output bit-exact. The lowest lock metric is read from their metric
+       files.
+     - Not covered: ``level_doppler_100_8k`` was started and stopped
+       unfinished on a loaded machine, and ``level_doppler_150_8k`` was not
+       run.
+   * - R7-L5
+     - No 8K signal without pilots had been run, so the figure of 350 for the
+       mean metric in 8K came from the formula alone.
+     - Minor
+     - None needed by reasoning, since the vote only makes a pass harder.
+     - ``level_no_pilots_8k`` (``make long``) was run on the design before
+       the vote and the 12 dB floor and stopped at its wall-clock limit of
+       3,600 s after 51 of its 80 input symbols (levels 0 and -10 dB and
+       part of -20 dB). Up to there tracking was reached three times and
+       lock was never set, but the run is not finished and its metric file
+       was not written.
