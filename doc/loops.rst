@@ -695,8 +695,10 @@ Over the 88 symbols without pilots of ``no_pilots``, ``no_pilots_reset`` and
 formula. Channel noise alone, in the gap of ``make test-lock_loss_guard``,
 read 40 to 1,440. So 2,560 sits 1.49 times below the weakest signal symbol and
 1.40 times above the strongest symbol without pilots. In 8K, ``acq_8k``
-(``make long``, seed 1, 25 dB SNR) read 4,089 to 4,127. No 8K signal without
-pilots was run. Two acquisition symbols of that run, measured before the
+(``make long``, seed 1, 25 dB SNR) read 4,089 to 4,127. The 8K signal without
+pilots (``level_no_pilots_8k``, ``make long``) has only been run in part, on
+the design before the vote: it reached tracking three times over its first 51
+input symbols and never locked, and no metric was written. Two acquisition symbols of that run, measured before the
 integer offset was corrected, when the continual pilots do not line up, read
 287 and 307, near the 350 of the formula. Symbols measured
 during acquisition are left out. They read up to 38,321 just after a loop
@@ -745,7 +747,9 @@ give about ``4,096 cos(2 pi f_d T_s)`` for a symbol period ``T_s``, so in 8K
 Rayleigh paths at 100 Hz) read 3,803 to 4,231 on its 19 tracked symbols,
 1.49 times the reset ``THRESH``. That run was made before the floor was
 added, and replaying the floor on its metric file gives ``8 P`` at least 5.3
-times ``A``.
+times ``A``. ``level_doppler_100_8k`` and ``level_doppler_150_8k`` (``make
+long``) send exactly the two paths at ±``f_d`` in 8K 1/4 and require lock to
+hold, but neither has been run to its end.
 
 What a restart keeps
 ~~~~~~~~~~~~~~~~~~~~
