@@ -125,10 +125,3 @@ KNOWN_FAIL += occupancy_frame_8k_1d
 # Symbols held at -30 dB read 15.16 to 15.89 dB, about 3 dB under those at full
 # scale, which is the quantization of the 12-bit input at that level.
 KNOWN_FAIL += lock_level_sweep_2k
-
-# restart_fade_2k and restart_fade_1d_2k fade a 2K 1/8 signal by 9 dB for 20
-# symbols and wait for the restart that the absolute pilot quality gave. With
-# the lock ratio the fade no longer drops lock, as intended, so the run ends
-# its signal while waiting for lock to fall, with 54 symbols out. The test
-# needs a cut or a deeper fade to restart.
-KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
