@@ -1155,8 +1155,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        restarts and locks again once the signal is back. The bound on the
        outputs (15 dB, bit-exact against the model) is unchanged.
      - ``restart_fade_2k`` (7 outputs judged before the restart and 8 after,
-       22.97 dB lowest, seed 1) and ``restart_fade_1d_2k``, taken off the
-       known failures.
+       22.97 dB lowest, seed 1) and ``restart_fade_1d_2k`` (22.55 dB lowest),
+       both taken off the known failures.
    * - R7-L4
      - The reach of the reset ``THRESH`` under Doppler (R6-L7) was worked
        out and never run, and the vote adds a second limit. Worked out for
