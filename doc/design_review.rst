@@ -1408,3 +1408,78 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - The restart check reports ``centre valid before the first list``
        when it happens. No test aims an alias result at a restart, so the
        case is not covered.
+   * - R7-L1
+     - The channel fades by 10 dB at once and holds the fade for a frame
+       (``level_fade_frame_2k``, R6-L8). With the floor at ``8 P >= A`` every
+       faded symbol was bad and lock fell with the first of them.
+     - Serious
+     - The floor is ``16 P >= A`` (12 dB). The faded symbols read ``P`` of
+       about 0.51 × 10^6 against 5.23 × 10^6 before the fade, a fall of
+       10.1 dB, and pass. When the signal of ``restart_fade_2k`` (25 dB SNR)
+       is lost, ``P`` falls from about 1.27 × 10^6 to about 2,000, or 28 dB,
+       so the floor still catches the loss as well as the ratio does.
+     - ``level_fade_frame_2k`` (passes at seed 1, taken off the known
+       failures) and the ``loops`` unit test, which now draws falls of about
+       6 to 18 dB, so the old floor fails it.
+   * - R7-L2
+     - A tone on a continual pilot holds lock after the signal is lost when a
+       gain control restores the level or the tone is there from the start
+       (R6-L5). In ``level_tone_cut_2k`` the tone and noise that replace the
+       signal read a lock metric of 3,549 to 4,705 with ``P`` above its
+       level before the cut, and in ``level_tone_start_2k`` the tracked
+       symbols read 2,897 to 3,908 at a steady ``P``, so ratio and floor pass
+       every symbol.
+     - Serious
+     - A vote of the continual pilots. ``vb_pilot`` counts the pilots whose
+       product with the previous symbol, turned by the quadrant of the last
+       common phase, has four times its real part above the pilot's energy
+       in both symbols, and a branch must have ``16 V >= VOTE * N`` with
+       ``LOCK_VOTE.VOTE`` at 7 after reset. Noise votes with a probability
+       of about 1/4, the pilots of a signal at 10 dB SNR over two paths with
+       about 0.8 to 0.94.
+     - ``level_tone_cut_2k`` (lock falls 8.23 symbol periods after the cut and
+       does not come back) and ``level_tone_start_2k`` (never locks), both in
+       CI, and the ``loops`` and ``pilot`` unit tests. That the old RTL holds
+       lock in both runs was read from their metric files, not run.
+   * - R7-L3
+     - ``restart_fade_2k`` and ``restart_fade_1d_2k`` faded a locked signal
+       by 9 dB for 20 symbols and waited for the restart that the absolute
+       pilot quality once gave. Lock is now meant to hold through a fade of
+       10 dB held for a frame, so the restart never came and both ran out of
+       signal. The premise of the tests, not the design, was wrong.
+     - Minor
+     - The tests take the signal away for the same 20 symbols while its noise
+       goes on, which is a true loss of the signal. Lock falls, the receiver
+       restarts and locks again once the signal is back. The bound on the
+       outputs (15 dB, bit-exact against the model) is unchanged.
+     - ``restart_fade_2k`` (7 outputs judged before the restart and 8 after,
+       22.97 dB lowest, seed 1) and ``restart_fade_1d_2k`` (22.55 dB lowest),
+       both taken off the known failures.
+   * - R7-L4
+     - The reach of the reset ``THRESH`` under Doppler (R6-L7) was worked
+       out and never run, and the vote adds a second limit. Worked out for
+       two equal paths at ±``f_d`` in 8K 1/4 at 20 dB SNR, 64% of the pilots
+       vote at 100 Hz with the common phase on a quadrant's centre (53% at
+       45 degrees from it) against the 44% that ``VOTE`` 7 needs, and 50% and
+       39% at 150 Hz, where the ratio fails first.
+     - Minor
+     - None yet. ``level_doppler_100_8k`` and ``level_doppler_150_8k``
+       (``make long``) send two equal paths 64 samples apart with one
+       Doppler tone each at +``f_d`` and -``f_d``, one-dimensional mode, and
+       require lock to be set and held, no drop, tags by one and every
+       output bit-exact. The lowest lock metric is read from their metric
+       files.
+     - Not covered: ``level_doppler_100_8k`` was started and stopped
+       unfinished on a loaded machine, and ``level_doppler_150_8k`` was not
+       run.
+   * - R7-L5
+     - No 8K signal without pilots had been run, so the figure of 350 for the
+       mean metric in 8K came from the formula alone.
+     - Minor
+     - None needed by reasoning, since the vote only makes a pass harder.
+     - ``level_no_pilots_8k`` (``make long``) was run on the design before
+       the vote and the 12 dB floor and stopped at its wall-clock limit of
+       3,600 s after 51 of its 80 input symbols (levels 0 and -10 dB and
+       part of -20 dB). Up to there tracking was reached three times and
+       lock was never set, but the run is not finished and its metric file
+       was not written.

@@ -633,19 +633,25 @@ operands:
      - ``(Q << 13) > sum``
      - 48 bits
 
-A branch must also pass a power floor against its own recent history:
+A branch must also pass a power floor against its own recent history and a
+vote of its continual pilots:
 
 .. code-block:: text
 
-   8 * P >= A
+   16 * P >= A
+   16 * V >= VOTE * N
 
-where ``A`` is the recent power. Every symbol on which the branch passes
-both tests sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A restart, a
-stopped receiver and reset clear ``A`` to 0, so the first symbols of an
-acquisition always pass the floor. Because ``A`` only follows passing
-symbols, it stays at the level of the lost signal once ``P`` has fallen more
-than 9 dB at once, and the branch stays bad until lock falls and the restart
-clears it.
+where ``A`` is the recent power, ``V`` and ``N`` are the votes and the
+continual pilots of the symbol from ``vb_pilot`` (see the pilot document),
+and ``VOTE`` is the field of ``LOCK_VOTE`` in sixteenths (reset 7, and 0
+turns the vote off). Every symbol on which the branch passes all three tests
+sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A restart, a stopped
+receiver and reset clear ``A`` to 0, so the first symbols of an acquisition
+always pass the floor. Because ``A`` only follows passing symbols, it stays at
+the level of the lost signal once ``P`` has fallen more than 12 dB at once,
+and the branch stays bad until lock falls and the restart clears it.
+``VOTE * N`` is formed in ``M_LOCK_MULTIPLY`` (4 × 8 bits) from the operands
+that ``M_LOCK_LOAD`` registers with the others.
 
 Nothing is rounded or saturated, so the decision is exact for any 32-bit
 ``Q`` and ``P``. Because the compare is strict, a silent branch (``Q = P =
@@ -689,27 +695,44 @@ Over the 88 symbols without pilots of ``no_pilots``, ``no_pilots_reset`` and
 formula. Channel noise alone, in the gap of ``make test-lock_loss_guard``,
 read 40 to 1,440. So 2,560 sits 1.49 times below the weakest signal symbol and
 1.40 times above the strongest symbol without pilots. In 8K, ``acq_8k``
-(``make long``, seed 1, 25 dB SNR) read 4,089 to 4,127. No 8K signal without
-pilots was run. Two acquisition symbols of that run, measured before the
+(``make long``, seed 1, 25 dB SNR) read 4,089 to 4,127. The 8K signal without
+pilots (``level_no_pilots_8k``, ``make long``) has only been run in part, on
+the design before the vote: it reached tracking three times over its first 51
+input symbols and never locked, and no metric was written. Two acquisition symbols of that run, measured before the
 integer offset was corrected, when the continual pilots do not line up, read
 287 and 307, near the 350 of the formula. Symbols measured
 during acquisition are left out. They read up to 38,321 just after a loop
 load, because the two symbols of the correlation then straddle the load, but
 they never count towards lock.
 
-The floor is there for inputs that keep a strong tone on a continual pilot
-after the signal is gone. With a DC offset in 8K at integer offset 0 the
-centre carrier 3408 is a continual pilot, and noise plus DC passes the ratio
-on every symbol once the DC is within about 14 dB of the noise power. Any tone
-within about half a carrier of one of the 45 pilots does the same in 2K. The
-ratio cannot tell these from a signal, because one strong carrier makes both
-``Q`` and ``P``. The floor catches such a loss only when the pilots' power
-falls by more than 9 dB with it, which is the case without a gain control
-ahead of the receiver that restores the level. A steady fall is followed as
-long as ``P`` drops by less than 2.7 dB per symbol (``A / P`` then stays below
-8), which covers the 1.5 dB per symbol of ``lock_level_sweep_2k``. A tone that
-stays within 9 dB of the lost signal, or that a branch carries from the start
-of an acquisition, still passes.
+The floor and the vote are there for inputs that keep a strong tone on a
+continual pilot after the signal is gone. With a DC offset in 8K at integer
+offset 0 the centre carrier 3408 is a continual pilot, and noise plus DC
+passes the ratio on every symbol once the DC is within about 14 dB of the
+noise power. Any tone within about half a carrier of one of the 45 pilots does
+the same in 2K. The ratio cannot tell these from a signal, because one strong
+carrier makes both ``Q`` and ``P``.
+
+The floor catches such a loss when the pilots' power falls by more than 12 dB
+with it, and a steady fall is followed as long as ``P`` drops by less than
+3.3 dB per symbol (``A / P`` then stays below 16), which covers the
+1.5 dB per symbol of ``lock_level_sweep_2k``. A fade of 10 dB at once, held
+for a whole frame, keeps lock (``level_fade_frame_2k``), while the loss of a
+signal at 25 dB SNR takes ``P`` down by about 25 dB and fails the floor.
+
+The vote catches the tone whatever the level. Every pilot of a signal votes
+unless the channel or the noise turns it away, while a pilot that carries
+noise votes with a probability of about 1/4, so a tone on one pilot with noise
+on the others gives ``V`` of about ``N / 4``. The reset share of 7/16 lies
+between the two. A 2K branch of noise alone gives 20 or more of 45 votes with
+a probability of 3.5 × 10^-3 per symbol (6.4 × 10^-3 with the tone's own
+vote), and an 8K branch 78 or more of 177 with a probability of 3 × 10^-8,
+so at most a symbol now and then passes and lock still falls after
+``LOSS_SYMBOLS`` bad ones. Worked out for a pilot SNR of
+12.5 dB (10 dB SNR on the data) over two paths 3 dB apart, 94% of the pilots
+vote with the common phase on a quadrant's centre and 78% with it 45 degrees
+away. Two equal paths at ±100 Hz in 8K 1/4 at 20 dB SNR give 64% and 53%,
+and at ±150 Hz 50% and 39%, where the ratio has already failed.
 
 A level change of the whole input leaves the metric where it was. ``make
 test-lock_level_sweep_2k`` read 4,163 to 4,352 from 30 dB below full scale up to
@@ -724,7 +747,9 @@ give about ``4,096 cos(2 pi f_d T_s)`` for a symbol period ``T_s``, so in 8K
 Rayleigh paths at 100 Hz) read 3,803 to 4,231 on its 19 tracked symbols,
 1.49 times the reset ``THRESH``. That run was made before the floor was
 added, and replaying the floor on its metric file gives ``8 P`` at least 5.3
-times ``A``.
+times ``A``. ``level_doppler_100_8k`` and ``level_doppler_150_8k`` (``make
+long``) send exactly the two paths at ±``f_d`` in 8K 1/4 and require lock to
+hold, but neither has been run to its end.
 
 What a restart keeps
 ~~~~~~~~~~~~~~~~~~~~
@@ -780,15 +805,19 @@ cleared, and each row says what keeps a stale entry from being read.
        first of them is output. The data delay is read only at slots written
        since the restart. The loops take a differential metric only from a
        symbol whose predecessor was measured clean in the same acquisition.
+       The quadrant of the pilot vote is kept too, and every finished
+       measurement replaces it, so only the first measurement after the
+       restart votes on a stale one, and that one never counts for lock.
 
-``make test-restart_fade_2k`` and ``make test-restart_fade_1d_2k`` fade a 2K
-1/8 signal by 9 dB for 20 symbols while locked. The receiver restarts,
-acquires the faded signal at once, restarts again at the next bad run, and
-locks a third time after the fade. Every output matches the model bit for
-bit, and every output whose estimate takes no faded pilot reaches the 15 dB
-bound (22.92 dB lowest in two-dimensional and 21.56 dB in one-dimensional
-mode, seed 1). No window is started while the guard correlator detects, so
-across the two restarts the tag moves 21 while the sent symbol moves 31.
+``make test-restart_fade_2k`` and ``make test-restart_fade_1d_2k`` take the
+signal of a locked 2K 1/8 receiver away for 20 symbols while its noise goes
+on. Lock falls, the receiver restarts and locks again once the signal is
+back. Every output matches the model bit for bit, and every output whose
+estimate takes no pilot of the loss reaches the 15 dB bound. No window is
+started while the guard correlator detects, so across the restart the tag
+moves by less than the sent symbol. These tests once faded the signal by
+9 dB, which restarted the receiver while lock followed the absolute pilot
+quality, but lock is now meant to hold through a fade of 10 dB.
 The testbench's record search used to look for each output's record only
 among the eight after the last one, and so read the outputs after a restart
 as matching no sent symbol (-2.95 dB in ``restart_fade_2k``, -4.9 to
@@ -999,6 +1028,16 @@ top. Lock must hold through both. In ``level_fade_frame`` a 10 dB fade of the
 channel holds for a whole frame, and lock must hold. In ``level_no_pilots`` the
 signal without pilots sits for 20 symbols at each of 0, -10, -20 and -30 dB,
 acquisition must reach tracking at every level and lock must never be set.
+
+Two level tests put a tone on the continual pilot 873 (bin 21 in 2K, moved by
+the channel's carrier offset). In ``level_tone_cut`` the receiver locks, and
+then the input is cut to noise and the tone, each at half of the signal's
+power, as a gain control ahead of the receiver would restore the level. Lock
+must fall within 14 symbol periods of the cut and never come back, with one
+lock loss counted. In ``level_tone_start`` the signal without pilots carries
+the tone 6 dB under its own power from the start. Tracking must be reached and
+lock must never be set. Without the vote both hold or set lock, because the
+tone passes the ratio and keeps the power of the pilots.
 
 Three top-level tests cover the lock ratio with ``LOCK_CTRL`` at reset.
 ``lock_level_sweep_2k`` scales the ADC samples so that the receiver acquires

@@ -126,22 +126,6 @@ KNOWN_FAIL += occupancy_frame_8k_1d
 # scale, which is the quantization of the 12-bit input at that level.
 KNOWN_FAIL += lock_level_sweep_2k
 
-# restart_fade_2k and restart_fade_1d_2k fade a 2K 1/8 signal by 9 dB for 20
-# symbols and wait for the restart that the absolute pilot quality gave. With
-# the lock ratio the fade no longer drops lock, as intended, so the run ends
-# its signal while waiting for lock to fall, with 54 symbols out. The test
-# needs a cut or a deeper fade to restart.
-KNOWN_FAIL += restart_fade_2k restart_fade_1d_2k
-
-# level_fade_frame_2k fades the channel by 10 dB at once and holds the fade for
-# 68 symbols. The power floor of the lock test passes a branch only while its
-# pilot power stays within 9 dB of its recent power, so lock falls with sent
-# symbol 32 at the ADC, the first faded symbols. lock_fade_frame_2k (make
-# long), which fades by 1 dB per symbol, holds lock. A floor of 12 dB would
-# keep a sudden 10 dB fade and still catch a loss of the signal, but it was
-# not built or run.
-KNOWN_FAIL += level_fade_frame_2k
-
 # alias_after_lock_1d_2k (2K 1/4, one-dimensional, a -3 dB pre-echo 400
 # samples ahead of the main path fading in over symbols 28 to 32 after lock):
 # the trial is not taken in one-dimensional mode, so the list keeps the

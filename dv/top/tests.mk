@@ -108,3 +108,10 @@ TOP_LONG_TESTS += occupancy_frame_8k_mode_change
 # Fallback of the tap estimate to the interpolated estimate, taken on every
 # search, on the grid search only, and not at all at the level of the run's SNR
 TOP_TESTS += fallback_2k fallback_grid_2k fallback_none_2k
+# Lock of two paths at plus and minus the Doppler frequency in 8K 1/4, within
+# and beyond the reach of the reset THRESH
+TOP_LONG_TESTS += level_doppler_100_8k level_doppler_150_8k
+
+# A tone on one continual pilot after a cut with the level restored, and from
+# the start on a signal without pilots
+TOP_TESTS += level_tone_cut_2k level_tone_start_2k
