@@ -37,10 +37,12 @@ input port to the output port, including the tap jobs, the one-dimensional
 tap values on the symbol's own pilots, the alias trial, the transforms of the
 tap vector, the estimate exponent and the decision-directed pass, and it
 matches every output carrier, tag and the MER register in the datapath,
-placement, alias, restart and level tests. A restart (lock loss, or an
-acquisition that gives up) leaves the receiver as a cold start would, apart
-from the symbol numbering, and the loops chapter lists what each unit clears
-and keeps.
+placement, alias, restart, level, noise and fallback tests. A restart (lock
+loss, or an acquisition that gives up) leaves the receiver as a cold start
+would, apart from the symbol numbering. The loops chapter lists what each
+unit clears and keeps, and a testbench check compares that state with its
+cold value at every start and restart of the restart, lock-loss, reset and
+stop tests.
 
 Features that work:
 
@@ -50,9 +52,10 @@ Features that work:
   in the guard, and coarse timing from the rise of the guard correlation for
   guards of 256 samples and more (from its peak for 64 and 128);
 - lock judged by the ratio of continual-pilot quality to the pilots' own
-  power, so it does not depend on the input level, with a floor against the
-  branch's recent power and a margin before a pilot-phase change counts as a
-  slip;
+  power, so it does not depend on the input level, with a 12 dB floor against
+  the branch's recent power, a vote of the continual pilots (`LOCK_VOTE`) so
+  that a tone on one pilot cannot hold lock, and a margin before a
+  pilot-phase change counts as a slip;
 - the FFT engine, pilot measurement and extraction, time interpolation over
   four symbols and cubic frequency interpolation;
 - the tap search with carrier-scale thresholds, re-estimation and the tap
@@ -64,8 +67,12 @@ Features that work:
 - the decision-directed pass (`CTRL.DD_ENABLE`) with its own thresholds;
 - one-dimensional mode, with the grid search on the third-carrier grid and
   tap values by single-tap LS on the output symbol's own pilots;
+- a per-symbol fallback to the interpolated estimate when a tap search ends
+  with its LSE above a programmable level (`FALLBACK`, off at reset), counted
+  in `CNT_FALLBACK`;
 - equalization, maximum-ratio combining of two branches with a dead branch
-  left out, noise, MER and reliability;
+  left out, a noise estimate corrected for the bias of decision errors per
+  constellation, MER and reliability;
 - drops, slips, stop, reset, lock loss, the register file with its tables
   and a `VERSION` register that reads 1.0,
   the CIR snapshot of each branch, which is emptied with the tap list at a
@@ -74,9 +81,11 @@ Features that work:
 Release 1.0 is not made yet, although `VERSION` already reads 1.0. A release
 has all its features and no known data corruption or hang, and this tree still
 sends wrong symbols with lock set behind an echo at exactly N/4
-(`tap_far_path_8k`), can hold lock on a tone at a continual pilot after the
-signal is lost, places the window from coarse timing alone while `TAP_CAP` is
-0, and has not been laid out unit by unit. The known issues below give each.
+(`tap_far_path_8k`) and behind a pre-echo that appears after lock in
+one-dimensional mode (`alias_after_lock_1d_2k`), places the window from coarse
+timing alone while `TAP_CAP` is 0, misses its own per-symbol bound on the
+highway runs through long echoes, and has not been laid out unit by unit. The
+known issues below give each.
 
 ## Using it
 
@@ -115,16 +124,19 @@ at `-O1` and share one compiler cache per build folder.
 | Unit and top-level tests | 116 of 128 pass. 12 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `alias_pre_echo_2k`, `tap_deep_fade_2k`, `tap_iter_cap_2k`, `tap_reject_2k`, `lock_level_sweep_2k`, `level_fade_frame_2k`, `restart_fade_2k` and `restart_fade_1d_2k` | `make test` |
 | Planted faults | 40 rows over every unit (M22 left when its line was rewritten; M31 to M41 were drawn since, M34 to M41 over the lock ratio, its floor and its margin): 38 killed, 2 (M15, M27) proved equivalent and waived. No row falls on the alias trial or the restart path | `make mutants` |
 | Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.0% of branches over the 109 testbench runs that pass, every unit at 93.8% of lines and 95.7% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
-| Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Figures per run in `doc/float.rst` | `make test` (CI set), `make long` |
+| Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. All were bit-exact and within 0.03 dB of the float model in MSE and MER. The other 227 runs were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. Over a whole frame after frame sync in one branch, two-dimensional mode: no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, on the tree before this landing's merges. The one-dimensional and two-branch frame runs were not run on the longer signal (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
-| Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. `lock_level_sweep_2k` acquires 30 dB under full scale and holds lock through a sweep to full scale and back, `no_pilots_levels_2k` never locks from 0 to -30 dB, and `lock_fade_frame_2k` holds lock through a 10 dB fade of a whole frame (17.32 dB lowest). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-no_pilots_reset`, `test-lock_level_sweep_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`, `highway_1d_8k`) |
-| Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k` (a tracking run that restarts without lock) and `restart_branch_fade_2k_2b` (one branch fades out and back, lock held). Before the lock ratio was merged they read 16.60 to 19.52 dB lowest, and five `make long` 2K forms 16.00 to 19.43 dB. The 8K forms and three 2K forms in `make long` were not run. `restart_fade_2k` and `restart_fade_1d_2k` no longer restart in their 9 dB fade since the lock ratio (listed) | `make test-restart_<kind>_2k`, `make long` |
+| Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. With the 12 dB floor and the pilot vote: `level_fade_frame_2k` holds lock through a 10 dB fade at once, held for a frame, `level_tone_cut_2k` loses lock 8.23 symbol periods after the signal is cut to a tone on a continual pilot with the level restored, `level_tone_start_2k` never locks on a tone, `no_pilots_levels_2k` never locks from 0 to -30 dB, `lock_fade_frame_2k` holds lock through a 1 dB-per-symbol fade to -10 dB (17.32 dB lowest), and `acq_8k` locks as before (4,089 to 4,127). `lock_level_sweep_2k` holds lock from 30 dB under full scale but misses its MER bound at the bends of its ramp (listed). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-level_fade_frame_2k`, `test-level_tone_cut_2k`, `test-level_tone_start_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`) |
+| Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k`, `restart_branch_fade_2k_2b`, and `restart_fade_2k` and `restart_fade_1d_2k` (the signal lost for 20 symbols, 22.97 and 22.55 dB lowest). In each of these, and in `lock_loss`, `lock_loss_guard`, `reset_running` and `stop_running`, every start and restart is compared field by field with the cold state that the loops chapter's restart table names, and no difference was seen. In `make long`, on the tree before this landing and without that check, five 2K forms pass and `restart_false_acq_taps_2k`, `restart_false_acq_1d_taps_2k` and `restart_branch_fade_taps_2k_2b` fail (listed). The 8K forms have no result: two timed out at 3,600 s on a loaded machine and the others were not run | `make test-restart_<kind>_2k`, `make long` |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
-| Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 19.12 dB against 17.05 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
+| Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 20.21 dB against 18.21 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
+| Highway (100 Hz) through long echoes, one-dimensional mode with the tap search and one decision-directed pass, 2K 1/4 | Six Rayleigh paths from a pre-echo 60 samples early to an echo 300 samples late: lock held over 70 symbols after lock, bit-exact, and the RTL equals the float model on its own carriers (4.19 dB MSE over the noise, 11.46 dB MER, both). 67 of 70 symbols miss their bound from their own realized ICI and noise by up to 4.5 dB, as the float model does (listed). Two branches with independent fading: lock held, bit-exact, 66 of 70 under their bound by up to 9.3 dB (listed). The 8K form did not finish | `make test-highway_echo_1d_2k`, `make long` (`highway_echo_1d_2k_2b`, `highway_echo_1d_8k`) |
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
-| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact | `make long`, `make test-alias_pre_echo_400_2k` |
+| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact. A -3 dB pre-echo 400 samples early that fades in after lock (2K 1/4, two-dimensional): one of 25 trials moves the list, 16.43 dB lowest after the move, bit-exact, lock held (`alias_after_lock_2k`). A real echo 400 samples late: 22 trials, none moves the list, 16.67 dB lowest (`alias_late_echo_2k`). In one-dimensional mode the pre-echo after lock is kept at its alias (`alias_after_lock_1d_2k`, listed) | `make long`, `make test-alias_pre_echo_400_2k`, `make test-alias_after_lock_2k`, `make test-alias_late_echo_2k` |
+| Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB that was not traced. With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
+| Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), and `vb_pilot` fails by 2.7 ps on one endpoint, the port path `i_desc[18]` into `ramp_first_r` of the timing ramp, which the lock change did not touch (known issues). `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. `vb_dd` (13,771 cells) was stopped in detailed routing with 722 violations left after 80% of the first pass, after clock-tree synthesis had given +61.5 ps setup at the slow corner and +0.07 ps hold at the fast one. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); the others were not laid out | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
@@ -176,8 +188,8 @@ the plan's figure (about 33 macros per branch).
 - The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 12.8 and 14.7 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`). The bound is not met by any estimator on this draw.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
-- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0.
-- The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search, which looked for each output only among the eight records after the last one, while the tag steps further across a restart. The outputs were the right symbols and bit-exact (design review R6-R1, R6-R4). No restart fault in the RTL was found, and no check asserts that every unit's control state equals its reset value after a restart; the loops chapter's table of what a restart keeps was written from reading the RTL.
+- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0.
+- The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares the cleared state of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, and the kept state with what the table keeps. It compares kept state only where it differs from its cold value, so a stale window offset that happens to be 0 is not seen, and the pilot-store valid bits, the data-delay descriptors and the snapshot state are not compared. An alias result in the cycle of a restart can leave a centre for the new acquisition (R7-R2), found by reading the RTL and not covered by a test. The 8K restart runs of `make long` have no result, and `restart_false_acq_taps_2k` (no false acquisition takes place), `restart_false_acq_1d_taps_2k` (two outputs at 14.80 and 14.87 dB against 15 dB) and `restart_branch_fade_taps_2k_2b` (12.46 to 14.01 dB while the branch fades) fail in `make long` (listed).
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs now send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) and both two-branch frame runs were not run on the longer signal, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial or a mode change. `occupancy_frame_8k` was timed out at its wall-clock limit on a loaded machine after its own pass line; it needs about 2,430 s of CPU.
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
@@ -185,9 +197,13 @@ the plan's figure (about 33 macros per branch).
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
 - After a `TAP_CAP` write in mid-frame in two-dimensional mode at a 1/4 guard, the symbols up to the next frame start are interpolated around the clamped centre (188 in 2K) while the path is at 16. By the float model this costs about 0.6 dB of in-phase gain. This was found by reasoning and is not tested.
 - The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
-- The noise estimate comes from decision errors. With 64-QAM at 10 dB SNR it reads 2.8 to 4.8 dB under the AWGN, and at 20 to 30 dB 0.1 to 2.2 dB over, because the estimate's own error counts as noise.
-- Lock ratio (design review R6-L5 to R6-L7, from a review of the change): the power floor does not catch a tone on a continual pilot when the pilot power falls by 9 dB or less at the loss (for example behind a gain control that restores the level), or when a branch carries the tone from acquisition on, so such a branch can hold lock on no signal; a per-pilot vote would be needed. A noise-only branch passes the reset ratio with a probability under 6·10^-5 per symbol in 2K. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz (195 km/h at 690 MHz), which was worked out, not run. No 8K pilotless signal was run. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
-- `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `level_sweep_2k`, `level_rise_2k` and `level_no_pilots_2k` pass with the lock ratio. `level_fade_frame_2k` (listed) fades by 10 dB at once, which the power floor (9 dB) takes for a lost signal, so lock falls (design review R6-L8). `restart_fade_2k` and `restart_fade_1d_2k` (listed) wait for a restart in a 9 dB fade that no longer comes.
+- The noise estimate is corrected for the bias of decision errors by a table per constellation over the measured MER. On the tap path at 25 and 30 dB SNR it reads 1.7 to 4.2 dB over the AWGN, because the noise at the decision carries a receiver residual near -26 dB that was not traced (`noise_2k_64qam_30` in CI, `noise_2k_64qam_25` and `noise_2k_qpsk_30` in `make long`, listed). With two branches or a frequency-selective channel the correction is taken from the combined MER and is only approximate (design review R7-N3). The `MER` register is not corrected.
+- Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
+- `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
+- A -3 dB pre-echo that appears after lock in one-dimensional mode is kept at its grid alias, because the alias trial is taken in two-dimensional mode only, so the output reads about -1 dB with lock set (`alias_after_lock_1d_2k`, listed, design review R7-H1). In two-dimensional mode eight symbols leave at 4.3 to 12.0 dB with lock set before the trial moves the list, and no status bit marks them (R7-H2). This is data corruption with lock set and blocks release 1.0.
+- Highway through long echoes (`highway_echo_1d_2k`, listed, and `highway_echo_1d_2k_2b` in `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 4.5 dB in one branch and 9.3 dB in two (design review R7-H4, R7-H5). The cause was not traced. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
+- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation, which aliases echoes beyond N/12 (design review R7-F4), a fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
+- `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
 - Carrier tables that mark fewer data carriers than the mode's count leave a symbol without `tlast` (an assertion fires). A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
 - In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
@@ -195,12 +211,11 @@ the plan's figure (about 33 macros per branch).
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: `.ci/run` (coverage included) took 25 minutes 8 seconds on this 8-core machine with three of the fade and level tests not yet listed, inside the half-hour aim. On 2 cores it would take well over half an hour.
-- `make synth BLOCK=vb_pilot` (107,323 cells) fails setup by 2.7 ps on one endpoint, from the input port `i_desc[18]` into `ramp_first_r`. In the full build the same unit met +275.0 ps before the lock change, where `i_desc` comes from a register in `vb_seq`, and the full build was not synthesized again. Not fixed.
+- `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). VB_PILOT_SYNTH
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_seq` passes `make pnr` from an earlier landing, `vb_dd` was stopped in detailed routing, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
-- The twelve `vb_rotate` instances take a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Sharing one table per unit, or a ROM macro, was not tried.
+- The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
-- Window placement still comes from coarse timing alone while `TAP_CAP` is 0. A placement search on every output symbol with the tap cap at 0 was specified, built, reviewed and followed in the top-level model on the branch `place-search`, where its review's findings (noise taps walking the window in a fade, and a one-dimensional centre that pushed the main path out of the own-pilot span) are fixed and `place_search_2k` and `acq_8k` pass bit-exact. It is not merged, because two of its planted faults survive (one flips a flag that feeds only an assertion, one widens the cast of a constant) while the two waivers allowed are already used, and the branch was not run through the whole suite. `rand_2k_e` and `rand_2k_g` (1/16 guard) therefore still lose 3.9 and 0.7 dB to the float model, and `tap_reject_2k` (listed) still reads 12.60 to 13.52 dB with a best-fit gain of 1.08. On the branch the float model confirms its cause: around the clamped grid centre 188 the interpolated estimate gives 13.92 to 14.02 dB with gain 1.08, and around the path at 16 it gives 16.39 to 16.50 dB (`make test-py_estimate_centre` there).
+- Window placement still comes from coarse timing alone while `TAP_CAP` is 0, so `tap_reject_2k` (listed, 12.60 to 13.52 dB with a best-fit gain of 1.08), `rand_2k_e` and `rand_2k_g` (`make long`, listed) keep their losses. A placement search on every output symbol at cap 0 with an estimate centre was built again and fixed `tap_reject_2k` (15.53 to 16.05 dB), but its job list for a 2K 1/4 symbol (31,578 cycles) exceeds the period at the tests' input rate of one sample per 10 cycles, so six `path*_2k` runs that pass dropped a window, and a review found that at cap 0 it would interpolate an untried pre-echo alias around the estimate centre and, in one-dimensional mode, place the window on Doppler images of the grid (design review R7-P1 to R7-P3). It is not merged.
 - `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
 - Recorded 8K float runs feed one sample per 20 cycles, faster than 10 Msps, and the tap-path runs one per 40 (2K) or 80 (8K) cycles.
 - Verilator 5.052 drops the mask of a packed-struct field passed straight into a class constructor, and prints such a field of an array element with unmasked upper bits. The model and the record copy such fields into sized locals first; other call sites have not been searched.
-- Test prologues still repeat the snapshot request-and-wait loop in four test files, and `place_tests.sv` its own estimator prologue.
