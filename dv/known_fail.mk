@@ -138,7 +138,7 @@ KNOWN_FAIL += lock_level_sweep_2k
 # (alias_after_lock_2k) passes.
 KNOWN_FAIL += alias_after_lock_1d_2k
 
-# highway_echo_1d_2k (2K 1/4, one-dimensional, taps and one decision-directed
+# make long: highway_echo_1d_2k (2K 1/4, one-dimensional, taps and one decision-directed
 # pass, six Rayleigh paths at 100 Hz from a -6 dB pre-echo 60 samples ahead
 # to an echo 300 samples late, 25 dB SNR): lock holds over 70 output symbols
 # with no drop, every output matches the model, and the float comparison

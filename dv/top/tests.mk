@@ -77,8 +77,10 @@ TOP_LONG_TESTS += lock_fade_frame_2k
 # Highway Doppler through long echoes with the tap search and the
 # decision-directed pass, and the alias trial on a pre-echo that comes after
 # lock and on a real late echo that it must leave alone
-TOP_TESTS += highway_echo_1d_2k alias_after_lock_2k alias_after_lock_1d_2k alias_late_echo_2k
-TOP_LONG_TESTS += highway_echo_1d_8k highway_echo_1d_2k_2b alias_after_lock_8k \
+# highway_echo_1d_2k takes about 10.5 minutes of CPU, so under the coverage build
+# it passes the 900 s wall-clock limit of a CI test, and it runs in make long
+TOP_TESTS += alias_after_lock_2k alias_after_lock_1d_2k alias_late_echo_2k
+TOP_LONG_TESTS += highway_echo_1d_2k highway_echo_1d_8k highway_echo_1d_2k_2b alias_after_lock_8k \
   alias_after_lock_1d_8k alias_late_echo_8k
 # Noise estimate against the AWGN and against the noise at the decision, one
 # path in 2K, per constellation and SNR, on the tap path and (_interp) on the
