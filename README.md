@@ -132,14 +132,14 @@ at `-O1` and share one compiler cache per build folder.
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
 | Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 20.21 dB against 18.21 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
-| Highway (100 Hz) through long echoes, one-dimensional mode with the tap search and one decision-directed pass, 2K 1/4 | Six Rayleigh paths from a pre-echo 60 samples early to an echo 300 samples late: lock held over 70 symbols after lock, bit-exact, and the RTL equals the float model on its own carriers (4.19 dB MSE over the noise, 11.46 dB MER, both). 67 of 70 symbols miss their bound from their own realized ICI and noise by up to 4.5 dB, as the float model does (listed). Two branches with independent fading: lock held, bit-exact, 66 of 70 under their bound by up to 9.3 dB (listed). The 8K form did not finish | `make test-highway_echo_1d_2k`, `make long` (`highway_echo_1d_2k_2b`, `highway_echo_1d_8k`) |
+| Highway (100 Hz) through long echoes, one-dimensional mode with the tap search and one decision-directed pass, 2K 1/4 | Six Rayleigh paths from a pre-echo 60 samples early to an echo 300 samples late: lock held over 70 symbols after lock, bit-exact, and the RTL equals the float model on its own carriers (4.19 dB MSE over the noise, 11.46 dB MER, both). 67 of 70 symbols miss their bound from their own realized ICI and noise by up to 4.5 dB, as the float model does (listed). Two branches with independent fading: lock held, bit-exact, 66 of 70 under their bound by up to 9.3 dB (listed). The 2K form runs in `make long`, because at about 10.5 minutes of CPU it passes the 900 s limit of a CI test under the coverage build. The 8K form did not finish | `make long` (`highway_echo_1d_2k`, `highway_echo_1d_2k_2b`, `highway_echo_1d_8k`) |
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
 | Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact. A -3 dB pre-echo 400 samples early that fades in after lock (2K 1/4, two-dimensional): one of 25 trials moves the list, 16.43 dB lowest after the move, bit-exact, lock held (`alias_after_lock_2k`). A real echo 400 samples late: 22 trials, none moves the list, 16.67 dB lowest (`alias_late_echo_2k`). In one-dimensional mode the pre-echo after lock is kept at its alias (`alias_after_lock_1d_2k`, listed) | `make long`, `make test-alias_pre_echo_400_2k`, `make test-alias_after_lock_2k`, `make test-alias_late_echo_2k` |
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB that was not traced. With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), and `vb_pilot` fails by 2.7 ps on one endpoint, the port path `i_desc[18]` into `ramp_first_r` of the timing ramp, which the lock change did not touch (known issues). `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
-| Layout (every net routed, no DRC, setup and hold at both corners) | `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. `vb_dd` (13,771 cells) was stopped in detailed routing with 722 violations left after 80% of the first pass, after clock-tree synthesis had given +61.5 ps setup at the slow corner and +0.07 ps hold at the fast one. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); the others were not laid out | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
+| Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization, 9,043 s on a loaded machine, on this landing's `vb_dd` RTL. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint` and `vb_loops` were not laid out | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
 | Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of `make synth`: every control output but `o_m_axis_tlast` known from the first cycle after reset, 331 register and table accesses over 1,339 cycles match the register table except `VERSION`, which that netlist predates. `o_m_axis_tlast` is now gated with `tvalid` and `VERSION` is built, but no netlist with both has been made, so the test does not pass yet (known issues). 363 s to compile, 481 s CPU to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
@@ -191,7 +191,7 @@ the plan's figure (about 33 macros per branch).
 - `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0.
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares the cleared state of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, and the kept state with what the table keeps. It compares kept state only where it differs from its cold value, so a stale window offset that happens to be 0 is not seen, and the pilot-store valid bits, the data-delay descriptors and the snapshot state are not compared. An alias result in the cycle of a restart can leave a centre for the new acquisition (R7-R2), found by reading the RTL and not covered by a test. The 8K restart runs of `make long` have no result, and `restart_false_acq_taps_2k` (no false acquisition takes place), `restart_false_acq_1d_taps_2k` (two outputs at 14.80 and 14.87 dB against 15 dB) and `restart_branch_fade_taps_2k_2b` (12.46 to 14.01 dB while the branch fades) fail in `make long` (listed).
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
-- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs now send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) and both two-branch frame runs were not run on the longer signal, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial or a mode change. `occupancy_frame_8k` was timed out at its wall-clock limit on a loaded machine after its own pass line; it needs about 2,430 s of CPU.
+- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) OCC_1D_STATUS. Both two-branch frame runs and the new `occupancy_frame_8k_mode_change` (an estimation-mode change inside the frame run) were not run, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial: the only 8K alias case no longer needs one. `occupancy_frame_8k` needs about 2,430 s of CPU.
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
@@ -201,7 +201,7 @@ the plan's figure (about 33 macros per branch).
 - Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
 - A -3 dB pre-echo that appears after lock in one-dimensional mode is kept at its grid alias, because the alias trial is taken in two-dimensional mode only, so the output reads about -1 dB with lock set (`alias_after_lock_1d_2k`, listed, design review R7-H1). In two-dimensional mode eight symbols leave at 4.3 to 12.0 dB with lock set before the trial moves the list, and no status bit marks them (R7-H2). This is data corruption with lock set and blocks release 1.0.
-- Highway through long echoes (`highway_echo_1d_2k`, listed, and `highway_echo_1d_2k_2b` in `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 4.5 dB in one branch and 9.3 dB in two (design review R7-H4, R7-H5). The cause was not traced. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
+- Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 4.5 dB in one branch and 9.3 dB in two (design review R7-H4, R7-H5). The cause was not traced. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
 - The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation, which aliases echoes beyond N/12 (design review R7-F4), a fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
@@ -211,8 +211,8 @@ the plan's figure (about 33 macros per branch).
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: `.ci/run` (coverage included) took 25 minutes 8 seconds on this 8-core machine with three of the fade and level tests not yet listed, inside the half-hour aim. On 2 cores it would take well over half an hour.
-- `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). VB_PILOT_SYNTH
-- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_seq` passes `make pnr` from an earlier landing, `vb_dd` was stopped in detailed routing, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
+- `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). `make synth BLOCK=vb_pilot` on the tree with that fix meets setup by +20.4 ps and fast-corner hold by +12.1 ps (107,958 cells, worst path `i_ramp[1]` into `ramp_step_r[27]`), but the continual-pilot vote merged after it adds two multipliers and a compare to `vb_pilot_meas`, and the unit was not synthesized again with them.
+- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` (new in this landing) was killed by the kernel for memory at 4.3 GB after 9.6 minutes while eight simulations shared the machine, and a second attempt was stopped for the same reason. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
 - Window placement still comes from coarse timing alone while `TAP_CAP` is 0, so `tap_reject_2k` (listed, 12.60 to 13.52 dB with a best-fit gain of 1.08), `rand_2k_e` and `rand_2k_g` (`make long`, listed) keep their losses. A placement search on every output symbol at cap 0 with an estimate centre was built again and fixed `tap_reject_2k` (15.53 to 16.05 dB), but its job list for a 2K 1/4 symbol (31,578 cycles) exceeds the period at the tests' input rate of one sample per 10 cycles, so six `path*_2k` runs that pass dropped a window, and a review found that at cap 0 it would interpolate an untried pre-echo alias around the estimate centre and, in one-dimensional mode, place the window on Doppler images of the grid (design review R7-P1 to R7-P3). It is not merged.
