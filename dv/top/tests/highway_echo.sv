@@ -86,31 +86,7 @@ class highway_echo_test extends highway_test;
 
   // The profile on one branch, with its own path phases and angles of arrival
   function void shape_paths(vb_channel paths);
-    real total = 0.0;
-    real amplitude;
-    real phase;
-    int scale = tx.fft_size / 2048;
-    foreach (profile_db[t]) total += 10.0 ** (profile_db[t] / 10.0);
-    paths.sinusoids = SINUSOIDS;
-    paths.tap_count = profile_delays.size();
-    paths.delays = new[profile_delays.size()];
-    paths.gain_re = new[profile_delays.size()];
-    paths.gain_im = new[profile_delays.size()];
-    paths.angles = new[profile_delays.size()];
-    paths.phases = new[profile_delays.size()];
-    foreach (profile_delays[t]) begin
-      paths.delays[t] = scale * profile_delays[t];
-      amplitude = $sqrt(10.0 ** (profile_db[t] / 10.0) / total);
-      phase = 2.0 * PI * vb_channel::uniform();
-      paths.gain_re[t] = amplitude * $cos(phase);
-      paths.gain_im[t] = amplitude * $sin(phase);
-      paths.angles[t] = new[SINUSOIDS];
-      paths.phases[t] = new[SINUSOIDS];
-      foreach (paths.angles[t][m]) begin
-        paths.angles[t][m] = 2.0 * PI * vb_channel::uniform();
-        paths.phases[t][m] = 2.0 * PI * vb_channel::uniform();
-      end
-    end
+    draw_paths(paths);
     paths.doppler = fd_tu;
     paths.ppm = 0.0;
     paths.ppm_milli = 0;

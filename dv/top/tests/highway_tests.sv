@@ -117,34 +117,39 @@ class highway_test extends path_test;
     return sum / real'(GRID_1D - 1) / (PILOT_AMPLITUDE * PILOT_AMPLITUDE);
   endfunction
 
-  // Highway paths in place of the drawn ones, each a sum of sinusoids at
-  // random angles of arrival
-  virtual function void shape_signal();
+  // The profile on one channel, each path a sum of sinusoids at random angles
+  // of arrival
+  function void draw_paths(vb_channel paths);
     real total = 0.0;
     real amplitude;
     real phase;
     int scale = tx.fft_size / 2048;
     foreach (profile_db[t]) total += 10.0 ** (profile_db[t] / 10.0);
-    channel.sinusoids = SINUSOIDS;
-    channel.tap_count = profile_delays.size();
-    channel.delays = new[profile_delays.size()];
-    channel.gain_re = new[profile_delays.size()];
-    channel.gain_im = new[profile_delays.size()];
-    channel.angles = new[profile_delays.size()];
-    channel.phases = new[profile_delays.size()];
+    paths.sinusoids = SINUSOIDS;
+    paths.tap_count = profile_delays.size();
+    paths.delays = new[profile_delays.size()];
+    paths.gain_re = new[profile_delays.size()];
+    paths.gain_im = new[profile_delays.size()];
+    paths.angles = new[profile_delays.size()];
+    paths.phases = new[profile_delays.size()];
     foreach (profile_delays[t]) begin
-      channel.delays[t] = scale * profile_delays[t];
+      paths.delays[t] = scale * profile_delays[t];
       amplitude = $sqrt(10.0 ** (profile_db[t] / 10.0) / total);
       phase = 2.0 * PI * vb_channel::uniform();
-      channel.gain_re[t] = amplitude * $cos(phase);
-      channel.gain_im[t] = amplitude * $sin(phase);
-      channel.angles[t] = new[SINUSOIDS];
-      channel.phases[t] = new[SINUSOIDS];
-      foreach (channel.angles[t][m]) begin
-        channel.angles[t][m] = 2.0 * PI * vb_channel::uniform();
-        channel.phases[t][m] = 2.0 * PI * vb_channel::uniform();
+      paths.gain_re[t] = amplitude * $cos(phase);
+      paths.gain_im[t] = amplitude * $sin(phase);
+      paths.angles[t] = new[SINUSOIDS];
+      paths.phases[t] = new[SINUSOIDS];
+      foreach (paths.angles[t][m]) begin
+        paths.angles[t][m] = 2.0 * PI * vb_channel::uniform();
+        paths.phases[t][m] = 2.0 * PI * vb_channel::uniform();
       end
     end
+  endfunction
+
+  // Highway paths in place of the drawn ones
+  virtual function void shape_signal();
+    draw_paths(channel);
     fd_tu = HIGHWAY_HZ * real'(tx.fft_size) * USEFUL_US_PER_SAMPLE * 1e-6;
     channel.doppler = fd_tu;
 
