@@ -191,7 +191,7 @@ the plan's figure (about 33 macros per branch).
 - `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0.
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares the cleared state of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, and the kept state with what the table keeps. It compares kept state only where it differs from its cold value, so a stale window offset that happens to be 0 is not seen, and the pilot-store valid bits, the data-delay descriptors and the snapshot state are not compared. An alias result in the cycle of a restart can leave a centre for the new acquisition (R7-R2), found by reading the RTL and not covered by a test. The 8K restart runs of `make long` have no result, and `restart_false_acq_taps_2k` (no false acquisition takes place), `restart_false_acq_1d_taps_2k` (two outputs at 14.80 and 14.87 dB against 15 dB) and `restart_branch_fade_taps_2k_2b` (12.46 to 14.01 dB while the branch fades) fail in `make long` (listed).
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
-- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) OCC_1D_STATUS. Both two-branch frame runs and the new `occupancy_frame_8k_mode_change` (an estimation-mode change inside the frame run) were not run, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial: the only 8K alias case no longer needs one. `occupancy_frame_8k` needs about 2,430 s of CPU.
+- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) ran on this landing's starting tree to tag 71 (frame sync from tag 31, index 56 of the frame) with no drop logged, and then ended unfinished with its session, short of its end condition near tag 98, so it gives no `OCC_PEAK` yet. Its outputs on the 32-path channel read 5.1 to 6.0 dB, which the occupancy test does not judge (the tap model on dense clusters, R6-C1). Both two-branch frame runs and the new `occupancy_frame_8k_mode_change` (an estimation-mode change inside the frame run) were not run, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial: the only 8K alias case no longer needs one. `occupancy_frame_8k` needs about 2,430 s of CPU.
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
@@ -210,7 +210,7 @@ the plan's figure (about 33 macros per branch).
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
-- CI time: `.ci/run` (coverage included) took 25 minutes 8 seconds on this 8-core machine with three of the fade and level tests not yet listed, inside the half-hour aim. On 2 cores it would take well over half an hour.
+- CI time: `.ci/run` (coverage, formal and planted faults included) took about 50 minutes on this 8-core machine while synthesis, a layout and other simulations shared it, over the half-hour aim. It took 25 minutes on the machine alone in the previous landing. On 2 cores it would take well over an hour.
 - `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). `make synth BLOCK=vb_pilot` on the tree with that fix meets setup by +20.4 ps and fast-corner hold by +12.1 ps (107,958 cells, worst path `i_ramp[1]` into `ramp_step_r[27]`), but the continual-pilot vote merged after it adds two multipliers and a compare to `vb_pilot_meas`, and the unit was not synthesized again with them.
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` (new in this landing) was killed by the kernel for memory at 4.3 GB after 9.6 minutes while eight simulations shared the machine, and a second attempt was stopped for the same reason. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
