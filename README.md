@@ -138,7 +138,7 @@ at `-O1` and share one compiler cache per build folder.
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB that was not traced. With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC: `vb_loops` +104.1 ps (lock ratio, floor and margin), and `vb_pilot` fails by 2.7 ps on one endpoint, the port path `i_desc[18]` into `ramp_first_r` of the timing ramp, which the lock change did not touch (known issues). `vb_regs` and `vb_top` (version register, `tlast` gate) were not synthesized again. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC, each on its own branch before the merge: `vb_loops` +254.0 ps (12 dB floor and pilot vote, 34,993 cells), `vb_eq` +251.6 ps (noise correction, 96,113 cells) and `vb_pilot` +20.4 ps with the ramp-mode register (107,958 cells, before the pilot vote was added to it). `vb_tapest` and `vb_regs` (fallback, new registers), `vb_tint` and `vb_fint` (octant tables) and `vb_top` were not synthesized again. A full synthesis of this landing's starting tree was still running at the landing, after about 3 hours 15 minutes under load, and gives no figure. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization, 9,043 s on a loaded machine, on this landing's `vb_dd` RTL. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint` and `vb_loops` were not laid out | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
 | Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of `make synth`: every control output but `o_m_axis_tlast` known from the first cycle after reset, 331 register and table accesses over 1,339 cycles match the register table except `VERSION`, which that netlist predates. `o_m_axis_tlast` is now gated with `tvalid` and `VERSION` is built, but no netlist with both has been made, so the test does not pass yet (known issues). 363 s to compile, 481 s CPU to run | `make netlist` |
 
