@@ -100,8 +100,9 @@ known issues below give each.
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`, which fails under 90% of lines or branches in any unit or on a cover point of `dv/top/vb_cover.sv` that no test reaches and that is not listed in `dv/known_fail.mk` |
 | `make sqnr` | FFT SQNR against NumPy |
+| `make float-set` | The random channel set against the float model in every configuration, 2K at 10 to 30 dB and 8K at 10, 20 and 30 dB (256 runs, outside CI), with the worst MSE and MER difference per configuration; `make float-set-report` judges finished runs |
 | `make mutants` | Planted faults of `dv/mutants/table.tsv` against their tests |
-| `make synth` | Synthesis and timing of the full one-branch `vb_top` on ASAP7 at 1,876 ps, slow corner, before placement (about 70 minutes on an idle machine, 2 hours 10 minutes under load); `BLOCK=units` runs every unit from its own file list with the same config and SDC, `BLOCK=vb_<unit>` one unit |
+| `make synth` | Synthesis and timing of the full one-branch `vb_top` on ASAP7 at 1,876 ps, slow corner, before placement (about 70 minutes on an idle machine, 2 hours 10 minutes under load); `BLOCK=vb_top_2b` the two-branch build, `BLOCK=units` every unit from its own file list with the same config and SDC, `BLOCK=vb_<unit>` one unit |
 | `make pnr` | The OpenROAD flow through routing, unit by unit from one config and SDC (`BLOCK=vb_<unit>`) |
 | `make netlist` | The synthesized one-branch `vb_top` from `make synth`, in Icarus from unknown state: every control output known after reset, then register and table accesses against the register table. `BLOCK=vb_seq` runs the routed `vb_seq` from `make pnr BLOCK=vb_seq` with a short job list |
 
