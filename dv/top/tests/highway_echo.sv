@@ -122,34 +122,6 @@ class highway_echo_test extends highway_test;
     env.write(REG_DD_CTRL, {20'h0, 4'(DD_SWEEPS), 8'(DD_REL_MIN)});
   endtask
 
-  // Mean taps of one branch over the useful part of a record, and the
-  // variance of the taps about them
-  function void branch_taps(vb_channel paths, int record, output real mean_re[],
-                            output real mean_im[], output real varying);
-    vb_symbol_truth truth = source.truth[record];
-    real re;
-    real im;
-    real at;
-    real power;
-    mean_re = new[paths.delays.size()];
-    mean_im = new[paths.delays.size()];
-    varying = 0.0;
-    foreach (paths.delays[t]) begin
-      mean_re[t] = 0.0;
-      mean_im[t] = 0.0;
-      power = 0.0;
-      for (int p = 0; p < GAIN_POINTS; p++) begin
-        at = real'(truth.start_sample + tx.guard_length + paths.delays[t]) +
-            (real'(p) + 0.5) * real'(tx.fft_size) / real'(GAIN_POINTS);
-        paths.tap_gain(t, at, re, im);
-        mean_re[t] += re / real'(GAIN_POINTS);
-        mean_im[t] += im / real'(GAIN_POINTS);
-        power += (re * re + im * im) / real'(GAIN_POINTS);
-      end
-      varying += power - (mean_re[t] ** 2 + mean_im[t] ** 2);
-    end
-  endfunction
-
   // Weighted MER of one output symbol and its bound
   function void judge_echo(int i);
     vb_symbol_truth truth = source.truth[out_record[i]];
@@ -158,6 +130,7 @@ class highway_echo_test extends highway_test;
     real mean_re[][];
     real mean_im[][];
     real varying[];
+    real total;
     real angle;
     real h_re;
     real h_im;
@@ -182,7 +155,7 @@ class highway_echo_test extends highway_test;
     mean_im = new[branches];
     varying = new[branches];
     foreach (source.channels[b])
-      branch_taps(source.channels[b], out_record[i], mean_re[b], mean_im[b], varying[b]);
+      path_taps(source.channels[b], out_record[i], mean_re[b], mean_im[b], varying[b], total);
     foreach (truth.kind[k]) if (truth.kind[k] == CARRIER_SP) pilots++;
     beta = real'(profile_delays.size()) / (real'(pilots) * PILOT_POWER);
 

@@ -166,27 +166,27 @@ class highway_test extends path_test;
         estimate_noise, 10.0 * $log10(1.0 + estimate_noise), IMPLEMENTATION_DB);
   endfunction
 
-  // Tap gains of one symbol, averaged over its useful part, and the ICI
-  // share that this realization puts on it
-  function void symbol_taps(int record, output real mean_re[], output real mean_im[],
-                            output real ici);
+  // Taps of one channel averaged over the useful part of a record, their
+  // variance about those means, and their total power
+  function void path_taps(vb_channel paths, int record, output real mean_re[],
+                          output real mean_im[], output real varying, output real total);
     vb_symbol_truth truth = source.truth[record];
     real re;
     real im;
     real at;
     real power;
-    real total = 0.0;
-    real varying = 0.0;
-    mean_re = new[channel.delays.size()];
-    mean_im = new[channel.delays.size()];
-    foreach (channel.delays[t]) begin
+    total = 0.0;
+    varying = 0.0;
+    mean_re = new[paths.delays.size()];
+    mean_im = new[paths.delays.size()];
+    foreach (paths.delays[t]) begin
       mean_re[t] = 0.0;
       mean_im[t] = 0.0;
       power = 0.0;
       for (int p = 0; p < GAIN_POINTS; p++) begin
-        at = real'(truth.start_sample + tx.guard_length + channel.delays[t]) +
+        at = real'(truth.start_sample + tx.guard_length + paths.delays[t]) +
             (real'(p) + 0.5) * real'(tx.fft_size) / real'(GAIN_POINTS);
-        channel.tap_gain(t, at, re, im);
+        paths.tap_gain(t, at, re, im);
         mean_re[t] += re / real'(GAIN_POINTS);
         mean_im[t] += im / real'(GAIN_POINTS);
         power += (re * re + im * im) / real'(GAIN_POINTS);
@@ -194,6 +194,15 @@ class highway_test extends path_test;
       total += power;
       varying += power - (mean_re[t] ** 2 + mean_im[t] ** 2);
     end
+  endfunction
+
+  // Tap gains of one symbol, averaged over its useful part, and the ICI
+  // share that this realization puts on it
+  function void symbol_taps(int record, output real mean_re[], output real mean_im[],
+                            output real ici);
+    real varying;
+    real total;
+    path_taps(channel, record, mean_re, mean_im, varying, total);
     ici = varying / total;
   endfunction
 
