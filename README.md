@@ -133,7 +133,7 @@ at `-O1` and share one compiler cache per build folder.
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
 | Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 20.21 dB against 18.21 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
-| Highway (100 Hz) through long echoes, one-dimensional mode with the tap search and one decision-directed pass, 2K 1/4 | Six Rayleigh paths from a pre-echo 60 samples early to an echo 300 samples late: lock held over 70 symbols after lock, bit-exact, and the RTL equals the float model on its own carriers (4.19 dB MSE over the noise, 11.46 dB MER, both). 67 of 70 symbols miss their bound from their own realized ICI and noise by up to 4.5 dB, as the float model does (listed). Two branches with independent fading: lock held, bit-exact, 66 of 70 under their bound by up to 9.3 dB (listed). The 2K form runs in `make long`, because at about 10.5 minutes of CPU it passes the 900 s limit of a CI test under the coverage build. The 8K form did not finish | `make long` (`highway_echo_1d_2k`, `highway_echo_1d_2k_2b`, `highway_echo_1d_8k`) |
+| Highway (100 Hz) through long echoes, one-dimensional mode with the tap search and one decision-directed pass, 2K 1/4 | Six Rayleigh paths from a pre-echo 60 samples early to an echo 300 samples late: lock held over 70 symbols after lock, bit-exact, and the RTL equals the float model on its own carriers (4.19 dB MSE over the noise, 11.46 dB MER, both). 67 of 70 symbols miss their bound from their own realized ICI and noise, by up to 4.5 dB on the branch where it was written and by 5.2 dB on the merged tree (tag 29, 18.40 dB against 23.60 dB), as the float model does on its branch (listed). Two branches with independent fading: lock held, bit-exact, 66 of 70 under their bound by up to 9.3 dB (listed). The 2K form runs in `make long`, because at about 10.5 minutes of CPU it passes the 900 s limit of a CI test under the coverage build. The 8K form did not finish | `make long` (`highway_echo_1d_2k`, `highway_echo_1d_2k_2b`, `highway_echo_1d_8k`) |
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
 | Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact. A -3 dB pre-echo 400 samples early that fades in after lock (2K 1/4, two-dimensional): one of 25 trials moves the list, 16.43 dB lowest after the move, bit-exact, lock held (`alias_after_lock_2k`). A real echo 400 samples late: 22 trials, none moves the list, 16.67 dB lowest (`alias_late_echo_2k`). In one-dimensional mode the pre-echo after lock is kept at its alias (`alias_after_lock_1d_2k`, listed) | `make long`, `make test-alias_pre_echo_400_2k`, `make test-alias_after_lock_2k`, `make test-alias_late_echo_2k` |
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB that was not traced. With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
@@ -202,7 +202,7 @@ the plan's figure (about 33 macros per branch).
 - Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
 - A -3 dB pre-echo that appears after lock in one-dimensional mode is kept at its grid alias, because the alias trial is taken in two-dimensional mode only, so the output reads about -1 dB with lock set (`alias_after_lock_1d_2k`, listed, design review R7-H1). In two-dimensional mode eight symbols leave at 4.3 to 12.0 dB with lock set before the trial moves the list, and no status bit marks them (R7-H2). This is data corruption with lock set and blocks release 1.0.
-- Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 4.5 dB in one branch and 9.3 dB in two (design review R7-H4, R7-H5). The cause was not traced. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
+- Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was not traced. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
 - The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation, which aliases echoes beyond N/12 (design review R7-F4), a fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
