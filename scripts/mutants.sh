@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Planted faults: mutants.sh draw UNIT COUNT TEST FILE... | run OUTDIR [UNIT...] | one ID OUTDIR
 #   draw appends COUNT rows for UNIT to dv/mutants/table.tsv, half of them on
-#   control lines; run applies each row to a copy of the tree and runs its test
+#   control lines, from whole files or FILE:FIRST-LAST ranges; run applies
+#   each row to a copy of the tree and runs its test
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/table.tsv
@@ -42,10 +43,18 @@ mutate() {
   return 1
 }
 
-# Logic lines of a unit: no comments, declarations or assertion blocks
+# Logic lines of a unit: no comments, declarations or assertion blocks. A file
+# given as FILE:FIRST-LAST offers only the lines of that range.
 candidates() {
-  for file in "$@"; do
-    awk -v f="${file#"$root"/}" '
+  for entry in "$@"; do
+    local file=${entry%%:*} first=1 last=0
+    if [[ "$entry" == *:*-* ]]; then
+      first=${entry##*:}
+      last=${first#*-}
+      first=${first%-*}
+    fi
+    awk -v f="${file#"$root"/}" -v first="$first" -v last="$last" '
+      NR < first || (last > 0 && NR > last) { next }
       /`ifndef SYNTHESIS/ { skip = 1 }
       /`endif/ { if (skip) { skip = 0; next } }
       skip { next }
@@ -150,7 +159,7 @@ PY
     [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
     ;;
   *)
-    echo "usage: mutants.sh draw UNIT COUNT TEST FILE... | run OUTDIR [UNIT...] | one ID OUTDIR"
+    echo "usage: mutants.sh draw UNIT COUNT TEST FILE[:FIRST-LAST]... | run OUTDIR [UNIT...] | one ID OUTDIR"
     exit 2
     ;;
 esac
