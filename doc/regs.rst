@@ -43,8 +43,9 @@ Tables
        so each maps to an ASAP7 ``fakeram7_256x32`` macro
      - ``i_sign_addr[p]`` / ``o_sign_word[p]``, data the cycle after the address
    * - Coefficients (256 x 16)
-     - Four ``vb_ram_sp`` of 64 x 16 per branch, one per tap column (word
-       ``4r + t`` sits in column ``t`` at row ``r``), so they stay in flops
+     - One ``vb_ram_1r1w`` of 64 x 64 per branch, a row of four taps per word
+       (word ``4r + t`` in bits ``16t+15:16t`` of row ``r``), written one tap
+       at a time through the write mask, in one ``fakeregfile_128x64``
      - ``i_coef_row_addr[b]`` / ``o_coef_row[b]``, a row of four taps (tap 3
        in bits 63:48) the cycle after the address
    * - Continual-pilot positions (177 x 13)
@@ -60,7 +61,8 @@ Tables
      - Flops
      - ``o_gain``, every entry at once
    * - Snapshot (per branch 2 x 32 x 45)
-     - One ``vb_ram_1r1w`` per branch, 2,880 bits, flops
+     - One ``vb_ram_1r1w`` per branch, 2,880 bits, in one
+       ``fakeregfile_128x64``
      - Written by the tap estimator
 
 All replicas of a RAM table are written together from APB. APB owns the RAM

@@ -1,27 +1,31 @@
 // Two-port RAM wrapper, one read and one write port
 //
 // Read data is valid the cycle after the read. A read and a write of the same
-// address in one cycle return the old contents. For synthesis an array over
-// 4,096 bits is built from ASAP7 fakeregfile_128x64 macros.
+// address in one cycle return the old contents, and a write changes only the
+// bits set in its mask. For synthesis an array over FLOP_BITS bits is built
+// from ASAP7 fakeregfile_128x64 macros.
 module vb_ram_1r1w #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
+    parameter int FLOP_BITS = 4096,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
     input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic [ WIDTH-1:0] i_wr_mask,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rd_data
 );
 
 `ifdef VB_MACROS
-  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+  localparam bit MACROS = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACROS = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACROS && (DEPTH * WIDTH > FLOP_BITS);
 
   if (USE_MACRO) begin : g_macro
     localparam int MACRO_DEPTH = 128;
@@ -33,11 +37,13 @@ module vb_ram_1r1w #(
 
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
+    logic [COLS*MACRO_WIDTH-1:0] wmask_padded;
     logic [ROW_W-1:0] wr_row;
     logic [ROW_W-1:0] rd_row;
     logic [ROW_W-1:0] rd_row_r;
 
     assign wdata_padded = (COLS * MACRO_WIDTH)'(i_wr_data);
+    assign wmask_padded = (COLS * MACRO_WIDTH)'(i_wr_mask);
     assign wr_row = (ROWS > 1) ? ROW_W'(i_wr_addr >> MACRO_ADDR_W) : '0;
     assign rd_row = (ROWS > 1) ? ROW_W'(i_rd_addr >> MACRO_ADDR_W) : '0;
 
@@ -58,7 +64,7 @@ module vb_ram_1r1w #(
             .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
             .waddr_in (MACRO_ADDR_W'(i_wr_addr)),
             .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ('1)
+            .wmask_in (wmask_padded[col*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -70,7 +76,7 @@ module vb_ram_1r1w #(
 
     always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
-        mem[i_wr_addr] <= i_wr_data;
+        mem[i_wr_addr] <= (mem[i_wr_addr] & ~i_wr_mask) | (i_wr_data & i_wr_mask);
       end
     end
 

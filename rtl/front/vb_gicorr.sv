@@ -138,6 +138,7 @@ module vb_gicorr #(
       .i_wr_en  (pass_active_r && pass_count_r == 2'd3),
       .i_wr_addr(write_ptr_r),
       .i_wr_data({cur_re_r, cur_im_r, cur_energy_r}),
+      .i_wr_mask('1),
       .i_rd_en  (pass_active_r),
       .i_rd_addr(read_addr),
       .o_rd_data(old_word)

@@ -171,16 +171,21 @@ module vb_regs_snap
     end
   end
 
-  // Tap list RAMs, one bank per half of the address space
+  // Tap list RAMs, one bank per half of the address space. Each list goes
+  // into a register file even though it is under the wrapper's flop limit,
+  // because 2,880 bits in flops with their write decode and read mux take
+  // about 15,000 cells, eight times the area of the macro.
   for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_branch
     vb_ram_1r1w #(
-        .DEPTH(2 * TAP_MAX),
-        .WIDTH(ENTRY_W)
+        .DEPTH    (2 * TAP_MAX),
+        .WIDTH    (ENTRY_W),
+        .FLOP_BITS(0)
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (o_need[branch] && i_snap_wr[branch]),
         .i_wr_addr({!bank_r, i_snap_index[branch]}),
         .i_wr_data(wr_entry[branch]),
+        .i_wr_mask('1),
         .i_rd_en  (i_rd),
         .i_rd_addr({bank_r, i_rd_word[SNAP_INDEX_W:1]}),
         .o_rd_data(rd_entry[branch])

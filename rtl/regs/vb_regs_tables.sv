@@ -2,10 +2,11 @@
 //
 // The reference-sign and coefficient tables are RAMs with one replica per
 // receiver read port, all written together from APB, so every reader gets its
-// own port without arbitration. Coefficients sit in four column RAMs so that
-// frequency interpolation reads a whole row of four taps per cycle. The position tables, the kernel and the gains are flops
-// because the receiver needs every entry at once. APB reads return data the
-// cycle after the read strobe, from replica 0 or from the registered flop mux.
+// own port without arbitration. A coefficient word holds a row of four taps,
+// which frequency interpolation reads in one cycle. The position tables, the
+// kernel and the gains are flops because the receiver needs every entry at
+// once. APB reads return data the cycle after the read strobe, from replica 0
+// or from the registered flop mux.
 module vb_regs_tables
   import vb_pkg::*;
   import vb_regs_pkg::*;
@@ -68,23 +69,35 @@ module vb_regs_tables
     );
   end
 
-  // Coefficient replicas, one RAM per tap column so that a row reads at once
-  logic [1:0] coef_column_r;
+  // Coefficient replicas, one row of four taps per word. APB writes one tap
+  // through the write mask and reads a row through the read port while the
+  // receiver is stopped. The 4,096 bits of a replica go into a register file
+  // even though they are at the wrapper's flop limit, because in flops with
+  // their write decode and read mux they take about 21,000 cells, eleven times
+  // the area of the macro.
+  logic [COEF_TAPS-1:0][COEF_W-1:0] coef_mask;
+  logic [          1:0]             coef_column_r;
+
+  always_comb begin
+    coef_mask = '0;
+    coef_mask[i_index[1:0]] = '1;
+  end
 
   for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_coef
-    for (genvar column = 0; column < COEF_TAPS; column++) begin : g_column
-      vb_ram_sp #(
-          .DEPTH(COEF_ROWS),
-          .WIDTH(COEF_W)
-      ) u_ram (
-          .i_clk  (i_clk),
-          .i_en   (coef_access || i_running),
-          .i_we   (i_wr && (i_table == TABLE_COEF) && (i_index[1:0] == 2'(column))),
-          .i_addr (i_running ? i_coef_row_addr[branch] : i_index[7:2]),
-          .i_wdata(i_wdata[COEF_W-1:0]),
-          .o_rdata(o_coef_row[branch][column*COEF_W+:COEF_W])
-      );
-    end
+    vb_ram_1r1w #(
+        .DEPTH    (COEF_ROWS),
+        .WIDTH    (COEF_TAPS * COEF_W),
+        .FLOP_BITS(0)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_wr && (i_table == TABLE_COEF)),
+        .i_wr_addr(i_index[7:2]),
+        .i_wr_data({COEF_TAPS{i_wdata[COEF_W-1:0]}}),
+        .i_wr_mask(coef_mask),
+        .i_rd_en  (coef_access || i_running),
+        .i_rd_addr(i_running ? i_coef_row_addr[branch] : i_index[7:2]),
+        .o_rd_data(o_coef_row[branch])
+    );
   end
 
   always_ff @(posedge i_clk) begin

@@ -344,6 +344,7 @@ module vb_tapest_pilot_ls
       .i_wr_en  (i_rst_n && ram_wr),
       .i_wr_addr(ram_wr_addr),
       .i_wr_data(ram_wr_data),
+      .i_wr_mask('1),
       .i_rd_en  (i_rst_n && issue),
       .i_rd_addr(issue_row_r),
       .o_rd_data(ram_rd_data)
