@@ -203,9 +203,17 @@ Memories
 --------
 
 Arrays over 4,096 bits sit in ASAP7 ``fakeram7`` macros behind
-``vb_ram_sp`` and ``vb_ram_1r1w``. The wrappers hold a plain array model in
+``vb_ram_sp`` and in ``fakeregfile_128x64`` register files behind the
+two-port ``vb_ram_1r1w``. The wrappers hold a plain array model in
 simulation and tile the macros in depth and width for synthesis (define
-``VB_MACROS``). Smaller arrays stay in flops.
+``VB_MACROS``). Smaller arrays stay in flops unless the user lowers the
+wrapper's ``FLOP_BITS``. The coefficient replicas and the snapshot lists of
+``vb_regs`` set it to 0, because an array that APB writes a word at a time
+costs far more in flops than its bits suggest: the write decode and the read
+multiplexer of the 4,096 coefficient bits took 21,356 cells and 3,050 µm² in
+flops, against 275 µm² for one register file (the synthesis section gives the
+figures). ``vb_ram_1r1w`` has a write mask, which lets APB write one 16-bit
+coefficient into a 64-bit row.
 
 A memory a little deeper than a macro would take a second, mostly empty row
 of macros, so the pilot store, the data delay and the previous-symbol store
@@ -254,7 +262,8 @@ starts the two data-delay jobs so that they meet in a bank.
 
 The table below gives the macros of the one-branch build. The pilot store,
 data delay and previous-symbol store were measured by ``make synth
-BLOCK=vb_tint`` and ``make synth BLOCK=vb_pilot``, the others by the last
+BLOCK=vb_tint`` and ``make synth BLOCK=vb_pilot``, the coefficients and
+snapshot lists by ``make synth BLOCK=vb_regs``, the others by the last
 ``make synth`` of the whole block. The plan had about 33 macros per branch.
 
 .. list-table::
@@ -293,10 +302,18 @@ BLOCK=vb_tint`` and ``make synth BLOCK=vb_pilot``, the others by the last
    * - Reference-sign replicas (shared)
      - 2 × 214 × 32
      - 2 of 256×32
+   * - Interpolator coefficients
+     - 64 × 64
+     - 1 of 128×64 (register file)
+   * - Snapshot lists
+     - 64 × 45 (two-port)
+     - 1 of 128×64 (register file)
 
-That is 37 macros and 8 register files per branch, 71 in the one-branch
-build (``make synth``). Four memories stay above the plan, and the contents
-are the reason in each case.
+That is 37 macros and 10 register files per branch. The one-branch build
+had 71 in its last ``make synth``, before the coefficients and snapshot
+lists moved into register files, and has 73 with them by the unit figures.
+Four memories stay above the plan, and the contents are the reason in each
+case.
 
 The one-dimensional tap-value job keeps the residual of every pilot, four to a
 row, and each visit reads one row while it writes back an earlier one, so it
@@ -326,6 +343,221 @@ product lines use the two-port ``fakeregfile_128x64``. Their 20 macros hold
 Single-port macros would need the products split by address parity into two
 banks of half the depth, which takes four 2048×39 macros (13,548 µm²) for the
 8K line alone, so we keep the two-port macros.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the one-branch ``vb_top`` with Yosys in the
+OpenROAD flow, keeping the hierarchy of the larger modules, and OpenSTA then
+times the netlist before placement, setup at the slow corner and hold at the
+fast corner, with ideal clocks and the port budget of ``syn/constraint.sdc``
+(40% of the 1,876 ps period outside the block on every port). Reset paths are
+left to the layout. ``make synth BLOCK=vb_<unit>`` builds one unit from its
+own file list with the same configuration, so every port of the unit gets
+that budget, also where the full build wires it to a neighbour.
+
+The table below is the full build of commit 082a251 (``make synth``), before
+the continual-pilot vote, the fallback, the noise correction tables and the
+octant sine tables were merged. It has 881,866 cells, 77,982 flops,
+257,956 µm² and 71 macros. The worst setup slack is +101.5 ps, from
+``i_paddr`` into the coefficient table of ``vb_regs``, which was then built
+in flops. Fast-corner hold fails by 30.0 ps on 448 endpoints, where
+``i_pwdata`` reaches the write data of the reference-sign macros. A unit's
+slack is that of the worst path ending in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (µm²)
+     - Macros
+     - Worst setup (ps)
+   * - ``vb_tapest_pilot_ls``
+     - 150,575
+     - 8,633
+     - 20,389
+     - 8
+     - +215.6
+   * - ``vb_tapest``
+     - 134,809
+     - 10,205
+     - 16,842
+     - 0
+     - +540.2
+   * - ``vb_pilot``
+     - 107,208
+     - 7,404
+     - 23,526
+     - 3
+     - +340.7
+   * - ``vb_eq``
+     - 90,628
+     - 9,574
+     - 11,999
+     - 0
+     - +186.6
+   * - ``vb_fint``
+     - 69,896
+     - 5,568
+     - 8,727
+     - 0
+     - +269.9
+   * - ``vb_regs``
+     - 69,061
+     - 12,738
+     - 10,290
+     - 2
+     - +101.5
+   * - ``vb_tint``
+     - 55,035
+     - 3,463
+     - 66,877
+     - 18
+     - +340.8
+   * - ``vb_gisync``
+     - 54,142
+     - 9,105
+     - 26,697
+     - 24
+     - +640.9
+   * - ``vb_fft``
+     - 54,049
+     - 2,847
+     - 60,210
+     - 16
+     - +231.4
+   * - ``vb_ingress``
+     - 40,834
+     - 2,349
+     - 5,165
+     - 0
+     - +458.2
+   * - ``vb_loops``
+     - 34,962
+     - 3,620
+     - 4,521
+     - 0
+     - +505.4
+   * - ``vb_dd``
+     - 13,855
+     - 1,468
+     - 1,803
+     - 0
+     - +680.9
+   * - ``vb_seq``
+     - 5,740
+     - 807
+     - 751
+     - 0
+     - +1,068.7
+   * - ``vb_top`` glue
+     - 1,072
+     - 201
+     - 159
+     - 0
+     - +318.3
+
+The macros hold most of the area, and the standard cells go mainly into
+multipliers, rotators and arrays kept in flops. The large units break down
+as follows (cells of the kept submodules in the same build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Largest parts
+     - What could be saved
+   * - ``vb_tapest_pilot_ls``
+     - Eight ``vb_rotate`` (four visits, four removals), 120,144 cells or 80%.
+       Each has four multipliers and, in this tree, its quarter-sine table
+       as logic. The control and sums take 29,977 cells.
+     - The octant tables, merged since, shrink every rotator. Whether a
+       visit and a removal can share a rotator was not examined.
+   * - ``vb_tapest``
+     - 23 multipliers, 59,027 cells or 44%: eight squares in the scan, twelve
+       in the kernel update, three for the gains and the fall. The tap list
+       of 32 entries sits in flops and is read in parallel.
+     - The update forms the previous value's own contribution (value times
+       the centre kernel word) once per job, before its 33-delay sweep
+       multiplies the same value by each kernel word, so ``u_own_re`` and
+       ``u_own_im`` could share ``u_add_re`` and ``u_add_im`` (5,038 cells).
+       This was found by reading the RTL and not tried.
+   * - ``vb_pilot``
+     - 14 multipliers, 32,190 cells (ramp, derotation, measurement). Two
+       continual-pilot walkers, 12,472 cells, each with a 177-way 13-bit
+       multiplexer on the position table. The extraction FIFO in flops,
+       7,492 cells.
+     - Not examined further.
+   * - ``vb_eq``
+     - The datapath, 38,094 cells. Three show-ahead FIFOs in flops, 26,484
+       cells or 29% with 5,047 flops. Statistics, 11,251 cells.
+     - The 32-entry side and output FIFOs would fit a register file each
+       with a prefetch stage in front of the show-ahead output.
+   * - ``vb_fint``
+     - Two rotators, 30,246 cells or 43%. The filter, 16,990 cells.
+     - The octant tables, as in the tap-value job.
+   * - ``vb_regs``
+     - Arrays in flops, 63,315 cells or 92%: the four coefficient columns
+       (21,356 cells, 4,160 flops), the snapshot list (15,102 cells, 2,925
+       flops), and the position tables, kernel and gains (26,857 cells,
+       4,826 flops).
+     - Coefficients and snapshot in register files (done, below).
+
+An array that APB writes a word at a time costs far more in flops than its
+bits suggest, because every flop gets its own write enable from the address
+decode and the read-back needs a wide multiplexer. The coefficient replicas
+and the snapshot lists of ``vb_regs`` are therefore built in register files
+although they are under the wrappers' 4,096-bit limit (``FLOP_BITS`` 0). A
+coefficient row of four taps is one 64-bit word, and APB writes one tap
+through the write mask of ``vb_ram_1r1w``. ``make synth BLOCK=vb_regs`` gives
+the figures below, before the change on the tree it was made on and after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``vb_regs``
+     - Cells
+     - Flops
+     - Area (µm²)
+     - Macros
+     - Worst setup (ps)
+     - Hold endpoints failing
+   * - Tables in flops
+     - 69,250
+     - 12,807
+     - 10,329
+     - 2
+     - +126.8
+     - 80
+   * - Coefficients and snapshot in register files
+     - 32,934
+     - 5,722
+     - 5,713
+     - 4
+     - +241.6
+     - 206
+
+The worst setup path before the change ran from ``i_paddr`` into a
+coefficient flop, and after it into the registered read-back of the flop
+tables.
+
+The position tables, the kernel and the gains stay in flops (4,803 bits).
+Several readers index them in the same cycle, and the tap estimator reads the
+gain table at two indices and the kernel at its centre and at a swept index
+in every cycle, so a RAM would need one replica per read port. For the
+continual-pilot table of the one-branch build that is five readers (two
+pilot walkers, the pilot neighbourhood, time interpolation and the
+equalizer), five macros of 256×32 or 1,720 µm², about the area that the
+table takes in flops with its write logic.
+
+Fast-corner hold before placement fails by at most 30.0 ps in ``vb_regs``
+alone, on port paths from ``i_paddr`` and ``i_pwdata`` into the macros'
+address and data pins, which are timed against an ideal clock and a 20 ps
+input delay. The register files raise the count of failing endpoints from
+80 to 206. The layout's hold repair would buffer them, as it does on the port
+paths of ``vb_seq`` and ``vb_dd``, but ``vb_regs`` has not been laid out.
 
 Verification
 ------------

@@ -1483,3 +1483,50 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        part of -20 dB). Up to there tracking was reached three times and
        lock was never set, but the run is not finished and its metric file
        was not written.
+   * - R8-S1
+     - ``vb_regs`` built its coefficient replicas (4,096 bits per branch) and
+       snapshot lists (2,880 bits per branch) in flops, because both are under
+       the wrappers' 4,096-bit limit. With the write decode and the read-back
+       multiplexer they took 36,458 of the unit's 69,061 cells in the full
+       build of 082a251, and the worst setup path of that build ended in a
+       coefficient flop.
+     - Minor
+     - ``vb_ram_1r1w`` has a write mask and a ``FLOP_BITS`` parameter. The
+       coefficients are one 64 × 64 register file per branch, a row of four
+       taps per word with one tap written through the mask, and each
+       snapshot list is one register file. ``make synth BLOCK=vb_regs``:
+       69,250 to 32,934 cells, 10,329 to 5,713 µm², setup +126.8 to
+       +241.6 ps.
+     - ``make test-regs_tables``, ``test-regs_tables_2b``,
+       ``test-regs_reset``, ``test-regs_stat``, ``test-snapshot_2b``,
+       ``test-tap_echo_2k`` and ``test-acq_2k_g32`` pass (seed 1, bit-exact
+       where the test compares with the model). ``regs_tables`` and
+       ``tap_echo_2k`` were also run on a testbench built with the macro
+       models in place of the array models.
+   * - R8-S2
+     - Fast-corner hold before placement fails by 30.0 ps on port paths into
+       macros, which are timed against an ideal clock and a 20 ps input
+       delay. The register files of R8-S1 take ``i_paddr`` and ``i_pwdata``
+       straight to their pins and raise the count in ``vb_regs`` from 80 to
+       206 endpoints.
+     - Minor
+     - None. The layout's hold repair buffers such paths in ``vb_seq`` and
+       ``vb_dd``.
+     - Not covered: ``vb_regs`` has not been laid out.
+   * - R8-S3
+     - In ``vb_tapest_update`` the own contribution of the previous value
+       (``u_own_re``, ``u_own_im``) is formed once per job, before the
+       sweep multiplies the same value by every kernel word in ``u_add_re``
+       and ``u_add_im``. Found by reading the RTL.
+     - Minor
+     - None yet. Sharing would save two multipliers (5,038 cells in the full
+       build of 082a251).
+     - Not covered.
+   * - R8-S4
+     - The side and output FIFOs of ``vb_eq`` and the hold buffer are
+       show-ahead FIFOs in flops, 26,484 cells and 5,047 flops in the full
+       build of 082a251, 29% of the unit.
+     - Minor
+     - None yet. A register file per FIFO needs a prefetch stage ahead of the
+       show-ahead output.
+     - Not covered.
