@@ -1500,9 +1500,11 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``make test-regs_tables``, ``test-regs_tables_2b``,
        ``test-regs_reset``, ``test-regs_stat``, ``test-snapshot_2b``,
        ``test-tap_echo_2k`` and ``test-acq_2k_g32`` pass (seed 1, bit-exact
-       where the test compares with the model). ``regs_tables`` and
-       ``tap_echo_2k`` were also run on a testbench built with the macro
-       models in place of the array models.
+       where the test compares with the model). ``regs_tables``,
+       ``tap_echo_2k`` and ``snapshot_2b`` also pass, with the same figures,
+       on the top-level testbench built by hand with ``VB_MACROS`` and the
+       macro models of ``dv/netlist`` in place of the array models, which no
+       make target builds.
    * - R8-S2
      - Fast-corner hold before placement fails by 30.0 ps on port paths into
        macros, which are timed against an ideal clock and a 20 ps input
