@@ -1532,3 +1532,18 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - None yet. A register file per FIFO needs a prefetch stage ahead of the
        show-ahead output.
      - Not covered.
+   * - R8-S5
+     - ``vb_loops`` drives ``o_win_start`` from ``i_valid`` and
+       ``i_disarm`` through logic only (``vb_loops_window``). Laid out
+       alone, that port-to-port path keeps 20% of the period after the
+       port budget, and the hold buffers that the fast-corner repair puts on
+       ``i_valid`` for its flop endpoints use up the rest. After clock-tree
+       synthesis of ``make pnr BLOCK=vb_loops``, slow-corner setup misses by
+       13.2 ps on that one endpoint with parasitics estimated from placement
+       (the flow's own clock-tree report gives +3.6 ps). In the full block
+       the path runs between units and has no port budget.
+     - Minor
+     - None yet. A registered ``o_win_start``, or a port budget for this
+       path that matches the full block, would remove it.
+     - Not covered: the layout had not finished routing at the time of
+       writing, so the routed figure is missing.
