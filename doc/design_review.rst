@@ -1543,7 +1543,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        (the flow's own clock-tree report gives +3.6 ps). In the full block
        the path runs between units and has no port budget.
      - Minor
-     - None yet. A registered ``o_win_start``, or a port budget for this
-       path that matches the full block, would remove it.
+     - None yet. A registered ``o_win_start`` (one cycle later, which the
+       window capture would have to allow for) or a port budget for this
+       path that matches the full block would remove it.
      - Not covered: the layout had not finished routing at the time of
        writing, so the routed figure is missing.
