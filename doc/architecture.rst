@@ -505,6 +505,13 @@ as follows (cells of the kept submodules in the same build).
        4,826 flops).
      - Coefficients and snapshot in register files (done, below).
 
+The octant tables were measured on ``vb_fint`` alone. ``make synth
+BLOCK=vb_fint`` on the tree with them gives 67,093 cells, 5,368 flops and
+8,409 µm², setup +358.0 ps and fast-corner hold +12.1 ps. Its two rotators
+take 13,603 and 13,549 cells against 15,088 and 15,158 in the full build of
+082a251, about 1,550 cells less each. The other ten rotators were not
+synthesized again.
+
 An array that APB writes a word at a time costs far more in flops than its
 bits suggest, because every flop gets its own write enable from the address
 decode and the read-back needs a wide multiplexer. The coefficient replicas
