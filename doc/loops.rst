@@ -536,8 +536,8 @@ samples.
 
 An armed list is placed as usual at once, and it waits for a trial result.
 The sequencer takes the trial in the same job list, on the symbol that was
-searched, when all of these hold at the end of its ``VALUES_GRID`` step:
-the list is armed, the copied estimation mode is two-dimensional, and every
+searched, when the list is armed at the end of its tap-value step
+(``VALUES_GRID``, or ``VALUES_1D`` in one-dimensional mode) and every
 branch's grid search committed a tap. The job list chapter gives the steps.
 We hand the tap estimators the start of the group as an offset in the search
 span, ``o_alias_from = g - s`` with ``s = τc - floor(S/2)`` as above, and each
@@ -578,9 +578,19 @@ path lies less than ``S - G`` after the path before it never takes the trial.
 
 The pending flag ``o_alias_pending`` is high from the start of a grid search
 until the checks above have been made on its list, and the sequencer does not
-end ``VALUES_GRID`` while it is high. The trial is not taken in
-one-dimensional mode, where the list's values come from the symbol's own
-pilots.
+end ``VALUES_GRID`` or ``VALUES_1D`` while it is high.
+
+The trial is taken in the same way in one-dimensional mode. The grid search
+still runs on the third-carrier grid there and has the same ambiguity, and
+the list's values come from the symbol's own pilots. Those pilots all sit on
+carriers whose index from the centre is a multiple of 3, where a path at τ
+and one at τ + N/3 give the same phase, so the values of an aliased group
+are the values of the pre-echo, and the own-pilot residual is the same for
+both readings (up to the third of a sample by which ``S`` rounds N/3). Only
+the carriers between the pilots tell the two readings apart, which is why
+the comparison is made on the decision error of the data carriers, as in
+two-dimensional mode. The trial vector is written from the one-dimensional
+values that ``VALUES_1D`` left in the held list.
 
 Lock
 ----

@@ -203,9 +203,9 @@ The list branches in four places:
 * After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0.
 * After ``REINTERP`` steps 8 to 11 are skipped while the copied
   decision-directed enable is 0. With the tap cap at 0 they are skipped anyway.
-* After ``VALUES_GRID`` the three trial steps run when ``i_alias_armed`` is
-  high, the copied estimation mode is two-dimensional and T1 is set on every
-  branch. Otherwise the list goes on with ``WRITE_GRID``.
+* After ``VALUES_GRID`` or ``VALUES_1D`` the three trial steps run when
+  ``i_alias_armed`` is high and T1 is set on every branch. Otherwise the list
+  goes on with ``WRITE_GRID``.
 
 In one-dimensional mode with the copied tap cap above 0, ``INTERP`` runs
 ``vb_tint`` and ``vb_fint`` on the two-dimensional third-carrier grid
@@ -266,8 +266,10 @@ that step ends, ``o_alias_done`` pulses for one cycle with
 the step just ended, so a tie keeps the list. A discard drops a pending trial
 without a result.
 
-``VALUES_GRID`` does not end while ``i_alias_pending`` is high, so that the
-loops have checked the list before the choice above is made.
+``VALUES_GRID`` and ``VALUES_1D`` do not end while ``i_alias_pending`` is
+high, so that the loops have checked the list before the choice above is
+made. In one-dimensional mode the trial write takes the values that the
+pilot job of ``VALUES_1D`` left in the held list, and the steps are the same.
 
 .. list-table:: Length of the trial steps, from the job lengths of the unit tests
    :header-rows: 1
@@ -297,8 +299,10 @@ Each step adds the two cycles between a done and the next start. In 8K the
 total is 5.2% of the 1/32 symbol period at 10 Msps, so the two-dimensional
 peak of ``occupancy_8k`` would rise from 59.2% to about 64.4% on a symbol
 that takes the trial. That test does not take it, because its 32 paths lie
-within 256 samples, and the sum is worked out, not measured. The trial is
-never taken in one-dimensional mode, so ``occupancy_8k_1d`` is not affected.
+within 256 samples, and the sum is worked out, not measured. In
+one-dimensional mode the same 23,353 cycles would raise the peak of
+``occupancy_8k_1d`` from 76.6% to about 81.8%, also worked out and not
+measured.
 
 Transform-memory sets
 ~~~~~~~~~~~~~~~~~~~~~
