@@ -1102,12 +1102,14 @@ class vb_top_model;
     return fits;
   endfunction
 
-  // A grid write straight after the grid values of a two-dimensional symbol
-  // must not leave an armed list untried. Only the one-branch build is
-  // checked, because the lock-threshold choice of branches is not known here.
+  // A grid write straight after the tap values of a searched symbol, from the
+  // grid or from the symbol's own pilots, must not leave an armed list
+  // untried. Only the one-branch build is checked, because the
+  // lock-threshold choice of branches is not known here.
   function void check_no_trial(vb_unit_job job, int b);
     string seen;
-    if (branches != 1 || last_op[b] != 2 || !after_grid[b] || one_dim_seen[b]) return;
+    if (branches != 1 || !after_grid[b]) return;
+    if (!(last_op[b] == 2 || (last_op[b] == 0 && one_dim_seen[b]))) return;
     alias_writes_checked++;
     if (alias_armed(job, 1'b1, seen))
       mismatch(JOB_TAPEST, $sformatf("%s: grid write without a trial on an armed list:%s",
