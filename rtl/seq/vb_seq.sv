@@ -291,7 +291,7 @@ module vb_seq
   assign step_complete = (step_r != STEP_IDLE) && !issue_r && !jobs_left &&
       !(pend_ack_r && !i_meas_ack) &&
       ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES)) &&
-      ((step_r != STEP_VALUES_GRID) || !i_alias_pending);
+      (((step_r != STEP_VALUES_GRID) && (step_r != STEP_VALUES_1D)) || !i_alias_pending);
 
   // The trial needs every branch's list, so that every branch holds a trial estimate
   assign take_trial = i_alias_armed && (taps_grid_r == ALL_BRANCHES);
@@ -307,8 +307,7 @@ module vb_seq
       STEP_INTERP: step_after = (tap_cap != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
       STEP_SEARCH_GRID: step_after = (o_est_mode == EST_1D) ? STEP_VALUES_1D : STEP_VALUES_GRID;
-      STEP_VALUES_1D: step_after = STEP_WRITE_GRID;
-      STEP_VALUES_GRID: step_after = take_trial ? STEP_TRIAL_WRITE : STEP_WRITE_GRID;
+      STEP_VALUES_GRID, STEP_VALUES_1D: step_after = take_trial ? STEP_TRIAL_WRITE : STEP_WRITE_GRID;
       STEP_TRIAL_WRITE: step_after = STEP_TRIAL_FFT;
       STEP_TRIAL_FFT: step_after = STEP_TRIAL_EQ;
       STEP_TRIAL_EQ: step_after = STEP_WRITE_GRID;
@@ -1006,11 +1005,10 @@ module vb_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_symbol |-> drained)
   else $error("vb_seq: symbol started while a discarded job drains");
 
-  ap_trial_two_dimensional :
+  ap_trial_every_branch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   issue_r && (step_r == STEP_TRIAL_WRITE) |-> (o_est_mode == EST_2D) &&
-                   (taps_grid_r == ALL_BRANCHES))
-  else $error("vb_seq: alias trial taken without a two-dimensional list on every branch");
+                   issue_r && (step_r == STEP_TRIAL_WRITE) |-> (taps_grid_r == ALL_BRANCHES))
+  else $error("vb_seq: alias trial taken without a grid list on every branch");
 
   ap_trial_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -437,6 +437,9 @@ module tb_seq;
   int trial_results;
   int trial_wins;
   int pending_waits;
+  int pending_waits_1d;
+  int trials_1d;
+  bit grid_values;
 
   function automatic bit any_busy();
     bit result = eq_unit.busy;
@@ -524,7 +527,7 @@ module tb_seq;
       POS_INTERP: return (ref_tap_cap != 0) ? POS_IFFT_GRID : POS_EQ_OUT;
       POS_SEARCH_GRID: return (ref_est_mode == EST_1D) ? POS_VALUES_1D : POS_VALUES_GRID;
       POS_VALUES_GRID: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
-      POS_VALUES_1D: return POS_WRITE_GRID;
+      POS_VALUES_1D: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
       POS_REINTERP: return ref_dd ? POS_EQ_FIRST : POS_EQ_OUT;
       POS_EXT_DATA: return POS_END;
       default: return pos_e'(int'(pos) + 1);
@@ -1039,18 +1042,22 @@ module tb_seq;
           }
       );
       if (outstanding < 0) $fatal(1, "done from a unit that was not started at cycle %0d", cycle);
-      if (step_pending && outstanding == 0 && step_kind == K_VALUES && ref_pos == POS_VALUES_GRID &&
-          alias_pending) begin
+      // Tap values of a grid search, from the grid or from own pilots
+      grid_values = (step_kind == K_VALUES && ref_pos == POS_VALUES_GRID) ||
+          (step_kind == K_VALUES_1D && ref_pos == POS_VALUES_1D);
+      if (step_pending && outstanding == 0 && grid_values && alias_pending) begin
         pending_waits++;
+        if (ref_pos == POS_VALUES_1D) pending_waits_1d++;
       end
       if (step_pending && outstanding == 0 && (step_kind != K_EXT_PILOT || store_idle == ALL) &&
-          !(step_kind == K_VALUES && ref_pos == POS_VALUES_GRID && alias_pending)) begin
+          !(grid_values && alias_pending)) begin
         step_pending = 0;
         // A values step with no branch is skipped, and no trial follows it
         if (step_kind == K_SEARCH_GRID) ref_trial = 0;
-        if (step_kind == K_VALUES && ref_pos == POS_VALUES_GRID) begin
+        if (grid_values) begin
           ref_trial = alias_armed && (ref_taps1 == ALL);
           if (ref_trial) trials++;
+          if (ref_trial && ref_pos == POS_VALUES_1D) trials_1d++;
         end
         if (step_kind == K_TRIAL_EQ) begin
           ref_trial_err  = eq_dec_err;
@@ -1537,9 +1544,10 @@ module tb_seq;
     $display("seq: %0d estimate exponents checked at equalizer starts", exp_checks);
     $display("seq: %0d job centres checked, %0d one-dimensional, %0d copies changed mid-frame",
              centre_checks, centre_1d_checks, centre_mid_frame);
-    $display("seq: %0d alias trials, %0d results compared, %0d moved the list, %0d cycles of values steps held by the check",
-             trials, trial_results, trial_wins, pending_waits);
-    if (trials == 0 || trial_wins == 0 || trial_wins == trial_results || pending_waits == 0 ||
+    $display("seq: %0d alias trials (%0d one-dimensional), %0d results compared, %0d moved the list, %0d cycles of values steps held by the check (%0d one-dimensional)",
+             trials, trials_1d, trial_results, trial_wins, pending_waits, pending_waits_1d);
+    if (trials == 0 || trials_1d == 0 || trial_wins == 0 || trial_wins == trial_results ||
+        pending_waits == 0 || pending_waits_1d == 0 ||
         want_results.size() != seen_results.size())
       $fatal(1, "alias trial not covered or results left over (%0d expected, %0d seen)",
              want_results.size(), seen_results.size());
