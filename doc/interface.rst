@@ -509,6 +509,16 @@ point described under `Mode changes`_.
      - 0
      - Output symbols on which at least one branch kept the interpolated
        estimate because a tap search fell back
+   * - 0x00D0
+     - ``CNT_ALIAS``
+     - RO
+     - 0
+     - Alias trials that reported a result (``o_alias_done`` of ``vb_seq``)
+   * - 0x00D4
+     - ``CNT_ALIAS_WIN``
+     - RO
+     - 0
+     - Alias trials whose trial vector had the smaller decision error
 
 Counters are 32 bits and saturate at their maximum. When ``CNT_CLEAR`` and a
 counted event fall in the same cycle, the counter restarts from the event. A

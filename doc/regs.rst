@@ -116,7 +116,10 @@ Counters saturate at 2^32 - 1. ``CNT_SAT`` adds ``i_sat_count`` on every
 ``i_evt_sat``. When ``CNT_CLEAR`` and an event fall in the same cycle, the
 counter restarts from the event, so it reads 1 (or the saturation count)
 afterwards. In the same way a clear in the cycle of a new ``OCC_LAST`` leaves
-``OCC_PEAK`` at the new value.
+``OCC_PEAK`` at the new value. ``CNT_ALIAS`` counts every ``i_evt_alias_done``
+and ``CNT_ALIAS_WIN`` those with ``i_evt_alias_wins`` high. A trial that is
+discarded before its result is not counted, and a win counts whether or not
+the loops still hold the armed list.
 
 Each branch has a sum of taps and iterations for the symbol in progress.
 ``i_search_done[b]`` with ``i_search_grid[b]`` loads it with that search's

@@ -53,6 +53,8 @@
 #define VB_REG_SNAP_CTRL 0x00C0u
 #define VB_REG_SNAP_INFO(branch) (0x00C4u + 4u * (branch))
 #define VB_REG_CNT_FALLBACK 0x00CCu
+#define VB_REG_CNT_ALIAS 0x00D0u
+#define VB_REG_CNT_ALIAS_WIN 0x00D4u
 
 #define VB_ID_VALUE 0x56424F46u
 #define VB_TPS_WORDS 3u
