@@ -162,6 +162,8 @@ package vb_env_pkg;
       add_reg("SNAP_INFO0", REG_SNAP_INFO0, ACC_RO, 32'h0, '0);
       add_reg("SNAP_INFO1", REG_SNAP_INFO1, ACC_RO, 32'h0, '0);
       add_reg("CNT_FALLBACK", REG_CNT_FALLBACK, ACC_RO, 32'h0, '0);
+      add_reg("CNT_ALIAS", REG_CNT_ALIAS, ACC_RO, 32'h0, '0);
+      add_reg("CNT_ALIAS_WIN", REG_CNT_ALIAS_WIN, ACC_RO, 32'h0, '0);
 
       add_table("sign", TBL_SIGN_BASE, TBL_SIGN_WORDS, 32'hFFFF_FFFF, 1'b0);
       add_table("continual", TBL_CP_BASE, TBL_CP_WORDS, 32'h1FFF, 1'b0);

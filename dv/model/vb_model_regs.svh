@@ -52,7 +52,7 @@ class vb_reg_model;
     reset();
   endfunction
 
-  localparam logic [15:0] status_registers[24] = '{
+  localparam logic [15:0] status_registers[26] = '{
       REG_TPS_BITS0,
       REG_TPS_BITS1,
       REG_TPS_BITS2,
@@ -76,7 +76,9 @@ class vb_reg_model;
       REG_TAU_C,
       REG_SNAP_INFO0,
       REG_SNAP_INFO1,
-      REG_CNT_FALLBACK
+      REG_CNT_FALLBACK,
+      REG_CNT_ALIAS,
+      REG_CNT_ALIAS_WIN
   };
 
   function void define(logic [15:0] address, access_e access, logic [31:0] reset,

@@ -280,6 +280,7 @@ class vb_top_model;
   bit alias_due[$];
   int alias_rules_checked;
   int alias_results_checked;
+  int alias_wins_expected;
   int alias_dropped;
 
   vb_model_symbol expected[$];
@@ -1125,6 +1126,7 @@ class vb_top_model;
     end
     wins = alias_due.pop_front();
     alias_results_checked++;
+    if (wins) alias_wins_expected++;
     if (job.alias_wins != wins)
       mismatch(JOB_ALIAS, $sformatf("%s: trial result %0d, model %0d", job.describe(),
                                     job.alias_wins, wins));
