@@ -230,6 +230,8 @@ package vb_pkg;
   localparam logic [15:0] REG_SNAP_INFO0  = 16'h00C4;
   localparam logic [15:0] REG_SNAP_INFO1  = 16'h00C8;
   localparam logic [15:0] REG_CNT_FALLBACK = 16'h00CC;
+  localparam logic [15:0] REG_CNT_ALIAS = 16'h00D0;
+  localparam logic [15:0] REG_CNT_ALIAS_WIN = 16'h00D4;
 
   // Table windows, each a base and a word count
   localparam logic [15:0] TBL_SIGN_BASE   = 16'h1000;

@@ -108,6 +108,8 @@ module vb_regs
     input  logic                   i_evt_sat,
     input  logic [SAT_COUNT_W-1:0] i_sat_count,
     input  logic                   i_evt_symbol_out,
+    input  logic                   i_evt_alias_done,
+    input  logic                   i_evt_alias_wins,
     input  logic                   i_tps_valid,
     input  logic [    TPS_MAX-1:0] i_tps_bits,
     input  logic [    TPS_MAX-1:0] i_tps_mask,
@@ -240,6 +242,8 @@ module vb_regs
   logic        [            31:0]                  cnt_sat_r;
   logic        [            31:0]                  cnt_loss_r;
   logic        [            31:0]                  cnt_fallback_r;
+  logic        [            31:0]                  cnt_alias_r;
+  logic        [            31:0]                  cnt_alias_win_r;
   logic        [NUM_BRANCHES-1:0]                  stat_fallback_r;
   logic        [TPS_WORDS*32-1:0]                  tps_bits_words;
   tap_stat_t   [NUM_BRANCHES-1:0]                  tap_stat_r;
@@ -404,6 +408,8 @@ module vb_regs
       REG_CNT_SAT: reg_rdata = cnt_sat_r;
       REG_CNT_LOSS: reg_rdata = cnt_loss_r;
       REG_CNT_FALLBACK: reg_rdata = cnt_fallback_r;
+      REG_CNT_ALIAS: reg_rdata = cnt_alias_r;
+      REG_CNT_ALIAS_WIN: reg_rdata = cnt_alias_win_r;
       REG_CNT_CLEAR: reg_ro = 1'b0;
       REG_TAP_STAT0: reg_rdata = tap_stat_r[0];
       REG_TAP_STAT1: reg_rdata = (NUM_BRANCHES > 1) ? tap_stat_r[NUM_BRANCHES-1] : '0;
@@ -683,6 +689,8 @@ module vb_regs
       cnt_sat_r       <= '0;
       cnt_loss_r      <= '0;
       cnt_fallback_r  <= '0;
+      cnt_alias_r     <= '0;
+      cnt_alias_win_r <= '0;
     end else begin
       pready_r        <= first;
       pslverr_r       <= pslverr_nxt;
@@ -727,6 +735,10 @@ module vb_regs
       cnt_loss_r    <= count_add(cnt_loss_r, count_clear, 32'(i_evt_lock_loss));
       cnt_fallback_r <= count_add(
           cnt_fallback_r, count_clear, 32'(i_evt_symbol_out && (stat_fallback_r != '0))
+      );
+      cnt_alias_r <= count_add(cnt_alias_r, count_clear, 32'(i_evt_alias_done));
+      cnt_alias_win_r <= count_add(
+          cnt_alias_win_r, count_clear, 32'(i_evt_alias_done && i_evt_alias_wins)
       );
     end
   end

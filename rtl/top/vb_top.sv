@@ -391,6 +391,8 @@ module vb_top
       .i_evt_sat          (|pilot_ext_done),
       .i_sat_count        (sat_total),
       .i_evt_symbol_out   (out_symbol),
+      .i_evt_alias_done   (alias_done),
+      .i_evt_alias_wins   (alias_wins),
       .i_tps_valid        (tps_frame_valid),
       .i_tps_bits         (tps_bits),
       .i_tps_mask         (tps_mask),

@@ -84,6 +84,8 @@ module tb_regs_stat;
       .i_evt_sat          (1'b0),
       .i_sat_count        ('0),
       .i_evt_symbol_out   (symbol_out),
+      .i_evt_alias_done   (1'b0),
+      .i_evt_alias_wins   (1'b0),
       .i_tps_valid        (1'b0),
       .i_tps_bits         ('0),
       .i_tps_mask         ('0),
