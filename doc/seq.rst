@@ -624,9 +624,11 @@ search starts, and the equalizer model reports a decision error from 0 to 3
 with every done, so that ties and both outcomes are common. The independent
 model predicts the trial steps, their masks and estimate exponents, and the
 result of every trial, which must match ``o_alias_done`` and ``o_alias_wins``
-in order. At seed 1 the run took 69 trials, 26 of which moved the list, and
-values steps were held by the pending flag for 4,006 cycles in all. No fault
-was planted in the trial logic.
+in order, after ``VALUES_GRID`` and after ``VALUES_1D`` alike. At seed 1 the
+run took 104 trials, 61 of them in one-dimensional mode, 42 of which moved
+the list, and values steps were held by the pending flag for 5,377 cycles in
+all (3,051 in one-dimensional mode). The test fails unless both modes take a
+trial and both values steps are held.
 
 Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made

@@ -126,18 +126,6 @@ KNOWN_FAIL += occupancy_frame_8k_1d
 # scale, which is the quantization of the 12-bit input at that level.
 KNOWN_FAIL += lock_level_sweep_2k
 
-# alias_after_lock_1d_2k (2K 1/4, one-dimensional, a -3 dB pre-echo 400
-# samples ahead of the main path fading in over symbols 28 to 32 after lock):
-# the trial is not taken in one-dimensional mode, so the list keeps the
-# pre-echo at its alias, a late echo at 306 to 310 (main path at 25), and
-# the window stays on the main path. The run stops at the snapshot's list
-# check (1 of 2 paths found). Lock holds and frame sync is found, and none of
-# the 38 outputs up to then differed from the model, but from tag 26 on they
-# read -1.8 to -0.4 dB against the sent points, where the ones before the
-# fade read 28 dB. The same signal in two-dimensional mode
-# (alias_after_lock_2k) passes.
-KNOWN_FAIL += alias_after_lock_1d_2k
-
 # make long: highway_echo_1d_2k (2K 1/4, one-dimensional, taps and one decision-directed
 # pass, six Rayleigh paths at 100 Hz from a -6 dB pre-echo 60 samples ahead
 # to an echo 300 samples late, 25 dB SNR): lock holds over 70 output symbols

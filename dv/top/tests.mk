@@ -117,3 +117,7 @@ TOP_LONG_TESTS += level_doppler_100_8k level_doppler_150_8k
 # A tone on one continual pilot after a cut with the level restored, and from
 # the start on a signal without pilots
 TOP_TESTS += level_tone_cut_2k level_tone_start_2k
+
+# The alias trial in one-dimensional mode on a real late echo, which no
+# trial may move
+TOP_TESTS += alias_late_echo_1d_2k

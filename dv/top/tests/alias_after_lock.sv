@@ -237,6 +237,7 @@ class alias_after_lock_test extends place_test;
     $display("%s: %0d symbols judged after the snapshot, lowest MER %.2f dB, bound %.1f dB", what,
              board.items.size() - first_judged, mer_low, mer_min_db);
     check_model(what);
+    check_alias_counters(what);
     $display("%s: %0d alias trials taken, %0d results, %0d moved the list", what,
              vb_alias_pkg::alias_count::trials, vb_alias_pkg::alias_count::results,
              vb_alias_pkg::alias_count::wins);
@@ -258,8 +259,9 @@ endclass
 class alias_late_echo_test extends place_test;
   localparam int MIN_TRIALS = 5;
 
-  function new(vb_env env, fft_mode_e mode, int late);
+  function new(vb_env env, fft_mode_e mode, bit one_dim, int late);
     super.new(env, "single_path", mode, GUARD_1_4);
+    est_1d = one_dim;
     relative = '{0, late};
     powers_db = '{0.0, -3.0};
     paths = 2;
@@ -272,13 +274,15 @@ class alias_late_echo_test extends place_test;
   endfunction
 
   virtual function string name();
-    return $sformatf("alias trial %s 1/4, real echo %0d samples late",
-                     (mode == MODE_8K) ? "8K" : "2K", relative[1]);
+    string estimation = est_1d ? " one-dimensional" : "";
+    return $sformatf("alias trial %s 1/4%s, real echo %0d samples late",
+                     (mode == MODE_8K) ? "8K" : "2K", estimation, relative[1]);
   endfunction
 
   virtual task body();
     string what = name();
     super.body();
+    check_alias_counters(what);
     $display("%s: %0d alias trials taken, %0d results, %0d moved the list", what,
              vb_alias_pkg::alias_count::trials, vb_alias_pkg::alias_count::results,
              vb_alias_pkg::alias_count::wins);
@@ -299,8 +303,9 @@ function automatic vb_test create_alias_after_lock_test(string name, vb_env env)
     "alias_after_lock_1d_2k": after_lock = new(env, MODE_2K, 1'b1, 400);
     "alias_after_lock_8k": after_lock = new(env, MODE_8K, 1'b0, 1600);
     "alias_after_lock_1d_8k": after_lock = new(env, MODE_8K, 1'b1, 1600);
-    "alias_late_echo_2k": late_echo = new(env, MODE_2K, 400);
-    "alias_late_echo_8k": late_echo = new(env, MODE_8K, 1600);
+    "alias_late_echo_2k": late_echo = new(env, MODE_2K, 1'b0, 400);
+    "alias_late_echo_1d_2k": late_echo = new(env, MODE_2K, 1'b1, 400);
+    "alias_late_echo_8k": late_echo = new(env, MODE_8K, 1'b0, 1600);
     default: return null;
   endcase
   if (after_lock != null) return after_lock;

@@ -31,6 +31,7 @@ class alias_test extends place_test;
   virtual task body();
     string what = name();
     super.body();
+    check_alias_counters(what);
     $display("%s: %0d alias trials taken, %0d results, %0d moved the list", what,
              vb_alias_pkg::alias_count::trials, vb_alias_pkg::alias_count::results,
              vb_alias_pkg::alias_count::wins);

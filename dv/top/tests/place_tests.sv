@@ -368,6 +368,24 @@ class place_test extends path_test;
              largest);
   endfunction
 
+  // Trial counters against the sequencer's results as the probe saw them,
+  // and the wins against the model's own decision errors
+  task check_alias_counters(string what);
+    logic [31:0] trials;
+    logic [31:0] wins;
+    env.read(REG_CNT_ALIAS, trials);
+    env.read(REG_CNT_ALIAS_WIN, wins);
+    $display("%s: CNT_ALIAS %0d, CNT_ALIAS_WIN %0d, model %0d results and %0d wins", what, trials,
+             wins, model.alias_results_checked, model.alias_wins_expected);
+    if (trials != 32'(vb_alias_pkg::alias_count::results) ||
+        wins != 32'(vb_alias_pkg::alias_count::wins))
+      $fatal(1, "%s: CNT_ALIAS %0d and CNT_ALIAS_WIN %0d, the sequencer reported %0d and %0d", what,
+             trials, wins, vb_alias_pkg::alias_count::results, vb_alias_pkg::alias_count::wins);
+    if (32'(model.alias_results_checked) != trials || 32'(model.alias_wins_expected) != wins)
+      $fatal(1, "%s: CNT_ALIAS %0d and CNT_ALIAS_WIN %0d, model %0d and %0d", what, trials, wins,
+             model.alias_results_checked, model.alias_wins_expected);
+  endtask
+
   virtual task body();
     string what = name();
     int delays[$][$];
