@@ -307,7 +307,8 @@ module vb_seq
       STEP_INTERP: step_after = (tap_cap != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
       STEP_SEARCH_GRID: step_after = (o_est_mode == EST_1D) ? STEP_VALUES_1D : STEP_VALUES_GRID;
-      STEP_VALUES_GRID, STEP_VALUES_1D: step_after = take_trial ? STEP_TRIAL_WRITE : STEP_WRITE_GRID;
+      STEP_VALUES_GRID, STEP_VALUES_1D:
+      step_after = take_trial ? STEP_TRIAL_WRITE : STEP_WRITE_GRID;
       STEP_TRIAL_WRITE: step_after = STEP_TRIAL_FFT;
       STEP_TRIAL_FFT: step_after = STEP_TRIAL_EQ;
       STEP_TRIAL_EQ: step_after = STEP_WRITE_GRID;
