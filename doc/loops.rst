@@ -1237,8 +1237,57 @@ takes about 575 s of CPU time.
 
 The output symbols before the window had moved read -3 to 0 dB against the
 sent points, and those during the move 7 to 11 dB, in both tests. The tests
-do not judge them. The alias tests run without the top-level model, as the
-other placement tests do, so they do not check bit-exactness.
+do not judge them. Like the other placement tests, the alias tests compare
+every output symbol and unit job with the top-level model.
+
+The trial after lock is tested in both estimation modes. ``alias_after_lock_2k``
+and ``alias_after_lock_1d_2k`` lock on a single path in 2K with a 1/4 guard
+and then fade in a -3 dB pre-echo 400 samples ahead of it over transmitted
+symbols 28 to 32. The grid first sees the pre-echo at its alias, 283 samples
+after the main path, so the list is armed. Fourteen symbols after the fade
+the snapshot must hold each path within one sample of its delay (the timing
+loop leaves a weaker tap beside each path when the channel's centre moves),
+with the earliest tap at ``MARGIN`` and ``TAU_C`` by the centre rule. The
+eight output symbols after the snapshot must reach 15 dB, lock must hold from
+lock to the end and every output must match the model. In two-dimensional
+mode a trial must have moved the list. ``alias_late_echo_2k`` and
+``alias_late_echo_1d_2k`` send a real -3 dB echo 400 samples after the main
+path, beyond ``S - G`` = 171, so that every list is armed, and require the
+placement checks, at least five trial results and no trial that moved the
+list. Each of these tests and the alias tests above also read ``CNT_ALIAS``
+and ``CNT_ALIAS_WIN`` and compare them with the results that the sequencer
+reported and with the model's own decisions. The 8K forms with a 1,600-sample
+lead or lag (``alias_after_lock_8k``, ``alias_after_lock_1d_8k`` and
+``alias_late_echo_8k``) run under ``make long``.
+
+.. list-table:: Alias tests after lock and on a late echo at seed 1
+   :header-rows: 1
+
+   * - Test
+     - Trial results
+     - Moved the list
+     - MER after the snapshot
+   * - ``alias_after_lock_2k``
+     - 25
+     - 1
+     - 16.43 dB lowest
+   * - ``alias_after_lock_1d_2k``
+     - 27
+     - 1
+     - 22.39 dB lowest
+   * - ``alias_late_echo_2k``
+     - 22
+     - 0
+     - 16.67 dB lowest
+   * - ``alias_late_echo_1d_2k``
+     - 22
+     - 0
+     - 22.03 dB lowest
+
+Until the trial moves the list, the symbols that leave carry the pre-echo at
+its alias with lock set. In one-dimensional mode tags 24 to 29 read 5.5 to
+12.7 dB against the sent points, and in two-dimensional mode eight symbols
+read 4.3 to 12.0 dB. The tests print these symbols and do not judge them.
 
 ``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
 (175 to 200 s of CPU time in two runs). It sends a single path at 25 dB SNR in 2K with a
