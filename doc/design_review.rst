@@ -1483,3 +1483,71 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        part of -20 dB). Up to there tracking was reached three times and
        lock was never set, but the run is not finished and its metric file
        was not written.
+   * - R8-A1
+     - One-dimensional mode, 2K 1/4, a -3 dB pre-echo 400 samples ahead
+       fading in after lock (R5-1, R7-H1). The grid search sees it at its
+       alias, 283 samples after the main path, and without a trial the list
+       kept it there while every output read about -1 dB with lock set.
+     - Serious
+     - The sequencer takes the trial after ``VALUES_1D`` as after
+       ``VALUES_GRID``, and ``VALUES_1D`` waits for the pending flag. The
+       trial vector is written from the one-dimensional values in the held
+       list, and the comparison is the decision error, as in two-dimensional
+       mode. The top-level model now also checks that no armed
+       one-dimensional list is written without a trial.
+     - ``alias_after_lock_1d_2k`` (27 trial results, one moved the list,
+       22.39 dB lowest after the snapshot, all 46 outputs bit-exact, seed 1),
+       taken off the known failures. ``alias_late_echo_1d_2k`` (a real echo
+       400 samples late, 22 trials, none moved the list, 22.03 dB lowest).
+       ``seq`` unit test (61 of 104 trials in one-dimensional mode).
+   * - R8-A2
+     - A rule for one-dimensional mode that compares the two readings on the
+       residual of the symbol's own pilots. Every own pilot lies on a
+       carrier whose index from the centre is a multiple of 3, where a path
+       at τ and one at τ + N/3 give the same phase, so both readings fit the
+       own pilots equally. Their residuals differ only through the third of
+       a sample by which ``S`` rounds N/3, and the rule could not tell a
+       pre-echo from its alias.
+     - Serious
+     - Not built. The trial compares the decision error on the data
+       carriers in both modes, and the loops chapter gives the reason.
+     - Worked out, not run.
+   * - R8-A3
+     - The pre-echo of R8-A1 in one-dimensional mode. Until the trial moves
+       the list, tags 24 to 29 leave with lock set at 5.5 to 12.7 dB against
+       the sent points (R7-H2 in one-dimensional mode).
+     - Moderate
+     - None yet. No status bit marks these symbols.
+     - ``alias_after_lock_1d_2k`` prints these symbols and does not judge
+       them.
+   * - R8-A4
+     - No register showed that a trial was taken or won (part of R5-9).
+     - Minor
+     - ``CNT_ALIAS`` counts trial results and ``CNT_ALIAS_WIN`` the results
+       in which the trial vector had the smaller decision error. ``TAU_C``
+       after a won trial still follows the moved list while the snapshot
+       shows the list as found, which stays open.
+     - ``alias_after_lock_2k`` (25 and 1), ``alias_late_echo_2k`` (22 and
+       0), ``alias_late_echo_1d_2k`` (22 and 0) and ``alias_pre_echo_400_2k``
+       (13 and 1) compare both with the results that the sequencer reported
+       and with the model's own decisions.
+   * - R8-A5
+     - In one-dimensional mode a symbol that takes the trial adds 23,353
+       cycles in 8K, so the one-dimensional peak of ``occupancy_8k_1d``
+       (76.6%) would rise to about 81.8% of the 1/32 symbol period. The
+       occupancy runs never take a trial (R5-8).
+     - Minor
+     - None needed by the figure, which stays under 85%.
+     - Worked out, not measured.
+   * - R8-A6
+     - The proposal for R5-5 to take a move back when a later trial loses.
+       After a correct move (the pre-echo of R8-A1 at ``MARGIN``, the main
+       path 400 samples later) every later list is armed again, because the
+       main path lies more than ``S - G`` after the pre-echo, and every one
+       of those trials loses by design (25 and 27 results with one win in
+       the two tests of R8-A1). The rule would undo every correct move.
+     - Serious
+     - Not built. Undoing a wrong move needs a trial of the other
+       direction, with the earliest group moved ``S`` later, as R5-5
+       proposes. R5-4 and R5-5 stay open.
+     - Worked out from the trial counts, not run.
