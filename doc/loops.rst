@@ -534,6 +534,12 @@ as seven taps from 454 to 460, 5.5 to 32.2 dB below the strongest tap. ``g - r >
 channel read with the group at ``p - S`` still spans no more than ``G``
 samples.
 
+Fifteen samples is also the widest aliased cluster that the trial handles. A
+pre-echo whose own paths spread over more than 15 samples (a distant
+transmitter with its own multipath) is split: its earlier taps become ``r``,
+``g - r`` falls below ``S - G``, the list is not armed and the pre-echo stays
+at its alias. Clusters are not grouped further.
+
 An armed list is placed as usual at once, and it waits for a trial result.
 The sequencer takes the trial in the same job list, on the symbol that was
 searched, when the list is armed at the end of its tap-value step
