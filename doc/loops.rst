@@ -1107,7 +1107,10 @@ a result for a list that is not armed, groups with a tap 15 and 16 samples
 behind the latest, a cluster tap pushed out of the group by a later
 commit, a branch below the lock threshold whose taps would break the gap,
 a restart between the arming and the result, and that the pending flag falls
-only once the list is armed. No fault was planted in the alias logic.
+only once the list is armed. Three faults planted in copies of the arming
+lines (the list disarmed in every cycle without a search start, armed
+whenever a tap lies outside the group, and armed on every checked list) each
+made it fail.
 
 The top-level placement tests send a fixed channel at 30 dB SNR in 2K with
 integer path delays, the tap search on and ``MARGIN`` = 24 against

@@ -628,7 +628,8 @@ in order, after ``VALUES_GRID`` and after ``VALUES_1D`` alike. At seed 1 the
 run took 104 trials, 61 of them in one-dimensional mode, 42 of which moved
 the list, and values steps were held by the pending flag for 5,377 cycles in
 all (3,051 in one-dimensional mode). The test fails unless both modes take a
-trial and both values steps are held.
+trial and both values steps are held. A fault planted in a copy that lets
+``VALUES_GRID`` end while the flag is high made it fail.
 
 Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made
