@@ -31,6 +31,11 @@ class alias_after_lock_test extends place_test;
     powers_db = '{0.0, -3.0};
     paths = 2;
     salt = 131;
+
+    // When the pre-echo comes in, the timing loop follows the channel's new
+    // centre by a fraction of a sample and each path leaves a weaker tap
+    // beside it, so a path counts as found within one sample
+    path_slack = 1;
     after_snapshot = 8;
     signal_symbols = FADE_FROM + FADE_SYMBOLS + SETTLE_SYMBOLS + after_snapshot + 16;
     cycle_limit = longint'(real'(signal_symbols + 8) * ((mode == MODE_8K) ? 8192.0 : 2048.0) *
@@ -41,48 +46,6 @@ class alias_after_lock_test extends place_test;
     string estimation = est_1d ? " one-dimensional" : "";
     return $sformatf("alias after lock %s 1/4%s, pre-echo %0d samples early fading in",
                      (mode == MODE_8K) ? "8K" : "2K", estimation, lead);
-  endfunction
-
-  // The list against the paths, as check_list does it, but a path counts as
-  // found with a tap within one sample of its delay. When the pre-echo comes
-  // in, the timing loop follows the channel's new centre by a fraction of a
-  // sample, so each path leaves a weaker tap beside it, and the earliest of
-  // those is the one placed at MARGIN. Strays are taps more than one sample
-  // from every path, and fail as in check_list.
-  function void check_list_near(string what, int delay[$], real power[$], int tag,
-                                int path_delays[$]);
-    int found[$];
-    int earliest = 1 << 20;
-    int wanted = 0;
-    int bad = 0;
-    int near;
-    real strongest = 0.0;
-    real relative_db;
-    foreach (power[i]) if (power[i] > strongest) strongest = power[i];
-    foreach (path_delays[t]) found.push_back(0);
-    foreach (delay[i]) begin
-      near = -1;
-      foreach (path_delays[t])
-        if (delay[i] >= margin + path_delays[t] - 1 && delay[i] <= margin + path_delays[t] + 1)
-          near = t;
-      relative_db = (power[i] > 0.0) ? 10.0 * $log10(power[i] / strongest) : -100.0;
-      $display("%s: tap at %0d, %.1f dB, %0s", what, delay[i], relative_db,
-               (near < 0) ? "on no path" : $sformatf("path %0d", near));
-      if (near < 0 && (delay[i] < margin || relative_db > -STRAY_DB)) bad++;
-      if (near >= 0) found[near]++;
-      if (delay[i] < earliest) earliest = delay[i];
-    end
-    foreach (found[t]) if (found[t] != 0) wanted++;
-    $display("%s: snapshot of tag %0d holds %0d taps from %0d, %0d of %0d paths found, %0d failing strays",
-             what, tag, delay.size(), earliest, wanted, path_delays.size(), bad);
-    if (delay.size() == 0) $fatal(1, "%s: empty tap list", what);
-    if (earliest != margin)
-      $fatal(1, "%s: earliest tap at %0d, MARGIN is %0d", what, earliest, margin);
-    if (wanted < path_delays.size())
-      $fatal(1, "%s: %0d of %0d paths in the list", what, wanted, path_delays.size());
-    if (bad != 0)
-      $fatal(1, "%s: %0d stray taps before the channel or within %.0f dB of the strongest", what,
-             bad, STRAY_DB);
   endfunction
 
   // The placement tests' fixed paths on one branch, the pre-echo silent up
@@ -175,29 +138,14 @@ class alias_after_lock_test extends place_test;
 
   virtual task body();
     string what = name();
-    int delays[$][$];
-    real powers[$][$];
-    int tags[$];
     int first_judged;
     int low_count = 0;
-    int centre;
-    int tau_c;
     int drops;
     int trials_before;
     int wins_before;
-    logic [31:0] value;
     real mer_low = 1000.0;
 
-    build_signal();
-    check_comparison();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
-    load_tables();
-    load_estimator();
-    start_watch();
-    enable(ctrl_value());
-    start_signal();
+    acquire();
     watch_lock();
 
     // Lock on the main path alone
@@ -213,15 +161,7 @@ class alias_after_lock_test extends place_test;
     // Fade, move and settling
     while (!out_past(FADE_FROM + FADE_SYMBOLS + SETTLE_SYMBOLS)) poll_step(what);
 
-    take_snapshot(what, delays, powers, tags);
-    env.read(REG_TAU_C, value);
-    tau_c = int'($signed(value[13:0]));
-    centre = centre_of(delays[0]);
-    env.read(REG_WINDOW, value);
-    $display("%s: TAU_C %0d, centre of the snapshot's list %0d, window offset %0d", what, tau_c,
-             centre, value[12:0]);
-    check_list_near(what, delays[0], powers[0], tags[0], branch_delays[0]);
-    if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
+    check_placement(what);
 
     // Output after the snapshot against the transmitted points
     first_judged = board.items.size();

@@ -32,6 +32,9 @@ class place_test extends path_test;
   int iter_cap = 16;
   int margin = MARGIN;
 
+  // Samples by which a tap may miss its path and still find it
+  int path_slack = 0;
+
   // A recorded run keeps the chain model and writes float_record.txt, and
   // dv/top/check.py then judges the output against the float model on the
   // same received carriers instead of the 15 dB bound. A deep notch of the
@@ -258,10 +261,10 @@ class place_test extends path_test;
     end
   endtask
 
-  // The list against the channel. A path is found when a tap sits exactly at
-  // its delay. A tap at no path is a stray, which fails the test when it lies
-  // before the earliest path (it would place the window) or comes within
-  // STRAY_DB of the strongest tap.
+  // The list against the channel. A path is found when a tap sits at its
+  // delay, or within path_slack samples of it. A tap at no path is a stray,
+  // which fails the test when it lies before the earliest path (it would
+  // place the window) or comes within STRAY_DB of the strongest tap.
   function void check_list(string what, int delay[$], real power[$], int tag, int path_delays[$]);
     int expected[$];
     int earliest_path;
@@ -281,7 +284,8 @@ class place_test extends path_test;
     foreach (expected[t]) if (expected[t] < earliest_path) earliest_path = expected[t];
     foreach (delay[i]) begin
       hit = -1;
-      foreach (expected[t]) if (delay[i] == expected[t]) hit = t;
+      foreach (expected[t])
+        if (delay[i] >= expected[t] - path_slack && delay[i] <= expected[t] + path_slack) hit = t;
       relative_db = (power[i] > 0.0) ? 10.0 * $log10(power[i] / strongest) : -100.0;
       if (hit < 0) begin
         stray++;
@@ -386,36 +390,27 @@ class place_test extends path_test;
              model.alias_results_checked, model.alias_wins_expected);
   endtask
 
-  virtual task body();
-    string what = name();
-    int delays[$][$];
-    real powers[$][$];
-    int tags[$];
-    int merged[$];
-    int earliest_all = 1 << 20;
-    int first_judged;
-    int low_count = 0;
-    int centre;
-    int tau_c;
-    int drops;
-    logic [31:0] value;
-    real mer_low = 1000.0;
-
-    build_signal();
-    check_comparison();
-    env.reset($urandom_range(1, 12));
-    @(posedge env.vif.clk);
-    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
-    load_tables();
+  // Tap estimator and the float record, between the tables and the enable
+  virtual task before_enable();
     load_estimator();
     if (record_name != "") begin
       record = new(this);
       record.open(record_name, corner, 0.0, CONST_64QAM, 1'b0);
     end
-    start_watch();
-    enable(ctrl_value());
-    start_signal();
-    run_until_enough(what);
+  endtask
+
+  // Snapshot against the channel: every path in the list, the earliest tap of
+  // all branches at MARGIN and TAU_C by the centre rule. With a sampling
+  // offset the paths fall between samples, so only the drift is judged.
+  task check_placement(string what);
+    int delays[$][$];
+    real powers[$][$];
+    int tags[$];
+    int merged[$];
+    int earliest_all = 1 << 20;
+    int centre;
+    int tau_c;
+    logic [31:0] value;
 
     take_snapshot(what, delays, powers, tags);
     env.read(REG_TAU_C, value);
@@ -425,19 +420,27 @@ class place_test extends path_test;
     env.read(REG_WINDOW, value);
     $display("%s: TAU_C %0d, centre of the snapshot's list %0d, window offset %0d", what, tau_c,
              centre, value[12:0]);
+    if (ppm_milli != 0) return;
+    foreach (delays[b])
+      check_list($sformatf("%s, branch %0d", what, b), delays[b], powers[b], tags[b],
+                 branch_delays[b]);
+    foreach (merged[i]) if (merged[i] < earliest_all) earliest_all = merged[i];
+    if (earliest_all != margin)
+      $fatal(1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, margin);
+    if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
+  endtask
 
-    // With a sampling offset the paths fall between samples, so only the drift is judged
-    if (ppm_milli == 0) begin
-      foreach (delays[b])
-        check_list($sformatf("%s, branch %0d", what, b), delays[b], powers[b], tags[b],
-                   branch_delays[b]);
-      foreach (merged[i]) if (merged[i] < earliest_all) earliest_all = merged[i];
-      if (earliest_all != margin)
-        $fatal(
-            1, "%s: earliest tap of all branches at %0d, MARGIN is %0d", what, earliest_all, margin
-        );
-      if (tau_c != centre) $fatal(1, "%s: TAU_C %0d, centre rule gives %0d", what, tau_c, centre);
-    end
+  virtual task body();
+    string what = name();
+    int first_judged;
+    int low_count = 0;
+    int drops;
+    real mer_low = 1000.0;
+
+    acquire();
+    run_until_enough(what);
+
+    check_placement(what);
 
     // Output after the snapshot against the transmitted points
     first_judged = board.items.size();
