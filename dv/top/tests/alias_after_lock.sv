@@ -145,7 +145,7 @@ class alias_after_lock_test extends place_test;
     int wins_before;
     real mer_low = 1000.0;
 
-    acquire();
+    start_placement();
     watch_lock();
 
     // Lock on the main path alone

@@ -390,13 +390,24 @@ class place_test extends path_test;
              model.alias_results_checked, model.alias_wins_expected);
   endtask
 
-  // Tap estimator and the float record, between the tables and the enable
-  virtual task before_enable();
+  // Cold start with the tap estimator loaded. The signal is built here and
+  // not by acquire(), whose build_signal() call does not reach the placement
+  // channels.
+  task start_placement();
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
     load_estimator();
     if (record_name != "") begin
       record = new(this);
       record.open(record_name, corner, 0.0, CONST_64QAM, 1'b0);
     end
+    start_watch();
+    enable(ctrl_value());
+    start_signal();
   endtask
 
   // Snapshot against the channel: every path in the list, the earliest tap of
@@ -437,7 +448,7 @@ class place_test extends path_test;
     int drops;
     real mer_low = 1000.0;
 
-    acquire();
+    start_placement();
     run_until_enough(what);
 
     check_placement(what);

@@ -863,14 +863,9 @@ class vb_datapath_test extends vb_test;
     @(posedge env.vif.clk);
     env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
     load_tables();
-    before_enable();
     start_watch();
     enable(ctrl_value());
     start_signal();
-  endtask
-
-  // Registers and records of a test between the tables and the enable
-  virtual task before_enable();
   endtask
 
   // Lock and interrupt events, watched by the status tests
