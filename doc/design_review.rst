@@ -1527,10 +1527,11 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        in which the trial vector had the smaller decision error. ``TAU_C``
        after a won trial still follows the moved list while the snapshot
        shows the list as found, which stays open.
-     - ``alias_after_lock_2k`` (25 and 1), ``alias_late_echo_2k`` (22 and
-       0), ``alias_late_echo_1d_2k`` (22 and 0) and ``alias_pre_echo_400_2k``
-       (13 and 1) compare both with the results that the sequencer reported
-       and with the model's own decisions.
+     - ``alias_after_lock_2k`` (25 and 1), ``alias_after_lock_1d_2k`` (27
+       and 1), ``alias_late_echo_2k`` (22 and 0), ``alias_late_echo_1d_2k``
+       (22 and 0) and ``alias_pre_echo_400_2k`` (13 and 1) compare both with
+       the results that the sequencer reported and with the model's own
+       decisions.
    * - R8-A5
      - In one-dimensional mode a symbol that takes the trial adds 23,353
        cycles in 8K, so the one-dimensional peak of ``occupancy_8k_1d``
