@@ -534,10 +534,16 @@ as seven taps from 454 to 460, 5.5 to 32.2 dB below the strongest tap. ``g - r >
 channel read with the group at ``p - S`` still spans no more than ``G``
 samples.
 
+Fifteen samples is also the widest aliased cluster that the trial handles. A
+pre-echo whose own paths spread over more than 15 samples (a distant
+transmitter with its own multipath) is split: its earlier taps become ``r``,
+``g - r`` falls below ``S - G``, the list is not armed and the pre-echo stays
+at its alias. Clusters are not grouped further.
+
 An armed list is placed as usual at once, and it waits for a trial result.
 The sequencer takes the trial in the same job list, on the symbol that was
-searched, when all of these hold at the end of its ``VALUES_GRID`` step:
-the list is armed, the copied estimation mode is two-dimensional, and every
+searched, when the list is armed at the end of its tap-value step
+(``VALUES_GRID``, or ``VALUES_1D`` in one-dimensional mode) and every
 branch's grid search committed a tap. The job list chapter gives the steps.
 We hand the tap estimators the start of the group as an offset in the search
 span, ``o_alias_from = g - s`` with ``s = τc - floor(S/2)`` as above, and each
@@ -578,9 +584,19 @@ path lies less than ``S - G`` after the path before it never takes the trial.
 
 The pending flag ``o_alias_pending`` is high from the start of a grid search
 until the checks above have been made on its list, and the sequencer does not
-end ``VALUES_GRID`` while it is high. The trial is not taken in
-one-dimensional mode, where the list's values come from the symbol's own
-pilots.
+end ``VALUES_GRID`` or ``VALUES_1D`` while it is high.
+
+The trial is taken in the same way in one-dimensional mode. The grid search
+still runs on the third-carrier grid there and has the same ambiguity, and
+the list's values come from the symbol's own pilots. Those pilots all sit on
+carriers whose index from the centre is a multiple of 3, where a path at τ
+and one at τ + N/3 give the same phase, so the values of an aliased group
+are the values of the pre-echo, and the own-pilot residual is the same for
+both readings (up to the third of a sample by which ``S`` rounds N/3). Only
+the carriers between the pilots tell the two readings apart, which is why
+the comparison is made on the decision error of the data carriers, as in
+two-dimensional mode. The trial vector is written from the one-dimensional
+values that ``VALUES_1D`` left in the held list.
 
 Lock
 ----
@@ -1091,7 +1107,10 @@ a result for a list that is not armed, groups with a tap 15 and 16 samples
 behind the latest, a cluster tap pushed out of the group by a later
 commit, a branch below the lock threshold whose taps would break the gap,
 a restart between the arming and the result, and that the pending flag falls
-only once the list is armed. No fault was planted in the alias logic.
+only once the list is armed. Three faults planted in copies of the arming
+lines (the list disarmed in every cycle without a search start, armed
+whenever a tap lies outside the group, and armed on every checked list) each
+made it fail.
 
 The top-level placement tests send a fixed channel at 30 dB SNR in 2K with
 integer path delays, the tap search on and ``MARGIN`` = 24 against
@@ -1227,8 +1246,57 @@ takes about 575 s of CPU time.
 
 The output symbols before the window had moved read -3 to 0 dB against the
 sent points, and those during the move 7 to 11 dB, in both tests. The tests
-do not judge them. The alias tests run without the top-level model, as the
-other placement tests do, so they do not check bit-exactness.
+do not judge them. Like the other placement tests, the alias tests compare
+every output symbol and unit job with the top-level model.
+
+The trial after lock is tested in both estimation modes. ``alias_after_lock_2k``
+and ``alias_after_lock_1d_2k`` lock on a single path in 2K with a 1/4 guard
+and then fade in a -3 dB pre-echo 400 samples ahead of it over transmitted
+symbols 28 to 32. The grid first sees the pre-echo at its alias, 283 samples
+after the main path, so the list is armed. Fourteen symbols after the fade
+the snapshot must hold each path within one sample of its delay (the timing
+loop leaves a weaker tap beside each path when the channel's centre moves),
+with the earliest tap at ``MARGIN`` and ``TAU_C`` by the centre rule. The
+eight output symbols after the snapshot must reach 15 dB, lock must hold from
+lock to the end and every output must match the model. In two-dimensional
+mode a trial must have moved the list. ``alias_late_echo_2k`` and
+``alias_late_echo_1d_2k`` send a real -3 dB echo 400 samples after the main
+path, beyond ``S - G`` = 171, so that every list is armed, and require the
+placement checks, at least five trial results and no trial that moved the
+list. Each of these tests and the alias tests above also read ``CNT_ALIAS``
+and ``CNT_ALIAS_WIN`` and compare them with the results that the sequencer
+reported and with the model's own decisions. The 8K forms with a 1,600-sample
+lead or lag (``alias_after_lock_8k``, ``alias_after_lock_1d_8k`` and
+``alias_late_echo_8k``) run under ``make long``.
+
+.. list-table:: Alias tests after lock and on a late echo at seed 1
+   :header-rows: 1
+
+   * - Test
+     - Trial results
+     - Moved the list
+     - MER after the snapshot
+   * - ``alias_after_lock_2k``
+     - 25
+     - 1
+     - 16.43 dB lowest
+   * - ``alias_after_lock_1d_2k``
+     - 27
+     - 1
+     - 22.39 dB lowest
+   * - ``alias_late_echo_2k``
+     - 22
+     - 0
+     - 16.67 dB lowest
+   * - ``alias_late_echo_1d_2k``
+     - 22
+     - 0
+     - 22.03 dB lowest
+
+Until the trial moves the list, the symbols that leave carry the pre-echo at
+its alias with lock set. In one-dimensional mode tags 24 to 29 read 5.5 to
+12.7 dB against the sent points, and in two-dimensional mode eight symbols
+read 4.3 to 12.0 dB. The tests print these symbols and do not judge them.
 
 ``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
 (175 to 200 s of CPU time in two runs). It sends a single path at 25 dB SNR in 2K with a

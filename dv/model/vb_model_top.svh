@@ -280,6 +280,7 @@ class vb_top_model;
   bit alias_due[$];
   int alias_rules_checked;
   int alias_results_checked;
+  int alias_wins_expected;
   int alias_dropped;
 
   vb_model_symbol expected[$];
@@ -1102,12 +1103,14 @@ class vb_top_model;
     return fits;
   endfunction
 
-  // A grid write straight after the grid values of a two-dimensional symbol
-  // must not leave an armed list untried. Only the one-branch build is
-  // checked, because the lock-threshold choice of branches is not known here.
+  // A grid write straight after the tap values of a searched symbol, from the
+  // grid or from the symbol's own pilots, must not leave an armed list
+  // untried. Only the one-branch build is checked, because the
+  // lock-threshold choice of branches is not known here.
   function void check_no_trial(vb_unit_job job, int b);
     string seen;
-    if (branches != 1 || last_op[b] != 2 || !after_grid[b] || one_dim_seen[b]) return;
+    if (branches != 1 || !after_grid[b]) return;
+    if (!(last_op[b] == 2 || (last_op[b] == 0 && one_dim_seen[b]))) return;
     alias_writes_checked++;
     if (alias_armed(job, 1'b1, seen))
       mismatch(JOB_TAPEST, $sformatf("%s: grid write without a trial on an armed list:%s",
@@ -1123,6 +1126,7 @@ class vb_top_model;
     end
     wins = alias_due.pop_front();
     alias_results_checked++;
+    if (wins) alias_wins_expected++;
     if (job.alias_wins != wins)
       mismatch(JOB_ALIAS, $sformatf("%s: trial result %0d, model %0d", job.describe(),
                                     job.alias_wins, wins));
