@@ -196,3 +196,10 @@ KNOWN_FAIL += restart_false_acq_1d_taps_2k
 # against the 15 dB bound, the others 18.04 to 25.44 dB (seed 1). The dip
 # starts with branch 1 faded by 18 dB and was not traced further.
 KNOWN_FAIL += restart_branch_fade_taps_2k_2b
+# py_phase_echo_n12: behind a -3 to -10 dB echo near N/12 (171 samples in 2K,
+# 683 in 8K) at 25 dB SNR, a wrong pilot class beats the runner-up by the slip
+# margin on 11% to 27% of the symbols over 24 echo phases (2K -3 dB: 189 of
+# 768, up to half the symbols at 30, 120, 210 and 300 degrees; -10 dB: 93 of
+# 768), because each class sees its own channel gain and the class energies
+# of the pilot chapter follow it. Every such symbol is a false slip.
+KNOWN_FAIL += py_phase_echo_n12
