@@ -117,3 +117,8 @@ TOP_LONG_TESTS += level_doppler_100_8k level_doppler_150_8k
 # A tone on one continual pilot after a cut with the level restored, and from
 # the start on a signal without pilots
 TOP_TESTS += level_tone_cut_2k level_tone_start_2k
+
+# A -3 dB echo near N/12 (171 samples in 2K, 683 in 8K) at the echo phase
+# where the pilot-class energies of dv/py/test_phase_echo_n12.py slip most
+TOP_TESTS += phase_echo_n12_2k
+TOP_LONG_TESTS += phase_echo_n12_8k

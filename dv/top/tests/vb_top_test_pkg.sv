@@ -15,6 +15,7 @@ package vb_top_test_pkg;
   `include "datapath_tests.sv"
   `include "irq.sv"
   `include "mainpath_tests.sv"
+  `include "phase_echo.sv"
   `include "tap_echo.sv"
   `include "place_tests.sv"
   `include "alias_tests.sv"
@@ -264,6 +265,8 @@ package vb_top_test_pkg;
         found = create_noise_test(name, env);
         if (found != null) return found;
         found = create_fallback_test(name, env);
+        if (found != null) return found;
+        found = create_phase_echo_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);
