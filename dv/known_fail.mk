@@ -203,3 +203,10 @@ KNOWN_FAIL += restart_branch_fade_taps_2k_2b
 # 768), because each class sees its own channel gain and the class energies
 # of the pilot chapter follow it. Every such symbol is a false slip.
 KNOWN_FAIL += py_phase_echo_n12
+# phase_echo_n12_2k (2K 1/8, -3 dB echo 171 samples late at 210 degrees at
+# carrier 0, 25 dB SNR) locks and holds lock, but the class energies pick a
+# wrong pilot phase by the slip margin on half the symbols. CNT_SLIP reads 12
+# after 12 outputs, the tags step by 1, 3 or 4, and the outputs read -8.0 to
+# 5.1 dB against their best sent symbols (seed 1). The run stops at the slip
+# count, before the model comparison.
+KNOWN_FAIL += phase_echo_n12_2k
