@@ -1483,3 +1483,32 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        part of -20 dB). Up to there tracking was reached three times and
        lock was never set, but the run is not finished and its metric file
        was not written.
+   * - R8-V1
+     - 2K or 8K 1/8 at 25 dB SNR, one branch, a main path and an echo 171
+       (2K) or 683 (8K) samples later, close to N/12. Pilot class ``p``
+       (``k mod 12 = 3p``) then sees a channel gain near
+       ``1 + a^2 + 2a cos(theta - p pi/2)`` over most of the band, with
+       ``theta`` the echo phase at carrier 0, so a wrong class can hold more
+       energy than the boosted pilots of the sent one. Over 24 echo phases in
+       steps of 15 degrees, the four pilot phases and eight symbols each, a
+       wrong class energy beats the runner-up by the slip margin on 189,
+       165, 113 and 93 of 768 2K symbols at -3, -6, -8 and -10 dB (205, 164,
+       104 and 87 in 8K), and on up to half the symbols of one echo phase.
+       Every such symbol is a false slip: the tag jumps, the epoch ends and
+       the wrong carriers are taken as pilots while lock stays set. Dividing
+       each class by the off-grid carriers of its own ``k mod 4`` (the
+       remedy of R6-M4) does not help here, because those carriers lie 4 and
+       8 carriers off the class, where the echo has turned by 120 and 240
+       degrees. The division then widens the spread of the class gains, and
+       with the divisor rule that switches to the mean while the references
+       lie within 3/2 the 2K figures rise to 389, 350, 308 and 249 of 768.
+     - Serious
+     - None yet.
+     - ``make test-py_phase_echo_n12`` (listed) gives the figures above.
+       ``phase_echo_n12_2k`` (CI, listed) sends the -3 dB echo at 210
+       degrees, where half the symbols slip in both modes, and judges it as
+       the path tests do. It fails: lock is set and held, ``CNT_SLIP`` reads
+       12 after 12 outputs, the tags step by 1, 3 and 4, and the outputs read
+       -8.0 to 5.1 dB against their best sent symbols (seed 1). With the
+       divisor rule merged it fails the same way, without lock.
+       ``phase_echo_n12_8k`` (``make long``) sends the 683-sample echo.
