@@ -1511,4 +1511,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        12 after 12 outputs, the tags step by 1, 3 and 4, and the outputs read
        -8.0 to 5.1 dB against their best sent symbols (seed 1). With the
        divisor rule merged it fails the same way, without lock.
-       ``phase_echo_n12_8k`` (``make long``) sends the 683-sample echo.
+       ``phase_echo_n12_8k`` (``make long``, listed) sends the 683-sample
+       echo and fails with or without the divisor rule: no poll saw lock
+       set, ``CNT_SLIP`` reads 11 after 12 outputs, and the outputs read
+       -10.6 to 2.8 dB.
