@@ -184,3 +184,22 @@ KNOWN_FAIL += restart_false_acq_1d_taps_2k
 # against the 15 dB bound, the others 18.04 to 25.44 dB (seed 1). The dip
 # starts with branch 1 faded by 18 dB and was not traced further.
 KNOWN_FAIL += restart_branch_fade_taps_2k_2b
+# py_phase_echo_n12: behind a -3 to -10 dB echo near N/12 (171 samples in 2K,
+# 683 in 8K) at 25 dB SNR, a wrong pilot class beats the runner-up by the slip
+# margin on 11% to 27% of the symbols over 24 echo phases (2K -3 dB: 189 of
+# 768, up to half the symbols at 30, 120, 210 and 300 degrees; -10 dB: 93 of
+# 768), because each class sees its own channel gain and the class energies
+# of the pilot chapter follow it. Every such symbol is a false slip.
+KNOWN_FAIL += py_phase_echo_n12
+# phase_echo_n12_2k (2K 1/8, -3 dB echo 171 samples late at 210 degrees at
+# carrier 0, 25 dB SNR) locks and holds lock, but the class energies pick a
+# wrong pilot phase by the slip margin on half the symbols. CNT_SLIP reads 12
+# after 12 outputs, the tags step by 1, 3 or 4, and the outputs read -8.0 to
+# 5.1 dB against their best sent symbols (seed 1). The run stops at the slip
+# count, before the model comparison.
+KNOWN_FAIL += phase_echo_n12_2k
+# make long: phase_echo_n12_8k (8K 1/8, -3 dB echo 683 samples late at 210
+# degrees at carrier 0, 25 dB SNR) reaches tracking, but no poll saw lock
+# set, CNT_SLIP reads 11 after 12 outputs, the tags step by 1 to 4, and the
+# outputs read -10.6 to 2.8 dB against their best sent symbols (seed 1).
+KNOWN_FAIL += phase_echo_n12_8k

@@ -121,3 +121,8 @@ TOP_TESTS += level_tone_cut_2k level_tone_start_2k
 # The alias trial in one-dimensional mode on a real late echo, which no
 # trial may move
 TOP_TESTS += alias_late_echo_1d_2k
+
+# A -3 dB echo near N/12 (171 samples in 2K, 683 in 8K) at the echo phase
+# where the pilot-class energies of dv/py/test_phase_echo_n12.py slip most
+TOP_TESTS += phase_echo_n12_2k
+TOP_LONG_TESTS += phase_echo_n12_8k
