@@ -366,7 +366,7 @@ module vb_loops_place
       list_valid_r <= 1'b0;
       list_new_r   <= 1'b0;
     end else begin
-      list_new_r <= (finish && (included != '0)) || (alias_apply && i_alias_wins);
+      list_new_r <= (finish && (included != '0)) || (alias_apply && i_alias_wins && !i_clear);
       if (i_clear || !i_taps_on || ((i_search_start != '0) && i_search_grid)) begin
         list_valid_r <= 1'b0;
       end else if (finish) begin
@@ -393,7 +393,7 @@ module vb_loops_place
       list_count_r <= (merged_count > COUNT_SUM_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : TAP_W'(merged_count);
       list_drift_r <= search_drift_r;
       list_target_r <= saturate((TAU_W + 1)'(merged_first) + (TAU_W + 1)'(search_drift_r));
-    end else if (alias_apply && i_alias_wins) begin
+    end else if (alias_apply && i_alias_wins && !i_clear) begin
       list_first_r <= group_first_r - TAU_W'(grid_span(list_mode_r));
       list_last_r <= rest_last_r;
       list_target_r <= saturate(
@@ -508,6 +508,7 @@ module vb_loops_place
     end else begin
       centre_step_r <= {centre_step_r[1:0], list_new_r};
       if (i_clear || !i_taps_on) begin
+        centre_step_r  <= '0;
         centre_valid_r <= 1'b0;
       end else if (centre_step_r[2]) begin
         centre_valid_r <= 1'b1;

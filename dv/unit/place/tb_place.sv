@@ -782,6 +782,33 @@ module tb_place;
       end
     join
 
+    // A winning result in the cycle of a restart gives no list and no centre
+    list0 = '{16, 1747};
+    offset = int'(win_offset);
+    search(32, offset, 700, list0, none);
+    expect_list(offset, 700, list0, none, 1, 0, 32);
+    if (!alias_armed) fail("list of tag 32 not armed before the restart");
+    begin
+      int offers;
+      logic signed [TAU_W-1:0] earliest;
+      offers = list_new_count;
+      earliest = list_earliest;
+      @(posedge clk);
+      disarm <= 1'b1;
+      alias_done <= 1'b1;
+      alias_wins <= 1'b1;
+      @(posedge clk);
+      disarm <= 1'b0;
+      alias_done <= 1'b0;
+      alias_wins <= 1'b0;
+      wait_cycles(10);
+      if (list_new_count != offers || list_valid || u_place.centre_valid_r ||
+          list_earliest != earliest)
+        fail($sformatf(
+             "a trial result in the cycle of a restart gave a list (%0d offers, valid %0b, centre %0b, earliest %0d from %0d)",
+             list_new_count - offers, list_valid, u_place.centre_valid_r, list_earliest, earliest));
+    end
+
     if (errors != 0) $fatal(1, "tb_place: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
