@@ -561,8 +561,12 @@ both centres are therefore worked out again from the new ``e`` and ``l``. When
 longer armed. A result that arrives while no list is armed is ignored. The
 list stops being armed when it is emptied (a grid search starts, a restart, a
 stop or a tap cap of 0) or replaced, so a result can never move a list of an
-earlier acquisition or of the other mode. A trial on a symbol that is
-discarded by a flush or stop never reports a result.
+earlier acquisition or of the other mode. A result that arrives in the very
+cycle of the clear still finds the list armed, so the clear also blocks that
+result, and it empties the steps that lead from a new list to a valid centre.
+Without this, a restart could start its acquisition with the old list's
+centre moved by one span. A trial on a symbol that is discarded by a flush or
+stop never reports a result.
 
 In the example the list reads ``e`` = 16 and ``l`` = 1,747 (with 1,746 beside
 it), so ``g`` = 1,746 and ``r`` = 16, and 1,730 >= 683 arms it. With the
@@ -1073,7 +1077,10 @@ branch below the lock threshold (left out, and taken again when no branch
 passes), targets with the drift of a searched symbol 3.5 samples early and
 5.25 samples late (the list and centres unchanged), a searched symbol that is
 no longer among the last four kept (no drift), and the list being emptied by a grid search, by a search without
-taps, by a restart in mid-search and by a tap cap of 0. Four faults planted
+taps, by a restart in mid-search and by a tap cap of 0. A winning trial result
+in the cycle of a restart must give no list offer, no centre and no move of
+the earliest tap. Before the clear blocked it, that case gave one offer, a
+valid centre and the earliest tap moved from 16 to -984. Four faults planted
 in a copy of the RTL (a half-guard step, the centre taken in the timing of
 the wrong kept symbol, no emptying at a grid search and branch quality
 ignored) each made it fail. Four more deliberate test bugs in copies of the
