@@ -1483,3 +1483,20 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        part of -20 dB). Up to there tracking was reached three times and
        lock was never set, but the run is not finished and its metric file
        was not written.
+   * - R8-R1
+     - The alias result of R7-R2 in the cycle of a restart, aimed at it in
+       the placement unit test. With an armed list, ``i_alias_done`` and
+       ``i_alias_wins`` in the cycle of ``i_clear`` raised ``list_new_r``
+       after the clear, made the centre valid without a list and moved the
+       earliest tap from 16 to -984, one span earlier. A list that finished
+       in the three cycles before a clear could also make the centre valid
+       after it, because the steps from a new list to a valid centre were
+       not cleared.
+     - Minor
+     - The alias term of ``list_new_r`` and of the list update is gated
+       with ``!i_clear``, and the clear empties the centre steps. The loops
+       chapter says so.
+     - ``place`` unit test (a winning result in the cycle of a restart gives
+       no offer, no centre and no move). It fails on the RTL before the
+       change and passes after it. No top-level test aims a result at a
+       restart, because the trial's timing there follows from the channel.
