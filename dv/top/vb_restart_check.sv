@@ -7,6 +7,8 @@ package vb_restart_pkg;
     static int restarts = 0;
     static int compared[string];
     static int differences = 0;
+    static longint held[string];
+    static int exercised[string];
 
     // One comparison with the state of a cold start
     static function void expect_value(string unit, string field, longint seen, longint expected,
@@ -20,6 +22,25 @@ package vb_restart_pkg;
       end
     endfunction
 
+    // A cleared field is held at the clear and compared after it. A field
+    // whose stale value already equals its cold value cannot show a missed
+    // clear, so only a stale value that differs counts as exercising it.
+    static function void field(string unit, string name, longint seen, longint expected,
+                               longint cycle, bit hold);
+      string key = {unit, " ", name};
+      if (!on) return;
+      if (hold) begin
+        held[key] = seen;
+        return;
+      end
+      if (held.exists(key)) begin
+        if (!exercised.exists(key)) exercised[key] = 0;
+        if (held[key] != expected) exercised[key]++;
+        held.delete(key);
+      end
+      expect_value(unit, name, seen, expected, cycle);
+    endfunction
+
     // Ends the cycle in which every unit compared its state
     static function void close(string unit, longint cycle);
       if (on && differences != 0)
@@ -29,9 +50,20 @@ package vb_restart_pkg;
 
     static function void finish(int restarts_min);
       string units = "";
+      string idle = "";
+      int count = 0;
       foreach (compared[unit]) units = {units, $sformatf(" %s %0d", unit, compared[unit])};
       $display("restart check: %0d starts, %0d restarts, fields compared:%s", starts, restarts,
                units);
+      foreach (exercised[key]) begin
+        if (exercised[key] != 0) count++;
+        else idle = {idle, (idle == "") ? "" : ", ", key};
+      end
+      $display("restart check: %0d of %0d cleared fields held a stale value other than the cold one at least once",
+               count, exercised.num());
+      if (idle != "")
+        $display("restart check: stale value equal to the cold value at every clear, so a missed clear would not show: %s",
+                 idle);
       if (starts == 0) $fatal(1, "restart check: no start was compared");
       if (restarts < restarts_min)
         $fatal(1, "restart check: %0d restarts compared, at least %0d expected", restarts,
@@ -39,6 +71,10 @@ package vb_restart_pkg;
     endfunction
   endclass
 endpackage
+
+// One cleared field of a probe, held with hold set and compared otherwise
+`define VB_RESTART_FIELD(NAME, SEEN, EXPECTED) \
+  restart_check::field(UNIT, NAME, longint'(SEEN), longint'(EXPECTED), cycle, hold)
 
 // Loops: acquisition, lock and numbering at the restart pulse, then the loop
 // filters, window, placement, TPS and lock floor in the cycle after it
@@ -104,7 +140,47 @@ module vb_loops_restart_probe
   logic [1:0] phase_off_before;
   logic [EPOCH_W-1:0] epoch_before;
   logic win_start_before;
+  logic lock_before = 1'b0;
+  logic mode_valid_before = 1'b0;
+  logic have_last_before = 1'b0;
+  logic have_raw_before = 1'b0;
   logic [EPOCH_W-1:0] epoch_restart;
+
+  // Acquisition and lock, cleared with the pulse itself and held from the cycle before it
+  function automatic void pulse(bit hold, longint cycle);
+    `VB_RESTART_FIELD("acquisition state", hold ? acq_before : i_acq, ACQ_DETECT);
+    `VB_RESTART_FIELD("lock", hold ? lock_before : i_lock, 0);
+    `VB_RESTART_FIELD("mode valid", hold ? mode_valid_before : i_mode_valid, 0);
+    `VB_RESTART_FIELD("last kept tag valid", hold ? have_last_before : i_have_last, 0);
+    `VB_RESTART_FIELD("last raw tag valid", hold ? have_raw_before : i_have_raw, 0);
+  endfunction
+
+  // Loop filters, window, placement, TPS and lock floor
+  function automatic void cleared(bit hold, longint cycle);
+    `VB_RESTART_FIELD("CFO integrator", i_cfo_integ, 0);
+    `VB_RESTART_FIELD("CFO output", i_cfo_value, 0);
+    `VB_RESTART_FIELD("CFO update stages", i_cfo_stage, 0);
+    `VB_RESTART_FIELD("SFO integrator", i_sfo_integ, 0);
+    `VB_RESTART_FIELD("SFO output", i_sfo_value, 0);
+    `VB_RESTART_FIELD("SFO update stages", i_sfo_stage, 0);
+    `VB_RESTART_FIELD("SFO gear", i_sfo_gear, 0);
+    `VB_RESTART_FIELD("SFO gear count", i_sfo_left, 0);
+    `VB_RESTART_FIELD("window armed", i_win_armed, 0);
+    `VB_RESTART_FIELD("window tap mode", i_tap_mode, 0);
+    `VB_RESTART_FIELD("tap list valid", i_list_valid, 0);
+    `VB_RESTART_FIELD("centre valid", i_centre_valid, 0);
+    `VB_RESTART_FIELD("alias armed", i_alias_armed, 0);
+    `VB_RESTART_FIELD("ramp history valid", i_ramp_valid, 0);
+    foreach (i_history[i]) `VB_RESTART_FIELD($sformatf("kept offset %0d", i), i_history[i], 0);
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      `VB_RESTART_FIELD($sformatf("search pending %0d", b), i_search_pend[b], 0);
+      `VB_RESTART_FIELD($sformatf("tap count %0d", b), i_tap_count[b], 0);
+      `VB_RESTART_FIELD($sformatf("lock floor power %0d", b), i_power_avg[b], 0);
+    end
+    `VB_RESTART_FIELD("frame sync", i_frame_sync, 0);
+    `VB_RESTART_FIELD("TPS valid flags", i_tps_valid, 0);
+    `VB_RESTART_FIELD("TPS frame mask", i_tps_mask != '0, 0);
+  endfunction
 
   always @(posedge i_clk) begin
     longint cycle;
@@ -118,8 +194,8 @@ module vb_loops_restart_probe
     end else begin
       // No centre until a list of the new acquisition
       if (before_list && (i_list_valid || i_restart)) begin
-        restart_check::expect_value(UNIT, "centre valid before the first list",
-                                    longint'(centre_early), 0, cycle);
+        restart_check::field(UNIT, "centre valid before the first list", longint'(centre_early),
+                             0, cycle, 1'b0);
         restart_check::close(UNIT, cycle);
         before_list = 1'b0;
       end
@@ -127,34 +203,7 @@ module vb_loops_restart_probe
 
       // Sub-units clear in the cycle after the pulse
       if (due) begin
-        restart_check::expect_value(UNIT, "CFO integrator", longint'(i_cfo_integ), 0, cycle);
-        restart_check::expect_value(UNIT, "CFO output", longint'(i_cfo_value), 0, cycle);
-        restart_check::expect_value(UNIT, "CFO update stages", longint'(i_cfo_stage), 0, cycle);
-        restart_check::expect_value(UNIT, "SFO integrator", longint'(i_sfo_integ), 0, cycle);
-        restart_check::expect_value(UNIT, "SFO output", longint'(i_sfo_value), 0, cycle);
-        restart_check::expect_value(UNIT, "SFO update stages", longint'(i_sfo_stage), 0, cycle);
-        restart_check::expect_value(UNIT, "SFO gear", longint'(i_sfo_gear), 0, cycle);
-        restart_check::expect_value(UNIT, "SFO gear count", longint'(i_sfo_left), 0, cycle);
-        restart_check::expect_value(UNIT, "window armed", longint'(i_win_armed), 0, cycle);
-        restart_check::expect_value(UNIT, "window tap mode", longint'(i_tap_mode), 0, cycle);
-        restart_check::expect_value(UNIT, "tap list valid", longint'(i_list_valid), 0, cycle);
-        restart_check::expect_value(UNIT, "centre valid", longint'(i_centre_valid), 0, cycle);
-        restart_check::expect_value(UNIT, "alias armed", longint'(i_alias_armed), 0, cycle);
-        restart_check::expect_value(UNIT, "ramp history valid", longint'(i_ramp_valid), 0, cycle);
-        foreach (i_history[i])
-          restart_check::expect_value(UNIT, $sformatf("kept offset %0d", i),
-                                      longint'(i_history[i]), 0, cycle);
-        for (int b = 0; b < NUM_BRANCHES; b++) begin
-          restart_check::expect_value(UNIT, $sformatf("search pending %0d", b),
-                                      longint'(i_search_pend[b]), 0, cycle);
-          restart_check::expect_value(UNIT, $sformatf("tap count %0d", b),
-                                      longint'(i_tap_count[b]), 0, cycle);
-          restart_check::expect_value(UNIT, $sformatf("lock floor power %0d", b),
-                                      longint'(i_power_avg[b]), 0, cycle);
-        end
-        restart_check::expect_value(UNIT, "frame sync", longint'(i_frame_sync), 0, cycle);
-        restart_check::expect_value(UNIT, "TPS valid flags", longint'(i_tps_valid), 0, cycle);
-        restart_check::expect_value(UNIT, "TPS frame mask", longint'(i_tps_mask != '0), 0, cycle);
+        cleared(1'b0, cycle);
         restart_check::close(UNIT, cycle);
         due = 1'b0;
         before_list = 1'b1;
@@ -163,12 +212,8 @@ module vb_loops_restart_probe
 
       // Acquisition and lock with the pulse; numbering carries on
       if (i_restart) begin
-        restart_check::expect_value(UNIT, "acquisition state", longint'(i_acq),
-                                    longint'(ACQ_DETECT), cycle);
-        restart_check::expect_value(UNIT, "lock", longint'(i_lock), 0, cycle);
-        restart_check::expect_value(UNIT, "mode valid", longint'(i_mode_valid), 0, cycle);
-        restart_check::expect_value(UNIT, "last kept tag valid", longint'(i_have_last), 0, cycle);
-        restart_check::expect_value(UNIT, "last raw tag valid", longint'(i_have_raw), 0, cycle);
+        pulse(1'b1, cycle);
+        pulse(1'b0, cycle);
         if (acq_before == ACQ_COLD) begin
           restart_check::starts += restart_check::on;
         end else begin
@@ -187,14 +232,19 @@ module vb_loops_restart_probe
           first_keep = 1'b1;
         end
         restart_check::close(UNIT, cycle);
+        cleared(1'b1, cycle);
+        restart_check::field(UNIT, "window offset at arming", longint'(i_win_offset), 0, cycle,
+                             1'b1);
+        restart_check::field(UNIT, "centre valid before the first list", longint'(i_centre_valid),
+                             0, cycle, 1'b1);
         due = 1'b1;
         arming = 1'b1;
       end
 
       // Offset 0 at the first arming, and a gap with ramp and phase 0 at the first kept symbol
       if (arming && i_win_armed && !i_restart && !due) begin
-        restart_check::expect_value(UNIT, "window offset at arming", longint'(i_win_offset), 0,
-                                    cycle);
+        restart_check::field(UNIT, "window offset at arming", longint'(i_win_offset), 0, cycle,
+                             1'b0);
         restart_check::close(UNIT, cycle);
         arming = 1'b0;
       end
@@ -216,6 +266,10 @@ module vb_loops_restart_probe
       phase_off_before = i_phase_off;
       epoch_before = i_epoch;
       win_start_before = i_win_start;
+      lock_before = i_lock;
+      mode_valid_before = i_mode_valid;
+      have_last_before = i_have_last;
+      have_raw_before = i_have_raw;
     end
   end
 endmodule
@@ -237,6 +291,15 @@ module vb_gisync_restart_probe
   localparam string UNIT = "vb_gisync";
   bit due = 1'b0;
 
+  function automatic void cleared(bit hold, longint cycle);
+    `VB_RESTART_FIELD("detection valid", i_det_valid, 0);
+    `VB_RESTART_FIELD("searching", i_searching, 1);
+    `VB_RESTART_FIELD("delay line full", i_line_full, 0);
+    `VB_RESTART_FIELD("first group", i_first_group, 1);
+    `VB_RESTART_FIELD("group count zero", i_group_count_zero, 1);
+    `VB_RESTART_FIELD("fractional CFO zero", i_frac_cfo_zero, 1);
+  endfunction
+
   always @(posedge i_clk) begin
     longint cycle;
     cycle = longint'($time / 2);
@@ -244,16 +307,10 @@ module vb_gisync_restart_probe
       due = 1'b0;
     end else begin
       if (due && !i_restart) begin
-        restart_check::expect_value(UNIT, "detection valid", longint'(i_det_valid), 0, cycle);
-        restart_check::expect_value(UNIT, "searching", longint'(i_searching), 1, cycle);
-        restart_check::expect_value(UNIT, "delay line full", longint'(i_line_full), 0, cycle);
-        restart_check::expect_value(UNIT, "first group", longint'(i_first_group), 1, cycle);
-        restart_check::expect_value(UNIT, "group count zero", longint'(i_group_count_zero), 1,
-                                    cycle);
-        restart_check::expect_value(UNIT, "fractional CFO zero", longint'(i_frac_cfo_zero), 1,
-                                    cycle);
+        cleared(1'b0, cycle);
         restart_check::close(UNIT, cycle);
       end
+      if (i_restart) cleared(1'b1, cycle);
       due = i_restart;
     end
   end
@@ -278,6 +335,17 @@ module vb_seq_restart_probe
   localparam string UNIT = "vb_seq";
   bit due = 1'b0;
 
+  function automatic void cleared(bit hold, longint cycle);
+    `VB_RESTART_FIELD("step idle", i_idle, 1);
+    `VB_RESTART_FIELD("step issued", i_issue, 0);
+    `VB_RESTART_FIELD("flush pending", i_flush_pend, 0);
+    `VB_RESTART_FIELD("data delay count", i_delay_count, 0);
+    `VB_RESTART_FIELD("halves owned", i_owned, 0);
+    `VB_RESTART_FIELD("halves captured", i_ready, 0);
+    `VB_RESTART_FIELD("capturing", i_capturing, 0);
+    `VB_RESTART_FIELD("capture queue", i_queue_count, 0);
+  endfunction
+
   always @(posedge i_clk) begin
     longint cycle;
     cycle = longint'($time / 2);
@@ -285,17 +353,57 @@ module vb_seq_restart_probe
       due = 1'b0;
     end else begin
       if (due) begin
-        restart_check::expect_value(UNIT, "step idle", longint'(i_idle), 1, cycle);
-        restart_check::expect_value(UNIT, "step issued", longint'(i_issue), 0, cycle);
-        restart_check::expect_value(UNIT, "flush pending", longint'(i_flush_pend), 0, cycle);
-        restart_check::expect_value(UNIT, "data delay count", longint'(i_delay_count), 0, cycle);
-        restart_check::expect_value(UNIT, "halves owned", longint'(i_owned), 0, cycle);
-        restart_check::expect_value(UNIT, "halves captured", longint'(i_ready), 0, cycle);
-        restart_check::expect_value(UNIT, "capturing", longint'(i_capturing), 0, cycle);
-        restart_check::expect_value(UNIT, "capture queue", longint'(i_queue_count), 0, cycle);
+        cleared(1'b0, cycle);
         restart_check::close(UNIT, cycle);
       end
+      if (i_discard) cleared(1'b1, cycle);
       due = i_discard;
+    end
+  end
+endmodule
+
+// Data delay: the descriptor taken for the output pass is the oldest one
+// written since the last clear, so no slot of the previous acquisition is read
+module vb_seq_delay_restart_probe
+  import vb_pkg::*;
+  import vb_seq_pkg::*;
+  import vb_restart_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_clear,
+    input logic      i_push,
+    input sym_desc_t i_push_desc,
+    input logic      i_pop,
+    input logic      i_select,
+    input sym_desc_t i_head_desc
+);
+  localparam string UNIT = "vb_seq data delay";
+  sym_desc_t written[$];
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      written.delete();
+    end else begin
+      if (i_select) begin
+        restart_check::expect_value(UNIT, "symbols written since the clear",
+                                    longint'(written.size()), longint'(DELAY_SLOTS), cycle);
+        if (written.size() != 0) begin
+          restart_check::expect_value(UNIT, "tag of the selected descriptor",
+                                      longint'(i_head_desc.tag), longint'(written[0].tag), cycle);
+          restart_check::expect_value(UNIT, "epoch of the selected descriptor",
+                                      longint'(i_head_desc.epoch), longint'(written[0].epoch),
+                                      cycle);
+          restart_check::expect_value(UNIT, "selected descriptor as written",
+                                      longint'(i_head_desc != written[0]), 0, cycle);
+        end
+        restart_check::close(UNIT, cycle);
+      end
+      if (i_pop && written.size() != 0) void'(written.pop_front());
+      if (i_push) written.push_back(i_push_desc);
+      if (i_clear) written.delete();
     end
   end
 endmodule
@@ -328,11 +436,12 @@ module vb_tapest_restart_probe
       due = 1'b0;
     end else begin
       if (due) begin
-        restart_check::expect_value(UNIT, "held taps", longint'(i_tap_count), 0, cycle);
-        restart_check::expect_value(UNIT, "clear pending", longint'(i_clear_pend), 0, cycle);
+        restart_check::field(UNIT, "held taps", longint'(i_tap_count), 0, cycle, 1'b0);
+        restart_check::field(UNIT, "clear pending", longint'(i_clear_pend), 0, cycle, 1'b0);
         restart_check::close(UNIT, cycle);
       end
       clear_start = i_clear && !clear_before;
+      if (clear_start) restart_check::field(UNIT, "held taps", longint'(i_tap_count), 0, cycle, 1'b1);
       due = (pending || clear_start) && i_idle;
       pending = (pending || clear_start) && !i_idle;
       clear_before = i_clear;
@@ -360,12 +469,14 @@ module vb_eq_restart_probe
       pending = 1'b0;
     end else begin
       if (pending && i_start) begin
-        restart_check::expect_value(UNIT, "noise average valid", longint'(i_noise_valid), 0,
-                                    cycle);
+        restart_check::field(UNIT, "noise average valid", longint'(i_noise_valid), 0, cycle, 1'b0);
         restart_check::close(UNIT, cycle);
         pending = 1'b0;
       end
-      if (i_noise_clear) pending = 1'b1;
+      if (i_noise_clear) begin
+        restart_check::field(UNIT, "noise average valid", longint'(i_noise_valid), 0, cycle, 1'b1);
+        pending = 1'b1;
+      end
     end
   end
 endmodule
@@ -441,6 +552,17 @@ module vb_restart_binds;
       .i_ready(u_halves.ready_r),
       .i_capturing(u_halves.capturing_r),
       .i_queue_count(u_halves.queue_count_r)
+  );
+
+  bind vb_seq_delay vb_seq_delay_restart_probe u_restart_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_push(i_push),
+      .i_push_desc(i_push_desc),
+      .i_pop(i_pop),
+      .i_select(i_select),
+      .i_head_desc(o_head_desc)
   );
 
   bind vb_tapest vb_tapest_restart_probe u_restart_probe (
