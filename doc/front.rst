@@ -289,8 +289,13 @@ Detection
 ~~~~~~~~~
 
 Every hypothesis (mode, guard) divides the sample stream into blocks of its own period
-P = N + G. A sample is good when ``16 * mag >= 3 * E`` and E is not zero, that is when 2\|S\|/E
-is at least 3/8. In each block the hypothesis keeps three samples:
+P = N + G. A sample of a 2K hypothesis is good when ``16 * mag >= 3 * E`` and E is not zero,
+that is when 2\|S\|/E is at least 3/8. An 8K hypothesis needs ``16 * mag >= 2 * E``, or 1/4. The
+sampling offset sets the 8K level: at 100 ppm the delayed copy lies 0.82 samples off after 8,192
+samples, and for a signal that fills 83% of the band this caps 2\|S\|/E near 0.39 even without
+noise. With 3/8 an 8K signal at -97.6 ppm gave two good peaks in seven and was not detected in
+seven symbols (``restart_false_acq_taps_2k``). Noise alone reaches 1/4 over the 256 samples of the
+shortest 8K guard about once in 10^7 samples. In each block the hypothesis keeps three samples:
 
 * the peak, the first sample of largest magnitude, which gives the angle and the quality;
 * the edge of the peak, the first sample of the unbroken run of good samples in the block that

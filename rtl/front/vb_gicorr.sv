@@ -250,8 +250,8 @@ module vb_gicorr #(
   logic [SUM_W-1:0] s3_energy_r;
   logic [SUM_W-1:0] s4_energy_r;
   logic [SUM_W-1:0] s5_energy_r;
-  logic [SUM_W+1:0] s4_energy_triple_r;
-  logic [SUM_W+1:0] s5_energy_triple_r;
+  logic [SUM_W+1:0] s4_energy_level_r;
+  logic [SUM_W+1:0] s5_energy_level_r;
   logic [TAG_W-1:0] s3_tag_r;
   logic [TAG_W-1:0] s4_tag_r;
   logic [TAG_W-1:0] s5_tag_r;
@@ -278,12 +278,18 @@ module vb_gicorr #(
     s5_tag_r    <= s4_tag_r;
   end
 
+  // The 8K lag tests against E / 4 instead of 3E / 8. At 100 ppm the delayed copy
+  // is 0.82 samples off after 8,192 samples, which caps 2 |S| / E near 0.39.
   always_ff @(posedge i_clk) begin
-    s4_energy_triple_r <= (SUM_W + 2)'(s3_energy_r) + (SUM_W + 2)'({s3_energy_r, 1'b0});
-    s5_energy_triple_r <= s4_energy_triple_r;
+    if (LAG_LOG2 > vb_pkg::FFT_LOG2_2K) begin
+      s4_energy_level_r <= (SUM_W + 2)'({s3_energy_r, 1'b0});
+    end else begin
+      s4_energy_level_r <= (SUM_W + 2)'(s3_energy_r) + (SUM_W + 2)'({s3_energy_r, 1'b0});
+    end
+    s5_energy_level_r <= s4_energy_level_r;
   end
 
-  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8
+  // Stage 6: quality test of every sample, 2 |S| / E at least 3/8 (1/4 at the 8K lag)
   logic s6_good_r;
   logic [SUM_W-1:0] s6_mag_r;
   logic signed [SUM_W-1:0] s6_re_r;
@@ -292,7 +298,7 @@ module vb_gicorr #(
   logic [TAG_W-1:0] s6_tag_r;
 
   always_ff @(posedge i_clk) begin
-    s6_good_r   <= ({s5_mag_r, 4'b0} >= (SUM_W + 4)'(s5_energy_triple_r)) && (s5_energy_r != '0);
+    s6_good_r   <= ({s5_mag_r, 4'b0} >= (SUM_W + 4)'(s5_energy_level_r)) && (s5_energy_r != '0);
     s6_mag_r    <= s5_mag_r;
     s6_re_r     <= s5_re_r;
     s6_im_r     <= s5_im_r;
