@@ -1500,3 +1500,91 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        no offer, no centre and no move). It fails on the RTL before the
        change and passes after it. No top-level test aims a result at a
        restart, because the trial's timing there follows from the channel.
+   * - R8-R2
+     - ``restart_false_acq_taps_2k`` sends seven 8K 1/32 symbols at
+       -97.6 ppm ahead of its 2K signal, and no false acquisition took
+       place: the 8K signal was never detected and the receiver acquired
+       the 2K signal only. A trace of the 8K 1/32 hypothesis showed its
+       block peaks at 2\|S\|/E of 0.35 to 0.40 against the good level of
+       3/8, so only two peaks in seven were good. The sampling offset moves
+       the delayed copy by 8,192 × 97.6 × 10^-6 = 0.80 samples over the 8K
+       lag, and for a signal that fills 83% of the band that caps the
+       correlation near 0.4 without any noise. Every 8K acquisition near
+       ±100 ppm was at risk, although the specification asks for 8K
+       acquisition from cold anywhere within ±100 ppm. The test was right,
+       the RTL was not.
+     - Serious
+     - An 8K hypothesis takes a sample as good at ``16 * mag >= 2 * E``
+       (2\|S\|/E of 1/4), and 2K stays at 3/8. Noise alone reaches 1/4 over
+       the 256 samples of the shortest 8K guard about once in 10^7 samples.
+       The front-end chapter gives the rule and its reason.
+     - ``restart_false_acq_taps_2k`` (``make long``) now detects 8K at
+       29,577 samples, takes the false 8K acquisition, restarts and locks on
+       2K, with its 6 outputs after the restart at 19.80 dB lowest, bit-exact
+       (seed 1), and is taken off the known failures. The ``gisync`` unit
+       tests have no sampling offset, and the 8K runs of ``make long`` were
+       not repeated with the new level.
+   * - R8-R3
+     - ``restart_false_acq_1d_taps_2k`` (one-dimensional, tap search on, a
+       -3 dB echo 1 sample late, +93.8 ppm) reads two of its six outputs
+       after the restart at 14.80 and 14.87 dB against 15 dB, 14.80 to
+       16.38 dB in all, every one bit-exact against the model and with a
+       best-fit gain of 1.011 to 1.032 at -1.9 to -2.6 degrees. The other
+       one-dimensional restart runs with the tap search read 16.29 to
+       16.60 dB lowest, and those without it 17.95 to 18.53 dB, so the tap
+       search costs about 2 dB in one-dimensional mode on these channels.
+       The restart itself is not involved: the cleared state matches a cold
+       start in every restart run.
+     - Moderate
+     - None yet. The cause was not found. The test loads ``LSE_THRESH`` 0
+       with ``START`` falling 48 times, so every search runs to the tap cap
+       of 32 and commits noise taps (seen in R8-R4), which the
+       one-dimensional estimate then fits to 142 pilots. Whether that
+       accounts for the loss was not run.
+     - ``restart_false_acq_1d_taps_2k`` (``make long``, listed, fails).
+   * - R8-R4
+     - ``restart_branch_fade_taps_2k_2b`` reads sent symbols 21 to 25 at
+       12.60 to 14.01 dB and symbol 31 at 12.46 dB, all bit-exact. A trace
+       of every placement list shows two faults. While branch 1 is at full
+       power and fading (sent symbols 13 to 20) its search commits 17 to 22
+       taps, among them taps at -150 and 363 that are not paths (its paths
+       lie within 0 to 128 samples), because ``LSE_THRESH`` is 0 and the
+       threshold falls into the noise. The branch still passes the lock
+       threshold, so the merged list's earliest tap is -150 and the window
+       moves about 170 samples earlier. That is past the room that the
+       guard of 256 samples leaves for the 104-sample echo of branch 0, so
+       sent symbols 21 to 25 carry interference from the previous symbol.
+       After branch 1 is left out, the window comes back (branch 0's
+       earliest tap reads 117, 53, then 16), then moves early again by 64,
+       66 and 45 samples over three symbols with no early tap in any list
+       (earliest 80, 146, 191), which gives symbol 31, and comes back. That
+       second swing was not traced. The drift term of the target, taken
+       from the timing ramp of the searched symbol, is a candidate, since
+       a window move shows up in that ramp.
+     - Serious
+     - None yet. The window should not follow a tap that lies near the noise
+       of its search, and a window move must not be counted again through
+       the ramp. Neither was built. The MER bound is not eased, because
+       neither fault comes from the fade itself.
+     - ``restart_branch_fade_taps_2k_2b`` (``make long``, listed, fails).
+   * - R8-R5
+     - The restart check compared a cleared field with its cold value only
+       after the clear, so a clear that never acted was not seen whenever
+       the stale value already equalled the cold one (a window offset of 0,
+       a tap count of 0). The data-delay descriptors, the pilot-store valid
+       bits and the snapshot state were not compared, and each probe
+       repeated the compare-and-report line for every field.
+     - Minor
+     - Each probe lists its cleared fields once, in a function called with
+       the stale values at the clear and compared after it. The end of a
+       run reports how many cleared fields held a stale value other than
+       the cold one at least once, and names the others (19 of 47 in
+       ``restart_cut_2k``, the tap and alias fields among them, because
+       that test runs without the tap search). A new probe checks that the
+       data delay hands each descriptor to the output pass in the order
+       written since the last clear, with tag and epoch, so no slot of an
+       earlier acquisition is read. The pilot-store valid bits and the
+       snapshot state are still not compared.
+     - ``restart_cut_2k`` passes with the new check (64 data-delay
+       comparisons, no difference). The other restart runs were not
+       repeated with it.

@@ -177,12 +177,6 @@ KNOWN_FAIL += rand_2k_a_30
 # decision-directed searches do (CNT_FALLBACK 6, as the model counts, every
 # output bit-exact), so the rule does not hold for DD_LEVEL on this channel.
 KNOWN_FAIL += fallback_none_2k
-# make long: restart_false_acq_taps_2k sends 7 symbols of 8K 1/32 ahead of the
-# 2K 1/8 signal at one sample every 20 cycles. No poll saw the 8K mode, the
-# first detection (ALIGN at 67,100 samples in) came after the 2K signal had
-# started at sample 59,141, and the receiver locked on 2K without a restart,
-# so the check for a false acquisition fails (CNT_LOSS 0, seed 1).
-KNOWN_FAIL += restart_false_acq_taps_2k
 # make long: restart_false_acq_1d_taps_2k takes the 8K preamble, restarts
 # without lock and locks on the 2K signal. All 6 outputs after the restart
 # match the model bit for bit, but two miss the 15 dB bound (sent symbols 44
