@@ -1521,7 +1521,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - ``restart_false_acq_taps_2k`` (``make long``) now detects 8K at
        29,577 samples, takes the false 8K acquisition, restarts and locks on
        2K, with its 6 outputs after the restart at 19.80 dB lowest, bit-exact
-       (seed 1), and is taken off the known failures. The ``gisync`` unit
+       (seed 1), and is taken off the known failures. With the new level
+       ``restart_false_acq_2k`` (18.45 dB lowest), ``lock_forced_8k``
+       (18.24 dB lowest) and the four ``gisync`` unit tests pass. The unit
        tests have no sampling offset, and the 8K runs of ``make long`` were
        not repeated with the new level.
    * - R8-R3
