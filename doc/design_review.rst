@@ -1587,6 +1587,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        written since the last clear, with tag and epoch, so no slot of an
        earlier acquisition is read. The pilot-store valid bits and the
        snapshot state are still not compared.
-     - ``restart_cut_2k`` passes with the new check (64 data-delay
-       comparisons, no difference). The other restart runs were not
-       repeated with it.
+     - ``restart_cut_2k`` (64 data-delay comparisons), ``restart_cut_taps_2k``
+       (68, and 40 of 47 cleared fields exercised, the window offset at
+       arming and the tap list among them), ``restart_false_acq_2k`` and
+       ``restart_false_acq_taps_2k`` pass with the new check, with no
+       difference. The other restart runs were not repeated with it. The
+       planted faults M53 (sampling-loop gear) and M54 (noise average) on
+       restart clears are killed by ``restart_cut_2k``, M54 by this check.
