@@ -316,6 +316,40 @@ module vb_gisync_restart_probe
   end
 endmodule
 
+// Guard correlator of one lag: no sample pass and an empty fill count after the restart
+module vb_gicorr_restart_probe
+  import vb_restart_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_restart,
+    input logic i_pass_active,
+    input logic i_fill_zero
+);
+  localparam string UNIT = "vb_gicorr";
+  bit due = 1'b0;
+
+  function automatic void cleared(bit hold, longint cycle);
+    `VB_RESTART_FIELD("sample pass active", i_pass_active, 0);
+    `VB_RESTART_FIELD("fill count zero", i_fill_zero, 1);
+  endfunction
+
+  always @(posedge i_clk) begin
+    longint cycle;
+    cycle = longint'($time / 2);
+    if (!i_rst_n) begin
+      due = 1'b0;
+    end else begin
+      if (due) begin
+        cleared(1'b0, cycle);
+        restart_check::close(UNIT, cycle);
+      end
+      if (i_restart) cleared(1'b1, cycle);
+      due = i_restart;
+    end
+  end
+endmodule
+
 // Sequencer: job list, halves and data delay in the cycle after a discard
 module vb_seq_restart_probe
   import vb_restart_pkg::*;
@@ -538,6 +572,14 @@ module vb_restart_binds;
       .i_first_group(first_group_r),
       .i_group_count_zero(group_count_r == '0),
       .i_frac_cfo_zero(o_frac_cfo == '0)
+  );
+
+  bind vb_gicorr vb_gicorr_restart_probe u_restart_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_restart(i_restart),
+      .i_pass_active(pass_active_r),
+      .i_fill_zero(fill_r == '0)
   );
 
   bind vb_seq vb_seq_restart_probe u_restart_probe (
