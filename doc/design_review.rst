@@ -1758,10 +1758,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        arming and the tap list among them), ``restart_false_acq_2k`` and
        ``restart_false_acq_taps_2k`` pass with the new check, with no
        difference. The other restart runs were not repeated with it. The
-       planted faults on restart clears M53 (sampling-loop gear, by an RTL
-       assertion), M54 (noise average), M56 (sequencer issue) and M57
+       planted faults on restart clears M59 (sampling-loop gear, by an RTL
+       assertion), M60 (noise average), M62 (sequencer issue) and M63
        (tap-estimator clear pending) are killed by ``restart_cut_2k`` or
-       ``restart_cut_taps_2k``, the last three by this check. M55 (the
+       ``restart_cut_taps_2k``, the last three by this check. M61 (the
        guard correlator's sample pass left running) survived, so the check
        now also compares each correlator's sample pass and fill count after
        a restart, and kills it (``restart_cut_2k`` still passes, 30 of 49
