@@ -62,8 +62,8 @@ Features that work:
   vector (`TAP_CAP` above 0), with FFT window placement from the tap list
   (earliest tap at `WIN_CTRL.MARGIN`, pre-echoes included), the
   interpolation centre from the list, and an alias trial that tells a
-  pre-echo from the late echo it looks like on the third-carrier grid
-  (two-dimensional mode);
+  pre-echo from the late echo it looks like on the third-carrier grid, in
+  both estimation modes, counted in `CNT_ALIAS` and `CNT_ALIAS_WIN`;
 - the decision-directed pass (`CTRL.DD_ENABLE`) with its own thresholds;
 - one-dimensional mode, with the grid search on the third-carrier grid and
   tap values by single-tap LS on the output symbol's own pilots;
@@ -74,18 +74,18 @@ Features that work:
   left out, a noise estimate corrected for the bias of decision errors per
   constellation, MER and reliability;
 - drops, slips, stop, reset, lock loss, the register file with its tables
-  and a `VERSION` register that reads 1.0,
-  the CIR snapshot of each branch, which is emptied with the tap list at a
+  (the interpolator coefficients and snapshot lists in register files) and a
+  `VERSION` register that reads 1.0, the CIR snapshot of each branch, which is emptied with the tap list at a
   restart, stop or tap cap of 0, and the tap and iteration statistics.
 
 Release 1.0 is not made yet, although `VERSION` already reads 1.0. A release
 has all its features and no known data corruption or hang, and this tree still
-sends wrong symbols with lock set behind an echo at exactly N/4
-(`tap_far_path_8k`) and behind a pre-echo that appears after lock in
-one-dimensional mode (`alias_after_lock_1d_2k`), places the window from coarse
-timing alone while `TAP_CAP` is 0, misses its own per-symbol bound on the
-highway runs through long echoes, and has not been laid out unit by unit. The
-known issues below give each.
+sends wrong symbols with lock set behind an echo near N/12 (171 samples in 2K,
+683 in 8K, where the pilot-phase metric takes false slips,
+`phase_echo_n12_2k`) and behind an echo at exactly N/4 (`tap_far_path_8k`),
+places the window from coarse timing alone while `TAP_CAP` is 0, misses its
+own per-symbol bound on the highway runs through long echoes, and has not been
+laid out unit by unit. The known issues below give each.
 
 ## Using it
 
@@ -129,14 +129,14 @@ at `-O1` and share one compiler cache per build folder.
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. Over a whole frame after frame sync in one branch, two-dimensional mode: no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, on the tree before this landing's merges. The one-dimensional and two-branch frame runs were not run on the longer signal (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
 | Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. With the 12 dB floor and the pilot vote: `level_fade_frame_2k` holds lock through a 10 dB fade at once, held for a frame, `level_tone_cut_2k` loses lock 8.23 symbol periods after the signal is cut to a tone on a continual pilot with the level restored, `level_tone_start_2k` never locks on a tone, `no_pilots_levels_2k` never locks from 0 to -30 dB, `lock_fade_frame_2k` holds lock through a 1 dB-per-symbol fade to -10 dB (17.32 dB lowest), and `acq_8k` locks as before (4,089 to 4,127). `lock_level_sweep_2k` holds lock from 30 dB under full scale but misses its MER bound at the bends of its ramp (listed). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-level_fade_frame_2k`, `test-level_tone_cut_2k`, `test-level_tone_start_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`) |
-| Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k`, `restart_branch_fade_2k_2b`, and `restart_fade_2k` and `restart_fade_1d_2k` (the signal lost for 20 symbols, 22.97 and 22.55 dB lowest). In each of these, and in `lock_loss`, `lock_loss_guard`, `reset_running` and `stop_running`, every start and restart is compared field by field with the cold state that the loops chapter's restart table names, and no difference was seen. In `make long`, on the tree before this landing and without that check, five 2K forms pass and `restart_false_acq_taps_2k`, `restart_false_acq_1d_taps_2k` and `restart_branch_fade_taps_2k_2b` fail (listed). The 8K forms have no result: two timed out at 3,600 s on a loaded machine and the others were not run | `make test-restart_<kind>_2k`, `make long` |
+| Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k`, `restart_branch_fade_2k_2b`, and `restart_fade_2k` and `restart_fade_1d_2k` (the signal lost for 20 symbols, 22.97 and 22.55 dB lowest). In each of these, and in `lock_loss`, `lock_loss_guard`, `reset_running` and `stop_running`, every start and restart is compared field by field with the cold state that the loops chapter's restart table names, and no difference was seen. The check now takes every cleared field from one list per probe, also compares the data-delay descriptors and each guard correlator's sample pass and fill count, and reports the cleared fields whose stale value was already cold (`restart_cut_2k`: 30 of 49 fields exercised). In `make long`: `restart_false_acq_taps_2k` passes since 8K detection takes a sample as good at 2\|S\|/E of 1/4 (a false 8K acquisition, a restart and 2K lock, 19.80 dB lowest, bit-exact); `restart_cut_8k` passes (3,514 s, 18.55 dB lowest after the restart, run before the 8K detection change); `restart_false_acq_1d_taps_2k` and `restart_branch_fade_taps_2k_2b` fail (listed). `restart_false_acq_8k` did not finish, and the other six 8K forms were not run | `make test-restart_<kind>_2k`, `make long` |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
 | Highway Doppler (100 Hz) in one-dimensional mode, lock held, MER bound from the ICI | 2K: lock held over 40 symbols, bit-exact, every symbol over its bound (channel-weighted MER, bound from the Jakes ICI at fd·Tu = 0.0224), lowest 20.21 dB against 18.21 dB. 8K: lock held over 16 symbols, bit-exact, one symbol 0.32 dB under its bound (known issues) | `make test-highway_1d_2k`, `make long` (`highway_1d_8k`) |
 | Highway (100 Hz) through long echoes, one-dimensional mode with the tap search and one decision-directed pass, 2K 1/4 | Six Rayleigh paths from a pre-echo 60 samples early to an echo 300 samples late: lock held over 70 symbols after lock, bit-exact, and the RTL equals the float model on its own carriers (4.19 dB MSE over the noise, 11.46 dB MER, both). 67 of 70 symbols miss their bound from their own realized ICI and noise, by up to 4.5 dB on the branch where it was written and by 5.2 dB on the merged tree (tag 29, 18.40 dB against 23.60 dB), as the float model does on its branch (listed). Two branches with independent fading: lock held, bit-exact, 66 of 70 under their bound by up to 9.3 dB (listed). The 2K form runs in `make long`, because at about 10.5 minutes of CPU it passes the 900 s limit of a CI test under the coverage build. The 8K form did not finish | `make long` (`highway_echo_1d_2k`, `highway_echo_1d_2k_2b`, `highway_echo_1d_8k`) |
 | Mode change two-dimensional to one-dimensional and back, no carrier lost, every symbol at its bound | Met in 2K: tags consecutive, the first three symbols after each change 18.17 to 19.35 dB against 15 dB, 222 symbols at 17.50 dB lowest | `make test-mode_change_1d_2k` |
-| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact. A -3 dB pre-echo 400 samples early that fades in after lock (2K 1/4, two-dimensional): one of 25 trials moves the list, 16.43 dB lowest after the move, bit-exact, lock held (`alias_after_lock_2k`). A real echo 400 samples late: 22 trials, none moves the list, 16.67 dB lowest (`alias_late_echo_2k`). In one-dimensional mode the pre-echo after lock is kept at its alias (`alias_after_lock_1d_2k`, listed) | `make long`, `make test-alias_pre_echo_400_2k`, `make test-alias_after_lock_2k`, `make test-alias_late_echo_2k` |
-| Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB that was not traced. With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
+| Alias trial: a transmitter 1,000 samples earlier at 8K 1/4 moves the window | The window includes it: the pre-echo sits at `MARGIN` and the output reads 21.86 dB or better (`alias_pre_echo_8k`). Since coarse timing comes from the rise of the correlation the first window already reaches this pre-echo, so no trial is needed there and the test's check that a trial moved the list fails (listed). Before the rise timing one won trial moved it, at 21.88 dB, bit-exact. The trial itself is exercised by `alias_pre_echo_400_2k` (2K 1/4, 400 samples early): one of 13 trials moves the list, 16.35 dB lowest, bit-exact. A -3 dB pre-echo 400 samples early that fades in after lock (2K 1/4, two-dimensional): one of 25 trials moves the list, 16.43 dB lowest after the move, bit-exact, lock held (`alias_after_lock_2k`). A real echo 400 samples late: 22 trials, none moves the list, 16.67 dB lowest (`alias_late_echo_2k`). In one-dimensional mode the same pre-echo after lock: one of 27 trials moves the list, 22.39 dB lowest after the move, bit-exact, lock held, `CNT_ALIAS` 27 and `CNT_ALIAS_WIN` 1 (`alias_after_lock_1d_2k`), and a real echo 400 samples late: 22 trials, none moves the list, 22.03 dB lowest (`alias_late_echo_1d_2k`). `alias_after_lock_1d_8k` did not finish in 3,600 s on a loaded machine | `make long`, `make test-alias_pre_echo_400_2k`, `make test-alias_after_lock_2k`, `make test-alias_late_echo_2k`, `make test-alias_after_lock_1d_2k`, `make test-alias_late_echo_1d_2k` |
+| Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB from the sidelobes of a path between samples under `START` (design review R8-H1). With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC, each on its own branch before the merge: `vb_loops` +254.0 ps (12 dB floor and pilot vote, 34,993 cells), `vb_eq` +251.6 ps (noise correction, 96,113 cells) and `vb_pilot` +20.4 ps with the ramp-mode register (107,958 cells, before the pilot vote was added to it). `vb_tapest` and `vb_regs` (fallback, new registers), `vb_tint` and `vb_fint` (octant tables) and `vb_top` were not synthesized again. A full synthesis of this landing's starting tree was still running at the landing, after about 3 hours 15 minutes under load, and gives no figure. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
@@ -189,20 +189,21 @@ the plan's figure (about 33 macros per branch).
 - The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 12.8 and 14.7 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`). The bound is not met by any estimator on this draw.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
-- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0.
-- The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares the cleared state of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, and the kept state with what the table keeps. It compares kept state only where it differs from its cold value, so a stale window offset that happens to be 0 is not seen, and the pilot-store valid bits, the data-delay descriptors and the snapshot state are not compared. An alias result in the cycle of a restart can leave a centre for the new acquisition (R7-R2), found by reading the RTL and not covered by a test. The 8K restart runs of `make long` have no result, and `restart_false_acq_taps_2k` (no false acquisition takes place), `restart_false_acq_1d_taps_2k` (two outputs at 14.80 and 14.87 dB against 15 dB) and `restart_branch_fade_taps_2k_2b` (12.46 to 14.01 dB while the branch fades) fail in `make long` (listed).
-- `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The alias trial is taken in two-dimensional mode only, so a one-dimensional receiver reads such a pre-echo as a late echo. The review of the trial (design review R5-1 to R5-10) left open: a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch blocks the trial, clusters wider than 15 samples are not grouped, the symbol on which the trial runs leaves with the list as found, `TAU_C` after a won trial disagrees with the snapshot, no register counts trials, and the occupancy runs never take the trial (its 23,353 cycles in 8K are worked out, not measured). No planted fault covers the trial logic. The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
+- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0. On a branch not merged in this landing, a rule that divides each pilot class by the mean of its off-grid references while they lie within 3/2, and by its own reference otherwise, together with a first grid search raised by G/32, gave an 8K lock with the right phase and both paths at their own delays after the 2K detour (13.4 to 17.4 dB), but the rule takes more false slips than the class energies behind an echo near N/12 (design review R8-M1, R8-M2, R8-W5), and when the guard correlator holds the later path the main path stays at its alias with lock set (R8-M3).
+- Behind an echo near N/12 (171 samples in 2K, 683 in 8K, inside a 1/8 guard) every pilot-phase class sees its own channel gain, and a wrong class wins by the slip margin on up to half the symbols of the worst echo phases: 189 of 768 symbols at -3 dB in 2K in the NumPy check, and in `phase_echo_n12_2k` (CI, listed) 12 slips in 12 outputs with lock set, outputs -8.0 to 5.1 dB. `phase_echo_n12_8k` (`make long`, listed) takes 11 slips without lock (design review R8-V1). A rule that divides each class by its own energy in the three previous symbols was tried in the NumPy check and rejected (R8-T1). This is data corruption with lock set and blocks release 1.0 (`make test-py_phase_echo_n12`, listed).
+- The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares every cleared field of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, the kept state with what the table keeps, the data-delay descriptors and the guard correlators' pass and fill state, and reports the fields whose stale value already equalled the cold one. The pilot-store valid bits and the snapshot state are not compared. An alias result in the cycle of a restart is now blocked by the clear (R7-R2, R8-R1), which the `place` unit test checks; no top-level test aims one at a restart. `restart_false_acq_1d_taps_2k` (14.80 and 14.87 dB against 15 dB, cause not found, R8-R3) and `restart_branch_fade_taps_2k_2b` (noise taps of the fading branch pull the window early, then a second window swing that was not traced, R8-R4) fail in `make long` (listed). 8K detection takes a sample as good at 2\|S\|/E of 1/4 (R8-R2); apart from `restart_cut_8k`, which ran before that change, no 8K restart run has a result, and `acq_8k` was not run again with it.
+- `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The review of the trial left open (design review R5-3 to R5-10, R8-W6, R8-W7, R8-A6): a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch or one whose search falls back blocks the trial, an aliased cluster wider than the stated 15 samples (a pre-echo transmitter with two paths 10 samples apart) is not armed and stays at its alias, `TAU_C` after a won trial disagrees with the snapshot, and the occupancy runs never take the trial (its 23,353 cycles in 8K, about 81.8% in one-dimensional mode, are worked out, not measured). The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) ran on this landing's starting tree to tag 71 (frame sync from tag 31, index 56 of the frame) with no drop logged, and then ended unfinished with its session, short of its end condition near tag 98, so it gives no `OCC_PEAK` yet. Its outputs on the 32-path channel read 5.1 to 6.0 dB, which the occupancy test does not judge (the tap model on dense clusters, R6-C1). Both two-branch frame runs and the new `occupancy_frame_8k_mode_change` (an estimation-mode change inside the frame run) were not run, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial: the only 8K alias case no longer needs one. `occupancy_frame_8k` needs about 2,430 s of CPU.
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
 - After a `TAP_CAP` write in mid-frame in two-dimensional mode at a 1/4 guard, the symbols up to the next frame start are interpolated around the clamped centre (188 in 2K) while the path is at 16. By the float model this costs about 0.6 dB of in-phase gain. This was found by reasoning and is not tested.
 - The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
-- The noise estimate is corrected for the bias of decision errors by a table per constellation over the measured MER. On the tap path at 25 and 30 dB SNR it reads 1.7 to 4.2 dB over the AWGN, because the noise at the decision carries a receiver residual near -26 dB that was not traced (`noise_2k_64qam_30` in CI, `noise_2k_64qam_25` and `noise_2k_qpsk_30` in `make long`, listed). With two branches or a frequency-selective channel the correction is taken from the combined MER and is only approximate (design review R7-N3). The `MER` register is not corrected.
+- The noise estimate is corrected for the bias of decision errors by a table per constellation over the measured MER. On the tap path at 25 and 30 dB SNR it reads 1.7 to 4.2 dB over the AWGN, because the noise at the decision carries a receiver residual near -26 dB, the sidelobes of a path between samples that fall under `START` (design review R8-H1) (`noise_2k_64qam_30` in CI, `noise_2k_64qam_25` and `noise_2k_qpsk_30` in `make long`, listed). With two branches or a frequency-selective channel the correction is taken from the combined MER and is only approximate (design review R7-N3). The `MER` register is not corrected.
 - Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
-- A -3 dB pre-echo that appears after lock in one-dimensional mode is kept at its grid alias, because the alias trial is taken in two-dimensional mode only, so the output reads about -1 dB with lock set (`alias_after_lock_1d_2k`, listed, design review R7-H1). In two-dimensional mode eight symbols leave at 4.3 to 12.0 dB with lock set before the trial moves the list, and no status bit marks them (R7-H2). This is data corruption with lock set and blocks release 1.0.
-- Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was not traced. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
+- Until the alias trial moves the list, symbols leave with lock set at low MER and no status bit marks them: tags 24 to 29 at 5.5 to 12.7 dB in one-dimensional mode (`alias_after_lock_1d_2k`, design review R8-A3) and eight symbols at 4.3 to 12.0 dB in two-dimensional mode (`alias_after_lock_2k`, R7-H2).
+- Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was traced in the float model on a branch (design review R8-H1): the timing loop leaves every path about 0.15 samples off the sample grid, and the 33-word kernel leaves the 1/D tails of the several taps each path then needs. A 129-word kernel with `START` set from the noise took the run to 2 of 70 symbols under the bound (by 0.04 dB at most), but it fails `py_float_model` and its occupancy and synthesis were not measured, so it is not merged. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
 - The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation, which aliases echoes beyond N/12 (design review R7-F4), a fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
@@ -216,7 +217,7 @@ the plan's figure (about 33 macros per branch).
 - Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` (new in this landing) was killed by the kernel for memory at 4.3 GB after 9.6 minutes while eight simulations shared the machine, and a second attempt was stopped for the same reason. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
-- Window placement still comes from coarse timing alone while `TAP_CAP` is 0, so `tap_reject_2k` (listed, 12.60 to 13.52 dB with a best-fit gain of 1.08), `rand_2k_e` and `rand_2k_g` (`make long`, listed) keep their losses. A placement search on every output symbol at cap 0 with an estimate centre was built again and fixed `tap_reject_2k` (15.53 to 16.05 dB), but its job list for a 2K 1/4 symbol (31,578 cycles) exceeds the period at the tests' input rate of one sample per 10 cycles, so six `path*_2k` runs that pass dropped a window, and a review found that at cap 0 it would interpolate an untried pre-echo alias around the estimate centre and, in one-dimensional mode, place the window on Doppler images of the grid (design review R7-P1 to R7-P3). It is not merged.
+- Window placement still comes from coarse timing alone while `TAP_CAP` is 0, so `tap_reject_2k` (listed, 12.60 to 13.52 dB with a best-fit gain of 1.08), `rand_2k_e` and `rand_2k_g` (`make long`, listed) keep their losses. A placement search on every output symbol at cap 0 with an estimate centre was built again and fixed `tap_reject_2k` (15.53 to 16.05 dB), but its job list for a 2K 1/4 symbol (31,578 cycles) exceeds the period at the tests' input rate of one sample per 10 cycles, so six `path*_2k` runs that pass dropped a window, and a review found that at cap 0 it would interpolate an untried pre-echo alias around the estimate centre and, in one-dimensional mode, place the window on Doppler images of the grid (design review R7-P1 to R7-P3). It is not merged. On a branch it was rebuilt again with a per-symbol budget, the alias trial at cap 0 and the guard correlator's placement in one-dimensional mode. The six `path*_2k` runs pass there, but at one sample per 10 cycles no 2K symbol affords the search, and a symbol that takes the trial at cap 0 is equalized from at most eight placement taps (16.1 to 16.8 dB against 26.7 to 27.3 dB in `alias_place_2k`), with further faults found by review (design review R8-P1, R8-W1 to R8-W3, R8-W9, R8-W11). It is not merged.
 - `vb_gisync` keeps its own four-entry input FIFO instead of `vb_fifo`. The NCO keeps its own sine table in `vb_sine_pkg`, because it samples a different grid at a different scale.
 - Recorded 8K float runs feed one sample per 20 cycles, faster than 10 Msps, and the tap-path runs one per 40 (2K) or 80 (8K) cycles.
 - Verilator 5.052 drops the mask of a packed-struct field passed straight into a class constructor, and prints such a field of an array element with unmasked upper bits. The model and the record copy such fields into sized locals first; other call sites have not been searched.
