@@ -168,11 +168,16 @@ class occupancy_test extends tap_echo_test;
 
   virtual task body();
     string what = name();
+    acquire_with_estimator();
+    run_until_enough(what);
+    judge_run(what);
+  endtask
+
+  // Drops, model, passes and OCC_PEAK after the run
+  task judge_run(string what);
     int drops;
     logic [31:0] peak;
     real budget;
-    acquire_with_estimator();
-    run_until_enough(what);
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);

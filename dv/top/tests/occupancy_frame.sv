@@ -106,30 +106,18 @@ class occupancy_frame_mode_test extends occupancy_frame_test;
 
   virtual task body();
     string what = name();
-    int drops;
-    int after = 0;
-    logic [31:0] peak;
-    real budget;
     acquire_with_estimator();
     while (!enough()) begin
       poll_step(what);
       maybe_write(what);
     end
-    settle();
-    check_counters(0, what, drops);
-    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
-    check_passes(what);
+    judge_run(what);
+  endtask
 
-    // The old mode up to the frame start after the write, the new one after it
+  // The old mode up to the frame start after the write, the new one after it
+  virtual function void check_passes(string what);
+    int after = 0;
+    super.check_passes(what);
     first_new = first_in_new_mode();
     foreach (board.items[i]) begin
       if (i < first_new && one_dimensional(i))
@@ -149,16 +137,7 @@ class occupancy_frame_mode_test extends occupancy_frame_test;
     $display("%s: %0d of %0d outputs from tag %0d on ran one-dimensional values", what, after,
              board.items.size() - first_new, tag_of(first_new));
     if (after == 0) $fatal(1, "%s: no output ran one-dimensional after the change", what);
-
-    env.read(REG_OCC_PEAK, peak);
-    budget = BUDGET_SHARE * real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS;
-    $display(
-        "%s: peak occupancy %0d cycles, %.1f%% of the 10 Msps symbol period, limit %.0f (85%%)",
-        what, peak, 100.0 * real'(peak) / (real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS),
-        budget);
-    if (real'(peak) >= budget) $fatal(1, "%s: OCC_PEAK above 85%% of the symbol period", what);
-    env.finish();
-  endtask
+  endfunction
 endclass
 
 // occupancy_8k with a record and more output symbols, so that
