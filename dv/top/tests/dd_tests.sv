@@ -137,6 +137,9 @@ endclass
 class occupancy_test extends tap_echo_test;
   localparam int OCC_TAP_CAP = 32;
   localparam int OCC_ITER_CAP = 48;
+  localparam int REPORT_EVERY = 8;
+
+  int reported = 0;
 
   function new(vb_env env, bit est_1d);
     super.new(env);
@@ -169,8 +172,20 @@ class occupancy_test extends tap_echo_test;
   virtual task body();
     string what = name();
     acquire_with_estimator();
-    run_until_enough(what);
+    while (!enough()) begin
+      poll_step(what);
+      report_progress(what);
+    end
     judge_run(what);
+  endtask
+
+  // Counters and OCC_PEAK every few outputs, so that a long run cut short
+  // still shows how far it got
+  task report_progress(string what);
+    if (board.items.size() < reported + REPORT_EVERY) return;
+    reported = board.items.size();
+    $display("%s: %0d symbols out, last tag %0d", what, reported, tag_of(reported - 1));
+    report_state(what);
   endtask
 
   // Drops, model, passes and OCC_PEAK after the run

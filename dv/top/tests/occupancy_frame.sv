@@ -110,6 +110,7 @@ class occupancy_frame_mode_test extends occupancy_frame_test;
     while (!enough()) begin
       poll_step(what);
       maybe_write(what);
+      report_progress(what);
     end
     judge_run(what);
   endtask
