@@ -1483,3 +1483,16 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        part of -20 dB). Up to there tracking was reached three times and
        lock was never set, but the run is not finished and its metric file
        was not written.
+   * - R8-C1
+     - The planted fault M56 cuts the quadrant-1 vote value of
+       ``vb_pilot_meas`` to 23 bits and survives ``level_tone_start_2k``.
+       The imaginary part of the pilot correlation is a difference of two
+       products of 18-bit values, shifted down by 13 with rounding, so it
+       stays within ±(2^22 - 16), and the top bit of the 24-bit ``z_im_r``
+       always equals its sign. The cut is therefore the identity and no test
+       can kill it.
+     - Minor
+     - None yet. ``z_im_r`` could be narrowed to 23 bits (``z_re_r`` cannot,
+       because it reaches 2^22 when both values sit at the negative corner),
+       but this was not done.
+     - Worked out by hand, not proved with eqy. M56 is listed as a survivor.
