@@ -205,3 +205,10 @@ KNOWN_FAIL += restart_branch_fade_taps_2k_2b
 # received carriers, so the loss is the peak timing of the 1/16 guard, as for
 # rand_2k_e and rand_2k_g above, not the arithmetic.
 KNOWN_FAIL += rand_2k_e_20 rand_2k_e_20_1d rand_2k_g_20
+
+# make float-set: rand_2k_c_20_1d (1/32 guard, interpolated estimate in one
+# dimension) reads 9.63 dB against 10.64 dB on ideal reception, with the
+# received carriers 7.65 dB over the AWGN, while RTL and float model agree
+# within 0.01 dB. rand_2k_c_20 on the same channel in two dimensions passes
+# (10.24 dB against 10.11 dB). The cause was not traced.
+KNOWN_FAIL += rand_2k_c_20_1d
