@@ -1766,3 +1766,24 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        now also compares each correlator's sample pass and fill count after
        a restart, and kills it (``restart_cut_2k`` still passes, 30 of 49
        cleared fields exercised).
+   * - R8-C1
+     - Nine planted faults were drawn on a branch with line ranges aimed at
+       the continual-pilot vote, the lock floor, the fallback rule and the
+       noise correction. Eight were killed (``level_tone_cut_2k``,
+       ``level_fade_frame_2k``, ``level_tone_start_2k``, ``fallback_2k``,
+       ``fallback_grid_2k``, ``noise_2k_64qam_10``). The one that cuts the
+       quadrant-1 vote value of ``vb_pilot_meas`` to 23 bits survives
+       ``level_tone_start_2k``. The imaginary part of the pilot correlation is
+       a difference of two products of 18-bit values, shifted down by 13 with
+       rounding, so it stays within ±(2^22 - 16), and the top bit of the
+       24-bit ``z_im_r`` always equals its sign. The cut is therefore the
+       identity and no test can kill it.
+     - Minor
+     - None yet. Both waivers of the planted-fault table are used, so the
+       nine rows were not added to ``dv/mutants/table.tsv`` in this landing.
+       They join it with an equivalence proof once the waiver count allows
+       it, or with a design that needs no 24th bit there. ``z_im_r`` could be
+       narrowed to 23 bits (``z_re_r`` cannot, because it reaches 2^22 when
+       both values sit at the negative corner), but this was not done.
+     - Worked out by hand, not proved with eqy. The vote, the lock floor,
+       the fallback and the noise correction have no row in the table.

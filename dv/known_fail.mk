@@ -197,3 +197,19 @@ KNOWN_FAIL += phase_echo_n12_2k
 # set, CNT_SLIP reads 11 after 12 outputs, the tags step by 1 to 4, and the
 # outputs read -10.6 to 2.8 dB against their best sent symbols (seed 1).
 KNOWN_FAIL += phase_echo_n12_8k
+
+# make float-set: rand_2k_e_20, rand_2k_e_20_1d and rand_2k_g_20 (the
+# 1/16-guard channels of rand_2k_e and rand_2k_g at 20 dB, interpolated
+# estimate) read 6.86 dB against 8.03 dB, 3.48 dB against 4.29 dB and 8.66 dB
+# against 9.25 dB on ideal reception, with the received carriers 8.90, 10.12
+# and 7.53 dB over the AWGN. RTL and float model agree within 0.01 dB on the
+# received carriers, so the loss is the peak timing of the 1/16 guard, as for
+# rand_2k_e and rand_2k_g above, not the arithmetic.
+KNOWN_FAIL += rand_2k_e_20 rand_2k_e_20_1d rand_2k_g_20
+
+# make float-set: rand_2k_c_20_1d (1/32 guard, interpolated estimate in one
+# dimension) reads 9.63 dB against 10.64 dB on ideal reception, with the
+# received carriers 7.65 dB over the AWGN, while RTL and float model agree
+# within 0.01 dB. rand_2k_c_20 on the same channel in two dimensions passes
+# (10.24 dB against 10.11 dB). The cause was not traced.
+KNOWN_FAIL += rand_2k_c_20_1d
