@@ -21,7 +21,14 @@ while the mode check and the lock ratio were built, R6-C by the occupancy and
 float runs, and R6-S when the full one-branch build was synthesized and its
 netlist was run from unknown state. R6-L5 to R6-L7 and the severity of R6-M2
 come from a review of the lock ratio and the mode check by a reviewer who had
-only the requirements, the plan and the changed chapters. Each row gives the failing case, its severity, the fix that
+only the requirements, the plan and the changed chapters. The cases marked R7
+were found while lock, noise, fallback, highway and placement work went on
+and by reviews of the lock vote, the fallback and the placement search. The
+cases marked R8 were found in the following landing: R8-A, R8-R, R8-S, R8-C
+and R8-V by the alias, restart, synthesis, closure and verification work,
+R8-M, R8-P, R8-H and R8-T on branches that were not merged, and R8-W by a
+reviewer who had only the requirements, the plan and the chapters those
+branches rewrote. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -1787,3 +1794,174 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        both values sit at the negative corner), but this was not done.
      - Worked out by hand, not proved with eqy. The vote, the lock floor,
        the fallback and the noise correction have no row in the table.
+   * - R8-M1
+     - A pilot-phase rule built on a branch for the echo exactly N/4 late
+       (R6-M4, R7-M1, R7-M2): while the four off-grid references lie within
+       3/2 of each other every class is divided by their mean, otherwise
+       each class by its own reference. It gave the sent class on all 1,152
+       echo symbols at -3 and -16 dB in 2K and 8K and no slip by the margin
+       in flat 2K at 0 and 1 dB SNR (``py_phase_margin`` passed on the
+       branch).
+     - Serious
+     - Not merged. Behind an echo near N/12 (R8-V1) the references move
+       against the class gains, and a wrong class wins by the margin on 389
+       of 768 symbols at -3 dB in 2K against 189 with the class energies
+       alone. A rule that divides each class by its own energy in the three
+       previous symbols was proposed by the review (R8-W5).
+     - ``py_phase_echo_n12`` (listed) on the branch. ``tap_far_path_8k``
+       (``make long``, listed).
+   * - R8-M2
+     - R7-M4. Before the first list the grid search ends at ``BACKOFF + G +
+       1`` and a late echo past it is seen ``S`` earlier. On a branch the
+       first centre was raised by ``G/32`` (764 in 8K 1/4, 204 in 2K 1/4).
+       With it and R8-M1 ``tap_far_path_8k`` locked on 8K after the 2K detour
+       with both paths at their own delays (13.4 to 17.4 dB), and still
+       failed its list check because its snapshot wait counts the 2K
+       outputs.
+     - Serious
+     - Not merged. A pre-echo 618 to 681 samples early in 8K (154 to 169 in
+       2K) is then first seen at its alias (R8-W8), and the branch rewrote
+       the grid-centre rule in a way that conflicts with the placement search
+       (R8-W4).
+     - ``tap_far_path_8k`` (``make long``, listed).
+   * - R8-M3
+     - On the same branch, ``tap_far_path_8k`` with a longer signal at seed
+       2: the guard correlator holds the echo, the main path lies about
+       2,032 samples before ``BACKOFF`` and is seen at its alias near 699, so
+       the first list reads the pre-echo as a late echo. Lock is set and
+       every output reads -2.85 to -3.39 dB. The alias trial arms only when
+       ``g - r >= S - G`` (683 in 8K 1/4), and paths exactly ``G`` apart
+       leave 682.67 before rounding.
+     - Serious
+     - None yet. The arming would need a tolerance of a sample or two, or the
+       first search a wider span. This is data corruption with lock set.
+     - Not covered on this tree (the test ``tap_far_path_detour_8k`` is on
+       the branch).
+   * - R8-P1
+     - A placement search at ``TAP_CAP`` 0 (R7-P1) rebuilt on a branch with a
+       per-symbol budget (run only where ``age + B + (P >> k) <= 2P``), the
+       alias trial at cap 0 before the estimate centre follows a list, and
+       the guard correlator's placement kept in one-dimensional mode
+       (R7-P2, R7-P3). The six ``path*_2k`` runs pass again, but at the tests'
+       input rate of one sample per 10 cycles no 2K symbol with ``ITER_CAP``
+       48 affords the search, so ``rand_2k_e`` and ``rand_2k_g`` keep their
+       losses. ``place_search_2k`` places every symbol at one sample per 20
+       cycles (5,628 cycles each, 23.27 dB lowest).
+     - Serious
+     - Not merged. A symbol that takes the trial at cap 0 is equalized from
+       its placement list as found, at most eight taps, so in
+       ``alias_place_2k`` the output fell from 26.7 to 27.3 dB to 16.1 to 16.8
+       dB once a pre-echo arrived at the reset cap. The review found more
+       faults at cap 0 (R8-W1 to R8-W3, R8-W9, R8-W11), and the branch
+       conflicts with the one-dimensional trial in the sequencer and loops.
+     - ``tap_reject_2k``, ``rand_2k_e`` and ``rand_2k_g`` (listed).
+   * - R8-H1
+     - R7-H4 traced in the float model on the recorded carriers of
+       ``highway_echo_1d_2k``. The timing loop leaves every path about 0.15
+       samples off the sample grid, each path then needs several integer
+       taps, and the 33-word kernel leaves their 1/D tails in the residual.
+       With the paths moved onto whole samples the same algorithm reads 7.90
+       dB under the noise and meets every bound. The same sinc sidelobes under
+       a ``START`` of 3% of a unit path are the residual near -26 dB of R7-N2
+       (``noise_2k_64qam_30``).
+     - Serious
+     - Built on a branch and not merged: a 129-word kernel and ``START`` set
+       from the noise estimate took ``highway_echo_1d_2k`` from 67 to 2
+       symbols under their bound (by 0.04 dB at most) and the noise estimate
+       at 30 dB from 4.17 to 1.13 dB over the noise, but it fails
+       ``py_float_model`` (arithmetic loss 0.68 dB on ``guard_end_8k``
+       against 0.5 dB), and its occupancy (worked out at 83.7% for
+       ``occupancy_8k_1d``) and synthesis were not measured.
+     - ``highway_echo_1d_2k`` and ``noise_2k_64qam_30`` (listed).
+   * - R8-W1
+     - Review of R8-P1: in one-dimensional mode at ``TAP_CAP`` 0 the
+       sequencer and loops chapters of the branch disagreed on the estimate
+       that equalizes (the two-dimensional grid or the own-pilot centre).
+     - Serious
+     - R8-P1 is not merged. A rebuild must state it once.
+     - None (worked out from the changed chapters).
+   * - R8-W2
+     - Review of R8-P1: in one-dimensional mode at cap 0 a list made in
+       two-dimensional mode is never emptied, so the window and own-pilot
+       centre stay on it after the path it came from is gone (2K 1/4, an
+       echo 250 samples after a lost main path read at its alias).
+     - Serious
+     - R8-P1 is not merged. The list would have to be emptied while the
+       copied cap is 0 in one-dimensional mode.
+     - None (worked out from the changed chapters).
+   * - R8-W3
+     - Review of R8-P1: a channel that arms every list is equalized from
+       at most eight placement taps at cap 0 (8K 1/4, twelve cluster paths
+       and an echo 1,600 samples late: MER about 8.8 dB). Seen in a run as
+       R8-P1.
+     - Serious
+     - R8-P1 is not merged. The trial would decide only, and ``REINTERP``
+       equalize the output.
+     - ``alias_place_2k`` on the branch.
+   * - R8-W4
+     - Review: the branches of R8-M2 and R8-P1 rewrite the grid centre
+       before a list differently, and merged as written either brings back
+       the alias that R8-M2 removes.
+     - Serious
+     - Neither is merged. One rule with no cap condition is proposed.
+     - None.
+   * - R8-W5
+     - Review of R8-M1: behind an echo near N/12 the per-class references
+       anti-correlate with the class gains. Confirmed and found on this tree
+       too (R8-V1).
+     - Serious
+     - R8-M1 is not merged. The review proposes dividing each class by its
+       own energy in the three previous symbols, in which the sent class
+       carried no scattered pilots.
+     - ``py_phase_echo_n12``, ``phase_echo_n12_2k`` (listed).
+   * - R8-W6
+     - Review: the alias trial needs T1 on every branch, so a dead branch or
+       one whose search falls back blocks it for good (R5-3, R7-F5), in both
+       modes now that the trial runs in one-dimensional mode.
+     - Serious
+     - None yet. T1 would be required only on the branches that formed the
+       list.
+     - None.
+   * - R8-W7
+     - Review: a pre-echo transmitter with two paths about 10 samples apart
+       gives an aliased cluster wider than the 15 samples the trial groups,
+       so the list is not armed and the pre-echo stays at its alias with lock
+       set (2K 1/4, paths at -400 and -390).
+     - Serious
+     - None yet. The group would be formed after the largest gap between
+       sorted taps instead of a fixed width. The loops chapter states the
+       15-sample limit.
+     - None.
+   * - R8-W8
+     - Review of R8-M2: the wider first span sends pre-echoes 618 to 681
+       samples early (8K) to the trial.
+     - Moderate
+     - R8-M2 is not merged.
+     - None.
+   * - R8-W9
+     - Review of R8-P1: its bound assertions include ``EQ_OUT``, which
+       output backpressure stretches, so they can fire in a legal run.
+     - Moderate
+     - R8-P1 is not merged. The bound would leave out the cycles that wait
+       on ``tready``.
+     - None.
+   * - R8-W10
+     - Review: no occupancy run takes the alias trial, so the one-dimensional
+       peak with a trial (about 81.8%, worked out) is not measured.
+     - Moderate
+     - None yet. A late echo past ``S - G`` in the occupancy channels would
+       arm every list.
+     - None.
+   * - R8-W11
+     - Review of R8-P1: the placement cap of eight commits takes the
+       strongest picks, so a weaker earliest path (a -7.5 dB pre-echo behind
+       nine cluster paths) is never placed.
+     - Moderate
+     - R8-P1 is not merged.
+     - None.
+   * - R8-W12
+     - Review of R8-M1: its chapter named continual pilots off the grid as a
+       cause of reference spread, which cannot occur.
+     - Minor
+     - R8-M1 is not merged.
+     - None.
