@@ -1515,3 +1515,28 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        echo and fails with or without the divisor rule: no poll saw lock
        set, ``CNT_SLIP`` reads 11 after 12 outputs, and the outputs read
        -10.6 to 2.8 dB.
+   * - R8-T1
+     - The history rule, tried as a fix for R8-V1 and rejected. Each class
+       energy is divided by the same class's energies summed over the three
+       symbols before, ``D[p] = E[n-1][p] + E[n-2][p] + E[n-3][p]``, and
+       classes are compared by cross-multiplication with the 5/4 margin.
+       Over those three symbols the sent class carried no scattered pilots
+       and every other class carried them once, so on a channel that holds
+       still the sent class reads about 0.59 against 0.26 whatever its own
+       gain. Behind a static echo it takes no false slip, 171 or 683 samples
+       late at -3 to -10 dB or N/4 late at -3 dB (0 of 768 in each case, the
+       class energies 83 to 224). It fails in three places. In 8K the echo
+       turns by 36 degrees per symbol at 100 Hz against the main path, and
+       the history then gives 391, 254, 208 and 145 false slips of 768 at
+       -3, -6, -8 and -10 dB, against 211, 153, 114 and 88 with the class
+       energies (2K: 1 of 768 at -3 dB, with the sent class unclear on 265).
+       After one lost symbol the history no longer matches the sent
+       sequence, and a wrong class wins by the margin on 2 of 50,000 flat 2K
+       symbols at 0 dB SNR and 3 at 1 dB. At 10 dB the real slip after a
+       lost symbol is clear on only 41,508 of 50,000. Histories of one and
+       two symbols, tried in a probe that was not kept, also fail in 8K at
+       100 Hz (195 and 379 false slips of 768 at -3 dB).
+     - Serious
+     - None. R8-V1 stays open.
+     - ``make test-py_phase_echo_n12`` (listed) gives the figures above next
+       to those of the class energies. No RTL or model was changed.

@@ -201,7 +201,12 @@ KNOWN_FAIL += restart_branch_fade_taps_2k_2b
 # margin on 11% to 27% of the symbols over 24 echo phases (2K -3 dB: 189 of
 # 768, up to half the symbols at 30, 120, 210 and 300 degrees; -10 dB: 93 of
 # 768), because each class sees its own channel gain and the class energies
-# of the pilot chapter follow it. Every such symbol is a false slip.
+# of the pilot chapter follow it. Every such symbol is a false slip. The
+# history rule it also tries (each class over its own sum in the three
+# symbols before) takes none behind a static echo, but 391 of 768 in 8K at
+# -3 dB with the echo 100 Hz off the main path (211 with the class energies),
+# and after one lost symbol a wrong class wins by the margin on 2 and 3 of
+# 50,000 flat 2K symbols at 0 and 1 dB SNR.
 KNOWN_FAIL += py_phase_echo_n12
 # phase_echo_n12_2k (2K 1/8, -3 dB echo 171 samples late at 210 degrees at
 # carrier 0, 25 dB SNR) locks and holds lock, but the class energies pick a
