@@ -110,12 +110,6 @@ KNOWN_FAIL += alias_pre_echo_2k
 # list. It passed before the rise timing, with one trial moving the list.
 KNOWN_FAIL += alias_pre_echo_8k
 
-# make long: occupancy_frame_8k_1d runs until a whole frame of symbol indices
-# has left with frame sync. With the old signal of 106 input symbols it ran out
-# with 90 symbols out, no drop and no slip, at OCC_PEAK 344,938 cycles (76.6%).
-# It has not been run on the 174-symbol signal, on which occupancy_frame_8k
-# reaches the end condition after 103 input symbols.
-KNOWN_FAIL += occupancy_frame_8k_1d
 
 # lock_level_sweep_2k acquires 30 dB below full scale, sweeps to full scale and
 # back at 1.5 dB per symbol, and holds lock throughout with LOCK_CTRL at reset,
