@@ -123,11 +123,11 @@ at `-O1` and share one compiler cache per build folder.
 | Each carrier leaves exactly once per symbol, in order, at 64 points | Proved without a bound (smtbmc k-induction) on the equalizer's final passes at 64 points with 49 active and 41 data carriers, and at 32 points with 25 and 21: every data carrier once, in carrier order, `tlast` on the last, done after all, the job's tag, tags of back-to-back symbols stepping by one plus the dropped windows, no decision in a final pass, under free backpressure that fills the output FIFO. The sequencer's part (one final pass per symbol of the data delay, on the oldest, with its descriptor held) is proved of `vb_seq` (abc pdr, unbounded). Four proofs in 4 min 3 s on a loaded machine; each property also runs as SVA in the `out_order` unit test and in `vb_eq` and `vb_seq` | `make formal`, `make test-out_order` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
 | Unit and top-level tests | 128 of 140 pass. 12 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `alias_pre_echo_2k`, `tap_deep_fade_2k`, `tap_iter_cap_2k`, `tap_reject_2k`, `lock_level_sweep_2k`, `alias_after_lock_1d_2k`, `noise_2k_64qam_30` and `fallback_none_2k` | `make test` |
-| Planted faults | 50 rows over every unit (M22 and M42 left when their lines were rewritten; M43 to M52 were drawn in this landing over the equalizer statistics, the tap estimator, the loop filter, window and sequencer files that hold restart clears, and the lock measurement): 48 killed, 2 (M15, M27) proved equivalent and waived. The draw takes lines from whole files, so none of the new rows falls on the fallback, the vote, the restart clears themselves or the alias trial. M47 and M49 survived the restart tests they were drawn with and are killed by the `loops` and `seq` unit tests | `make mutants` |
+| Planted faults | 61 rows over every unit (M22 and M42 left when their lines were rewritten). M53 to M58 were drawn with line ranges on the alias trial's arming, pending and move lines in the sequencer, loops and tap vector, and M59 to M63 on the restart clears of loops, mode detection, sequencer, tap estimator and equalizer; each was killed on its branch (by `alias_after_lock_1d_2k`, `alias_late_echo_1d_2k`, `seq`, `place`, `restart_cut_2k`, `restart_cut_taps_2k`). 2 (M15, M27) are proved equivalent and waived. Nine rows drawn on a branch over the continual-pilot vote, the lock floor, the fallback and the noise correction gave eight kills and one survivor that is equivalent by hand, and were not added to the table because both waivers are used (design review R8-C1), so those four rules still have no row | `make mutants` |
 | Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.0% of branches over the 120 testbench runs that pass, every unit at 93.8% of lines and 95.7% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
-| Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. All were bit-exact and within 0.03 dB of the float model in MSE and MER. The other 227 runs were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
+| Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. In this landing 13 more were made on the tree before its merges: `rand_2k_c` to `rand_2k_h` at 20 dB, interpolated in both modes, and `rand_2k_c_20_taps_dd`. All 42 are bit-exact, and the worst MSE and MER differences are 0.00 dB for the interpolated estimate in both modes and 2K and 8K, 0.03 and 0.01 dB for the two-dimensional tap path with the pass, and 0.00 and 0.03 dB for the one-dimensional tap path with the pass. Four miss ideal reception with the RTL equal to the float model (known issues). The other 214 runs, among them every 8K one-dimensional and 8K tap-path run, were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
-| No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch on this tree; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols, and none of them takes an alias trial. Over a whole frame after frame sync in one branch, two-dimensional mode: no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, on the tree before this landing's merges. The one-dimensional and two-branch frame runs were not run on the longer signal (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
+| No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols. Over a whole frame after frame sync in one branch: two-dimensional mode, no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, measured two landings ago; one-dimensional mode, no drop and no slip, tags 5 to 98 (frame sync from tag 31), 344,763 cycles (76.6%), lock after 14.05 input symbols, on the tree before this landing's merges (`occupancy_frame_8k_1d` passes; outputs 4.9 to 5.8 dB on the 32 dense paths, R6-C1). None of these runs takes an alias trial (0 taken in `occupancy_frame_8k_1d`). `occupancy_frame_8k_mode_change` and both two-branch frame runs have no result (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
 | Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. With the 12 dB floor and the pilot vote: `level_fade_frame_2k` holds lock through a 10 dB fade at once, held for a frame, `level_tone_cut_2k` loses lock 8.23 symbol periods after the signal is cut to a tone on a continual pilot with the level restored, `level_tone_start_2k` never locks on a tone, `no_pilots_levels_2k` never locks from 0 to -30 dB, `lock_fade_frame_2k` holds lock through a 1 dB-per-symbol fade to -10 dB (17.32 dB lowest), and `acq_8k` locks as before (4,089 to 4,127). `lock_level_sweep_2k` holds lock from 30 dB under full scale but misses its MER bound at the bends of its ramp (listed). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-level_fade_frame_2k`, `test-level_tone_cut_2k`, `test-level_tone_start_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`) |
 | Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k`, `restart_branch_fade_2k_2b`, and `restart_fade_2k` and `restart_fade_1d_2k` (the signal lost for 20 symbols, 22.97 and 22.55 dB lowest). In each of these, and in `lock_loss`, `lock_loss_guard`, `reset_running` and `stop_running`, every start and restart is compared field by field with the cold state that the loops chapter's restart table names, and no difference was seen. The check now takes every cleared field from one list per probe, also compares the data-delay descriptors and each guard correlator's sample pass and fill count, and reports the cleared fields whose stale value was already cold (`restart_cut_2k`: 30 of 49 fields exercised). In `make long`: `restart_false_acq_taps_2k` passes since 8K detection takes a sample as good at 2\|S\|/E of 1/4 (a false 8K acquisition, a restart and 2K lock, 19.80 dB lowest, bit-exact); `restart_cut_8k` passes (3,514 s, 18.55 dB lowest after the restart, run before the 8K detection change); `restart_false_acq_1d_taps_2k` and `restart_branch_fade_taps_2k_2b` fail (listed). `restart_false_acq_8k` did not finish, and the other six 8K forms were not run | `make test-restart_<kind>_2k`, `make long` |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
@@ -139,8 +139,8 @@ at `-O1` and share one compiler cache per build folder.
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB from the sidelobes of a path between samples under `START` (design review R8-H1). With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at the start of this landing's work (the alias trial and rise timing merged): worst setup slack +186.6 ps, 874,967 cells, 257,048 µm², 71 macros, worst path inside the equalizer's datapath. The units changed since were synthesized alone from the same config and SDC, each on its own branch before the merge: `vb_loops` +254.0 ps (12 dB floor and pilot vote, 34,993 cells), `vb_eq` +251.6 ps (noise correction, 96,113 cells) and `vb_pilot` +20.4 ps with the ramp-mode register (107,958 cells, before the pilot vote was added to it). `vb_tapest` and `vb_regs` (fallback, new registers), `vb_tint` and `vb_fint` (octant tables) and `vb_top` were not synthesized again. A full synthesis of this landing's starting tree was still running at the landing, after about 3 hours 15 minutes under load, and gives no figure. Fast-corner hold before clock-tree synthesis is not met (known issues). Cells per unit are in the table below | `make synth`, `make synth BLOCK=vb_<unit>` |
-| Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization, 9,043 s on a loaded machine, on this landing's `vb_dd` RTL. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells (1,280 of them hold buffers), 837.8 µm², from an earlier landing. Six units are over 60,000 cells in the full build and do not fit this machine (known issues); `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint` and `vb_loops` were not laid out | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at commit 082a251 (before the continual-pilot vote, the fallback, the noise correction tables and the octant tables): worst setup slack +101.5 ps on the port path `i_paddr` into the interpolator coefficients of `vb_regs`, then built as flops, 881,866 cells, 257,956 µm², 71 macros, 3 h 24 min under load. The cells, area and slack of every unit and what dominates each are in the synthesis section of `doc/architecture.rst`. Since then, synthesized alone from the same config and SDC: `vb_regs` with its coefficient replicas and snapshot lists in register files +241.6 ps, 32,934 cells and 5,713 µm² (69,250 cells and 10,290 µm² before), `vb_fint` with the octant tables +358.0 ps (67,093 cells), `vb_loops` +254.0 ps (12 dB floor and vote), `vb_eq` +251.6 ps (noise correction) and `vb_pilot` +20.4 ps (before the vote). A full synthesis of this landing's starting tree ran during the landing and gives no figure yet; `vb_top` of the landing tree and the two-branch build are not synthesized. Fast-corner hold before clock-tree synthesis is not met (known issues) | `make synth`, `make synth BLOCK=vb_<unit>` |
+| Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells, from an earlier landing. `vb_loops` (before this landing's restart gate): after clock-tree synthesis, with parasitics from placement, setup -13.2 ps slow on the port-to-port path `i_valid` to `o_win_start` only (the flow's own report gives +3.64 ps on it) and +190.5 ps fast, hold +73.7 ps slow and +0.2 ps fast, 42,299 cells with 5,396 hold buffers, global route without overflow; detailed routing was stopped unfinished, so it has no routed figure (design review R8-S5). `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
 | Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of `make synth`: every control output but `o_m_axis_tlast` known from the first cycle after reset, 331 register and table accesses over 1,339 cycles match the register table except `VERSION`, which that netlist predates. `o_m_axis_tlast` is now gated with `tvalid` and `VERSION` is built, but no netlist with both has been made, so the test does not pass yet (known issues). 363 s to compile, 481 s CPU to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
@@ -206,6 +206,7 @@ the plan's figure (about 33 macros per branch).
 - Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was traced in the float model on a branch (design review R8-H1): the timing loop leaves every path about 0.15 samples off the sample grid, and the 33-word kernel leaves the 1/D tails of the several taps each path then needs. A 129-word kernel with `START` set from the noise took the run to 2 of 70 symbols under the bound (by 0.04 dB at most), but it fails `py_float_model` and its occupancy and synthesis were not measured, so it is not merged. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
 - The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation, which aliases echoes beyond N/12 (design review R7-F4), a fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
+- `rand_2k_e_20`, `rand_2k_e_20_1d` and `rand_2k_g_20` (`make float-set`, listed) miss ideal reception by 0.6 to 1.2 dB through the peak timing of the 1/16 guard, as `rand_2k_e` and `rand_2k_g` do, and `rand_2k_c_20_1d` misses by 1.0 dB in one dimension, cause not traced (the same channel passes in two dimensions). In all four the RTL equals the float model.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
 - Carrier tables that mark fewer data carriers than the mode's count leave a symbol without `tlast` (an assertion fires). A stop requested while a job runs waits for that job, because jobs have no abort. Shadowed registers are copied at symbol index 0 of a frame; if that symbol is dropped, the change waits a frame.
 - In one-dimensional mode up to 9 carriers at each band edge hold the nearest centred value instead of a band-edge set. Two or more windows dropped in a row can leave grid positions of the old epoch invalid, which frequency interpolation fills.
@@ -214,7 +215,8 @@ the plan's figure (about 33 macros per branch).
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: `.ci/run` (coverage, formal and planted faults included) took about 50 minutes on this 8-core machine while synthesis, a layout and other simulations shared it, over the half-hour aim. It took 25 minutes on the machine alone in the previous landing. On 2 cores it would take well over an hour.
 - `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). `make synth BLOCK=vb_pilot` on the tree with that fix meets setup by +20.4 ps and fast-corner hold by +12.1 ps (107,958 cells, worst path `i_ramp[1]` into `ramp_step_r[27]`), but the continual-pilot vote merged after it adds two multipliers and a compare to `vb_pilot_meas`, and the unit was not synthesized again with them.
-- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_regs`, `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` (new in this landing) was killed by the kernel for memory at 4.3 GB after 9.6 minutes while eight simulations shared the machine, and a second attempt was stopped for the same reason. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
+- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole (`vb_regs` is 32,934 cells alone since its tables moved into register files and was not laid out); they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` (new in this landing) was killed by the kernel for memory at 4.3 GB after 9.6 minutes while eight simulations shared the machine, and a second attempt was stopped for the same reason. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
+- The synthesis of the 082a251 tree shows where the cells go: eight rotators are 80% of `vb_tapest_pilot_ls` (150,575 cells), 23 multipliers 44% of `vb_tapest` (134,809), three FIFOs in flops 29% of `vb_eq` (90,628), and in `vb_pilot` (107,208) 14 multipliers, two walkers with 177-way position-table multiplexers and a FIFO in flops (`doc/architecture.rst`). Only `vb_regs` was corrected. The position tables, kernel and gains (4,803 bits) stay in flops, because several readers index them in the same cycle. Two adders of the tap estimator's update could be shared (about 5,000 cells) and the equalizer's FIFOs could be macros (design review R8-S3, R8-S4); neither was done. The macro total of 73 in the one-branch build with the new register files is from unit figures, not a full build.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
 - Window placement still comes from coarse timing alone while `TAP_CAP` is 0, so `tap_reject_2k` (listed, 12.60 to 13.52 dB with a best-fit gain of 1.08), `rand_2k_e` and `rand_2k_g` (`make long`, listed) keep their losses. A placement search on every output symbol at cap 0 with an estimate centre was built again and fixed `tap_reject_2k` (15.53 to 16.05 dB), but its job list for a 2K 1/4 symbol (31,578 cycles) exceeds the period at the tests' input rate of one sample per 10 cycles, so six `path*_2k` runs that pass dropped a window, and a review found that at cap 0 it would interpolate an untried pre-echo alias around the estimate centre and, in one-dimensional mode, place the window on Doppler images of the grid (design review R7-P1 to R7-P3). It is not merged. On a branch it was rebuilt again with a per-symbol budget, the alias trial at cap 0 and the guard correlator's placement in one-dimensional mode. The six `path*_2k` runs pass there, but at one sample per 10 cycles no 2K symbol affords the search, and a symbol that takes the trial at cap 0 is equalized from at most eight placement taps (16.1 to 16.8 dB against 26.7 to 27.3 dB in `alias_place_2k`), with further faults found by review (design review R8-P1, R8-W1 to R8-W3, R8-W9, R8-W11). It is not merged.
