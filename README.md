@@ -193,7 +193,7 @@ the plan's figure (about 33 macros per branch).
 - Behind an echo near N/12 (171 samples in 2K, 683 in 8K, inside a 1/8 guard) every pilot-phase class sees its own channel gain, and a wrong class wins by the slip margin on up to half the symbols of the worst echo phases: 189 of 768 symbols at -3 dB in 2K in the NumPy check, and in `phase_echo_n12_2k` (CI, listed) 12 slips in 12 outputs with lock set, outputs -8.0 to 5.1 dB. `phase_echo_n12_8k` (`make long`, listed) takes 11 slips without lock (design review R8-V1). A rule that divides each class by its own energy in the three previous symbols was tried in the NumPy check and rejected (R8-T1). This is data corruption with lock set and blocks release 1.0 (`make test-py_phase_echo_n12`, listed).
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares every cleared field of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, the kept state with what the table keeps, the data-delay descriptors and the guard correlators' pass and fill state, and reports the fields whose stale value already equalled the cold one. The pilot-store valid bits and the snapshot state are not compared. An alias result in the cycle of a restart is now blocked by the clear (R7-R2, R8-R1), which the `place` unit test checks; no top-level test aims one at a restart. `restart_false_acq_1d_taps_2k` (14.80 and 14.87 dB against 15 dB, cause not found, R8-R3) and `restart_branch_fade_taps_2k_2b` (noise taps of the fading branch pull the window early, then a second window swing that was not traced, R8-R4) fail in `make long` (listed). 8K detection takes a sample as good at 2\|S\|/E of 1/4 (R8-R2); apart from `restart_cut_8k`, which ran before that change, no 8K restart run has a result, and `acq_8k` was not run again with it.
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The review of the trial left open (design review R5-3 to R5-10, R8-W6, R8-W7, R8-A6): a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch or one whose search falls back blocks the trial, an aliased cluster wider than the stated 15 samples (a pre-echo transmitter with two paths 10 samples apart) is not armed and stays at its alias, `TAU_C` after a won trial disagrees with the snapshot, and the occupancy runs never take the trial (its 23,353 cycles in 8K, about 81.8% in one-dimensional mode, are worked out, not measured). The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
-- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols, and `occupancy_frame_8k` reaches its end condition (59.4%, no drop). `occupancy_frame_8k_1d` (listed) ran on this landing's starting tree to tag 71 (frame sync from tag 31, index 56 of the frame) with no drop logged, and then ended unfinished with its session, short of its end condition near tag 98, so it gives no `OCC_PEAK` yet. Its outputs on the 32-path channel read 5.1 to 6.0 dB, which the occupancy test does not judge (the tap model on dense clusters, R6-C1). Both two-branch frame runs and the new `occupancy_frame_8k_mode_change` (an estimation-mode change inside the frame run) were not run, and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional tap lists (R5-11). None of the occupancy runs takes an alias trial: the only 8K alias case no longer needs one. `occupancy_frame_8k` needs about 2,430 s of CPU.
+- Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols. `occupancy_frame_8k` (59.4%, two landings ago) and `occupancy_frame_8k_1d` (76.6%, on the tree before this landing's merges, 2,250 s of CPU) reach their end condition with no drop. Both two-branch frame runs and `occupancy_frame_8k_mode_change` have no result (one was stopped before lock for lack of a slot), and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional lists (R5-11). None of the occupancy runs takes an alias trial (design review R8-W10): the one-dimensional peak with a trial, about 81.8%, is worked out, not measured.
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
