@@ -7,7 +7,7 @@ module tb_netlist_top;
   localparam int UNKNOWN_INPUT_CYCLES = 4;
   localparam int RUN_CYCLES = 200;
   localparam int ACCESS_WAIT_LIMIT = 4;
-  localparam int REGISTERS = 47;
+  localparam int REGISTERS = 52;
   localparam int TABLES = 6;
   localparam realtime SAMPLE_DELAY = 0.5;
 
@@ -45,7 +45,7 @@ module tb_netlist_top;
       '{16'h0028, ACCESS_RW, 32'h0000_0000, 32'hFFFF_FFFF},  // LSE_THRESH
       '{16'h002C, ACCESS_RW, 32'h0000_0100, 32'h0000_0FFF},  // DD_CTRL
       '{16'h0030, ACCESS_RW, 32'h0000_0408, 32'h0000_FF0F},  // ACQ_CTRL
-      '{16'h0034, ACCESS_RW, 32'h0804_0400, 32'hFFFF_FFFF},  // LOCK_CTRL
+      '{16'h0034, ACCESS_RW, 32'h0804_0A00, 32'hFFFF_FFFF},  // LOCK_CTRL
       '{16'h0038, ACCESS_RW, 32'h0000_0804, 32'h0000_1F1F},  // CFO_LOOP
       '{16'h003C, ACCESS_RW, 32'h0000_0A06, 32'h0000_1F1F},  // SFO_LOOP
       '{16'h0040, ACCESS_RW, 32'h0010_0010, 32'h0FFF_0FFF},  // WIN_CTRL
@@ -55,6 +55,7 @@ module tb_netlist_top;
       '{16'h0050, ACCESS_RW, 32'h0000_0004, 32'h0000_000F},  // NOISE_CTRL
       '{16'h0054, ACCESS_RW, 32'h0000_0000, 32'hFFFF_FFFF},  // DD_TAP_THRESH
       '{16'h0058, ACCESS_RW, 32'h0000_0000, 32'hFFFF_FFFF},  // DD_LSE_THRESH
+      '{16'h005C, ACCESS_RW, 32'h0000_0000, 32'hFFFF_FFFF},  // FALLBACK
       '{16'h0060, ACCESS_RO, 32'h0000_0000, 32'h0},  // TPS_BITS0
       '{16'h0064, ACCESS_RO, 32'h0000_0000, 32'h0},  // TPS_BITS1
       '{16'h0068, ACCESS_RO, 32'h0000_0000, 32'h0},  // TPS_BITS2
@@ -65,6 +66,7 @@ module tb_netlist_top;
       '{16'h0080, ACCESS_RO, 32'h0000_0000, 32'h0},  // MER
       '{16'h0084, ACCESS_RO, 32'h0000_0000, 32'h0},  // OCC_LAST
       '{16'h0088, ACCESS_RO, 32'h0000_0000, 32'h0},  // OCC_PEAK
+      '{16'h008C, ACCESS_RW, 32'h0000_0007, 32'h0000_000F},  // LOCK_VOTE
       '{16'h0090, ACCESS_RO, 32'h0000_0000, 32'h0},  // CNT_SYMBOLS
       '{16'h0094, ACCESS_RO, 32'h0000_0000, 32'h0},  // CNT_DROP
       '{16'h0098, ACCESS_RO, 32'h0000_0000, 32'h0},  // CNT_SLIP
@@ -79,7 +81,10 @@ module tb_netlist_top;
       '{16'h00BC, ACCESS_RO, 32'h0000_0010, 32'h0},  // TAU_C
       '{16'h00C0, ACCESS_RW, 32'h0000_0000, 32'h0000_0001},  // SNAP_CTRL
       '{16'h00C4, ACCESS_RO, 32'h0000_0000, 32'h0},  // SNAP_INFO0
-      '{16'h00C8, ACCESS_RO, 32'h0000_0000, 32'h0}  // SNAP_INFO1
+      '{16'h00C8, ACCESS_RO, 32'h0000_0000, 32'h0},  // SNAP_INFO1
+      '{16'h00CC, ACCESS_RO, 32'h0000_0000, 32'h0},  // CNT_FALLBACK
+      '{16'h00D0, ACCESS_RO, 32'h0000_0000, 32'h0},  // CNT_ALIAS
+      '{16'h00D4, ACCESS_RO, 32'h0000_0000, 32'h0}  // CNT_ALIAS_WIN
   };
 
   // Writable table windows, the sign table in macros and the others in flops
