@@ -141,7 +141,7 @@ at `-O1` and share one compiler cache per build folder.
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at commit 082a251 (before the continual-pilot vote, the fallback, the noise correction tables and the octant tables): worst setup slack +101.5 ps on the port path `i_paddr` into the interpolator coefficients of `vb_regs`, then built as flops, 881,866 cells, 257,956 µm², 71 macros, 3 h 24 min under load. The cells, area and slack of every unit and what dominates each are in the synthesis section of `doc/architecture.rst`. Since then, synthesized alone from the same config and SDC: `vb_regs` with its coefficient replicas and snapshot lists in register files +241.6 ps, 32,934 cells and 5,713 µm² (69,250 cells and 10,290 µm² before), `vb_fint` with the octant tables +358.0 ps (67,093 cells), `vb_loops` +254.0 ps (12 dB floor and vote), `vb_eq` +251.6 ps (noise correction) and `vb_pilot` +20.4 ps (before the vote). The full one-branch build of this landing's starting tree (the vote, fallback, noise tables and octant tables merged, `vb_regs` still in flops) meets it at +85.1 ps, again on the port path `i_paddr` into the coefficient flops that this landing moved into register files, with 871,652 cells, 257,046 µm² and 71 macros (2 h 19 min under load; `vb_pilot` with the vote +325.7 ps and 113,036 cells, `vb_tapest_pilot_ls` 135,495 cells with the octant tables against 150,575). The landing tree itself and the two-branch build are not synthesized. Fast-corner hold before clock-tree synthesis is not met (known issues) | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells, from an earlier landing. `vb_loops` (before this landing's restart gate): after clock-tree synthesis, with parasitics from placement, setup -13.2 ps slow on the port-to-port path `i_valid` to `o_win_start` only (the flow's own report gives +3.64 ps on it) and +190.5 ps fast, hold +73.7 ps slow and +0.2 ps fast, 42,299 cells with 5,396 hold buffers, global route without overflow; detailed routing was stopped unfinished, so it has no routed figure (design review R8-S5). `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
-| Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of `make synth`: every control output but `o_m_axis_tlast` known from the first cycle after reset, 331 register and table accesses over 1,339 cycles match the register table except `VERSION`, which that netlist predates. `o_m_axis_tlast` is now gated with `tvalid` and `VERSION` is built, but no netlist with both has been made, so the test does not pass yet (known issues). 363 s to compile, 481 s CPU to run | `make netlist` |
+| Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of this landing's starting tree (5f1900c), with the testbench's register table brought up to the specification: every control output known after reset, and every register and table access over two resets and a run without input matches the table except reads of `CNT_ALIAS` and `CNT_ALIAS_WIN`, which that netlist predates and refuses (4 errors, so the run fails). The landing tree's netlist was not made. 364 s to compile, 379 s to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
 this landing's work (874,967 cells). The twelve `vb_rotate` instances take
@@ -215,7 +215,7 @@ the plan's figure (about 33 macros per branch).
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: `.ci/run` (coverage, formal and planted faults included) took about 48 minutes on this 8-core machine while two syntheses and a layout shared it, over the half-hour aim. It took 25 minutes on the machine alone two landings ago. On 2 cores it would take well over an hour.
 - `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). `make synth BLOCK=vb_pilot` on the tree with that fix meets setup by +20.4 ps and fast-corner hold by +12.1 ps (107,958 cells, worst path `i_ramp[1]` into `ramp_step_r[27]`), but the continual-pilot vote merged after it adds two multipliers and a compare to `vb_pilot_meas`, and the unit was not synthesized again with them.
-- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole (`vb_regs` is 32,934 cells alone since its tables moved into register files and was not laid out); they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` (new in this landing) was killed by the kernel for memory at 4.3 GB after 9.6 minutes while eight simulations shared the machine, and a second attempt was stopped for the same reason. `make netlist` on the full one-branch netlist failed on `VERSION` and on `o_m_axis_tlast` unknown after reset (the output FIFO's storage has no reset); both are fixed in the RTL, and a new `make synth` (about 1 hour 50 minutes here) is needed before it can pass.
+- Fast-corner hold before clock-tree synthesis fails by up to 30.0 ps on 448 endpoints of the full build: `i_pwdata` goes straight into the reference-sign macros' write data. Layout: `vb_dd` and `vb_seq` pass `make pnr`, `vb_loops` was stopped in detailed routing in an earlier landing, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole (`vb_regs` is 32,934 cells alone since its tables moved into register files and was not laid out); they would have to be split along their sub-units. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,280 in `vb_seq`, 1,062 in `vb_dd`). The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing, and in this one it ran beside the one-branch build for over three hours at 4.3 GB and was still in technology mapping at the landing. `make netlist` on the netlist of this landing's starting tree no longer fails on `VERSION` or `o_m_axis_tlast`, but refuses the two alias counters it predates, so the gate-level test has not passed on a netlist of the current RTL; a new `make synth` (2 hours 19 minutes here under load) is needed first.
 - The synthesis of the 082a251 tree shows where the cells go: eight rotators are 80% of `vb_tapest_pilot_ls` (150,575 cells), 23 multipliers 44% of `vb_tapest` (134,809), three FIFOs in flops 29% of `vb_eq` (90,628), and in `vb_pilot` (107,208) 14 multipliers, two walkers with 177-way position-table multiplexers and a FIFO in flops (`doc/architecture.rst`). Only `vb_regs` was corrected. The position tables, kernel and gains (4,803 bits) stay in flops, because several readers index them in the same cycle. Two adders of the tap estimator's update could be shared (about 5,000 cells) and the equalizer's FIFOs could be macros (design review R8-S3, R8-S4); neither was done. The macro total of 73 in the one-branch build with the new register files is from unit figures, not a full build.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
