@@ -140,7 +140,7 @@ at `-O1` and share one compiler cache per build folder.
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Met before placement on the full one-branch build of the tree at commit 082a251 (before the continual-pilot vote, the fallback, the noise correction tables and the octant tables): worst setup slack +101.5 ps on the port path `i_paddr` into the interpolator coefficients of `vb_regs`, then built as flops, 881,866 cells, 257,956 µm², 71 macros, 3 h 24 min under load. The cells, area and slack of every unit and what dominates each are in the synthesis section of `doc/architecture.rst`. Since then, synthesized alone from the same config and SDC: `vb_regs` with its coefficient replicas and snapshot lists in register files +241.6 ps, 32,934 cells and 5,713 µm² (69,250 cells and 10,290 µm² before), `vb_fint` with the octant tables +358.0 ps (67,093 cells), `vb_loops` +254.0 ps (12 dB floor and vote), `vb_eq` +251.6 ps (noise correction) and `vb_pilot` +20.4 ps (before the vote). The full one-branch build of this landing's starting tree (the vote, fallback, noise tables and octant tables merged, `vb_regs` still in flops) meets it at +85.1 ps, again on the port path `i_paddr` into the coefficient flops that this landing moved into register files, with 871,652 cells, 257,046 µm² and 71 macros (2 h 19 min under load; `vb_pilot` with the vote +325.7 ps and 113,036 cells, `vb_tapest_pilot_ls` 135,495 cells with the octant tables against 150,575). The landing tree itself and the two-branch build are not synthesized. Fast-corner hold before clock-tree synthesis is not met (known issues) | `make synth`, `make synth BLOCK=vb_<unit>` |
-| Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells, from an earlier landing. `vb_loops` (before this landing's restart gate): after clock-tree synthesis, with parasitics from placement, setup -13.2 ps slow on the port-to-port path `i_valid` to `o_win_start` only (the flow's own report gives +3.64 ps on it) and +190.5 ps fast, hold +73.7 ps slow and +0.2 ps fast, 42,299 cells with 5,396 hold buffers, global route without overflow; detailed routing was stopped unfinished, so it has no routed figure (design review R8-S5). `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
+| Layout (every net routed, no DRC, setup and hold at both corners) | `vb_dd`: routed, 0 DRC, setup +57.0 ps slow and +226.5 ps fast, hold +56.2 ps slow and +24.5 ps fast after clock-tree synthesis, 14,530 cells, 1,890.8 µm², 42% utilization. `vb_seq`: routed, 0 DRC, setup +10.2 ps slow and +181.6 ps fast, hold +5.5 ps slow and +9.8 ps fast, 7,227 cells, from an earlier landing. `vb_loops` (before this landing's restart gate): after clock-tree synthesis, with parasitics from placement, setup -13.2 ps slow on the port-to-port path `i_valid` to `o_win_start` only (the flow's own report gives +3.64 ps on it) and +190.5 ps fast, hold +73.7 ps slow and +0.2 ps fast, 42,299 cells with 5,396 hold buffers, global route without overflow; detailed routing was stopped unfinished, so it has no routed figure (design review R8-S5). A second run on the landing tree was still in detailed routing at the landing, with 9,763 violations after its first pass. `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_dd`, `make pnr BLOCK=vb_seq` |
 | Synthesized netlist from unknown state, one top-level test | `make netlist` on the full one-branch netlist of this landing's starting tree (5f1900c), with the testbench's register table brought up to the specification: every control output known after reset, and every register and table access over two resets and a run without input matches the table except reads of `CNT_ALIAS` and `CNT_ALIAS_WIN`, which that netlist predates and refuses (4 errors, so the run fails). The landing tree's netlist was not made. 364 s to compile, 379 s to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
