@@ -191,6 +191,8 @@ these outcomes:
    * - Write of a W1C register
      - A bit is cleared where the written bit is 1 and its byte's ``pstrb``
        bit is set
+   * - Write of a write-only register
+     - Only the bytes whose ``pstrb`` bit is set act
    * - Read of a write-only register
      - Read data 0, no error
    * - Table read or write while ``STATUS.STOPPED`` is 0
@@ -260,7 +262,9 @@ point described under `Mode changes`_.
        ``MODE_VALID``, 6 ``FRAME_SYNC``, 7 ``EST_MODE`` (active), 8
        ``DD_ACTIVE``, 11:9 ``ACQ_STATE``, 13:12 ``BRANCH_OK`` (the branch passes
        the lock ratio and power floor of ``LOCK_CTRL`` and the vote of
-       ``LOCK_VOTE``, one bit per branch)
+       ``LOCK_VOTE``, one bit per branch). From the cycle after ``STOPPED``
+       rises until the receiver is enabled again, ``LOCK`` and ``ACQ_STATE``
+       read 0.
    * - 0x0018
      - ``IRQ_STATUS``
      - W1C
@@ -396,7 +400,9 @@ point described under `Mode changes`_.
      - ``FRAME``
      - RO
      - 0
-     - 6:0 symbol index in frame, 15:8 frame counter, 16 frame sync
+     - 6:0 symbol index in frame, 15:8 frame counter, 16 frame sync, all of
+       the newest measured symbol, which runs up to four symbols ahead of the
+       symbol on the output (whose fields ``tuser`` carries)
    * - 0x0080
      - ``MER``
      - RO
@@ -443,7 +449,8 @@ point described under `Mode changes`_.
      - ``CNT_SAT``
      - RO
      - 0
-     - Carrier normalization saturations
+     - Carrier normalization saturations, counted per branch (up to twice
+       the active carriers of a symbol in the two-branch build)
    * - 0x00A0
      - ``CNT_LOSS``
      - RO
@@ -453,8 +460,8 @@ point described under `Mode changes`_.
      - ``CNT_CLEAR``
      - WO
      - 0
-     - Writing bit 0 as 1 clears every counter, ``OCC_PEAK`` and the peak
-       fields of ``TAP_STAT``
+     - Writing bit 0 as 1 with ``pstrb[0]`` set clears every counter,
+       ``OCC_PEAK`` and the peak fields of ``TAP_STAT``
    * - 0x00A8, 0x00AC
      - ``TAP_STAT0``, ``TAP_STAT1``
      - RO
@@ -634,14 +641,20 @@ After reset ``STATUS.STOPPED`` is 1 and the receiver discards its input.
 Writing ``CTRL.ENABLE`` as 1 starts acquisition, and ``STOPPED`` falls in the
 next cycle. Writing ``ENABLE`` as 0 stops the receiver:
 
-- If a symbol is on the output, the receiver finishes that symbol, then
-  discards the pipeline and sets ``STOPPED``.
+- If the final equalization pass of a symbol has started, the receiver
+  finishes that symbol, then discards the pipeline and sets ``STOPPED``. The
+  pass starts 33 cycles before the symbol's first carrier is valid in 2K and
+  8K alike when the output is ready, and earlier under backpressure, so a stop
+  written just before a symbol appears still lets that whole symbol out and
+  ``STOPPED`` follows its last carrier.
 - Otherwise it stops at once. Any open window is abandoned, so the stop never
   waits for samples or a symbol boundary. This covers an empty channel and a
   down-converter switched off in mid-window.
 
-Registers and tables keep their contents through a stop. A table access
-before ``STOPPED`` is set completes with ``pslverr``.
+Registers and tables keep their contents through a stop, and so does the
+equalizer's noise average, so the first symbols after ``ENABLE`` is set again
+are weighted with the noise of the last channel. A restart or reset clears
+it. A table access before ``STOPPED`` is set completes with ``pslverr``.
 
 Reset
 -----
