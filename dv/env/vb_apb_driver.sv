@@ -1,4 +1,4 @@
-// APB4 master with random protection bits, idle gaps and reset awareness
+// APB4 master with random protection bits, read noise, idle gaps and reset awareness
 
 typedef struct {
   logic [31:0] rdata;
@@ -34,10 +34,12 @@ class vb_apb_driver;
 
   // Call right after a rising edge. The setup phase is driven in the same
   // time step, so a caller that releases reset here gets a setup phase in the
-  // first cycle after reset.
+  // first cycle after reset. A read drives new noise on pwdata in every
+  // cycle, which APB allows because pwdata only counts in write transfers.
   task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                          input logic [3:0] strb, output vb_apb_result_t result);
     int gap;
+    logic [31:0] noise = $urandom();
 
     result.rdata   = '0;
     result.error   = 1'b0;
@@ -49,7 +51,7 @@ class vb_apb_driver;
     vif.penable <= 1'b0;
     vif.pwrite <= write;
     vif.paddr <= addr;
-    vif.pwdata <= write ? wdata : $urandom();
+    vif.pwdata <= write ? wdata : noise;
     vif.pstrb <= write ? strb : 4'b0;
     vif.pprot <= (fixed_prot >= 0) ? 3'(fixed_prot) : 3'($urandom());
     @(posedge vif.clk);
@@ -62,6 +64,10 @@ class vb_apb_driver;
     // Access phase
     vif.penable <= 1'b1;
     forever begin
+      if (!write) begin
+        noise ^= $urandom() | 32'h1;
+        vif.pwdata <= noise;
+      end
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         result.aborted = 1'b1;

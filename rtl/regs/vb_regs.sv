@@ -848,9 +848,14 @@ module vb_regs
 
   ap_stable_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first |=> $stable(
-      {i_paddr, i_pwrite, i_pwdata, i_pstrb}
+      {i_paddr, i_pwrite, i_pstrb}
   ))
   else $error("vb_regs: APB request changed during the access phase");
+
+  // A read leaves pwdata to the master, so only a write must hold it
+  ap_stable_write_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first && i_pwrite |=> $stable(i_pwdata))
+  else $error("vb_regs: write data changed during the access phase");
 
   ap_setup_before_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
