@@ -71,8 +71,11 @@ ports only during a table access, which is only accepted while
 reads go through replica 0. Table contents have no reset.
 
 Continual-pilot entries are checked for the third-carrier grid on bits 12:0
-with a base-4 digit sum, because 4 is 1 modulo 3. Write data bits above the
-entry width are ignored, and reads return them as zero.
+with a base-4 digit sum, because 4 is 1 modulo 3, and entries of both position
+tables are compared with 6,816. We register both checks from ``i_pwdata`` in
+the setup phase, where APB4 already holds the write data, to keep them off
+the path from the data port to the table write enables. Write
+data bits above the entry width are ignored, and reads return them as zero.
 
 Snapshot
 --------

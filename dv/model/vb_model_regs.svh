@@ -217,6 +217,8 @@ class vb_reg_model;
     if (write) begin
       if (strobe != 4'b1111) error = 1'b1;
       else if (base == TBL_CP_BASE && (wdata[12:0] % 3) != 0) error = 1'b1;
+      else if ((base == TBL_CP_BASE || base == TBL_TPS_BASE) && wdata[12:0] >= CARRIERS_8K)
+        error = 1'b1;
       else table_word[address] = wdata & table_mask(base);
     end else if (table_word.exists(address)) begin
       rdata = table_word[address];

@@ -398,11 +398,13 @@ module tb_netlist_top;
         address = window.base + 16'(4 * word);
         written = $urandom();
         if (window.base == 16'h1400) written = 32'(3 * $urandom_range(0, 2272));
+        if (window.base == 16'h1800) written = 32'($urandom_range(0, 6816));
         write(address, written, 4'hF);
         expect_read(address, written & window.mask, "table word");
       end
     end
     expect_refused(1'b1, 16'h1400, "continual pilot off the grid");
+    expect_refused(1'b1, 16'h1800, "TPS position above 6,816");
 
     // Second reset from a state away from reset
     reset_with_unknown_inputs(0);

@@ -172,8 +172,9 @@ module vb_regs
   logic                                            do_write;
   logic                                            do_read;
   logic        [            31:0]                  byte_mask;
-  logic                                            cp_entry_ok;
+  logic                                            entry_ok;
   logic                                            cp_multiple_r;
+  logic                                            position_in_range_r;
   logic                                            table_wr;
   logic                                            table_rd;
   logic                                            snap_rd;
@@ -469,17 +470,23 @@ module vb_regs
     end
   end
 
-  // Access outcome. The continual-pilot position check is taken from PWDATA in
-  // the setup phase, which APB4 requires to hold it already, because the
-  // check is too slow to sit between the data port and the table write
-  // enables.
+  // Access outcome. The position checks are taken from PWDATA in the setup
+  // phase, which APB4 requires to hold it already, to keep them off the path
+  // from the data port to the table write enables.
   always_ff @(posedge i_clk) begin
     if (i_psel && !i_penable) begin
       cp_multiple_r <= multiple_of_three(i_pwdata[CARRIER_W-1:0]);
+      position_in_range_r <= (int'(i_pwdata[CARRIER_W-1:0]) < CARRIERS_8K);
     end
   end
 
-  assign cp_entry_ok = (table_sel != TABLE_CP) || cp_multiple_r;
+  always_comb begin
+    case (table_sel)
+      TABLE_CP:  entry_ok = cp_multiple_r && position_in_range_r;
+      TABLE_TPS: entry_ok = position_in_range_r;
+      default:   entry_ok = 1'b1;
+    endcase
+  end
 
   always_comb begin
     access_ok = 1'b0;
@@ -487,7 +494,7 @@ module vb_regs
       if (reg_hit) begin
         access_ok = !(i_pwrite && reg_ro);
       end else if (table_hit) begin
-        access_ok = i_stopped && (!i_pwrite || ((i_pstrb == 4'hF) && cp_entry_ok));
+        access_ok = i_stopped && (!i_pwrite || ((i_pstrb == 4'hF) && entry_ok));
       end else if (snap_hit) begin
         access_ok = !i_pwrite;
       end

@@ -143,6 +143,30 @@ class regs_tables_test extends vb_test;
                        "continual pilot off the grid");
     end
 
+    // Positions past the last 8K carrier, with noise in the bits above the entry
+    foreach (env.map.tables[i]) begin
+      vb_table_spec table_spec = env.map.tables[i];
+      bit on_grid = (table_spec.base == TBL_CP_BASE);
+      if (table_spec.base != TBL_CP_BASE && table_spec.base != TBL_TPS_BASE) continue;
+      for (int n = 0; n < 10; n++) begin
+        case (n)
+          0: value = on_grid ? 32'd6819 : 32'(CARRIERS_8K);
+          1: value = on_grid ? 32'd8190 : 32'd8191;
+          default:
+          value = on_grid ? 3 * $urandom_range(CARRIERS_8K / 3 + 1, 8190 / 3) :
+              $urandom_range(CARRIERS_8K, 8191);
+        endcase
+        if (n >= 5) value |= ~table_spec.mask & $urandom();
+        refuse_and_check(table_spec, table_spec.pick(n), value, 4'hF, "position above 6,816");
+      end
+
+      // The last carrier itself is a legal entry
+      index = table_spec.pick(2);
+      env.write(table_spec.base + 16'(4 * index), 32'(CARRIERS_8K - 1));
+      shadow[table_spec.base+16'(4*index)] = 32'(CARRIERS_8K - 1);
+      check_word(table_spec, index, "after writing position 6,816");
+    end
+
     // Snapshot windows while stopped
     snapshot_windows("while stopped");
 

@@ -769,6 +769,12 @@ module tb_refmodel;
       expect_equal("continual pilot off the grid", error, 1);
       regs.access(1'b1, TBL_CP_BASE + 16'd4, 32'hFFFF_0030, 4'hF, 1'b1, error, data, known);
       expect_equal("continual pilot write", error, 0);
+      regs.access(1'b1, TBL_CP_BASE, 32'd6819, 4'hF, 1'b1, error, data, known);
+      expect_equal("continual pilot above 6,816", error, 1);
+      regs.access(1'b1, TBL_TPS_BASE, 32'hFFFF_1AA1, 4'hF, 1'b1, error, data, known);
+      expect_equal("TPS position above 6,816", error, 1);
+      regs.access(1'b1, TBL_TPS_BASE, 32'hFFFF_1AA0, 4'hF, 1'b1, error, data, known);
+      expect_equal("TPS position 6,816", error, 0);
       regs.access(1'b1, TBL_TPS_BASE, 32'd34, 4'h3, 1'b1, error, data, known);
       expect_equal("table write with partial strobes", error, 1);
       regs.access(1'b1, TBL_SIGN_BASE + 16'(4 * (TBL_SIGN_WORDS - 1)), 32'hDEAD_BEEF, 4'hF, 1'b1,
