@@ -206,6 +206,8 @@ these outcomes:
      - Always allowed, reads the frozen snapshot
    * - Snapshot write
      - ``pslverr``, nothing changes
+   * - Access phase in a cycle with ``i_rst_n`` low
+     - No response, nothing changes
 
 Table words keep only their entry's bits, and the other bits read zero.
 ``o_pready`` is low in every cycle in which ``i_rst_n`` is low. An access whose

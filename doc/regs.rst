@@ -17,7 +17,10 @@ table read is started. In the second cycle ``o_pready`` is high with the
 registered response. So a write is visible to the receiver in the cycle after
 the first access cycle, and a read returns the value the register had in that
 first cycle. ``o_pready`` is gated with ``i_rst_n`` so that it is low during
-reset even in the first reset cycle.
+reset even in the first reset cycle. The access decode is gated with
+``i_rst_n`` too. A master that is not reset with the block can hold an access
+phase through reset, and since the tables have no reset, that access would
+otherwise write its table word in every reset cycle.
 
 Status fields (``STATUS``, ``FRAME``, ``CFO``, ``SFO``, ``WINDOW``, ``TAU_C``)
 are not registered here. They are read straight from the receiver's ports.

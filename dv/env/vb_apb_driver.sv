@@ -99,6 +99,26 @@ class vb_apb_driver;
     repeat (gap) @(posedge vif.clk);
   endtask
 
+  // Setup phase of a write, then reset with its access phase. The master is
+  // not reset with the block, so it keeps the access phase open for held
+  // reset cycles before it gives up. Returns in reset with the bus idle.
+  task automatic write_into_reset(input logic [15:0] addr, input logic [31:0] wdata,
+                                  input int held);
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= 1'b1;
+    vif.paddr <= addr;
+    vif.pwdata <= wdata;
+    vif.pstrb <= 4'hF;
+    vif.pprot <= 3'($urandom());
+    @(posedge vif.clk);
+
+    vif.rst_n   <= 1'b0;
+    vif.penable <= 1'b1;
+    repeat (held) @(posedge vif.clk);
+    release_bus();
+  endtask
+
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output bit error);
     vb_apb_result_t result;
     access (1'b0, addr, '0, 4'b0, result);

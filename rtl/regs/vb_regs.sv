@@ -282,7 +282,9 @@ module vb_regs
     return ((current & ~bytes) | (data & bytes)) & mask;
   endfunction
 
-  assign first = i_psel && i_penable && !pready_r;
+  // Reset gates the access itself, because the tables have no reset and
+  // pready_r is low in reset, so a held access phase would write every cycle
+  assign first = i_rst_n && i_psel && i_penable && !pready_r;
   assign aligned = (i_paddr[1:0] == 2'b00);
   assign byte_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
   assign tps_bits_words = (TPS_WORDS * 32)'(tps_bits_r);

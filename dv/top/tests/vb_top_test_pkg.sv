@@ -8,6 +8,7 @@ package vb_top_test_pkg;
   `include "regs_reset.sv"
   `include "regs_tables.sv"
   `include "regs_reset_traffic.sv"
+  `include "regs_reset_write.sv"
   `include "stop_no_signal.sv"
   `include "input_pacing.sv"
   `include "vb_truth_board.sv"
@@ -102,6 +103,7 @@ package vb_top_test_pkg;
     regs_reset_test regs_reset;
     regs_tables_test regs_tables;
     regs_reset_traffic_test regs_reset_traffic;
+    regs_reset_write_test regs_reset_write;
     stop_no_signal_test stop_no_signal;
     input_pacing_test input_pacing;
     irq_test irq;
@@ -180,6 +182,10 @@ package vb_top_test_pkg;
       "regs_reset_traffic": begin
         regs_reset_traffic = new(env);
         return regs_reset_traffic;
+      end
+      "regs_reset_write": begin
+        regs_reset_write = new(env);
+        return regs_reset_write;
       end
       "stop_no_signal": begin
         stop_no_signal = new(env);
