@@ -17,7 +17,10 @@ table read is started. In the second cycle ``o_pready`` is high with the
 registered response. So a write is visible to the receiver in the cycle after
 the first access cycle, and a read returns the value the register had in that
 first cycle. ``o_pready`` is gated with ``i_rst_n`` so that it is low during
-reset even in the first reset cycle.
+reset even in the first reset cycle. The access decode is gated with
+``i_rst_n`` too. A master that is not reset with the block can hold an access
+phase through reset, and since the tables have no reset, that access would
+otherwise write its table word in every reset cycle.
 
 Status fields (``STATUS``, ``FRAME``, ``CFO``, ``SFO``, ``WINDOW``, ``TAU_C``)
 are not registered here. They are read straight from the receiver's ports.
@@ -71,8 +74,11 @@ ports only during a table access, which is only accepted while
 reads go through replica 0. Table contents have no reset.
 
 Continual-pilot entries are checked for the third-carrier grid on bits 12:0
-with a base-4 digit sum, because 4 is 1 modulo 3. Write data bits above the
-entry width are ignored, and reads return them as zero.
+with a base-4 digit sum, because 4 is 1 modulo 3, and entries of both position
+tables are compared with 6,816. We register both checks from ``i_pwdata`` in
+the setup phase, where APB4 already holds the write data, to keep them off
+the path from the data port to the table write enables. Write
+data bits above the entry width are ignored, and reads return them as zero.
 
 Snapshot
 --------
