@@ -314,8 +314,9 @@ point described under `Mode changes`_.
        ``LOCK_SYMBOLS``, 31:24 ``LOSS_SYMBOLS``. A branch passes when its
        pilot quality times 2^13 is greater than ``THRESH`` times its pilot
        power, which does not depend on the signal level, sixteen times its
-       pilot power is at least the recent power of its passing symbols, and
-       its continual pilots pass the vote of ``LOCK_VOTE`` (the lock section
+       pilot power is at least the recent power of its symbols that pass the
+       ratio and the vote, and its continual pilots pass the vote of
+       ``LOCK_VOTE`` (the lock section
        of the loops document gives the arithmetic). The reset ``THRESH`` of
        2,560 lies between a 2K signal at 10 dB SNR, the lowest the
        specification names, and a guard-repeated signal without pilots or

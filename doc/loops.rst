@@ -664,12 +664,26 @@ vote of its continual pilots:
 where ``A`` is the recent power, ``V`` and ``N`` are the votes and the
 continual pilots of the symbol from ``vb_pilot`` (see the pilot document),
 and ``VOTE`` is the field of ``LOCK_VOTE`` in sixteenths (reset 7, and 0
-turns the vote off). Every symbol on which the branch passes all three tests
-sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A restart, a stopped
-receiver and reset clear ``A`` to 0, so the first symbols of an acquisition
-always pass the floor. Because ``A`` only follows passing symbols, it stays at
-the level of the lost signal once ``P`` has fallen more than 12 dB at once,
-and the branch stays bad until lock falls and the restart clears it.
+turns the vote off). Every symbol on which the branch passes the ratio and
+the vote sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``, whether it
+passes the floor or not. A restart, a stopped receiver and reset clear ``A``
+to 0, so the first symbols of an acquisition always pass the floor.
+
+A branch whose power falls by more than 12 dB at once fails the floor until
+``A`` has come down to ``16 P``. With ``P`` steady that takes the smallest
+``k`` with
+
+.. code-block:: text
+
+   15 * P * 2^k >= A - P
+
+symbols that pass the ratio and the vote. That is one symbol for a fall of
+12 to 14.9 dB (``A`` up to ``31 P``), three for 20 dB, seven for 30 dB and at
+most 29 for any 32-bit values. The symbol at the step usually fails the ratio
+too (see the level step below), so after a step of 13 dB the branch is bad on
+two symbols and passes from the third on. A symbol that fails the ratio or
+the vote leaves ``A`` alone, so noise after a lost signal, or a tone that
+fails the vote, never pulls ``A`` down.
 ``VOTE * N`` is formed in ``M_LOCK_MULTIPLY`` (4 × 8 bits) from the operands
 that ``M_LOCK_LOAD`` registers with the others.
 
@@ -733,12 +747,18 @@ noise power. Any tone within about half a carrier of one of the 45 pilots does
 the same in 2K. The ratio cannot tell these from a signal, because one strong
 carrier makes both ``Q`` and ``P``.
 
-The floor catches such a loss when the pilots' power falls by more than 12 dB
-with it, and a steady fall is followed as long as ``P`` drops by less than
-3.3 dB per symbol (``A / P`` then stays below 16), which covers the
-1.5 dB per symbol of ``lock_level_sweep_2k``. A fade of 10 dB at once, held
-for a whole frame, keeps lock (``level_fade_frame_2k``), while the loss of a
-signal at 25 dB SNR takes ``P`` down by about 25 dB and fails the floor.
+A fall of the pilots' power by more than 12 dB at once fails the floor, and a
+steady fall is followed as long as ``P`` drops by less than 3.3 dB per symbol
+(``A / P`` then stays below 16), which covers the 1.5 dB per symbol of
+``lock_level_sweep_2k``. A fade of 10 dB at once, held for a whole frame,
+keeps lock (``level_fade_frame_2k``). The loss of a signal at 25 dB SNR
+takes ``P`` down by about 25 dB, and the noise that is left fails the ratio,
+so ``A`` stays at the level of the signal. A branch that still passes the
+ratio and the vote after a larger fall carries the signal at a lower level,
+and it is taken back after the ``k`` symbols above. Note that with the vote
+off (``VOTE`` 0) a tone on a continual pilot more than 12 dB under the lost
+signal is taken back in the same way, so the floor alone delays it by ``k``
+symbols and makes lock fall only when ``k`` reaches ``LOSS_SYMBOLS``.
 
 The vote catches the tone whatever the level. Every pilot of a signal votes
 unless the channel or the noise turns it away, while a pilot that carries
@@ -1074,6 +1094,22 @@ tracking must go back to ``DETECT`` at every level, and no lock loss may be
 counted. At seed 1 the last two pass, and ``lock_level_sweep_2k`` holds lock,
 matches the model on all 61 outputs and fails only its MER check on the bends
 of the ramp (known issues).
+
+``branch_step_2k_2b`` runs two branches of one path each in 2K 1/32 with
+16-QAM, branch 0 at 15 dB SNR and branch 1 at 30 dB, and steps branch 1 down
+by 13 dB in front of its noise at sent symbol 24. That leaves it at 17 dB and
+still the better branch. ``NOISE_CTRL.AVG_SHIFT`` is 0, so that the combining
+weights follow each symbol's own noise. Lock must hold, and ``BRANCH_OK`` must
+read 3 at every poll from four symbols after the step on (the step symbol, one
+floor failure, one more for noise in ``P``, and one symbol that ``STATUS`` may
+lag the input). Every output is compared with the model and must match its
+own sent symbol, and from sent symbol 31 on it must come within 3 dB of the
+zero-forcing MER of perfect estimates combined over both branches at their own
+SNRs (19.12 dB), the margin of the diversity tests. At seed 1 ``BRANCH_OK``
+reads 3 again from sent symbol 26, and the judged outputs read 17.42 to
+18.02 dB (``make test-branch_step_2k_2b``). ``level_fade_step_2k`` fades the
+one-branch signal of the ``level_*`` tests by 13 dB at once and holds the fade
+for 30 symbols, and lock must hold.
 
 Placement
 ~~~~~~~~~

@@ -126,3 +126,7 @@ TOP_TESTS += alias_late_echo_1d_2k
 # where the pilot-class energies of dv/py/test_phase_echo_n12.py slip most
 TOP_TESTS += phase_echo_n12_2k
 TOP_LONG_TESTS += phase_echo_n12_8k
+
+# A level step of 13 dB at once, on the better of two branches, which must be
+# combined again, and on one branch, which must hold lock
+TOP_TESTS += branch_step_2k_2b level_fade_step_2k

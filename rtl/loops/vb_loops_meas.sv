@@ -3,7 +3,9 @@
 // A start first decides which branches pass the lock test, comparing each
 // branch's pilot quality with THRESH times its own pilot power in four stages
 // (load, multiply, add, compare), its power with a sixteenth of its recent
-// power, and its continual-pilot votes with the VOTE share of its pilots. It
+// power, and its continual-pilot votes with the VOTE share of its pilots. The
+// recent power follows every symbol whose ratio and vote pass, so a branch
+// that steps down in level is taken back after a few symbols. It
 // then sums every metric over those branches (all of them when none
 // passes), picks the strongest pilot phase, flags whether it beats the
 // runner-up by a quarter, picks the strongest integer offset within the range,
@@ -86,6 +88,7 @@ module vb_loops_meas
   meas_state_e state_r, state_nxt;
   logic done_r, done_nxt;
   logic [NUM_BRANCHES-1:0] branch_ok_r, branch_ok_nxt;
+  logic [NUM_BRANCHES-1:0] pilots_ok_r, pilots_ok_nxt;
   logic [NUM_BRANCHES-1:0] include_r, include_nxt;
   logic good_r, good_nxt;
   logic [SP_PHASES-1:0][SUM_W-1:0] energy_r, energy_nxt;
@@ -120,6 +123,7 @@ module vb_loops_meas
   logic [NUM_BRANCHES-1:0][BOUND_W-1:0] bound_r;
   logic [NUM_BRANCHES-1:0][BOUND_W-1:0] quality_scaled;
   logic [NUM_BRANCHES-1:0][METRIC_W-1:0] power_avg_r;
+  logic [NUM_BRANCHES-1:0] ratio_ok;
   logic [NUM_BRANCHES-1:0] floor_ok;
   logic [VOTE_W-1:0] vote_r;
   logic [NUM_BRANCHES-1:0][CP_COUNT_W-1:0] votes_r;
@@ -167,6 +171,7 @@ module vb_loops_meas
     state_nxt = state_r;
     done_nxt = 1'b0;
     branch_ok_nxt = branch_ok_r;
+    pilots_ok_nxt = pilots_ok_r;
     include_nxt = include_r;
     good_nxt = good_r;
     phase_best_nxt = phase_best_r;
@@ -194,7 +199,8 @@ module vb_loops_meas
       M_LOCK_COMPARE: begin
         // Strictly greater, so a silent branch (quality and power 0) never passes
         for (int b = 0; b < NUM_BRANCHES; b++) begin
-          branch_ok_nxt[b] = (quality_scaled[b] > bound_r[b]) && floor_ok[b] && vote_ok[b];
+          branch_ok_nxt[b] = ratio_ok[b] && floor_ok[b] && vote_ok[b];
+          pilots_ok_nxt[b] = ratio_ok[b] && vote_ok[b];
         end
         good_nxt = |branch_ok_nxt;
         include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
@@ -257,6 +263,7 @@ module vb_loops_meas
       state_r <= M_IDLE;
       done_r <= 1'b0;
       branch_ok_r <= '0;
+      pilots_ok_r <= '0;
       include_r <= '0;
       good_r <= 1'b0;
       phase_best_r <= '0;
@@ -270,6 +277,7 @@ module vb_loops_meas
       state_r <= state_nxt;
       done_r <= done_nxt;
       branch_ok_r <= branch_ok_nxt;
+      pilots_ok_r <= pilots_ok_nxt;
       include_r <= include_nxt;
       good_r <= good_nxt;
       phase_best_r <= phase_best_nxt;
@@ -308,18 +316,22 @@ module vb_loops_meas
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       quality_scaled[b] = BOUND_W'(quality_r[b]) << RATIO_SHIFT;
+      ratio_ok[b] = quality_scaled[b] > bound_r[b];
       floor_ok[b] = (FLOOR_W'(power_r[b]) << FLOOR_SHIFT) >= FLOOR_W'(power_avg_r[b]);
       vote_ok[b] = (VOTE_BOUND_W'(votes_r[b]) << VOTE_W) >= vote_bound_r[b];
     end
   end
 
-  // Recent pilot power of the passing branches, halved towards each new value.
-  // It starts from 0 after a restart, so the first symbols pass the floor.
+  // Recent pilot power, halved towards the power of every symbol whose ratio
+  // and vote pass, the floor aside. Following only the symbols that pass the
+  // floor too would keep a branch that stepped down by more than 12 dB out
+  // for good while another branch holds lock. It starts from 0 after a
+  // restart, so the first symbols pass the floor.
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (!i_rst_n || i_clear) begin
         power_avg_r[b] <= '0;
-      end else if ((state_r == M_SUM) && branch_ok_r[b]) begin
+      end else if ((state_r == M_SUM) && pilots_ok_r[b]) begin
         power_avg_r[b] <= METRIC_W'(({1'b0, power_avg_r[b]} + {1'b0, power_r[b]}) >> 1);
       end
     end

@@ -13,6 +13,8 @@
 //             up to the top; lock must come and hold
 // fade_frame  a 10 dB channel fade (SNR 25 dB down to 15 dB) held for a
 //             whole frame of 68 symbols; lock must hold
+// fade_step   a 13 dB channel fade at once (SNR 25 dB down to 12 dB) held
+//             to the end; lock must hold
 // no_pilots   the guard-repeated signal of no_pilots, 20 symbols at each of
 //             0, -10, -20 and -30 dB; acquisition must reach tracking at
 //             every level and lock must never be set
@@ -30,6 +32,8 @@ class level_test extends status_test;
   localparam real FADE_DB = 10.0;
   localparam int FADE_FROM = SWEEP_FROM;
   localparam int FADE_SYMBOLS = SYMBOLS_PER_FRAME;
+  localparam real FADE_STEP_DB = 13.0;
+  localparam int FADE_STEP_SYMBOLS = 30;
   localparam int TAIL = 8;
   localparam int PILOTLESS_LEVELS = 4;
   localparam real PILOTLESS_STEP_DB = 10.0;
@@ -70,6 +74,7 @@ class level_test extends status_test;
       "sweep": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
       "rise": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
       "fade_frame": signal_symbols = FADE_FROM + FADE_SYMBOLS + TAIL;
+      "fade_step": signal_symbols = FADE_FROM + FADE_STEP_SYMBOLS;
       "tone_cut": signal_symbols = TONE_FROM + TONE_SYMBOLS;
       "tone_start": begin
         signal_symbols = TONE_FROM + TONE_SYMBOLS;
@@ -109,6 +114,10 @@ class level_test extends status_test;
           level_db[s] = 0.0;
           if (s >= FADE_FROM && s < FADE_FROM + FADE_SYMBOLS) fade[s] = -FADE_DB;
         end
+        "fade_step": begin
+          level_db[s] = 0.0;
+          if (s >= FADE_FROM) fade[s] = -FADE_STEP_DB;
+        end
         "tone_cut", "tone_start": level_db[s] = 0.0;
         default: level_db[s] = -PILOTLESS_STEP_DB * real'(s / PILOTLESS_HOLD);
       endcase
@@ -130,7 +139,7 @@ class level_test extends status_test;
       path.level_period = period_samples;
       path.input_level = new[signal_symbols];
       foreach (path.input_level[s]) path.input_level[s] = 10.0 ** (level_db[s] / 20.0);
-      if (kind == "fade_frame") begin
+      if (kind == "fade_frame" || kind == "fade_step") begin
         path.symbol_period = period_samples;
         path.symbol_gain = new[signal_symbols];
         foreach (path.symbol_gain[s]) path.symbol_gain[s] = 10.0 ** (fade[s] / 20.0);
@@ -214,6 +223,10 @@ class level_test extends status_test;
       "fade_frame":
       return $sformatf("channel fade of %.0f dB from sent symbol %0d for %0d symbols", FADE_DB,
                        FADE_FROM, FADE_SYMBOLS);
+      "fade_step":
+      return $sformatf(
+          "channel fade of %.0f dB from sent symbol %0d to the end", FADE_STEP_DB, FADE_FROM
+      );
       "tone_cut":
       return $sformatf("cut to noise and a tone with sent symbol %0d", TONE_FROM);
       "tone_start": return "no pilots, a tone on a continual pilot from the start";
@@ -448,8 +461,8 @@ function automatic vb_test create_level_test(string name, vb_env env);
     doppler = new(env, name, real'(kind.substr(8, kind.len() - 1).atoi()));
     return doppler;
   end
-  if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "no_pilots" &&
-      kind != "tone_cut" && kind != "tone_start")
+  if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "fade_step" &&
+      kind != "no_pilots" && kind != "tone_cut" && kind != "tone_start")
     return null;
   level = new(env, name, kind, mode);
   return level;

@@ -44,6 +44,7 @@ package vb_top_test_pkg;
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
+    branch_step_test branch_step;
     snapshot_test snapshot;
     counters_test counters;
     no_pilots_test no_pilots;
@@ -56,6 +57,10 @@ package vb_top_test_pkg;
       "mrc_fade_2k_g8": begin
         fade = new(env);
         return fade;
+      end
+      "branch_step_2k": begin
+        branch_step = new(env);
+        return branch_step;
       end
       "snapshot": begin
         snapshot = new(env);

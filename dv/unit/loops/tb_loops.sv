@@ -373,6 +373,15 @@ module tb_loops;
         1: power_bits[b] = (power_bits[b] > 4) ? power_bits[b] - 1 : 4;
         default: ;
       endcase
+
+      // Now and then a lasting step of 15 to 24 dB, which the floor must let
+      // through once the ratio and the vote have passed at the new level
+      if ($urandom_range(47, 0) == 0) begin
+        if ($urandom_range(1, 0) == 0) power_bits[b] -= $urandom_range(8, 5);
+        else power_bits[b] += $urandom_range(8, 5);
+        if (power_bits[b] < 4) power_bits[b] = 4;
+        if (power_bits[b] > 31) power_bits[b] = 31;
+      end
       draw_quality(b, !(quality_low || dead), quality[b], power[b]);
       draw_votes(!(quality_low || dead), votes[b], pilots[b]);
       // A dead branch that is left out carries a strong wrong phase, which wins
@@ -459,22 +468,36 @@ module tb_loops;
   end
 
   // Lock ratio: quality * 2^13 above THRESH times the power of both symbols,
-  // the power at least a sixteenth of the recent power of passing symbols,
-  // and at least VOTE sixteenths of the continual pilots voting
+  // the power at least a sixteenth of the recent power, and at least VOTE
+  // sixteenths of the continual pilots voting. The recent power follows every
+  // symbol that passes the ratio and the vote.
   longint power_recent[NB];
   logic [NB-1:0] pass_now;
+  logic [NB-1:0] pilots_now;
   int floor_blocks;
   int vote_blocks;
   int power_bits[NB];
+
+  // A branch that failed the floor on its last symbol, and the recent power then
+  bit floor_blocked[NB];
+  longint blocked_recent[NB];
+  int readmitted;
 
   function automatic bit vote_pass(int b);
     return int'(votes[b]) * 16 >= LOCK_VOTE * int'(pilots[b]);
   endfunction
 
-  function automatic logic [NB-1:0] ratio_pass();
+  function automatic logic [NB-1:0] pilots_pass();
     for (int b = 0; b < NB; b++) begin
-      ratio_pass[b] = ((longint'(quality[b]) * 8192) > (longint'(LOCK_THRESH) * longint'(power[b])))
-          && (longint'(power[b]) * 16 >= power_recent[b]) && vote_pass(b);
+      pilots_pass[b] = ((longint'(quality[b]) * 8192) > (longint'(LOCK_THRESH) * longint'(power[b])))
+          && vote_pass(b);
+    end
+  endfunction
+
+  function automatic logic [NB-1:0] ratio_pass();
+    ratio_pass = pilots_pass();
+    for (int b = 0; b < NB; b++) begin
+      if (longint'(power[b]) * 16 < power_recent[b]) ratio_pass[b] = 1'b0;
     end
   endfunction
 
@@ -666,7 +689,14 @@ module tb_loops;
           else vote_blocks++;
         end
       end
-      update_recent(pass_now, flush_seen);
+      pilots_now = pilots_pass();
+      for (int b = 0; b < NB; b++) begin
+        if (pass_now[b] && floor_blocked[b] && longint'(power[b]) * 16 < blocked_recent[b])
+          readmitted++;
+        floor_blocked[b]  = pilots_now[b] && !pass_now[b] && !flush_seen;
+        blocked_recent[b] = power_recent[b];
+      end
+      update_recent(pilots_now, flush_seen);
       if (trace) begin
         $display("[%0d] ack raw %0d true %0d state %s keep %0b tag %0d phase %0d cfo %0d sfo %0d",
                  cycle, meas_desc.tag, meas_true, state_at_meas.name(), meas_keep, ack_desc.tag,
@@ -971,6 +1001,7 @@ module tb_loops;
     foreach (power_bits[b]) begin
       power_bits[b] = $urandom_range(28, 8);
       power_recent[b] = 0;
+      floor_blocked[b] = 0;
     end
     drop_requests = 0;
     drops_done = 0;
@@ -1135,6 +1166,10 @@ module tb_loops;
     if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
     $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
     if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
+    $display(
+        "loops: %0d branch symbols passed the floor again under a sixteenth of the recent power that had blocked them",
+        readmitted);
+    if (readmitted < 3) $fatal(1, "no branch was taken back after a step down");
     $display("loops: %0d branch symbols passed the ratio and the floor and failed the vote",
              vote_blocks);
     if (vote_blocks < 5) $fatal(1, "the continual-pilot vote was hardly reached");
