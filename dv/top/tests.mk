@@ -129,3 +129,7 @@ TOP_LONG_TESTS += phase_echo_n12_8k
 
 # Writes whose access phase falls in reset
 TOP_TESTS += regs_reset_write regs_reset_write_2b
+
+# A level step of 13 dB at once, on the better of two branches, which must be
+# combined again, and on one branch, which must hold lock
+TOP_TESTS += branch_step_2k_2b level_fade_step_2k
