@@ -234,6 +234,10 @@ vb_gisync
      - in
      - 1, ``guard_e``
      - Search only the given guard interval
+   * - ``i_backoff``
+     - in
+     - 12
+     - ``WIN_CTRL.BACKOFF``, the samples by which the window opens before each start
    * - ``i_restart``
      - in
      - 1
@@ -407,19 +411,30 @@ gives the start that it implies, and its error against the schedule is folded in
 peak whose error cannot be folded is ignored, and so is a rise that is not averaged, because a
 single rise that jumped would otherwise move the mean of its group by a quarter of the jump. The
 errors are collected in groups of four, counted from detection, and at the end of each group the
-mean ``(sum + 2) >>> 2`` is taken. If the mean is more than G/8 from 0 (G/32 for the first group
-after detection), the schedule is moved by it. The first group gets the narrow band because the
-start placed at detection rests on at most three rises. In ``backpressure_drop`` (2K 1/4, nearly a
-single path) it lay 25 to 30 samples before the place that the later rises gave, which a band of
-64 samples (G/8) never corrected. A move that puts the next start before the current sample skips one start, so
-that period reads as 2P less the move.
+mean ``(sum + 2) >>> 2`` is taken. The schedule is moved by the mean when it lies outside a dead
+band:
+
+* a positive mean (the symbols come later than scheduled) must be more than G/8, or G/32 for the
+  first group after detection;
+* a negative mean must be beyond the smaller of that band and ``i_backoff``.
+
+The first group gets the narrow band because the start placed at detection rests on at most three
+rises. In ``backpressure_drop`` (2K 1/4, nearly a single path) it lay 25 to 30 samples before the
+place that the later rises gave, which a band of 64 samples (G/8) never corrected. The early side
+is bounded by the back-off because the window opens ``BACKOFF`` samples before each start. A
+channel that comes earlier than that puts the start of the next symbol into the window, while a
+channel that comes later only uses more of the guard. For example, in 2K with a 1/8 guard and
+``BACKOFF`` at 16, a mean of -22 moves the schedule and a mean of +22 does not. A move that puts
+the next start before the current sample skips one start, so that period reads as 2P less the move.
 
 The noise of a sum over G products has an rms of about sqrt(G) products, and the flank climbs by
 about one product per sample, so a single rise moves by about sqrt(G) samples rms from symbol to
 symbol (16 at G = 256, 45 at G = 2,048). The schedule must not follow that, because every move of
 the window also moves the pilots that the time interpolation combines. The running mean and the
-group mean with its dead band of G/8 hold the schedule still in a static channel, and they still
-follow a real change such as the drift before the sampling loop has locked.
+group mean with its dead band hold the schedule still in a static channel, and they still follow a
+real change such as the drift before the sampling loop has locked. With the narrow early band,
+noise can move the schedule earlier now and then. The window then opens further inside the guard,
+which costs nothing while the channel still fits the guard.
 
 Each accepted peak (the detecting one and the tracked ones) is measured:
 
@@ -561,10 +576,24 @@ Verification
      - All detected within 4 to 5 symbols (6 with the reset after two symbols)
    * - Every ``o_sym_start`` within G/8 early or G/8 plus the echo delay late of the first
        useful sample of the direct path, none skipped or doubled, and at most one move of the
-       schedule after detection
+       schedule after detection in a static channel, with ``i_backoff`` at 16
      - ``make test-gisync``, ``make test-gisync2``
      - Worst 33 samples early (8K 1/4) and 2 late with one branch, 44 early (8K 1/4) and 3
-       late with two. No move in the 32 scenarios
+       late with two. No move in the 32 static scenarios
+   * - After the whole channel comes earlier in mid-symbol by more than ``i_backoff`` (16) and
+       less than G/8 (2K 1/4 by 60 samples, 8K 1/8 by 120 and 8K 1/4 by 240, an echo of 0.5),
+       every start from 13 symbols after the step at most ``i_backoff`` + G/32 after the first
+       useful sample, with at most two moves more than in a static channel
+     - ``make test-gisync``, ``make test-gisync2``
+     - Latest start 0, 2 and -4 samples after the first useful sample with one branch, -2, 1
+       and -7 with two
+   * - With ``TAP_CAP`` 0 and ``BACKOFF`` 16, a channel that comes earlier in mid-symbol by more
+       than ``BACKOFF`` and less than G/8 (2K 1/8 by 22 samples, 2K 1/4 by 56, an echo at -3 dB
+       and 12 samples, 25 dB SNR): every output of the sent records from 17 after the step on at
+       the 15 dB bound, and every output equal to the model
+     - ``make test-early_step_2k_g8``, ``make test-early_step_2k_g4``
+     - Window 20 and 40 samples earlier, 18.81 and 18.76 dB lowest on the judged records after
+       the step
    * - ``o_frac_cfo`` within 0.05 carrier spacing (3,277 LSB) of the fractional offset, valid
        as ``o_det_valid`` rises and at every later start
      - ``make test-gisync``, ``make test-gisync2``
@@ -580,7 +609,7 @@ Verification
    * - The same checks with an echo of 0.85 to 0.95 amplitude at G/2 to G
      - ``make test-gisync_echo_long``
      - All detected within 4 to 5 symbols (7 with the reset), starts at worst 10 samples early
-       and 70 late (echo 622), offset error at worst 1,760 LSB, one move in 5 of the 16
+       and 70 late (echo 622), offset error at worst 1,760 LSB, one move in 6 of the 16
        scenarios
 
 With an echo late in the guard, the 64-sample window of 2K 1/32 is the weak case. Its top sinks

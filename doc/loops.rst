@@ -320,7 +320,11 @@ replaces the move. This rule is in charge after arming, and again whenever the
 tap cap is 0.
 
 The guard correlator holds its schedule still unless the channel really moves,
-so the window follows it in one step. We apply the move to the next period
+so the window follows it in one step. It reads ``BACKOFF`` as well and moves
+its schedule for every channel that comes more than ``BACKOFF`` samples earlier
+(front-end chapter, Timing, offset and quality), so a window that such a step
+leaves after the first useful sample opens before it again within about 14
+symbols. We apply the move to the next period
 rather than the current one because a start can arrive in the last samples of
 a period, after the current period could still be shortened. For example, in
 2K with a 1/8 guard and ``BACKOFF`` = 16, a start at window sample 2,300 gives

@@ -5,7 +5,8 @@
 // guard lengths. The first enabled hypothesis to show three good peaks at its own spacing is
 // taken, and from then on the rises of its peaks place the symbol starts, never later than the
 // peaks themselves would, and the peaks give the offset and quality. The schedule moves only on
-// the mean error of four tracked peaks.
+// the mean error of four tracked peaks, and an early mean beyond the window back-off is always
+// followed.
 module vb_gisync
   import vb_pkg::cplx12_t;
   import vb_pkg::SAMPLE_W;
@@ -26,6 +27,7 @@ module vb_gisync
     input  fft_mode_e                   i_mode,
     input  logic                        i_force_guard,
     input  guard_e                      i_guard,
+    input  logic        [         11:0] i_backoff,
     input  logic                        i_restart,
     output logic                        o_det_valid,
     output fft_mode_e                   o_mode,
@@ -437,6 +439,8 @@ module vb_gisync
   logic error_valid_r;
   logic first_group_r;
   logic signed [TAG_W-1:0] band;
+  logic signed [TAG_W-1:0] backoff;
+  logic signed [TAG_W-1:0] early_band_r;
   logic signed [TAG_W-1:0] half_period;
   logic signed [TAG_W-1:0] tol;
   logic signed [TAG_W-1:0] folded;
@@ -468,6 +472,15 @@ module vb_gisync
   assign group_total = group_sum_r + (TAG_W + 2)'(folded_r);
   assign band = first_group_r ? (tol >>> 2) : tol;
 
+  // Early means get the smaller of the band and BACKOFF, because the window opens BACKOFF
+  // samples before the scheduled start and a channel that came earlier still would put the next
+  // symbol into the window.
+  assign backoff = $signed(TAG_W'(i_backoff));
+
+  always_ff @(posedge i_clk) begin
+    early_band_r <= (backoff < band) ? backoff : band;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
       fold_valid_r   <= 1'b0;
@@ -485,7 +498,7 @@ module vb_gisync
         group_count_r <= group_count_r + 2'd1;
         group_sum_r   <= (group_count_r == 2'd3) ? '0 : group_total;
       end
-      error_valid_r <= mean_valid_r && (mean_r > band || mean_r < -band);
+      error_valid_r <= mean_valid_r && (mean_r > band || mean_r < -early_band_r);
       if (mean_valid_r) begin
         first_group_r <= 1'b0;
       end

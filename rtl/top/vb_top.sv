@@ -450,6 +450,7 @@ module vb_top
       .i_mode       (cfg_mode),
       .i_force_guard(cfg_force_guard),
       .i_guard      (cfg_guard),
+      .i_backoff    (cfg_backoff),
       .i_restart    (gisync_restart),
       .o_det_valid  (det_valid),
       .o_mode       (det_mode),

@@ -26,6 +26,16 @@ MID_RESET_SYMBOLS = 2
 # Forcing per scenario: 0 none, 1 mode and guard, 2 mode only, 3 guard only
 FORCE_NONE, FORCE_BOTH, FORCE_MODE, FORCE_GUARD = range(4)
 
+# WIN_CTRL.BACKOFF at reset
+BACKOFF = 16
+
+# The whole channel comes earlier in the middle of a useful part and stays: mode, guard, step in
+# samples, echo delay and gain. Each step lies between BACKOFF and G/8, far enough beyond
+# BACKOFF that the judging tolerance of G/32 tells a window that followed from one that did not.
+STEPS = [(0, 3, 60, 20, 0.5), (1, 2, 120, 40, 0.5), (1, 3, 240, 40, 0.5)]
+STEP_SYMBOL = 10
+STEP_SYMBOLS = 28
+
 
 def ofdm(rng, mode, guard, symbols):
     """Random QPSK on the active carriers, carrier k in bin (k - (K-1)/2) mod N, cyclic prefix."""
@@ -58,13 +68,14 @@ def scenario_list(rng, gains, delays):
     return cases
 
 
-def build(rng, case, branches, snr_db):
-    """Each branch has its own echo phase and noise; the direct path and the offset are common."""
+def build(rng, case, branches, snr_db, symbols=SYMBOLS, step=0):
+    """Each branch has its own echo phase and noise; the direct path and the offset are common.
+    A step drops that many samples in the middle of the useful part of symbol STEP_SYMBOL."""
     mode, guard = case["mode"], case["guard"]
     size = USEFUL[mode]
     guard_len = size // GUARD_DIV[guard]
     period = size + guard_len
-    tx = ofdm(rng, mode, guard, SYMBOLS + 1)
+    tx = ofdm(rng, mode, guard, symbols + (2 if step else 1))
     delay = case["delay"]
     offset = int(rng.integers(0, period))
     n = np.arange(len(tx))
@@ -76,7 +87,11 @@ def build(rng, case, branches, snr_db):
         rx *= np.exp(2j * np.pi * case["cfo"] * n / size)
 
         # Drop part of the first symbol so the stream starts at a random point
-        rx = rx[offset : offset + SYMBOLS * period]
+        rx = rx[offset:]
+        if step:
+            cut = (guard_len - offset) % period + STEP_SYMBOL * period + size // 2
+            rx = np.concatenate([rx[:cut], rx[cut + step :]])
+        rx = rx[: symbols * period]
         power = np.mean(np.abs(rx) ** 2)
         noise = np.sqrt(power / 10 ** (snr_db / 10) / 2) * (
             rng.standard_normal(len(rx)) + 1j * rng.standard_normal(len(rx))
@@ -134,13 +149,13 @@ def write_front(front, parts, reset_at):
     front.write((row * count) % tuple(np.stack(columns, axis=1).ravel().tolist()))
 
 
-def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
+def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25), steps=STEPS):
     outdir, seed = sys.argv[1], int(sys.argv[2])
     rng = np.random.default_rng(seed)
     cases = scenario_list(rng, gains, delays)
     with open(os.path.join(outdir, "gisync_stim.txt"), "w") as stim, \
             open(os.path.join(outdir, "gisync_front.txt"), "w") as front:
-        stim.write(f"{len(cases) + 3} {branches}\n")
+        stim.write(f"{len(cases) + 3 + len(steps)} {branches}\n")
         for index, case in enumerate(cases):
             rx, first_useful, period = build(rng, case, branches, snr_db)
             frac = case["cfo"] - np.round(case["cfo"])
@@ -148,10 +163,12 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
             force_mode = case["force"] in (FORCE_BOTH, FORCE_MODE)
             force_guard = case["force"] in (FORCE_BOTH, FORCE_GUARD)
             # Header: samples, expect detection, mode, guard, force mode, force guard, forced mode,
-            # forced guard, first useful sample, period, echo delay, cfo
+            # forced guard, first useful sample, period, echo delay, cfo, step sample (-1 for none),
+            # step, back-off
             stim.write(
                 f"{len(rx[0])} 1 {case['mode']} {case['guard']} {int(force_mode)} {int(force_guard)} "
-                f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units}\n"
+                f"{case['mode']} {case['guard']} {first_useful} {period} {case['delay']} {frac_units} "
+                f"-1 0 {BACKOFF}\n"
             )
             parts = write_samples(stim, rx)
             write_front(front, parts, MID_RESET_SYMBOLS * period if index == MID_RESET_SCENARIO else -1)
@@ -164,7 +181,7 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
         # A signal forced to the wrong guard must not be detected
         case = dict(mode=0, guard=2, force=FORCE_BOTH, delay=4, gain=0.5, cfo=0.2)
         rx, first_useful, period = build(rng, case, branches, snr_db)
-        stim.write(f"{len(rx[0])} 0 0 2 1 1 0 1 {first_useful} {period} 4 0\n")
+        stim.write(f"{len(rx[0])} 0 0 2 1 1 0 1 {first_useful} {period} 4 0 -1 0 {BACKOFF}\n")
         write_front(front, write_samples(stim, rx), -1)
         print(f"gen: 2K 1/8 forced to 2K 1/16, samples {len(rx[0])}")
 
@@ -173,7 +190,7 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
             RMS_PER_COMPONENT * (rng.standard_normal(NOISE_ONLY_SAMPLES) + 1j * rng.standard_normal(NOISE_ONLY_SAMPLES))
             for _ in range(branches)
         ]
-        stim.write(f"{NOISE_ONLY_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
+        stim.write(f"{NOISE_ONLY_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0 -1 0 {BACKOFF}\n")
         write_front(front, write_samples(stim, noise), -1)
         print(f"gen: noise only, samples {NOISE_ONLY_SAMPLES}")
 
@@ -186,9 +203,24 @@ def main(branches=1, snr_db=SNR_DB, gains=(0.3, 0.7), delays=(0.0, 0.25)):
             re = np.concatenate([rng.permutation(codes), FULL_SCALE_RMS * rng.standard_normal(tail)])
             im = np.concatenate([rng.permutation(codes), FULL_SCALE_RMS * rng.standard_normal(tail)])
             loud.append(re + 1j * im)
-        stim.write(f"{FULL_SCALE_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0\n")
+        stim.write(f"{FULL_SCALE_SAMPLES} 0 0 0 0 0 0 0 0 1 0 0 -1 0 {BACKOFF}\n")
         write_front(front, write_samples(stim, loud), -1)
         print(f"gen: full-scale noise with every input code, samples {FULL_SCALE_SAMPLES}")
+
+        # A channel that comes earlier by more than the back-off, but by less than G/8
+        for mode, guard, step, delay, gain in steps:
+            case = dict(mode=mode, guard=guard, force=FORCE_NONE, delay=delay, gain=gain, cfo=0.3)
+            rx, first_useful, period = build(rng, case, branches, snr_db, STEP_SYMBOLS, step)
+            step_at = first_useful + STEP_SYMBOL * period + USEFUL[mode] // 2
+            stim.write(
+                f"{len(rx[0])} 1 {mode} {guard} 0 0 {mode} {guard} {first_useful} {period} {delay} "
+                f"{int(np.round(0.3 * 65536))} {step_at} {step} {BACKOFF}\n"
+            )
+            write_front(front, write_samples(stim, rx), -1)
+            print(
+                f"gen: mode {'8K' if mode else '2K'} guard 1/{GUARD_DIV[guard]} echo {delay} gain {gain:.2f}, "
+                f"{step} samples earlier from sample {step_at}, samples {len(rx[0])} first useful {first_useful}"
+            )
 
 
 if __name__ == "__main__":

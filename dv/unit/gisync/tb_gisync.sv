@@ -10,8 +10,15 @@ module tb_gisync #(
   localparam int LINE_W = 8;
   localparam int LOST_AT_RESET_MAX = 4;
   // A static channel moves the schedule at most once after detection, on the first group of
-  // four tracked peaks
+  // four tracked peaks. A channel step adds two, because the group that straddles it moves by
+  // part of the step.
   localparam int MOVES_MAX = 1;
+  localparam int STEP_MOVES = 2;
+  // After a step the schedule must have followed within this many symbols. The stepped peak
+  // breaks the run and leaves the next level untrusted, so averaged rises come back on the third
+  // peak, and two groups of four tracked peaks then decide the move.
+  localparam int STEP_SETTLE_SYMBOLS = 13;
+  localparam int STEP_STARTS_MIN = 3;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
@@ -21,6 +28,7 @@ module tb_gisync #(
   fft_mode_e i_mode;
   logic i_force_guard;
   guard_e i_guard;
+  logic [11:0] i_backoff;
   logic i_restart;
   logic o_det_valid;
   fft_mode_e o_mode;
@@ -42,6 +50,7 @@ module tb_gisync #(
       .i_mode       (i_mode),
       .i_force_guard(i_force_guard),
       .i_guard      (i_guard),
+      .i_backoff    (i_backoff),
       .i_restart    (i_restart),
       .o_det_valid  (o_det_valid),
       .o_mode       (o_mode),
@@ -66,6 +75,11 @@ module tb_gisync #(
     int period;
     int echo;
     int cfo;
+    int step_at;
+    int step;
+    int backoff;
+    int step_starts;
+    int worst_after_step;
     int guard_len;
     int detect_at;
     int starts;
@@ -85,6 +99,8 @@ module tb_gisync #(
       worst_late = 0;
       worst_cfo = 0;
       moves = 0;
+      step_starts = 0;
+      worst_after_step = -1_000_000;
     endfunction
 
     function void reset_seen();
@@ -108,7 +124,9 @@ module tb_gisync #(
     // Offset from the nearest first useful sample, within half a period
     function int offset(int sample);
       int distance;
-      distance = (sample - first_useful) % period;
+      int useful;
+      useful   = (step_at >= 0 && sample >= step_at) ? first_useful - step : first_useful;
+      distance = (sample - useful) % period;
       if (distance < 0) distance += period;
       if (distance >= period / 2) distance -= period;
       return distance;
@@ -133,12 +151,26 @@ module tb_gisync #(
       end
       if (last_start >= 0 && sample - last_start != period) begin
         moves++;
-        if (moves > MOVES_MAX) begin
+        if (moves > MOVES_MAX + (step_at >= 0 ? STEP_MOVES : 0)) begin
           $fatal(1, "scenario %0d: schedule moved %0d times, last at sample %0d", index, moves,
                  sample);
         end
       end
       last_start = sample;
+
+      // Once settled after a step, the window that opens the back-off before each start must
+      // hold no sample of the next symbol. The group mean that moved the schedule carries the
+      // noise of four rises, so it is judged with the first group's band of G/32.
+      if (step_at >= 0 && sample >= step_at + STEP_SETTLE_SYMBOLS * period) begin
+        if (distance > backoff + guard_len / 32) begin
+          $fatal(
+              1,
+              "scenario %0d: start at sample %0d is %0d after the first useful sample, %0d samples after a step of %0d (back-off %0d, tolerance %0d)",
+              index, sample, distance, sample - step_at, step, backoff, guard_len / 32);
+        end
+        step_starts++;
+        if (distance > worst_after_step) worst_after_step = distance;
+      end
       if (-distance > worst_early) worst_early = -distance;
       if (distance > worst_late) worst_late = distance;
       starts++;
@@ -164,6 +196,14 @@ module tb_gisync #(
         end
         if (starts < 2) begin
           $fatal(1, "scenario %0d: only %0d symbol starts after detection", index, starts);
+        end
+        if (step_at >= 0) begin
+          if (step_starts < STEP_STARTS_MIN) begin
+            $fatal(1, "scenario %0d: only %0d starts judged after the step", index, step_starts);
+          end
+          $display(
+              "scenario %0d: channel %0d samples earlier at sample %0d, %0d starts from %0d symbols later, latest %0d after the first useful sample (back-off %0d)",
+              index, step, step_at, step_starts, STEP_SETTLE_SYMBOLS, worst_after_step, backoff);
         end
         $display(
             "scenario %0d: mode %0d guard %0d forced %0d/%0d detected after %0d symbols, %0d starts, %0d moves, worst early %0d late %0d (echo %0d), worst offset error %0d, quality %0d",
@@ -315,7 +355,7 @@ module tb_gisync #(
     int stim;
     int front_fd;
     int scenarios;
-    int header[12];
+    int header[15];
     int seed;
     int branches;
 
@@ -327,6 +367,7 @@ module tb_gisync #(
     i_force_guard = 1'b0;
     i_mode = MODE_2K;
     i_guard = GUARD_1_32;
+    i_backoff = '0;
     det_seen = 1'b0;
     check_cfo_next = 1'b0;
     sample_index = 0;
@@ -353,7 +394,7 @@ module tb_gisync #(
 
     for (int index = 0; index < scenarios; index++) begin
       sync_scenario scenario;
-      for (int field = 0; field < 12; field++) begin
+      for (int field = 0; field < 15; field++) begin
         if ($fscanf(stim, "%d", header[field]) != 1) $fatal(1, "bad header of scenario %0d", index);
       end
       scenario = new(index);
@@ -369,6 +410,9 @@ module tb_gisync #(
       scenario.period = header[9];
       scenario.echo = header[10];
       scenario.cfo = header[11];
+      scenario.step_at = header[12];
+      scenario.step = header[13];
+      scenario.backoff = header[14];
       scenario.guard_len = (scenario.mode == MODE_8K ? 8192 : 2048) >> (5 - int'(scenario.guard));
       read_front(front_fd, index, scenario.samples);
       front_index = 0;
@@ -379,6 +423,7 @@ module tb_gisync #(
       i_force_guard <= scenario.force_guard;
       i_mode <= scenario.force_mode ? scenario.forced_mode : fft_mode_e'(!scenario.mode);
       i_guard <= scenario.force_guard ? scenario.forced_guard : guard_e'(3 - int'(scenario.guard));
+      i_backoff <= 12'(scenario.backoff);
       i_restart <= 1'b1;
       @(posedge i_clk);
       i_restart <= 1'b0;

@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import gen  # noqa: E402
 
 if __name__ == "__main__":
-    gen.main(gains=(0.85, 0.95), delays=(0.5, 1.0))
+    gen.main(gains=(0.85, 0.95), delays=(0.5, 1.0), steps=())
