@@ -133,3 +133,6 @@ TOP_TESTS += regs_reset_write regs_reset_write_2b
 # A level step of 13 dB at once, on the better of two branches, which must be
 # combined again, and on one branch, which must hold lock
 TOP_TESTS += branch_step_2k_2b level_fade_step_2k
+
+# Channel earlier than BACKOFF
+TOP_TESTS += early_step_2k_g8 early_step_2k_g4
