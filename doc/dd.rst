@@ -11,7 +11,10 @@ set, with zero in every guard bin, ready for the inverse transform of step
 "Joint time and frequency channel estimation for DVB-T", chapter 4, which
 uses some of the detected data as pseudo-pilots and estimates the channel
 again. Here "some" means the data carriers whose reliability reaches
-``DD_CTRL.REL_MIN``.
+``DD_CTRL.REL_MIN``. The search on this image refines the grid estimate. It
+covers ``SEARCH_WIN`` samples around τc and keeps the grid taps outside that
+span, so a span narrower than the channel loses no path (see the tap
+estimator chapter, section "Grid taps kept by the full-density search").
 
 The value written for each active carrier is:
 
@@ -379,7 +382,9 @@ took 7,177 cycles in 8K and 1,799 in 2K.
 
 At the top level the pass is run by ``dd_echo_2k`` and ``dd_no_tap_2k``, where
 the reference model checks the stream and every write of every job, and by
-the occupancy tests of ``make long``.
+the occupancy tests of ``make long``. ``dd_span_2k``, ``dd_span_2k_2b`` and
+``dd_span_g4_2k`` run it with a span that holds only part of the channel, and
+every output must match its sent symbol at the MER bound.
 
 In the system the carriers come at the rate of ``vb_eq``'s first pass
 (about 6,866 cycles in 8K), and the guard groups then add about 350 cycles,

@@ -23,7 +23,7 @@ others removed.
      - Search the CIR of the third-carrier grid response, span N/3 around τc
    * - ``TAP_OP_SEARCH_FULL``
      - Search the CIR of the full-density decision-directed response, span
-       ``SEARCH_WIN`` around τc
+       ``SEARCH_WIN`` around τc, keeping the grid taps outside the span
    * - ``TAP_OP_VALUES``
      - Re-estimate every tap of the held list on the residual CIR
    * - ``TAP_OP_WRITE``
@@ -357,6 +357,8 @@ back into set ``i_tm_rd_set``, ``(d, v)`` is appended to the tap list and
 the history. The LSE therefore never rises. The first commit of a search
 empties the held list before it appends, so a search that commits nothing
 leaves the previous list in place, and ``vb_seq`` can rebuild H1 from it.
+A full-density search that starts from the grid estimate keeps part of the
+list at its first commit (see `Grid taps kept by the full-density search`_).
 
 LSE
 ~~~
@@ -380,7 +382,8 @@ truncated), and the stop rules are checked in this order:
    * - Code (``o_stop``)
      - Rule
    * - 1
-     - The list holds ``TAP_CAP`` taps committed by this search
+     - The list holds ``TAP_CAP`` taps: those committed by this search and
+       the grid taps it keeps
    * - 2
      - ``LSE < Λ``
    * - 3
@@ -393,7 +396,8 @@ The rules are not checked before the first iteration, so a search whose
 ``E_0`` is already below the LSE threshold still runs one iteration. A search
 whose first scan finds no candidate reports ``E_0`` as its LSE. A search with
 ``TAP_CAP`` = 0, ``ITER_CAP`` = 0 or ``L`` = 0 does not scan. It reports code
-1, 3 or 0 (in that order of precedence), no iteration and an LSE of 0.
+1, 3 or 0 (in that order of precedence), no iteration and an LSE of 0. So does
+a full-density search whose kept grid taps already fill ``TAP_CAP``, with code 1.
 
 Note that the threshold falls only after an iteration. If every remaining
 peak is below ``T``, the search stops with code 0 even though the LSE may
@@ -410,6 +414,46 @@ history and at most 32 committed taps.
 ``o_iter_valid`` pulses at the end of every iteration with the picked delay,
 the commit flag, ``v`` and the LSE after the iteration. A rejected pick
 repeats the previous LSE.
+
+Grid taps kept by the full-density search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision-directed pass refines the estimate that the grid search gave,
+while ``SEARCH_WIN`` may be set narrower than the channel. So a
+``TAP_OP_SEARCH_FULL`` job starts from the held list when that list is the
+grid estimate of its symbol, which means that the last search job was a
+``TAP_OP_SEARCH_GRID`` that committed at least one tap and did not fall back,
+and that no reset or clear has emptied the list since. The taps of that list
+whose span offset ``(d - S) mod N`` is ``L`` or more lie outside the span. The
+search never looks at their delays, so it keeps them. We call their count
+``k``.
+
+* The search stops with code 1 when ``k`` plus its own commits reach
+  ``TAP_CAP``, so the list never holds more than ``TAP_CAP`` taps. With ``k``
+  at ``TAP_CAP`` it does not scan at all.
+* Its first commit keeps the ``k`` taps at the front of the list, in list
+  order and with zero values, and appends its own tap after them. The grid
+  taps inside the span are dropped, because the search has looked at their
+  delays on the better response.
+* A search that commits nothing leaves the list unchanged, like any search.
+
+A zero value marks a tap whose value on the full-density CIR is not known
+yet. It adds nothing to the tail bound, which sums over the whole list. The
+values job of the pass then estimates every tap with the others removed
+(see `Re-estimation`_), so the kept taps get their values from the same CIR
+as the rest, and the vector written afterwards holds every path of the grid
+estimate.
+
+For example, at 2K with a 1/4 guard a path at 16 and a -3 dB echo at 176 give
+a grid centre of 188. With ``SEARCH_WIN`` = 300 the span runs from 38 to 337.
+The grid list holds the path and the echo, so the search keeps the path with a
+zero value, commits the echo again, and the values job estimates both. If
+the path were dropped, the estimate would hold the echo alone.
+
+A list that is not the grid estimate is never kept. A grid search that fell
+back leaves the interpolated estimate in use, and one that committed nothing
+leaves the list of an earlier symbol in place. In both cases the
+full-density search replaces the whole list at its first commit.
 
 History check
 ~~~~~~~~~~~~~
@@ -438,7 +482,8 @@ It then replaces the tap's contribution in all 33 delays,
 writes them back into ``i_tm_rd_set`` whatever the energy does, and stores
 ``v'`` in the list. Later taps are therefore estimated with the new values of
 the earlier ones removed. ``a`` is not saturated before the LS product. An
-empty list ends the job at once.
+empty list ends the job at once. A grid tap kept by a full-density search has
+``v`` = 0, so it gets ``v' = LS(r_d)`` and comes after every tap with a value.
 
 The job works on the impulse response in both estimation modes. The
 one-dimensional tap values of the architecture, single-tap LS on the output
@@ -551,7 +596,8 @@ writes its values, and the write job and the snapshot copy it. Window
 placement does not read this list. ``vb_loops`` keeps its own, built from the
 commits of each grid search (see the loops chapter, section "The tap list").
 
-The first commit of a search replaces the list. A search that commits
+The first commit of a search replaces the list, except for the grid taps
+that a full-density search keeps. A search that commits
 nothing leaves it in place, which is how ``vb_seq`` rebuilds ``H1`` for the
 same symbol after an empty decision-directed search. The list is emptied as
 the placement list is:
@@ -729,6 +775,14 @@ A scan takes one cycle per group read, ``ceil((q + L + 2) / 4)`` beats with
 add a fixed 93 cycles to a committed iteration and 77 to a rejected one. A
 search that ends because a scan finds nothing spends one more scan.
 
+A full-density search spends ``T + 2`` cycles before its first scan to find
+the kept taps of a list of ``T`` taps, and one cycle when it does not start
+from the grid estimate. If it keeps any, its first commit spends ``T + 1``
+more cycles moving them. With ``T`` at most 32 that adds at most 67 cycles to
+a symbol's job list, under 0.02% of the 8K 1/32 symbol period at 10 Msps. The
+values job of the pass still sees at most ``TAP_CAP`` taps and the search at
+most ``ITER_CAP`` iterations, so nothing else in the worst case grows.
+
 .. list-table::
    :header-rows: 1
 
@@ -791,7 +845,10 @@ their limits, a negative τc, a values job far from τc that reaches the last
 gain word and one between falling words, a kernel centre below and exactly at
 2^15, two equal neighbours, a threshold that truncates onto a peak, a tap just
 inside the window start, a -22 dB echo on both sides of an exponent step with
-the same carrier-scale thresholds, exponents of -32 and 31, and both sizes. Every case also loads
+the same carrier-scale thresholds, exponents of -32 and 31, a full-density
+search after a grid search that keeps two grid taps outside its span and
+stops at the cap with its own (``keep_full_2k``), one whose kept taps fill
+the cap so that it does not scan (``keep_cap_full_2k``), and both sizes. Every case also loads
 the threshold set that its search does not take, with values that would
 change its result, and a grid search that commits nothing under a snapshot
 request checks the empty report. Two cases (``wrapped_pre_echo_8k`` and
@@ -814,6 +871,18 @@ samples, so it misses the bound. It is listed in the README's known issues,
 and its float figures are in "Floating-point comparison", section "Tap
 path". ``make test-tap_deep_fade_taps32_2k``
 runs the same signal with ``TAP_CAP`` 32 and ``ITER_CAP`` 48.
+``make test-dd_span_2k`` runs three path groups at 2K 1/8 in 16-QAM (0, 30
+to 60 samples at -3 dB and 100 to 120 samples at -6 dB), narrows
+``SEARCH_WIN`` from 683 to 64 after lock and widens it again.
+``make test-dd_span_g4_2k`` runs a -3 dB echo 145 to 198 samples late at 2K
+1/4 with ``SEARCH_WIN`` 300, which holds the echo and not the main path, and
+``dd_span_2k_2b`` is the two-branch form of the first. Their paths lie on
+whole samples, so that ``TAP_CAP`` 8 holds every path of the grid estimate.
+Each test needs at least four decision-directed searches whose span leaves
+out a tap of the grid vector of the same symbol, and holds every output to
+the model and to the MER bound against the sent symbols. At seed 1 the
+outputs read 19.5 to 22.9 dB in ``dd_span_2k`` and 24.8 to 25.4 dB in
+``dd_span_g4_2k``.
 ``make test-tap_window_move_2k`` checks that the move that the first list
 causes reaches the later lists exactly once, ``make test-tap_mode_change``
 (``make long``) reacquires in 2K after an 8K lock with the search on, and

@@ -34,6 +34,9 @@ class vb_tapest_model;
   cplx18_t tap_value[$];
   bit from_grid;
   int list_exp;
+  // Set by a grid search that committed taps. The caller clears it when that
+  // search falls back, so it marks the list that the grid estimate was built from.
+  bit estimate;
 
   // Tables
   longint kernel[KERNEL_WORDS];
@@ -58,6 +61,7 @@ class vb_tapest_model;
     tap_value.delete();
     from_grid = 1'b0;
     list_exp  = 0;
+    estimate  = 1'b0;
   endfunction
 
   // Exponent of the list's values as the 6-bit snapshot field holds it
@@ -178,6 +182,8 @@ class vb_tapest_model;
     int history[$];
     int where[KERNEL_WORDS];
     bit in_span[];
+    bit seeded;
+    int kept[$];
     bit picked;
     bit candidate;
     bit commit;
@@ -201,6 +207,8 @@ class vb_tapest_model;
     else length = (search_win > size) ? size : search_win;
     first = int'((wrap_tau(tau_c) - (length >> 1)) % size);
     if (first < 0) first += size;
+    seeded = (op == OP_SEARCH_FULL) && estimate;
+    estimate = 1'b0;
 
     search_taps = 0;
     iterations = 0;
@@ -214,6 +222,15 @@ class vb_tapest_model;
     // No scan at zero caps or an empty window
     if (tap_cap == 0 || iter_cap == 0 || length == 0) begin
       stop = (tap_cap == 0) ? STOP_TAP_CAP : (iter_cap == 0) ? STOP_ITER_CAP : STOP_NO_CANDIDATE;
+      return;
+    end
+
+    // Grid taps outside the span stay in the list and count against the cap
+    if (seeded) begin
+      foreach (tap_delay[t]) if ((tap_delay[t] - first + size) % size >= length) kept.push_back(t);
+    end
+    if (kept.size() >= tap_cap) begin
+      stop = STOP_TAP_CAP;
       return;
     end
 
@@ -278,8 +295,11 @@ class vb_tapest_model;
           memory[rd_set][where[j]].im = new_im[j];
         end
         if (search_taps == 0) begin
-          tap_delay.delete();
+          int kept_delay[$];
+          foreach (kept[k]) kept_delay.push_back(tap_delay[kept[k]]);
+          tap_delay = kept_delay;
           tap_value.delete();
+          foreach (kept[k]) tap_value.push_back('0);
           from_grid = (op == OP_SEARCH_GRID);
           list_exp  = exponent;
         end
@@ -297,7 +317,7 @@ class vb_tapest_model;
       threshold = (threshold * (thresh_fall & 16'hffff)) >> 16;
 
       // Stop rules in the order of the specification
-      if (search_taps == tap_cap) begin
+      if (kept.size() + search_taps == tap_cap) begin
         stop = STOP_TAP_CAP;
         break;
       end
@@ -310,6 +330,7 @@ class vb_tapest_model;
         break;
       end
     end
+    estimate = (op == OP_SEARCH_GRID) && (search_taps != 0);
   endfunction
 
   function void values(fft_mode_e mode, int tau_c, int rd_set);

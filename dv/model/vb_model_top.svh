@@ -244,8 +244,7 @@ class vb_top_model;
   int fallback_searches;
   bit fallback_open[MAX_BRANCHES];
   bit fallback_symbol[MAX_BRANCHES];
-  int fallback_symbols;
-  bit search_fell;
+  int fallback_symbols;  bit search_fell;
   vb_pilot_ls_model pilot_ls;
 
   // Decision-directed pass: the first equalizer pass and its job meet here,
@@ -1000,6 +999,7 @@ class vb_top_model;
                    ));
         if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd] + 1;
         search_fell = tapest[b].falls_back(job.fallback_level, image_scale[b][rd], job.mode);
+        if (search_fell) tapest[b].estimate = 1'b0;
         fallback_checked++;
         if (search_fell) fallback_searches++;
         if (search_fell != job.search_fallback)

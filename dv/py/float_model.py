@@ -18,7 +18,8 @@ class EstimatorConfig:
     threshold_unit set, the start thresholds are register counts worth
     threshold_unit each, and the threshold falls as the register does, by
     floor(T * fall) on the count. The search span of the decision-directed
-    pass is search_window samples around tau_c. kernel_half None subtracts the
+    pass is search_window samples around tau_c, and the taps of the grid estimate
+    outside it are kept. kernel_half None subtracts the
     whole kernel instead of 33 samples. gain_table holds the 64 inverse gains
     of the grid taps when they come from a register table, and None computes
     them here.
@@ -548,8 +549,19 @@ class FloatReceiver:
                 second_config.threshold_fall = config.dd_threshold_fall
             if config.dd_lse_threshold is not None:
                 second_config.lse_threshold = config.dd_lse_threshold
-            second = tap_search(to_cir(pseudo, layout), self.full_span(), self.shape, second_config)
+            # The search keeps the taps of the grid estimate outside its span,
+            # and they count against the cap
+            span = self.full_span()
+            kept = []
+            if first is not None and first.delays and not first.fallback:
+                inside = set(int(d) for d in span)
+                kept = [d for d in first.delays if d not in inside]
+            second_config.tap_cap = max(0, min(config.tap_cap, 32) - len(kept))
+            second = tap_search(to_cir(pseudo, layout), span, self.shape, second_config)
             second.fallback = falls_back(second, config.dd_fallback_level)
+            if second.delays and kept:
+                second.delays = kept + second.delays
+                second.values = [0j] * len(kept) + list(second.values)
             reestimate(second, self.shape)
             # A fallback of the second search drops the first list too, because
             # its own commits have replaced it

@@ -126,3 +126,6 @@ TOP_TESTS += alias_late_echo_1d_2k
 # where the pilot-class energies of dv/py/test_phase_echo_n12.py slip most
 TOP_TESTS += phase_echo_n12_2k
 TOP_LONG_TESTS += phase_echo_n12_8k
+
+# A decision-directed span that holds only part of the channel
+TOP_TESTS += dd_span_2k dd_span_g4_2k dd_span_2k_2b

@@ -7,6 +7,8 @@
 // candidate stops it. The values job re-estimates every tap with the others
 // removed, strongest first, and the write job turns the list into the sparse
 // vector for the forward transform, or into the trial vector of an alias trial.
+// A full-density search that starts from the grid estimate keeps the grid taps
+// outside its span, with zero values for the values job to fill in.
 module vb_tapest
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -86,14 +88,16 @@ module vb_tapest
   localparam int PICK_STAGES = 2;
   localparam int GAIN_PRODUCT_W = MANT_W + GAIN_W + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     STATE_IDLE,
     STATE_SETUP,
+    STATE_KEEP,
     STATE_SCAN,
     STATE_SCAN_WAIT,
     STATE_UPDATE,
     STATE_UPDATE_WAIT,
     STATE_WRITTEN_WAIT,
+    STATE_MOVE,
     STATE_NEXT,
     STATE_PICK,
     STATE_PICK_WAIT,
@@ -157,6 +161,26 @@ module vb_tapest
   logic        [         TAP_W-1:0]              vector_snap_count;
   logic                                          search_done_r;
   logic                                          search_grid_r;
+
+  // Grid taps kept by a full-density search
+  logic                                          estimate_r;
+  logic                                          seed_r;
+  logic        [         TAP_W-1:0]              keep_limit;
+  logic        [         TAP_W-1:0]              keep_next_r;
+  logic                                          keep_valid_r;
+  logic        [   TAP_INDEX_W-1:0]              keep_index_r;
+  logic        [       DELAY_W-1:0]              keep_offset_r;
+  logic                                          keep_outside;
+  logic        [       TAP_MAX-1:0]              keep_r;
+  logic        [         TAP_W-1:0]              kept_r;
+  logic                                          keep_done;
+  logic                                          list_full;
+  logic                                          move_r;
+  logic        [         TAP_W-1:0]              move_read_r;
+  logic        [         TAP_W-1:0]              move_write_r;
+  logic                                          move_done;
+  tap_t                                          first_tap_r;
+  logic        [         TAP_W-1:0]              guard_count;
 
   // Re-estimation order
   logic        [       TAP_MAX-1:0]              visited_r;
@@ -241,13 +265,13 @@ module vb_tapest
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      op_r       <= i_op;
-      trial_r    <= (i_op == TAP_OP_WRITE) && i_trial;
+      op_r         <= i_op;
+      trial_r      <= (i_op == TAP_OP_WRITE) && i_trial;
       alias_from_r <= DELAY_W'(i_alias_from);
-      exp_r      <= i_exp;
-      span_r     <= span_nxt;
-      tap_cap_r  <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
-      iter_cap_r <= (i_iter_cap > ITER_W'(ITER_MAX)) ? ITER_W'(ITER_MAX) : i_iter_cap;
+      exp_r        <= i_exp;
+      span_r       <= span_nxt;
+      tap_cap_r    <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
+      iter_cap_r   <= (i_iter_cap > ITER_W'(ITER_MAX)) ? ITER_W'(ITER_MAX) : i_iter_cap;
     end
     if (state_r == STATE_SETUP) begin
       beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first[1:0]) + (SPAN_W + 1)'(span_r) +
@@ -313,6 +337,8 @@ module vb_tapest
             TAP_OP_SEARCH_GRID, TAP_OP_SEARCH_FULL: begin
               if (tap_cap_r == '0 || iter_cap_r == '0 || span_r == '0) begin
                 state_r <= STATE_FINISH;
+              end else if (op_r == TAP_OP_SEARCH_FULL) begin
+                state_r <= STATE_KEEP;
               end else begin
                 state_r <= STATE_SCAN;
               end
@@ -320,6 +346,9 @@ module vb_tapest
             TAP_OP_VALUES: state_r <= (tap_count_r == '0) ? STATE_FINISH : STATE_PICK;
             default: state_r <= STATE_VECTOR;
           endcase
+        end
+        STATE_KEEP: begin
+          if (keep_done) state_r <= (kept_r >= tap_cap_r) ? STATE_FINISH : STATE_SCAN;
         end
         STATE_SCAN: state_r <= STATE_SCAN_WAIT;
         STATE_SCAN_WAIT: begin
@@ -336,7 +365,7 @@ module vb_tapest
         STATE_WRITTEN_WAIT: begin
           if (update_written) begin
             if (op_r != TAP_OP_VALUES) begin
-              state_r <= STATE_NEXT;
+              state_r <= move_r ? STATE_MOVE : STATE_NEXT;
             end else if (visits_r == tap_count_r) begin
               state_r <= list_grid_r ? STATE_GAIN : STATE_FINISH;
             end else begin
@@ -344,9 +373,11 @@ module vb_tapest
             end
           end
         end
+        STATE_MOVE: begin
+          if (move_done) state_r <= STATE_NEXT;
+        end
         STATE_NEXT: begin
-          if (search_taps_r == tap_cap_r || LSE_LIMIT_W'(lse_r) < lse_limit_r ||
-              iter_r == iter_cap_r) begin
+          if (list_full || LSE_LIMIT_W'(lse_r) < lse_limit_r || iter_r == iter_cap_r) begin
             state_r <= STATE_FINISH;
           end else begin
             state_r <= STATE_SCAN;
@@ -441,7 +472,10 @@ module vb_tapest
     end
   end
 
-  // Tail bound of the taps committed so far
+  // Tail bound of the taps committed so far. Kept grid taps have zero values
+  // until the values job, so they add nothing to it.
+  assign guard_count = (search_taps_r == '0) ? '0 : tap_count_r;
+
   vb_tapest_guard u_guard (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -449,7 +483,7 @@ module vb_tapest
       .i_mode (i_mode),
       .i_delay(update_delay_r),
       .i_taps (taps_r),
-      .i_count(search_taps_r),
+      .i_count(guard_count),
       .o_ready(guard_ready),
       .o_bound(guard_bound)
   );
@@ -509,6 +543,8 @@ module vb_tapest
       hist_count_r  <= '0;
       first_scan_r  <= 1'b1;
       stop_r        <= (tap_cap_r == '0) ? STOP_TAPS : (iter_cap_r == '0) ? STOP_ITERS : STOP_NONE;
+    end else if (state_r == STATE_KEEP && keep_done && kept_r >= tap_cap_r) begin
+      stop_r <= STOP_TAPS;
     end else if (state_r == STATE_SCAN_WAIT && scan_done) begin
       first_scan_r <= 1'b0;
       if (!scan_found) stop_r <= STOP_NONE;
@@ -517,7 +553,7 @@ module vb_tapest
       hist_count_r <= hist_count_r + 1'b1;
       if (commit) search_taps_r <= search_taps_r + 1'b1;
     end else if (state_r == STATE_NEXT) begin
-      if (search_taps_r == tap_cap_r) begin
+      if (list_full) begin
         stop_r <= STOP_TAPS;
       end else if (LSE_LIMIT_W'(lse_r) < lse_limit_r) begin
         stop_r <= STOP_LSE;
@@ -605,12 +641,14 @@ module vb_tapest
     end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
                  op_r != TAP_OP_VALUES) begin
       if (search_taps_r == '0) begin
-        tap_count_r <= TAP_W'(1);
+        if (kept_r == '0) tap_count_r <= TAP_W'(1);
         list_grid_r <= (op_r == TAP_OP_SEARCH_GRID);
         list_exp_r  <= exp_r;
       end else begin
         tap_count_r <= tap_count_r + 1'b1;
       end
+    end else if (state_r == STATE_MOVE && move_done) begin
+      tap_count_r <= kept_r + 1'b1;
     end
   end
 
@@ -627,15 +665,105 @@ module vb_tapest
         taps_r[chosen_r].value <= update_value;
       end else if (commit) begin
         if (search_taps_r == '0) begin
-          taps_r[0] <= '{delay: update_delay_r, value: update_value};
+          if (kept_r == '0) taps_r[0] <= '{delay: update_delay_r, value: update_value};
         end else begin
           taps_r[tap_count_r[TAP_INDEX_W-1:0]] <= '{delay: update_delay_r, value: update_value};
         end
+      end
+    end else if (state_r == STATE_MOVE) begin
+      if (move_done) begin
+        taps_r[kept_r[TAP_INDEX_W-1:0]] <= first_tap_r;
+      end else if (keep_r[move_read_r[TAP_INDEX_W-1:0]]) begin
+        taps_r[move_write_r[TAP_INDEX_W-1:0]] <= '{
+            delay: taps_r[move_read_r[TAP_INDEX_W-1:0]].delay,
+            value: '0
+        };
       end
     end else if (gain_valid_r[GAIN_STAGES]) begin
       taps_r[gain_index_r[GAIN_STAGES]].value <= gain_value_r[GAIN_STAGES];
     end else if (i_value_wr) begin
       taps_r[i_value_index].value <= i_value;
+    end
+  end
+
+  // A full-density search starts from the held list only while it is the
+  // grid estimate of the symbol, which a grid search that committed taps and
+  // did not fall back leaves behind
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      estimate_r <= 1'b0;
+      seed_r     <= 1'b0;
+    end else begin
+      if (i_start) seed_r <= (i_op == TAP_OP_SEARCH_FULL) && estimate_r;
+      if (list_clear) begin
+        estimate_r <= 1'b0;
+      end else if (state_r == STATE_SETUP &&
+                   (op_r == TAP_OP_SEARCH_GRID || op_r == TAP_OP_SEARCH_FULL)) begin
+        estimate_r <= 1'b0;
+      end else if (state_r == STATE_FINISH && op_r == TAP_OP_SEARCH_GRID) begin
+        estimate_r <= (search_taps_r != '0) && !fallback;
+      end
+    end
+  end
+
+  // List taps outside the span, one per cycle
+  assign keep_limit   = seed_r ? tap_count_r : '0;
+  assign keep_outside = SPAN_W'(keep_offset_r) >= span_r;
+  assign keep_done    = (keep_next_r == keep_limit) && !keep_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_next_r  <= '0;
+      keep_valid_r <= 1'b0;
+      kept_r       <= '0;
+    end else begin
+      keep_valid_r <= (state_r == STATE_KEEP) && (keep_next_r != keep_limit);
+      if (state_r == STATE_SETUP) begin
+        keep_next_r <= '0;
+        kept_r      <= '0;
+      end else begin
+        if (state_r == STATE_KEEP && keep_next_r != keep_limit) keep_next_r <= keep_next_r + 1'b1;
+        if (keep_valid_r && keep_outside) kept_r <= kept_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    keep_index_r  <= keep_next_r[TAP_INDEX_W-1:0];
+    keep_offset_r <= (taps_r[keep_next_r[TAP_INDEX_W-1:0]].delay - span_start_r) & delay_mask;
+    if (keep_valid_r) keep_r[keep_index_r] <= keep_outside;
+  end
+
+  assign list_full =
+      ((TAP_W + 1)'(kept_r) + (TAP_W + 1)'(search_taps_r)) == (TAP_W + 1)'(tap_cap_r);
+
+  // The first commit of a search that keeps taps moves them to the front of
+  // the list in order, with zero values, and then appends its own tap
+  assign move_done = (move_read_r == tap_count_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_r       <= 1'b0;
+      move_read_r  <= '0;
+      move_write_r <= '0;
+    end else if (state_r == STATE_UPDATE_WAIT && update_computed && commit &&
+                 op_r != TAP_OP_VALUES && search_taps_r == '0 && kept_r != '0) begin
+      move_r       <= 1'b1;
+      move_read_r  <= '0;
+      move_write_r <= '0;
+    end else if (state_r == STATE_MOVE) begin
+      if (move_done) begin
+        move_r <= 1'b0;
+      end else begin
+        move_read_r <= move_read_r + 1'b1;
+        if (keep_r[move_read_r[TAP_INDEX_W-1:0]]) move_write_r <= move_write_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_UPDATE_WAIT && update_computed) begin
+      first_tap_r <= '{delay: update_delay_r, value: update_value};
     end
   end
 
@@ -861,20 +989,20 @@ module vb_tapest
     end
   end
 
-  assign o_search_done = search_done_r;
-  assign o_search_grid = search_grid_r;
-  assign o_search_taps = search_taps_r;
-  assign o_iterations  = iter_r;
-  assign o_stop        = stop_r;
-  assign o_lse         = lse_r;
+  assign o_search_done     = search_done_r;
+  assign o_search_grid     = search_grid_r;
+  assign o_search_taps     = search_taps_r;
+  assign o_iterations      = iter_r;
+  assign o_stop            = stop_r;
+  assign o_lse             = lse_r;
   assign o_search_fallback = fallback_r;
-  assign o_iter_valid  = iter_valid_r;
-  assign o_iter_commit = iter_commit_r;
-  assign o_iter_delay  = iter_delay_r;
-  assign o_iter_value  = iter_value_r;
-  assign o_iter_lse    = iter_lse_r;
-  assign o_tap_count   = tap_count_r;
-  assign o_tap_exp     = list_exp_r;
+  assign o_iter_valid      = iter_valid_r;
+  assign o_iter_commit     = iter_commit_r;
+  assign o_iter_delay      = iter_delay_r;
+  assign o_iter_value      = iter_value_r;
+  assign o_iter_lse        = iter_lse_r;
+  assign o_tap_count       = tap_count_r;
+  assign o_tap_exp         = list_exp_r;
 
   // Invariants
 `ifndef SYNTHESIS
@@ -919,6 +1047,17 @@ module vb_tapest
   ap_value_write_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_value_wr |-> !o_busy)
   else $error("vb_tapest: list value written during a job");
+
+  ap_list_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_NEXT) |->
+      ((TAP_W + 1)'(kept_r) + (TAP_W + 1)'(search_taps_r) <= (TAP_W + 1)'(tap_cap_r)))
+  else $error("vb_tapest: kept and committed taps above the cap");
+
+  ap_move_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_MOVE) |-> (move_write_r <= move_read_r) && (move_write_r <= kept_r))
+  else $error("vb_tapest: kept taps moved out of order");
 
   ap_list_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_count_r <= TAP_W'(TAP_MAX))

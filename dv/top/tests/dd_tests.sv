@@ -231,3 +231,180 @@ class occupancy_test extends tap_echo_test;
       );
   endfunction
 endclass
+
+// A decision-directed span that holds only part of the channel. The pass
+// starts from the grid estimate and keeps the grid taps outside its span, so
+// every output must still match its sent symbol at the MER bound and the
+// model bit for bit. dd_span_2k runs three path groups at 2K 1/8 in 16-QAM
+// (0, 30 to 60 samples at -3 dB and 100 to 120 samples at -6 dB) and writes
+// SEARCH_WIN 64 after lock and 683 again later. dd_span_g4_2k runs a -3 dB
+// echo 145 to 198 samples late at 2K 1/4 with SEARCH_WIN 300, a span around
+// the grid centre that holds the echo and not the main path.
+class dd_span_test extends dd_echo_test;
+  localparam int WIDE_WIN = 683;
+  localparam int NARROW_WIN = 64;
+  localparam int QUARTER_WIN = 300;
+  localparam logic [31:0] DD_TAP_THRESH = {16'd55705, 16'd1364};
+  localparam logic [31:0] DD_LSE_THRESH = 32'd300;
+  localparam int SWEEPS = 4;
+  localparam int LOCKED_OUTPUTS = 3;
+  localparam int NARROW_OUTPUTS = 6;
+  localparam int WIDE_OUTPUTS = 4;
+  localparam int SEARCHES_MIN = 4;
+
+  bit three_groups;
+
+  function new(vb_env env, bit three_groups);
+    super.new(env);
+    this.three_groups = three_groups;
+    salt = three_groups ? 149 : 151;
+    tap_cap = 8;
+    iter_cap = 16;
+    sweeps = SWEEPS;
+    snr_centi = 3000;
+    first_symbol = 4;
+    signal_symbols = 40;
+    if (three_groups) begin
+      guard = GUARD_1_8;
+      paths = 3;
+      constellation = CONST_16QAM;
+      search_win = WIDE_WIN;
+      echo_delay_max = 2048 / 8 / 2;
+    end else begin
+      search_win = QUARTER_WIN;
+      echo_delay = $urandom_range(145, 198);
+    end
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2048.0 * (1.0 + 1.0 / real'(32 >> guard)) *
+                           real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {
+      super.name(), three_groups ? " with a narrowed span" : " with the main path outside the span"
+    };
+  endfunction
+
+  // Paths on whole samples, so that TAP_CAP 8 holds every path of the grid
+  // estimate. In dd_span_2k three path groups at 0 dB, -3 dB and -6 dB with
+  // their drawn phases, and 16-QAM on the air.
+  virtual function void shape_signal();
+    real amplitude[3];
+    real phase;
+    real total = 0.0;
+    foreach (source.channels[b]) begin
+      source.channels[b].ppm = 0.0;
+      source.channels[b].start_time = 0.0;
+    end
+    if (!three_groups) return;
+    tx.constellation = CONST_16QAM;
+    tx.configure();
+    channel.delays[0] = 0;
+    channel.delays[1] = $urandom_range(30, 60);
+    channel.delays[2] = $urandom_range(100, 120);
+    foreach (amplitude[t]) begin
+      amplitude[t] = 10.0 ** (-3.0 * real'(t) / 20.0);
+      total += amplitude[t] ** 2;
+    end
+    foreach (amplitude[t]) begin
+      phase = $atan2(channel.gain_im[t], channel.gain_re[t]);
+      channel.gain_re[t] = amplitude[t] / $sqrt(total) * $cos(phase);
+      channel.gain_im[t] = amplitude[t] / $sqrt(total) * $sin(phase);
+    end
+    $display("signal: paths at %0d, %0d and %0d samples, 0, -3 and -6 dB", channel.delays[0],
+             channel.delays[1], channel.delays[2]);
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    env.write(REG_DD_TAP_THRESH, DD_TAP_THRESH);
+    env.write(REG_DD_LSE_THRESH, DD_LSE_THRESH);
+  endtask
+
+  task write_window(int window);
+    env.write(REG_EST_CTRL, {2'b0, 14'(window), 2'b0, 6'(iter_cap), 2'b0, 6'(tap_cap)});
+  endtask
+
+  // Decision-directed searches that ran with the given span, and those of
+  // them whose span leaves out a tap of the grid vector written for the same
+  // symbol and branch
+  function void searches_with(int window, output int count, output int partial);
+    int grid_tag[string];
+    int grid_delays[string][$];
+    count = 0;
+    partial = 0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      int size = (job.mode == MODE_8K) ? 8192 : 2048;
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op == int'(vb_seq_pkg::TAP_OP_WRITE) && !job.trial) begin
+        grid_tag[job.path] = int'(job.desc.tag);
+        grid_delays[job.path].delete();
+        foreach (job.memory[0][d]) if (job.memory[0][d] != '0) grid_delays[job.path].push_back(d);
+      end
+      if (job.tap_op == int'(vb_seq_pkg::TAP_OP_SEARCH_FULL) && job.search_win == window) begin
+        int length = (window > size) ? size : window;
+        int first = ((job.tau_c - (length >> 1)) % size + size) % size;
+        bit outside = 1'b0;
+        count++;
+        if (!grid_tag.exists(job.path) || grid_tag[job.path] != int'(job.desc.tag)) continue;
+        foreach (grid_delays[job.path][t])
+        if ((grid_delays[job.path][t] - first + size) % size >= length) outside = 1'b1;
+        if (outside) partial++;
+      end
+    end
+  endfunction
+
+  virtual task body();
+    string what = name();
+    int drops;
+    int narrow;
+    int partial;
+    int wide;
+    int unused;
+
+    acquire_with_estimator();
+    run_until_outputs(LOCKED_OUTPUTS, what);
+    if (three_groups) begin
+      write_window(NARROW_WIN);
+      run_until_outputs(LOCKED_OUTPUTS + NARROW_OUTPUTS, what);
+      write_window(WIDE_WIN);
+      run_until_outputs(LOCKED_OUTPUTS + NARROW_OUTPUTS + WIDE_OUTPUTS, what);
+    end else begin
+      run_until_outputs(LOCKED_OUTPUTS + NARROW_OUTPUTS, what);
+    end
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+
+    searches_with(three_groups ? NARROW_WIN : QUARTER_WIN, narrow, partial);
+    searches_with(WIDE_WIN, wide, unused);
+    $display(
+        "%s: %0d decision-directed searches with the narrow span, %0d of them leaving out a grid tap, %0d with %0d",
+        what, narrow, partial, wide, WIDE_WIN);
+    if (partial < SEARCHES_MIN || (three_groups && wide < SEARCHES_MIN))
+      $fatal(1, "%s: too few searches of each kind to judge", what);
+
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
+    check_passes(what);
+    check_outputs(0, what);
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_dd_span_test(string name, vb_env env);
+  dd_span_test test;
+  case (name)
+    "dd_span_2k": test = new(env, 1'b1);
+    "dd_span_g4_2k": test = new(env, 1'b0);
+    default: return null;
+  endcase
+  return test;
+endfunction

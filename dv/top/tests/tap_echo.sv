@@ -22,6 +22,7 @@ class tap_echo_test extends path_test;
   bit dd_enable = 1'b0;
   int rel_min = 0;
   int sweeps = 1;
+  constellation_e constellation = CONST_64QAM;
 
   // Output symbols are held to the datapath MER bound unless the test is
   // about something else and another test covers the quality of its estimate
@@ -47,6 +48,7 @@ class tap_echo_test extends path_test;
   function logic [31:0] tap_ctrl_value();
     logic [31:0] ctrl = ctrl_value();
     ctrl[9] = dd_enable;
+    ctrl[11:10] = constellation;
     return ctrl;
   endfunction
 

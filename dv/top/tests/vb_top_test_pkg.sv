@@ -266,6 +266,8 @@ package vb_top_test_pkg;
         if (found != null) return found;
         found = create_fallback_test(name, env);
         if (found != null) return found;
+        found = create_dd_span_test(name, env);
+        if (found != null) return found;
         found = create_phase_echo_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;

@@ -321,6 +321,24 @@ def build_cases(seed):
     cases.append(case("full_scale_peak_8k", "8k", tm.OP_SEARCH_GRID, 40, cir, exp=exp,
                       snap_req=1))
 
+    # A full-density search on the grid estimate keeps the grid taps outside its
+    # span. The grid list is 200, 60, 300, and the search of 150 to 249 commits
+    # 200 again and then stops with the two kept taps and its own at the cap.
+    spaced = dict(thresh_start=5000, thresh_fall=60000, lse_thresh=0, iter_cap=4)
+    cases.append(case("keep_grid_2k", "2k", tm.OP_SEARCH_GRID, 200,
+                      spikes("2k", [(200, 40000, 0), (60, 0, 30000), (300, -20000, 0)]), **spaced))
+    cases.append(case("keep_full_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      spikes("2k", [(60, 0, 28000), (200, 36000, 2000), (230, 15000, 0),
+                                    (300, -21000, 1000)]),
+                      search_win=100, tap_cap=3, snap_req=1, **spaced))
+
+    # Two kept taps fill a cap of 2, so the search does not scan and the grid list stays
+    cases.append(case("keep_cap_grid_2k", "2k", tm.OP_SEARCH_GRID, 200,
+                      spikes("2k", [(60, 30000, 0), (300, 0, -20000)]), tap_cap=2, **spaced))
+    cases.append(case("keep_cap_full_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      spikes("2k", [(60, 28000, 0), (200, 36000, 0), (300, 0, -21000)]),
+                      search_win=100, tap_cap=2, run_values=0, snap_req=1, **spaced))
+
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
     cir, exp = quantize_cir(response, layout, with_exponent=True)
@@ -398,6 +416,12 @@ PURPOSES = {
     "exponent_min_2k": lambda r, m: r.stop == tm.STOP_LSE and r.iterations == 1,
     "exponent_max_2k": lambda r, m: r.stop == tm.STOP_ITER_CAP and committed(r) == {100, 180, 250},
     "full_scale_peak_8k": lambda r, m: half_scale_tap(r, m, 40, PEAK_PATH * 2 ** (13 - 9 - 1)),
+    "keep_grid_2k": lambda r, m: [d for d, _ in m.taps] == [200, 60, 300],
+    "keep_full_2k": lambda r, m: r.taps == 1 and r.stop == tm.STOP_TAP_CAP and
+        [d for d, _ in m.taps] == [60, 300, 200] and all(v != (0, 0) for _, v in m.taps),
+    "keep_cap_grid_2k": lambda r, m: [d for d, _ in m.taps] == [60, 300],
+    "keep_cap_full_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.iterations == 0 and
+        [d for d, _ in m.taps] == [60, 300],
 }
 
 

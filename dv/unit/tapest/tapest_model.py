@@ -124,6 +124,9 @@ class TapEstimator:
         self.taps = []
         self.from_grid = False
         self.exponent = 0
+        # The list is the grid estimate: its grid search committed taps (and,
+        # in the unit, never falls back, because its levels are 0)
+        self.estimate = False
 
     def load(self, which, samples):
         size = samples.shape[0]
@@ -142,9 +145,17 @@ class TapEstimator:
         length = GRID_SPAN[mode] if op == OP_SEARCH_GRID else min(search_win, size)
         first = (signed_tau(tau_c) - (length >> 1)) % size
         report = SearchReport()
+        seeded = op == OP_SEARCH_FULL and self.estimate
+        self.estimate = False
 
         if tap_cap == 0 or iter_cap == 0 or length == 0:
             report.stop = STOP_TAP_CAP if tap_cap == 0 else STOP_ITER_CAP if iter_cap == 0 else STOP_NO_CANDIDATE
+            return report
+
+        # A full-density search on the grid estimate keeps the taps outside its span
+        kept = [d for d, _ in self.taps if (d - first) % size >= length] if seeded else []
+        if len(kept) >= tap_cap:
+            report.stop = STOP_TAP_CAP
             return report
 
         span = (first + np.arange(length)) % size
@@ -189,7 +200,7 @@ class TapEstimator:
             if commit:
                 memory[where] = new
                 if committed == 0:
-                    self.taps = []
+                    self.taps = [(d, (0, 0)) for d in kept]
                     self.from_grid = op == OP_SEARCH_GRID
                     self.exponent = exponent
                 self.taps.append((delay, value))
@@ -202,7 +213,7 @@ class TapEstimator:
             report.iterations += 1
             threshold = (threshold * (fall & 0xFFFF)) >> 16
 
-            if committed == tap_cap:
+            if len(kept) + committed == tap_cap:
                 report.stop = STOP_TAP_CAP
                 break
             if lse < limit:
@@ -214,6 +225,7 @@ class TapEstimator:
 
         report.taps = committed
         report.lse = lse
+        self.estimate = op == OP_SEARCH_GRID and committed > 0
         self.check_search(report, tap_cap, iter_cap)
         return report
 
