@@ -136,3 +136,6 @@ TOP_TESTS += branch_step_2k_2b level_fade_step_2k
 
 # Channel earlier than BACKOFF
 TOP_TESTS += early_step_2k_g8 early_step_2k_g4
+
+# A decision-directed span that holds only part of the channel
+TOP_TESTS += dd_span_2k dd_span_g4_2k dd_span_2k_2b
