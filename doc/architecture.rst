@@ -168,12 +168,13 @@ it. For example, in 8K with τc = 1,024, an echo at 2,000 samples reaches the
 filter at 976, well inside the ±1,365 samples that the third-carrier grid
 passes.
 With the tap search off, τc is the main path's position in the window, which
-the guard correlator holds at ``WIN_CTRL.BACKOFF``. With it on, τc is the
-middle of the committed taps' span, kept where the grid span still covers a
-guard interval from the earliest tap, so that no path inside the guard is
-searched at its alias (the loops chapter gives the rule). An interpolation on
-a symbol's own pilots takes the middle without that clamp, because its grid
-passes only ±N/24 and the clamp could move the centre past a single path.
+the guard correlator holds at ``WIN_CTRL.BACKOFF``. With it on, the search
+takes the middle of the committed taps' span, kept where the grid span still
+covers a guard interval from the earliest tap, so that no path inside the
+guard is searched at its alias (the loops chapter gives the rule). An
+interpolation that is kept as the estimate takes the middle without that
+clamp, because the clamp can leave a single path far from the centre, and on
+a symbol's own pilots the grid passes only ±N/24.
 
 Cubic interpolation attenuates a path far from τc: in 8K at 1,024 samples
 from the centre, the two carriers between grid points keep an in-phase gain of

@@ -486,8 +486,9 @@ point described under `Mode changes`_.
        start of the next symbol to be interpolated. While ``TAP_CAP`` and
        the cap in use are both 0 it is ``WIN_CTRL.BACKOFF``, so it reads 16
        after reset. Otherwise it follows the tap list as the loops chapter
-       specifies. It is the grid centre. A one-dimensional interpolation
-       uses the unclamped centre of the same chapter, which is not readable.
+       specifies. It is the grid centre. An interpolation that is kept as
+       the estimate uses the unclamped centre of the same chapter, which is
+       not readable.
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW

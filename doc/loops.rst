@@ -430,13 +430,18 @@ Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~
 
 The interpolation centre is the delay, in samples after the window start,
-around which frequency interpolation and the grid search work. We keep two,
-because the two pilot grids pass spans of different width. The third-carrier
-grid passes ``S`` samples around the grid centre ``o_tau_c``, and a path
-outside that span is seen ``S`` samples away, at its alias. A symbol's own
+around which frequency interpolation and the grid search work. We keep two.
+The grid centre ``o_tau_c`` serves the grid search, so it keeps a whole guard
+interval from the earliest tap inside the span of the third-carrier grid,
+which passes ``S`` samples around it (a path outside that span is seen ``S``
+samples away, at its alias). The unclamped centre ``o_tau_c_1d`` sits on the
+channel itself and serves every interpolation that is kept as the estimate.
+The sequencer gives it to ``INTERP`` while the tap cap in use is 0 and to
+``REINTERP`` and ``REINTERP_DD`` in both modes, and every other job, the grid
+interpolation for the search included, takes the grid centre. A symbol's own
 pilots lie 12 carriers apart and pass only N/12 samples (±85 in 2K, ±341 in
-8K) around the one-dimensional centre ``o_tau_c_1d``. The sequencer gives a
-one-dimensional interpolation the second and every other job the first.
+8K), so a one-dimensional estimate needs the unclamped centre to hold a path
+at all.
 
 The grid centre is chosen as follows.
 
@@ -481,17 +486,22 @@ the channel. For 1/4 it keeps a single path up to ``G - floor(S/2) + 1``
 samples before the centre (172 in 2K, 684 in 8K), where the interpolator's
 gain is corrected by the gain table.
 
-The one-dimensional centre is ``BACKOFF`` without a list and ``mid`` with
-one. It takes no clamp, because the clamp only serves the grid search, and on
-own pilots it would push a single path out of the span. For example, in 2K
-with a 1/4 guard and ``BACKOFF`` = 16, ``TAP_CAP`` is written from 0 to 32 at
-symbol 10 of a frame while frame sync holds. From the next output symbol on
-the grid centre is 16 + 512 - 341 + 1 = 188, but the cap in use stays 0 until
-the frame ends, so symbols 11 to 67 are interpolated from their own pilots
-alone. Around 188 the only path, at 16, would lie 172 samples off, beyond
-±85, and every one of those symbols would leave aliased. Around
-``o_tau_c_1d`` = 16 they are interpolated exactly as before the write. In 8K
-the grid centre would be 700, 684 samples from the path.
+The unclamped centre is ``BACKOFF`` without a list and ``mid`` with
+one. It takes no clamp, because the clamp only serves the grid search. For
+example, in 2K with a 1/4 guard and ``BACKOFF`` = 16, ``TAP_CAP`` is written
+from 0 to 32 at symbol 10 of a frame while frame sync holds. From the next
+output symbol on the grid centre is 16 + 512 - 341 + 1 = 188, but the cap in
+use stays 0 until the frame ends, so symbols 11 to 67 keep the interpolated
+estimate. Around 188 the only path, at 16, would lie 172 samples off. That is
+beyond the ±85 samples of own pilots, and on the third-carrier grid it is far
+enough out that the cubic filter loses a large part of the path. Around
+``o_tau_c_1d`` = 16 they are interpolated exactly as before the write. The same
+holds for a symbol whose grid search falls back or commits nothing, which
+keeps the interpolated estimate of ``REINTERP``. In 8K the grid centre would
+be 700, 684 samples from the path. With one path at 16 and 30 dB SNR, the
+kept estimate reads 28.40 to 29.09 dB against the transmitted points when
+every search falls back (``make test-fallback_centre_2k``) and when no search
+commits a tap (``make test-search_empty_centre_2k``).
 
 Both centres are held as ``W + c`` and ``W + mid`` modulo N and handed out in
 the timing of the symbol that is interpolated next. That is the oldest of the
@@ -945,7 +955,7 @@ Ports
      - Common phase (16 bits, 2π/2^16) and timing ramp (28 bits, 2^-28 turn per carrier) for the extraction
    * - ``o_tau_c``, ``o_tau_c_1d``
      - out
-     - Grid and one-dimensional interpolation centres, 14-bit signed samples
+     - Grid centre and unclamped centre of the kept estimate, 14-bit signed samples
    * - ``o_lock``, ``o_mode``, ``o_guard``, ``o_mode_valid``, ``o_frame_sync``, ``o_acq_state``, ``o_branch_ok[b]``, ``o_win_offset``
      - out
      - Status
@@ -1102,7 +1112,7 @@ the wrong kept symbol, no emptying at a grid search and branch quality
 ignored) each made it fail. Four more deliberate test bugs in copies of the
 RTL, the drift left out of the target, its sign flipped, its rounding
 dropped and the drift lost when an alias trial moves the list, each made it
-fail as well. The alias trial in 8K runs with a drift of one sample. The one-dimensional centre is checked beside
+fail as well. The alias trial in 8K runs with a drift of one sample. The unclamped centre is checked beside
 the grid centre at every step, and for a single tap in 1/4 it must stay on
 the tap while the grid centre is clamped away from it.
 
@@ -1305,7 +1315,7 @@ its alias with lock set. In one-dimensional mode tags 24 to 29 read 5.5 to
 12.7 dB against the sent points, and in two-dimensional mode eight symbols
 read 4.3 to 12.0 dB. The tests print these symbols and do not judge them.
 
-``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
+``place_centre_1d_2k`` is a ``make long`` test of the unclamped centre
 (175 to 200 s of CPU time in two runs). It sends a single path at 25 dB SNR in 2K with a
 1/4 guard in one-dimensional mode, with ``BACKOFF`` = 16 and the tap cap at
 0. After an output symbol between 17 and 30 of a synchronized frame has left,
@@ -1319,3 +1329,9 @@ reach 22.9 dB or more. In a copy of the RTL where every job takes the grid
 centre, as before the one-dimensional centre existed, the 50 symbols were
 interpolated around 188 and read -2.6 to -3.2 dB at best against any sent
 symbol, and the test failed.
+
+``place_centre_2d_2k`` (``make long``, 94 s of CPU time) runs the same case in
+two-dimensional mode, where the symbols up to the next frame keep the
+interpolated estimate of the third-carrier grid. Every one of them must be
+interpolated around 16. At seed 1 the 50 symbols of the write's frame read
+23.45 to 24.12 dB, as do the symbols before the write (23.34 to 24.04 dB).

@@ -387,17 +387,18 @@ decide the branches of that symbol's list. ``o_dd_active`` is the copied enable
 and a non-zero copied tap cap. After reset the copies are 2D, pass off, QPSK
 and all caps and thresholds 0, until the first output symbol copies them.
 
-The two interpolation centres from the loops (``i_tau_c`` for the
-third-carrier grid and ``i_tau_c_1d`` for own pilots) are copied at the same
-point for every output symbol, whatever the frame fields say. They follow the
-channel and the window rather than a register, and the loops hand them out in
-the timing of the next interpolated symbol, so a copy held until the next
-frame start would describe the wrong window. Each job then takes one of them
-on ``o_fint_tau_c``, set when its step is issued. ``INTERP``, ``REINTERP`` and
-``REINTERP_DD`` take the one-dimensional centre when their interpolation is
-one-dimensional (``o_grid_est_mode`` is 1D, so the copied mode is 1D and, for
-``INTERP``, the copied tap cap is 0). Every other job, grid interpolation,
-searches and tap values, takes the grid centre. Both copies are 0 after reset.
+The two interpolation centres from the loops (the grid centre ``i_tau_c``
+and the unclamped centre ``i_tau_c_1d``) are copied at the same point for
+every output symbol, whatever the frame fields say. They follow the channel
+and the window rather than a register, and the loops hand them out in the
+timing of the next interpolated symbol, so a copy held until the next frame
+start would describe the wrong window. Each job then takes one of them on
+``o_fint_tau_c``, set when its step is issued. An interpolation that becomes
+the estimate takes the unclamped centre in both modes: ``INTERP`` while the
+copied tap cap is 0, and ``REINTERP`` and ``REINTERP_DD`` always. Every other
+job takes the grid centre, which is the ``INTERP`` of the third-carrier grid
+for the search, the searches and the tap values. Both copies are 0 after
+reset.
 
 Enable, stop and flush
 ----------------------
@@ -500,7 +501,7 @@ Ports
      - Loops decision and final descriptor
    * - ``i_tau_c``, ``i_tau_c_1d``, ``o_fint_tau_c``
      - in, in, out
-     - Grid and one-dimensional interpolation centres, copied for every output symbol, and the centre of the running job
+     - Grid and unclamped interpolation centres, copied for every output symbol, and the centre of the running job
    * - ``o_fft_start[b]``, ``o_fft_inverse``, ``o_fft_mode``, ``o_fft_src_sample``, ``o_fft_src_half``, ``o_fft_src_set[b]``
      - out
      - Transform job
@@ -598,8 +599,8 @@ length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
 grant must carry the window's mode and every transform the mode of its symbol.
 The run covers about 440 output symbols and 40 to 100 drops, a flush in
 mid-symbol, both centres changed after every output symbol (about 150 copies
-change them in mid-frame while frame fields are set, and about 200 jobs take
-the one-dimensional centre), a flush during a 3,000-cycle tap job with windows arriving while
+change them in mid-frame while frame fields are set, and 230 one-dimensional
+and 97 two-dimensional interpolations take the unclamped centre), a flush during a 3,000-cycle tap job with windows arriving while
 it drains, a stop with a symbol on the output, a stop with the signal gone and
 a window open (stopped within four cycles, one capture abort), a stop during a
 2,000-cycle tap job (stopped within four cycles, no step started until it

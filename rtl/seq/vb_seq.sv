@@ -231,7 +231,7 @@ module vb_seq
   logic dd_enable;
   logic signed [TAU_W-1:0] tau_c_grid;
   logic signed [TAU_W-1:0] tau_c_1d;
-  logic centre_1d;
+  logic centre_kept;
   logic signed [TAU_W-1:0] fint_tau_c_r;
 
   // Enable, stop and flush
@@ -745,17 +745,18 @@ module vb_seq
       .o_tau_c_1d     (tau_c_1d)
   );
 
-  // Centre of every job, set when its step issues. A one-dimensional
-  // interpolation must not use the centre clamped for the third-carrier grid,
-  // because its own pilots pass only N/12 samples around it.
-  assign centre_1d = (o_grid_est_mode == EST_1D) &&
-      ((step_r == STEP_INTERP) || (step_r == STEP_REINTERP) || (step_r == STEP_REINTERP_DD));
+  // Centre of every job, set when its step issues. An interpolation that
+  // becomes the estimate takes the unclamped centre, in both modes. The clamp
+  // only keeps a guard interval inside the grid search's span, and at a 1/4
+  // guard it leaves a single path 172 samples (684 in 8K) off the centre.
+  assign centre_kept = ((step_r == STEP_INTERP) && (tap_cap == '0)) ||
+      (step_r == STEP_REINTERP) || (step_r == STEP_REINTERP_DD);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fint_tau_c_r <= '0;
     end else if (issue_r) begin
-      fint_tau_c_r <= centre_1d ? tau_c_1d : tau_c_grid;
+      fint_tau_c_r <= centre_kept ? tau_c_1d : tau_c_grid;
     end
   end
 

@@ -356,8 +356,7 @@ endclass
 // estimate, which must meet the MER bound. The near form fixes the echo 24
 // samples after the main path, the drawn one lies 196 samples after it.
 // Without a list the grid centre in 1/4 guard sits 172 samples past BACKOFF,
-// so the interpolation is centred far from both paths. The 1/32 form keeps
-// it at BACKOFF.
+// but the kept estimate is interpolated around BACKOFF, as in the 1/32 form.
 class tap_reject_test extends tap_stop_test;
   function new(vb_env env, string test_name, int echo_delay, guard_e guard);
     super.new(env, test_name);

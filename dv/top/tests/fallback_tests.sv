@@ -14,11 +14,11 @@
 // the interpolation that rebuilds the estimate. fallback_grid_2k sets only the
 // grid level, so the decision-directed search starts from the interpolated
 // estimate and its own taps make the output estimate. These two runs are not
-// held to the 15 dB MER bound, because the interpolated estimate reads 12.9
-// to 13.8 dB on this channel at seed 1. fallback_none_2k sets both levels to
-// 509, the firmware rule of the tap estimator chapter at the run's 25 dB SNR,
-// at which this channel must never fall back, and its outputs must meet the
-// bound.
+// held to the 15 dB MER bound. At seed 1 fallback_2k reads 15.5 to 19.0 dB
+// and fallback_grid_2k 18.1 to 19.0 dB on this channel. fallback_none_2k sets
+// both levels to 509, the firmware rule of the tap estimator chapter at the
+// run's 25 dB SNR, at which this channel must never fall back, and its
+// outputs must meet the bound.
 class fallback_test extends dd_echo_test;
   logic [15:0] level = 16'd1;
   logic [15:0] dd_level = 16'd1;

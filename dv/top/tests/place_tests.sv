@@ -490,15 +490,16 @@ class place_test extends path_test;
   endtask
 endclass
 
-// A single path at 2K 1/4 in one-dimensional mode, with the tap search turned
-// on by writing EST_CTRL.TAP_CAP in mid-frame while frame sync holds. The cap
-// in use stays 0 until the next frame starts, so the symbols up to then are
-// interpolated from their own pilots alone. Their grid passes only N/24 = 85
-// samples either side of the centre, so the centre must stay on the path and
-// not move to the clamped grid centre that the programmed cap already
-// selects. We check the centre and mode of those interpolations and judge
-// every symbol after the write, up to a few symbols into the next frame,
-// against the transmitted points.
+// A single path at 2K 1/4, with the tap search turned on by writing
+// EST_CTRL.TAP_CAP in mid-frame while frame sync holds. The cap in use stays 0
+// until the next frame starts, so the symbols up to then keep the interpolated
+// estimate. In one-dimensional mode they are interpolated from their own
+// pilots alone, whose grid passes only N/24 = 85 samples either side of the
+// centre. The centre must stay on the path in both modes and not move to the
+// clamped grid centre that the programmed cap already selects. We check the
+// centre and mode of those interpolations and judge every symbol after the
+// write, up to a few symbols into the next frame, against the transmitted
+// points.
 class centre_1d_test extends place_test;
   localparam int WRITE_FROM = 17;
   localparam int WRITE_TO = 30;
@@ -521,7 +522,9 @@ class centre_1d_test extends place_test;
   endfunction
 
   virtual function string name();
-    return "place_centre_1d_2k: single path 2K 1/4 one-dimensional, tap cap written in mid-frame";
+    return est_1d ?
+        "place_centre_1d_2k: single path 2K 1/4 one-dimensional, tap cap written in mid-frame" :
+        "place_centre_2d_2k: single path 2K 1/4, tap cap written in mid-frame";
   endfunction
 
   // Centre and mode of the first frequency interpolation of an output symbol,
@@ -620,7 +623,7 @@ class centre_1d_test extends place_test;
         in_frame++;
         if (!interp_of(tag_of(i), tau_c, est_mode))
           $fatal(1, "%s: no interpolation job for output tag %0d", what, tag_of(i));
-        if (est_mode != EST_1D || tau_c != BACKOFF) begin
+        if (est_mode != (est_1d ? EST_1D : EST_2D) || tau_c != BACKOFF) begin
           centre_wrong++;
           $display("%s: output tag %0d (symbol %0d) interpolated in mode %0d around %0d", what,
                    tag_of(i), user[23:17], est_mode, tau_c);
@@ -643,7 +646,7 @@ class centre_1d_test extends place_test;
     if (centre_wrong != 0 || low_count != 0)
       $fatal(
           1,
-          "%s: %0d symbols of the frame not interpolated one-dimensionally around %0d, %0d output symbols below %.1f dB against the transmitted points",
+          "%s: %0d symbols of the frame not interpolated in their own mode around %0d, %0d output symbols below %.1f dB against the transmitted points",
           what,
           centre_wrong,
           BACKOFF,
@@ -657,8 +660,9 @@ endclass
 function automatic vb_test create_place_test(string name, vb_env env);
   place_test place;
   centre_1d_test centre_1d;
-  if (name == "place_centre_1d_2k") begin
+  if (name == "place_centre_1d_2k" || name == "place_centre_2d_2k") begin
     centre_1d = new(env);
+    centre_1d.est_1d = (name == "place_centre_1d_2k");
     return centre_1d;
   end
   case (name)

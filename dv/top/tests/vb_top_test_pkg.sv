@@ -41,6 +41,7 @@ package vb_top_test_pkg;
   `include "level_tests.sv"
   `include "noise_tests.sv"
   `include "fallback_tests.sv"
+  `include "centre_tests.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -265,6 +266,8 @@ package vb_top_test_pkg;
         found = create_noise_test(name, env);
         if (found != null) return found;
         found = create_fallback_test(name, env);
+        if (found != null) return found;
+        found = create_centre_test(name, env);
         if (found != null) return found;
         found = create_phase_echo_test(name, env);
         if (found != null) return found;

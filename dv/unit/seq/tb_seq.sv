@@ -401,6 +401,7 @@ module tb_seq;
   int ref_tau_c_1d;
   int centre_checks;
   int centre_1d_checks;
+  int centre_2d_checks;
   int centre_mid_frame;
   int ref_occ_start;
   bit ref_occ_check;
@@ -1209,18 +1210,19 @@ module tb_seq;
           $fatal(1, "grid jobs of output tag %0d in estimation mode %0d", out_desc.tag,
                  grid_est_mode);
         end
-        // Interpolations on own pilots take the one-dimensional centre
+        // Interpolations that become the estimate take the unclamped centre,
+        // and only the grid interpolation for the search takes the grid centre
         if (kind == K_INTERP || kind == K_SEARCH_GRID || kind == K_SEARCH_FULL || kind == K_VALUES) begin
           int want_tau;
-          bit one_dim;
-          one_dim = (kind == K_INTERP) &&
-              (((ref_pos == POS_INTERP && ref_tap_cap != 0) ? EST_2D : ref_est_mode) == EST_1D);
-          want_tau = one_dim ? ref_tau_c_1d : ref_tau_c;
+          bit kept;
+          kept = (kind == K_INTERP) && !(ref_pos == POS_INTERP && ref_tap_cap != 0);
+          want_tau = kept ? ref_tau_c_1d : ref_tau_c;
           centre_checks++;
-          if (one_dim) centre_1d_checks++;
+          if (kept && ref_est_mode == EST_1D) centre_1d_checks++;
+          if (kept && ref_est_mode == EST_2D) centre_2d_checks++;
           if (int'(fint_tau_c) != want_tau) begin
             $fatal(1, "%s of output tag %0d with centre %0d, expected %0d (%s)", kind.name(),
-                   out_desc.tag, fint_tau_c, want_tau, one_dim ? "one-dimensional" : "grid");
+                   out_desc.tag, fint_tau_c, want_tau, kept ? "unclamped" : "grid");
           end
         end
         if (kind == K_INTERP && ref_pos == POS_INTERP) begin
@@ -1542,8 +1544,9 @@ module tb_seq;
     $display("seq: %0d capture modes checked, %0d client responses routed", mode_checks,
              responses_checked);
     $display("seq: %0d estimate exponents checked at equalizer starts", exp_checks);
-    $display("seq: %0d job centres checked, %0d one-dimensional, %0d copies changed mid-frame",
-             centre_checks, centre_1d_checks, centre_mid_frame);
+    $display(
+        "seq: %0d job centres checked, %0d unclamped in one dimension and %0d in two, %0d copies changed mid-frame",
+        centre_checks, centre_1d_checks, centre_2d_checks, centre_mid_frame);
     $display("seq: %0d alias trials (%0d one-dimensional), %0d results compared, %0d moved the list, %0d cycles of values steps held by the check (%0d one-dimensional)",
              trials, trials_1d, trial_results, trial_wins, pending_waits, pending_waits_1d);
     if (trials == 0 || trials_1d == 0 || trial_wins == 0 || trial_wins == trial_results ||
@@ -1553,7 +1556,7 @@ module tb_seq;
              want_results.size(), seen_results.size());
     if (ignored_windows == 0 || drops == 0 || outputs < 300 || slips == 0 || shadow_checks < 100 ||
         responses_checked < 1000 || exp_checks < 300 || centre_1d_checks < 50 ||
-        centre_mid_frame < 50) begin
+        centre_2d_checks < 50 || centre_mid_frame < 50) begin
       $fatal(1, "test did not reach its coverage goals");
     end
     $display("TEST PASSED");

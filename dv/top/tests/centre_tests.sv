@@ -1,0 +1,125 @@
+// Interpolation centre of the kept estimate
+
+// One flat path at 2K 1/4 and 30 dB SNR. An estimate interpolated around the
+// path carries about the noise of the boosted pilots and reads near 28 dB, so
+// every output symbol must reach 25 dB against the transmitted points here.
+class centre_test extends place_test;
+  localparam real KEPT_MER_DB = 25.0;
+  localparam int SEARCH_WIN = 683;
+  localparam logic [15:0] TAP_THRESH_START = 16'd2728;
+  localparam logic [15:0] TAP_THRESH_FALL = 16'd55705;
+
+  string test_name;
+  logic [15:0] fallback_level = '0;
+  int outputs_wanted = 10;
+
+  function new(vb_env env, string test_name);
+    super.new(env, "single_path", MODE_2K, GUARD_1_4);
+    this.test_name = test_name;
+    salt = 151;
+    margin = BACKOFF;
+    mer_min_db = KEPT_MER_DB;
+    signal_symbols = 40;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2560.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return {test_name, ": ", super.name()};
+  endfunction
+
+  virtual function bit enough();
+    return board.items.size() >= outputs_wanted;
+  endfunction
+
+  // Cold start with the firmware gain table, the search settings of the case
+  // and the fallback level
+  task start_case();
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    load_estimator_tables(SEARCH_WIN, iter_cap, tap_cap, TAP_THRESH_START, TAP_THRESH_FALL);
+    env.write(REG_FALLBACK, {16'h0, fallback_level});
+    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF), 4'b0, 12'(margin)});
+    start_watch();
+    enable(ctrl_value());
+    start_signal();
+  endtask
+
+  // Grid searches that ran to the end, and how many of them committed a tap
+  function void count_searches(output int searches, output int with_taps);
+    searches  = 0;
+    with_taps = 0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID)) continue;
+      searches++;
+      if (job.search_taps != 0) with_taps++;
+    end
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] value;
+    int searches;
+    int with_taps;
+    int drops;
+
+    start_case();
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+
+    check_outputs(0, what);
+    count_searches(searches, with_taps);
+    env.read(REG_CNT_FALLBACK, value);
+    $display("%s: %0d grid searches, %0d with taps, CNT_FALLBACK %0d, model %0d of %0d symbols",
+             what, searches, with_taps, value, model.fallback_symbols, board.items.size());
+    if (searches < outputs_wanted)
+      $fatal(1, "%s: %0d grid searches for %0d output symbols", what, searches, board.items.size());
+    if (value != 32'(model.fallback_symbols))
+      $fatal(1, "%s: CNT_FALLBACK %0d, model %0d", what, value, model.fallback_symbols);
+    if (fallback_level != '0 && (with_taps != searches || model.fallback_symbols != board.items.size()))
+      $fatal(
+          1,
+          "%s: %0d of %0d searches committed taps, %0d symbols fell back",
+          what,
+          with_taps,
+          searches,
+          model.fallback_symbols
+      );
+    if (fallback_level == '0 && (with_taps != 0 || value != 0))
+      $fatal(
+          1,
+          "%s: %0d of %0d searches committed taps, CNT_FALLBACK %0d",
+          what,
+          with_taps,
+          searches,
+          value
+      );
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_centre_test(string name, vb_env env);
+  centre_test test;
+  case (name)
+    // Every search with taps falls back
+    "fallback_centre_2k": begin
+      test = new(env, name);
+      test.fallback_level = 16'd1;
+      return test;
+    end
+    // No search commits a tap
+    "search_empty_centre_2k": begin
+      test = new(env, name);
+      test.iter_cap = 0;
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
