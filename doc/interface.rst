@@ -484,11 +484,12 @@ point described under `Mode changes`_.
      - 0x0000_0010
      - 13:0 interpolation centre delay, signed samples after the window
        start of the next symbol to be interpolated. While ``TAP_CAP`` and
-       the cap in use are both 0 it is ``WIN_CTRL.BACKOFF``, so it reads 16
-       after reset. Otherwise it follows the tap list as the loops chapter
-       specifies. It is the grid centre. An interpolation that is kept as
-       the estimate uses the unclamped centre of the same chapter, which is
-       not readable.
+       the cap in use are both 0 it is the back-off centre of the loops
+       chapter, which is ``WIN_CTRL.BACKOFF`` once the window has settled and
+       while no window runs, so it reads 16 after reset. Otherwise it
+       follows the tap list as the loops chapter specifies. It is the grid
+       centre. An interpolation that is kept as the estimate uses the
+       unclamped centre of the same chapter, which is not readable.
    * - 0x00C0
      - ``SNAP_CTRL``
      - RW

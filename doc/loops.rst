@@ -443,22 +443,27 @@ pilots lie 12 carriers apart and pass only N/12 samples (±85 in 2K, ±341 in
 8K), so a one-dimensional estimate needs the unclamped centre to hold a path
 at all.
 
+Both start from the back-off centre, the position of the main path in the
+window as the guard correlator places it. Once the window has settled it is
+``BACKOFF``. The end of this section gives how it is held while the window
+moves.
+
 The grid centre is chosen as follows.
 
 * With the tap cap at 0, both the one the job list uses and the programmed
-  ``EST_CTRL.TAP_CAP``, it is ``BACKOFF``, where the guard correlator holds
-  the earliest path. The interpolated estimate is used as it is, so a channel
-  longer than ``floor(S/2)`` (341 samples in 2K, 1,365 in 8K) reaches past the
-  span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
+  ``EST_CTRL.TAP_CAP``, it is the back-off centre, where the guard correlator
+  holds the earliest path. The interpolated estimate is used as it is, so a
+  channel longer than ``floor(S/2)`` (341 samples in 2K, 1,365 in 8K) reaches
+  past the span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
   over 501 samples) the float model on ideal reception reads 3.65 dB with the
   window placed by the guard correlator, where it read 6.77 dB with the window
   placed from the peak of the correlation alone, 80 samples later than from
   its rise (``make test-rand_2k_b``). A centre placed later by part of
   the channel spread could recover this. It is not built.
-* With either cap above 0 and no list since the last restart, it is
-  ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
-  only tap sits at ``BACKOFF``. The programmed cap counts because the
-  sequencer copies the centre for every output symbol, while a new cap waits
+* With either cap above 0 and no list since the last restart, it is the
+  back-off centre plus ``max(0, G - floor(S/2) + 1)``, the rule below for a
+  list whose only tap sits at the back-off centre. The programmed cap counts
+  because the sequencer copies the centre for every output symbol, while a new cap waits
   for the next frame start when frame sync holds. If only the cap in use
   counted, the first search would run around ``BACKOFF``, and in 8K with a
   1/4 guard an echo 1,500 samples late would enter the first list as a
@@ -486,7 +491,7 @@ the channel. For 1/4 it keeps a single path up to ``G - floor(S/2) + 1``
 samples before the centre (172 in 2K, 684 in 8K), where the interpolator's
 gain is corrected by the gain table.
 
-The unclamped centre is ``BACKOFF`` without a list and ``mid`` with
+The unclamped centre is the back-off centre without a list and ``mid`` with
 one. It takes no clamp, because the clamp only serves the grid search. For
 example, in 2K with a 1/4 guard and ``BACKOFF`` = 16, ``TAP_CAP`` is written
 from 0 to 32 at symbol 10 of a frame while frame sync holds. From the next
@@ -510,6 +515,22 @@ has just been acknowledged and n-3 is the oldest symbol in the data delay. We
 keep the window offsets of the last four kept symbols for this, cleared at
 every restart, and output each held value minus the oldest, wrapped into
 [-N/2, N/2).
+
+The back-off centre is held in the same way. The window timing keeps the
+window offset of the period in which the guard correlator's last symbol start
+fell, plus its window sample ``c``, less ``P`` when the start belongs to the
+next window (``d >= P/2`` above). Every start updates it, judged or not. Once
+the window has settled this is ``W + BACKOFF``, and we hand out the held value
+minus the oldest kept offset, wrapped as above. Before the first start after
+an arm (and after reset, a stop or a restart) the back-off centre is
+``BACKOFF`` itself. Because ``WIN_CTRL`` is not shadowed, a new ``BACKOFF``
+moves the window while the path stays where it is in the input, and the
+symbols already captured keep the path at the old back-off. For example, in
+2K with a 1/4 guard the path is held at 16 and ``BACKOFF`` is written to 205.
+The next start still falls at 16, so the window moves 128 and then 61 samples
+earlier, and the symbols are interpolated around 16, 144 and then 205, each
+around the path in its own window (``make test-backoff_move_2k``, 28.47 to
+29.11 dB on every symbol).
 
 Aliases the rule cannot tell apart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1114,7 +1135,11 @@ RTL, the drift left out of the target, its sign flipped, its rounding
 dropped and the drift lost when an alias trial moves the list, each made it
 fail as well. The alias trial in 8K runs with a drift of one sample. The unclamped centre is checked beside
 the grid centre at every step, and for a single tap in 1/4 it must stay on
-the tap while the grid centre is clamped away from it.
+the tap while the grid centre is clamped away from it. The test's guard
+correlator gives only the start that fixes the first window, at the
+back-off of window offset 0, so after four symbols kept 100 samples later
+both centres without a list must read the back-off 100 samples earlier, with
+the tap cap at 0 and with a cap programmed.
 
 The alias trial is checked in the same test against a model of its rule: the
 armed flag and ``o_alias_from`` of every list, a winning result (8K, 1/4

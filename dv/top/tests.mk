@@ -127,7 +127,6 @@ TOP_TESTS += alias_late_echo_1d_2k
 TOP_TESTS += phase_echo_n12_2k
 TOP_LONG_TESTS += phase_echo_n12_8k
 
-# Kept estimate centred on the channel after a fallback, an empty search and
-# a tap cap written in mid-frame
-TOP_TESTS += fallback_centre_2k search_empty_centre_2k
+# Centre of the kept estimate
+TOP_TESTS += fallback_centre_2k search_empty_centre_2k backoff_move_2k
 TOP_LONG_TESTS += place_centre_2d_2k

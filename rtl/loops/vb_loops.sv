@@ -211,6 +211,8 @@ module vb_loops
   logic win_armed;
   logic win_start;
   logic [FFT_LOG2_MAX-1:0] win_offset;
+  logic start_valid;
+  logic [FFT_LOG2_MAX-1:0] start_offset;
   logic list_new;
   /* verilator lint_off UNUSEDSIGNAL */
   // The tag, epoch, taps as found and count identify the list in simulation only
@@ -797,7 +799,9 @@ module vb_loops
       .i_list_earliest(list_target),
       .o_armed        (win_armed),
       .o_win_start    (win_start),
-      .o_win_offset   (win_offset)
+      .o_win_offset   (win_offset),
+      .o_start_valid  (start_valid),
+      .o_start_offset (start_offset)
   );
 
   vb_loops_place #(
@@ -809,6 +813,8 @@ module vb_loops
       .i_taps_on      (i_taps_on),
       .i_taps_next    (i_taps_next),
       .i_backoff      (i_backoff),
+      .i_start_valid  (start_valid),
+      .i_start_offset (start_offset),
       .i_mode         (mode_r),
       .i_guard        (guard_r),
       .i_search_start (i_search_start),

@@ -6,8 +6,9 @@
 // passes are merged into one list, tagged with the searched symbol's
 // descriptor, and its centre is clamped so that the grid span always covers a
 // guard interval from the earliest tap. A second, unclamped centre serves
-// interpolation on a symbol's own pilots. Both are handed on in the timing of
-// the oldest symbol in the data delay, which is interpolated next. A list
+// every interpolation that becomes the estimate. Both, and the back-off
+// centre that stands in for them without a list, are handed on in the timing
+// of the oldest symbol in the data delay, which is interpolated next. A list
 // whose latest taps could be the alias of a pre-echo is armed for a trial, and
 // when the trial wins those taps are moved one grid span earlier. The window
 // target takes the earliest tap plus the drift that the searched symbol's
@@ -24,6 +25,8 @@ module vb_loops_place
     input logic i_taps_on,
     input logic i_taps_next,
     input logic [11:0] i_backoff,
+    input logic i_start_valid,
+    input logic [FFT_LOG2_MAX-1:0] i_start_offset,
     input fft_mode_e i_mode,
     input guard_e i_guard,
 
@@ -161,6 +164,7 @@ module vb_loops_place
   logic [FFT_LOG2_MAX-1:0] centre_abs_r;
   logic [FFT_LOG2_MAX-1:0] mid_abs_r;
   logic [FFT_LOG2_MAX-1:0] history_r[HISTORY];
+  logic signed [TAU_W-1:0] backoff_centre_r;
   logic signed [TAU_W-1:0] tau_c_r;
   logic signed [TAU_W-1:0] tau_c_1d_r;
 
@@ -553,13 +557,28 @@ module vb_loops_place
     end
   end
 
+  // Back-off centre, held like a list centre. A new BACKOFF moves the window
+  // over several periods while the path stays put, so the symbols captured
+  // before the move still hold the path at the old back-off.
+  always_ff @(posedge i_clk) begin
+    logic [FFT_LOG2_MAX-1:0] relative;
+    relative = i_start_offset - history_r[HISTORY-1];
+    if (!i_start_valid) begin
+      backoff_centre_r <= signed'(TAU_W'(i_backoff));
+    end else if (i_mode == MODE_8K) begin
+      backoff_centre_r <= TAU_W'(signed'(relative));
+    end else begin
+      backoff_centre_r <= TAU_W'(signed'(relative[FFT_LOG2_2K-1:0]));
+    end
+  end
+
   // With taps on and no list yet, the same clamp as for a list whose only
   // tap sits at the back-off
   always_ff @(posedge i_clk) begin
     logic signed [TAU_W:0] backoff;
     logic signed [TAU_W:0] raise;
     logic [FFT_LOG2_MAX-1:0] relative;
-    backoff = (TAU_W + 1)'(i_backoff);
+    backoff = (TAU_W + 1)'(backoff_centre_r);
     raise = guard_length(i_mode, i_guard) - half_span(i_mode) + 1'b1;
     relative = centre_abs_r - history_r[HISTORY-1];
     if (!centre_valid_r) begin
@@ -571,14 +590,14 @@ module vb_loops_place
     end
   end
 
-  // One-dimensional centre, the unclamped middle of the list. Own pilots 12
-  // carriers apart pass only N/12 samples, so the clamp above would put a
-  // single path outside that span.
+  // Unclamped centre, the middle of the list, for every interpolation that
+  // becomes the estimate. Own pilots 12 carriers apart pass only N/12 samples,
+  // so the clamp above would put a single path outside that span.
   always_ff @(posedge i_clk) begin
     logic [FFT_LOG2_MAX-1:0] relative;
     relative = mid_abs_r - history_r[HISTORY-1];
     if (!centre_valid_r) begin
-      tau_c_1d_r <= signed'(TAU_W'(i_backoff));
+      tau_c_1d_r <= backoff_centre_r;
     end else if (list_mode_r == MODE_8K) begin
       tau_c_1d_r <= TAU_W'(signed'(relative));
     end else begin
@@ -592,7 +611,7 @@ module vb_loops_place
   // cap counts too. Otherwise the first search after the tap search is turned
   // on runs around the back-off and may commit an alias, which later lists
   // would keep.
-  assign o_tau_c = (i_taps_on || i_taps_next) ? tau_c_r : signed'(TAU_W'(i_backoff));
+  assign o_tau_c = (i_taps_on || i_taps_next) ? tau_c_r : backoff_centre_r;
   assign o_tau_c_1d = tau_c_1d_r;
 
   assign o_list_new = list_new_r;

@@ -31,7 +31,9 @@ module vb_loops_window
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           o_armed,
     output logic                           o_win_start,
-    output logic        [FFT_LOG2_MAX-1:0] o_win_offset
+    output logic        [FFT_LOG2_MAX-1:0] o_win_offset,
+    output logic                           o_start_valid,
+    output logic        [FFT_LOG2_MAX-1:0] o_start_offset
 );
 
   localparam int COUNT_W = FFT_LOG2_MAX + 1;
@@ -60,6 +62,11 @@ module vb_loops_window
   logic apply_r;
   logic signed [MOVE_W-1:0] pending_r, pending_nxt;
   logic settle_r, settle_nxt;
+
+  // Last symbol start in the timing of window offset 0
+  logic [FFT_LOG2_MAX-1:0] sym_offset_r, sym_offset_nxt;
+  logic wrap_r;
+  logic [FFT_LOG2_MAX-1:0] start_offset_r;
 
   // Placement from the tap list
   logic tap_mode_r;
@@ -125,8 +132,24 @@ module vb_loops_window
     diff_r <= signed'({1'b0, sym_pos_r}) - signed'({1'b0, COUNT_W'(i_backoff)});
     if (diff_r >= signed'({2'b00, period_r[COUNT_W-1:1]})) begin
       wrapped_r <= diff_r - signed'({1'b0, period_r});
+      wrap_r <= 1'b1;
     end else begin
       wrapped_r <= diff_r;
+      wrap_r <= 1'b0;
+    end
+  end
+
+  // Window offset plus the sample of the last symbol start, less a period when
+  // the start belongs to the next window. The guard correlator holds the main
+  // path there, so the back-off centre of any window is this minus its offset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_offset_r <= '0;
+    end else if (state_r != WIN_RUN) begin
+      start_offset_r <= FFT_LOG2_MAX'(i_backoff) & mask_r;
+    end else if (apply_r) begin
+      start_offset_r <= (sym_offset_r + FFT_LOG2_MAX'(sym_pos_r) -
+                         (wrap_r ? FFT_LOG2_MAX'(period_r) : '0)) & mask_r;
     end
   end
 
@@ -137,6 +160,7 @@ module vb_loops_window
     offset_nxt = offset_r;
     judge_nxt = 1'b0;
     sym_pos_nxt = sym_pos_r;
+    sym_offset_nxt = sym_offset_r;
     pending_nxt = pending_r;
     settle_nxt = settle_r;
 
@@ -158,8 +182,9 @@ module vb_loops_window
       end
       WIN_RUN: begin
         if (i_valid && i_sym_start) begin
-          judge_nxt   = 1'b1;
+          judge_nxt = 1'b1;
           sym_pos_nxt = count_r;
+          sym_offset_nxt = offset_r;
         end
 
         // The start of the period after a move is not judged, because its
@@ -205,6 +230,7 @@ module vb_loops_window
       decide_r <= 1'b0;
       apply_r <= 1'b0;
       sym_pos_r <= '0;
+      sym_offset_r <= '0;
       pending_r <= '0;
       settle_r <= 1'b0;
     end else begin
@@ -216,6 +242,7 @@ module vb_loops_window
       decide_r <= judge_r;
       apply_r <= decide_r;
       sym_pos_r <= sym_pos_nxt;
+      sym_offset_r <= sym_offset_nxt;
       pending_r <= pending_nxt;
       settle_r <= settle_nxt;
     end
@@ -224,6 +251,8 @@ module vb_loops_window
   assign o_armed = (state_r != WIN_OFF);
   assign o_win_start = (state_r == WIN_RUN) && i_valid && (count_r == '0) && !i_disarm;
   assign o_win_offset = offset_r;
+  assign o_start_valid = (state_r == WIN_RUN);
+  assign o_start_offset = start_offset_r;
 
   // Checks
 `ifndef SYNTHESIS

@@ -25,6 +25,8 @@ module tb_place;
   logic armed;
   logic win_start;
   logic [FFT_LOG2_MAX-1:0] win_offset;
+  logic start_valid;
+  logic [FFT_LOG2_MAX-1:0] start_offset;
 
   // Tap list
   logic taps_on;
@@ -70,6 +72,8 @@ module tb_place;
       .i_taps_on      (taps_on),
       .i_taps_next    (taps_next),
       .i_backoff      (12'(BACKOFF)),
+      .i_start_valid  (start_valid),
+      .i_start_offset (start_offset),
       .i_mode         (mode),
       .i_guard        (guard),
       .i_search_start (search_start),
@@ -121,7 +125,9 @@ module tb_place;
       .i_list_earliest(list_target),
       .o_armed        (armed),
       .o_win_start    (win_start),
-      .o_win_offset   (win_offset)
+      .o_win_offset   (win_offset),
+      .o_start_valid  (start_valid),
+      .o_start_offset (start_offset)
   );
 
   // Model state
@@ -427,19 +433,26 @@ module tb_place;
   task automatic expect_tau_c(string what);
     int want;
     int raise = guard_samples - half_span + 1;
+    int oldest;
+    int backoff_centre;
     wait_cycles(8);
-    if (!taps_on && !taps_next) want = BACKOFF;
-    else if (centre_abs < 0) want = (raise > 0) ? BACKOFF + raise : BACKOFF;
-    else want = wrap(centre_abs - ((kept_offsets.size() >= 4) ? kept_offsets[3] : 0));
+
+    // The only symbol start falls at the back-off of window offset 0, so
+    // without a list the centre is the back-off less the oldest kept offset
+    oldest = (kept_offsets.size() >= 4) ? kept_offsets[3] : 0;
+    backoff_centre = start_sent ? wrap(BACKOFF - oldest) : BACKOFF;
+    if (!taps_on && !taps_next) want = backoff_centre;
+    else if (centre_abs < 0) want = (raise > 0) ? backoff_centre + raise : backoff_centre;
+    else want = wrap(centre_abs - oldest);
     if (int'(tau_c) != want) fail($sformatf("%s: tau_c %0d, expected %0d", what, tau_c, want));
     else $display("%s: tau_c %0d", what, tau_c);
 
-    // One-dimensional centre, the list middle without the clamp
-    if (centre_abs < 0) want = BACKOFF;
-    else want = wrap(mid_abs - ((kept_offsets.size() >= 4) ? kept_offsets[3] : 0));
+    // Centre of the kept estimate, the list middle without the clamp
+    if (centre_abs < 0) want = backoff_centre;
+    else want = wrap(mid_abs - oldest);
     if (int'(tau_c_1d) != want)
-      fail($sformatf("%s: one-dimensional tau_c %0d, expected %0d", what, tau_c_1d, want));
-    else $display("%s: one-dimensional tau_c %0d", what, tau_c_1d);
+      fail($sformatf("%s: unclamped tau_c %0d, expected %0d", what, tau_c_1d, want));
+    else $display("%s: unclamped tau_c %0d", what, tau_c_1d);
   endtask
 
   // Every period after the list: its move is the error to the target clipped
@@ -662,6 +675,14 @@ module tb_place;
     expect_tau_c("tap cap at 0, still programmed above 0");
     taps_next = 1'b0;
     expect_tau_c("tap cap back to 0");
+
+    // Symbols captured 100 samples later than the start hold the path 100
+    // samples earlier
+    for (int k = 0; k < 4; k++) kept(100);
+    expect_tau_c("tap cap 0, kept symbols 100 samples later");
+    taps_next = 1'b1;
+    expect_tau_c("tap cap programmed, kept symbols 100 samples later");
+    taps_next = 1'b0;
 
     // In 1/4 a programmed cap already moves the centre off the back-off, so
     // that the first search does not run around it
