@@ -434,30 +434,40 @@ Interpolation centre
 ~~~~~~~~~~~~~~~~~~~~
 
 The interpolation centre is the delay, in samples after the window start,
-around which frequency interpolation and the grid search work. We keep two,
-because the two pilot grids pass spans of different width. The third-carrier
-grid passes ``S`` samples around the grid centre ``o_tau_c``, and a path
-outside that span is seen ``S`` samples away, at its alias. A symbol's own
+around which frequency interpolation and the grid search work. We keep two.
+The grid centre ``o_tau_c`` serves the grid search, so it keeps a whole guard
+interval from the earliest tap inside the span of the third-carrier grid,
+which passes ``S`` samples around it (a path outside that span is seen ``S``
+samples away, at its alias). The unclamped centre ``o_tau_c_1d`` sits on the
+channel itself and serves every interpolation that is kept as the estimate.
+The sequencer gives it to ``INTERP`` while the tap cap in use is 0 and to
+``REINTERP`` and ``REINTERP_DD`` in both modes, and every other job, the grid
+interpolation for the search included, takes the grid centre. A symbol's own
 pilots lie 12 carriers apart and pass only N/12 samples (±85 in 2K, ±341 in
-8K) around the one-dimensional centre ``o_tau_c_1d``. The sequencer gives a
-one-dimensional interpolation the second and every other job the first.
+8K), so a one-dimensional estimate needs the unclamped centre to hold a path
+at all.
+
+Both start from the back-off centre, the position of the main path in the
+window as the guard correlator places it. Once the window has settled it is
+``BACKOFF``. The end of this section gives how it is held while the window
+moves.
 
 The grid centre is chosen as follows.
 
 * With the tap cap at 0, both the one the job list uses and the programmed
-  ``EST_CTRL.TAP_CAP``, it is ``BACKOFF``, where the guard correlator holds
-  the earliest path. The interpolated estimate is used as it is, so a channel
-  longer than ``floor(S/2)`` (341 samples in 2K, 1,365 in 8K) reaches past the
-  span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
+  ``EST_CTRL.TAP_CAP``, it is the back-off centre, where the guard correlator
+  holds the earliest path. The interpolated estimate is used as it is, so a
+  channel longer than ``floor(S/2)`` (341 samples in 2K, 1,365 in 8K) reaches
+  past the span and its tail is seen at its alias. In ``rand_2k_b`` (2K 1/4, 28 paths
   over 501 samples) the float model on ideal reception reads 3.65 dB with the
   window placed by the guard correlator, where it read 6.77 dB with the window
   placed from the peak of the correlation alone, 80 samples later than from
   its rise (``make test-rand_2k_b``). A centre placed later by part of
   the channel spread could recover this. It is not built.
-* With either cap above 0 and no list since the last restart, it is
-  ``BACKOFF + max(0, G - floor(S/2) + 1)``, the rule below for a list whose
-  only tap sits at ``BACKOFF``. The programmed cap counts because the
-  sequencer copies the centre for every output symbol, while a new cap waits
+* With either cap above 0 and no list since the last restart, it is the
+  back-off centre plus ``max(0, G - floor(S/2) + 1)``, the rule below for a
+  list whose only tap sits at the back-off centre. The programmed cap counts
+  because the sequencer copies the centre for every output symbol, while a new cap waits
   for the next frame start when frame sync holds. If only the cap in use
   counted, the first search would run around ``BACKOFF``, and in 8K with a
   1/4 guard an echo 1,500 samples late would enter the first list as a
@@ -485,17 +495,22 @@ the channel. For 1/4 it keeps a single path up to ``G - floor(S/2) + 1``
 samples before the centre (172 in 2K, 684 in 8K), where the interpolator's
 gain is corrected by the gain table.
 
-The one-dimensional centre is ``BACKOFF`` without a list and ``mid`` with
-one. It takes no clamp, because the clamp only serves the grid search, and on
-own pilots it would push a single path out of the span. For example, in 2K
-with a 1/4 guard and ``BACKOFF`` = 16, ``TAP_CAP`` is written from 0 to 32 at
-symbol 10 of a frame while frame sync holds. From the next output symbol on
-the grid centre is 16 + 512 - 341 + 1 = 188, but the cap in use stays 0 until
-the frame ends, so symbols 11 to 67 are interpolated from their own pilots
-alone. Around 188 the only path, at 16, would lie 172 samples off, beyond
-±85, and every one of those symbols would leave aliased. Around
-``o_tau_c_1d`` = 16 they are interpolated exactly as before the write. In 8K
-the grid centre would be 700, 684 samples from the path.
+The unclamped centre is the back-off centre without a list and ``mid`` with
+one. It takes no clamp, because the clamp only serves the grid search. For
+example, in 2K with a 1/4 guard and ``BACKOFF`` = 16, ``TAP_CAP`` is written
+from 0 to 32 at symbol 10 of a frame while frame sync holds. From the next
+output symbol on the grid centre is 16 + 512 - 341 + 1 = 188, but the cap in
+use stays 0 until the frame ends, so symbols 11 to 67 keep the interpolated
+estimate. Around 188 the only path, at 16, would lie 172 samples off. That is
+beyond the ±85 samples of own pilots, and on the third-carrier grid it is far
+enough out that the cubic filter loses a large part of the path. Around
+``o_tau_c_1d`` = 16 they are interpolated exactly as before the write. The same
+holds for a symbol whose grid search falls back or commits nothing, which
+keeps the interpolated estimate of ``REINTERP``. In 8K the grid centre would
+be 700, 684 samples from the path. With one path at 16 and 30 dB SNR, the
+kept estimate reads 28.40 to 29.09 dB against the transmitted points when
+every search falls back (``make test-fallback_centre_2k``) and when no search
+commits a tap (``make test-search_empty_centre_2k``).
 
 Both centres are held as ``W + c`` and ``W + mid`` modulo N and handed out in
 the timing of the symbol that is interpolated next. That is the oldest of the
@@ -504,6 +519,22 @@ has just been acknowledged and n-3 is the oldest symbol in the data delay. We
 keep the window offsets of the last four kept symbols for this, cleared at
 every restart, and output each held value minus the oldest, wrapped into
 [-N/2, N/2).
+
+The back-off centre is held in the same way. The window timing keeps the
+window offset of the period in which the guard correlator's last symbol start
+fell, plus its window sample ``c``, less ``P`` when the start belongs to the
+next window (``d >= P/2`` above). Every start updates it, judged or not. Once
+the window has settled this is ``W + BACKOFF``, and we hand out the held value
+minus the oldest kept offset, wrapped as above. Before the first start after
+an arm (and after reset, a stop or a restart) the back-off centre is
+``BACKOFF`` itself. Because ``WIN_CTRL`` is not shadowed, a new ``BACKOFF``
+moves the window while the path stays where it is in the input, and the
+symbols already captured keep the path at the old back-off. For example, in
+2K with a 1/4 guard the path is held at 16 and ``BACKOFF`` is written to 205.
+The next start still falls at 16, so the window moves 128 and then 61 samples
+earlier, and the symbols are interpolated around 16, 144 and then 205, each
+around the path in its own window (``make test-backoff_move_2k``, 28.47 to
+29.11 dB on every symbol).
 
 Aliases the rule cannot tell apart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -969,7 +1000,7 @@ Ports
      - Common phase (16 bits, 2π/2^16) and timing ramp (28 bits, 2^-28 turn per carrier) for the extraction
    * - ``o_tau_c``, ``o_tau_c_1d``
      - out
-     - Grid and one-dimensional interpolation centres, 14-bit signed samples
+     - Grid centre and unclamped centre of the kept estimate, 14-bit signed samples
    * - ``o_lock``, ``o_mode``, ``o_guard``, ``o_mode_valid``, ``o_frame_sync``, ``o_acq_state``, ``o_branch_ok[b]``, ``o_win_offset``
      - out
      - Status
@@ -1142,9 +1173,13 @@ the wrong kept symbol, no emptying at a grid search and branch quality
 ignored) each made it fail. Four more deliberate test bugs in copies of the
 RTL, the drift left out of the target, its sign flipped, its rounding
 dropped and the drift lost when an alias trial moves the list, each made it
-fail as well. The alias trial in 8K runs with a drift of one sample. The one-dimensional centre is checked beside
+fail as well. The alias trial in 8K runs with a drift of one sample. The unclamped centre is checked beside
 the grid centre at every step, and for a single tap in 1/4 it must stay on
-the tap while the grid centre is clamped away from it.
+the tap while the grid centre is clamped away from it. The test's guard
+correlator gives only the start that fixes the first window, at the
+back-off of window offset 0, so after four symbols kept 100 samples later
+both centres without a list must read the back-off 100 samples earlier, with
+the tap cap at 0 and with a cap programmed.
 
 The alias trial is checked in the same test against a model of its rule: the
 armed flag and ``o_alias_from`` of every list, a winning result (8K, 1/4
@@ -1345,7 +1380,7 @@ its alias with lock set. In one-dimensional mode tags 24 to 29 read 5.5 to
 12.7 dB against the sent points, and in two-dimensional mode eight symbols
 read 4.3 to 12.0 dB. The tests print these symbols and do not judge them.
 
-``place_centre_1d_2k`` is a ``make long`` test of the one-dimensional centre
+``place_centre_1d_2k`` is a ``make long`` test of the unclamped centre
 (175 to 200 s of CPU time in two runs). It sends a single path at 25 dB SNR in 2K with a
 1/4 guard in one-dimensional mode, with ``BACKOFF`` = 16 and the tap cap at
 0. After an output symbol between 17 and 30 of a synchronized frame has left,
@@ -1359,3 +1394,9 @@ reach 22.9 dB or more. In a copy of the RTL where every job takes the grid
 centre, as before the one-dimensional centre existed, the 50 symbols were
 interpolated around 188 and read -2.6 to -3.2 dB at best against any sent
 symbol, and the test failed.
+
+``place_centre_2d_2k`` (``make long``, 94 s of CPU time) runs the same case in
+two-dimensional mode, where the symbols up to the next frame keep the
+interpolated estimate of the third-carrier grid. Every one of them must be
+interpolated around 16. At seed 1 the 50 symbols of the write's frame read
+23.45 to 24.12 dB, as do the symbols before the write (23.34 to 24.04 dB).

@@ -139,3 +139,7 @@ TOP_TESTS += early_step_2k_g8 early_step_2k_g4
 
 # A decision-directed span that holds only part of the channel
 TOP_TESTS += dd_span_2k dd_span_g4_2k dd_span_2k_2b
+
+# Centre of the kept estimate
+TOP_TESTS += fallback_centre_2k search_empty_centre_2k backoff_move_2k
+TOP_LONG_TESTS += place_centre_2d_2k

@@ -43,6 +43,7 @@ package vb_top_test_pkg;
   `include "noise_tests.sv"
   `include "fallback_tests.sv"
   `include "early_step.sv"
+  `include "centre_tests.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -279,6 +280,8 @@ package vb_top_test_pkg;
         found = create_fallback_test(name, env);
         if (found != null) return found;
         found = create_dd_span_test(name, env);
+        if (found != null) return found;
+        found = create_centre_test(name, env);
         if (found != null) return found;
         found = create_phase_echo_test(name, env);
         if (found != null) return found;
