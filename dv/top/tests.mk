@@ -126,3 +126,6 @@ TOP_TESTS += alias_late_echo_1d_2k
 # where the pilot-class energies of dv/py/test_phase_echo_n12.py slip most
 TOP_TESTS += phase_echo_n12_2k
 TOP_LONG_TESTS += phase_echo_n12_8k
+
+# Old-epoch symbols after two and three windows dropped in a row
+TOP_TESTS += epoch_drop_2k epoch_drop_2k_g16_2b

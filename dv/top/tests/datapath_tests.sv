@@ -154,6 +154,128 @@ class backpressure_drop_test extends vb_datapath_test;
   endtask
 endclass
 
+// A BACKOFF move while locked, then the output held until two windows are
+// dropped in a row, and later until three are. The old epoch's last symbols
+// leave after the new epoch's first pilots are stored, and must still be
+// estimated from their own epoch at every grid position.
+class epoch_drop_test extends vb_datapath_test;
+  localparam int BACKOFF_MOVED = 50;
+  int hold_drops[2] = '{2, 3};
+  int outputs_wanted;
+
+  function new(vb_env env, guard_e guard);
+    super.new(env);
+    salt = 13 + int'(guard);
+    this.guard = guard;
+    paths = 1;
+    snr_centi = 3000;
+    first_symbol = 48;
+    signal_symbols = 54;
+
+    // One flat path at 30 dB SNR leaves every symbol near 28.5 dB, so 26 dB
+    // catches a symbol that lost part of its grid.
+    mer_min_db = 26.0;
+    cycle_limit = longint'(real'(signal_symbols + 8) * real'(2 * 2048 * rate_den));
+  endfunction
+
+  // Every branch shares the tuner and the ADC clock
+  virtual function void shape_signal();
+    channel.retune(1_200_000, -8_400, channel.start_micro);
+    for (int b = 1; b < source.channels.size(); b++) begin
+      source.channels[b].cfo = channel.cfo;
+      source.channels[b].cfo_phase = channel.cfo_phase;
+      source.channels[b].ppm = channel.ppm;
+    end
+  endfunction
+
+  // Holds the output until the given number of windows more are dropped
+  task hold_for_drops(int count, string what);
+    logic [31:0] start;
+    logic [31:0] value;
+    drops_allowed = 1'b1;
+    env.read(REG_CNT_DROP, start);
+    env.monitor.ready_percent = 0;
+    do begin
+      poll_step(what);
+      env.read(REG_CNT_DROP, value);
+    end while (value < start + 32'(count));
+    env.monitor.ready_percent = 100;
+    $display("%s: output held at tag %0d until %0d windows were dropped", what, tag_of(
+             board.items.size() - 1), value - start);
+  endtask
+
+  virtual function bit enough();
+    return board.items.size() >= outputs_wanted;
+  endfunction
+
+  // No epoch of this run is shorter than four symbols, so every grid position
+  // of every output symbol has a pilot of its own epoch and leaves valid
+  function void check_grids(string what);
+    bit out_tag[int];
+    int jobs = 0;
+    int short_jobs = 0;
+    int invalid;
+    foreach (board.items[i]) out_tag[tag_of(i)] = 1'b1;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_INTERP || job.aborted || !job.closed) continue;
+      if (!out_tag.exists(int'(job.desc.tag))) continue;
+      jobs++;
+      invalid = 0;
+      foreach (job.grid[g]) if (!job.grid[g].valid) invalid++;
+      if (invalid != 0) begin
+        short_jobs++;
+        $display("%s: tag %0d has %0d of %0d grid positions invalid in %s", what, job.desc.tag,
+                 invalid, job.grid.size(), job.path);
+      end
+    end
+    if (jobs != env.branches * board.items.size())
+      $fatal(
+          1,
+          "%s: %0d interpolation jobs for %0d output symbols in %0d branches",
+          what,
+          jobs,
+          board.items.size(),
+          env.branches
+      );
+    if (short_jobs != 0)
+      $fatal(
+          1, "%s: %0d of %0d interpolation jobs with invalid grid positions", what, short_jobs, jobs
+      );
+    $display("%s: every grid position valid in the %0d interpolation jobs of the output symbols",
+             what, jobs);
+  endfunction
+
+  virtual task body();
+    int drops;
+    string what = (guard == GUARD_1_16) ? "epoch_drop_2k_g16" : "epoch_drop_2k";
+    acquire();
+    env.monitor.ready_percent = 100;
+    run_until_outputs(4, what);
+
+    env.write(REG_WIN_CTRL, {4'b0, 12'(BACKOFF_MOVED), 4'b0, 12'(16)});
+    foreach (hold_drops[n]) begin
+      run_until_outputs(board.items.size() + 3 + 5 * n, what);
+      hold_for_drops(hold_drops[n], what);
+      run_until_outputs(board.items.size() + 4, what);
+      drops_allowed = 1'b0;
+    end
+
+    outputs_wanted = board.items.size() + 4;
+    run_until_enough(what);
+    settle();
+
+    check_counters(0, what, drops);
+    if (drops < hold_drops[0] + hold_drops[1])
+      $fatal(
+          1, "%s: %0d windows dropped, %0d held for", what, drops, hold_drops[0] + hold_drops[1]
+      );
+    check_outputs(drops, what);
+    check_grids(what);
+    env.finish();
+  endtask
+endclass
+
 // One sent symbol lost or repeated upstream in tracking. The long form runs
 // on until frame sync is found again and a TPS frame is latched.
 class slip_test extends vb_datapath_test;

@@ -107,6 +107,7 @@ package vb_top_test_pkg;
     irq_test irq;
     acq_test acq;
     backpressure_drop_test backpressure_drop;
+    epoch_drop_test epoch_drop;
     slip_test slip;
     stop_running_test stop_running;
     path_test path;
@@ -216,6 +217,14 @@ package vb_top_test_pkg;
       "backpressure_drop_tps": begin
         backpressure_drop = new(env, 1'b1);
         return backpressure_drop;
+      end
+      "epoch_drop_2k": begin
+        epoch_drop = new(env, GUARD_1_32);
+        return epoch_drop;
+      end
+      "epoch_drop_2k_g16": begin
+        epoch_drop = new(env, GUARD_1_16);
+        return epoch_drop;
       end
       "slip_drop": begin
         slip = new(env, 1'b0, 1'b0);
