@@ -69,13 +69,13 @@ Storing a symbol
 ----------------
 
 A store job starts with ``i_start_store`` and the descriptor of the symbol,
-called ``m`` here. At the start we look up which of the other three slots hold
-tags ``m - 1``, ``m - 2`` and ``m - 3`` (the neighbours of ``m``). Pilots then
-arrive on the pilot port in ascending grid order, as ``vb_pilot`` sends them.
-A pilot that is both scattered and continual carries both flags. The job stays
-armed until the next interpolation job starts, and pilots that arrive while it
-is not armed are accepted and dropped, because the extraction pass of the data
-step sends them again.
+called ``m`` here. At the start we find the slots for which ``m`` is the
+writer (below) and their tag distance. Pilots then arrive on the pilot port in
+ascending grid order, as ``vb_pilot`` sends them. A pilot that is both
+scattered and continual carries both flags. The job stays armed until the next
+interpolation job starts, and pilots that arrive while it is not armed are
+accepted and dropped, because the extraction pass of the data step sends them
+again.
 
 Every pilot is written into the slot of ``m`` as a valid entry, unchanged.
 
@@ -83,23 +83,35 @@ A scattered pilot ``v`` at ``g`` also reads the latest pilot ``L`` at ``g``
 and replaces it with ``v`` and the tag, epoch and window offset of ``m``. The
 older value is rotated into the window timing of ``m`` (see the rotation
 below, with ``d = win(m) - win(L)``), giving ``u``. The partner exists when
-``L`` is valid, has the epoch of ``m`` and has tag ``m - 4``. For each
-neighbour ``m - j`` that is stored, its slot entry at ``g`` is written as
-follows.
+``L`` is valid, has the epoch of ``m`` and has tag ``m - 4``.
 
-.. list-table:: Pseudo-pilot of neighbour ``m - j``
+The pilot of ``m`` is the next scattered pilot at ``g`` for every stored
+symbol ``s`` that has a pilot phase other than that of ``m`` and after which
+no symbol with the pilot phase of ``m`` was stored. We say that ``m`` is the
+writer of ``s`` at ``g``. The store order decides, not the tags, so a symbol
+whose next window with that phase was dropped still gets a writer. We walk
+back from ``m`` through the slots in store order and stop at the first one
+that is not present or has the pilot phase of ``m``. Each slot passed on the
+way has ``m`` as its writer, and its entry at ``g`` is written as follows,
+where ``j`` is the tag distance ``m - s`` (modulo 2^16).
+
+.. list-table:: Pseudo-pilot of a symbol ``s`` whose writer is ``m``
    :header-rows: 1
 
    * - Condition, first match
      - Entry written
-   * - Partner exists
+   * - ``j`` is 1, 2 or 3 and the partner exists
      - ``(j × u + (4 - j) × v + 2) >>> 2`` on each of I and Q, valid
-   * - Neighbour has the epoch of ``m``
+   * - ``j`` is 1, 2 or 3 and ``s`` has the epoch of ``m``
      - ``v``, valid (the later pilot is the only one of its epoch)
-   * - ``L`` is valid and the neighbour has the epoch of ``L``
+   * - ``L`` is valid and ``s`` has the epoch of ``L``
      - ``u``, valid (the earlier pilot is the only one of its epoch)
    * - Otherwise
      - invalid
+
+In steady state the slots passed are the neighbours ``m - 1`` to ``m - 3``,
+and ``m - 4`` stops the walk. The third row with ``j`` above 3 arises only
+across a gap in the tags (see Epochs below).
 
 The interpolation weights are 3/4, 2/4 and 1/4 on the newer pilot for
 ``j = 1, 2, 3``. The result is a convex combination of two 18-bit values and
@@ -107,15 +119,14 @@ needs no saturation. For example ``u = 1000``, ``v = 1003`` gives 1002, 1002
 (from 4,008 + 2) and 1001 (from 4,005 + 2) for ``j = 1, 2, 3``.
 
 A continual pilot is written only into its own slot. A continual pilot is an
-own pilot of every symbol, so no neighbour ever needs a pseudo-pilot at its
-position, and skipping the neighbour writes keeps them from overwriting the
-neighbours' own continual pilots. The latest-pilot record is still updated when
+own pilot of every symbol, so no other symbol ever needs a pseudo-pilot at its
+position, and skipping the writes to other slots keeps them from overwriting
+their own continual pilots. The latest-pilot record is still updated when
 a continual pilot is also scattered.
 
 Every entry that the reader will use is therefore written in the store of its
-own symbol (own pilots) or in the store of its writer, the symbol that has the
-next scattered pilot at that position. Pseudo-pilot entries are kept in the
-writer's window timing.
+own symbol (own pilots) or in the store of its writer. Pseudo-pilot entries are
+kept in the writer's window timing.
 
 The latest-pilot RAM is single-port and is read and written for every
 scattered pilot, so the pilot port is not ready in the cycle after a scattered
@@ -158,10 +169,12 @@ Reading the output symbol
 
 ``i_start_interp`` starts the job for the output symbol, whose descriptor is on
 ``i_target_desc``. Its slot is found by tag (``o_target_missing`` is set if it
-is not stored). For each offset ``r = 1, 2, 3`` we note whether tag ``t + r``
-is stored and its window offset. The job first waits for the store pipeline to
-drain, then walks ``g = 0`` to ``G - 1`` (``G`` = 569 or 2,273) and emits one
-``grid_value_t`` per position in grid order.
+is not stored). The slots after it in store order, up to the newest, hold the
+symbols stored after the target. For each offset ``r = 1, 2, 3`` we note the
+first of them whose pilot phase is ``p + r mod 4``, the writer of the target at
+the positions of that phase, and its window offset. The job first waits for the
+store pipeline to drain, then walks ``g = 0`` to ``G - 1`` (``G`` = 569 or
+2,273) and emits one ``grid_value_t`` per position in grid order.
 
 A position is an own pilot when ``g mod 4`` equals the target's pilot phase
 (scattered) or when ``3g`` is in the continual-pilot table. The table is
@@ -181,10 +194,10 @@ follows.
    * - One-dimensional mode, not own
      - zero, ``valid`` clear
      - none
-   * - Writer ``t + r`` stored, ``r = (g - p) mod 4``
+   * - Writer ``w`` of offset ``r = (g - p) mod 4`` stored
      - slot entry and its valid bit (zero if invalid)
-     - ``win(t) - win(t + r)``
-   * - Writer not stored, latest pilot valid with the epoch of ``t``
+     - ``win(t) - win(w)``
+   * - No writer stored, latest pilot valid with the epoch of ``t``
      - latest pilot, valid
      - ``win(t) - win(L)``
    * - Otherwise
@@ -251,13 +264,23 @@ than that (32 samples in 2K), which holding handles exactly. We keep holding.
      - -2.8 to -2.7 dB
 
 After a dropped window, say ``n + 1``, the symbols ``n - 2`` to ``n`` of the
-old epoch are still to be output while ``n + 2`` starts a new one. A position
-whose writer was ``n + 1`` is read from the latest pilot, which is still the
-old-epoch pilot from four symbols before the writer. A position whose writer is
-``n + 2`` or later was written with that writer's earlier pilot, rotated into
-its timing. With two or more windows dropped in a row, a position of the last
-old-epoch symbol can find its latest pilot already replaced by the new epoch.
-It is then sent invalid, and ``vb_fint`` fills it.
+old epoch are still to be output while ``n + 2`` starts a new one. Where the
+writer of an old symbol is in the new epoch, it writes the old-epoch pilot that
+it replaces in the latest-pilot RAM, rotated into its own timing, into the slot
+of the old symbol (the third row of the table above). A position without a
+stored writer, such as a position of ``n`` on the phase of ``n + 1`` before
+``n + 5`` is stored, is read from the latest pilot, which is still the
+old-epoch pilot of ``n - 3``.
+
+With two or more windows dropped in a row, a new-epoch symbol can replace a
+latest pilot that a stored old-epoch symbol still needs and that is more than
+three tags away. The writer rule covers this case too. For example, with
+``n + 1`` and ``n + 2`` dropped, ``n + 5`` is stored before ``n`` is output
+and has the phase of ``n + 1``. It is the writer of ``n`` at those positions,
+so it writes the pilot of ``n - 3`` into the slot of ``n`` before it takes
+that pilot's place. An old-epoch symbol therefore keeps a pilot of its own
+epoch at every position where that epoch has one, however many windows are
+dropped.
 
 Data delay
 ----------
@@ -365,11 +388,14 @@ window with a Doppler channel, two windows dropped in a row, and epochs two
 symbols long, so that three epochs meet in the store. The 2K sequence has a
 reset in the middle of a store job, a new epoch with a window move, a
 one-dimensional job, and a data job started in the first cycle after a reset,
-which reads back a slot written before it. Every row of the two tables above
-is reached. On the static segments ``gen.py`` also checks every valid model
-value against the true channel in the target's window timing within 4 LSB,
-which tests the sign of the rotation independently of the model. With the sign
-reversed that check fails by thousands of LSB.
+which reads back a slot written before it. It ends on a static channel with
+two and then three windows dropped in a row, where ``gen.py`` also requires
+every grid value of every output symbol to be valid, because no epoch there is
+shorter than four symbols. Every row of the two tables above is reached. On
+the static segments ``gen.py`` also checks every valid model value against the
+true channel in the target's window timing within 4 LSB, which tests the sign
+of the rotation independently of the model. With the sign reversed that check
+fails by thousands of LSB.
 
 Two slip runs, one in each mode, drive the unit in the order of the job list
 of ``vb_seq``: store symbol ``n``, interpolate ``n - 3`` and read its data
@@ -388,9 +414,16 @@ the target reversed in RTL and model alike, the grid job asked for the symbol
 after the output symbol, and the data read from the slot of the symbol after
 it.
 
-Seed 1 checks 109,685 grid values and 107,376 data carriers in about 529,000
+Seed 1 checks 122,203 grid values and 107,376 data carriers in about 554,000
 cycles, 86,364 of them against the true channel, where the largest error is
 0.61 of the allowance. Seeds 2 and 3 pass as well.
+
+At the top level, ``make test-epoch_drop_2k`` and
+``make test-epoch_drop_2k_g16_2b`` move ``WIN_CTRL.BACKOFF`` from 16 to 50
+while locked and hold the output until two and then three windows are dropped
+in a row (2K 1/32 and 1/16, one flat path at 30 dB SNR). Every output symbol
+must be bit-exact against the model, reach 26 dB against the sent points, and
+have every grid value valid.
 
 The pilot store is not tested in the first cycle after reset, because no job
 may start during the clear. Wrapping of the 4-bit epoch and the 16-bit tag is

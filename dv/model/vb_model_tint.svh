@@ -110,19 +110,20 @@ class vb_tint_model;
 
   // Store job of symbol m with its pilots in grid order
   function void store(sym_desc_t symbol, grid_pilot_t pilots[$]);
-    int neighbour[4];
+    int written[$];
     int own;
     int grid;
+    int distance;
     latest_t older;
     cplx18_t rotated;
     bit partner;
 
-    // neighbours m-1 to m-3 among the other slots
-    foreach (neighbour[j]) neighbour[j] = -1;
-    for (int j = 1; j <= 3; j++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (s != wr_slot && present[s] && desc[s].tag == TAG_W'(symbol.tag - j)) neighbour[j] = s;
-      end
+    // Slots whose writer is m, walking back in store order to the first one
+    // that is empty or has the pilot phase of m
+    for (int k = 1; k < SLOTS; k++) begin
+      int s = (wr_slot - k + SLOTS) % SLOTS;
+      if (!present[s] || desc[s].pilot_phase == symbol.pilot_phase) break;
+      written.push_back(s);
     end
     own = wr_slot;
     present[own] = 1'b1;
@@ -150,14 +151,16 @@ class vb_tint_model;
       end
       partner = older.valid && older.epoch == int'(symbol.epoch) &&
           older.tag == int'(TAG_W'(symbol.tag - 4));
-      for (int j = 1; j <= 3; j++) begin
-        if (neighbour[j] < 0) continue;
-        if (partner) write_entry(neighbour[j], grid, 1'b1, blend(rotated, pilots[n].value, j));
-        else if (desc[neighbour[j]].epoch == symbol.epoch)
-          write_entry(neighbour[j], grid, 1'b1, pilots[n].value);
-        else if (older.valid && int'(desc[neighbour[j]].epoch) == older.epoch)
-          write_entry(neighbour[j], grid, 1'b1, rotated);
-        else write_entry(neighbour[j], grid, 1'b0, '0);
+      foreach (written[i]) begin
+        int s = written[i];
+        distance = int'(TAG_W'(symbol.tag - desc[s].tag));
+        if (distance inside {[1 : 3]} && partner)
+          write_entry(s, grid, 1'b1, blend(rotated, pilots[n].value, distance));
+        else if (distance inside {[1 : 3]} && desc[s].epoch == symbol.epoch)
+          write_entry(s, grid, 1'b1, pilots[n].value);
+        else if (older.valid && int'(desc[s].epoch) == older.epoch)
+          write_entry(s, grid, 1'b1, rotated);
+        else write_entry(s, grid, 1'b0, '0);
       end
     end
   endfunction
@@ -178,16 +181,21 @@ class vb_tint_model;
     target_slot = -1;
     foreach (writer[r]) writer[r] = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (!present[s]) continue;
-      if (desc[s].tag == target.tag) target_slot = s;
-      for (int r = 1; r <= 3; r++) begin
-        if (desc[s].tag == TAG_W'(target.tag + r)) begin
-          writer[r] = 1'b1;
-          writer_win[r] = int'(desc[s].win_offset);
-        end
-      end
+      if (present[s] && desc[s].tag == target.tag) target_slot = s;
     end
     target_missing = (target_slot < 0);
+
+    // Writer of each phase offset: the first symbol stored after the target
+    // with that pilot phase, among the slots up to the newest
+    if (!target_missing) begin
+      for (int k = 1; k <= (wr_slot - target_slot - 1 + 2 * SLOTS) % SLOTS; k++) begin
+        int s = (target_slot + k) % SLOTS;
+        int r = (int'(desc[s].pilot_phase) - int'(target.pilot_phase) + 4) % 4;
+        if (!present[s] || r == 0 || writer[r]) continue;
+        writer[r] = 1'b1;
+        writer_win[r] = int'(desc[s].win_offset);
+      end
+    end
     foreach (on_continual[g]) on_continual[g] = 1'b0;
     foreach (continual_table[n]) begin
       if (continual_table[n] / GRID_STEP < GRID_8K)

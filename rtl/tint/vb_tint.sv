@@ -54,6 +54,7 @@ module vb_tint
   // enable is held off in reset, because the control state is not yet known in
   // the first reset cycle.
   slot_desc_t [SLOT_COUNT-1:0] desc;
+  logic [SLOT_W-1:0] next_slot;
   logic latest_en;
   logic latest_we;
   logic [GRID_W-1:0] latest_addr;
@@ -77,6 +78,7 @@ module vb_tint
       .o_pilot_ready (o_pilot_ready),
       .i_pilot       (i_pilot),
       .o_desc        (desc),
+      .o_next_slot   (next_slot),
       .o_idle        (o_store_idle),
       .o_init_busy   (o_init_busy),
       .o_latest_en   (latest_en),
@@ -98,6 +100,7 @@ module vb_tint
       .i_cp_table      (i_cp_table),
       .i_cp_count      (i_cp_count),
       .i_desc          (desc),
+      .i_next_slot     (next_slot),
       .i_store_idle    (o_store_idle),
       .o_busy          (o_interp_busy),
       .o_done          (o_interp_done),

@@ -3,10 +3,11 @@
 // The job walks every grid position of the target symbol once. Own pilots
 // (scattered on the symbol's phase, continual from the table) come from the
 // target's slot in its own timing. In two-dimensional mode every other position
-// takes the pseudo-pilot that its writer symbol left in the target's slot, or
-// the latest scattered pilot of the target's epoch when the writer was never
-// stored, rotated from the source window into the target window. The stream is
-// credit paced into a FIFO because the RAM pipeline cannot stall.
+// takes the pseudo-pilot that its writer, the first symbol stored after the
+// target with that position's phase, left in the target's slot, or the latest
+// scattered pilot of the target's epoch when no writer is stored, rotated from
+// the source window into the target window. The stream is credit paced into a
+// FIFO because the RAM pipeline cannot stall.
 module vb_tint_interp
   import vb_pkg::*;
   import vb_tint_pkg::*;
@@ -22,6 +23,7 @@ module vb_tint_interp
     input  logic        [      CP_MAX-1:0][CARRIER_W-1:0] i_cp_table,
     input  logic        [  CP_COUNT_W-1:0]                i_cp_count,
     input  slot_desc_t  [  SLOT_COUNT-1:0]                i_desc,
+    input  logic        [      SLOT_W-1:0]                i_next_slot,
     input  logic                                          i_store_idle,
     output logic                                          o_busy,
     output logic                                          o_done,
@@ -86,16 +88,24 @@ module vb_tint_interp
         target_slot_nxt  = SLOT_W'(s);
       end
     end
-    writer_present_nxt[0] = 1'b0;
-    writer_win_nxt[0] = '0;
-    for (int r = 1; r <= 3; r++) begin
-      writer_present_nxt[r] = 1'b0;
-      writer_win_nxt[r] = '0;
-      for (int s = 0; s < SLOT_COUNT; s++) begin
-        if (i_desc[s].present && i_desc[s].tag == i_target_desc.tag + TAG_W'(r)) begin
-          writer_present_nxt[r] = 1'b1;
-          writer_win_nxt[r] = i_desc[s].win_offset;
-        end
+  end
+
+  // Writers from the registered target slot, in the wait state. The symbols
+  // stored after the target run from the slot after it to the newest, and the
+  // first of them with each phase is the writer of that phase.
+  always_comb begin
+    logic [SLOT_W-1:0] later;
+    logic [SLOT_W-1:0] slot;
+    logic [1:0] offset;
+    later = i_next_slot - target_slot_r - 1'b1;
+    writer_present_nxt = '0;
+    writer_win_nxt = '0;
+    for (int k = SLOT_COUNT - 1; k >= 1; k--) begin
+      slot   = target_slot_r + SLOT_W'(k);
+      offset = i_desc[slot].pilot_phase - target_phase_r;
+      if (SLOT_W'(k) <= later && i_desc[slot].present && offset != 2'd0) begin
+        writer_present_nxt[offset] = 1'b1;
+        writer_win_nxt[offset] = i_desc[slot].win_offset;
       end
     end
   end
@@ -103,8 +113,6 @@ module vb_tint_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       target_slot_r <= '0;
-      writer_present_r <= '0;
-      writer_win_r <= '0;
       target_epoch_r <= '0;
       target_phase_r <= '0;
       target_win_r <= '0;
@@ -112,13 +120,21 @@ module vb_tint_interp
       est_mode_r <= EST_2D;
     end else if (i_start) begin
       target_slot_r <= target_slot_nxt;
-      writer_present_r <= writer_present_nxt;
-      writer_win_r <= writer_win_nxt;
       target_epoch_r <= i_target_desc.epoch;
       target_phase_r <= i_target_desc.pilot_phase;
       target_win_r <= i_target_desc.win_offset;
       mode_r <= i_target_desc.mode;
       est_mode_r <= i_est_mode;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writer_present_r <= '0;
+      writer_win_r <= '0;
+    end else if (state_r == STATE_WAIT) begin
+      writer_present_r <= writer_present_nxt;
+      writer_win_r <= writer_win_nxt;
     end
   end
 

@@ -2,10 +2,11 @@
 //
 // Every pilot of the symbol being stored is written into its own slot. A
 // scattered pilot is also compared with the latest scattered pilot of its grid
-// position, rotated into the new symbol's window timing, and the three symbols
-// between the two are given their pseudo-pilots at quarter steps. Where the
-// older pilot belongs to another epoch, each of those symbols instead holds the
-// pilot of its own epoch, and the latest pilot is replaced in every case.
+// position, rotated into the new symbol's window timing, and every stored
+// symbol for which it is the next pilot at that position, found in store order,
+// gets its pseudo-pilot at quarter steps. Where the older pilot belongs to
+// another epoch, each of those symbols instead holds the pilot of its own epoch,
+// and the latest pilot is replaced in every case.
 module vb_tint_store
   import vb_pkg::*;
   import vb_tint_pkg::*;
@@ -22,6 +23,7 @@ module vb_tint_store
     output logic                                           o_pilot_ready,
     input  grid_pilot_t                                    i_pilot,
     output slot_desc_t  [SLOT_COUNT-1:0]                   o_desc,
+    output logic        [    SLOT_W-1:0]                   o_next_slot,
     output logic                                           o_idle,
     output logic                                           o_init_busy,
     // Latest-pilot RAM
@@ -40,16 +42,16 @@ module vb_tint_store
 
   // Sideband carried around the rotator
   typedef struct packed {
-    logic [GRID_W-1:0] grid;
-    logic              scattered;
-    logic              continual;
-    cplx18_t           value;
-    fill_kind_e [3:1]  kind;
+    logic [GRID_W-1:0]           grid;
+    logic                        scattered;
+    logic                        continual;
+    cplx18_t                     value;
+    fill_kind_e [SLOT_COUNT-1:0] kind;
   } side_t;
 
   localparam int SIDE_W = $bits(side_t);
 
-  // Slot descriptors and neighbour lookup
+  // Slot descriptors and the slots that this symbol writes
   slot_desc_t [SLOT_COUNT-1:0] desc_r;
   logic [SLOT_W-1:0] wr_slot_r;
   logic [SLOT_W-1:0] own_slot_r;
@@ -58,26 +60,32 @@ module vb_tint_store
   logic [FFT_LOG2_MAX-1:0] own_win_r;
   fft_mode_e own_mode_r;
   logic armed_r;
-  logic [3:1] near_present_nxt;
-  logic [3:1][SLOT_W-1:0] near_slot_nxt;
-  logic [3:1][EPOCH_W-1:0] near_epoch_nxt;
-  logic [3:1] near_present_r;
-  logic [3:1][SLOT_W-1:0] near_slot_r;
-  logic [3:1][EPOCH_W-1:0] near_epoch_r;
+  logic [SLOT_COUNT-1:0] write_nxt;
+  logic [SLOT_COUNT-1:0] near_nxt;
+  logic [SLOT_COUNT-1:0][1:0] weight_nxt;
+  logic [SLOT_COUNT-1:0] write_r;
+  logic [SLOT_COUNT-1:0] near_r;
+  logic [SLOT_COUNT-1:0][1:0] weight_r;
 
+  // Back from the new symbol in store order, up to an empty slot or one with its pilot phase
   always_comb begin
-    for (int j = 1; j <= 3; j++) begin
-      near_present_nxt[j] = 1'b0;
-      near_slot_nxt[j] = '0;
-      near_epoch_nxt[j] = '0;
-      for (int s = 0; s < SLOT_COUNT; s++) begin
-        if (SLOT_W'(s) != wr_slot_r && desc_r[s].present
-            && desc_r[s].tag == i_store_desc.tag - TAG_W'(j)) begin
-          near_present_nxt[j] = 1'b1;
-          near_slot_nxt[j] = SLOT_W'(s);
-          near_epoch_nxt[j] = desc_r[s].epoch;
-        end
-      end
+    logic walking;
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0] distance;
+    write_nxt = '0;
+    near_nxt = '0;
+    weight_nxt = '0;
+    walking = 1'b1;
+    for (int k = 1; k < SLOT_COUNT; k++) begin
+      slot = wr_slot_r - SLOT_W'(k);
+      walking = walking && desc_r[slot].present
+          && (desc_r[slot].pilot_phase != i_store_desc.pilot_phase);
+      write_nxt[slot] = walking;
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      distance = i_store_desc.tag - desc_r[s].tag;
+      near_nxt[s] = (distance >= TAG_W'(1)) && (distance <= TAG_W'(3));
+      weight_nxt[s] = distance[1:0];
     end
   end
 
@@ -89,7 +97,7 @@ module vb_tint_store
       wr_slot_r <= '0;
       own_slot_r <= '0;
       armed_r <= 1'b0;
-      near_present_r <= '0;
+      write_r <= '0;
     end else begin
       if (i_start_store) begin
         desc_r[wr_slot_r] <= '{
@@ -102,7 +110,7 @@ module vb_tint_store
         own_slot_r <= wr_slot_r;
         wr_slot_r <= wr_slot_r + 1'b1;
         armed_r <= 1'b1;
-        near_present_r <= near_present_nxt;
+        write_r <= write_nxt;
       end else if (i_stop_store) begin
         armed_r <= 1'b0;
       end
@@ -115,19 +123,20 @@ module vb_tint_store
       own_epoch_r <= '0;
       own_win_r <= '0;
       own_mode_r <= MODE_8K;
-      near_slot_r <= '0;
-      near_epoch_r <= '0;
+      near_r <= '0;
+      weight_r <= '0;
     end else if (i_start_store) begin
       own_tag_r <= i_store_desc.tag;
       own_epoch_r <= i_store_desc.epoch;
       own_win_r <= i_store_desc.win_offset;
       own_mode_r <= i_store_desc.mode;
-      near_slot_r <= near_slot_nxt;
-      near_epoch_r <= near_epoch_nxt;
+      near_r <= near_nxt;
+      weight_r <= weight_nxt;
     end
   end
 
   assign o_desc = desc_r;
+  assign o_next_slot = wr_slot_r;
 
   // Latest-pilot clear after reset
   logic init_r;
@@ -181,7 +190,7 @@ module vb_tint_store
   latest_sp_t latest;
   logic partner;
   logic [FFT_LOG2_MAX-1:0] delay_nxt;
-  fill_kind_e [3:1] kind_nxt;
+  fill_kind_e [SLOT_COUNT-1:0] kind_nxt;
   logic s2_valid_r;
   side_t s2_side_r;
   cplx18_t s2_older_r;
@@ -193,17 +202,15 @@ module vb_tint_store
   assign delay_nxt = own_win_r - latest.win_offset;
 
   always_comb begin
-    for (int j = 1; j <= 3; j++) begin
-      if (!near_present_r[j]) begin
-        kind_nxt[j] = FILL_NONE;
-      end else if (partner) begin
-        kind_nxt[j] = FILL_INTERP;
-      end else if (near_epoch_r[j] == own_epoch_r) begin
-        kind_nxt[j] = FILL_LATER;
-      end else if (latest.valid && near_epoch_r[j] == latest.epoch) begin
-        kind_nxt[j] = FILL_EARLIER;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (near_r[s] && partner) begin
+        kind_nxt[s] = FILL_INTERP;
+      end else if (near_r[s] && desc_r[s].epoch == own_epoch_r) begin
+        kind_nxt[s] = FILL_LATER;
+      end else if (latest.valid && desc_r[s].epoch == latest.epoch) begin
+        kind_nxt[s] = FILL_EARLIER;
       end else begin
-        kind_nxt[j] = FILL_NONE;
+        kind_nxt[s] = FILL_NONE;
       end
     end
   end
@@ -314,29 +321,38 @@ module vb_tint_store
   logic [SLOT_COUNT-1:0] s8_we_r;
   logic [GRID_W-1:0] s8_grid_r;
   logic [SLOT_COUNT-1:0][SLOT_ENTRY_W-1:0] s8_wdata_r;
-  slot_entry_t [3:1] near_entry;
+  cplx18_t [3:0] blended;
+  slot_entry_t [SLOT_COUNT-1:0] entry;
 
   always_comb begin
-    for (int j = 1; j <= 3; j++) begin
-      unique case (rot_side.kind[j])
-        FILL_INTERP: begin
-          near_entry[j].valid = 1'b1;
-          near_entry[j].value.re = blend(rot_value.re, rot_side.value.re, j);
-          near_entry[j].value.im = blend(rot_value.im, rot_side.value.im, j);
-        end
-        FILL_LATER: begin
-          near_entry[j].valid = 1'b1;
-          near_entry[j].value = rot_side.value;
-        end
-        FILL_EARLIER: begin
-          near_entry[j].valid = 1'b1;
-          near_entry[j].value = rot_value;
-        end
-        FILL_NONE: begin
-          near_entry[j].valid = 1'b0;
-          near_entry[j].value = '0;
-        end
-      endcase
+    for (int j = 0; j <= 3; j++) begin
+      blended[j].re = blend(rot_value.re, rot_side.value.re, j);
+      blended[j].im = blend(rot_value.im, rot_side.value.im, j);
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (SLOT_W'(s) == own_slot_r) begin
+        entry[s].valid = 1'b1;
+        entry[s].value = rot_side.value;
+      end else begin
+        unique case (rot_side.kind[s])
+          FILL_INTERP: begin
+            entry[s].valid = 1'b1;
+            entry[s].value = blended[weight_r[s]];
+          end
+          FILL_LATER: begin
+            entry[s].valid = 1'b1;
+            entry[s].value = rot_side.value;
+          end
+          FILL_EARLIER: begin
+            entry[s].valid = 1'b1;
+            entry[s].value = rot_value;
+          end
+          FILL_NONE: begin
+            entry[s].valid = 1'b0;
+            entry[s].value = '0;
+          end
+        endcase
+      end
     end
   end
 
@@ -348,28 +364,19 @@ module vb_tint_store
       s8_valid_r <= rot_valid;
       s8_we_r <= '0;
       if (rot_valid) begin
-        s8_we_r[own_slot_r] <= 1'b1;
-        // Continual pilots are own pilots of every symbol, so no neighbour
-        // slot is written for them.
+        // Continual pilots are own pilots of every symbol, so no other slot
+        // is written for them.
         if (rot_side.scattered && !rot_side.continual) begin
-          for (int j = 1; j <= 3; j++) begin
-            if (near_present_r[j]) begin
-              s8_we_r[near_slot_r[j]] <= 1'b1;
-            end
-          end
+          s8_we_r <= write_r;
         end
+        s8_we_r[own_slot_r] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s8_grid_r <= rot_side.grid;
-    s8_wdata_r[own_slot_r] <= SLOT_ENTRY_W'(slot_entry_t'{valid: 1'b1, value: rot_side.value});
-    for (int j = 1; j <= 3; j++) begin
-      if (near_present_r[j]) begin
-        s8_wdata_r[near_slot_r[j]] <= SLOT_ENTRY_W'(near_entry[j]);
-      end
-    end
+    s8_grid_r  <= rot_side.grid;
+    s8_wdata_r <= entry;
   end
 
   assign o_slot_we = s8_we_r;

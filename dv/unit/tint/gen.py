@@ -89,8 +89,10 @@ def main():
             model.reset()
         return desc
 
-    def interp(desc, est_mode, cps, truth=None, output_truth=None):
+    def interp(desc, est_mode, cps, truth=None, output_truth=None, complete=False):
         result = model.interp(desc, est_mode, cps)
+        if complete and any(not valid for _, _, valid, _ in result):
+            raise SystemExit(f"gen: tag {desc['tag']} has a grid position without a pilot of its epoch")
         head = "interp" if output_truth is None else "interp_truth"
         out.cmds.write(f"{head} {desc['tag']} {desc['epoch']} {desc['phase']} {desc['win']} "
                        f"{mode_codes[desc['mode']]} {1 if est_mode == '1D' else 0}\n")
@@ -276,6 +278,25 @@ def main():
     data_job(mode, 0, 2)
     # Data RAMs keep their contents through reset, and a job may start in the first cycle after it
     data_job(mode, 1, 0, after_reset=True)
+
+    # Two and then three windows dropped in a row on a static channel. Every
+    # symbol of an old epoch that leaves after the drop still has a pilot of its
+    # epoch at every grid position, in the right timing.
+    pending = []
+    epoch = 10
+    win = 60
+    for tag in range(400, 430):
+        if tag in (408, 409, 418, 419, 420):
+            continue
+        if tag in (410, 421):
+            epoch += 1
+        win += {403: 4, 412: -3, 422: 9}.get(tag, 0)
+        stored[tag] = store(mode, tag, epoch, win, static, tag, cps)
+        pending.append(tag)
+        if len(pending) == 4:
+            target = pending.pop(0)
+            interp(stored[target], "2D", cps, truth=(static, target), complete=True)
+
     slip_run(mode, 300, 9, 20, {5: 1, 6: 1, 9: -1}, 12, cps)
 
     out.close()

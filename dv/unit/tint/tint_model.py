@@ -70,12 +70,15 @@ class TintModel:
     def store(self, desc, pilots):
         """desc: dict tag, epoch, phase, win, mode. pilots: list of (grid, sc, cp, (re, im))."""
         tag = desc["tag"]
-        near = {}
-        for j in (1, 2, 3):
-            for s in range(4):
-                d = self.desc[s]
-                if s != self.wr_slot and d is not None and d["tag"] == (tag - j) % TAG_MOD:
-                    near[j] = s
+        # Slots whose writer is this symbol, back in store order to an empty slot or one
+        # with its pilot phase
+        written = []
+        for k in (1, 2, 3):
+            s = (self.wr_slot - k) % 4
+            d = self.desc[s]
+            if d is None or d["phase"] == desc["phase"]:
+                break
+            written.append(s)
         own_slot = self.wr_slot
         self.desc[own_slot] = dict(desc)
         self.wr_slot = (self.wr_slot + 1) % 4
@@ -93,17 +96,19 @@ class TintModel:
                 older = rotate(latest["value"], rotation_index(mode, bin_of_grid(mode, grid), delay))
             partner = (latest is not None and latest["epoch"] == desc["epoch"]
                        and latest["tag"] == (tag - 4) % TAG_MOD)
-            for j, s in near.items():
-                near_epoch = self.desc[s]["epoch"]
-                if partner:
+            for s in written:
+                epoch = self.desc[s]["epoch"]
+                j = (tag - self.desc[s]["tag"]) % TAG_MOD
+                if j <= 3 and partner:
                     entry = (1, blend(older, value, j))
                     self.count("store interpolated")
-                elif near_epoch == desc["epoch"]:
+                elif j <= 3 and epoch == desc["epoch"]:
                     entry = (1, value)
                     self.count("store held later pilot")
-                elif latest is not None and near_epoch == latest["epoch"]:
+                elif latest is not None and epoch == latest["epoch"]:
                     entry = (1, older)
-                    self.count("store held earlier pilot")
+                    self.count("store held earlier pilot" if j <= 3
+                               else "store held earlier pilot across a gap")
                 else:
                     entry = (0, (0, 0))
                     self.count("store invalid")
@@ -113,17 +118,18 @@ class TintModel:
         """Grid stream of the target: list of (grid, own, valid, (re, im))."""
         mode = target["mode"]
         tslot = None
-        writers = {}
         for s in range(4):
             d = self.desc[s]
-            if d is None:
-                continue
-            if d["tag"] == target["tag"]:
+            if d is not None and d["tag"] == target["tag"]:
                 tslot = s
-            for r in (1, 2, 3):
-                if d["tag"] == (target["tag"] + r) % TAG_MOD:
-                    writers[r] = d["win"]
         assert tslot is not None, "target not stored"
+        # Writer of each phase offset: the first symbol stored after the target with that phase
+        writers = {}
+        for k in range(1, (self.wr_slot - tslot - 1) % 4 + 1):
+            d = self.desc[(tslot + k) % 4]
+            r = (d["phase"] - target["phase"]) % 4
+            if r and r not in writers:
+                writers[r] = d
         cp_grid = {k // 3 for k in cp_table}
         out = []
         for grid in range(GRID[mode]):
@@ -139,7 +145,10 @@ class TintModel:
                 valid, value = self.slots[tslot][grid]
                 if not valid:
                     value = (0, 0)
-                delay = (target["win"] - writers[offset]) % 8192
+                writer = writers[offset]
+                delay = (target["win"] - writer["win"]) % 8192
+                if writer["tag"] != (target["tag"] + offset) % TAG_MOD:
+                    self.count("read from writer across a gap")
                 self.count("read from writer" if valid else "read invalid from writer")
             else:
                 latest = self.latest.get(grid)
