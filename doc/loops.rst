@@ -819,8 +819,10 @@ cleared, and each row says what keeps a stale entry from being read.
    * - ``vb_tint``, ``vb_fint``, ``vb_pilot``, ``vb_dd``, ``vb_fft``
      - Nothing at the restart itself.
      - Store slots, latest-pilot RAM, data delay and the previous-symbol
-       pilots. The store takes neighbours by tag and epoch, and the
-       interpolation reads the latest-pilot RAM only for the target's epoch,
+       pilots. The store writes the slots stored since the last symbol of
+       its pilot phase, by tag distance and epoch, the interpolation takes
+       pseudo-pilots only from writers stored after the target, and it
+       reads the latest-pilot RAM only for the target's epoch,
        whose first four kept symbols write every grid position before the
        first of them is output. The data delay is read only at slots written
        since the restart. The loops take a differential metric only from a
