@@ -143,3 +143,6 @@ TOP_TESTS += dd_span_2k dd_span_g4_2k dd_span_2k_2b
 # Centre of the kept estimate
 TOP_TESTS += fallback_centre_2k search_empty_centre_2k backoff_move_2k
 TOP_LONG_TESTS += place_centre_2d_2k
+
+# Old-epoch symbols after two and three windows dropped in a row
+TOP_TESTS += epoch_drop_2k epoch_drop_2k_g16_2b
