@@ -136,12 +136,14 @@ mode.
      - spectrum n
 
 With the tap cap at 0, steps 4 to 11 are skipped and H_interp is used
-directly. Without a decision-directed pass, steps 8 to 11 are skipped. A
-search that commits no tap keeps the estimate it would have replaced. That
-estimate has already been overwritten by the IFFT passes, so it is rebuilt in
-the time of the skipped FFT: frequency interpolation runs again for H_interp,
-and the first search's tap list, kept until step 12, is transformed again for
-H1.
+directly. They are also skipped for a symbol whose epoch has fewer than four
+stored symbols around it, which is then interpolated from its own pilots alone
+(see the sequencer chapter). Without a decision-directed pass, steps 8 to 11
+are skipped. A search that commits no tap keeps the estimate it would have
+replaced. That estimate has already been overwritten by the IFFT passes, so it
+is rebuilt in the time of the skipped FFT: frequency interpolation runs again
+for H_interp, and the first search's tap list, kept until step 12, is
+transformed again for H1.
 
 Every symbol is transformed twice. The first transform gives its pilots, which
 the estimate of n-3 needs, and the second, after n-3 has left, gives its data.

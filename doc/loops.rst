@@ -355,7 +355,10 @@ search, at every restart (lock loss or an acquisition that gives up), when the
 receiver stops, and for as long as the tap cap that the job list uses is 0. A
 search that commits no tap leaves it empty. A search that was running when the
 list was emptied by a restart is ignored when it ends, so a list can never
-describe a symbol of an earlier acquisition or of the other mode.
+describe a symbol of an earlier acquisition or of the other mode. A symbol
+whose grid is not whole runs no grid search (see the sequencer chapter,
+section "Whole grids"), so it leaves the list, the target and both centres
+as they are.
 
 Placement from the list
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -200,15 +200,16 @@ The list branches in four places:
 * After ``EXT_PILOT`` steps 3 to 12 run only if the data delay holds three
   symbols. Otherwise the list goes on with ``FFT_SECOND``, which is how the
   delay fills after acquisition, a flush or a stop.
-* After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0.
+* After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0,
+  and also when the output symbol's grid is not whole (see below).
 * After ``REINTERP`` steps 8 to 11 are skipped while the copied
   decision-directed enable is 0. With the tap cap at 0 they are skipped anyway.
 * After ``VALUES_GRID`` or ``VALUES_1D`` the three trial steps run when
   ``i_alias_armed`` is high and T1 is set on every branch. Otherwise the list
   goes on with ``WRITE_GRID``.
 
-In one-dimensional mode with the copied tap cap above 0, ``INTERP`` runs
-``vb_tint`` and ``vb_fint`` on the two-dimensional third-carrier grid
+In one-dimensional mode with the copied tap cap above 0 and a whole grid,
+``INTERP`` runs ``vb_tint`` and ``vb_fint`` on the two-dimensional third-carrier grid
 (``o_grid_est_mode``), so that the grid search sees echoes beyond Tu/12 at
 their own delay, and ``VALUES_1D`` takes the place of ``VALUES_GRID``. Its
 ``vb_tint`` job runs in one-dimensional mode and its grid stream goes to the
@@ -244,6 +245,52 @@ and transform rebuild ``H1`` from the tap list that ``vb_tapest`` still holds
 (a search that commits nothing must leave the previous list in place).
 Otherwise it runs the interpolation again. Either way no branch is left with
 the transform of an empty tap vector.
+
+Whole grids
+~~~~~~~~~~~
+
+The grid search needs the third-carrier grid of the output symbol with all
+four pilot phases filled from its own epoch. The pilot store fills a
+position only from symbols of the target's epoch (see the pilot-store
+chapter), so the grid is whole when four consecutive stored symbols that
+include the output symbol share its epoch. In an epoch of one to three
+symbols the phases that no symbol of the epoch carries are sent invalid, and
+``vb_fint`` fills them by holding the last valid point. A symbol alone in its
+epoch then has only its own pilots, its grid response repeats every 12
+carriers, and the impulse response shows every path again at multiples of
+N/12. A grid search would commit those images, and the loops would put the
+earliest of them at ``MARGIN`` and move the window off the channel.
+
+We therefore run the grid search only on a whole grid. Any other output
+symbol on the tap path is estimated from its own pilots. ``INTERP`` runs
+``vb_tint`` and ``vb_fint`` in one-dimensional mode around the
+one-dimensional centre, whatever the copied mode, the list goes on with
+``EQ_OUT``, and the symbol is equalized once with that estimate, without the
+decision-directed pass. Its own scattered pilots are all that such a symbol
+has of its epoch, and the cubic filter on them follows the paths near the
+centre, which a grid filled by holding does not. Interpolated from the filled
+grid instead, the symbols alone in their epoch in ``tap_drop_fast_in_2k``
+read 12.0 to 12.3 dB against the sent points.
+
+The loops see no grid search, so their list, the window target and both
+centres stay as the last searched symbol left them, and ``vb_tapest`` keeps
+its held list. The copied tap cap itself is not changed, because the loops
+empty their list while it is 0. With a copied tap cap of 0 the job list does
+not look at the grid, and a symbol whose grid is not whole is interpolated
+from the filled grid in the copied mode.
+
+``vb_seq`` keeps a link bit for each of the last six stored symbols, set when
+that symbol has the epoch of the symbol stored before it. The bits shift when
+``EXT_PILOT`` ends and are cleared at reset and at every discard. When
+``INTERP`` is decided, the output symbol is the oldest of the four newest
+stored symbols, so the six bits cover the links from three symbols before it
+to the current symbol, and the grid is whole when three adjacent bits are
+set. For example, when every other window is dropped each kept symbol is
+alone in its epoch, and no grid search runs until four windows in a row are
+kept. A single drop in a long run skips no search, because the old epoch's
+last symbols still have three stored symbols before them, and the new
+epoch's first symbol is output only after three more of its epoch are
+stored.
 
 Alias trial
 ~~~~~~~~~~~
@@ -395,8 +442,10 @@ the timing of the next interpolated symbol, so a copy held until the next
 frame start would describe the wrong window. Each job then takes one of them
 on ``o_fint_tau_c``, set when its step is issued. ``INTERP``, ``REINTERP`` and
 ``REINTERP_DD`` take the one-dimensional centre when their interpolation is
-one-dimensional (``o_grid_est_mode`` is 1D, so the copied mode is 1D and, for
-``INTERP``, the copied tap cap is 0). Every other job, grid interpolation,
+one-dimensional (``o_grid_est_mode`` is 1D). That is the copied mode for
+``REINTERP`` and ``REINTERP_DD``. For ``INTERP`` it is the copied mode with a
+copied tap cap of 0, and one-dimensional whenever the copied tap cap is above
+0 and the grid is not whole. Every other job, grid interpolation,
 searches and tap values, takes the grid centre. Both copies are 0 after reset.
 
 Enable, stop and flush
@@ -596,9 +645,9 @@ read ``TM_RD_LAT`` cycles later, and each client's response valid must equal
 its own read of ``TM_RD_LAT`` cycles before. The capture model takes its
 length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
 grant must carry the window's mode and every transform the mode of its symbol.
-The run covers about 440 output symbols and 40 to 100 drops, a flush in
+The run covers about 480 output symbols and 40 to 100 drops, a flush in
 mid-symbol, both centres changed after every output symbol (about 150 copies
-change them in mid-frame while frame fields are set, and about 200 jobs take
+change them in mid-frame while frame fields are set, and about 140 jobs take
 the one-dimensional centre), a flush during a 3,000-cycle tap job with windows arriving while
 it drains, a stop with a symbol on the output, a stop with the signal gone and
 a window open (stopped within four cycles, one capture abort), a stop during a
@@ -625,11 +674,22 @@ with every done, so that ties and both outcomes are common. The independent
 model predicts the trial steps, their masks and estimate exponents, and the
 result of every trial, which must match ``o_alias_done`` and ``o_alias_wins``
 in order, after ``VALUES_GRID`` and after ``VALUES_1D`` alike. At seed 1 the
-run took 104 trials, 61 of them in one-dimensional mode, 42 of which moved
-the list, and values steps were held by the pending flag for 5,377 cycles in
-all (3,051 in one-dimensional mode). The test fails unless both modes take a
+run took 107 trials, 56 of them in one-dimensional mode, 47 of which moved
+the list, and values steps were held by the pending flag for 7,338 cycles in
+all (3,831 in one-dimensional mode). The test fails unless both modes take a
 trial and both values steps are held. A fault planted in a copy that lets
 ``VALUES_GRID`` end while the flag is high made it fail.
+
+The loops model gives every kept symbol an epoch as the loops do, a new one
+after every gap and after every discard, so that drops, measurement-only
+symbols and slips leave short epochs. The independent model decides from the
+tags and epochs of the stored symbols whether the grid of each output symbol
+is whole, and predicts the steps, grid mode and centre of the list from it.
+At seed 1, 409 output symbols on the tap path had a whole grid and 30 did
+not, and the test fails unless both occur. Seeds 2 to 13 pass with 26 to 62
+symbols without a whole grid. On the sequencer without the whole-grid rule
+the test fails at cycle 22,179, where the grid jobs of an output symbol
+without a whole grid run in two-dimensional mode.
 
 Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made

@@ -6,6 +6,10 @@ class vb_out_monitor;
 
   int ready_percent = 70;
 
+  // Above 0, ready is high in exactly one cycle of every ready_period instead
+  int ready_period = 0;
+  local int ready_count = 0;
+
   longint carriers = 0;
   int symbols = 0;
 
@@ -24,7 +28,12 @@ class vb_out_monitor;
     forever begin
       @(posedge vif.clk);
       observe();
-      vif.m_tready <= ($urandom_range(0, 99) < ready_percent);
+      if (ready_period > 0) begin
+        ready_count = (ready_count + 1) % ready_period;
+        vif.m_tready <= (ready_count == 0);
+      end else begin
+        vif.m_tready <= ($urandom_range(0, 99) < ready_percent);
+      end
     end
   endtask
 

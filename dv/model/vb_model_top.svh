@@ -205,6 +205,11 @@ class vb_top_model;
   // Branch of each probed instance path
   int branch_of[string];
 
+  // Epoch of every stored symbol by branch and tag, and grid searches checked
+  // against the whole-grid rule
+  int stored_epoch[MAX_BRANCHES][int];
+  int whole_checked;
+
   // Data extractions by branch and tag, and the last image per branch and set
   cplx18_t extracted[MAX_BRANCHES][int][];
   grid_pilot_t extracted_pilots[MAX_BRANCHES][int][$];
@@ -382,10 +387,14 @@ class vb_top_model;
           after_grid[branch(job.path)] = 1'b0;
           fallback_open[branch(job.path)] = 1'b0;
           fallback_symbol[branch(job.path)] = 1'b0;
+          stored_epoch[branch(job.path)].delete();
         end
       end
       JOB_EXTRACT: run_extract(job);
-      JOB_STORE: tint[branch(job.path)].store(job.desc, job.pilots);
+      JOB_STORE: begin
+        tint[branch(job.path)].store(job.desc, job.pilots);
+        stored_epoch[branch(job.path)][int'(job.desc.tag)] = int'(job.desc.epoch);
+      end
       JOB_INTERP: run_interp(job);
       JOB_FINT: run_fint(job);
       JOB_EQ: run_eq(job);
@@ -928,6 +937,7 @@ class vb_top_model;
   function void run_tapest(vb_unit_job job);
     int b = branch(job.path);
     tapest[b].load_tables(job.kernel, job.gain);
+    if (job.tap_op == 0) check_whole_grid(job, b);
     if (fallback_open[b] && job.tap_op > 1)
       mismatch(JOB_TAPEST, $sformatf(
                "%s: tap operation %0d after a search that fell back", job.describe(), job.tap_op));
@@ -1038,6 +1048,34 @@ class vb_top_model;
                job.describe(),
                job.memory[0].size(),
                size
+               ));
+  endfunction
+
+  // A grid search runs only on a target whose epoch holds four consecutive
+  // stored tags that include it, because a shorter epoch leaves pilot phases
+  // of the grid to be filled by holding
+  function void check_whole_grid(vb_unit_job job, int b);
+    int tag = interp_tag[b];
+    int epoch;
+    int low = tag;
+    int high = tag;
+    whole_checked++;
+    if (!stored_epoch[b].exists(tag)) begin
+      mismatch(JOB_TAPEST, $sformatf("%s: grid search on tag %0d, which was never stored",
+                                     job.describe(), tag));
+      return;
+    end
+    epoch = stored_epoch[b][tag];
+    while (stored_epoch[b].exists(low - 1) && stored_epoch[b][low-1] == epoch) low--;
+    while (stored_epoch[b].exists(high + 1) && stored_epoch[b][high+1] == epoch) high++;
+    if (high - low + 1 < 4)
+      mismatch(JOB_TAPEST, $sformatf(
+               "%s: grid search on tag %0d, whose epoch %0d has stored tags %0d to %0d only",
+               job.describe(),
+               tag,
+               epoch,
+               low,
+               high
                ));
   endfunction
 
@@ -1333,10 +1371,11 @@ class vb_top_model;
     string text = "";
     vb_job_kind_e kind;
     text = $sformatf(
-        "searches checked for the fallback %0d, %0d fell back, %0d output symbols with one; ",
+        "searches checked for the fallback %0d, %0d fell back, %0d output symbols with one; %0d grid searches checked for a whole grid; ",
         fallback_checked,
         fallback_searches,
-        fallback_symbols
+        fallback_symbols,
+        whole_checked
     );
     foreach (checked[kind])
     text = {

@@ -126,3 +126,6 @@ TOP_TESTS += alias_late_echo_1d_2k
 # where the pilot-class energies of dv/py/test_phase_echo_n12.py slip most
 TOP_TESTS += phase_echo_n12_2k
 TOP_LONG_TESTS += phase_echo_n12_8k
+
+# Drops on the tap path
+TOP_TESTS += tap_drop_slow_out_2k tap_drop_fast_in_2k tap_drop_fast_in_1d_2k tap_drop_fast_in_2k_2b

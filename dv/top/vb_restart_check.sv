@@ -364,7 +364,9 @@ module vb_seq_restart_probe
     input logic [1:0] i_owned,
     input logic [1:0] i_ready,
     input logic       i_capturing,
-    input logic [1:0] i_queue_count
+    input logic [1:0] i_queue_count,
+    input logic [5:0] i_epoch_link,
+    input logic       i_stored_any
 );
   localparam string UNIT = "vb_seq";
   bit due = 1'b0;
@@ -378,6 +380,8 @@ module vb_seq_restart_probe
     `VB_RESTART_FIELD("halves captured", i_ready, 0);
     `VB_RESTART_FIELD("capturing", i_capturing, 0);
     `VB_RESTART_FIELD("capture queue", i_queue_count, 0);
+    `VB_RESTART_FIELD("epoch links", i_epoch_link, 0);
+    `VB_RESTART_FIELD("symbol stored", i_stored_any, 0);
   endfunction
 
   always @(posedge i_clk) begin
@@ -593,7 +597,9 @@ module vb_restart_binds;
       .i_owned(u_halves.owned_r),
       .i_ready(u_halves.ready_r),
       .i_capturing(u_halves.capturing_r),
-      .i_queue_count(u_halves.queue_count_r)
+      .i_queue_count(u_halves.queue_count_r),
+      .i_epoch_link(epoch_link_r),
+      .i_stored_any(stored_any_r)
   );
 
   bind vb_seq_delay vb_seq_delay_restart_probe u_restart_probe (

@@ -152,6 +152,7 @@ module vb_seq
   localparam logic [NUM_BRANCHES-1:0] ALL_BRANCHES = '1;
   localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
   localparam logic [TAG_W-1:0] TAG_STEP_MAX = TAG_W'(1 << (TAG_W - 1));
+  localparam int EPOCH_LINKS = 6;
 
   // Step engine
   seq_step_e step_r, step_nxt;
@@ -226,6 +227,14 @@ module vb_seq
   sym_desc_t out_desc;
   logic out_symbol;
 
+  // Epoch links of the last stored symbols, newest in bit 0. A bit is set
+  // when its symbol has the epoch of the one stored before it.
+  logic [EPOCH_LINKS-1:0] epoch_link_r, epoch_link_nxt;
+  logic [EPOCH_W-1:0] stored_epoch_r;
+  logic stored_any_r;
+  logic grid_whole;
+  logic grid_search;
+
   // Shadow copies that decide the list
   logic [TAP_W-1:0] tap_cap;
   logic dd_enable;
@@ -293,6 +302,14 @@ module vb_seq
       ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES)) &&
       (((step_r != STEP_VALUES_GRID) && (step_r != STEP_VALUES_1D)) || !i_alias_pending);
 
+  // The output symbol's grid is whole when four consecutive stored symbols
+  // around it share its epoch. Otherwise vb_fint fills the missing phases by
+  // holding and a search would commit images at multiples of N/12, so such a
+  // symbol runs no search and sends no list to the placement.
+  assign grid_whole = (&epoch_link_r[2:0]) || (&epoch_link_r[3:1]) || (&epoch_link_r[4:2]) ||
+      (&epoch_link_r[5:3]);
+  assign grid_search = (tap_cap != '0) && grid_whole;
+
   // The trial needs every branch's list, so that every branch holds a trial estimate
   assign take_trial = i_alias_armed && (taps_grid_r == ALL_BRANCHES);
 
@@ -304,7 +321,7 @@ module vb_seq
       STEP_MEAS: step_after = STEP_MEAS_ACK;
       STEP_MEAS_ACK: step_after = i_meas_keep ? STEP_EXT_PILOT : STEP_IDLE;
       STEP_EXT_PILOT: step_after = delay_full ? STEP_INTERP : STEP_FFT_SECOND;
-      STEP_INTERP: step_after = (tap_cap != '0) ? STEP_IFFT_GRID : STEP_EQ_OUT;
+      STEP_INTERP: step_after = grid_search ? STEP_IFFT_GRID : STEP_EQ_OUT;
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
       STEP_SEARCH_GRID: step_after = (o_est_mode == EST_1D) ? STEP_VALUES_1D : STEP_VALUES_GRID;
       STEP_VALUES_GRID, STEP_VALUES_1D:
@@ -688,6 +705,30 @@ module vb_seq
     cur_desc_r <= cur_desc_nxt;
   end
 
+  // Epoch links, shifted when a symbol's pilots are stored
+  always_comb begin
+    epoch_link_nxt = epoch_link_r;
+    if (step_complete && (step_r == STEP_EXT_PILOT)) begin
+      epoch_link_nxt = {
+        epoch_link_r[EPOCH_LINKS-2:0], stored_any_r && (cur_desc_r.epoch == stored_epoch_r)
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || discard_now) begin
+      epoch_link_r   <= '0;
+      stored_any_r   <= 1'b0;
+      stored_epoch_r <= '0;
+    end else begin
+      epoch_link_r <= epoch_link_nxt;
+      if (step_complete && (step_r == STEP_EXT_PILOT)) begin
+        stored_any_r   <= 1'b1;
+        stored_epoch_r <= cur_desc_r.epoch;
+      end
+    end
+  end
+
   // Trial error, read only while the trial is pending
   always_ff @(posedge i_clk) begin
     if (step_complete && (step_r == STEP_TRIAL_EQ)) begin
@@ -881,8 +922,15 @@ module vb_seq
   assign o_alias_wins = alias_wins_r;
 
   // The grid search of the one-dimensional mode runs on the two-dimensional
-  // grid, so that an echo beyond Tu/12 is found at its own delay
-  assign o_grid_est_mode = ((step_r == STEP_INTERP) && (tap_cap != '0)) ? EST_2D : o_est_mode;
+  // grid, so that an echo beyond Tu/12 is found at its own delay. A symbol on
+  // the tap path whose grid is not whole is interpolated from its own pilots
+  // instead of from a grid filled by holding.
+  always_comb begin
+    o_grid_est_mode = o_est_mode;
+    if ((step_r == STEP_INTERP) && (tap_cap != '0)) begin
+      o_grid_est_mode = grid_whole ? EST_2D : EST_1D;
+    end
+  end
   assign o_dd_start = dd_start_r;
   assign o_eq_start = eq_start_r;
   assign o_eq_final = eq_final_r;

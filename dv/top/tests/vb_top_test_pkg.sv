@@ -41,6 +41,7 @@ package vb_top_test_pkg;
   `include "level_tests.sv"
   `include "noise_tests.sv"
   `include "fallback_tests.sv"
+  `include "tap_drop.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -267,6 +268,8 @@ package vb_top_test_pkg;
         found = create_fallback_test(name, env);
         if (found != null) return found;
         found = create_phase_echo_test(name, env);
+        if (found != null) return found;
+        found = create_tap_drop_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);

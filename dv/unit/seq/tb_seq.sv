@@ -413,6 +413,13 @@ module tb_seq;
   int ack_countdown;
   sym_desc_t ack_desc;
   bit ack_keep;
+  logic [EPOCH_W-1:0] loops_epoch;
+  logic [TAG_W-1:0] loops_last_tag;
+  bit loops_kept_any;
+  int ref_stored_epoch[int];
+  bit ref_whole;
+  int whole_grids;
+  int broken_grids;
   kind_e step_kind;
   logic [NB-1:0] step_mask;
   bit step_pending;
@@ -521,10 +528,29 @@ module tb_seq;
     endcase
   endfunction
 
+  function automatic bit ref_grid_search();
+    return (ref_tap_cap != 0) && ref_whole;
+  endfunction
+
+  // Estimation mode of the grid jobs in the current step
+  function automatic est_mode_e ref_grid_mode();
+    if (ref_pos != POS_INTERP || ref_tap_cap == 0) return ref_est_mode;
+    return ref_whole ? EST_2D : EST_1D;
+  endfunction
+
+  // Four consecutive stored tags around the output symbol share its epoch
+  function automatic bit grid_whole(input sym_desc_t desc);
+    int low = int'(desc.tag);
+    int high = int'(desc.tag);
+    while (ref_stored_epoch.exists(low - 1) && ref_stored_epoch[low-1] == int'(desc.epoch)) low--;
+    while (ref_stored_epoch.exists(high + 1) && ref_stored_epoch[high+1] == int'(desc.epoch)) high++;
+    return (high - low + 1) >= 4;
+  endfunction
+
   function automatic pos_e next_pos(input pos_e pos);
     case (pos)
       POS_EXT_PILOT: return ref_out_due ? POS_INTERP : POS_FFT_SECOND;
-      POS_INTERP: return (ref_tap_cap != 0) ? POS_IFFT_GRID : POS_EQ_OUT;
+      POS_INTERP: return ref_grid_search() ? POS_IFFT_GRID : POS_EQ_OUT;
       POS_SEARCH_GRID: return (ref_est_mode == EST_1D) ? POS_VALUES_1D : POS_VALUES_GRID;
       POS_VALUES_GRID: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
       POS_VALUES_1D: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
@@ -602,6 +628,8 @@ module tb_seq;
     ref_active   = 0;
     ref_wait_ack = 0;
     ref_delay.delete();
+    ref_stored_epoch.delete();
+    ref_whole = 0;
     ref_set = '0;
     ref_cir_exp = '{default: 0};
     ref_list_exp = '{default: 0};
@@ -640,6 +668,7 @@ module tb_seq;
     ref_active   = 0;
     ref_wait_ack = 0;
     ref_delay.delete();
+    ref_stored_epoch.delete();
     ack_countdown = 0;
     ref_trial_pend = 0;
     // A step already started drains without effect
@@ -872,22 +901,36 @@ module tb_seq;
     meas_ack <= 1'b0;
     if (!rst_n || stop_requested || flush_requested) begin
       ack_countdown <= 0;
+      loops_kept_any <= 1'b0;
     end else if (meas_valid) begin
       sym_desc_t desc;
       int steps;
+      bit keep;
       desc  = meas_desc_out;
       steps = 0;
+      keep  = 1'b0;
       if (keep_skip_left > 0) begin
-        ack_keep <= 1'b0;
         keep_skip_left <= keep_skip_left - 1;
       end else begin
-        ack_keep <= ($urandom_range(skip_rate, 0) != 0);
+        keep = ($urandom_range(skip_rate, 0) != 0);
         if ($urandom_range(slip_rate, 0) == 0) begin
           steps = $urandom_range(3, 1);
         end
       end
+      ack_keep <= keep;
       tag_adjust <= tag_adjust + steps;
       desc.tag = meas_desc_out.tag + TAG_W'(tag_adjust + steps);
+
+      // A kept symbol that does not follow the last kept tag opens an epoch
+      desc.epoch = loops_epoch;
+      if (keep) begin
+        if (!loops_kept_any || desc.tag != loops_last_tag + 1'b1) begin
+          desc.epoch = loops_epoch + 1'b1;
+          loops_epoch <= loops_epoch + 1'b1;
+        end
+        loops_last_tag <= desc.tag;
+        loops_kept_any <= 1'b1;
+      end
       desc.frame_sync = frame_mode;
       desc.sym_in_frame = frame_mode ? SYM_IN_FRAME_W'(int'(desc.tag) % FRAME_SYMBOLS) : '0;
       ack_desc <= desc;
@@ -1071,6 +1114,8 @@ module tb_seq;
           K_MEAS:  ref_wait_ack = 1;
           K_EXT_PILOT: begin
             ref_out_due = (ref_delay.size() == DELAY_SLOTS);
+            ref_stored_epoch[int'(ref_cur_desc.tag)] = int'(ref_cur_desc.epoch);
+            ref_whole = ref_out_due && grid_whole(ref_delay[0]);
             if (ref_out_due) begin
               if (ref_delay[0].frame_sync && ref_delay[0].sym_in_frame != 0 &&
                   (int'(tau_c_in) != ref_tau_c || int'(tau_c_1d_in) != ref_tau_c_1d)) begin
@@ -1205,7 +1250,7 @@ module tb_seq;
         end
         if (kind == K_VALUES_1D) values_1d_steps++;
         if (kind == K_INTERP && grid_est_mode !=
-            ((ref_pos == POS_INTERP && ref_tap_cap != 0) ? EST_2D : ref_est_mode)) begin
+            ref_grid_mode()) begin
           $fatal(1, "grid jobs of output tag %0d in estimation mode %0d", out_desc.tag,
                  grid_est_mode);
         end
@@ -1214,7 +1259,7 @@ module tb_seq;
           int want_tau;
           bit one_dim;
           one_dim = (kind == K_INTERP) &&
-              (((ref_pos == POS_INTERP && ref_tap_cap != 0) ? EST_2D : ref_est_mode) == EST_1D);
+              (ref_grid_mode() == EST_1D);
           want_tau = one_dim ? ref_tau_c_1d : ref_tau_c;
           centre_checks++;
           if (one_dim) centre_1d_checks++;
@@ -1222,6 +1267,10 @@ module tb_seq;
             $fatal(1, "%s of output tag %0d with centre %0d, expected %0d (%s)", kind.name(),
                    out_desc.tag, fint_tau_c, want_tau, one_dim ? "one-dimensional" : "grid");
           end
+        end
+        if (kind == K_INTERP && ref_pos == POS_INTERP && ref_tap_cap != 0) begin
+          if (ref_whole) whole_grids++;
+          else broken_grids++;
         end
         if (kind == K_INTERP && ref_pos == POS_INTERP) begin
           shadow_checks++;
@@ -1376,6 +1425,11 @@ module tb_seq;
     expect_abort = 0;
     raw_tag = 0;
     tag_adjust = 0;
+    loops_epoch = '0;
+    loops_last_tag = '0;
+    loops_kept_any = 1'b0;
+    whole_grids = 0;
+    broken_grids = 0;
     tag_adjust_seen = 0;
     cycle = 0;
     ref_occ_peak = 0;
@@ -1534,6 +1588,10 @@ module tb_seq;
              grants, drops, kept, measured_only);
     $display("seq: %0d one-dimensional tap-value steps", values_1d_steps);
     if (values_1d_steps == 0) $fatal(1, "no one-dimensional tap-value step was run");
+    $display("seq: %0d output symbols on the tap path with a whole grid, %0d without",
+             whole_grids, broken_grids);
+    if (whole_grids == 0 || broken_grids == 0)
+      $fatal(1, "output symbols with and without a whole grid not both reached");
     $display("seq: %0d outputs, %0d discarded, %0d slips, %0d shadow checks, peak occupancy %0d",
              outputs, discarded, slips, shadow_checks, max_occ);
     $display(
