@@ -146,3 +146,6 @@ TOP_LONG_TESTS += place_centre_2d_2k
 
 # Old-epoch symbols after two and three windows dropped in a row
 TOP_TESTS += epoch_drop_2k epoch_drop_2k_g16_2b
+
+# Drops on the tap path
+TOP_TESTS += tap_drop_slow_out_2k tap_drop_fast_in_2k tap_drop_fast_in_1d_2k tap_drop_fast_in_2k_2b
