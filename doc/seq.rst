@@ -646,8 +646,8 @@ length from ``o_fft_mode`` at the grant (a quarter of it in 2K), and every
 grant must carry the window's mode and every transform the mode of its symbol.
 The run covers about 480 output symbols and 40 to 100 drops, a flush in
 mid-symbol, both centres changed after every output symbol (about 150 copies
-change them in mid-frame while frame fields are set, and 230 one-dimensional
-and 97 two-dimensional interpolations take the unclamped centre), a flush during a 3,000-cycle tap job with windows arriving while
+change them in mid-frame while frame fields are set, and 130 one-dimensional
+and 135 two-dimensional interpolations take the unclamped centre), a flush during a 3,000-cycle tap job with windows arriving while
 it drains, a stop with a symbol on the output, a stop with the signal gone and
 a window open (stopped within four cycles, one capture abort), a stop during a
 2,000-cycle tap job (stopped within four cycles, no step started until it
