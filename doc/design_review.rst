@@ -28,7 +28,11 @@ cases marked R8 were found in the following landing: R8-A, R8-R, R8-S, R8-C
 and R8-V by the alias, restart, synthesis, closure and verification work,
 R8-M, R8-P, R8-H and R8-T on branches that were not merged, and R8-W by a
 reviewer who had only the requirements, the plan and the chapters those
-branches rewrote. Each row gives the failing case, its severity, the fix that
+branches rewrote. The cases marked R9-D and R9-P were found by verification
+at the ports of the block against the requirements and the interface
+specification, R9-S by a check of the sign-off setup, and R9-W by a reviewer
+who had only the requirements, the plan and the chapters that the R9 fixes
+rewrote. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -1990,3 +1994,110 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - None. R8-V1 stays open.
      - ``make test-py_phase_echo_n12`` (listed) gives the figures above next
        to those of the class energies. No RTL or model was changed.
+
+   * - R9-D1
+     - 2K 1/4, 64-QAM, one flat path at 16, ``TAP_CAP`` 8. Every grid search
+       falls back (``LSE_THRESH`` 0, ``FALLBACK.LEVEL`` 1) or none commits
+       (``ITER_CAP`` 0), or ``TAP_CAP`` is written in mid-frame. The kept
+       estimate was interpolated around the grid centre clamped to 188,
+       172 samples from the path, and read 19 dB against 28.4 dB.
+     - Serious
+     - ``INTERP`` while the copied tap cap is 0, ``REINTERP`` and
+       ``REINTERP_DD`` take the unclamped centre in both modes. Only the grid
+       interpolation for the search, the searches and the tap values keep
+       the grid centre.
+     - ``fallback_centre_2k``, ``search_empty_centre_2k``,
+       ``place_centre_2d_2k`` (``make long``), ``seq`` unit test.
+   * - R9-D2
+     - 2K 1/4, ``TAP_CAP`` 0, locked at ``BACKOFF`` 16, then ``BACKOFF``
+       written as 205. The loops handed out the live back-off as the centre,
+       so the symbols already captured with the path at 16 were interpolated
+       around 205 and read 19.0 to 19.2 dB with lock set.
+     - Serious
+     - The back-off centre is held as the window offset plus the guard
+       correlator's start sample and handed out relative to the oldest kept
+       symbol, as list centres are. ``TAU_C`` follows the window.
+     - ``backoff_move_2k``, ``place`` unit test.
+   * - R9-D3
+     - 2K 1/32, two paths 20 samples apart, ``TAP_CAP`` 8, windows dropped by
+       a slow downstream at 10 Msps or by a fast input. A symbol alone in its
+       epoch has only its own pilots on the third-carrier grid, the search
+       committed images at multiples of N/12, the window walked onto them and
+       every kept symbol left wrong with lock set.
+     - Serious
+     - The grid search runs only when four consecutive stored symbols around
+       the output symbol share its epoch. Any other symbol on the tap path is
+       interpolated from its own pilots around the unclamped centre and
+       leaves the list, the window and the centres alone. The model checks
+       every grid search against the rule.
+     - ``tap_drop_slow_out_2k``, ``tap_drop_fast_in_2k``,
+       ``tap_drop_fast_in_1d_2k``, ``tap_drop_fast_in_2k_2b``, ``seq`` unit
+       test.
+   * - R9-D4
+     - 2K 1/8, three path groups, ``TAP_CAP`` 8, decision-directed pass on,
+       ``SEARCH_WIN`` narrowed to 64 after lock, or 2K 1/4 with the echo
+       145 to 198 samples late and a span that holds the echo but not the
+       main path. The first commit of the decision-directed search replaced
+       the grid list, and every symbol matched no sent symbol with lock set.
+     - Serious
+     - The full-density search starts from the grid estimate, keeps the grid
+       taps outside its span (zero values, counted against ``TAP_CAP``) and
+       the values step estimates them again. The worst case adds at most 67
+       cycles a symbol by reasoning.
+     - ``dd_span_2k``, ``dd_span_g4_2k``, ``dd_span_2k_2b``, ``tapest`` unit
+       test. The same loss remains when the grid search commits nothing or
+       falls back (known issues).
+   * - R9-D5
+     - Two branches at 15 and 30 dB SNR, locked. Branch 1 steps down 13 dB at
+       once and stays the better branch. The floor's recent power followed
+       only symbols that passed the floor, so branch 1 never passed again and
+       the output read 13.5 to 14.0 dB from branch 0 alone. One branch lost
+       lock eight symbols after such a step.
+     - Serious
+     - The recent power follows every symbol whose ratio and vote pass, the
+       floor aside. A branch fails the floor on at most the smallest ``k``
+       symbols with ``15·P·2^k >= A - P`` (one symbol after a fall of 12 to
+       14.9 dB).
+     - ``branch_step_2k_2b``, ``level_fade_step_2k``, ``loops`` unit test.
+   * - R9-D6
+     - 2K 1/8 or 1/4, ``TAP_CAP`` 0, ``BACKOFF`` 16. The channel steps 20
+       samples to G/8 earlier and stays. The guard correlator's dead band of
+       G/8 kept the schedule, and the window stayed inside the next symbol
+       (10 to 14 dB with lock set).
+     - Serious
+     - An early group mean beyond the smaller of the band and ``BACKOFF``
+       moves the schedule. Late means keep the G/8 band.
+     - ``early_step_2k_g8``, ``early_step_2k_g4``, ``gisync`` and
+       ``gisync2`` unit tests.
+   * - R9-D7
+     - 2K 1/32, one flat path, ``BACKOFF`` moved, then two windows dropped in
+       a row. The first pilots of the new epoch replaced the latest pilots
+       that the last symbols of the old epoch still needed, and up to 262 of
+       569 grid positions were left invalid (22.1 dB against 28.5 dB).
+     - Serious
+     - A store writes every slot stored since the last symbol of its pilot
+       phase, and the reader takes the first later-stored symbol of each
+       phase as the writer.
+     - ``epoch_drop_2k``, ``epoch_drop_2k_g16_2b``, ``tint`` unit test.
+   * - R9-P1
+     - A continual-pilot or TPS table write with an entry from 6,817 to 8,191
+       completed without ``pslverr`` and was stored.
+     - Minor
+     - A range compare is registered beside the grid check in the setup
+       phase, for both tables.
+     - ``regs_tables``, ``regs_tables_2b``, ``refmodel`` unit test.
+   * - R9-P2
+     - A table write whose access phase was held into reset landed in every
+       table, while the master never saw ``o_pready``.
+     - Serious
+     - The access decode is gated with ``i_rst_n``, so no write, read, clear
+       or snapshot request acts in reset.
+     - ``regs_reset_write``, ``regs_reset_write_2b``.
+   * - R9-P3
+     - ``ap_stable_access`` stopped the simulation on a legal read whose
+       ``pwdata`` changed during the access.
+     - Minor
+     - Write data is checked for stability only in write accesses
+       (``ap_stable_write_data``). The testbench's APB driver now changes
+       ``pwdata`` in every cycle of every read.
+     - Every test that reads a register, for example ``regs_reset``.

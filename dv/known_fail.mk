@@ -84,17 +84,6 @@ KNOWN_FAIL += highway_1d_8k
 # trial.
 KNOWN_FAIL += tap_iter_cap_2k
 
-# tap_reject_2k (1/4 guard, echo 196 samples after the main path): with the
-# kernel centre under 2^15 every pick is rejected, every search stops at the
-# iteration cap and the interpolated estimate is kept, all bit for bit as the
-# model. The outputs still miss the 15 dB bound from tag 4 on (12.60 to
-# 13.52 dB, with a best-fit gain of 1.08 to 1.09). We take the cause to be the
-# grid centre without a list, 172 samples past BACKOFF at a 1/4 guard, which
-# puts both paths far from the interpolation centre, but this is not
-# confirmed. tap_reject_near_2k (echo 24 samples late) passes at 15.55 dB
-# lowest since the rise timing.
-KNOWN_FAIL += tap_reject_2k
-
 # alias_pre_echo_2k (2K 1/4, a -3 dB pre-echo 250 samples early): since the
 # coarse timing comes from the rise of the guard correlation, the first
 # window already opens close enough to the pre-echo that the grid search
