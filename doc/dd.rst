@@ -13,8 +13,11 @@ uses some of the detected data as pseudo-pilots and estimates the channel
 again. Here "some" means the data carriers whose reliability reaches
 ``DD_CTRL.REL_MIN``. The search on this image refines the grid estimate. It
 covers ``SEARCH_WIN`` samples around τc and keeps the grid taps outside that
-span, so a span narrower than the channel loses no path (see the tap
-estimator chapter, section "Grid taps kept by the full-density search").
+span. When the grid search fell back or committed nothing there is no grid
+estimate to keep. A span narrower than the grid span is then not searched, and
+the branch keeps the interpolated estimate. Either way a narrow span loses no
+path that the first estimate holds (see the tap estimator chapter, section
+"Grid taps kept by the full-density search").
 
 The value written for each active carrier is:
 
@@ -384,7 +387,9 @@ At the top level the pass is run by ``dd_echo_2k`` and ``dd_no_tap_2k``, where
 the reference model checks the stream and every write of every job, and by
 the occupancy tests of ``make long``. ``dd_span_2k``, ``dd_span_2k_2b`` and
 ``dd_span_g4_2k`` run it with a span that holds only part of the channel, and
-every output must match its sent symbol at the MER bound.
+every output must match its sent symbol at the MER bound. ``dd_span_fallback_2k``
+and ``dd_span_fallback_2k_2b`` run the span of ``dd_span_g4_2k`` with every
+grid search falling back, under the same bound.
 
 In the system the carriers come at the rate of ``vb_eq``'s first pass
 (about 6,866 cycles in 8K), and the guard groups then add about 350 cycles,

@@ -397,7 +397,10 @@ The rules are not checked before the first iteration, so a search whose
 whose first scan finds no candidate reports ``E_0`` as its LSE. A search with
 ``TAP_CAP`` = 0, ``ITER_CAP`` = 0 or ``L`` = 0 does not scan. It reports code
 1, 3 or 0 (in that order of precedence), no iteration and an LSE of 0. So does
-a full-density search whose kept grid taps already fill ``TAP_CAP``, with code 1.
+a full-density search whose kept grid taps already fill ``TAP_CAP``, with code 1,
+and a full-density search whose span is narrower than the grid span right
+after a grid search that left no estimate, with code 0 (see `Grid taps kept by
+the full-density search`_).
 
 Note that the threshold falls only after an iteration. If every remaining
 peak is below ``T``, the search stops with code 0 even though the LSE may
@@ -452,8 +455,18 @@ the path were dropped, the estimate would hold the echo alone.
 
 A list that is not the grid estimate is never kept. A grid search that fell
 back leaves the interpolated estimate in use, and one that committed nothing
-leaves the list of an earlier symbol in place. In both cases the
-full-density search replaces the whole list at its first commit.
+leaves the list of an earlier symbol in place. When the last search job was
+such a grid search, the full-density search does not scan if ``L`` is below
+the grid span (683 samples in 2K, 2,731 in 8K). It commits nothing, so the
+sequencer clears T2 and runs ``REINTERP_DD``, and the branch leaves with
+``H_interp``. We skip the scan because the first commit would replace the
+whole list, and every path outside the span would be lost. In the example
+above, a symbol whose grid search falls back would otherwise leave with the
+echo alone. With ``L`` at the grid span or more, the search sees every delay
+that the grid search could see, and its first commit replaces the whole
+list. A full-density search that follows no grid search (after a reset, or
+after another full-density search) scans as usual, and this is how the unit
+testbench runs its full-density cases.
 
 History check
 ~~~~~~~~~~~~~
@@ -684,8 +697,10 @@ list of ``vb_seq``:
   mode, so the branch gets its own one-dimensional estimate and
   ``VALUES_1D`` does not run.
 * With the decision-directed pass, ``EQ_FIRST`` then equalizes with the
-  interpolated estimate, and the full-density search runs as usual. If it
-  commits taps and does not fall back, ``H2`` comes from its list as before.
+  interpolated estimate. The full-density search runs only if ``SEARCH_WIN``
+  covers the grid span (see `Grid taps kept by the full-density search`_). If
+  it commits taps and does not fall back, ``H2`` comes from its list as
+  before. Otherwise ``REINTERP_DD`` keeps the interpolated estimate.
 * A full-density search that falls back clears both T1 and T2, and the
   branch runs ``REINTERP_DD``. It cannot go back to ``H1``, because its own
   first commit has replaced the grid list.
@@ -835,7 +850,8 @@ of the buffer, an echo near the end of a 1/4 guard with gain correction, a
 search of a written tap vector that rejects four picks, 32 taps at the tap
 cap, close mixed-phase echoes with a strong path just outside the window that
 forces a rejection, a deep fade that commits nothing and keeps the previous
-list, full-scale samples whose values stay below saturation, a single path
+list, a full-density search with a 300-sample span right after that fade,
+which must not scan (``narrow_after_fade_2k``), full-scale samples whose values stay below saturation, a single path
 whose CIR peak of 117,167 at ``e`` = 9 in 8K gets its exact half-scale value
 70,400 (``full_scale_peak_8k``), a kernel centre of 2^15 with a -131,072 sample
 that saturates the LS value and the residual next to it, stops by the
@@ -882,7 +898,14 @@ Each test needs at least four decision-directed searches whose span leaves
 out a tap of the grid vector of the same symbol, and holds every output to
 the model and to the MER bound against the sent symbols. At seed 1 the
 outputs read 19.5 to 22.9 dB in ``dd_span_2k`` and 24.8 to 25.4 dB in
-``dd_span_g4_2k``.
+``dd_span_g4_2k``. ``make test-dd_span_fallback_2k`` runs the quarter-guard
+signal of the second with the echo 160 samples late and ``FALLBACK.LEVEL`` 1
+for the grid search, so that every grid search with taps falls back before a
+decision-directed search with ``SEARCH_WIN`` 300. ``dd_span_fallback_2k_2b``
+is its two-branch form. Both need at least four such searches and hold every
+output to the model and to the MER bound. At seed 1 the outputs read 19.7 to
+24.2 dB in ``dd_span_fallback_2k`` and 29.6 to 31.6 dB in
+``dd_span_fallback_2k_2b``.
 ``make test-tap_window_move_2k`` checks that the move that the first list
 causes reaches the later lists exactly once, ``make test-tap_mode_change``
 (``make long``) reacquires in 2K after an 8K lock with the search on, and

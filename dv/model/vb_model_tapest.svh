@@ -37,6 +37,8 @@ class vb_tapest_model;
   // Set by a grid search that committed taps. The caller clears it when that
   // search falls back, so it marks the list that the grid estimate was built from.
   bit estimate;
+  // Set by a grid search that left no estimate, cleared by a full-density search
+  bit rejected;
 
   // Tables
   longint kernel[KERNEL_WORDS];
@@ -62,6 +64,7 @@ class vb_tapest_model;
     from_grid = 1'b0;
     list_exp  = 0;
     estimate  = 1'b0;
+    rejected  = 1'b0;
   endfunction
 
   // Exponent of the list's values as the 6-bit snapshot field holds it
@@ -183,6 +186,7 @@ class vb_tapest_model;
     int where[KERNEL_WORDS];
     bit in_span[];
     bit seeded;
+    bit narrow;
     int kept[$];
     bit picked;
     bit candidate;
@@ -209,6 +213,8 @@ class vb_tapest_model;
     if (first < 0) first += size;
     seeded = (op == OP_SEARCH_FULL) && estimate;
     estimate = 1'b0;
+    narrow = (op == OP_SEARCH_FULL) && rejected && (length < grid_span(mode));
+    rejected = (op == OP_SEARCH_GRID);
 
     search_taps = 0;
     iterations = 0;
@@ -219,8 +225,9 @@ class vb_tapest_model;
     iter_value.delete();
     iter_lse.delete();
 
-    // No scan at zero caps or an empty window
-    if (tap_cap == 0 || iter_cap == 0 || length == 0) begin
+    // No scan at zero caps, an empty window, or a narrow full-density span
+    // after a grid search that left no estimate
+    if (tap_cap == 0 || iter_cap == 0 || length == 0 || narrow) begin
       stop = (tap_cap == 0) ? STOP_TAP_CAP : (iter_cap == 0) ? STOP_ITER_CAP : STOP_NO_CANDIDATE;
       return;
     end
@@ -331,6 +338,7 @@ class vb_tapest_model;
       end
     end
     estimate = (op == OP_SEARCH_GRID) && (search_taps != 0);
+    rejected = (op == OP_SEARCH_GRID) && (search_taps == 0);
   endfunction
 
   function void values(fft_mode_e mode, int tau_c, int rd_set);

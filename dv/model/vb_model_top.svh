@@ -1010,6 +1010,7 @@ class vb_top_model;
         if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd] + 1;
         search_fell = tapest[b].falls_back(job.fallback_level, image_scale[b][rd], job.mode);
         if (search_fell) tapest[b].estimate = 1'b0;
+        if (search_fell && job.tap_op == 0) tapest[b].rejected = 1'b1;
         fallback_checked++;
         if (search_fell) fallback_searches++;
         if (search_fell != job.search_fallback)

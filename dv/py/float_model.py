@@ -19,7 +19,8 @@ class EstimatorConfig:
     threshold_unit each, and the threshold falls as the register does, by
     floor(T * fall) on the count. The search span of the decision-directed
     pass is search_window samples around tau_c, and the taps of the grid estimate
-    outside it are kept. kernel_half None subtracts the
+    outside it are kept. Without a grid estimate a span narrower than the grid
+    span is not searched. kernel_half None subtracts the
     whole kernel instead of 33 samples. gain_table holds the 64 inverse gains
     of the grid taps when they come from a register table, and None computes
     them here.
@@ -557,6 +558,9 @@ class FloatReceiver:
                 inside = set(int(d) for d in span)
                 kept = [d for d in first.delays if d not in inside]
             second_config.tap_cap = max(0, min(config.tap_cap, 32) - len(kept))
+            # Without the grid estimate a span narrower than the grid span is not searched
+            if (not first.delays or first.fallback) and len(span) < len(self.grid_span()):
+                second_config.tap_cap = 0
             second = tap_search(to_cir(pseudo, layout), span, self.shape, second_config)
             second.fallback = falls_back(second, config.dd_fallback_level)
             if second.delays and kept:

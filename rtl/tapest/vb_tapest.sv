@@ -8,7 +8,9 @@
 // removed, strongest first, and the write job turns the list into the sparse
 // vector for the forward transform, or into the trial vector of an alias trial.
 // A full-density search that starts from the grid estimate keeps the grid taps
-// outside its span, with zero values for the values job to fill in.
+// outside its span, with zero values for the values job to fill in. After a
+// grid search that left no estimate it does not scan a span narrower than the
+// grid span.
 module vb_tapest
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -165,6 +167,9 @@ module vb_tapest
   // Grid taps kept by a full-density search
   logic                                          estimate_r;
   logic                                          seed_r;
+  logic                                          rejected_r;
+  logic        [        SPAN_W-1:0]              grid_span;
+  logic                                          narrow_skip;
   logic        [         TAP_W-1:0]              keep_limit;
   logic        [         TAP_W-1:0]              keep_next_r;
   logic                                          keep_valid_r;
@@ -335,7 +340,7 @@ module vb_tapest
         STATE_SETUP: begin
           unique case (op_r)
             TAP_OP_SEARCH_GRID, TAP_OP_SEARCH_FULL: begin
-              if (tap_cap_r == '0 || iter_cap_r == '0 || span_r == '0) begin
+              if (tap_cap_r == '0 || iter_cap_r == '0 || span_r == '0 || narrow_skip) begin
                 state_r <= STATE_FINISH;
               end else if (op_r == TAP_OP_SEARCH_FULL) begin
                 state_r <= STATE_KEEP;
@@ -703,6 +708,23 @@ module vb_tapest
       end else if (state_r == STATE_FINISH && op_r == TAP_OP_SEARCH_GRID) begin
         estimate_r <= (search_taps_r != '0) && !fallback;
       end
+    end
+  end
+
+  // A full-density search right after a grid search that left no estimate does
+  // not scan a span narrower than the grid span, because its first commit would
+  // drop every path outside that span. It commits nothing, so the branch keeps
+  // H_interp.
+  assign grid_span   = (i_mode == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
+  assign narrow_skip = (op_r == TAP_OP_SEARCH_FULL) && rejected_r && (span_r < grid_span);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rejected_r <= 1'b0;
+    end else if (state_r == STATE_FINISH && op_r == TAP_OP_SEARCH_GRID) begin
+      rejected_r <= (search_taps_r == '0) || fallback;
+    end else if (state_r == STATE_FINISH && op_r == TAP_OP_SEARCH_FULL) begin
+      rejected_r <= 1'b0;
     end
   end
 
@@ -1121,6 +1143,11 @@ module vb_tapest
   ap_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tm_req.valid |-> o_busy)
   else $error("vb_tapest: client request outside a job");
+
+  ap_narrow_skip_no_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_SETUP && narrow_skip) |=> (state_r == STATE_FINISH))
+  else $error("vb_tapest: narrow full-density search scanned after a grid search with no estimate");
 `endif
 
 endmodule

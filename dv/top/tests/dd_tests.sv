@@ -399,11 +399,78 @@ class dd_span_test extends dd_echo_test;
   endtask
 endclass
 
+// The span of dd_span_g4_2k on symbols whose grid search falls back
+// (FALLBACK.LEVEL 1 with LSE_THRESH 0), so no decision-directed search starts
+// from the grid estimate. Such a search must not scan a span narrower than
+// the grid span, or its commits would leave the echo alone in H2. Every
+// branch then keeps H_interp, and every output must meet the MER bound and
+// match the model.
+class dd_span_fallback_test extends dd_span_test;
+  localparam int ECHO_DELAY = 160;
+
+  function new(vb_env env);
+    super.new(env, 1'b0);
+    salt = 157;
+    echo_delay = ECHO_DELAY;
+  endfunction
+
+  virtual function string name();
+    return {super.name(), " after a grid fallback"};
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    env.write(REG_FALLBACK, {16'd0, 16'd1});
+  endtask
+
+  virtual task body();
+    string what = name();
+    int drops;
+    int fell = 0;
+    int narrow = 0;
+
+    acquire_with_estimator();
+    run_until_outputs(LOCKED_OUTPUTS + NARROW_OUTPUTS, what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op == int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) && job.search_fallback) fell++;
+      if (job.tap_op == int'(vb_seq_pkg::TAP_OP_SEARCH_FULL) && job.search_win == QUARTER_WIN)
+        narrow++;
+    end
+    $display("%s: %0d grid searches fell back, %0d decision-directed searches with SEARCH_WIN %0d",
+             what, fell, narrow, QUARTER_WIN);
+    if (fell < SEARCHES_MIN || narrow < SEARCHES_MIN)
+      $fatal(1, "%s: too few searches of each kind to judge", what);
+
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
+    check_passes(what);
+    check_outputs(0, what);
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_dd_span_test(string name, vb_env env);
   dd_span_test test;
   case (name)
     "dd_span_2k": test = new(env, 1'b1);
     "dd_span_g4_2k": test = new(env, 1'b0);
+    "dd_span_fallback_2k": begin
+      dd_span_fallback_test fallback_test = new(env);
+      return fallback_test;
+    end
     default: return null;
   endcase
   return test;

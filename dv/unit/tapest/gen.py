@@ -201,6 +201,11 @@ def build_cases(seed):
     # pre_echo_2k is corrected again with the last gain word
     cases.append(case("values_far_centre_2k", "2k", tm.OP_NONE, -1000, None, run_write=1))
 
+    # A span under the grid span right after a grid search that committed nothing: no scan,
+    # and the list stays
+    cases.append(case("narrow_after_fade_2k", "2k", tm.OP_SEARCH_FULL, 60,
+                      spikes("2k", [(30, 40000, 0), (90, 20000, 0)]), search_win=300))
+
     # Kernel centre under 2^15: every LS value is zero and every pick is rejected
     response, layout = full_response([30, 90], [1.0, 0.5], "2k", 30.0, rng)
     cir = quantize_cir(response, layout)
@@ -387,6 +392,8 @@ PURPOSES = {
     "dense32_8k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.taps == 32,
     "mixed_phase_2k": lambda r, m: len(rejected(r)) > 0 and {100, 102, 200, 300} <= committed(r),
     "deep_fade_2k": lambda r, m: r.taps == 0 and r.iterations == 0 and len(m.taps) > 0,
+    "narrow_after_fade_2k": lambda r, m: r.taps == 0 and r.iterations == 0 and
+        r.stop == tm.STOP_NO_CANDIDATE and len(m.taps) > 0,
     "full_scale_2k": lambda r, m: r.taps > 0 and all(
         max(abs(e.value[0]), abs(e.value[1])) < tm.MANTISSA_MAX for e in r.log),
     "saturation_2k": lambda r, m: r.log and r.log[0].delay == 100 and r.log[0].commit and

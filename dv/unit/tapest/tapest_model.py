@@ -127,6 +127,8 @@ class TapEstimator:
         # The list is the grid estimate: its grid search committed taps (and,
         # in the unit, never falls back, because its levels are 0)
         self.estimate = False
+        # Set by a grid search that left no estimate
+        self.rejected = False
 
     def load(self, which, samples):
         size = samples.shape[0]
@@ -148,7 +150,9 @@ class TapEstimator:
         seeded = op == OP_SEARCH_FULL and self.estimate
         self.estimate = False
 
-        if tap_cap == 0 or iter_cap == 0 or length == 0:
+        narrow = op == OP_SEARCH_FULL and self.rejected and length < GRID_SPAN[mode]
+        self.rejected = op == OP_SEARCH_GRID
+        if tap_cap == 0 or iter_cap == 0 or length == 0 or narrow:
             report.stop = STOP_TAP_CAP if tap_cap == 0 else STOP_ITER_CAP if iter_cap == 0 else STOP_NO_CANDIDATE
             return report
 
@@ -226,6 +230,7 @@ class TapEstimator:
         report.taps = committed
         report.lse = lse
         self.estimate = op == OP_SEARCH_GRID and committed > 0
+        self.rejected = op == OP_SEARCH_GRID and committed == 0
         self.check_search(report, tap_cap, iter_cap)
         return report
 
