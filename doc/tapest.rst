@@ -328,7 +328,8 @@ therefore leaves tails in the residual, and without a check a low threshold
 commits them as small ghost taps, which the chapter's section 3.2.1 calls fake
 taps near the significant ones. With ``v`` at half scale the true tail never
 exceeds ``|v| / D``, so we bound it by a shift. For the picked delay ``d`` and each tap ``(d_t, v_t)``
-committed earlier in the same search,
+of the list once the search has committed its first tap (the search's own
+commits and any grid taps it keeps, whose zero values add nothing),
 
 ``D_t = min((d - d_t) mod N, (d_t - d) mod N)``,
 ``b_t = m(v_t) >> floor(log2 D_t)`` if ``D_t > 16``, otherwise 0,
