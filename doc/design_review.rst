@@ -2101,3 +2101,57 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        (``ap_stable_write_data``). The testbench's APB driver now changes
        ``pwdata`` in every cycle of every read.
      - Every test that reads a register, for example ``regs_reset``.
+   * - R9-W1
+     - Review of R9-D1: 2K 1/4, 2D, a path at 16 and a -6 dB echo at 416,
+       ``TAP_CAP`` 1 (or a threshold that leaves the echo out), every grid
+       search falls back. The list holds the path alone, so the kept
+       estimate is now interpolated around 16, and the echo, 400 samples
+       from that centre, comes out at its alias near -267 (about 3 dB MER
+       with lock set). Around the clamped centre 188 both paths were held.
+     - Moderate
+     - None. The kept estimate is now the estimate of the same receiver
+       with ``TAP_CAP`` 0, which centres on the back-off and aliases this
+       echo the same way, while the clamped centre lost 9 dB on every
+       single path at a 1/4 guard (R9-D1). A rule that knows of paths the
+       list missed was not found.
+     - Not tested (known issues).
+   * - R9-W2
+     - Review of R9-D4: 2K 1/4, a path at 16 and a -3 dB echo at 176,
+       ``SEARCH_WIN`` 300, decision-directed pass on, and a grid search that
+       falls back or commits nothing. No grid estimate is kept, the
+       full-density search commits the echo, its first commit replaces the
+       list, and the symbol leaves equalized by the echo alone with lock
+       set.
+     - Serious
+     - Right after a grid search that left no estimate, a full-density
+       search whose span is narrower than the grid span does not scan and
+       commits nothing, so ``REINTERP_DD`` keeps ``H_interp``.
+     - ``dd_span_fallback_2k``, ``dd_span_fallback_2k_2b``, ``tapest`` unit
+       test (``narrow_after_fade_2k``).
+   * - R9-W3
+     - Review of R9-D4: 2K 1/4, one path at 16, 30 dB, ``SEARCH_WIN`` 300 and
+       a decision-directed threshold near -40 dB. The path is kept with a
+       zero value, so its tails inside the span (-37 to -40 dB at 43 to 55
+       samples) meet no tail bound and are committed as ghost taps, and the
+       values job, strongest first, visits the kept path last. By reasoning
+       the ghosts cap the MER near 33 dB (about 1.8 dB lost at 30 dB).
+     - Moderate
+     - None yet. Holding each kept tap's grid magnitude for the tail bound
+       and the values order, or subtracting the kept taps before the scan,
+       would remove it.
+     - Not tested (known issues).
+   * - R9-W6
+     - Review of R9-D4 and R9-D6, text only. The tail-bound section named
+       only the search's own commits while the kept-tap section said the
+       bound sums over the whole list. The front-end chapter's sentence that
+       the window opens ``BACKOFF`` samples before each start holds only
+       while the guard correlator places the window, and its step test
+       allows a start up to G/32 after the first useful sample, while the
+       rule itself leaves a residual of up to ``BACKOFF``, so after a step
+       the window can open at the first useful sample with no margin (a
+       56-sample step moved the window by 40).
+     - Minor
+     - The tail-bound section now says which taps it sums. The window text
+       and the residual margin are unchanged.
+     - ``early_step_2k_g8``, ``early_step_2k_g4`` (the margin is not
+       checked).
