@@ -8,7 +8,7 @@ KNOWN_FAIL += py_float_dense
 
 # In two-dimensional mode the first symbols of an epoch hold pilots of later
 # symbols, so with an echo that turns between symbols the first two output
-# symbols after lock reach 8.7 and 13.1 dB against the 15 dB bound. Their own
+# symbols after lock reach 8.6 and 12.8 dB against the 15 dB bound. Their own
 # pilots alone would follow the turn but alias any echo beyond N/64 of the
 # centre (make test-py_epoch_start), so holding is kept
 KNOWN_FAIL += step_2k
@@ -20,7 +20,7 @@ KNOWN_FAIL += rand_2k_b_taps_dd
 
 # The seed-1 path phases give both channels a notch 42 dB (place_pre_echo_2k)
 # and 45 dB (place_close_2k) under their mean power, and the few carriers in
-# it hold the symbols after the tap snapshot to 12.8 and 14.7 dB against the
+# it hold the symbols after the tap snapshot to 11.7 and 14.1 dB against the
 # 15 dB bound. The same received carriers divided by the true channel go
 # down to 12.97 and 14.73 dB on those symbols (float_place_pre_echo_2k and
 # float_place_close_2k, then dv/py/record_limits.py). place_close_2k also

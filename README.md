@@ -50,10 +50,13 @@ Features that work:
   DVB-T band edge, and sampling-offset tracking with a per-epoch timing ramp;
 - mode and guard detection, also under an echo of 0.95 of the main path late
   in the guard, and coarse timing from the rise of the guard correlation for
-  guards of 256 samples and more (from its peak for 64 and 128);
+  guards of 256 samples and more (from its peak for 64 and 128), and a
+  channel that comes earlier than `WIN_CTRL.BACKOFF` is followed at once;
 - lock judged by the ratio of continual-pilot quality to the pilots' own
   power, so it does not depend on the input level, with a 12 dB floor against
-  the branch's recent power, a vote of the continual pilots (`LOCK_VOTE`) so
+  the branch's recent power (which follows the symbols whose ratio and vote
+  pass, so a branch that steps down in level is combined again after a few
+  symbols), a vote of the continual pilots (`LOCK_VOTE`) so
   that a tone on one pilot cannot hold lock, and a margin before a
   pilot-phase change counts as a slip;
 - the FFT engine, pilot measurement and extraction, time interpolation over
@@ -61,15 +64,19 @@ Features that work:
 - the tap search with carrier-scale thresholds, re-estimation and the tap
   vector (`TAP_CAP` above 0), with FFT window placement from the tap list
   (earliest tap at `WIN_CTRL.MARGIN`, pre-echoes included), the
-  interpolation centre from the list, and an alias trial that tells a
+  interpolation centre from the list, a grid search only where four
+  consecutive stored symbols share one epoch (other symbols on the tap path
+  are estimated from their own pilots), and an alias trial that tells a
   pre-echo from the late echo it looks like on the third-carrier grid, in
   both estimation modes, counted in `CNT_ALIAS` and `CNT_ALIAS_WIN`;
-- the decision-directed pass (`CTRL.DD_ENABLE`) with its own thresholds;
+- the decision-directed pass (`CTRL.DD_ENABLE`) with its own thresholds,
+  which keeps the grid taps outside its span and skips a narrow span after a
+  grid search that left no estimate;
 - one-dimensional mode, with the grid search on the third-carrier grid and
   tap values by single-tap LS on the output symbol's own pilots;
 - a per-symbol fallback to the interpolated estimate when a tap search ends
   with its LSE above a programmable level (`FALLBACK`, off at reset), counted
-  in `CNT_FALLBACK`;
+  in `CNT_FALLBACK`, interpolated around the same centre as with `TAP_CAP` 0;
 - equalization, maximum-ratio combining of two branches with a dead branch
   left out, a noise estimate corrected for the bias of decision errors per
   constellation, MER and reliability;
@@ -185,9 +192,9 @@ the plan's figure (about 33 macros per branch).
 
 ## Known issues
 
-- In two-dimensional mode the first output symbols of an epoch hold pilots of later symbols. With an echo that turns 10 degrees per symbol, `step_2k` gives 8.8 and 13.1 dB on the first two symbols after lock against the 15 dB bound (listed in `dv/known_fail.mk`). Estimating them from their own pilots would follow the turn but aliases any echo beyond N/64 of the centre (`make test-py_epoch_start`), so holding is kept.
+- In two-dimensional mode the first output symbols of an epoch hold pilots of later symbols. With an echo that turns 10 degrees per symbol, `step_2k` gives 8.6 and 12.8 dB on the first two symbols after lock against the 15 dB bound (listed in `dv/known_fail.mk`). Estimating them from their own pilots would follow the turn but aliases any echo beyond N/64 of the centre (`make test-py_epoch_start`), so holding is kept.
 - The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
-- `place_pre_echo_2k` and `place_close_2k` (listed) read 12.8 and 14.7 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`). The bound is not met by any estimator on this draw.
+- `place_pre_echo_2k` and `place_close_2k` (listed) read 11.73 and 14.05 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`), so the bound is not met by any estimator on this draw. The RTL now reads 1.2 and 0.7 dB under the true channel, against about 0 dB when that comparison was made. The same figures were read on the tree before this landing's mends, and the cause was not traced.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
 - `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0. On a branch not merged in this landing, a rule that divides each pilot class by the mean of its off-grid references while they lie within 3/2, and by its own reference otherwise, together with a first grid search raised by G/32, gave an 8K lock with the right phase and both paths at their own delays after the 2K detour (13.4 to 17.4 dB), but the rule takes more false slips than the class energies behind an echo near N/12 (design review R8-M1, R8-M2, R8-W5), and when the guard correlator holds the later path the main path stays at its alias with lock set (R8-M3).
 - Behind an echo near N/12 (171 samples in 2K, 683 in 8K, inside a 1/8 guard) every pilot-phase class sees its own channel gain, and a wrong class wins by the slip margin on up to half the symbols of the worst echo phases: 189 of 768 symbols at -3 dB in 2K in the NumPy check, and in `phase_echo_n12_2k` (CI, listed) 12 slips in 12 outputs with lock set, outputs -8.0 to 5.1 dB. `phase_echo_n12_8k` (`make long`, listed) takes 11 slips without lock (design review R8-V1). A rule that divides each class by its own energy in the three previous symbols was tried in the NumPy check and rejected (R8-T1). This is data corruption with lock set and blocks release 1.0 (`make test-py_phase_echo_n12`, listed).
