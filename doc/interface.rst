@@ -321,7 +321,8 @@ point described under `Mode changes`_.
        pilot quality times 2^13 is greater than ``THRESH`` times its pilot
        power, which does not depend on the signal level, sixteen times its
        pilot power is at least the recent power of its symbols that pass the
-       ratio and the vote, and its continual pilots pass the vote of
+       ratio, the vote and either the floor or a vote of three quarters of
+       the pilots, and its continual pilots pass the vote of
        ``LOCK_VOTE`` (the lock section
        of the loops document gives the arithmetic). The reset ``THRESH`` of
        2,560 lies between a 2K signal at 10 dB SNR, the lowest the

@@ -702,10 +702,18 @@ vote of its continual pilots:
 where ``A`` is the recent power, ``V`` and ``N`` are the votes and the
 continual pilots of the symbol from ``vb_pilot`` (see the pilot document),
 and ``VOTE`` is the field of ``LOCK_VOTE`` in sixteenths (reset 7, and 0
-turns the vote off). Every symbol on which the branch passes the ratio and
-the vote sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``, whether it
-passes the floor or not. A restart, a stopped receiver and reset clear ``A``
-to 0, so the first symbols of an acquisition always pass the floor.
+turns the vote off). Every symbol on which the branch passes the ratio, the
+vote and the floor sets ``A = (A + P) >> 1`` (33-bit sum) in ``M_SUM``. A
+symbol that passes the ratio and the vote but fails the floor does the same
+only when at least three quarters of its continual pilots vote:
+
+.. code-block:: text
+
+   4 * V >= 3 * N
+
+This share is fixed and holds whatever ``VOTE`` is. A restart, a stopped
+receiver and reset clear ``A`` to 0, so the first symbols of an acquisition
+always pass the floor.
 
 A branch whose power falls by more than 12 dB at once fails the floor until
 ``A`` has come down to ``16 P``. With ``P`` steady that takes the smallest
@@ -715,13 +723,16 @@ A branch whose power falls by more than 12 dB at once fails the floor until
 
    15 * P * 2^k >= A - P
 
-symbols that pass the ratio and the vote. That is one symbol for a fall of
-12 to 14.9 dB (``A`` up to ``31 P``), three for 20 dB, seven for 30 dB and at
-most 29 for any 32-bit values. The symbol at the step usually fails the ratio
-too (see the level step below), so after a step of 13 dB the branch is bad on
-two symbols and passes from the third on. A symbol that fails the ratio or
-the vote leaves ``A`` alone, so noise after a lost signal, or a tone that
-fails the vote, never pulls ``A`` down.
+symbols that pass the ratio and three quarters of the vote. That is one
+symbol for a fall of 12 to 14.9 dB (``A`` up to ``31 P``), three for 20 dB,
+seven for 30 dB and at most 29 for any 32-bit values. The symbol at the step
+usually fails the ratio too (see the level step below), so the branch is bad
+on ``k + 1`` symbols in a row. After a step of 13 dB that is two symbols, and
+it passes from the third on. Noise after a lost signal fails the ratio and
+leaves ``A`` alone. A tone on one continual pilot moves ``A`` only on a
+symbol where three quarters of the pilots vote, and noise on the other pilots
+gives that with a probability of 4.9 × 10^-12 per symbol in 2K and below
+10^-43 in 8K (the binomial tail of the vote below).
 ``VOTE * N`` is formed in ``M_LOCK_MULTIPLY`` (4 × 8 bits) from the operands
 that ``M_LOCK_LOAD`` registers with the others.
 
@@ -786,17 +797,30 @@ the same in 2K. The ratio cannot tell these from a signal, because one strong
 carrier makes both ``Q`` and ``P``.
 
 A fall of the pilots' power by more than 12 dB at once fails the floor, and a
-steady fall is followed as long as ``P`` drops by less than 3.3 dB per symbol
+steady fall is followed as long as ``P`` drops by less than 2.75 dB per symbol
 (``A / P`` then stays below 16), which covers the 1.5 dB per symbol of
 ``lock_level_sweep_2k``. A fade of 10 dB at once, held for a whole frame,
 keeps lock (``level_fade_frame_2k``). The loss of a signal at 25 dB SNR
 takes ``P`` down by about 25 dB, and the noise that is left fails the ratio,
 so ``A`` stays at the level of the signal. A branch that still passes the
-ratio and the vote after a larger fall carries the signal at a lower level,
-and it is taken back after the ``k`` symbols above. Note that with the vote
-off (``VOTE`` 0) a tone on a continual pilot more than 12 dB under the lost
-signal is taken back in the same way, so the floor alone delays it by ``k``
-symbols and makes lock fall only when ``k`` reaches ``LOSS_SYMBOLS``.
+ratio with three quarters of its pilots voting after a larger fall carries
+the signal at a lower level, and it is taken back after the ``k`` symbols
+above. A tone left on a continual pilot more than 12 dB under the lost signal
+fails the floor from then on, with the vote on or off. With one branch lock
+falls after ``LOSS_SYMBOLS`` bad symbols, also with ``VOTE`` 0
+(``level_tone_drop_2k``). With two branches, while the other branch holds
+lock, a tone 12 to 14.9 dB under the lost signal needs one symbol with three
+quarters of the votes to come back into the sums, and one 20 dB under needs
+three. At 4.9 × 10^-12 per symbol the first such symbol comes after 2 × 10^11
+symbols on average, which is 1.8 years of 2K 1/4. A tone less than 12 dB
+under the lost signal passes the floor, so only the vote can catch it.
+
+The fixed share has a cost. A real signal whose pilots vote under three
+quarters after a fall of more than 12 dB at once is not followed either. A
+signal at 10 dB SNR gives 94% or 78% (see below) and is followed, but the
+two paths at ±100 Hz below give 64% and are not. With one branch, lock then
+falls after ``LOSS_SYMBOLS`` symbols and acquisition starts again at the new
+level. With two, the branch stays out of the sums while the other holds lock.
 
 The vote catches the tone whatever the level. Every pilot of a signal votes
 unless the channel or the noise turns it away, while a pilot that carries
@@ -1039,13 +1063,19 @@ fields, latched bits and masks against a model of the rules above. Every
 branch gets a pilot power drawn log-uniformly from 2^3 to 2^31 and a quality
 on the side of the lock ratio that the script wants, one symbol in eight
 exactly on the bound and some silent (quality and power 0), and
-``o_branch_ok`` of every tracked symbol is checked against the ratio. The
-script includes a second branch with noise-only metrics that fail the ratio, a dropped
-window, an upstream symbol loss (slip of one), an inserted symbol (slip of
+``o_branch_ok`` of every tracked symbol is checked against the ratio, the
+floor and the vote. Lasting power steps of 15 to 24 dB reach the floor. The
+vote is off on one symbol in four, and a passing symbol carries any number of
+votes from the ``VOTE`` share up, one in eight exactly three quarters. The
+model moves ``A`` by the rule above, and the test fails unless a branch is
+taken back after a step down at least three times and a floor failure under
+three quarters of the votes with the vote off leaves ``A`` alone at least
+five times (6 and 33 at seed 1). The script includes a second branch with
+noise-only metrics that fail the ratio, a dropped window, an upstream symbol loss (slip of one), an inserted symbol (slip of
 three, so the tag steps by four), an acquisition held back by
 ``MEAS_SYMBOLS`` until it gives up after 32 symbols without a lock-loss event,
 and frame sync found twice on the inverted and three times on the plain word. It takes about 25 seconds with
-the build. CI uses seed 1, and seeds 2 to 13 were also run and pass.
+the build. CI uses seed 1.
 
 The sampling loop's integral gears are checked on every update, and the
 test fails unless one acquisition reaches ``2^KI_SHIFT`` updates (it reaches
@@ -1118,6 +1148,13 @@ lock loss counted. In ``level_tone_start`` the signal without pilots carries
 the tone 6 dB under its own power from the start. Tracking must be reached and
 lock must never be set. Without the vote both hold or set lock, because the
 tone passes the ratio and keeps the power of the pilots.
+
+``level_tone_drop_2k`` turns the vote off (``LOCK_VOTE`` 0). The receiver
+locks, and then the signal is lost, leaving the channel noise 25 dB under the
+signal's power and the tone on pilot 873 20 dB under the former power of the
+continual pilots. The tone passes the ratio and fails the floor, and lock
+must fall within 14 symbol periods of the cut. With the vote off the tone may
+set lock again after the restart, so only the first fall is judged.
 
 Three top-level tests cover the lock ratio with ``LOCK_CTRL`` at reset.
 ``lock_level_sweep_2k`` scales the ADC samples so that the receiver acquires

@@ -149,3 +149,6 @@ TOP_TESTS += epoch_drop_2k epoch_drop_2k_g16_2b
 
 # Drops on the tap path
 TOP_TESTS += tap_drop_slow_out_2k tap_drop_fast_in_2k tap_drop_fast_in_1d_2k tap_drop_fast_in_2k_2b
+
+# A tone left with the vote off
+TOP_TESTS += level_tone_drop_2k

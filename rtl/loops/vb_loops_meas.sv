@@ -4,7 +4,8 @@
 // branch's pilot quality with THRESH times its own pilot power in four stages
 // (load, multiply, add, compare), its power with a sixteenth of its recent
 // power, and its continual-pilot votes with the VOTE share of its pilots. The
-// recent power follows every symbol whose ratio and vote pass, so a branch
+// recent power follows every symbol whose ratio and vote pass, and one that
+// fails the floor only when three quarters of its pilots vote, so a branch
 // that steps down in level is taken back after a few symbols. It
 // then sums every metric over those branches (all of them when none
 // passes), picks the strongest pilot phase, flags whether it beats the
@@ -67,6 +68,11 @@ module vb_loops_meas
   localparam int VOTE_W = 4;
   localparam int VOTE_BOUND_W = CP_COUNT_W + VOTE_W;
 
+  // A floor failure moves the recent power only when three quarters of the
+  // pilots vote. The share is fixed, whatever VOTE is, and far above the 1/4
+  // that noise gives, so that a tone on one pilot cannot walk the floor down.
+  localparam int STEP_VOTE_W = CP_COUNT_W + 2;
+
   // THRESH is the ratio of quality to mean power in units of 2^-12, and
   // the power input is the sum over two symbols, hence 13
   localparam int RATIO_SHIFT = 13;
@@ -88,7 +94,7 @@ module vb_loops_meas
   meas_state_e state_r, state_nxt;
   logic done_r, done_nxt;
   logic [NUM_BRANCHES-1:0] branch_ok_r, branch_ok_nxt;
-  logic [NUM_BRANCHES-1:0] pilots_ok_r, pilots_ok_nxt;
+  logic [NUM_BRANCHES-1:0] follow_r, follow_nxt;
   logic [NUM_BRANCHES-1:0] include_r, include_nxt;
   logic good_r, good_nxt;
   logic [SP_PHASES-1:0][SUM_W-1:0] energy_r, energy_nxt;
@@ -130,6 +136,7 @@ module vb_loops_meas
   logic [NUM_BRANCHES-1:0][CP_COUNT_W-1:0] pilots_r;
   logic [NUM_BRANCHES-1:0][VOTE_BOUND_W-1:0] vote_bound_r;
   logic [NUM_BRANCHES-1:0] vote_ok;
+  logic [NUM_BRANCHES-1:0] step_vote_ok;
   logic [1:0][SUM_W-1:0] pair_low_r;
   logic [SUM_W-1:0] phase_top_r, phase_second_r;
   logic phase_clear_r;
@@ -171,7 +178,7 @@ module vb_loops_meas
     state_nxt = state_r;
     done_nxt = 1'b0;
     branch_ok_nxt = branch_ok_r;
-    pilots_ok_nxt = pilots_ok_r;
+    follow_nxt = follow_r;
     include_nxt = include_r;
     good_nxt = good_r;
     phase_best_nxt = phase_best_r;
@@ -200,7 +207,7 @@ module vb_loops_meas
         // Strictly greater, so a silent branch (quality and power 0) never passes
         for (int b = 0; b < NUM_BRANCHES; b++) begin
           branch_ok_nxt[b] = ratio_ok[b] && floor_ok[b] && vote_ok[b];
-          pilots_ok_nxt[b] = ratio_ok[b] && vote_ok[b];
+          follow_nxt[b] = ratio_ok[b] && vote_ok[b] && (floor_ok[b] || step_vote_ok[b]);
         end
         good_nxt = |branch_ok_nxt;
         include_nxt = (|branch_ok_nxt) ? branch_ok_nxt : '1;
@@ -263,7 +270,7 @@ module vb_loops_meas
       state_r <= M_IDLE;
       done_r <= 1'b0;
       branch_ok_r <= '0;
-      pilots_ok_r <= '0;
+      follow_r <= '0;
       include_r <= '0;
       good_r <= 1'b0;
       phase_best_r <= '0;
@@ -277,7 +284,7 @@ module vb_loops_meas
       state_r <= state_nxt;
       done_r <= done_nxt;
       branch_ok_r <= branch_ok_nxt;
-      pilots_ok_r <= pilots_ok_nxt;
+      follow_r <= follow_nxt;
       include_r <= include_nxt;
       good_r <= good_nxt;
       phase_best_r <= phase_best_nxt;
@@ -319,19 +326,20 @@ module vb_loops_meas
       ratio_ok[b] = quality_scaled[b] > bound_r[b];
       floor_ok[b] = (FLOOR_W'(power_r[b]) << FLOOR_SHIFT) >= FLOOR_W'(power_avg_r[b]);
       vote_ok[b] = (VOTE_BOUND_W'(votes_r[b]) << VOTE_W) >= vote_bound_r[b];
+      step_vote_ok[b] = (STEP_VOTE_W'(votes_r[b]) << 2) >=
+          (STEP_VOTE_W'(pilots_r[b]) << 1) + STEP_VOTE_W'(pilots_r[b]);
     end
   end
 
   // Recent pilot power, halved towards the power of every symbol whose ratio
-  // and vote pass, the floor aside. Following only the symbols that pass the
-  // floor too would keep a branch that stepped down by more than 12 dB out
-  // for good while another branch holds lock. It starts from 0 after a
-  // restart, so the first symbols pass the floor.
+  // and vote pass. A floor failure is followed only on the stricter vote, so
+  // that a real step down is taken back while a tone left on a pilot is not.
+  // It starts from 0 after a restart, so the first symbols pass the floor.
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (!i_rst_n || i_clear) begin
         power_avg_r[b] <= '0;
-      end else if ((state_r == M_SUM) && pilots_ok_r[b]) begin
+      end else if ((state_r == M_SUM) && follow_r[b]) begin
         power_avg_r[b] <= METRIC_W'(({1'b0, power_avg_r[b]} + {1'b0, power_r[b]}) >> 1);
       end
     end

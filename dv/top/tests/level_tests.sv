@@ -24,6 +24,10 @@
 //             TONE_FALL symbols and never come back
 // tone_start  the signal of no_pilots with that tone 6 dB under it from the
 //             start; tracking must be reached and lock must never be set
+// tone_drop   VOTE 0, locked at the top, the signal is then lost, leaving
+//             the channel noise and that tone 20 dB under the former power
+//             of the continual pilots; lock must fall within TONE_FALL
+//             symbols
 class level_test extends status_test;
   localparam real SPAN_DB = 30.0;
   localparam real STEP_DB = 1.0;
@@ -44,6 +48,12 @@ class level_test extends status_test;
   localparam int TONE_SYMBOLS = 40;
   localparam int TONE_FALL = 14;
   localparam real TONE_START_DB = -6.0;
+  localparam real TONE_DROP_DB = -20.0;
+  localparam real DROP_NOISE_DB = -25.0;
+
+  // Continual pilots' share of a 2K symbol's power: 45 pilots boosted to
+  // 16/9 against 1,512 data and 17 TPS carriers at 1 and 131 more pilots
+  localparam real PILOT_SHARE = 45.0 * 16.0 / 9.0 / (1529.0 + 176.0 * 16.0 / 9.0);
 
   string test_name;
   string kind;
@@ -75,7 +85,7 @@ class level_test extends status_test;
       "rise": signal_symbols = SWEEP_FROM + int'(SPAN_DB / STEP_DB) + HOLD;
       "fade_frame": signal_symbols = FADE_FROM + FADE_SYMBOLS + TAIL;
       "fade_step": signal_symbols = FADE_FROM + FADE_STEP_SYMBOLS;
-      "tone_cut": signal_symbols = TONE_FROM + TONE_SYMBOLS;
+      "tone_cut", "tone_drop": signal_symbols = TONE_FROM + TONE_SYMBOLS;
       "tone_start": begin
         signal_symbols = TONE_FROM + TONE_SYMBOLS;
         paths = 1;
@@ -118,7 +128,7 @@ class level_test extends status_test;
           level_db[s] = 0.0;
           if (s >= FADE_FROM) fade[s] = -FADE_STEP_DB;
         end
-        "tone_cut", "tone_start": level_db[s] = 0.0;
+        "tone_cut", "tone_start", "tone_drop": level_db[s] = 0.0;
         default: level_db[s] = -PILOTLESS_STEP_DB * real'(s / PILOTLESS_HOLD);
       endcase
       if (level_db[s] < -SPAN_DB) level_db[s] = -SPAN_DB;
@@ -165,7 +175,7 @@ class level_test extends status_test;
     int from;
     int to;
     vb_channel path = source.channels[0];
-    if (kind != "tone_cut" && kind != "tone_start") return;
+    if (kind != "tone_cut" && kind != "tone_start" && kind != "tone_drop") return;
     from = source.truth[TONE_FROM-8].start_sample;
     to = source.truth[TONE_FROM].start_sample;
     for (int n = from; n < to; n++) begin
@@ -176,6 +186,10 @@ class level_test extends status_test;
       tone_sample = to + path.delays[0];
       tone_db = -3.0;
       noise_sigma = $sqrt(signal_power / 4.0);
+    end else if (kind == "tone_drop") begin
+      tone_sample = to + path.delays[0];
+      tone_db = 10.0 * $log10(PILOT_SHARE) + TONE_DROP_DB;
+      noise_sigma = $sqrt(signal_power * 10.0 ** (DROP_NOISE_DB / 10.0) / 2.0);
     end else begin
       tone_sample = 0;
       tone_db = TONE_START_DB;
@@ -189,7 +203,7 @@ class level_test extends status_test;
         t = path.start_time + real'(n) * (1.0 + path.ppm * 1e-6);
         re = tone_amplitude * $cos(2.0 * PI * bin * t / real'(tx.fft_size) + phase0);
         im = tone_amplitude * $sin(2.0 * PI * bin * t / real'(tx.fft_size) + phase0);
-        if (kind == "tone_cut") begin
+        if (kind != "tone_start") begin
           re += noise_sigma * vb_channel::gaussian();
           im += noise_sigma * vb_channel::gaussian();
         end else begin
@@ -202,7 +216,9 @@ class level_test extends status_test;
     end
     $display("signal: tone on carrier %0d at %.1f dB against the signal's power %.0f from sample %0d%s",
              TONE_CARRIER, tone_db, signal_power, tone_sample,
-             (kind == "tone_cut") ? ", with noise at -3 dB in place of the signal" : "");
+             (kind == "tone_cut") ? ", with noise at -3 dB in place of the signal" :
+             (kind == "tone_drop") ? $sformatf(", with noise at %.0f dB in place of the signal",
+             DROP_NOISE_DB) : "");
   endfunction
 
   static function int clip_sample(real value);
@@ -230,6 +246,8 @@ class level_test extends status_test;
       "tone_cut":
       return $sformatf("cut to noise and a tone with sent symbol %0d", TONE_FROM);
       "tone_start": return "no pilots, a tone on a continual pilot from the start";
+      "tone_drop":
+      return $sformatf("VOTE 0, signal lost with sent symbol %0d, a tone left", TONE_FROM);
       default:
       return $sformatf("no pilots, %0d symbols at each of 0 to -%.0f dB", PILOTLESS_HOLD,
                        PILOTLESS_STEP_DB * real'(PILOTLESS_LEVELS - 1));
@@ -247,6 +265,7 @@ class level_test extends status_test;
   // LOCK_CTRL at reset, and the lock rises and the first fall from then on
   virtual task after_tables();
     env.expect_reg(REG_LOCK_CTRL, 32'h0804_0A00, {name(), ": LOCK_CTRL at reset"});
+    if (kind == "tone_drop") env.write(REG_LOCK_VOTE, 32'h0);
     fork
       forever begin
         @(posedge env.vif.clk);
@@ -281,7 +300,7 @@ class level_test extends status_test;
       if (kind == "no_pilots" && int'(status[11:9]) == STATE_TRACK)
         tracked_at_level[record/PILOTLESS_HOLD]++;
       if (int'(status[11:9]) == STATE_TRACK) tracked++;
-      if (lock_falls != 0 && kind != "no_pilots" && kind != "tone_cut") begin
+      if (lock_falls != 0 && kind != "no_pilots" && kind != "tone_cut" && kind != "tone_drop") begin
         report_state(what);
         $fatal(1, "%s: lock fell at cycle %0d with sent symbol %0d at the ADC (%.1f dB, fade %.1f dB)",
                what, lock_fall_cycle, record, level_db[record], fade[record]);
@@ -319,6 +338,24 @@ class level_test extends status_test;
       if (lock_rises != 1 || status[1] || value != 1)
         $fatal(1, "%s: %0d lock rises, STATUS 0x%08h, CNT_LOSS %0d at the end", what,
                lock_rises, status, value);
+      env.finish(1'b1);
+      return;
+    end
+
+    // With the vote off the tone may lock the receiver again after the
+    // restart, so only the first fall is judged
+    if (kind == "tone_drop") begin
+      $display("%s: lock at sample %0d, cut at sample %0d, lock fell at sample %0d (%.2f symbol periods after the cut), %0d lock rises, CNT_LOSS %0d",
+               what, lock_rise_sample, tone_sample, lock_fall_sample,
+               real'(lock_fall_sample - longint'(tone_sample)) / real'(period_samples),
+               lock_rises, value);
+      if (lock_rise_cycle < 0 || lock_rise_sample >= longint'(tone_sample))
+        $fatal(1, "%s: no lock before the cut", what);
+      if (lock_fall_sample < 0) $fatal(1, "%s: lock held on the tone", what);
+      if (lock_fall_sample < longint'(tone_sample))
+        $fatal(1, "%s: lock fell before the cut", what);
+      if (lock_fall_sample > longint'(tone_sample) + longint'(TONE_FALL * period_samples))
+        $fatal(1, "%s: lock fell more than %0d symbol periods after the cut", what, TONE_FALL);
       env.finish(1'b1);
       return;
     end
@@ -462,7 +499,7 @@ function automatic vb_test create_level_test(string name, vb_env env);
     return doppler;
   end
   if (kind != "sweep" && kind != "rise" && kind != "fade_frame" && kind != "fade_step" &&
-      kind != "no_pilots" && kind != "tone_cut" && kind != "tone_start")
+      kind != "no_pilots" && kind != "tone_cut" && kind != "tone_start" && kind != "tone_drop")
     return null;
   level = new(env, name, kind, mode);
   return level;

@@ -57,6 +57,11 @@ module tb_loops;
   logic [NB-1:0][METRIC_W-1:0] quality;
   logic [NB-1:0][METRIC_W-1:0] power;
   logic [NB-1:0][CP_COUNT_W-1:0] votes;
+  logic [3:0] lock_vote = 4'(LOCK_VOTE);
+
+  // The vote draws use a generator of their own, so that the rest of the
+  // script sees the same random sequence as without them
+  int vote_seed = 7;
   logic [NB-1:0][CP_COUNT_W-1:0] pilots;
   logic signed [PHASE_W-1:0] cfo;
   logic [ANGLE_W-1:0] cpe;
@@ -111,7 +116,7 @@ module tb_loops;
       .i_cfo_range      (4'd8),
       .i_meas_symbols   (meas_symbols),
       .i_lock_thresh    (16'(LOCK_THRESH)),
-      .i_lock_vote      (4'(LOCK_VOTE)),
+      .i_lock_vote      (lock_vote),
       .i_lock_symbols   (8'(LOCK_SYMBOLS)),
       .i_loss_symbols   (8'(LOSS_SYMBOLS)),
       .i_cfo_kp_shift   (5'(CFO_KP)),
@@ -361,6 +366,8 @@ module tb_loops;
       narrow_requests--;
       if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
     end
+    // The vote is off on one symbol in four
+    lock_vote = ($unsigned($random(vote_seed)) % 4 == 0) ? 4'd0 : 4'(LOCK_VOTE);
     for (int b = 0; b < NB; b++) begin
       bit dead = (b == 1) && dead_branch;
       real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
@@ -470,12 +477,16 @@ module tb_loops;
   // Lock ratio: quality * 2^13 above THRESH times the power of both symbols,
   // the power at least a sixteenth of the recent power, and at least VOTE
   // sixteenths of the continual pilots voting. The recent power follows every
-  // symbol that passes the ratio and the vote.
+  // symbol that passes the ratio and the vote, and one that fails the floor
+  // only when three quarters of the pilots vote.
   longint power_recent[NB];
   logic [NB-1:0] pass_now;
   logic [NB-1:0] pilots_now;
+  logic [NB-1:0] follow_now;
   int floor_blocks;
   int vote_blocks;
+  int floor_held;
+  int floor_held_vote_off;
   int power_bits[NB];
 
   // A branch that failed the floor on its last symbol, and the recent power then
@@ -484,7 +495,18 @@ module tb_loops;
   int readmitted;
 
   function automatic bit vote_pass(int b);
-    return int'(votes[b]) * 16 >= LOCK_VOTE * int'(pilots[b]);
+    return int'(votes[b]) * 16 >= int'(lock_vote) * int'(pilots[b]);
+  endfunction
+
+  function automatic bit step_vote_pass(int b);
+    return int'(votes[b]) * 4 >= 3 * int'(pilots[b]);
+  endfunction
+
+  function automatic logic [NB-1:0] follow_pass();
+    follow_pass = pilots_pass();
+    for (int b = 0; b < NB; b++) begin
+      if (longint'(power[b]) * 16 < power_recent[b] && !step_vote_pass(b)) follow_pass[b] = 1'b0;
+    end
   endfunction
 
   function automatic logic [NB-1:0] pilots_pass();
@@ -501,23 +523,27 @@ module tb_loops;
     end
   endfunction
 
-  // Pilot counts of 2K, 8K or any table, votes on the wanted side of the
-  // share and now and then exactly at it. A passing symbol now and then loses
-  // the vote, as a tone on one pilot would.
+  // Pilot counts of 2K, 8K or any table, votes on the wanted side of the VOTE
+  // share. Below three quarters a floor failure must leave the recent power
+  // alone, as for a tone on one pilot. Both bounds are hit exactly now and
+  // then, and a passing symbol now and then loses the vote.
   function automatic void draw_votes(bit pass, output logic [CP_COUNT_W-1:0] votes_value,
                                      output logic [CP_COUNT_W-1:0] pilots_value);
     int count;
     int least;
+    int three_quarters;
     case ($urandom_range(3, 0))
       0: count = 45;
       1: count = 177;
       default: count = $urandom_range(CP_MAX, 0);
     endcase
-    least = (LOCK_VOTE * count + 15) / 16;
+    least = (int'(lock_vote) * count + 15) / 16;
+    three_quarters = (3 * count + 3) / 4;
     pilots_value = CP_COUNT_W'(count);
     if (pass && $urandom_range(127, 0) != 0) begin
       if ($urandom_range(7, 0) == 0) votes_value = CP_COUNT_W'(least);
       else votes_value = CP_COUNT_W'($urandom_range(count, least));
+      if ($unsigned($random(vote_seed)) % 8 == 0) votes_value = CP_COUNT_W'(three_quarters);
     end else if (pass || $urandom_range(1, 0) == 0) begin
       votes_value = (least > 0) ? CP_COUNT_W'($urandom_range(least - 1, 0)) : '0;
     end else begin
@@ -690,13 +716,18 @@ module tb_loops;
         end
       end
       pilots_now = pilots_pass();
+      follow_now = follow_pass();
       for (int b = 0; b < NB; b++) begin
         if (pass_now[b] && floor_blocked[b] && longint'(power[b]) * 16 < blocked_recent[b])
           readmitted++;
         floor_blocked[b]  = pilots_now[b] && !pass_now[b] && !flush_seen;
         blocked_recent[b] = power_recent[b];
+        if (pilots_now[b] && !follow_now[b]) begin
+          floor_held++;
+          if (lock_vote == 0) floor_held_vote_off++;
+        end
       end
-      update_recent(pilots_now, flush_seen);
+      update_recent(follow_now, flush_seen);
       if (trace) begin
         $display("[%0d] ack raw %0d true %0d state %s keep %0b tag %0d phase %0d cfo %0d sfo %0d",
                  cycle, meas_desc.tag, meas_true, state_at_meas.name(), meas_keep, ack_desc.tag,
@@ -1170,6 +1201,10 @@ module tb_loops;
         "loops: %0d branch symbols passed the floor again under a sixteenth of the recent power that had blocked them",
         readmitted);
     if (readmitted < 3) $fatal(1, "no branch was taken back after a step down");
+    $display(
+        "loops: %0d branch symbols failed the floor under three quarters of the votes and left the recent power, %0d of them with the vote off",
+        floor_held, floor_held_vote_off);
+    if (floor_held_vote_off < 5) $fatal(1, "the floor was hardly reached with the vote off");
     $display("loops: %0d branch symbols passed the ratio and the floor and failed the vote",
              vote_blocks);
     if (vote_blocks < 5) $fatal(1, "the continual-pilot vote was hardly reached");
