@@ -1065,17 +1065,20 @@ on the side of the lock ratio that the script wants, one symbol in eight
 exactly on the bound and some silent (quality and power 0), and
 ``o_branch_ok`` of every tracked symbol is checked against the ratio, the
 floor and the vote. Lasting power steps of 15 to 24 dB reach the floor. The
-vote is off on one symbol in four, and a passing symbol carries any number of
-votes from the ``VOTE`` share up, one in eight exactly three quarters. The
-model moves ``A`` by the rule above, and the test fails unless a branch is
-taken back after a step down at least three times and a floor failure under
-three quarters of the votes with the vote off leaves ``A`` alone at least
-five times (6 and 33 at seed 1). The script includes a second branch with
-noise-only metrics that fail the ratio, a dropped window, an upstream symbol loss (slip of one), an inserted symbol (slip of
+vote is off on about one symbol in four, though never on one that a branch
+fails by its votes. A passing symbol mostly carries three quarters of the
+votes or more, as a signal does, and about one in five carries fewer, as a
+tone on one pilot now and then does. The model moves ``A`` by the rule above
+and also clears it on a flush or a stop between measurements. The test fails
+unless a branch is taken back after a step down at least three times and a
+floor failure under three quarters of the votes with the vote off leaves
+``A`` alone at least five times (16 and 16 at seed 1). The script includes
+a second branch with noise-only metrics that fail the ratio, a dropped
+window, an upstream symbol loss (slip of one), an inserted symbol (slip of
 three, so the tag steps by four), an acquisition held back by
 ``MEAS_SYMBOLS`` until it gives up after 32 symbols without a lock-loss event,
 and frame sync found twice on the inverted and three times on the plain word. It takes about 25 seconds with
-the build. CI uses seed 1.
+the build. CI uses seed 1, and seeds 2 to 6 were also run and pass.
 
 The sampling loop's integral gears are checked on every update, and the
 test fails unless one acquisition reaches ``2^KI_SHIFT`` updates (it reaches

@@ -62,6 +62,7 @@ module tb_loops;
   // The vote draws use a generator of their own, so that the rest of the
   // script sees the same random sequence as without them
   int vote_seed = 7;
+  bit vote_off_wanted;
   logic [NB-1:0][CP_COUNT_W-1:0] pilots;
   logic signed [PHASE_W-1:0] cfo;
   logic [ANGLE_W-1:0] cpe;
@@ -366,8 +367,7 @@ module tb_loops;
       narrow_requests--;
       if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
     end
-    // The vote is off on one symbol in four
-    lock_vote = ($unsigned($random(vote_seed)) % 4 == 0) ? 4'd0 : 4'(LOCK_VOTE);
+    vote_off_wanted = ($unsigned($random(vote_seed)) % 4 == 0);
     for (int b = 0; b < NB; b++) begin
       bit dead = (b == 1) && dead_branch;
       real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
@@ -429,6 +429,16 @@ module tb_loops;
         )) : METRIC_W'($urandom_range(
             1_000_000, 1000
         ));
+      end
+    end
+
+    // The vote is off on one symbol in four, but not on one that a branch
+    // fails by its votes, so that those still count
+    lock_vote = 4'(LOCK_VOTE);
+    if (vote_off_wanted) begin
+      lock_vote = 4'd0;
+      for (int b = 0; b < NB; b++) begin
+        if (int'(votes[b]) * 16 < LOCK_VOTE * int'(pilots[b])) lock_vote = 4'(LOCK_VOTE);
       end
     end
   endfunction
@@ -523,27 +533,37 @@ module tb_loops;
     end
   endfunction
 
-  // Pilot counts of 2K, 8K or any table, votes on the wanted side of the VOTE
-  // share. Below three quarters a floor failure must leave the recent power
-  // alone, as for a tone on one pilot. Both bounds are hit exactly now and
-  // then, and a passing symbol now and then loses the vote.
+  // Pilot counts of 2K, 8K or any table, drawn against the reset VOTE share.
+  // A passing symbol mostly carries three quarters of the votes or more, as a
+  // signal does, and about one in five fewer, as a tone on one pilot now and
+  // then does. With the vote off fewer come on most symbols. Both bounds are
+  // hit exactly now and then, and a passing symbol now and then loses the
+  // vote.
   function automatic void draw_votes(bit pass, output logic [CP_COUNT_W-1:0] votes_value,
                                      output logic [CP_COUNT_W-1:0] pilots_value);
     int count;
     int least;
     int three_quarters;
+    int vote_draw;
     case ($urandom_range(3, 0))
       0: count = 45;
       1: count = 177;
       default: count = $urandom_range(CP_MAX, 0);
     endcase
-    least = (int'(lock_vote) * count + 15) / 16;
+    least = (LOCK_VOTE * count + 15) / 16;
     three_quarters = (3 * count + 3) / 4;
     pilots_value = CP_COUNT_W'(count);
     if (pass && $urandom_range(127, 0) != 0) begin
-      if ($urandom_range(7, 0) == 0) votes_value = CP_COUNT_W'(least);
-      else votes_value = CP_COUNT_W'($urandom_range(count, least));
-      if ($unsigned($random(vote_seed)) % 8 == 0) votes_value = CP_COUNT_W'(three_quarters);
+      if ($urandom_range(7, 0) == 0) begin
+        votes_value = CP_COUNT_W'(least);
+      end else begin
+        votes_value = CP_COUNT_W'($urandom_range(count, least));
+        vote_draw = $unsigned($random(vote_seed)) % 8;
+        if (vote_draw == 0) votes_value = CP_COUNT_W'(three_quarters);
+        else if (vote_draw > (vote_off_wanted ? 6 : 2) && count > three_quarters)
+          votes_value = CP_COUNT_W'(three_quarters +
+                                    $unsigned($random(vote_seed)) % (count - three_quarters + 1));
+      end
     end else if (pass || $urandom_range(1, 0) == 0) begin
       votes_value = (least > 0) ? CP_COUNT_W'($urandom_range(least - 1, 0)) : '0;
     end else begin
@@ -682,6 +702,11 @@ module tb_loops;
   int tag_extra;
   bit slip_seen_now;
   bit flush_seen;
+
+  // A flush or a stop between measurements clears the recent power before
+  // the next one is reduced
+  bit clear_waiting;
+  bit clear_before;
   acq_state_e state_at_meas;
   longint sfo_first_expect;
   bit trace;
@@ -695,9 +720,12 @@ module tb_loops;
     if (rst_n && meas_valid) begin
       state_at_meas = acq_state;
       flush_seen = 0;
+      clear_before = clear_waiting;
+      clear_waiting = 0;
       slip_seen_now = 0;
     end
     if (rst_n && flush) flush_seen = 1;
+    if (!rst_n || flush || !run) clear_waiting = 1;
     if (rst_n && slip) begin
       slips_seen++;
       slip_seen_now = 1;
@@ -708,6 +736,7 @@ module tb_loops;
     end
     if (rst_n && meas_ack) begin
       measured++;
+      if (clear_before) update_recent('0, 1'b1);
       pass_now = ratio_pass();
       for (int b = 0; b < NB; b++) begin
         if (!pass_now[b] && (longint'(quality[b]) * 8192 > longint'(LOCK_THRESH) * longint'(power[b]))) begin
@@ -740,8 +769,8 @@ module tb_loops;
         good_now = |pass_now && !narrow_now;
         if (narrow_now && |pass_now) narrow_seen++;
         if (branch_ok != pass_now) begin
-          $fatal(1, "branch_ok %b, quality %p power %p recent %p votes %p pilots %p", branch_ok,
-                 quality, power, power_recent, votes, pilots);
+          $fatal(1, "branch_ok %b, model %b, quality %p power %p recent %p votes %p pilots %p VOTE %0d",
+                 branch_ok, pass_now, quality, power, power_recent, votes, pilots, lock_vote);
         end
         if (good_now) begin
           good_run++;
