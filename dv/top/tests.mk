@@ -152,3 +152,6 @@ TOP_TESTS += tap_drop_slow_out_2k tap_drop_fast_in_2k tap_drop_fast_in_1d_2k tap
 
 # A narrow decision-directed span after a grid fallback
 TOP_TESTS += dd_span_fallback_2k dd_span_fallback_2k_2b
+
+# A tone left with the vote off
+TOP_TESTS += level_tone_drop_2k

@@ -57,6 +57,12 @@ module tb_loops;
   logic [NB-1:0][METRIC_W-1:0] quality;
   logic [NB-1:0][METRIC_W-1:0] power;
   logic [NB-1:0][CP_COUNT_W-1:0] votes;
+  logic [3:0] lock_vote = 4'(LOCK_VOTE);
+
+  // The vote draws use a generator of their own, so that the rest of the
+  // script sees the same random sequence as without them
+  int vote_seed = 7;
+  bit vote_off_wanted;
   logic [NB-1:0][CP_COUNT_W-1:0] pilots;
   logic signed [PHASE_W-1:0] cfo;
   logic [ANGLE_W-1:0] cpe;
@@ -111,7 +117,7 @@ module tb_loops;
       .i_cfo_range      (4'd8),
       .i_meas_symbols   (meas_symbols),
       .i_lock_thresh    (16'(LOCK_THRESH)),
-      .i_lock_vote      (4'(LOCK_VOTE)),
+      .i_lock_vote      (lock_vote),
       .i_lock_symbols   (8'(LOCK_SYMBOLS)),
       .i_loss_symbols   (8'(LOSS_SYMBOLS)),
       .i_cfo_kp_shift   (5'(CFO_KP)),
@@ -361,6 +367,7 @@ module tb_loops;
       narrow_requests--;
       if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
     end
+    vote_off_wanted = ($unsigned($random(vote_seed)) % 4 == 0);
     for (int b = 0; b < NB; b++) begin
       bit dead = (b == 1) && dead_branch;
       real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
@@ -424,6 +431,16 @@ module tb_loops;
         ));
       end
     end
+
+    // The vote is off on one symbol in four, but not on one that a branch
+    // fails by its votes, so that those still count
+    lock_vote = 4'(LOCK_VOTE);
+    if (vote_off_wanted) begin
+      lock_vote = 4'd0;
+      for (int b = 0; b < NB; b++) begin
+        if (int'(votes[b]) * 16 < LOCK_VOTE * int'(pilots[b])) lock_vote = 4'(LOCK_VOTE);
+      end
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -470,12 +487,16 @@ module tb_loops;
   // Lock ratio: quality * 2^13 above THRESH times the power of both symbols,
   // the power at least a sixteenth of the recent power, and at least VOTE
   // sixteenths of the continual pilots voting. The recent power follows every
-  // symbol that passes the ratio and the vote.
+  // symbol that passes the ratio and the vote, and one that fails the floor
+  // only when three quarters of the pilots vote.
   longint power_recent[NB];
   logic [NB-1:0] pass_now;
   logic [NB-1:0] pilots_now;
+  logic [NB-1:0] follow_now;
   int floor_blocks;
   int vote_blocks;
+  int floor_held;
+  int floor_held_vote_off;
   int power_bits[NB];
 
   // A branch that failed the floor on its last symbol, and the recent power then
@@ -484,7 +505,18 @@ module tb_loops;
   int readmitted;
 
   function automatic bit vote_pass(int b);
-    return int'(votes[b]) * 16 >= LOCK_VOTE * int'(pilots[b]);
+    return int'(votes[b]) * 16 >= int'(lock_vote) * int'(pilots[b]);
+  endfunction
+
+  function automatic bit step_vote_pass(int b);
+    return int'(votes[b]) * 4 >= 3 * int'(pilots[b]);
+  endfunction
+
+  function automatic logic [NB-1:0] follow_pass();
+    follow_pass = pilots_pass();
+    for (int b = 0; b < NB; b++) begin
+      if (longint'(power[b]) * 16 < power_recent[b] && !step_vote_pass(b)) follow_pass[b] = 1'b0;
+    end
   endfunction
 
   function automatic logic [NB-1:0] pilots_pass();
@@ -501,23 +533,37 @@ module tb_loops;
     end
   endfunction
 
-  // Pilot counts of 2K, 8K or any table, votes on the wanted side of the
-  // share and now and then exactly at it. A passing symbol now and then loses
-  // the vote, as a tone on one pilot would.
+  // Pilot counts of 2K, 8K or any table, drawn against the reset VOTE share.
+  // A passing symbol mostly carries three quarters of the votes or more, as a
+  // signal does, and about one in five fewer, as a tone on one pilot now and
+  // then does. With the vote off fewer come on most symbols. Both bounds are
+  // hit exactly now and then, and a passing symbol now and then loses the
+  // vote.
   function automatic void draw_votes(bit pass, output logic [CP_COUNT_W-1:0] votes_value,
                                      output logic [CP_COUNT_W-1:0] pilots_value);
     int count;
     int least;
+    int three_quarters;
+    int vote_draw;
     case ($urandom_range(3, 0))
       0: count = 45;
       1: count = 177;
       default: count = $urandom_range(CP_MAX, 0);
     endcase
     least = (LOCK_VOTE * count + 15) / 16;
+    three_quarters = (3 * count + 3) / 4;
     pilots_value = CP_COUNT_W'(count);
     if (pass && $urandom_range(127, 0) != 0) begin
-      if ($urandom_range(7, 0) == 0) votes_value = CP_COUNT_W'(least);
-      else votes_value = CP_COUNT_W'($urandom_range(count, least));
+      if ($urandom_range(7, 0) == 0) begin
+        votes_value = CP_COUNT_W'(least);
+      end else begin
+        votes_value = CP_COUNT_W'($urandom_range(count, least));
+        vote_draw = $unsigned($random(vote_seed)) % 8;
+        if (vote_draw == 0) votes_value = CP_COUNT_W'(three_quarters);
+        else if (vote_draw > (vote_off_wanted ? 6 : 2) && count > three_quarters)
+          votes_value = CP_COUNT_W'(three_quarters +
+                                    $unsigned($random(vote_seed)) % (count - three_quarters + 1));
+      end
     end else if (pass || $urandom_range(1, 0) == 0) begin
       votes_value = (least > 0) ? CP_COUNT_W'($urandom_range(least - 1, 0)) : '0;
     end else begin
@@ -656,6 +702,11 @@ module tb_loops;
   int tag_extra;
   bit slip_seen_now;
   bit flush_seen;
+
+  // A flush or a stop between measurements clears the recent power before
+  // the next one is reduced
+  bit clear_waiting;
+  bit clear_before;
   acq_state_e state_at_meas;
   longint sfo_first_expect;
   bit trace;
@@ -669,9 +720,12 @@ module tb_loops;
     if (rst_n && meas_valid) begin
       state_at_meas = acq_state;
       flush_seen = 0;
+      clear_before = clear_waiting;
+      clear_waiting = 0;
       slip_seen_now = 0;
     end
     if (rst_n && flush) flush_seen = 1;
+    if (!rst_n || flush || !run) clear_waiting = 1;
     if (rst_n && slip) begin
       slips_seen++;
       slip_seen_now = 1;
@@ -682,6 +736,7 @@ module tb_loops;
     end
     if (rst_n && meas_ack) begin
       measured++;
+      if (clear_before) update_recent('0, 1'b1);
       pass_now = ratio_pass();
       for (int b = 0; b < NB; b++) begin
         if (!pass_now[b] && (longint'(quality[b]) * 8192 > longint'(LOCK_THRESH) * longint'(power[b]))) begin
@@ -690,13 +745,18 @@ module tb_loops;
         end
       end
       pilots_now = pilots_pass();
+      follow_now = follow_pass();
       for (int b = 0; b < NB; b++) begin
         if (pass_now[b] && floor_blocked[b] && longint'(power[b]) * 16 < blocked_recent[b])
           readmitted++;
         floor_blocked[b]  = pilots_now[b] && !pass_now[b] && !flush_seen;
         blocked_recent[b] = power_recent[b];
+        if (pilots_now[b] && !follow_now[b]) begin
+          floor_held++;
+          if (lock_vote == 0) floor_held_vote_off++;
+        end
       end
-      update_recent(pilots_now, flush_seen);
+      update_recent(follow_now, flush_seen);
       if (trace) begin
         $display("[%0d] ack raw %0d true %0d state %s keep %0b tag %0d phase %0d cfo %0d sfo %0d",
                  cycle, meas_desc.tag, meas_true, state_at_meas.name(), meas_keep, ack_desc.tag,
@@ -709,8 +769,8 @@ module tb_loops;
         good_now = |pass_now && !narrow_now;
         if (narrow_now && |pass_now) narrow_seen++;
         if (branch_ok != pass_now) begin
-          $fatal(1, "branch_ok %b, quality %p power %p recent %p votes %p pilots %p", branch_ok,
-                 quality, power, power_recent, votes, pilots);
+          $fatal(1, "branch_ok %b, model %b, quality %p power %p recent %p votes %p pilots %p VOTE %0d",
+                 branch_ok, pass_now, quality, power, power_recent, votes, pilots, lock_vote);
         end
         if (good_now) begin
           good_run++;
@@ -1170,6 +1230,10 @@ module tb_loops;
         "loops: %0d branch symbols passed the floor again under a sixteenth of the recent power that had blocked them",
         readmitted);
     if (readmitted < 3) $fatal(1, "no branch was taken back after a step down");
+    $display(
+        "loops: %0d branch symbols failed the floor under three quarters of the votes and left the recent power, %0d of them with the vote off",
+        floor_held, floor_held_vote_off);
+    if (floor_held_vote_off < 5) $fatal(1, "the floor was hardly reached with the vote off");
     $display("loops: %0d branch symbols passed the ratio and the floor and failed the vote",
              vote_blocks);
     if (vote_blocks < 5) $fatal(1, "the continual-pilot vote was hardly reached");
