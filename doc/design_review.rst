@@ -2140,6 +2140,31 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        and the values order, or subtracting the kept taps before the scan,
        would remove it.
      - Not tested (known issues).
+   * - R9-W4
+     - Review of R9-D5: with the vote off (``LOCK_VOTE`` 0, a legal value)
+       one branch loses its signal but keeps a tone on a continual pilot 20 dB
+       under the former pilot power. The tone passes the ratio, the recent
+       power follows it down within three symbols, and lock holds on the tone
+       with no signal. With the vote on, a tone branch that passes the 7/16
+       vote by chance (about 6.4·10^-3 of its 2K symbols) walks the recent
+       power down and then enters the sums about once in 156 symbols.
+     - Serious
+     - A symbol that fails the floor moves the recent power only when at
+       least three quarters of its continual pilots vote, a fixed share that
+       a tone reaches with about 5·10^-12 per 2K symbol. A signal whose pilots
+       vote under three quarters after a fall of more than 12 dB is no longer
+       followed (known issues).
+     - ``level_tone_drop_2k``, ``loops`` unit test. The vote-on case is
+       shown by calculation only.
+   * - R9-W5
+     - Review of R9-D5, text only: the loops chapter said the floor follows
+       a steady fall of up to 3.3 dB per symbol, but with the recent power
+       halved towards each new value it follows only falls under 2.75 dB per
+       symbol, and the bad run after a step is one symbol longer than the
+       chapter counted.
+     - Minor
+     - The chapter gives 2.75 dB and the run of ``k + 1`` symbols.
+     - None (text).
    * - R9-W6
      - Review of R9-D4 and R9-D6, text only. The tail-bound section named
        only the search's own commits while the kept-tap section said the

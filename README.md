@@ -54,9 +54,10 @@ Features that work:
   channel that comes earlier than `WIN_CTRL.BACKOFF` is followed at once;
 - lock judged by the ratio of continual-pilot quality to the pilots' own
   power, so it does not depend on the input level, with a 12 dB floor against
-  the branch's recent power (which follows the symbols whose ratio and vote
-  pass, so a branch that steps down in level is combined again after a few
-  symbols), a vote of the continual pilots (`LOCK_VOTE`) so
+  the branch's recent power (which also follows a symbol under the floor when
+  three quarters of its continual pilots vote, so a branch that steps down in
+  level is combined again after a few symbols while a tone is held out), a
+  vote of the continual pilots (`LOCK_VOTE`) so
   that a tone on one pilot cannot hold lock, and a margin before a
   pilot-phase change counts as a slip;
 - the FFT engine, pilot measurement and extraction, time interpolation over
