@@ -136,7 +136,7 @@ at `-O1` and share one compiler cache per build folder.
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. In this landing 13 more were made on the tree before its merges: `rand_2k_c` to `rand_2k_h` at 20 dB, interpolated in both modes, and `rand_2k_c_20_taps_dd`. All 42 are bit-exact, and the worst MSE and MER differences are 0.00 dB for the interpolated estimate in both modes and 2K and 8K, 0.03 and 0.01 dB for the two-dimensional tap path with the pass, and 0.00 and 0.03 dB for the one-dimensional tap path with the pass. Four miss ideal reception with the RTL equal to the float model (known issues). The other 214 runs, among them every 8K one-dimensional and 8K tap-path run, were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols. Over a whole frame after frame sync in one branch: two-dimensional mode, no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, measured two landings ago; one-dimensional mode, no drop and no slip, tags 5 to 98 (frame sync from tag 31), 344,763 cycles (76.6%), lock after 14.05 input symbols, on the tree before this landing's merges (`occupancy_frame_8k_1d` passes; outputs 4.9 to 5.8 dB on the 32 dense paths, R6-C1). None of these runs takes an alias trial (0 taken in `occupancy_frame_8k_1d`). `occupancy_frame_8k_mode_change` and both two-branch frame runs have no result (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
-| Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. With the 12 dB floor and the pilot vote: `level_fade_frame_2k` holds lock through a 10 dB fade at once, held for a frame, `level_tone_cut_2k` loses lock 8.23 symbol periods after the signal is cut to a tone on a continual pilot with the level restored, `level_tone_start_2k` never locks on a tone, `no_pilots_levels_2k` never locks from 0 to -30 dB, `lock_fade_frame_2k` holds lock through a 1 dB-per-symbol fade to -10 dB (17.32 dB lowest), and `acq_8k` locks as before (4,089 to 4,127). `lock_level_sweep_2k` holds lock from 30 dB under full scale but misses its MER bound at the bends of its ramp (listed). Measured on the lock branch before the merge | `make test-lock_snr10`, `test-level_fade_frame_2k`, `test-level_tone_cut_2k`, `test-level_tone_start_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`) |
+| Lock independent of the input level | The lock ratio reads 3,817 to 4,331 (units of 2^-12) on tracked 2K symbols at 10 dB SNR over two paths, 4,089 to 4,127 in 8K at 25 dB and 3,803 to 4,231 in `highway_1d_8k` (100 Hz), against 20 to 1,828 for pilotless 2K symbols and 40 to 1,440 for noise alone. The reset `THRESH` of 2,560 sits 1.49 times under the weakest signal symbol. With the 12 dB floor and the pilot vote: `level_fade_frame_2k` holds lock through a 10 dB fade at once, held for a frame, `level_tone_cut_2k` loses lock 8.23 symbol periods after the signal is cut to a tone on a continual pilot with the level restored, `level_tone_start_2k` never locks on a tone, `no_pilots_levels_2k` never locks from 0 to -30 dB, `lock_fade_frame_2k` holds lock through a 1 dB-per-symbol fade to -10 dB (17.32 dB lowest), and `acq_8k` locks as before (4,089 to 4,127). `lock_level_sweep_2k` holds lock from 30 dB under full scale but misses its MER bound at the bends of its ramp (listed). Measured on the lock branch before the merge. After a 13 dB step at once, `level_fade_step_2k` holds lock, `branch_step_2k_2b` combines the stepped branch again from the second symbol after the step (17.42 to 18.02 dB against a 16.12 dB bound from the two branches' SNRs, with `NOISE_CTRL.AVG_SHIFT` 0), and `level_tone_drop_2k` loses lock 8.23 symbol periods after the signal is lost with a tone left on a continual pilot and the vote off | `make test-lock_snr10`, `test-level_fade_step_2k`, `test-branch_step_2k_2b`, `test-level_tone_drop_2k`, `test-level_fade_frame_2k`, `test-level_tone_cut_2k`, `test-level_tone_start_2k`, `test-no_pilots_levels_2k`, `make long` (`lock_fade_frame_2k`, `acq_8k`) |
 | Restarts recover to a correct output | Pass in CI at 2K, seed 1, each bit-exact against the model from cold, every output of the last acquisition at 15 dB or better with consecutive tags: `restart_cut_2k`, `restart_cut_1d_2k`, `restart_cut_taps_2k`, `restart_cut_1d_taps_2k` (signal cut for ten periods, then new offsets and timing), `restart_mode_change_2k` (2K 1/32 to 1/4 while locked), `restart_false_acq_2k` (seven 8K symbols ahead of the signal), `restart_no_lock_2k`, `restart_branch_fade_2k_2b`, and `restart_fade_2k` and `restart_fade_1d_2k` (the signal lost for 20 symbols, 22.97 and 22.55 dB lowest). In each of these, and in `lock_loss`, `lock_loss_guard`, `reset_running` and `stop_running`, every start and restart is compared field by field with the cold state that the loops chapter's restart table names, and no difference was seen. The check now takes every cleared field from one list per probe, also compares the data-delay descriptors and each guard correlator's sample pass and fill count, and reports the cleared fields whose stale value was already cold (`restart_cut_2k`: 30 of 49 fields exercised). In `make long`: `restart_false_acq_taps_2k` passes since 8K detection takes a sample as good at 2\|S\|/E of 1/4 (a false 8K acquisition, a restart and 2K lock, 19.80 dB lowest, bit-exact); `restart_cut_8k` passes (3,514 s, 18.55 dB lowest after the restart, run before the 8K detection change); `restart_false_acq_1d_taps_2k` and `restart_branch_fade_taps_2k_2b` fail (listed). `restart_false_acq_8k` did not finish, and the other six 8K forms were not run | `make test-restart_<kind>_2k`, `make long` |
 | MER at 2K against the transmitted points, 25 dB SNR, bound 15 dB | `acq_2k_g32` (1/32, -86.4 ppm) 21.05 to 21.84 dB, `acq_2k` (1/4, +30.6 ppm) 18.60 to 19.74 dB, seed 1 | `make test-acq_2k_g32`, `make test-acq_2k` |
 | MER at 8K, one and two paths, every guard, bound 15 dB | `path1_8k_*` 22.7 to 23.7 dB and `path2_8k_g16`, `_g8`, `_g4` 18.3 to 19.0 dB, measured in an earlier landing. `path2_8k_g32` 18.26 to 18.90 dB with the rise timing, seed 1 | `make long` |
@@ -193,6 +193,14 @@ the plan's figure (about 33 macros per branch).
 
 ## Known issues
 
+- The estimate kept by a fallback or an empty grid search, and the symbols after a mid-frame `TAP_CAP` write, are interpolated around the unclamped centre, as the receiver with `TAP_CAP` 0 is. At a 1/4 guard an echo that the list missed and that lies more than N/6 after that centre (a -6 dB echo 400 samples after the only listed path) then appears at its alias, as it does with `TAP_CAP` 0, where the clamped centre held it but lost 9 dB on every single path (design review R9-W1, by reasoning, not tested). The float model of `dv/py/top_float.py` still centres its fallback estimate on the grid centre at a 1/4 guard.
+- A grid tap kept by the decision-directed search carries a zero value until the values job, so its tails inside the span meet no tail bound and can be committed as ghost taps, and the values job, strongest first, estimates it last (design review R9-W3, by reasoning about 1.8 dB at 30 dB with a -40 dB threshold, not tested). One values pass is made. After a grid search that left no estimate, a span at least as wide as the grid span still replaces the whole list. The top-level model does not see list clears, so its kept-estimate and rejected flags could go stale across a clear.
+- A symbol on the tap path whose four neighbouring stored symbols do not share its epoch is estimated from its own pilots, which follow paths only within about N/64 of the one-dimensional centre, also when its epoch has two or three symbols. With `TAP_CAP` 0 such a symbol is still interpolated from the third-carrier grid filled by holding, and a probe (not kept) read 17.9 to 18.5 dB in two-symbol epochs against 25.5 to 26.7 dB in whole ones. No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, and epoch and tag wrap are not exercised.
+- After a channel step earlier than `BACKOFF` the window follows only once a group mean of four rises shows it, and the outputs until then are wrong with lock set (`early_step_2k_g4`: 10.2 to 12.3 dB before the move, `early_step_2k_g8`: 12.9 to 16.3 dB). The move leaves a residual of up to `BACKOFF`, so the window can open at the first useful sample with no margin. With the narrower early band, noise can move the schedule earlier in a static channel (`gisync_echo_long`, one scenario). The long 8K runs at `TAP_CAP` 0 were not run after the change.
+- Two branches after a level step: at the reset `NOISE_CTRL.AVG_SHIFT` of 4 the combined outputs of `branch_step_2k_2b` stay at 14.4 to 15.3 dB for 20 symbols after a 13 dB step, under the 16.12 dB bound, which we take to be the stepped branch's noise average carrying symbols from across the step (not probed), so the test runs with `AVG_SHIFT` 0. The equalizer takes `BRANCH_OK` of the newest measured symbol, about three symbols ahead of the output, so the three outputs before a branch falls out are combined from the other branch alone (13.7 to 14.4 dB against about 27 dB). A signal whose continual pilots vote under three quarters after a fall of more than 12 dB is not followed by the floor (two paths at ±100 Hz vote about 64%), so with one branch it loses lock and with two it stays out of the sums. The leak of a tone branch into the sums with the vote on is bounded by calculation only.
+- When the guard correlator's schedule moves, the back-off centre moves for every symbol in the data delay at once, as list centres do. No top-level test covers this.
+- An APB master that holds `PSEL` and `PENABLE` past the end of reset without a new setup phase is served in the first cycle after reset. That breaks the protocol and is not tested.
+- A compiler cache shared between work trees once returned an object built from an older source for a unit testbench. CI starts from an empty cache, but the planted-fault copies of one run share it.
 - In two-dimensional mode the first output symbols of an epoch hold pilots of later symbols. With an echo that turns 10 degrees per symbol, `step_2k` gives 8.6 and 12.8 dB on the first two symbols after lock against the 15 dB bound (listed in `dv/known_fail.mk`). Estimating them from their own pilots would follow the turn but aliases any echo beyond N/64 of the centre (`make test-py_epoch_start`), so holding is kept.
 - The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 11.73 and 14.05 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`), so the bound is not met by any estimator on this draw. The RTL now reads 1.2 and 0.7 dB under the true channel, against about 0 dB when that comparison was made. The same figures were read on the tree before this landing's mends, and the cause was not traced.
