@@ -324,10 +324,7 @@ class tap_stop_test extends tap_echo_test;
     check_searches(what);
     check_stats(what);
 
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(1, "%s: the model predicted %0d tap jobs and missed %0d", what, model.tap_jobs,
-             model.unknown_jobs);
+    check_model_taps(what);
     if (mer_bound) check_outputs(0, what);
     env.finish();
   endtask

@@ -196,15 +196,7 @@ class occupancy_test extends tap_echo_test;
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
+    check_model_taps(what);
     check_passes(what);
     env.read(REG_OCC_PEAK, peak);
     budget = BUDGET_SHARE * real'(period_samples) * CYCLES_PER_SAMPLE_10MSPS;
@@ -384,15 +376,7 @@ class dd_span_test extends dd_echo_test;
     if (partial < SEARCHES_MIN || (three_groups && wide < SEARCHES_MIN))
       $fatal(1, "%s: too few searches of each kind to judge", what);
 
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
+    check_model_taps(what);
     check_passes(what);
     check_outputs(0, what);
     env.finish();
@@ -447,15 +431,7 @@ class dd_span_fallback_test extends dd_span_test;
     if (fell < SEARCHES_MIN || narrow < SEARCHES_MIN)
       $fatal(1, "%s: too few searches of each kind to judge", what);
 
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
+    check_model_taps(what);
     check_passes(what);
     check_outputs(0, what);
     env.finish();

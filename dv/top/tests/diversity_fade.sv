@@ -78,15 +78,6 @@ class fade_test extends diversity_test;
     return 1'b0;
   endfunction
 
-  // Record of the newest symbol whose measurement the status can show
-  function int input_record();
-    int record = 0;
-    foreach (source.truth[s])
-    if (longint'(source.truth[s].start_sample) + longint'(period_samples) <= env.ddc.accepted)
-      record = s;
-    return record;
-  endfunction
-
   virtual task body();
     int drops;
     int record;
@@ -130,7 +121,7 @@ class fade_test extends diversity_test;
       poll();
       if (lock_cycle < 0) continue;
       env.read(REG_STATUS, status);
-      record = input_record();
+      record = measured_record();
       if (branch_ok_seen.size() == 0 || branch_ok_seen[$] != status[13:12]) begin
         branch_ok_seen.push_back(status[13:12]);
         branch_ok_record.push_back(record);
@@ -291,14 +282,6 @@ class branch_step_test extends diversity_test;
     return 1'b0;
   endfunction
 
-  function int input_record();
-    int record = 0;
-    foreach (source.truth[s])
-    if (longint'(source.truth[s].start_sample) + longint'(period_samples) <= env.ddc.accepted)
-      record = s;
-    return record;
-  endfunction
-
   virtual task body();
     int drops;
     int record;
@@ -346,7 +329,7 @@ class branch_step_test extends diversity_test;
       poll();
       if (lock_cycle < 0) continue;
       env.read(REG_STATUS, status);
-      record = input_record();
+      record = measured_record();
       if (branch_ok_seen.size() == 0 || branch_ok_seen[$] != status[13:12]) begin
         branch_ok_seen.push_back(status[13:12]);
         $display("%s: BRANCH_OK %b with sent symbol %0d measured", what, status[13:12], record);

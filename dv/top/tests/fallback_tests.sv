@@ -106,15 +106,7 @@ class fallback_test extends dd_echo_test;
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
+    check_model_taps(what);
     check_passes(what);
     fell = check_rebuilt(what);
 

@@ -197,15 +197,7 @@ class tap_echo_test extends path_test;
     if (!(value[30:16] == '0 || value[30:16] == value[14:0]))
       $fatal(1, "%s: TAP_STAT0 reads 0x%08h after a counter clear", what, value);
 
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
+    check_model_taps(what);
     check_passes(what);
     if (mer_bound) check_outputs(0, what);
     env.finish();

@@ -151,18 +151,6 @@ class tap_window_move_test extends place_test;
       );
   endfunction
 
-  task check_model_taps(string what);
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
-  endtask
-
   virtual task body();
     string what = name();
     int delays[$][$];
@@ -453,15 +441,7 @@ class tap_deep_fade_test extends tap_echo_test;
     settle();
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_model(what);
-    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
-      $fatal(
-          1,
-          "%s: the model predicted %0d tap jobs and missed %0d",
-          what,
-          model.tap_jobs,
-          model.unknown_jobs
-      );
+    check_model_taps(what);
     check_rebuilt(what);
 
     if (out_record[0] < 0 || record_of(0) + CLEAN_SPAN >= FADE_FROM)

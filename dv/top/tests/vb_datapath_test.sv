@@ -575,6 +575,29 @@ class vb_datapath_test extends vb_test;
     return int'(board.items[i].tag());
   endfunction
 
+  // Record of the newest sent symbol whose measurement the status can show
+  function int measured_record();
+    int record = 0;
+    foreach (source.truth[s])
+    if (longint'(source.truth[s].start_sample) + longint'(period_samples) <= env.ddc.accepted)
+      record = s;
+    return record;
+  endfunction
+
+  // The model comparison of a run with tap jobs, which the model must have
+  // predicted every one of
+  task check_model_taps(string what);
+    check_model(what);
+    if (model.tap_jobs == 0 || model.unknown_jobs != 0)
+      $fatal(
+          1,
+          "%s: the model predicted %0d tap jobs and missed %0d",
+          what,
+          model.tap_jobs,
+          model.unknown_jobs
+      );
+  endtask
+
   // Every output symbol bit for bit against the model, and the MER register
   // against the model's MER of the last symbol
   task check_model(string what);
