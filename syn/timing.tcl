@@ -7,10 +7,10 @@ set report $::env(REPORTS_DIR)/vb_timing.rpt
 set paths_file $::env(REPORTS_DIR)/vb_timing_paths.rpt
 set out [open $report w]
 
-# Data pins only. Every control register takes i_rst_n through one net that
-# is buffered only at placement, so until then its slew and delay mean
-# nothing. Reset paths are timed with the layout by make pnr.
-set_false_path -from [get_ports i_rst_n]
+# The reset net into the registers is buffered only at placement, so until
+# then its slew and delay mean nothing, and we take it as ideal. Paths from
+# i_rst_n to output ports stay timed.
+set_false_path -from [get_ports i_rst_n] -to [all_registers -data_pins]
 
 # Worst path and count of failing endpoints, and for the full build the worst
 # path ending in each unit
