@@ -7,20 +7,18 @@ create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 15 [get_clocks core_clock]
 
-# Port budget. For the whole block we expect the SoC to launch and capture
+# Port budget of the whole block. We expect the SoC to launch and capture
 # every port in a register close to it (an AXI register slice or the APB
 # bridge), so the fabric in between is routing and a few gates. It gets 40%
 # of the period on either side, which leaves the block 60% for its own port
-# logic. A unit laid out alone faces another unit instead, which spends its
-# own share of the same cycle, so unit ports split the period evenly. A path
-# from a register in one unit to a register in the next then adds up to one
-# period, and a path that runs from port to port through a unit is given
-# nothing there. Such paths are timed only in the synthesis of the whole block.
+# logic.
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-if { [string match vb_top* $::env(DESIGN_NAME)] } {
-  set io_max [expr {$clk_period * 0.4}]
-} else {
+set design $::env(DESIGN_NAME)
+set unit [expr { ![string match vb_top* $design] }]
+if { $unit } {
   set io_max [expr {$clk_period * 0.5}]
+} else {
+  set io_max [expr {$clk_period * 0.4}]
 }
 
 # For hold, the fabric is taken to add at least 20 ps, less than one flop's
@@ -31,6 +29,98 @@ set_input_delay -max $io_max -clock core_clock $inputs
 set_input_delay -min $io_min -clock core_clock $inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# Unit ports. A unit laid out alone faces another unit, which spends its own
+# share of the same cycle. Every signal between units has one settle time, a
+# fraction of the period: the driving unit must have it settled by then
+# (output delay of the rest of the period) and the receiving units take it
+# from then (input delay of that fraction). A path from a register in one unit
+# through any number of units to a register in another is then given exactly
+# one period in all. Signals not listed settle at half the period. A path from
+# port to port through a unit on such a signal gets nothing, so it fails in
+# that unit until its signals are listed here.
+#
+# The reset comes straight from the block's port, so it settles at the
+# block's 40%. The tm_req and tm_rsp signals run from the clients through the
+# sequencer's transform-memory multiplexer to the FFT macros and back, and
+# win_start runs from the sample valid of vb_ingress through vb_loops and
+# vb_seq into the sample-buffer write of vb_fft, all without a register.
+set settle {
+  reset         0.40
+  sample_valid  0.15
+  win_desc      0.30
+  win_start     0.45
+  fft_mode      0.60
+  cap_start     0.70
+  stopped       0.60
+  tap_cap       0.25
+  client_tm_req 0.60
+  eq_tm_req     0.45
+  fft_tm_req    0.80
+  fft_tm_rsp    0.10
+  client_tm_rsp 0.30
+}
+set unit_ports {
+  vb_ingress {
+    i_rst_n reset o_valid sample_valid
+  }
+  vb_gisync {
+    i_rst_n reset i_valid sample_valid
+  }
+  vb_loops {
+    i_rst_n reset i_valid sample_valid o_win_start win_start o_win_desc win_desc
+    i_run stopped i_taps_on tap_cap
+  }
+  vb_seq {
+    i_rst_n reset i_win_start win_start i_win_desc win_desc o_cap_start cap_start
+    o_fft_mode fft_mode o_stopped stopped o_tap_cap tap_cap
+    i_pilot_tm_req client_tm_req i_fint_tm_req client_tm_req
+    i_tapest_tm_req client_tm_req i_dd_tm_req client_tm_req i_eq_tm_req eq_tm_req
+    o_fft_tm_req fft_tm_req i_fft_tm_rsp fft_tm_rsp
+    o_pilot_tm_rsp client_tm_rsp o_tapest_tm_rsp client_tm_rsp
+    o_dd_tm_rsp client_tm_rsp o_eq_tm_rsp client_tm_rsp
+  }
+  vb_fft {
+    i_rst_n reset i_cap_valid sample_valid i_cap_start cap_start i_mode fft_mode
+    i_tm_req fft_tm_req o_tm_rsp fft_tm_rsp
+  }
+  vb_pilot {
+    i_rst_n reset o_tm_req client_tm_req i_tm_rsp client_tm_rsp
+  }
+  vb_fint {
+    i_rst_n reset o_tm_req client_tm_req
+  }
+  vb_tapest {
+    i_rst_n reset o_tm_req client_tm_req i_tm_rsp client_tm_rsp i_clear stopped
+    i_tap_cap tap_cap
+  }
+  vb_dd {
+    i_rst_n reset o_tm_req client_tm_req i_port_busy eq_tm_req
+  }
+  vb_eq {
+    i_rst_n reset o_tm_req eq_tm_req i_tm_rsp client_tm_rsp
+  }
+  vb_regs {
+    i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap
+  }
+  vb_tint {
+    i_rst_n reset
+  }
+  vb_tapest_pilot_ls {
+    i_rst_n reset
+  }
+}
+if { $unit } {
+  foreach {port signal} [dict get $unit_ports $design] {
+    set fraction [dict get $settle $signal]
+    set ports [get_ports $port]
+    if { [string match i_* $port] } {
+      set_input_delay -max [expr {$clk_period * $fraction}] -clock core_clock $ports
+    } else {
+      set_output_delay -max [expr {$clk_period * (1 - $fraction)}] -clock core_clock $ports
+    }
+  }
+}
 
 # Port drive and load. Inputs are driven by a small buffer and outputs carry
 # the platform's own synthesis load, about four gate inputs and a short wire.
