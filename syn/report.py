@@ -13,6 +13,12 @@ TIMING_LINE = re.compile(
 PART_LINE = re.compile(r"^part (\S+) cells (\d+) macros (\d+) slack "
                        r"(?:(-?\d+(?:\.\d+)?) start (\S+) end (\S+)|none)$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(?:(?:-|[\d.E+-]+)\s+)?(\S+)$")
+RESET_TREE_LINE = re.compile(r"^reset tree loads (\d+) buffers (\d+) levels (\d+)$")
+RESET_HOLD_LINE = re.compile(
+    r"^reset BC min slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) failing (\d+)$")
+RESET_SETUP_LINE = re.compile(
+    r"^reset WC max slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) failing (\d+) "
+    r"span (\d+) repeaters (\d+)$")
 ROUTE_TIMING_LINE = re.compile(
     r"^(WC|BC) (setup|hold) slack (-?\d+(?:\.\d+)?) failing (\d+) start (\S+) end (\S+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
@@ -57,9 +63,10 @@ def parse_stat(path):
     return cells, types
 
 
-def parse_timing(path):
-    """Worst paths per corner, per unit of the full build, and the macro instances."""
+def parse_timing(path, full):
+    """Worst paths per corner, the reset tree, per unit of the full build, and the macros."""
     paths = {}
+    reset = {}
     parts = []
     macros = []
     ended = False
@@ -67,9 +74,21 @@ def parse_timing(path):
         if ended:
             raise ReportError(f"{path}: text after the end line: {line}")
         match = TIMING_LINE.match(line)
+        tree = RESET_TREE_LINE.match(line)
+        hold = RESET_HOLD_LINE.match(line)
+        setup = RESET_SETUP_LINE.match(line)
         if match:
             corner, check, slack, start, end, failing = match.groups()
             paths[(corner, check)] = (float(slack), start, end, int(failing))
+        elif tree:
+            reset["loads"], reset["buffers"], reset["levels"] = map(int, tree.groups())
+        elif hold:
+            slack, start, end, failing = hold.groups()
+            reset["hold"] = (float(slack), start, end, int(failing))
+        elif setup:
+            slack, start, end, failing, span, repeaters = setup.groups()
+            reset["setup"] = (float(slack), start, end, int(failing))
+            reset["span"], reset["repeaters"] = int(span), int(repeaters)
         elif PART_LINE.match(line):
             part, cells, macro_count, slack, start, end = PART_LINE.match(line).groups()
             slack = None if slack is None else float(slack)
@@ -88,7 +107,12 @@ def parse_timing(path):
     for key in (("WC", "max"), ("BC", "min")):
         if key not in paths:
             raise ReportError(f"{path}: no {key[0]} {key[1]} path")
-    return paths, parts, macros
+    for key in ("loads", "hold", "setup"):
+        if key not in reset:
+            raise ReportError(f"{path}: no reset {key} line")
+    if full and not parts:
+        raise ReportError(f"{path}: no unit lines for the full build")
+    return paths, reset, parts, macros
 
 
 def unit_of(part):
@@ -224,12 +248,14 @@ def main():
     rows = []
     cells_of = {}
     memories = []
+    resets = []
     failed = False
     for block in blocks:
         reports = out / block / "reports" / "asap7" / block / "base"
         try:
             cells, stat_macros = parse_stat(reports / "synth_stat.txt")
-            paths, parts, macros = parse_timing(reports / "vb_timing.rpt")
+            paths, reset, parts, macros = parse_timing(reports / "vb_timing.rpt",
+                                                       block.startswith("vb_top"))
         except ReportError as error:
             print(f"ERROR {block}: {error}")
             failed = True
@@ -244,6 +270,7 @@ def main():
             continue
 
         rows.append((block, cells, len(macros), paths, parts))
+        resets.append((block, reset))
         cells_of[block] = cells
         grouped = defaultdict(list)
         for instance, master in macros:
@@ -255,7 +282,7 @@ def main():
 
     # Blocks
     print(f"Setup at WC and hold at BC, clock period {CLOCK_PERIOD_PS:.0f} ps, "
-          "before placement, reset paths excluded")
+          "before placement, reset through a buffer tree without wire")
     print(f"{'block':<12} {'cells':>8} {'macros':>6} {'WC setup ps':>11} {'failing':>7} "
           f"{'BC hold ps':>10}  worst setup path")
     for block, cells, macro_count, paths, _ in rows:
@@ -263,6 +290,19 @@ def main():
         hold = paths[("BC", "min")]
         print(f"{block:<12} {cells:>8} {macro_count:>6} {setup[0]:>11.1f} {setup[3]:>7} "
               f"{hold[0]:>10.1f}  {setup[1]} -> {setup[2]}")
+        if setup[0] < 0:
+            failed = True
+
+    # Reset from the port to every register, setup with the wire across the core
+    print()
+    print("Reset tree and its worst paths, setup with a repeated wire from the pin across the core")
+    print(f"{'block':<12} {'loads':>6} {'buffers':>7} {'levels':>6} {'span um':>7} "
+          f"{'repeaters':>9} {'WC setup ps':>11} {'failing':>7} {'BC hold ps':>10}  worst setup path")
+    for block, reset in resets:
+        setup = reset["setup"]
+        print(f"{block:<12} {reset['loads']:>6} {reset['buffers']:>7} {reset['levels']:>6} "
+              f"{reset['span']:>7} {reset['repeaters']:>9} {setup[0]:>11.1f} {setup[3]:>7} "
+              f"{reset['hold'][0]:>10.1f}  {setup[1]} -> {setup[2]}")
         if setup[0] < 0:
             failed = True
 
