@@ -350,11 +350,31 @@ Synthesis
 ``make synth`` synthesizes the one-branch ``vb_top`` with Yosys in the
 OpenROAD flow, keeping the hierarchy of the larger modules, and OpenSTA then
 times the netlist before placement, setup at the slow corner and hold at the
-fast corner, with ideal clocks and the port budget of ``syn/constraint.sdc``
-(40% of the 1,876 ps period outside the block on every port). Reset paths are
-left to the layout. ``make synth BLOCK=vb_<unit>`` builds one unit from its
-own file list with the same configuration, so every port of the unit gets
-that budget, also where the full build wires it to a neighbour.
+fast corner, with ideal clocks, the clock uncertainty, port drive and load of
+``syn/constraint.sdc`` and 40% of the 1,876 ps period outside the block on
+every port. Before timing, ``syn/timing.tcl`` buffers the reset net with a
+tree of BUFx4 cells, 16 loads each, so reset paths are timed like any other
+path. Because the reset must also cross the core, which no net before
+placement does, the worst reset path to a register is timed once more with a
+chain of repeaters in front of the tree. The chain runs 1.5 times the side of
+a square core at the configured utilization, from a pin at the middle of one
+edge to the far corner, with a BUFx4 every 100 µm on the platform's signal
+wire RC.
+
+``make synth BLOCK=vb_<unit>`` and ``make pnr BLOCK=vb_<unit>`` build one
+unit from its own file list with the same configuration. A unit port faces
+another unit, so the SDC gives every signal between units one settle time.
+The driving unit must settle the signal by then, and the receiving unit
+takes it from then, so a path through any number of units is given one
+period in all. Unlisted signals settle at half the period. The listed ones
+are the reset (40%, from the block's port) and the chains without a
+register, for example ``win_start`` from the sample valid of ``vb_ingress``
+through ``vb_loops`` and ``vb_seq`` into the sample buffer of ``vb_fft``. A
+path that runs from port to port through a unit on an unlisted signal gets
+no time, so it fails in that unit until it is listed. The wiring between
+units and the glue logic of ``vb_top`` itself (the reset gates on the output
+ports, the slot counter of the input) lie in no unit and are timed only by
+the full build before placement.
 
 The table below is the full build of commit 082a251 (``make synth``), before
 the continual-pilot vote, the fallback, the noise correction tables and the

@@ -36,72 +36,92 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # (output delay of the rest of the period) and the receiving units take it
 # from then (input delay of that fraction). A path from a register in one unit
 # through any number of units to a register in another is then given exactly
-# one period in all. Signals not listed settle at half the period. A path from
-# port to port through a unit on such a signal gets nothing, so it fails in
+# one period in all. Signals not listed settle at half the period, so a path
+# from port to port through a unit on such a signal gets nothing and fails in
 # that unit until its signals are listed here.
 #
 # The reset comes straight from the block's port, so it settles at the
-# block's 40%. The tm_req and tm_rsp signals run from the clients through the
-# sequencer's transform-memory multiplexer to the FFT macros and back, and
-# win_start runs from the sample valid of vb_ingress through vb_loops and
-# vb_seq into the sample-buffer write of vb_fft, all without a register.
+# block's 40%. Early settle times go to signals that leave a register and
+# enter deep logic (cfo feeds the NCO phase adder of vb_ingress), late ones to
+# chains without a register. win_start runs from the sample valid of
+# vb_ingress through vb_loops and vb_seq into the sample-buffer write of
+# vb_fft. A transform-memory request runs from a client through the
+# sequencer's AND-OR select, which takes each request's own valid bit (the
+# top bit of a one-branch tm_req_t), into the address logic of vb_fft. The
+# valid bits therefore settle early, and the one of vb_dd early enough for
+# its input from the valid bit of vb_eq. vb_dd also gates that bit with the
+# reset, which settles later, so vb_dd misses on i_rst_n to o_tm_req[157].
 set settle {
-  reset         0.40
-  sample_valid  0.15
-  win_desc      0.30
-  win_start     0.45
-  fft_mode      0.60
-  cap_start     0.70
-  stopped       0.60
-  tap_cap       0.25
-  client_tm_req 0.60
-  eq_tm_req     0.45
-  fft_tm_req    0.80
-  fft_tm_rsp    0.10
-  client_tm_rsp 0.30
+  reset           0.40
+  sample_valid    0.15
+  cfo             0.15
+  win_desc        0.30
+  win_start       0.40
+  fft_mode        0.40
+  cap_start       0.65
+  stopped         0.60
+  tap_cap         0.25
+  cfg_tap_cap     0.25
+  eq_tm_valid     0.20
+  client_tm_req   0.25
+  client_tm_valid 0.35
+  fft_tm_req      0.50
+  fft_tm_valid    0.80
+  fft_tm_rsp      0.10
+  client_tm_rsp   0.30
 }
+
+# Ports of each unit on those signals. An entry for one bit of a bus
+# overrides the entry for the whole bus before it.
 set unit_ports {
   vb_ingress {
-    i_rst_n reset o_valid sample_valid
+    i_rst_n reset o_valid sample_valid i_cfo cfo
   }
   vb_gisync {
     i_rst_n reset i_valid sample_valid
   }
   vb_loops {
-    i_rst_n reset i_valid sample_valid o_win_start win_start o_win_desc win_desc
-    i_run stopped i_taps_on tap_cap
+    i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start o_win_desc win_desc
+    i_run stopped i_taps_on tap_cap i_taps_next cfg_tap_cap
   }
   vb_seq {
     i_rst_n reset i_win_start win_start i_win_desc win_desc o_cap_start cap_start
-    o_fft_mode fft_mode o_stopped stopped o_tap_cap tap_cap
-    i_pilot_tm_req client_tm_req i_fint_tm_req client_tm_req
-    i_tapest_tm_req client_tm_req i_dd_tm_req client_tm_req i_eq_tm_req eq_tm_req
-    o_fft_tm_req fft_tm_req i_fft_tm_rsp fft_tm_rsp
+    o_fft_mode fft_mode o_stopped stopped o_tap_cap tap_cap i_tap_cap cfg_tap_cap
+    i_pilot_tm_req client_tm_req i_pilot_tm_req[157] client_tm_valid
+    i_fint_tm_req client_tm_req i_fint_tm_req[157] client_tm_valid
+    i_tapest_tm_req client_tm_req i_tapest_tm_req[157] client_tm_valid
+    i_dd_tm_req client_tm_req i_dd_tm_req[157] client_tm_valid
+    i_eq_tm_req client_tm_req i_eq_tm_req[157] eq_tm_valid
+    o_fft_tm_req fft_tm_req o_fft_tm_req[157] fft_tm_valid
+    i_fft_tm_rsp fft_tm_rsp
     o_pilot_tm_rsp client_tm_rsp o_tapest_tm_rsp client_tm_rsp
     o_dd_tm_rsp client_tm_rsp o_eq_tm_rsp client_tm_rsp
   }
   vb_fft {
     i_rst_n reset i_cap_valid sample_valid i_cap_start cap_start i_mode fft_mode
-    i_tm_req fft_tm_req o_tm_rsp fft_tm_rsp
+    i_tm_req fft_tm_req i_tm_req[157] fft_tm_valid o_tm_rsp fft_tm_rsp
   }
   vb_pilot {
-    i_rst_n reset o_tm_req client_tm_req i_tm_rsp client_tm_rsp
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
+    i_tm_rsp client_tm_rsp
   }
   vb_fint {
-    i_rst_n reset o_tm_req client_tm_req
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
   }
   vb_tapest {
-    i_rst_n reset o_tm_req client_tm_req i_tm_rsp client_tm_rsp i_clear stopped
-    i_tap_cap tap_cap
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
+    i_tm_rsp client_tm_rsp i_clear stopped i_tap_cap tap_cap
   }
   vb_dd {
-    i_rst_n reset o_tm_req client_tm_req i_port_busy eq_tm_req
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
+    i_port_busy eq_tm_valid
   }
   vb_eq {
-    i_rst_n reset o_tm_req eq_tm_req i_tm_rsp client_tm_rsp
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] eq_tm_valid i_tm_rsp client_tm_rsp
   }
   vb_regs {
-    i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap
+    i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
+    o_cfg_tap_cap cfg_tap_cap
   }
   vb_tint {
     i_rst_n reset
