@@ -67,7 +67,7 @@ set settle {
   client_tm_valid 0.35
   fft_tm_req      0.50
   fft_tm_valid    0.80
-  fft_tm_rsp      0.10
+  fft_tm_rsp      0.15
   client_tm_rsp   0.30
 }
 

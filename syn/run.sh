@@ -84,7 +84,7 @@ case $step in
     names=()
     for entry in "${blocks[@]}"; do
       name=${entry%%:*}
-      rm -f "$out/$name/flow.log"
+      rm -f "$out/$name/flow.log" "$out/$name/reports/asap7/$name/base/vb_timing.rpt"
       start=$(date +%s)
       flow "$name" "${entry#*:}" synth || exit 1
       flow "$name" "${entry#*:}" run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=vb_timing \
@@ -99,7 +99,7 @@ case $step in
     names=()
     for entry in "${blocks[@]}"; do
       name=${entry%%:*}
-      rm -f "$out/$name/flow.log"
+      rm -f "$out/$name/flow.log" "$out/$name/reports/asap7/$name/base/vb_route.rpt"
       start=$(date +%s)
       if flow "$name" "${entry#*:}" finish; then
         flow "$name" "${entry#*:}" run RUN_SCRIPT="$root/syn/route_check.tcl" \
