@@ -142,8 +142,9 @@ report_checks -path_delay max -corner WC -group_path_count 20 \
 # Reset wire across the core. The tree has no wire, like every net before
 # placement, but the reset must still cross the core from its pin to the far
 # corner. We take the pin at the middle of one edge, a square core at the
-# configured utilization, and a chain of BUFx4 repeaters 100 um apart on the
-# platform's signal wire in front of the tree. Only setup is timed with it,
+# configured utilization, and a chain of BUFx12f repeaters 100 um apart on
+# the platform's signal wire in front of the tree, the fastest of the
+# platform's buffers and spacings we tried. Only setup is timed with it,
 # because the nearest register can sit next to the pin.
 set rc_file [open $::env(SET_RC_TCL)]
 set rc_text [read $rc_file]
@@ -156,10 +157,11 @@ set core_side [expr { sqrt($area * 100.0 / $::env(CORE_UTILIZATION)) }]
 set span [expr { 1.5 * $core_side }]
 set segment 100.0
 set repeaters [expr { int(ceil($span / $segment)) }]
+set repeater_master [[ord::get_db] findMaster BUFx12f_ASAP7_75t_R]
 set tree_top [$reset_net getITerms]
 set driver_net $reset_net
 for {set index 0} {$index < $repeaters} {incr index} {
-  set inst [odb::dbInst_create $block $reset_master vb_reset_wire_$index]
+  set inst [odb::dbInst_create $block $repeater_master vb_reset_wire_$index]
   set net [odb::dbNet_create $block vb_reset_wire_$index]
   [$inst findITerm A] connect $driver_net
   [$inst findITerm Y] connect $net
