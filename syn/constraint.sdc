@@ -40,19 +40,26 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # from port to port through a unit on such a signal gets nothing and fails in
 # that unit until its signals are listed here.
 #
-# The reset comes straight from the block's port, so it settles at the
-# block's 40%. Early settle times go to signals that leave a register and
-# enter deep logic (cfo feeds the NCO phase adder of vb_ingress), late ones to
-# chains without a register. win_start runs from the sample valid of
-# vb_ingress through vb_loops and vb_seq into the sample-buffer write of
-# vb_fft. A transform-memory request runs from a client through the
-# sequencer's AND-OR select, which takes each request's own valid bit (the
-# top bit of a one-branch tm_req_t), into the address logic of vb_fft. The
-# valid bits therefore settle early, and the one of vb_dd early enough for
-# its input from the valid bit of vb_eq. vb_dd also gates that bit with the
-# reset, which settles later, so vb_dd misses on i_rst_n to o_tm_req[157].
+# The reset and the unit ports wired straight to a block port (block_in)
+# settle at the block's 40%, and those that pass a gate of vb_top on the way
+# settle 3% later or earlier to leave that gate its time. Early settle times
+# go to signals that leave a register and enter deep logic (cfo feeds the NCO
+# phase adder of vb_ingress), late ones to chains without a register.
+# win_start runs from the sample valid of vb_ingress through vb_loops and
+# vb_seq into the sample-buffer write of vb_fft. A transform-memory request
+# runs from a client through the sequencer's AND-OR select, which takes each
+# request's own valid bit (the top bit of a one-branch tm_req_t), into the
+# address logic of vb_fft. The valid bits therefore settle early, and the one
+# of vb_dd early enough for its input from the valid bit of vb_eq. vb_dd also
+# gates that bit with the reset, which settles later, so vb_dd misses on
+# i_rst_n to o_tm_req[157].
 set settle {
   reset           0.40
+  block_in        0.40
+  block_in_glue   0.43
+  block_out_glue  0.57
+  dec_valid       0.60
+  rd_valid        0.30
   sample_valid    0.15
   cfo             0.15
   win_desc        0.30
@@ -75,7 +82,7 @@ set settle {
 # overrides the entry for the whole bus before it.
 set unit_ports {
   vb_ingress {
-    i_rst_n reset o_valid sample_valid i_cfo cfo
+    i_rst_n reset i_sample block_in i_valid block_in_glue o_valid sample_valid i_cfo cfo
   }
   vb_gisync {
     i_rst_n reset i_valid sample_valid
@@ -114,17 +121,21 @@ set unit_ports {
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_port_busy eq_tm_valid
+    i_port_busy eq_tm_valid i_car_valid dec_valid
   }
   vb_eq {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] eq_tm_valid i_tm_rsp client_tm_rsp
+    i_rd_valid rd_valid o_dec_valid dec_valid i_m_tready block_in
+    o_m_tvalid block_out_glue o_m_tlast block_out_glue
   }
   vb_regs {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
-    o_cfg_tap_cap cfg_tap_cap
+    o_cfg_tap_cap cfg_tap_cap i_psel block_in i_penable block_in i_pwrite block_in
+    i_paddr block_in i_pwdata block_in i_pstrb block_in i_pprot block_in
+    o_pready block_out_glue
   }
   vb_tint {
-    i_rst_n reset
+    i_rst_n reset o_rd_valid rd_valid
   }
   vb_tapest_pilot_ls {
     i_rst_n reset
