@@ -41,18 +41,19 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # that unit until its signals are listed here.
 #
 # The reset and the unit ports wired straight to a block port (block_in)
-# settle at the block's 40%, and those that pass a gate of vb_top on the way
-# settle 3% later or earlier to leave that gate its time. Early settle times
-# go to signals that leave a register and enter deep logic (cfo feeds the NCO
-# phase adder of vb_ingress), late ones to chains without a register.
-# win_start runs from the sample valid of vb_ingress through vb_loops and
-# vb_seq into the sample-buffer write of vb_fft. A transform-memory request
-# runs from a client through the sequencer's AND-OR select, which takes each
-# request's own valid bit (the top bit of a one-branch tm_req_t), into the
-# address logic of vb_fft. The valid bits therefore settle early, and the one
-# of vb_dd early enough for its input from the valid bit of vb_eq. vb_dd also
-# gates that bit with the reset, which settles later, so vb_dd misses on
-# i_rst_n to o_tm_req[157].
+# settle at the block's 40%. A port that passes a gate of vb_top on the way
+# settles 3% later or earlier to leave that gate its time, and so do inputs
+# that vb_top derives from another unit's output (run from stopped, taps_on
+# from the tap caps). Early settle times go to signals that leave a register
+# and enter deep logic (cfo feeds the NCO phase adder of vb_ingress), late
+# ones to chains without a register. win_start runs from the sample valid of
+# vb_ingress through vb_loops and vb_seq into the sample-buffer write of
+# vb_fft. A transform-memory request runs from a client through the
+# sequencer's AND-OR select, which takes each request's own valid bit (the
+# top bit of a one-branch tm_req_t), into the address logic of vb_fft. The
+# valid bits therefore settle early, and the one of vb_dd early enough for
+# its input from the valid bit of vb_eq. vb_dd also gates that bit with the
+# reset, which settles later, so vb_dd misses on i_rst_n to o_tm_req[157].
 set settle {
   reset           0.40
   block_in        0.40
@@ -67,8 +68,10 @@ set settle {
   fft_mode        0.40
   cap_start       0.65
   stopped         0.60
+  run             0.63
   tap_cap         0.25
   cfg_tap_cap     0.25
+  taps_on         0.28
   eq_tm_valid     0.20
   client_tm_req   0.25
   client_tm_valid 0.35
@@ -89,7 +92,7 @@ set unit_ports {
   }
   vb_loops {
     i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start o_win_desc win_desc
-    i_run stopped i_taps_on tap_cap i_taps_next cfg_tap_cap
+    i_run run i_taps_on taps_on i_taps_next taps_on
   }
   vb_seq {
     i_rst_n reset i_win_start win_start i_win_desc win_desc o_cap_start cap_start
@@ -117,7 +120,7 @@ set unit_ports {
   }
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_tm_rsp client_tm_rsp i_clear stopped i_tap_cap tap_cap
+    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
