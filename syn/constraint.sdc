@@ -43,8 +43,8 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # The reset and the unit ports wired straight to a block port (block_in)
 # settle at the block's 40%. A port that passes a gate of vb_top on the way
 # settles 3% later or earlier to leave that gate its time, and so do inputs
-# that vb_top derives from another unit's output (run from stopped, taps_on
-# from the tap caps). Early settle times go to signals that leave a register
+# that vb_top derives from other units' outputs (glue, run from stopped,
+# taps_on from the tap caps). Early settle times go to signals that leave a register
 # and enter deep logic (cfo feeds the NCO phase adder of vb_ingress), late
 # ones to chains without a register. win_start runs from the sample valid of
 # vb_ingress through vb_loops and vb_seq into the sample-buffer write of
@@ -59,6 +59,7 @@ set settle {
   block_in        0.40
   block_in_glue   0.43
   block_out_glue  0.57
+  glue            0.53
   dec_valid       0.60
   rd_valid        0.30
   sample_valid    0.15
@@ -92,6 +93,7 @@ set unit_ports {
   }
   vb_loops {
     i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start o_win_desc win_desc
+    i_search_grid glue
     i_run run i_taps_on taps_on i_taps_next taps_on
   }
   vb_seq {
@@ -116,11 +118,11 @@ set unit_ports {
     i_tm_rsp client_tm_rsp
   }
   vb_fint {
-    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid i_grid_valid glue
   }
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap
+    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -135,13 +137,13 @@ set unit_ports {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
     o_cfg_tap_cap cfg_tap_cap i_psel block_in i_penable block_in i_pwrite block_in
     i_paddr block_in i_pwdata block_in i_pstrb block_in i_pprot block_in
-    o_pready block_out_glue
+    o_pready block_out_glue i_evt_sat glue
   }
   vb_tint {
     i_rst_n reset o_rd_valid rd_valid
   }
   vb_tapest_pilot_ls {
-    i_rst_n reset
+    i_rst_n reset i_start glue i_grid_valid glue
   }
 }
 if { $unit } {
