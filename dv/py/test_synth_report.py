@@ -50,51 +50,66 @@ def without(text, prefix):
     return "".join(line + "\n" for line in text.splitlines() if not line.startswith(prefix))
 
 
-def main():
-    failures = []
-
-    def expect(name, block, files, passes, pnr=False):
+def expect(cases):
+    """Every case of (name, block, files, passes, pnr) gives the expected verdict."""
+    wrong = []
+    for name, block, files, passes, pnr in cases:
         code, output = run(block, files, pnr)
-        verdict = "PASS" if code == 0 else "FAIL"
-        print(f"{name}: exit {code}, summary {verdict}")
+        print(f"{name}: exit {code}")
         if (code == 0) != passes:
-            failures.append(name)
+            wrong.append(name)
             print(output)
+    assert not wrong, f"wrong verdict: {', '.join(wrong)}"
 
-    # Complete reports
-    expect("complete synthesis", "vb_dd", {"synth_stat.txt": STAT, "vb_timing.rpt": TIMING}, True)
-    expect("complete layout", "vb_dd", {"vb_route.rpt": ROUTE, "5_route_drc.rpt": ""}, True, True)
 
-    # Missing sections
+def test_complete_reports_pass():
+    expect([
+        ("synthesis", "vb_dd", {"synth_stat.txt": STAT, "vb_timing.rpt": TIMING}, True, False),
+        ("layout", "vb_dd", {"vb_route.rpt": ROUTE, "5_route_drc.rpt": ""}, True, True),
+    ])
+
+
+def test_missing_sections_fail():
+    cases = []
     for prefix in ("reset tree", "reset BC", "reset WC", "WC max", "BC min", "end"):
-        expect(f"synthesis without '{prefix}'", "vb_dd",
-               {"synth_stat.txt": STAT, "vb_timing.rpt": without(TIMING, prefix)}, False)
-    expect("synthesis without the cell count", "vb_dd",
-           {"synth_stat.txt": "=== vb_dd ===\n", "vb_timing.rpt": TIMING}, False)
-    expect("full build without unit lines", "vb_top",
-           {"synth_stat.txt": STAT.replace("vb_dd", "vb_top"), "vb_timing.rpt": TIMING}, False)
+        cases.append((f"synthesis without '{prefix}'", "vb_dd",
+                      {"synth_stat.txt": STAT, "vb_timing.rpt": without(TIMING, prefix)},
+                      False, False))
+    cases.append(("synthesis without the cell count", "vb_dd",
+                  {"synth_stat.txt": "=== vb_dd ===\n", "vb_timing.rpt": TIMING}, False, False))
+    cases.append(("synthesis without the timing report", "vb_dd", {"synth_stat.txt": STAT},
+                  False, False))
+    cases.append(("full build without unit lines", "vb_top",
+                  {"synth_stat.txt": STAT.replace("vb_dd", "vb_top"), "vb_timing.rpt": TIMING},
+                  False, False))
     for prefix in ("BC hold", "unrouted", "cells", "end"):
-        expect(f"layout without '{prefix}'", "vb_dd",
-               {"vb_route.rpt": without(ROUTE, prefix), "5_route_drc.rpt": ""}, False, True)
-    expect("layout without the DRC report", "vb_dd", {"vb_route.rpt": ROUTE}, False, True)
+        cases.append((f"layout without '{prefix}'", "vb_dd",
+                      {"vb_route.rpt": without(ROUTE, prefix), "5_route_drc.rpt": ""},
+                      False, True))
+    cases.append(("layout without the DRC report", "vb_dd", {"vb_route.rpt": ROUTE}, False, True))
+    expect(cases)
 
-    # Missed figures
-    expect("reset setup missed", "vb_dd", {
-        "synth_stat.txt": STAT,
-        "vb_timing.rpt": TIMING.replace("reset WC max slack 440.2", "reset WC max slack -12.5")},
-        False)
-    expect("routed hold missed", "vb_dd", {
-        "vb_route.rpt": ROUTE.replace("BC hold slack 24.5", "BC hold slack -0.4"),
-        "5_route_drc.rpt": ""}, False, True)
-    expect("DRC left", "vb_dd", {
-        "vb_route.rpt": ROUTE, "5_route_drc.rpt": "violation type: Short\n"}, False, True)
 
-    if failures:
-        print(f"FAIL: {len(failures)} cases: {', '.join(failures)}")
-        return 1
-    print("PASS")
-    return 0
+def test_missed_figures_fail():
+    expect([
+        ("reset setup missed", "vb_dd", {
+            "synth_stat.txt": STAT,
+            "vb_timing.rpt": TIMING.replace("reset WC max slack 440.2",
+                                            "reset WC max slack -12.5")}, False, False),
+        ("setup missed", "vb_dd", {
+            "synth_stat.txt": STAT,
+            "vb_timing.rpt": TIMING.replace("WC max slack 29.3", "WC max slack -0.1")},
+         False, False),
+        ("routed hold missed", "vb_dd", {
+            "vb_route.rpt": ROUTE.replace("BC hold slack 24.5", "BC hold slack -0.4"),
+            "5_route_drc.rpt": ""}, False, True),
+        ("DRC left", "vb_dd", {
+            "vb_route.rpt": ROUTE, "5_route_drc.rpt": "violation type: Short\n"}, False, True),
+    ])
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    from checks import run_tests
+
+    sys.exit(run_tests(globals()))

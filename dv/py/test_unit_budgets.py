@@ -73,19 +73,40 @@ def is_gate(expression):
     return re.search(r"[!~&|^?<>=+\-*]", bare) is not None
 
 
-def main():
-    settle, ports = read_sdc()
-    units = read_units()
-    connections = read_top()
-    errors = []
+def entry(ports, unit, port):
+    """Signal of a whole port, and of each of its bits listed on their own."""
+    whole = None
+    bits = {}
+    for name, signal in ports.get(unit, []):
+        bit = re.fullmatch(re.escape(port) + r"\[(\d+)\]", name)
+        if name == port:
+            whole = signal
+        elif bit:
+            bits[int(bit.group(1))] = signal
+    return whole, bits
 
-    # Every unit has its table, every signal a settle time between 0 and 1
+
+def check(errors):
+    assert not errors, "; ".join(errors)
+
+
+def test_every_unit_listed():
+    _, ports = read_sdc()
+    units = read_units()
+    errors = []
     if sorted(units) != sorted(ports):
         errors.append(f"units of run.sh {sorted(units)} and of the SDC {sorted(ports)} differ")
-    used = set()
     for unit, entries in ports.items():
         if ("i_rst_n", "reset") not in entries:
             errors.append(f"{unit}: no reset entry")
+    check(errors)
+
+
+def test_every_signal_used_and_in_the_period():
+    settle, ports = read_sdc()
+    errors = []
+    used = set()
+    for unit, entries in ports.items():
         for port, signal in entries:
             used.add(signal)
             if signal not in settle:
@@ -95,44 +116,41 @@ def main():
             errors.append(f"{signal}: settle time {value} outside the period")
         if signal not in used:
             errors.append(f"{signal}: on no port")
+    check(errors)
 
-    def entry(unit, port):
-        """Signal of a whole port, and of each of its bits listed on their own."""
-        whole = None
-        bits = {}
-        for name, signal in ports.get(unit, []):
-            bit = re.fullmatch(re.escape(port) + r"\[(\d+)\]", name)
-            if name == port:
-                whole = signal
-            elif bit:
-                bits[int(bit.group(1))] = signal
-        return whole, bits
 
-    # Both ends of a bare net between units carry the same signal
+def test_both_ends_of_a_net_agree():
+    _, ports = read_sdc()
     nets = {}
-    for module, port, expression in connections:
+    for module, port, expression in read_top():
         net = plain_net(expression)
         if net and module in ports:
             nets.setdefault(net, []).append((module, port))
+    errors = []
     checked = 0
     for net, ends in sorted(nets.items()):
         drivers = [end for end in ends if end[1].startswith("o_")]
         receivers = [end for end in ends if end[1].startswith("i_")]
-        if not drivers or not receivers:
-            continue
         for driver in drivers:
             for receiver in receivers:
                 checked += 1
-                if entry(*driver) != entry(*receiver):
-                    errors.append(f"net {net}: {driver[0]}.{driver[1]} {entry(*driver)} against "
-                                  f"{receiver[0]}.{receiver[1]} {entry(*receiver)}")
+                if entry(ports, *driver) != entry(ports, *receiver):
+                    errors.append(f"net {net}: {driver[0]}.{driver[1]} {entry(ports, *driver)} "
+                                  f"against {receiver[0]}.{receiver[1]} {entry(ports, *receiver)}")
+    print(f"{checked} driver and receiver pairs compared")
+    assert checked > 100, f"only {checked} pairs found in vb_top"
+    check(errors)
 
-    # An input behind a gate of vb_top settles after every unit output feeding it
+
+def test_gated_inputs_settle_later():
+    settle, ports = read_sdc()
+    connections = read_top()
     outputs = {}
     for module, port, expression in connections:
         net = plain_net(expression)
         if net and port.startswith("o_") and module in ports:
             outputs[net] = (module, port)
+    errors = []
     gated = 0
     for module, port, expression in connections:
         if not port.startswith("i_") or not is_gate(expression) or module not in ports:
@@ -141,22 +159,18 @@ def main():
             if net not in outputs:
                 continue
             gated += 1
-            before = settle.get(entry(*outputs[net])[0] or "", 0.5)
-            after = settle.get(entry(module, port)[0] or "", 0.5)
+            before = settle.get(entry(ports, *outputs[net])[0] or "", 0.5)
+            after = settle.get(entry(ports, module, port)[0] or "", 0.5)
             if after < before + GLUE_STEP - 1e-9:
                 errors.append(f"{module}.{port} settles at {after}, less than {GLUE_STEP} after "
                               f"{outputs[net][0]}.{outputs[net][1]} at {before}")
-
-    print(f"{len(ports)} units, {len(settle)} signals, {checked} net ends and "
-          f"{gated} gated inputs compared")
-    for error in errors:
-        print(f"ERROR {error}")
-    if errors:
-        print("FAIL")
-        return 1
-    print("PASS")
-    return 0
+    print(f"{gated} gated inputs compared")
+    assert gated > 0, "no gated input found in vb_top"
+    check(errors)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    from checks import run_tests
+
+    sys.exit(run_tests(globals()))
