@@ -64,6 +64,7 @@ set settle {
   rd_valid        0.30
   sample_valid    0.15
   cfo             0.15
+  backoff         0.25
   win_desc        0.30
   win_start       0.40
   fft_mode        0.40
@@ -93,7 +94,7 @@ set unit_ports {
   }
   vb_loops {
     i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start o_win_desc win_desc
-    i_search_grid glue
+    i_search_grid glue i_backoff backoff
     i_run run i_taps_on taps_on i_taps_next taps_on
   }
   vb_seq {
@@ -137,7 +138,7 @@ set unit_ports {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
     o_cfg_tap_cap cfg_tap_cap i_psel block_in i_penable block_in i_pwrite block_in
     i_paddr block_in i_pwdata block_in i_pstrb block_in i_pprot block_in
-    o_pready block_out_glue i_evt_sat glue
+    o_pready block_out_glue i_evt_sat glue o_cfg_backoff backoff
   }
   vb_tint {
     i_rst_n reset o_rd_valid rd_valid
