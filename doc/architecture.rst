@@ -358,8 +358,8 @@ path. Because the reset must also cross the core, which no net before
 placement does, the worst reset path to a register is timed once more with a
 chain of repeaters in front of the tree. The chain runs 1.5 times the side of
 a square core at the configured utilization, from a pin at the middle of one
-edge to the far corner, with a BUFx4 every 100 µm on the platform's signal
-wire RC.
+edge to the far corner, with a BUFx12f every 100 µm on the platform's
+signal wire RC.
 
 ``make synth BLOCK=vb_<unit>`` and ``make pnr BLOCK=vb_<unit>`` build one
 unit from its own file list with the same configuration. A unit port faces
@@ -367,14 +367,24 @@ another unit, so the SDC gives every signal between units one settle time.
 The driving unit must settle the signal by then, and the receiving unit
 takes it from then, so a path through any number of units is given one
 period in all. Unlisted signals settle at half the period. The listed ones
-are the reset (40%, from the block's port) and the chains without a
-register, for example ``win_start`` from the sample valid of ``vb_ingress``
-through ``vb_loops`` and ``vb_seq`` into the sample buffer of ``vb_fft``. A
-path that runs from port to port through a unit on an unlisted signal gets
-no time, so it fails in that unit until it is listed. The wiring between
-units and the glue logic of ``vb_top`` itself (the reset gates on the output
-ports, the slot counter of the input) lie in no unit and are timed only by
-the full build before placement.
+are the reset and the unit ports wired straight to a block port (40%, as the
+block's own ports), inputs behind a gate of ``vb_top`` (3% after the outputs
+that feed the gate), and the chains without a register, for example
+``win_start`` from the sample valid of ``vb_ingress`` through ``vb_loops``
+and ``vb_seq`` into the sample buffer of ``vb_fft``. A path that runs from
+port to port through a unit on an unlisted signal gets no time, so it fails
+in that unit until it is listed. ``make test-py_unit_budgets`` checks the
+table against the wiring of ``vb_top``.
+
+A unit layout times the paths inside the unit with routed wires, its own
+clock tree and its own reset tree. The glue logic of ``vb_top`` (the reset
+gates on the output ports, the slot counter of the input, the tap-cap
+compares) and the reset from the block's pin to each unit are timed only by
+the full build, before placement. The wires between units and the skew
+between the clock trees of two units are timed by no run. A chain through
+several units is charged the clock uncertainty once in every unit, so the
+unit budgets are stricter than the assembled block by 50 ps for every unit
+after the first.
 
 The table below is the full build of commit 082a251 (``make synth``), before
 the continual-pilot vote, the fallback, the noise correction tables and the
