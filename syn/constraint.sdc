@@ -46,7 +46,8 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # that vb_top derives from other units' outputs (glue, run from stopped,
 # taps_on from the tap caps). Early settle times go to signals that leave a register
 # and enter deep logic (cfo feeds the NCO phase adder of vb_ingress), late
-# ones to chains without a register. win_start runs from the sample valid of
+# ones to chains without a register (vb_pilot forms the sign-table address
+# from i_ext_data, and vb_fint gates o_grid_ready with the reset). win_start runs from the sample valid of
 # vb_ingress through vb_loops and vb_seq into the sample-buffer write of
 # vb_fft. A transform-memory request runs from a client through the
 # sequencer's AND-OR select, which takes each request's own valid bit (the
@@ -81,6 +82,9 @@ set settle {
   fft_tm_valid    0.80
   fft_tm_rsp      0.15
   client_tm_rsp   0.30
+  sign_addr       0.75
+  grid_ready      0.60
+  grid_ready_glue 0.63
 }
 
 # Ports of each unit on those signals. An entry for one bit of a bus
@@ -116,10 +120,11 @@ set unit_ports {
   }
   vb_pilot {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_tm_rsp client_tm_rsp
+    i_tm_rsp client_tm_rsp o_sign_addr sign_addr
   }
   vb_fint {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid i_grid_valid glue
+    o_grid_ready grid_ready
   }
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -127,7 +132,7 @@ set unit_ports {
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_port_busy eq_tm_valid i_car_valid dec_valid
+    i_port_busy eq_tm_valid i_car_valid dec_valid o_sign_addr sign_addr
   }
   vb_eq {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] eq_tm_valid i_tm_rsp client_tm_rsp
@@ -136,15 +141,15 @@ set unit_ports {
   }
   vb_regs {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
-    o_cfg_tap_cap cfg_tap_cap i_psel block_in i_penable block_in i_pwrite block_in
+    o_cfg_tap_cap cfg_tap_cap i_sign_addr sign_addr i_psel block_in i_penable block_in i_pwrite block_in
     i_paddr block_in i_pwdata block_in i_pstrb block_in i_pprot block_in
     o_pready block_out_glue i_evt_sat glue o_cfg_backoff backoff
   }
   vb_tint {
-    i_rst_n reset o_rd_valid rd_valid
+    i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue
   }
   vb_tapest_pilot_ls {
-    i_rst_n reset i_start glue i_grid_valid glue
+    i_rst_n reset i_start glue i_grid_valid glue o_grid_ready grid_ready
   }
 }
 if { $unit } {
