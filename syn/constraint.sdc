@@ -45,7 +45,8 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # settles 3% later or earlier to leave that gate its time, and so do inputs
 # that vb_top derives from other units' outputs (glue, run from stopped,
 # taps_on from the tap caps). Early settle times go to signals that leave a register
-# and enter deep logic (cfo feeds the NCO phase adder of vb_ingress), late
+# and enter deep logic (cfo feeds the NCO phase adder of vb_ingress, and the
+# kernel table of vb_regs is indexed in vb_tapest in the same cycle), late
 # ones to chains without a register (vb_pilot forms the sign-table address
 # from i_ext_data, and vb_fint gates o_grid_ready with the reset). win_start runs from the sample valid of
 # vb_ingress through vb_loops and vb_seq into the sample-buffer write of
@@ -66,6 +67,7 @@ set settle {
   sample_valid    0.15
   cfo             0.15
   backoff         0.25
+  kernel          0.40
   win_desc        0.30
   win_start       0.40
   fft_mode        0.40
@@ -128,7 +130,7 @@ set unit_ports {
   }
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue
+    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue i_kernel kernel
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -143,7 +145,7 @@ set unit_ports {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
     o_cfg_tap_cap cfg_tap_cap i_sign_addr sign_addr i_psel block_in i_penable block_in i_pwrite block_in
     i_paddr block_in i_pwdata block_in i_pstrb block_in i_pprot block_in
-    o_pready block_out_glue i_evt_sat glue o_cfg_backoff backoff
+    o_pready block_out_glue i_evt_sat glue o_cfg_backoff backoff o_kernel kernel
   }
   vb_tint {
     i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue
