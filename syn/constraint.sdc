@@ -44,18 +44,19 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # settle at the block's 40%. A port that passes a gate of vb_top on the way
 # settles 3% later or earlier to leave that gate its time, and so do inputs
 # that vb_top derives from other units' outputs (glue, run from stopped,
-# taps_on from the tap caps). Early settle times go to signals that leave a register
-# and enter deep logic (cfo feeds the NCO phase adder of vb_ingress, and the
-# kernel table of vb_regs is indexed in vb_tapest in the same cycle), late
-# ones to chains without a register (vb_pilot forms the sign-table address
-# from i_ext_data, and vb_fint gates o_grid_ready with the reset). win_start runs from the sample valid of
-# vb_ingress through vb_loops and vb_seq into the sample-buffer write of
-# vb_fft. A transform-memory request runs from a client through the
-# sequencer's AND-OR select, which takes each request's own valid bit (the
-# top bit of a one-branch tm_req_t), into the address logic of vb_fft. The
-# valid bits therefore settle early, and the one of vb_dd early enough for
-# its input from the valid bit of vb_eq. vb_dd also gates that bit with the
-# reset, which settles later, so vb_dd misses on i_rst_n to o_tm_req[157].
+# taps_on from the tap caps). Early settle times go to signals that leave a
+# register and enter deep logic (cfo feeds the NCO phase adder of vb_ingress,
+# and the kernel table of vb_regs is indexed in vb_tapest in the same cycle),
+# late ones to chains without a register (vb_pilot forms the sign-table
+# address from i_ext_data, and vb_fint gates o_grid_ready with the reset).
+# win_start runs from the sample valid of vb_ingress through vb_loops and
+# vb_seq into the sample-buffer write of vb_fft. A transform-memory request
+# runs from a client through the sequencer's AND-OR select, which takes each
+# request's own valid bit (the top bit of a one-branch tm_req_t), into the
+# address logic of vb_fft. The valid bits therefore settle early, and the one
+# of vb_dd early enough for its input from the valid bit of vb_eq. vb_dd also
+# gates that bit with the reset, which settles later, so vb_dd misses on
+# i_rst_n to o_tm_req[157].
 set settle {
   reset           0.40
   block_in        0.40
@@ -93,59 +94,63 @@ set settle {
 # overrides the entry for the whole bus before it.
 set unit_ports {
   vb_ingress {
-    i_rst_n reset i_sample block_in i_valid block_in_glue o_valid sample_valid i_cfo cfo
+    i_rst_n reset i_sample block_in i_valid block_in_glue o_valid sample_valid
+    i_cfo cfo
   }
   vb_gisync {
     i_rst_n reset i_valid sample_valid
   }
   vb_loops {
-    i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start o_win_desc win_desc
-    i_search_grid glue i_backoff backoff
-    i_run run i_taps_on taps_on i_taps_next taps_on
+    i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start
+    o_win_desc win_desc i_search_grid glue i_backoff backoff i_run run
+    i_taps_on taps_on i_taps_next taps_on
   }
   vb_seq {
-    i_rst_n reset i_win_start win_start i_win_desc win_desc o_cap_start cap_start
-    o_fft_mode fft_mode o_stopped stopped o_tap_cap tap_cap i_tap_cap cfg_tap_cap
-    i_pilot_tm_req client_tm_req i_pilot_tm_req[157] client_tm_valid
-    i_fint_tm_req client_tm_req i_fint_tm_req[157] client_tm_valid
-    i_tapest_tm_req client_tm_req i_tapest_tm_req[157] client_tm_valid
-    i_dd_tm_req client_tm_req i_dd_tm_req[157] client_tm_valid
-    i_eq_tm_req client_tm_req i_eq_tm_req[157] eq_tm_valid
-    o_fft_tm_req fft_tm_req o_fft_tm_req[157] fft_tm_valid
-    i_fft_tm_rsp fft_tm_rsp
+    i_rst_n reset i_win_start win_start i_win_desc win_desc
+    o_cap_start cap_start o_fft_mode fft_mode o_stopped stopped
+    o_tap_cap tap_cap i_tap_cap cfg_tap_cap i_pilot_tm_req client_tm_req
+    i_pilot_tm_req[157] client_tm_valid i_fint_tm_req client_tm_req
+    i_fint_tm_req[157] client_tm_valid i_tapest_tm_req client_tm_req
+    i_tapest_tm_req[157] client_tm_valid i_dd_tm_req client_tm_req
+    i_dd_tm_req[157] client_tm_valid i_eq_tm_req client_tm_req
+    i_eq_tm_req[157] eq_tm_valid o_fft_tm_req fft_tm_req
+    o_fft_tm_req[157] fft_tm_valid i_fft_tm_rsp fft_tm_rsp
     o_pilot_tm_rsp client_tm_rsp o_tapest_tm_rsp client_tm_rsp
     o_dd_tm_rsp client_tm_rsp o_eq_tm_rsp client_tm_rsp
   }
   vb_fft {
-    i_rst_n reset i_cap_valid sample_valid i_cap_start cap_start i_mode fft_mode
-    i_tm_req fft_tm_req i_tm_req[157] fft_tm_valid o_tm_rsp fft_tm_rsp
+    i_rst_n reset i_cap_valid sample_valid i_cap_start cap_start
+    i_mode fft_mode i_tm_req fft_tm_req i_tm_req[157] fft_tm_valid
+    o_tm_rsp fft_tm_rsp
   }
   vb_pilot {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
     i_tm_rsp client_tm_rsp o_sign_addr sign_addr
   }
   vb_fint {
-    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid i_grid_valid glue
-    o_grid_ready grid_ready
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
+    i_grid_valid glue o_grid_ready grid_ready
   }
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue i_kernel kernel
+    i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue
+    i_kernel kernel
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
     i_port_busy eq_tm_valid i_car_valid dec_valid o_sign_addr sign_addr
   }
   vb_eq {
-    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] eq_tm_valid i_tm_rsp client_tm_rsp
-    i_rd_valid rd_valid o_dec_valid dec_valid i_m_tready block_in
-    o_m_tvalid block_out_glue o_m_tlast block_out_glue
+    i_rst_n reset o_tm_req client_tm_req o_tm_req[157] eq_tm_valid
+    i_tm_rsp client_tm_rsp i_rd_valid rd_valid o_dec_valid dec_valid
+    i_m_tready block_in o_m_tvalid block_out_glue o_m_tlast block_out_glue
   }
   vb_regs {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
-    o_cfg_tap_cap cfg_tap_cap i_sign_addr sign_addr i_psel block_in i_penable block_in i_pwrite block_in
-    i_paddr block_in i_pwdata block_in i_pstrb block_in i_pprot block_in
-    o_pready block_out_glue i_evt_sat glue o_cfg_backoff backoff o_kernel kernel
+    o_cfg_tap_cap cfg_tap_cap i_sign_addr sign_addr i_psel block_in
+    i_penable block_in i_pwrite block_in i_paddr block_in i_pwdata block_in
+    i_pstrb block_in i_pprot block_in o_pready block_out_glue i_evt_sat glue
+    o_cfg_backoff backoff o_kernel kernel
   }
   vb_tint {
     i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue
@@ -159,9 +164,11 @@ if { $unit } {
     set fraction [dict get $settle $signal]
     set ports [get_ports $port]
     if { [string match i_* $port] } {
-      set_input_delay -max [expr {$clk_period * $fraction}] -clock core_clock $ports
+      set delay [expr {$clk_period * $fraction}]
+      set_input_delay -max $delay -clock core_clock $ports
     } else {
-      set_output_delay -max [expr {$clk_period * (1 - $fraction)}] -clock core_clock $ports
+      set delay [expr {$clk_period * (1 - $fraction)}]
+      set_output_delay -max $delay -clock core_clock $ports
     }
   }
 }
