@@ -69,6 +69,8 @@ set settle {
   cfo             0.15
   backoff         0.25
   kernel          0.40
+  ramp            0.25
+  grid            0.35
   win_desc        0.30
   win_start       0.40
   fft_mode        0.40
@@ -103,7 +105,7 @@ set unit_ports {
   vb_loops {
     i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start
     o_win_desc win_desc i_search_grid glue i_backoff backoff i_run run
-    i_taps_on taps_on i_taps_next taps_on
+    i_taps_on taps_on i_taps_next taps_on o_ramp ramp
   }
   vb_seq {
     i_rst_n reset i_win_start win_start i_win_desc win_desc
@@ -125,11 +127,11 @@ set unit_ports {
   }
   vb_pilot {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_tm_rsp client_tm_rsp o_sign_addr sign_addr
+    i_tm_rsp client_tm_rsp o_sign_addr sign_addr i_ramp ramp
   }
   vb_fint {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
-    i_grid_valid glue o_grid_ready grid_ready
+    i_grid_valid glue o_grid_ready grid_ready i_grid grid
   }
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -153,10 +155,11 @@ set unit_ports {
     o_cfg_backoff backoff o_kernel kernel
   }
   vb_tint {
-    i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue
+    i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue o_grid grid
   }
   vb_tapest_pilot_ls {
     i_rst_n reset i_start glue i_grid_valid glue o_grid_ready grid_ready
+    i_grid grid
   }
 }
 if { $unit } {
