@@ -376,8 +376,7 @@ that feed the gate), and the chains without a register, for example
 ``win_start`` from the sample valid of ``vb_ingress`` through ``vb_loops``
 and ``vb_seq`` into the sample buffer of ``vb_fft``. A path that runs from
 port to port through a unit on an unlisted signal gets no time, so it fails
-in that unit until it is listed. ``make test-py_unit_budgets`` checks the
-table against the wiring of ``vb_top``.
+in that unit until it is listed.
 
 A unit layout times the paths inside the unit with routed wires, its own
 clock tree and its own reset tree. The glue logic of ``vb_top`` (the reset
