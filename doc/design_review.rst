@@ -2180,3 +2180,42 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        and the residual margin are unchanged.
      - ``early_step_2k_g8``, ``early_step_2k_g4`` (the margin is not
        checked).
+   * - R9-S1
+     - Every unit laid out alone took the block's port budget of 40% of the
+       period on each side of every port. Between two units that gives a path
+       120% of the period, and a path from port to port through a unit (the
+       sample valid of ``vb_ingress`` through ``vb_loops`` and ``vb_seq`` into
+       the sample buffer of ``vb_fft``) adds its own share, so the unit
+       layouts did not show that the assembled block closes.
+     - Serious
+     - Every signal between units has one settle time in the SDC. The driving
+       unit must settle it by then and the receiving units take it from
+       then, so a path through any number of units is given one period.
+       Unlisted signals settle at half the period, so an unlisted
+       feed-through fails in its own unit. The README says what a unit layout
+       times and what it does not.
+     - ``make synth BLOCK=vb_<unit>``, ``make pnr BLOCK=vb_seq``,
+       ``make pnr BLOCK=vb_dd``. The transform-memory request chain misses
+       its budgets (known issues).
+   * - R9-S2
+     - The SDC had no clock uncertainty, input drive or output load, so the
+       sign-off figures were taken with an ideal clock edge, ideal port
+       drivers and no load.
+     - Serious
+     - 50 ps of setup and 15 ps of hold uncertainty, a BUFx2 on every input
+       and 3.898 fF on every output, the platform's own synthesis drive and
+       load. The layouts of ``vb_seq`` and ``vb_dd`` were made again with
+       them.
+     - ``make pnr BLOCK=vb_seq``, ``make pnr BLOCK=vb_dd``, ``make synth``.
+   * - R9-S3
+     - The synthesis timing declared every path from ``i_rst_n`` false,
+       because the reset net is buffered only at placement. ``vb_top`` is
+       never laid out, so the reset-to-port paths of the block and the reset
+       distribution of the assembled block were timed by no run.
+     - Serious
+     - No exception. Before timing, ``syn/timing.tcl`` buffers the reset net
+       into a tree of BUFx4 cells of 16 loads, and it times the worst reset
+       path once more behind a repeated wire across an estimated core. The
+       summary fails when a reset figure is missing.
+     - ``make synth``. The reset distribution misses with the wire estimate
+       (known issues).
