@@ -173,7 +173,7 @@ at `-O1` and share one compiler cache per build folder.
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB from the sidelobes of a path between samples under `START` (design review R8-H1). With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Not met with the sign-off constraints below. The full one-branch build of this landing's RTL (commit 7b70579, before the last lock-floor change, which adds one compare to `vb_loops_meas`) has 839,491 cells and 73 macros and took 54 minutes under load. Its worst setup slack is -272.2 ps on 382 endpoints, every one of them on a path from `i_rst_n`: the reset, buffered into a tree of 19 BUFx4 cells in two levels over 265 loads, runs through the valid gate of the `vb_dd` transform-memory request and the sequencer's select into the address and data registers of the FFT's transform memory, and `i_rst_n` to `o_pready` misses by 4.0 ps. No path that starts at a register or a data port misses (the worst unit without a reset path, `vb_pilot`, has +186.8 ps). Fast-corner hold before clock-tree synthesis fails by 35.1 ps on 1,008 endpoints (`i_paddr` into the coefficient register file's write address), and reset hold is met (+50.7 ps). With the reset wire estimate in front of the tree (1,196 µm, 12 repeaters) the worst reset path to a register misses by 1,107.5 ps on 13,412 endpoints (known issues). Units synthesized alone with the unit settle times, before placement: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_loops` +116.8 ps, `vb_fft` +49.5 ps, `vb_regs` +45.4 ps, `vb_tint` +21.6 ps, `vb_seq` +19.0 ps, `vb_tapest` -51.4 ps (`i_mode` into `fallback_limit_r`), `vb_eq` -80.0 ps (`state_r` to the valid bit of `o_tm_req`), `vb_dd` -383.8 ps (`i_rst_n` to the valid bit of `o_tm_req`, its only failing endpoint); `vb_pilot` and `vb_tapest_pilot_ls` missed by 222.3 and 106.9 ps on ports whose settle times were set afterwards and were not synthesized again. These unit runs were made during this landing's work, before its RTL mends were merged. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Not met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit 7b70579, before the last lock-floor change, which adds one compare to `vb_loops_meas`) has 839,491 cells and 73 macros and took 54 minutes under load. Its worst setup slack is -272.2 ps on 382 endpoints, every one of them on a path from `i_rst_n`: the reset, buffered into a tree of 19 BUFx4 cells in two levels over 265 loads, runs through the valid gate of the `vb_dd` transform-memory request and the sequencer's select into the address and data registers of the FFT's transform memory, and `i_rst_n` to `o_pready` misses by 4.0 ps. No path that starts at a register or a data port misses (the worst unit without a reset path, `vb_pilot`, has +186.8 ps). Fast-corner hold before clock-tree synthesis fails by 35.1 ps on 1,008 endpoints (`i_paddr` into the coefficient register file's write address), and reset hold is met (+50.7 ps). With the reset wire estimate in front of the tree (1,196 µm, 12 repeaters) the worst reset path to a register misses by 1,107.5 ps on 13,412 endpoints (known issues). Units synthesized alone with the unit settle times, before placement: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_loops` +116.8 ps, `vb_fft` +49.5 ps, `vb_regs` +45.4 ps, `vb_tint` +21.6 ps, `vb_seq` +19.0 ps, `vb_tapest` -51.4 ps (`i_mode` into `fallback_limit_r`), `vb_eq` -80.0 ps (`state_r` to the valid bit of `o_tm_req`), `vb_dd` -383.8 ps (`i_rst_n` to the valid bit of `o_tm_req`, its only failing endpoint); `vb_pilot` and `vb_tapest_pilot_ls` missed by 222.3 and 106.9 ps on ports whose settle times were set afterwards and were not synthesized again. These unit runs were made during this landing's work, before its RTL mends were merged. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | Not met with the sign-off constraints. `vb_seq`: routed, 0 DRC, setup -56.9 ps slow on 158 endpoints (all from the valid bit of a client's transform-memory request to the data of `o_fft_tm_req`) and +70.5 ps fast, hold +35.4 ps slow and +13.9 ps fast, 8,168 cells with 1,787 hold buffers, 951.6 µm², 52% utilization, 1,608 s. `vb_dd`: routed, 0 DRC, setup -284.9 ps slow on 145 endpoints (`i_rst_n` to the valid bit of `o_tm_req`, and the request data from `queue_rd_r`, which grew from 385 to about 575 ps in layout) and -208.7 ps fast on one, hold +38.1 ps slow and +11.6 ps fast, 14,614 cells, 1,931.5 µm², 43% utilization, 1,006 s. Both were laid out during this landing's work from the tree before its RTL mends, which change neither unit's ports. The `vb_loops` figures of earlier landings were taken with the chip budget on every unit port and no longer apply. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
 | Synthesized netlist from unknown state, one top-level test | Passes on the full one-branch netlist of this landing's RTL (commit 7b70579, before the last lock-floor change): every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 89 s to compile, 229 s to run | `make netlist` |
 
