@@ -323,7 +323,9 @@ class level_test extends status_test;
       return;
     end
 
-    if (kind == "tone_cut") begin
+    // With the vote off the tone may lock the receiver again after the
+    // restart, so only the first fall is judged there
+    if (kind == "tone_cut" || kind == "tone_drop") begin
       $display("%s: lock at sample %0d, cut at sample %0d, lock fell at sample %0d (%.2f symbol periods after the cut), %0d lock rises, CNT_LOSS %0d",
                what, lock_rise_sample, tone_sample, lock_fall_sample,
                real'(lock_fall_sample - longint'(tone_sample)) / real'(period_samples),
@@ -335,27 +337,9 @@ class level_test extends status_test;
         $fatal(1, "%s: lock fell before the cut", what);
       if (lock_fall_sample > longint'(tone_sample) + longint'(TONE_FALL * period_samples))
         $fatal(1, "%s: lock fell more than %0d symbol periods after the cut", what, TONE_FALL);
-      if (lock_rises != 1 || status[1] || value != 1)
+      if (kind == "tone_cut" && (lock_rises != 1 || status[1] || value != 1))
         $fatal(1, "%s: %0d lock rises, STATUS 0x%08h, CNT_LOSS %0d at the end", what,
                lock_rises, status, value);
-      env.finish(1'b1);
-      return;
-    end
-
-    // With the vote off the tone may lock the receiver again after the
-    // restart, so only the first fall is judged
-    if (kind == "tone_drop") begin
-      $display("%s: lock at sample %0d, cut at sample %0d, lock fell at sample %0d (%.2f symbol periods after the cut), %0d lock rises, CNT_LOSS %0d",
-               what, lock_rise_sample, tone_sample, lock_fall_sample,
-               real'(lock_fall_sample - longint'(tone_sample)) / real'(period_samples),
-               lock_rises, value);
-      if (lock_rise_cycle < 0 || lock_rise_sample >= longint'(tone_sample))
-        $fatal(1, "%s: no lock before the cut", what);
-      if (lock_fall_sample < 0) $fatal(1, "%s: lock held on the tone", what);
-      if (lock_fall_sample < longint'(tone_sample))
-        $fatal(1, "%s: lock fell before the cut", what);
-      if (lock_fall_sample > longint'(tone_sample) + longint'(TONE_FALL * period_samples))
-        $fatal(1, "%s: lock fell more than %0d symbol periods after the cut", what, TONE_FALL);
       env.finish(1'b1);
       return;
     end
