@@ -12,15 +12,35 @@ Access timing
 -------------
 
 Every access takes exactly one wait state. In the first cycle of the access
-phase the address is decoded, the outcome is decided, a write is applied and a
-table read is started. In the second cycle ``o_pready`` is high with the
-registered response. So a write is visible to the receiver in the cycle after
-the first access cycle, and a read returns the value the register had in that
-first cycle. ``o_pready`` is gated with ``i_rst_n`` so that it is low during
-reset even in the first reset cycle. The access decode is gated with
-``i_rst_n`` too. A master that is not reset with the block can hold an access
-phase through reset, and since the tables have no reset, that access would
-otherwise write its table word in every reset cycle.
+phase the address is decoded, the outcome is decided, a register write is
+applied and a table read is started. In the second cycle ``o_pready`` is high
+with the registered response. So a register write is visible to the receiver
+in the cycle after the first access cycle, and a read returns the value the
+register had in that first cycle. ``o_pready`` is gated with ``i_rst_n`` so
+that it is low during reset even in the first reset cycle. The access decode
+is gated with ``i_rst_n`` too. A master that is not reset with the block can
+hold an access phase through reset, and since the tables have no reset, that
+access would otherwise write its table word in every reset cycle.
+
+No APB port reaches a RAM or register-file pin in the same cycle. The macros
+need 50 ps of hold at the fast corner, more than a port path gives, so the
+table and snapshot requests are registered first. Address, table, snapshot
+branch and write data are taken in the setup phase, where APB4 already holds
+them, and assertions check that the master keeps them until the access
+completes. A read strobe registered from the setup phase starts the RAM read
+in the first access cycle, and the write strobe, registered from the decision
+of that cycle, writes the table word at the end of the second. A table write
+is therefore seen by the receiver one cycle later than a register write. When
+``CTRL.ENABLE`` is set again before a stop has completed, ``STATUS.STOPPED``
+is 1 for a single cycle, and a table write decided in that cycle lands in the
+first cycle of the run. It then keeps the reference-sign RAM port, which no
+receiver unit reads that early.
+A table write whose first access cycle is out of reset lands even when reset
+comes in the second cycle, in which the master sees no ``o_pready``. The
+read strobe has no reset, so a setup phase in the last reset cycle is served
+like any other. A register that drives a macro pin directly still misses the
+macro's hold before the clock tree is built, and is left to the hold repair of
+the layout.
 
 Status fields (``STATUS``, ``FRAME``, ``CFO``, ``SFO``, ``WINDOW``, ``TAU_C``)
 are not registered here. They are read straight from the receiver's ports.
@@ -76,8 +96,8 @@ reads go through replica 0. Table contents have no reset.
 Continual-pilot entries are checked for the third-carrier grid on bits 12:0
 with a base-4 digit sum, because 4 is 1 modulo 3, and entries of both position
 tables are compared with 6,816. We register both checks from ``i_pwdata`` in
-the setup phase, where APB4 already holds the write data, to keep them off
-the path from the data port to the table write enables. Write
+the setup phase with the write data, which keeps them off the path to the
+access outcome. Write
 data bits above the entry width are ignored, and reads return them as zero.
 
 Snapshot

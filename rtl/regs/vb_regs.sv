@@ -1,8 +1,8 @@
 // APB4 register file of the receiver
 //
 // Every access takes exactly one wait state: the first cycle of the access
-// phase decodes the address, applies a write and starts a table read, and the
-// second returns the response from registers. Configuration fields go straight
+// phase decodes the address, applies a register write and starts a table read,
+// and the second writes a table and returns the response from registers. Configuration fields go straight
 // to the receiver, status and statistics are sampled from it, and the tables
 // and the channel snapshot sit in their own sub-modules.
 module vb_regs
@@ -178,6 +178,16 @@ module vb_regs
   logic                                            table_wr;
   logic                                            table_rd;
   logic                                            snap_rd;
+
+  // Table and snapshot request, registered ahead of the RAM pins
+  logic                                            setup;
+  logic        [             7:0]                  request_index_r;
+  table_e                                          request_table_r;
+  logic        [            31:0]                  request_data_r;
+  logic        [    BRANCH_W-1:0]                  request_branch_r;
+  logic                                            table_read_start_r;
+  logic                                            snap_read_start_r;
+  logic                                            table_write_r;
   logic        [            31:0]                  table_rdata;
   logic        [            31:0]                  snap_rdata;
   logic        [NUM_BRANCHES-1:0][           31:0] snap_info;
@@ -285,6 +295,7 @@ module vb_regs
   // Reset gates the access itself, because the tables have no reset and
   // pready_r is low in reset, so a held access phase would write every cycle
   assign first = i_rst_n && i_psel && i_penable && !pready_r;
+  assign setup = i_psel && !i_penable;
   assign aligned = (i_paddr[1:0] == 2'b00);
   assign byte_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
   assign tps_bits_words = (TPS_WORDS * 32)'(tps_bits_r);
@@ -472,14 +483,27 @@ module vb_regs
     end
   end
 
-  // Access outcome. The position checks are taken from PWDATA in the setup
-  // phase, which APB4 requires to hold it already, to keep them off the path
-  // from the data port to the table write enables.
+  // Table request. No APB port may reach a RAM pin in the same cycle, because
+  // a port path is shorter than the macros' hold time. Address, data and the
+  // position checks are taken in the setup phase, where APB4 already holds
+  // them. A read starts from a registered strobe in the first access cycle and
+  // a write lands in the second.
   always_ff @(posedge i_clk) begin
-    if (i_psel && !i_penable) begin
+    if (setup) begin
+      request_index_r <= table_index;
+      request_table_r <= table_sel;
+      request_data_r <= i_pwdata;
+      request_branch_r <= snap_branch;
       cp_multiple_r <= multiple_of_three(i_pwdata[CARRIER_W-1:0]);
       position_in_range_r <= (int'(i_pwdata[CARRIER_W-1:0]) < CARRIERS_8K);
     end
+  end
+
+  // A read start has no reset, so a setup phase in the last reset cycle still
+  // reads for an access phase after it. A spare RAM read changes nothing.
+  always_ff @(posedge i_clk) begin
+    table_read_start_r <= setup && !i_pwrite && table_hit;
+    snap_read_start_r  <= setup && !i_pwrite && snap_hit;
   end
 
   always_comb begin
@@ -667,6 +691,7 @@ module vb_regs
       prdata_r        <= '0;
       table_rd_r      <= 1'b0;
       snap_rd_r       <= 1'b0;
+      table_write_r   <= 1'b0;
       ctrl_r          <= '0;
       est_ctrl_r      <= EST_CTRL_RESET;
       tap_thresh_r    <= '0;
@@ -706,6 +731,7 @@ module vb_regs
       prdata_r        <= prdata_nxt;
       table_rd_r      <= table_rd;
       snap_rd_r       <= snap_rd;
+      table_write_r   <= table_wr;
       ctrl_r          <= ctrl_nxt;
       est_ctrl_r      <= est_ctrl_nxt;
       tap_thresh_r    <= tap_thresh_nxt;
@@ -758,11 +784,12 @@ module vb_regs
   ) u_tables (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_wr           (table_wr),
+      .i_wr           (table_write_r),
       .i_rd           (table_rd),
-      .i_table        (table_sel),
-      .i_index        (table_index),
-      .i_wdata        (i_pwdata),
+      .i_rd_start     (table_read_start_r),
+      .i_table        (request_table_r),
+      .i_index        (request_index_r),
+      .i_wdata        (request_data_r),
       .o_rdata        (table_rdata),
       .i_running      (!i_stopped),
       .o_cp_table     (o_cp_table),
@@ -793,9 +820,9 @@ module vb_regs
       .i_snap_tag  (i_snap_tag),
       .i_snap_done (i_snap_done),
       .i_no_taps   (i_evt_symbol_out && (i_tap_cap_active == '0)),
-      .i_rd        (snap_rd),
-      .i_rd_branch (snap_branch),
-      .i_rd_word   (i_paddr[7:2]),
+      .i_rd        (snap_read_start_r),
+      .i_rd_branch (request_branch_r),
+      .i_rd_word   (request_index_r[5:0]),
       .o_rdata     (snap_rdata),
       .o_info      (snap_info)
   );
@@ -860,6 +887,17 @@ module vb_regs
       {i_paddr, i_pwrite, i_pstrb}
   ))
   else $error("vb_regs: APB request changed during the access phase");
+
+  // The table request is taken in the setup phase
+  ap_stable_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> $stable(
+      {i_paddr, i_pwrite, i_pstrb}
+  ))
+  else $error("vb_regs: APB request changed after the setup phase");
+
+  ap_stable_setup_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup && i_pwrite |=> $stable(i_pwdata))
+  else $error("vb_regs: write data changed after the setup phase");
 
   // A read leaves pwdata to the master, so only a write must hold it
   ap_stable_write_data :

@@ -6,7 +6,7 @@
 // which frequency interpolation reads in one cycle. The position tables, the
 // kernel and the gains are flops because the receiver needs every entry at
 // once. APB reads return data the cycle after the read strobe, from replica 0
-// or from the registered flop mux.
+// or from the registered flop mux. Every APB input here comes from a register.
 module vb_regs_tables
   import vb_pkg::*;
   import vb_regs_pkg::*;
@@ -20,6 +20,7 @@ module vb_regs_tables
     // APB side
     input  logic          i_wr,
     input  logic          i_rd,
+    input  logic          i_rd_start,
     input  table_e        i_table,
     input  logic   [ 7:0] i_index,
     input  logic   [31:0] i_wdata,
@@ -37,8 +38,9 @@ module vb_regs_tables
     output logic [        4*COEF_W-1:0]                 o_coef_row     [NUM_BRANCHES]
 );
 
+  logic                                          sign_write;
   logic                                          sign_access;
-  logic                                          coef_access;
+  logic                                          coef_read;
   table_e                                        read_table_r;
   logic   [                31:0]                 flop_rdata_r;
   logic   [                31:0]                 flop_rdata_nxt;
@@ -48,13 +50,16 @@ module vb_regs_tables
   logic   [TBL_KERNEL_WORDS-1:0][    MANT_W-1:0] kernel_r;
   logic   [  TBL_GAIN_WORDS-1:0][TBL_GAIN_W-1:0] gain_r;
 
-  assign sign_access = (i_wr || i_rd) && (i_table == TABLE_SIGN);
-  assign coef_access = (i_wr || i_rd) && (i_table == TABLE_COEF);
+  assign sign_write  = i_wr && (i_table == TABLE_SIGN);
+  assign sign_access = sign_write || (i_rd_start && (i_table == TABLE_SIGN));
+  assign coef_read   = i_rd_start && (i_table == TABLE_COEF);
 
   // Reference-sign replicas. Here and in the coefficient RAMs the address
-  // follows i_running rather than the access strobes, which keeps the APB
-  // decode off the address and read-mux paths. Tables are only accessed while
-  // the receiver is stopped, so both choose the same address.
+  // follows i_running rather than the access strobes. Tables are only
+  // accessed while the receiver is stopped, so both choose the same address,
+  // except that a write accepted in the last stopped cycle lands in the first
+  // running one. That write keeps the port, which no receiver unit reads so
+  // soon after the start.
   for (genvar port = 0; port < SIGN_PORTS; port++) begin : g_sign
     vb_ram_sp #(
         .DEPTH(SIGN_WORDS),
@@ -62,8 +67,8 @@ module vb_regs_tables
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (sign_access || i_running),
-        .i_we   (i_wr && (i_table == TABLE_SIGN)),
-        .i_addr (i_running ? i_sign_addr[port] : SIGN_ADDR_W'(i_index)),
+        .i_we   (sign_write),
+        .i_addr ((i_running && !sign_write) ? i_sign_addr[port] : SIGN_ADDR_W'(i_index)),
         .i_wdata(i_wdata),
         .o_rdata(o_sign_word[port])
     );
@@ -94,7 +99,7 @@ module vb_regs_tables
         .i_wr_addr(i_index[7:2]),
         .i_wr_data({COEF_TAPS{i_wdata[COEF_W-1:0]}}),
         .i_wr_mask(coef_mask),
-        .i_rd_en  (coef_access || i_running),
+        .i_rd_en  (coef_read || i_running),
         .i_rd_addr(i_running ? i_coef_row_addr[branch] : i_index[7:2]),
         .o_rd_data(o_coef_row[branch])
     );
@@ -167,8 +172,12 @@ module vb_regs_tables
   else $error("vb_regs_tables: read and write in one cycle");
 
   ap_idle_when_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr || i_rd) |-> !i_running)
-  else $error("vb_regs_tables: APB table access while the receiver runs");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> !i_running)
+  else $error("vb_regs_tables: APB table read while the receiver runs");
+
+  ap_write_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |-> !$past(i_running))
+  else $error("vb_regs_tables: APB table write while the receiver runs");
 
   ap_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
