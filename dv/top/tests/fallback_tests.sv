@@ -127,6 +127,115 @@ class fallback_test extends dd_echo_test;
   endtask
 endclass
 
+// One-dimensional mode, where a fallback rebuilds the estimate from the
+// symbol's own pilots around the one-dimensional centre. Those pilots pass
+// only N/24 either side of it, so a grid search whose taps reach that far
+// keeps its taps. fallback_1d_echo_2k sends a path at 0 and a -4 dB echo 180
+// to 300 samples later, drawn per seed, and fallback_1d_near_2k an echo 20
+// samples late, so the whole channel lies within N/24 of the centre and the
+// fallback stays. Both run 2K 1/4 in 16-QAM at 30 dB with the output always
+// ready, LSE_THRESH 0 and FALLBACK.LEVEL 1, so every grid search with taps
+// meets the other conditions of the fallback. Every output must meet the MER
+// bound and match the model, and CNT_FALLBACK must equal the model's count.
+class fallback_1d_test extends fallback_test;
+  localparam int ECHO_MIN = 180;
+  localparam int ECHO_MAX = 300;
+  localparam int NEAR_DELAY = 20;
+  localparam int SEARCHES_MIN = 4;
+
+  bit near;
+
+  function new(vb_env env, bit near);
+    super.new(env);
+    this.near = near;
+    test_name = near ? "fallback_1d_near_2k" : "fallback_1d_echo_2k";
+    salt = near ? 163 : 167;
+    est_1d = 1'b1;
+    dd_enable = 1'b0;
+    constellation = CONST_16QAM;
+    snr_centi = 3000;
+    echo_db = -4.0;
+    echo_delay = near ? NEAR_DELAY : $urandom_range(ECHO_MIN, ECHO_MAX);
+    level = 16'd1;
+    dd_level = 16'd0;
+    expect_fallback = near;
+    mer_bound = 1'b1;
+    env.monitor.ready_percent = 100;
+  endfunction
+
+  virtual function string name();
+    return $sformatf(
+        "%s: 2 paths 2K 1/4 one-dimensional tap search, echo %0d samples late",
+        test_name,
+        echo_delay
+    );
+  endfunction
+
+  virtual function void shape_signal();
+    tx.constellation = CONST_16QAM;
+    tx.configure();
+  endfunction
+
+  virtual function void check_passes(string what);
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] value;
+    int drops;
+    int fell;
+    int searches = 0;
+    int with_taps = 0;
+
+    acquire_with_estimator();
+    run_until_outputs(2, what);
+    if (near) begin
+      wait_snapshot(what);
+      env.read(REG_SNAP_INFO0, value);
+      $display("%s: snapshot of tag %0d holds %0d taps", what, value[31:16], value[5:0]);
+      if (value[5:0] != 0)
+        $fatal(
+            1, "%s: snapshot holds %0d taps with every grid search falling back", what, value[5:0]
+        );
+    end
+
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_model_taps(what);
+    check_outputs(0, what);
+    fell = check_rebuilt(what);
+
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID)) continue;
+      searches++;
+      if (job.search_taps != 0) with_taps++;
+    end
+    env.read(REG_CNT_FALLBACK, value);
+    $display(
+        "%s: echo at %0d samples, %0d grid searches, %0d with taps, %0d fell back, CNT_FALLBACK %0d, model %0d of %0d output symbols",
+        what, echo_delay, searches, with_taps, fell, value, model.fallback_symbols,
+        board.items.size());
+    if (value != 32'(model.fallback_symbols))
+      $fatal(1, "%s: CNT_FALLBACK %0d, model %0d", what, value, model.fallback_symbols);
+    if (with_taps < SEARCHES_MIN)
+      $fatal(1, "%s: %0d grid searches with taps, too few to judge", what, with_taps);
+    if (near && (fell != with_taps || model.fallback_symbols == 0))
+      $fatal(
+          1,
+          "%s: %0d of %0d grid searches with taps fell back, %0d symbols",
+          what,
+          fell,
+          with_taps,
+          model.fallback_symbols
+      );
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_fallback_test(string name, vb_env env);
   fallback_test test;
   case (name)
@@ -145,6 +254,10 @@ function automatic vb_test create_fallback_test(string name, vb_env env);
       test.expect_fallback = 1'b0;
       test.mer_bound = 1'b1;
       test.test_name = name;
+    end
+    "fallback_1d_echo_2k", "fallback_1d_near_2k": begin
+      fallback_1d_test one_dim = new(env, name == "fallback_1d_near_2k");
+      return one_dim;
     end
     default: return null;
   endcase
