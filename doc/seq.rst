@@ -446,6 +446,10 @@ copied tap cap is 0 or the grid is not whole (it is then one-dimensional, see
 `Whole grids`_), and ``REINTERP`` and ``REINTERP_DD`` always. Every other job
 takes the grid centre, which is the ``INTERP`` of the third-carrier grid for
 the search, the searches and the tap values. Both copies are 0 after reset.
+The copy of the unclamped centre is also on ``o_tau_c_1d``, from the cycle
+after the copy. The tap estimators take it at the start of each search, to
+tell whether the interpolation of a fallback could hold the search's taps (see
+the tap estimator chapter, section "Taps beyond the own-pilot reach").
 
 Enable, stop and flush
 ----------------------
@@ -549,6 +553,9 @@ Ports
    * - ``i_tau_c``, ``i_tau_c_1d``, ``o_fint_tau_c``
      - in, in, out
      - Grid and unclamped interpolation centres, copied for every output symbol, and the centre of the running job
+   * - ``o_tau_c_1d``
+     - out
+     - Copy of the unclamped centre, to the tap estimators
    * - ``o_fft_start[b]``, ``o_fft_inverse``, ``o_fft_mode``, ``o_fft_src_sample``, ``o_fft_src_half``, ``o_fft_src_set[b]``
      - out
      - Transform job

@@ -72,6 +72,11 @@ Ports
      - in
      - 14, signed
      - Interpolation centre τc in samples
+   * - ``i_est_mode``, ``i_tau_c_1d``
+     - in
+     - ``est_mode_e``, 14 signed
+     - Estimation mode and unclamped centre τ1 as copied by ``vb_seq`` (see
+       `Taps beyond the own-pilot reach`_)
    * - ``i_tap_cap``, ``i_iter_cap``
      - in
      - 6, 6
@@ -677,6 +682,8 @@ The search falls back when all of these hold at its end:
 * its level is not 0,
 * its final LSE (``o_lse``) is at or above ``Φ``.
 
+A one-dimensional search with a tap beyond the reach of the own-pilot
+interpolation is the one exception (see `Taps beyond the own-pilot reach`_).
 ``o_search_fallback`` then goes high with ``o_done`` and stays valid like
 ``o_search_taps``. A search that ends on the LSE threshold has met the energy
 that firmware asked for and never falls back, and a search that commits
@@ -717,6 +724,55 @@ in place. ``TAP_STAT`` adds the taps and iterations of both searches
 whether they fell back or not, and ``CNT_FALLBACK`` counts the output
 symbols on which at least one branch fell back (see the interface
 specification).
+
+Taps beyond the own-pilot reach
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In one-dimensional mode a fallback hands the branch to the own-pilot
+interpolation of ``REINTERP`` or ``REINTERP_DD``. The scattered pilots of one
+symbol lie 12 carriers apart, so that estimate holds a path only within N/24
+of its centre (85.33 samples in 2K, 341.33 in 8K) and shows a path further
+out at an alias N/12 away. A search that found such a path would lose it by
+falling back, and the branch would leave with a wrong estimate, which costs
+far more than the excess energy that made the search fail the check. So a
+one-dimensional search does not fall back while one of its taps lies out of
+that reach.
+
+The search samples ``i_est_mode`` and ``i_tau_c_1d`` (τ1) when it starts. τ1
+is the copy of the loops' unclamped centre that ``vb_seq`` took for the output
+symbol, the centre that ``REINTERP`` and ``REINTERP_DD`` of the same symbol
+take, so the grid search and the full-density search of a symbol test against
+the same value. The grid centre ``i_tau_c`` only places the span and is not
+used here, because at a 1/4 guard it can sit 172 samples (684 in 8K) after the
+only path. Both searches work on an N-point inverse transform in the window
+timing of the output symbol, so a delay ``d`` of either list and τ1 are samples
+on one scale, and only their difference modulo N counts. A tap at ``d`` is out
+of reach when
+
+``δ = (d - τ1) mod N`` and ``R <= δ <= N - R``,
+
+with ``R`` = 86 in 2K and 342 in 8K, the smallest whole number of samples at
+or beyond N/24. This is a circular distance ``min(δ, N - δ)`` of at least
+N/24. The taps tested are those of the list that the search leaves: its own
+commits and, for a full-density search, the grid taps that it keeps (see `Grid
+taps kept by the full-density search`_), which the interpolation would lose in
+the same way.
+
+A search that meets all four conditions of the check, runs in the copied
+one-dimensional mode and has a tap out of reach does not fall back.
+``o_search_fallback`` stays low, and the search counts everywhere as one that
+did not fall back: its list is the grid estimate that a full-density search
+starts from, no empty snapshot is reported, ``vb_seq`` keeps T1 or T2 and
+``CNT_FALLBACK`` does not count it. In two-dimensional mode, and in
+one-dimensional mode with every tap within reach (a dense cluster around the
+centre, the case the check was made for), the four conditions decide alone.
+
+For example, in 2K with τ1 = 40 a tap at 125 (``δ`` = 85) is within reach and
+one at 126 (``δ`` = 86) is out of reach. A pre-echo at 2,003 (``δ`` = 1,963) is
+within reach and one at 2,002 (``δ`` = 1,962) is out of reach. With a main path
+at 16 and an echo 180 samples later the loops put τ1 at the middle, 106, and
+both taps lie 90 samples from it, so a grid search that would fall back keeps
+its taps and ``VALUES_1D`` gives them their values on the symbol's own pilots.
 
 Choosing the level
 ~~~~~~~~~~~~~~~~~~
