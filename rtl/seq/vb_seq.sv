@@ -65,6 +65,7 @@ module vb_seq
     input  logic signed [TAU_W-1:0] i_tau_c,
     input  logic signed [TAU_W-1:0] i_tau_c_1d,
     output logic signed [TAU_W-1:0] o_fint_tau_c,
+    output logic signed [TAU_W-1:0] o_tau_c_1d,
 
     // Transform jobs
     output logic      [NUM_BRANCHES-1:0]            o_fft_start,
@@ -803,6 +804,7 @@ module vb_seq
   end
 
   assign o_fint_tau_c = fint_tau_c_r;
+  assign o_tau_c_1d = tau_c_1d;
 
   // Frequency interpolation leaves its estimate on the carrier scale
   assign interp_end = (step_complete && ((step_r == STEP_INTERP) || (step_r == STEP_REINTERP) ||

@@ -10,7 +10,8 @@
 // A full-density search that starts from the grid estimate keeps the grid taps
 // outside its span, with zero values for the values job to fill in. After a
 // grid search that left no estimate it does not scan a span narrower than the
-// grid span.
+// grid span. In one-dimensional mode a search with a tap beyond the reach of
+// the own-pilot interpolation does not fall back.
 module vb_tapest
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -23,10 +24,12 @@ module vb_tapest
     input  tap_op_e                                      i_op,
     input  fft_mode_e                                    i_mode,
     input  sym_desc_t                                    i_desc,
-    // Only tau_c modulo N matters, so its sign bit is not read
+    // Only the centres modulo N matter, so their sign bits are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic signed [       TAU_W-1:0]               i_tau_c,
+    input  logic signed [       TAU_W-1:0]               i_tau_c_1d,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  est_mode_e                                    i_est_mode,
     input  logic        [       TAP_W-1:0]               i_tap_cap,
     input  logic        [      ITER_W-1:0]               i_iter_cap,
     input  logic        [SEARCH_WIN_W-1:0]               i_search_win,
@@ -133,6 +136,19 @@ module vb_tapest
   logic        [   LSE_LIMIT_W-1:0]              fallback_limit_r;
   logic                                          fallback;
   logic                                          fallback_r;
+  fft_mode_e                                     mode_r;
+
+  // Reach of a fallback's own-pilot interpolation
+  logic                                          one_d_r;
+  logic        [       DELAY_W-1:0]              centre_1d_r;
+  logic        [       DELAY_W-1:0]              reach_mask;
+  logic        [       DELAY_W-1:0]              reach_low;
+  logic        [       DELAY_W-1:0]              reach_high;
+  logic        [       DELAY_W-1:0]              commit_offset;
+  logic        [       DELAY_W-1:0]              keep_distance;
+  logic                                          commit_beyond;
+  logic                                          keep_beyond;
+  logic                                          beyond_r;
 
   // Search state
   logic        [      THRESH_W-1:0]              thresh_r;
@@ -175,6 +191,7 @@ module vb_tapest
   logic                                          keep_valid_r;
   logic        [   TAP_INDEX_W-1:0]              keep_index_r;
   logic        [       DELAY_W-1:0]              keep_offset_r;
+  logic        [       DELAY_W-1:0]              keep_delay_r;
   logic                                          keep_outside;
   logic        [       TAP_MAX-1:0]              keep_r;
   logic        [         TAP_W-1:0]              kept_r;
@@ -277,6 +294,9 @@ module vb_tapest
       span_r       <= span_nxt;
       tap_cap_r    <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
       iter_cap_r   <= (i_iter_cap > ITER_W'(ITER_MAX)) ? ITER_W'(ITER_MAX) : i_iter_cap;
+      mode_r       <= i_mode;
+      one_d_r      <= (i_est_mode == EST_1D);
+      centre_1d_r  <= DELAY_W'(i_tau_c_1d);
     end
     if (state_r == STATE_SETUP) begin
       beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first[1:0]) + (SPAN_W + 1)'(span_r) +
@@ -313,9 +333,33 @@ module vb_tapest
     fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, i_mode);
   end
 
+  // Taps of the list beyond the reach of the own-pilot interpolation
+  assign reach_mask = (mode_r == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
+  assign reach_low = (mode_r == MODE_8K) ? DELAY_W'(REACH_8K) : DELAY_W'(REACH_2K);
+  assign reach_high = (mode_r == MODE_8K) ? DELAY_W'(FFT_N_MAX - REACH_8K) :
+                                            DELAY_W'((FFT_N_MAX / 4) - REACH_2K);
+  assign commit_offset = (update_delay_r - centre_1d_r) & reach_mask;
+  assign keep_distance = (keep_delay_r - centre_1d_r) & reach_mask;
+  assign commit_beyond = (commit_offset >= reach_low) && (commit_offset <= reach_high);
+  assign keep_beyond = (keep_distance >= reach_low) && (keep_distance <= reach_high);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beyond_r <= 1'b0;
+    end else if (state_r == STATE_SETUP) begin
+      beyond_r <= 1'b0;
+    end else begin
+      if (keep_valid_r && keep_outside && keep_beyond) beyond_r <= 1'b1;
+      if (state_r == STATE_UPDATE_WAIT && update_computed && commit && op_r != TAP_OP_VALUES &&
+          commit_beyond) begin
+        beyond_r <= 1'b1;
+      end
+    end
+  end
+
   // Fallback of a search whose taps leave too much energy in the span
   assign fallback = (search_taps_r != '0) && (stop_r != STOP_LSE) && (fallback_level_r != '0) &&
-      (LSE_LIMIT_W'(lse_r) >= fallback_limit_r);
+      (LSE_LIMIT_W'(lse_r) >= fallback_limit_r) && !(one_d_r && beyond_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -753,6 +797,7 @@ module vb_tapest
   always_ff @(posedge i_clk) begin
     keep_index_r  <= keep_next_r[TAP_INDEX_W-1:0];
     keep_offset_r <= (taps_r[keep_next_r[TAP_INDEX_W-1:0]].delay - span_start_r) & delay_mask;
+    keep_delay_r  <= taps_r[keep_next_r[TAP_INDEX_W-1:0]].delay;
     if (keep_valid_r) keep_r[keep_index_r] <= keep_outside;
   end
 

@@ -42,6 +42,10 @@ package vb_tapest_pkg;
   localparam int FALLBACK_SHIFT_2K = 32;
   localparam int FALLBACK_SHIFT_8K = 36;
 
+  // Reach of the own-pilot interpolation, the first whole distance at or beyond N/24
+  localparam int REACH_2K = 86;
+  localparam int REACH_8K = 342;
+
   localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
 
   typedef enum logic [1:0] {

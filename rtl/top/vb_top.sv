@@ -232,6 +232,7 @@ module vb_top
   logic meas_valid;
   sym_desc_t seq_meas_desc;
   logic signed [13:0] fint_tau_c;
+  logic signed [13:0] seq_tau_c_1d;
   logic [NUM_BRANCHES-1:0] fft_start;
   logic fft_inverse;
   fft_mode_e fft_mode;
@@ -589,6 +590,7 @@ module vb_top
       .i_tau_c            (loops_tau_c),
       .i_tau_c_1d         (loops_tau_c_1d),
       .o_fint_tau_c       (fint_tau_c),
+      .o_tau_c_1d         (seq_tau_c_1d),
       .o_fft_start        (fft_start),
       .o_fft_inverse      (fft_inverse),
       .o_fft_mode         (fft_mode),
@@ -907,6 +909,8 @@ module vb_top
         .i_mode           (out_desc.mode),
         .i_desc           (out_desc),
         .i_tau_c          (fint_tau_c),
+        .i_tau_c_1d       (seq_tau_c_1d),
+        .i_est_mode       (est_mode),
         .i_tap_cap        (tap_cap),
         .i_iter_cap       (iter_cap),
         .i_search_win     (search_win),

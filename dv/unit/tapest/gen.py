@@ -117,7 +117,8 @@ def case(name, mode, op, tau_c, cir, **fields):
     entry = dict(name=name, reset_before=0, mode=MODE[mode], search_op=op, tau_c=tau_c, tap_cap=32,
                  iter_cap=48, search_win=0, thresh_start=0, thresh_fall=0, lse_thresh=0,
                  exp=tm.THRESH_SHIFT, run_values=1, run_write=1, snap_req=0, alias_from=-1,
-                 load_cir=int(cir is not None), cir=cir, kernel=tm.kernel_table(MODE[mode]),
+                 load_cir=int(cir is not None), cir=cir, fallback_level=0, dd_fallback_level=0,
+                 est_mode=0, tau_c_1d=0, kernel=tm.kernel_table(MODE[mode]),
                  gain=gain_table(MODE[mode]))
     if cir is not None and "thresh_start" not in fields and op != tm.OP_NONE:
         size = tm.FFT_SIZE[MODE[mode]]
@@ -344,6 +345,56 @@ def build_cases(seed):
                       spikes("2k", [(60, 28000, 0), (200, 36000, 0), (300, 0, -21000)]),
                       search_win=100, tap_cap=2, run_values=0, snap_req=1, **spaced))
 
+    # Fallback at level 1, which every search with a tap fails. In one-dimensional mode a
+    # tap N/24 or more from the unclamped centre holds it back: 85 samples from 40 is within
+    # reach, 86 is not, on either side and around a negative centre, and 341 and 342 in 8K.
+    # The two-dimensional search falls back wherever its tap lies.
+    single = dict(tap_cap=1, iter_cap=4, thresh_start=20000, thresh_fall=65535, lse_thresh=0,
+                  fallback_level=1, run_values=0, run_write=0)
+    for name, mode, est_mode, centre, delay in (
+            ("reach_inside_1d_2k", "2k", 1, 40, 125), ("reach_outside_1d_2k", "2k", 1, 40, 126),
+            ("reach_pre_inside_1d_2k", "2k", 1, 40, 2003),
+            ("reach_pre_outside_1d_2k", "2k", 1, 40, 2002),
+            ("reach_outside_2d_2k", "2k", 0, 40, 126),
+            ("reach_negative_centre_1d_2k", "2k", 1, -20, 66),
+            ("reach_inside_1d_8k", "8k", 1, 100, 441), ("reach_outside_1d_8k", "8k", 1, 100, 442)):
+        fields = dict(single, snap_req=1, run_write=1) if delay in (125, 126) else single
+        cases.append(case(name, mode, tm.OP_SEARCH_GRID, 200 if mode == "2k" else 1000,
+                          spikes(mode, [(delay, 40000, 0)]), est_mode=est_mode, tau_c_1d=centre,
+                          **fields))
+
+    # A path at 16 and an echo 180 samples later, both 90 samples from the centre at 106,
+    # against a cluster within reach of it
+    pair = dict(tap_cap=2, iter_cap=4, thresh_start=20000, thresh_fall=65535, lse_thresh=0,
+                fallback_level=1, run_values=0, run_write=0, tau_c_1d=106)
+    far_echo = spikes("2k", [(16, 40000, 0), (196, 0, 26000)])
+    cases.append(case("reach_echo_1d_2k", "2k", tm.OP_SEARCH_GRID, 188, far_echo, est_mode=1,
+                      **pair))
+    cases.append(case("reach_echo_2d_2k", "2k", tm.OP_SEARCH_GRID, 188, far_echo, **pair))
+    cases.append(case("reach_cluster_1d_2k", "2k", tm.OP_SEARCH_GRID, 188,
+                      spikes("2k", [(60, 40000, 0), (150, 0, 26000)]), est_mode=1, **pair))
+
+    # A kept grid tap counts as well. The grid list is 160 and 60, and the full-density
+    # search of 150 to 249 keeps 60 and commits 160. Around 230, 60 is out of reach and the
+    # search keeps its taps. Around 110 both are within reach and it falls back.
+    kept = dict(tap_cap=3, iter_cap=4, thresh_start=20000, thresh_fall=65535, lse_thresh=0,
+                est_mode=1, run_values=0, run_write=0)
+    grid_pair = spikes("2k", [(60, 0, 30000), (160, 36000, 0)])
+    full_pair = spikes("2k", [(60, 0, 28000), (160, 35000, 1000)])
+    for suffix, centre in (("outside", 230), ("inside", 110)):
+        cases.append(case(f"reach_keep_grid_{suffix}_1d_2k", "2k", tm.OP_SEARCH_GRID, 200,
+                          grid_pair, tau_c_1d=centre, **kept))
+        cases.append(case(f"reach_keep_full_{suffix}_1d_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                          full_pair, search_win=100, tau_c_1d=centre, dd_fallback_level=1,
+                          **kept))
+
+    # A one-dimensional grid search that falls back leaves no estimate, so a narrow
+    # full-density search after it does not scan
+    cases.append(case("reach_fallback_grid_1d_2k", "2k", tm.OP_SEARCH_GRID, 200, grid_pair,
+                      tau_c_1d=110, fallback_level=1, **kept))
+    cases.append(case("reach_narrow_after_fallback_1d_2k", "2k", tm.OP_SEARCH_FULL, 200,
+                      full_pair, search_win=100, tau_c_1d=110, dd_fallback_level=1, **kept))
+
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
     cir, exp = quantize_cir(response, layout, with_exponent=True)
@@ -430,6 +481,46 @@ PURPOSES = {
     "keep_cap_full_2k": lambda r, m: r.stop == tm.STOP_TAP_CAP and r.iterations == 0 and
         [d for d, _ in m.taps] == [60, 300],
 }
+
+
+def fails_level(report, mode):
+    """The search meets the four conditions of a fallback at level 1 with e = 8."""
+    return (report.taps > 0 and report.stop != tm.STOP_LSE and
+            report.lse >= tm.fallback_limit(1, tm.THRESH_SHIFT, mode))
+
+
+def fell_back(report, mode, delays):
+    return fails_level(report, mode) and report.fallback == 1 and committed(report) == set(delays)
+
+
+def held_back(report, mode, delays):
+    return fails_level(report, mode) and report.fallback == 0 and committed(report) == set(delays)
+
+
+PURPOSES.update({
+    "reach_inside_1d_2k": lambda r, m: fell_back(r, 0, [125]),
+    "reach_outside_1d_2k": lambda r, m: held_back(r, 0, [126]),
+    "reach_pre_inside_1d_2k": lambda r, m: fell_back(r, 0, [2003]),
+    "reach_pre_outside_1d_2k": lambda r, m: held_back(r, 0, [2002]),
+    "reach_outside_2d_2k": lambda r, m: fell_back(r, 0, [126]),
+    "reach_negative_centre_1d_2k": lambda r, m: held_back(r, 0, [66]),
+    "reach_inside_1d_8k": lambda r, m: fell_back(r, 1, [441]),
+    "reach_outside_1d_8k": lambda r, m: held_back(r, 1, [442]),
+    "reach_echo_1d_2k": lambda r, m: held_back(r, 0, [16, 196]),
+    "reach_echo_2d_2k": lambda r, m: fell_back(r, 0, [16, 196]),
+    "reach_cluster_1d_2k": lambda r, m: fell_back(r, 0, [60, 150]),
+    "reach_keep_grid_outside_1d_2k": lambda r, m: r.fallback == 0 and
+        [d for d, _ in m.taps] == [160, 60],
+    "reach_keep_full_outside_1d_2k": lambda r, m: held_back(r, 0, [160]) and
+        [d for d, _ in m.taps] == [60, 160],
+    "reach_keep_grid_inside_1d_2k": lambda r, m: r.fallback == 0 and
+        [d for d, _ in m.taps] == [160, 60],
+    "reach_keep_full_inside_1d_2k": lambda r, m: fell_back(r, 0, [160]) and
+        [d for d, _ in m.taps] == [60, 160],
+    "reach_fallback_grid_1d_2k": lambda r, m: fell_back(r, 0, [160, 60]),
+    "reach_narrow_after_fallback_1d_2k": lambda r, m: r.taps == 0 and r.iterations == 0 and
+        [d for d, _ in m.taps] == [160, 60],
+})
 
 
 def write_cases(path, cases):

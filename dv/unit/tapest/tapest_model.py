@@ -24,6 +24,9 @@ LSE_SHIFT = 32
 MEASURE_LIMIT = (1 << 18) - 1
 LSE_BITS = 49
 
+# Carrier-scale unit of the fallback levels, 2^F
+FALLBACK_SHIFT = {0: 32, 1: 36}
+
 
 def sat18(value):
     return np.clip(value, -MANTISSA_MAX, MANTISSA_MAX)
@@ -54,6 +57,19 @@ def measure_threshold(level, exponent):
 def lse_limit(level, exponent):
     """The search stops while LSE * 2^(2 exponent) < level * 2^32."""
     return min(ceil_shift(level, LSE_SHIFT - 2 * exponent), 1 << LSE_BITS)
+
+
+def fallback_limit(level, exponent, mode):
+    """Smallest LSE that falls back, LSE * 2^(2 exponent) >= level * 2^F, 0 for a level of 0."""
+    if level == 0:
+        return 0
+    return min(ceil_shift(level, FALLBACK_SHIFT[mode] - 2 * exponent), 1 << LSE_BITS)
+
+
+def out_of_reach(delay, centre, size):
+    """A circular distance of N/24 or more from the one-dimensional centre."""
+    offset = (delay - centre) % size
+    return 24 * min(offset, size - offset) >= size
 
 
 def signed_exp(value):
@@ -108,6 +124,7 @@ class SearchReport:
     iterations: int = 0
     stop: int = 0
     lse: int = 0
+    fallback: int = 0
     log: list = field(default_factory=list)
     history: list = field(default_factory=list)
 
@@ -124,8 +141,7 @@ class TapEstimator:
         self.taps = []
         self.from_grid = False
         self.exponent = 0
-        # The list is the grid estimate: its grid search committed taps (and,
-        # in the unit, never falls back, because its levels are 0)
+        # The list is the grid estimate: its grid search committed taps and did not fall back
         self.estimate = False
         # Set by a grid search that left no estimate
         self.rejected = False
@@ -138,7 +154,7 @@ class TapEstimator:
     # Search
 
     def search(self, op, mode, tau_c, tap_cap, iter_cap, search_win, start, fall, lse_thresh,
-               kernel, rd_set, exponent=THRESH_SHIFT):
+               kernel, rd_set, exponent=THRESH_SHIFT, fallback_level=0, est_mode=0, tau_c_1d=0):
         size = FFT_SIZE[mode]
         memory = self.sets[rd_set]
         assert self.known[rd_set], "search on a set with unknown contents"
@@ -229,8 +245,15 @@ class TapEstimator:
 
         report.taps = committed
         report.lse = lse
-        self.estimate = op == OP_SEARCH_GRID and committed > 0
-        self.rejected = op == OP_SEARCH_GRID and committed == 0
+
+        # Fallback, unless a one-dimensional list holds a tap that the own-pilot
+        # interpolation around the unclamped centre cannot reach
+        listed = [d for d, _ in self.taps] if committed else []
+        beyond = est_mode == 1 and any(out_of_reach(d, signed_tau(tau_c_1d), size) for d in listed)
+        report.fallback = int(committed > 0 and report.stop != STOP_LSE and fallback_level != 0 and
+                              lse >= fallback_limit(fallback_level, exponent, mode) and not beyond)
+        self.estimate = op == OP_SEARCH_GRID and committed > 0 and not report.fallback
+        self.rejected = op == OP_SEARCH_GRID and (committed == 0 or bool(report.fallback))
         self.check_search(report, tap_cap, iter_cap)
         return report
 
@@ -311,7 +334,7 @@ def kernel_table(mode):
 CASE_FIELDS = ("reset_before", "mode", "search_op", "tau_c", "tap_cap", "iter_cap", "search_win",
                "thresh_start", "thresh_fall", "lse_thresh", "dd_thresh_start", "dd_thresh_fall",
                "dd_lse_thresh", "exp", "run_values", "run_write", "snap_req", "load_cir",
-               "alias_from")
+               "alias_from", "fallback_level", "dd_fallback_level", "est_mode", "tau_c_1d")
 
 
 def read_cases(path):
@@ -378,14 +401,17 @@ def expected_lines(cases, model=None, first_index=0):
             report = model.search(case["search_op"], mode, case["tau_c"], case["tap_cap"],
                                   case["iter_cap"], case["search_win"], case[prefix + "thresh_start"],
                                   case[prefix + "thresh_fall"], case[prefix + "lse_thresh"],
-                                  case["kernel"], rd_set, case["exp"])
+                                  case["kernel"], rd_set, case["exp"],
+                                  case[prefix + "fallback_level"], case["est_mode"], case["tau_c_1d"])
             for entry in report.log:
                 out.append(f"iter {entry.index} {entry.delay} {entry.commit} "
                            f"{entry.value[0]} {entry.value[1]} {entry.lse}")
-            out.append(f"search {report.taps} {report.iterations} {report.stop} {report.lse}")
+            out.append(f"search {report.taps} {report.iterations} {report.stop} {report.lse} "
+                       f"{report.fallback}")
             out += changed_lines("rs", start, model.sets[rd_set], size)
             out += tap_lines(model)
-            if case["search_op"] == OP_SEARCH_GRID and case["snap_req"] and report.taps == 0:
+            if (case["search_op"] == OP_SEARCH_GRID and case["snap_req"] and
+                    (report.taps == 0 or report.fallback)):
                 snaps.append(f"snapdone 0 {value_exponent(model)}")
 
         if case["run_values"]:

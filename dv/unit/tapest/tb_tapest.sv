@@ -17,6 +17,10 @@ module tb_tapest;
   tap_op_e op;
   fft_mode_e mode;
   logic signed [TAU_W-1:0] tau_c;
+  logic signed [TAU_W-1:0] tau_c_1d;
+  est_mode_e est_mode;
+  logic [FALLBACK_W-1:0] fallback_level;
+  logic [FALLBACK_W-1:0] dd_fallback_level;
   logic [TAP_W-1:0] tap_cap;
   logic [ITER_W-1:0] iter_cap;
   logic [SEARCH_WIN_W-1:0] search_win;
@@ -49,6 +53,7 @@ module tb_tapest;
   logic [ITER_W-1:0] iterations;
   stop_e stop;
   logic [LSE_W-1:0] lse;
+  logic search_fallback;
   logic iter_valid;
   logic iter_commit;
   logic [DELAY_W-1:0] iter_delay;
@@ -74,6 +79,8 @@ module tb_tapest;
       .i_mode           (mode),
       .i_desc           (desc),
       .i_tau_c          (tau_c),
+      .i_tau_c_1d       (tau_c_1d),
+      .i_est_mode       (est_mode),
       .i_tap_cap        (tap_cap),
       .i_iter_cap       (iter_cap),
       .i_search_win     (search_win),
@@ -84,8 +91,8 @@ module tb_tapest;
       .i_dd_thresh_start(dd_thresh_start),
       .i_dd_thresh_fall (dd_thresh_fall),
       .i_dd_lse_thresh  (dd_lse_thresh),
-      .i_fallback_level ('0),
-      .i_dd_fallback_level('0),
+      .i_fallback_level (fallback_level),
+      .i_dd_fallback_level(dd_fallback_level),
       .i_kernel         (kernel),
       .i_gain           (gain),
       .i_trial          (trial),
@@ -102,7 +109,7 @@ module tb_tapest;
       .o_iterations     (iterations),
       .o_stop           (stop),
       .o_lse            (lse),
-      .o_search_fallback(),
+      .o_search_fallback(search_fallback),
       .o_iter_valid     (iter_valid),
       .o_iter_commit    (iter_commit),
       .o_iter_delay     (iter_delay),
@@ -354,6 +361,10 @@ module tb_tapest;
     op = TAP_OP_SEARCH_GRID;
     mode = MODE_8K;
     tau_c = '0;
+    tau_c_1d = '0;
+    est_mode = EST_2D;
+    fallback_level = '0;
+    dd_fallback_level = '0;
     tap_index = '0;
     snap_req = 1'b0;
     clear = 1'b0;
@@ -400,6 +411,17 @@ module tb_tapest;
       snap_req = value[0];
       ok = $fscanf(file, "%d", alias_value);
       if (ok != 1) $fatal(1, "cases.txt: no alias offset in case %0d", case_index);
+
+      // Fallback levels, copied mode and unclamped centre
+      ok = $fscanf(file, "%d", value);
+      fallback_level = FALLBACK_W'(value);
+      ok = $fscanf(file, "%d", value);
+      dd_fallback_level = FALLBACK_W'(value);
+      ok = $fscanf(file, "%d", value);
+      est_mode = (value != 0) ? EST_1D : EST_2D;
+      ok = $fscanf(file, "%d", value);
+      if (ok != 1) $fatal(1, "cases.txt: no unclamped centre in case %0d", case_index);
+      tau_c_1d = TAU_W'(value);
       mode = (mode_code != 0) ? MODE_8K : MODE_2K;
       size = (mode == MODE_8K) ? FFT_N_MAX : FFT_N_MAX / 4;
       tm_rd_set = case_index[0];
@@ -456,8 +478,10 @@ module tb_tapest;
       // Search
       if (search_op != 2) begin
         run_job((search_op == 0) ? TAP_OP_SEARCH_GRID : TAP_OP_SEARCH_FULL, "search");
-        $fdisplay(result, "search %0d %0d %0d %0d", search_taps, iterations, stop, lse);
-        $display("  search: %0d taps, %0d iterations, stop %0d", search_taps, iterations, stop);
+        $fdisplay(result, "search %0d %0d %0d %0d %0d", search_taps, iterations, stop, lse,
+                  search_fallback);
+        $display("  search: %0d taps, %0d iterations, stop %0d, fallback %0d", search_taps,
+                 iterations, stop, search_fallback);
         dump_changes("rs", size);
         dump_list();
       end

@@ -53,12 +53,28 @@ module tb_tapest_model;
     end
   endfunction
 
+  // A tap of the list N/24 or more from the unclamped centre, out of reach of the own-pilot
+  // interpolation
+  function automatic bit list_beyond_reach(fft_mode_e mode, int centre);
+    int size = vb_tapest_model::size_of(mode);
+    int offset;
+    foreach (model.tap_delay[i]) begin
+      offset = (model.tap_delay[i] - centre) % size;
+      if (offset < 0) offset += size;
+      if (offset > size - offset) offset = size - offset;
+      if (24 * offset >= size) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   initial begin
     int cases;
     string name;
     int reset_before, alias_from, mode_code, op, tau_c, tap_cap, iter_cap, search_win;
     int thresh_start, thresh_fall, run_values, run_write, snap_req, load_cir;
     int dd_thresh_start, dd_thresh_fall, exponent;
+    int fallback_level, dd_fallback_level, est_mode, tau_c_1d;
+    bit fell;
     longint lse_thresh;
     longint dd_lse_thresh;
     string snaps[$];
@@ -102,6 +118,10 @@ module tb_tapest_model;
       snap_req = read_int("snap_req");
       load_cir = read_int("load_cir");
       alias_from = read_int("alias_from");
+      fallback_level = read_int("fallback_level");
+      dd_fallback_level = read_int("dd_fallback_level");
+      est_mode = read_int("est_mode");
+      tau_c_1d = read_int("tau_c_1d");
       mode = (mode_code == 1) ? MODE_8K : MODE_2K;
       size = vb_tapest_model::size_of(mode);
       rd_set = c % 2;
@@ -138,11 +158,16 @@ module tb_tapest_model;
           $fdisplay(out_fd, "iter %0d %0d %0d %0d %0d %0d", i, model.iter_delay[i],
                     model.iter_commit[i], re, im, model.iter_lse[i]);
         end
-        $fdisplay(out_fd, "search %0d %0d %0d %0d", model.search_taps, model.iterations,
-                  model.stop, model.lse);
+        // The caller applies the fallback, as the top-level model does
+        fell = model.falls_back((op == 0) ? fallback_level : dd_fallback_level, exponent, mode) &&
+            !(est_mode != 0 && list_beyond_reach(mode, tau_c_1d));
+        if (fell) model.estimate = 1'b0;
+        if (fell && op == 0) model.rejected = 1'b1;
+        $fdisplay(out_fd, "search %0d %0d %0d %0d %0d", model.search_taps, model.iterations,
+                  model.stop, model.lse, fell);
         dump_changes("rs", at_start, rd_set, size);
         dump_list();
-        if (op == 0 && snap_req != 0 && model.search_taps == 0) begin
+        if (op == 0 && snap_req != 0 && (model.search_taps == 0 || fell)) begin
           snaps.push_back($sformatf("snapdone 0 %0d", model.value_exp()));
         end
       end
