@@ -327,10 +327,11 @@ module vb_tapest
     end
   end
 
-  // LSE limit of the job, first needed after the first scan
+  // LSE limit of the job, first needed after the first scan. The mode comes
+  // from the job's own copy because the port settles too late for this path.
   always_ff @(posedge i_clk) begin
     lse_limit_r      <= lse_limit(lse_thresh_r, exp_r);
-    fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, i_mode);
+    fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, mode_r);
   end
 
   // Taps of the list beyond the reach of the own-pilot interpolation
