@@ -61,6 +61,7 @@ class vb_unit_job;
   int alias_from;
   int fallback_level;
   bit search_fallback;
+  int tau_c_1d;
 
   // Alias-trial result of the sequencer
   bit alias_wins;
@@ -244,9 +245,12 @@ class vb_top_model;
 
   // Fallback to the interpolated estimate: searches checked, a fallback that
   // no tap job may follow until the next search, each branch's fallback in
-  // the symbol on its way out, and the output symbols with one
+  // the symbol on its way out, and the output symbols with one. A
+  // one-dimensional search that fails the check keeps its taps while one lies
+  // beyond the own-pilot reach, counted apart.
   int fallback_checked;
   int fallback_searches;
+  int fallback_kept;
   bit fallback_open[MAX_BRANCHES];
   bit fallback_symbol[MAX_BRANCHES];
   int fallback_symbols;  bit search_fell;
@@ -1009,6 +1013,11 @@ class vb_top_model;
                    ));
         if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd] + 1;
         search_fell = tapest[b].falls_back(job.fallback_level, image_scale[b][rd], job.mode);
+        if (search_fell && job.est_mode == EST_1D &&
+            tapest[b].beyond_reach(job.mode, job.tau_c_1d)) begin
+          search_fell = 1'b0;
+          fallback_kept++;
+        end
         if (search_fell) tapest[b].estimate = 1'b0;
         if (search_fell && job.tap_op == 0) tapest[b].rejected = 1'b1;
         fallback_checked++;
@@ -1372,9 +1381,10 @@ class vb_top_model;
     string text = "";
     vb_job_kind_e kind;
     text = $sformatf(
-        "searches checked for the fallback %0d, %0d fell back, %0d output symbols with one; %0d grid searches checked for a whole grid; ",
+        "searches checked for the fallback %0d, %0d fell back, %0d kept beyond the own-pilot reach, %0d output symbols with one; %0d grid searches checked for a whole grid; ",
         fallback_checked,
         fallback_searches,
+        fallback_kept,
         fallback_symbols,
         whole_checked
     );

@@ -455,6 +455,8 @@ module vb_tapest_probe
     input fft_mode_e                                          i_mode,
     input sym_desc_t                                          i_desc,
     input logic signed [           TAU_W-1:0]                 i_tau_c,
+    input logic signed [           TAU_W-1:0]                 i_tau_c_1d,
+    input est_mode_e                                          i_est_mode,
     input logic        [           TAP_W-1:0]                 i_tap_cap,
     input logic        [          ITER_W-1:0]                 i_iter_cap,
     input logic        [    SEARCH_WIN_W-1:0]                 i_search_win,
@@ -496,6 +498,8 @@ module vb_tapest_probe
         job.mode = i_mode;
         job.desc = i_desc;
         job.tau_c = int'(i_tau_c);
+        job.tau_c_1d = int'(i_tau_c_1d);
+        job.est_mode = i_est_mode;
         job.tap_cap = int'(i_tap_cap);
         job.iter_cap = int'(i_iter_cap);
         job.search_win = int'(i_search_win);
@@ -830,6 +834,8 @@ module vb_probe_binds;
       .i_mode(i_mode),
       .i_desc(i_desc),
       .i_tau_c(i_tau_c),
+      .i_tau_c_1d(i_tau_c_1d),
+      .i_est_mode(i_est_mode),
       .i_tap_cap(i_tap_cap),
       .i_iter_cap(i_iter_cap),
       .i_search_win(i_search_win),

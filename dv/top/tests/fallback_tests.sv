@@ -137,6 +137,9 @@ endclass
 // ready, LSE_THRESH 0 and FALLBACK.LEVEL 1, so every grid search with taps
 // meets the other conditions of the fallback. Every output must meet the MER
 // bound and match the model, and CNT_FALLBACK must equal the model's count.
+// The echo run must keep at least four searches by the reach, and in the near
+// run every grid search with taps must fall back and be rebuilt around the
+// centre it was judged against.
 class fallback_1d_test extends fallback_test;
   localparam int ECHO_MIN = 180;
   localparam int ECHO_MAX = 300;
@@ -179,6 +182,30 @@ class fallback_1d_test extends fallback_test;
   virtual function void check_passes(string what);
   endfunction
 
+  // The interpolation that rebuilds the estimate after a grid fallback must
+  // take the centre that the search judged the reach against
+  function void check_rebuild_centre(string what);
+    vb_model_pkg::vb_unit_job jobs[$] = vb_model_pkg::vb_probes::jobs;
+    foreach (jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) || !job.search_fallback) continue;
+      for (int m = n + 1; m < jobs.size(); m++) begin
+        if (jobs[m].aborted || jobs[m].kind != vb_model_pkg::JOB_FINT) continue;
+        if (jobs[m].tau_c != job.tau_c_1d)
+          $fatal(
+              1,
+              "%s: tag %0d searched against centre %0d and was rebuilt around %0d",
+              what,
+              job.desc.tag,
+              job.tau_c_1d,
+              jobs[m].tau_c
+          );
+        break;
+      end
+    end
+  endfunction
+
   virtual task body();
     string what = name();
     logic [31:0] value;
@@ -206,6 +233,7 @@ class fallback_1d_test extends fallback_test;
     check_model_taps(what);
     check_outputs(0, what);
     fell = check_rebuilt(what);
+    check_rebuild_centre(what);
 
     foreach (vb_model_pkg::vb_probes::jobs[n]) begin
       vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
@@ -216,20 +244,25 @@ class fallback_1d_test extends fallback_test;
     end
     env.read(REG_CNT_FALLBACK, value);
     $display(
-        "%s: echo at %0d samples, %0d grid searches, %0d with taps, %0d fell back, CNT_FALLBACK %0d, model %0d of %0d output symbols",
-        what, echo_delay, searches, with_taps, fell, value, model.fallback_symbols,
-        board.items.size());
+        "%s: echo at %0d samples, %0d grid searches, %0d with taps, %0d fell back, %0d kept beyond the reach, CNT_FALLBACK %0d, model %0d of %0d output symbols",
+        what, echo_delay, searches, with_taps, fell, model.fallback_kept, value,
+        model.fallback_symbols, board.items.size());
     if (value != 32'(model.fallback_symbols))
       $fatal(1, "%s: CNT_FALLBACK %0d, model %0d", what, value, model.fallback_symbols);
     if (with_taps < SEARCHES_MIN)
       $fatal(1, "%s: %0d grid searches with taps, too few to judge", what, with_taps);
-    if (near && (fell != with_taps || model.fallback_symbols == 0))
+    if (!near && model.fallback_kept < SEARCHES_MIN)
+      $fatal(
+          1, "%s: %0d searches kept beyond the reach, too few to judge", what, model.fallback_kept
+      );
+    if (near && (fell != with_taps || model.fallback_symbols == 0 || model.fallback_kept != 0))
       $fatal(
           1,
-          "%s: %0d of %0d grid searches with taps fell back, %0d symbols",
+          "%s: %0d of %0d grid searches with taps fell back, %0d kept beyond the reach, %0d symbols",
           what,
           fell,
           with_taps,
+          model.fallback_kept,
           model.fallback_symbols
       );
     env.finish();
