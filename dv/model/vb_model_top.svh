@@ -989,6 +989,8 @@ class vb_top_model;
       if (job.tap_op == 0) begin
         grid_tau_c[b] = job.tau_c;
         one_dim_seen[b] = 1'b0;
+        if (record_fd != 0 && b == 0)
+          $fwrite(record_fd, "U %0d %0d\n", job.desc.tag, job.tau_c_1d);
       end
       if (!image_written[b][rd]) begin
         if (job.tap_op != 2) list_known[b] = (job.search_taps == 0) && list_known[b];

@@ -48,6 +48,8 @@ class EstimatorConfig:
     noise_avg_shift: int = 0
     fallback_level: float = None
     dd_fallback_level: float = None
+    # Unclamped centre of the one-dimensional interpolation, tau_c when None
+    tau_c_1d: float = None
 
 
 class Layout:
@@ -332,6 +334,12 @@ def falls_back(result, level):
     return result.stop != STOP_LSE and result.lse[-1] >= level
 
 
+def beyond_reach(delays, centre, size):
+    """A delay N/24 or more (circular) from the centre, which own pilots 12 carriers apart alias."""
+    offsets = (np.asarray(delays, dtype=int) - int(round(centre))) % size
+    return bool(np.any(24 * np.minimum(offsets, size - offsets) >= size))
+
+
 def reestimate(result, shape):
     """Every tap once, strongest first, with the others removed."""
     if not result.delays:
@@ -500,8 +508,12 @@ class FloatReceiver:
                 values[index] *= inverse
         return delays, values
 
+    def centre_1d(self):
+        return self.config.tau_c if self.config.tau_c_1d is None else self.config.tau_c_1d
+
     def estimate(self, carriers, phases, target):
         layout, config = self.layout, self.config
+        size = layout.fft_size
         ls = [pilot_ls(c, layout, p) for c, p in zip(carriers, phases)]
         phase = phases[target]
         own = layout.own_pilots(phase)
@@ -521,7 +533,8 @@ class FloatReceiver:
         h1 = h_interp
         if config.tap_cap > 0:
             first = tap_search(to_cir(h_grid, layout), self.grid_span(), self.shape, config)
-            first.fallback = falls_back(first, config.fallback_level)
+            first.fallback = falls_back(first, config.fallback_level) and not (
+                config.est_mode == "1d" and beyond_reach(first.delays, self.centre_1d(), size))
             kept = bool(first.delays) and not first.fallback
             if kept and config.est_mode == "1d":
                 delays = list(first.delays)
@@ -562,7 +575,9 @@ class FloatReceiver:
             if (not first.delays or first.fallback) and len(span) < len(self.grid_span()):
                 second_config.tap_cap = 0
             second = tap_search(to_cir(pseudo, layout), span, self.shape, second_config)
-            second.fallback = falls_back(second, config.dd_fallback_level)
+            second.fallback = falls_back(second, config.dd_fallback_level) and not (
+                config.est_mode == "1d" and beyond_reach(kept + list(second.delays), self.centre_1d(),
+                                                         size))
             if second.delays and kept:
                 second.delays = kept + second.delays
                 second.values = [0j] * len(kept) + list(second.values)

@@ -85,6 +85,7 @@ class Run:
     gain_words: list = None
     received: dict = field(default_factory=dict)
     centre: dict = field(default_factory=dict)
+    centre_1d: dict = field(default_factory=dict)
     estimate: dict = field(default_factory=dict)
     outputs: dict = field(default_factory=dict)
     sent: dict = field(default_factory=dict)
@@ -144,6 +145,9 @@ def read_record(path):
             tag, tau, est_mode = (int(v) for v in rest[:3])
             tau %= 8192
             run.centre.setdefault(tag, (tau - 8192 if tau >= 4096 else tau, est_mode))
+        elif kind == "U":
+            tag, tau = int(rest[0]), int(rest[1]) % 8192
+            run.centre_1d.setdefault(tag, tau - 8192 if tau >= 4096 else tau)
         elif kind == "H":
             tag, valid, noise, exponent = int(rest[0]), rest[1] == "1", int(rest[2]), int(rest[3])
             words = carrier_scale(np.array(rest[4:], dtype=np.int64), exponent)
@@ -391,6 +395,7 @@ def compare(run):
 
         # Float estimate on the same received carriers, turned into this window
         receiver.config.tau_c = tau
+        receiver.config.tau_c_1d = run.centre_1d.get(tag)
         span = [tag + d for d in span_of(run, tag)]
         carriers = [rotate_into(run.received[s][3], run.received[s][1], window, layout) for s in span]
         phases = [run.received[s][0] for s in span]
