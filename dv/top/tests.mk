@@ -157,4 +157,4 @@ TOP_TESTS += dd_span_fallback_2k dd_span_fallback_2k_2b
 TOP_TESTS += level_tone_drop_2k
 
 # One-dimensional fallback behind an echo beyond N/24 and within it
-TOP_TESTS += fallback_1d_echo_2k fallback_1d_near_2k
+TOP_TESTS += fallback_1d_echo_2k fallback_1d_echo_whole_2k fallback_1d_near_2k

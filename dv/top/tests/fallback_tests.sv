@@ -139,7 +139,11 @@ endclass
 // bound and match the model, and CNT_FALLBACK must equal the model's count.
 // The echo run must keep at least four searches by the reach, and in the near
 // run every grid search with taps must fall back and be rebuilt around the
-// centre it was judged against.
+// centre it was judged against. fallback_1d_echo_whole_2k sends the echo run
+// with both paths on whole samples (no sampling offset, resampler phase 0),
+// because a path between samples spreads over several taps that TAP_CAP 8,
+// ITER_CAP 8 and one sweep do not model well (13.3 to 14.0 dB at seed 1 with
+// the fallback off as well).
 class fallback_1d_test extends fallback_test;
   localparam int ECHO_MIN = 180;
   localparam int ECHO_MAX = 300;
@@ -147,11 +151,14 @@ class fallback_1d_test extends fallback_test;
   localparam int SEARCHES_MIN = 4;
 
   bit near;
+  bit whole_samples;
 
-  function new(vb_env env, bit near);
+  function new(vb_env env, bit near, bit whole_samples = 1'b0);
     super.new(env);
     this.near = near;
-    test_name = near ? "fallback_1d_near_2k" : "fallback_1d_echo_2k";
+    this.whole_samples = whole_samples;
+    test_name = near ? "fallback_1d_near_2k" :
+        (whole_samples ? "fallback_1d_echo_whole_2k" : "fallback_1d_echo_2k");
     salt = near ? 163 : 167;
     est_1d = 1'b1;
     dd_enable = 1'b0;
@@ -177,6 +184,11 @@ class fallback_1d_test extends fallback_test;
   virtual function void shape_signal();
     tx.constellation = CONST_16QAM;
     tx.configure();
+    if (!whole_samples) return;
+    foreach (source.channels[b]) begin
+      source.channels[b].ppm = 0.0;
+      source.channels[b].start_time = 0.0;
+    end
   endfunction
 
   virtual function void check_passes(string what);
@@ -288,8 +300,10 @@ function automatic vb_test create_fallback_test(string name, vb_env env);
       test.mer_bound = 1'b1;
       test.test_name = name;
     end
-    "fallback_1d_echo_2k", "fallback_1d_near_2k": begin
-      fallback_1d_test one_dim = new(env, name == "fallback_1d_near_2k");
+    "fallback_1d_echo_2k", "fallback_1d_near_2k", "fallback_1d_echo_whole_2k": begin
+      fallback_1d_test one_dim = new(
+          env, name == "fallback_1d_near_2k", name == "fallback_1d_echo_whole_2k"
+      );
       return one_dim;
     end
     default: return null;
