@@ -118,7 +118,10 @@ module vb_tapest
   logic        [       DELAY_W-1:0]              delay_mask;
   logic        [        SPAN_W-1:0]              span_nxt;
   logic        [        SPAN_W-1:0]              span_r;
+  logic        [       DELAY_W-1:0]              tau_c_r;
+  logic        [       DELAY_W-1:0]              span_start_nxt;
   logic        [       DELAY_W-1:0]              span_start_r;
+  logic        [       DELAY_W-1:0]              scan_first_nxt;
   logic        [       DELAY_W-1:0]              scan_first;
   logic        [         GROUP_W:0]              beats_r;
   logic        [         TAP_W-1:0]              tap_cap_r;
@@ -270,7 +273,7 @@ module vb_tapest
   logic                                          done_r;
 
   // Span of the operation
-  assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
+  assign delay_mask = (mode_r == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
 
   always_comb begin
     if ((i_op == TAP_OP_SEARCH_GRID) || ((i_op == TAP_OP_WRITE) && i_trial)) begin
@@ -283,6 +286,8 @@ module vb_tapest
     end
   end
 
+  assign span_start_nxt = (tau_c_r - DELAY_W'(span_r >> 1)) & delay_mask;
+  assign scan_first_nxt = (span_start_nxt - 1'b1) & delay_mask;
   assign scan_first = (span_start_r - 1'b1) & delay_mask;
 
   always_ff @(posedge i_clk) begin
@@ -299,14 +304,19 @@ module vb_tapest
       centre_1d_r  <= DELAY_W'(i_tau_c_1d);
     end
     if (state_r == STATE_SETUP) begin
-      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first[1:0]) + (SPAN_W + 1)'(span_r) +
+      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first_nxt[1:0]) + (SPAN_W + 1)'(span_r) +
                                  (SPAN_W + 1)'(5)) >> 2);
     end
   end
 
+  // The span start is formed from the copies in the setup cycle, because the
+  // centre and window ports settle too late for it in the start cycle
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      span_start_r <= (DELAY_W'(i_tau_c) - DELAY_W'(span_nxt >> 1)) & delay_mask;
+      tau_c_r <= DELAY_W'(i_tau_c);
+    end
+    if (state_r == STATE_SETUP) begin
+      span_start_r <= span_start_nxt;
     end
   end
 
@@ -327,8 +337,7 @@ module vb_tapest
     end
   end
 
-  // LSE limit of the job, first needed after the first scan. The mode comes
-  // from the job's own copy because the port settles too late for this path.
+  // LSE limit of the job, first needed after the first scan
   always_ff @(posedge i_clk) begin
     lse_limit_r      <= lse_limit(lse_thresh_r, exp_r);
     fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, mode_r);
@@ -760,7 +769,7 @@ module vb_tapest
   // not scan a span narrower than the grid span, because its first commit would
   // drop every path outside that span. It commits nothing, so the branch keeps
   // H_interp.
-  assign grid_span   = (i_mode == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
+  assign grid_span   = (mode_r == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
   assign narrow_skip = (op_r == TAP_OP_SEARCH_FULL) && rejected_r && (span_r < grid_span);
 
   always_ff @(posedge i_clk) begin
@@ -921,8 +930,8 @@ module vb_tapest
     logic [DELAY_W-1:0] magnitude;
     logic [DELAY_W-1:0] word;
     logic [GAIN_STEP_W-1:0] step;
-    distance = (taps_r[gain_next_r[TAP_INDEX_W-1:0]].delay - DELAY_W'(i_tau_c)) & delay_mask;
-    if (i_mode == MODE_8K) begin
+    distance = (taps_r[gain_next_r[TAP_INDEX_W-1:0]].delay - tau_c_r) & delay_mask;
+    if (mode_r == MODE_8K) begin
       magnitude = distance[DELAY_W-1] ? DELAY_W'(-distance) : distance;
       word = magnitude >> GAIN_SHIFT_8K;
       step = GAIN_STEP_W'(magnitude);
@@ -961,7 +970,7 @@ module vb_tapest
     gain_step_r[1] <= gain_step_r[0];
     gain_base_r[1] <= gain_base_r[0];
     gain_slope_r   <= GAIN_SLOPE_W'(gain_diff_r * $signed({1'b0, gain_step_r[1]}));
-    if (i_mode == MODE_8K) begin
+    if (mode_r == MODE_8K) begin
       rounded = (gain_slope_r + GAIN_SLOPE_W'(1 << (GAIN_SHIFT_8K - 1))) >>> GAIN_SHIFT_8K;
     end else begin
       rounded = (gain_slope_r + GAIN_SLOPE_W'(1 << (GAIN_SHIFT_2K - 1))) >>> GAIN_SHIFT_2K;
@@ -998,6 +1007,8 @@ module vb_tapest
     end
   end
 
+  // The trial write works out its tap indices from the setup cycle on, one
+  // cycle before the span start register is written
   vb_tapest_vector u_vector (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -1006,7 +1017,7 @@ module vb_tapest
       .i_tm_set    (i_tm_wr_set),
       .i_snap_req  (i_snap_req && !trial_r),
       .i_trial     (trial_r),
-      .i_span_start(span_start_r),
+      .i_span_start(span_start_nxt),
       .i_alias_from(alias_from_r),
       .i_taps      (taps_r),
       .i_count     (tap_count_r),
