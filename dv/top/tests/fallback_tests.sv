@@ -142,8 +142,8 @@ endclass
 // centre it was judged against. fallback_1d_echo_whole_2k sends the echo run
 // with both paths on whole samples (no sampling offset, resampler phase 0),
 // because a path between samples spreads over several taps that TAP_CAP 8,
-// ITER_CAP 8 and one sweep do not model well (13.3 to 14.0 dB at seed 1 with
-// the fallback off as well).
+// ITER_CAP 8 and one sweep do not model to the bound, with or without the
+// fallback.
 class fallback_1d_test extends fallback_test;
   localparam int ECHO_MIN = 180;
   localparam int ECHO_MAX = 300;
