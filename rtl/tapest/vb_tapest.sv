@@ -10,7 +10,8 @@
 // A full-density search that starts from the grid estimate keeps the grid taps
 // outside its span, with zero values for the values job to fill in. After a
 // grid search that left no estimate it does not scan a span narrower than the
-// grid span.
+// grid span. In one-dimensional mode a search with a tap beyond the reach of
+// the own-pilot interpolation does not fall back.
 module vb_tapest
   import vb_pkg::*;
   import vb_seq_pkg::*;
@@ -23,10 +24,12 @@ module vb_tapest
     input  tap_op_e                                      i_op,
     input  fft_mode_e                                    i_mode,
     input  sym_desc_t                                    i_desc,
-    // Only tau_c modulo N matters, so its sign bit is not read
+    // Only the centres modulo N matter, so their sign bits are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic signed [       TAU_W-1:0]               i_tau_c,
+    input  logic signed [       TAU_W-1:0]               i_tau_c_1d,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  est_mode_e                                    i_est_mode,
     input  logic        [       TAP_W-1:0]               i_tap_cap,
     input  logic        [      ITER_W-1:0]               i_iter_cap,
     input  logic        [SEARCH_WIN_W-1:0]               i_search_win,
@@ -115,7 +118,10 @@ module vb_tapest
   logic        [       DELAY_W-1:0]              delay_mask;
   logic        [        SPAN_W-1:0]              span_nxt;
   logic        [        SPAN_W-1:0]              span_r;
+  logic        [       DELAY_W-1:0]              tau_c_r;
+  logic        [       DELAY_W-1:0]              span_start_nxt;
   logic        [       DELAY_W-1:0]              span_start_r;
+  logic        [       DELAY_W-1:0]              scan_first_nxt;
   logic        [       DELAY_W-1:0]              scan_first;
   logic        [         GROUP_W:0]              beats_r;
   logic        [         TAP_W-1:0]              tap_cap_r;
@@ -133,6 +139,19 @@ module vb_tapest
   logic        [   LSE_LIMIT_W-1:0]              fallback_limit_r;
   logic                                          fallback;
   logic                                          fallback_r;
+  fft_mode_e                                     mode_r;
+
+  // Reach of a fallback's own-pilot interpolation
+  logic                                          one_d_r;
+  logic        [       DELAY_W-1:0]              centre_1d_r;
+  logic        [       DELAY_W-1:0]              reach_mask;
+  logic        [       DELAY_W-1:0]              reach_low;
+  logic        [       DELAY_W-1:0]              reach_high;
+  logic        [       DELAY_W-1:0]              commit_offset;
+  logic        [       DELAY_W-1:0]              keep_distance;
+  logic                                          commit_beyond;
+  logic                                          keep_beyond;
+  logic                                          beyond_r;
 
   // Search state
   logic        [      THRESH_W-1:0]              thresh_r;
@@ -175,6 +194,7 @@ module vb_tapest
   logic                                          keep_valid_r;
   logic        [   TAP_INDEX_W-1:0]              keep_index_r;
   logic        [       DELAY_W-1:0]              keep_offset_r;
+  logic        [       DELAY_W-1:0]              keep_delay_r;
   logic                                          keep_outside;
   logic        [       TAP_MAX-1:0]              keep_r;
   logic        [         TAP_W-1:0]              kept_r;
@@ -253,7 +273,7 @@ module vb_tapest
   logic                                          done_r;
 
   // Span of the operation
-  assign delay_mask = (i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
+  assign delay_mask = (mode_r == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
 
   always_comb begin
     if ((i_op == TAP_OP_SEARCH_GRID) || ((i_op == TAP_OP_WRITE) && i_trial)) begin
@@ -266,6 +286,8 @@ module vb_tapest
     end
   end
 
+  assign span_start_nxt = (tau_c_r - DELAY_W'(span_r >> 1)) & delay_mask;
+  assign scan_first_nxt = (span_start_nxt - 1'b1) & delay_mask;
   assign scan_first = (span_start_r - 1'b1) & delay_mask;
 
   always_ff @(posedge i_clk) begin
@@ -277,16 +299,24 @@ module vb_tapest
       span_r       <= span_nxt;
       tap_cap_r    <= (i_tap_cap > TAP_W'(TAP_MAX)) ? TAP_W'(TAP_MAX) : i_tap_cap;
       iter_cap_r   <= (i_iter_cap > ITER_W'(ITER_MAX)) ? ITER_W'(ITER_MAX) : i_iter_cap;
+      mode_r       <= i_mode;
+      one_d_r      <= (i_est_mode == EST_1D);
+      centre_1d_r  <= DELAY_W'(i_tau_c_1d);
     end
     if (state_r == STATE_SETUP) begin
-      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first[1:0]) + (SPAN_W + 1)'(span_r) +
+      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first_nxt[1:0]) + (SPAN_W + 1)'(span_r) +
                                  (SPAN_W + 1)'(5)) >> 2);
     end
   end
 
+  // The span start is formed from the copies in the setup cycle, because the
+  // centre and window ports settle too late for it in the start cycle
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      span_start_r <= (DELAY_W'(i_tau_c) - DELAY_W'(span_nxt >> 1)) & delay_mask;
+      tau_c_r <= DELAY_W'(i_tau_c);
+    end
+    if (state_r == STATE_SETUP) begin
+      span_start_r <= span_start_nxt;
     end
   end
 
@@ -310,12 +340,36 @@ module vb_tapest
   // LSE limit of the job, first needed after the first scan
   always_ff @(posedge i_clk) begin
     lse_limit_r      <= lse_limit(lse_thresh_r, exp_r);
-    fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, i_mode);
+    fallback_limit_r <= fallback_limit(fallback_level_r, exp_r, mode_r);
+  end
+
+  // Taps of the list beyond the reach of the own-pilot interpolation
+  assign reach_mask = (mode_r == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1);
+  assign reach_low = (mode_r == MODE_8K) ? DELAY_W'(REACH_8K) : DELAY_W'(REACH_2K);
+  assign reach_high = (mode_r == MODE_8K) ? DELAY_W'(FFT_N_MAX - REACH_8K) :
+                                            DELAY_W'((FFT_N_MAX / 4) - REACH_2K);
+  assign commit_offset = (update_delay_r - centre_1d_r) & reach_mask;
+  assign keep_distance = (keep_delay_r - centre_1d_r) & reach_mask;
+  assign commit_beyond = (commit_offset >= reach_low) && (commit_offset <= reach_high);
+  assign keep_beyond = (keep_distance >= reach_low) && (keep_distance <= reach_high);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beyond_r <= 1'b0;
+    end else if (state_r == STATE_SETUP) begin
+      beyond_r <= 1'b0;
+    end else begin
+      if (keep_valid_r && keep_outside && keep_beyond) beyond_r <= 1'b1;
+      if (state_r == STATE_UPDATE_WAIT && update_computed && commit && op_r != TAP_OP_VALUES &&
+          commit_beyond) begin
+        beyond_r <= 1'b1;
+      end
+    end
   end
 
   // Fallback of a search whose taps leave too much energy in the span
   assign fallback = (search_taps_r != '0) && (stop_r != STOP_LSE) && (fallback_level_r != '0) &&
-      (LSE_LIMIT_W'(lse_r) >= fallback_limit_r);
+      (LSE_LIMIT_W'(lse_r) >= fallback_limit_r) && !(one_d_r && beyond_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -715,7 +769,7 @@ module vb_tapest
   // not scan a span narrower than the grid span, because its first commit would
   // drop every path outside that span. It commits nothing, so the branch keeps
   // H_interp.
-  assign grid_span   = (i_mode == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
+  assign grid_span   = (mode_r == MODE_8K) ? SPAN_W'(SPAN_GRID_8K) : SPAN_W'(SPAN_GRID_2K);
   assign narrow_skip = (op_r == TAP_OP_SEARCH_FULL) && rejected_r && (span_r < grid_span);
 
   always_ff @(posedge i_clk) begin
@@ -753,6 +807,7 @@ module vb_tapest
   always_ff @(posedge i_clk) begin
     keep_index_r  <= keep_next_r[TAP_INDEX_W-1:0];
     keep_offset_r <= (taps_r[keep_next_r[TAP_INDEX_W-1:0]].delay - span_start_r) & delay_mask;
+    keep_delay_r  <= taps_r[keep_next_r[TAP_INDEX_W-1:0]].delay;
     if (keep_valid_r) keep_r[keep_index_r] <= keep_outside;
   end
 
@@ -875,8 +930,8 @@ module vb_tapest
     logic [DELAY_W-1:0] magnitude;
     logic [DELAY_W-1:0] word;
     logic [GAIN_STEP_W-1:0] step;
-    distance = (taps_r[gain_next_r[TAP_INDEX_W-1:0]].delay - DELAY_W'(i_tau_c)) & delay_mask;
-    if (i_mode == MODE_8K) begin
+    distance = (taps_r[gain_next_r[TAP_INDEX_W-1:0]].delay - tau_c_r) & delay_mask;
+    if (mode_r == MODE_8K) begin
       magnitude = distance[DELAY_W-1] ? DELAY_W'(-distance) : distance;
       word = magnitude >> GAIN_SHIFT_8K;
       step = GAIN_STEP_W'(magnitude);
@@ -915,7 +970,7 @@ module vb_tapest
     gain_step_r[1] <= gain_step_r[0];
     gain_base_r[1] <= gain_base_r[0];
     gain_slope_r   <= GAIN_SLOPE_W'(gain_diff_r * $signed({1'b0, gain_step_r[1]}));
-    if (i_mode == MODE_8K) begin
+    if (mode_r == MODE_8K) begin
       rounded = (gain_slope_r + GAIN_SLOPE_W'(1 << (GAIN_SHIFT_8K - 1))) >>> GAIN_SHIFT_8K;
     end else begin
       rounded = (gain_slope_r + GAIN_SLOPE_W'(1 << (GAIN_SHIFT_2K - 1))) >>> GAIN_SHIFT_2K;
@@ -952,6 +1007,8 @@ module vb_tapest
     end
   end
 
+  // The trial write works out its tap indices from the setup cycle on, one
+  // cycle before the span start register is written
   vb_tapest_vector u_vector (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -960,7 +1017,7 @@ module vb_tapest
       .i_tm_set    (i_tm_wr_set),
       .i_snap_req  (i_snap_req && !trial_r),
       .i_trial     (trial_r),
-      .i_span_start(span_start_r),
+      .i_span_start(span_start_nxt),
       .i_alias_from(alias_from_r),
       .i_taps      (taps_r),
       .i_count     (tap_count_r),
