@@ -375,7 +375,10 @@ the queue has room.
 A carrier is taken only when the queue is sure to have room for every group
 that the carriers in the pipeline will push, so the pipeline never stalls and
 ``o_car_ready`` depends on registers only. The queue head is written whenever
-the port is free. ``o_done`` follows one cycle after the last write.
+the port is free. It is kept in a register of its own, loaded with the entry
+that becomes the head (or with the group pushed into it), so the request data
+leave a register and only the valid bit depends on ``i_port_busy`` in the same
+cycle. ``o_done`` follows one cycle after the last write.
 
 With a carrier offered in every cycle from the cycle after the start, a job
 takes about K plus the guard groups plus ten cycles from ``i_start`` to
@@ -409,8 +412,13 @@ the constellation.
 Reset
 -----
 
-Reset ends a job at once with no further writes and no ``o_done``. The write
-queue, the pipeline valid bits and the job state are reset. The next start may
+Reset ends a job at once with no ``o_done``. The write queue, the pipeline
+valid bits and the job state are reset. The request valid is not gated with
+the reset, to keep the reset out of the request path, so a write that is due
+can still leave in the first reset cycle. ``vb_seq`` and ``vb_fft`` take their
+reset at the same edge and the FFT's bank enables are reset there, so the
+write reaches no bank, and the transform memory keeps nothing across a reset
+anyway. From the second reset cycle on nothing is written. The next start may
 come in the first cycle after reset.
 
 Verification
@@ -427,7 +435,7 @@ it, starting the next job in the first cycle after the reset. The job fields
 other than ``i_start`` are random outside the start cycle. The testbench
 itself checks that every group of the mode is written exactly once into the
 job's set, that branches write in the same cycle, and that nothing is written
-while the port is busy, during reset or outside a job. A one-branch build runs
+while the port is busy, after the first reset cycle or outside a job. A one-branch build runs
 beside the two-branch build on branch 0 of the same stimulus and must match
 it cycle by cycle. The testbench knows no expected values.
 

@@ -121,6 +121,13 @@ cycles. Responses of all branches must arrive in the same cycle, and every
 response valid must answer one of our own requests, which ``vb_seq`` ensures
 by routing each response to the client that read.
 
+Every request leaves a register. We decide in each cycle whether to read in
+the next one, from the next state, the next count of groups left, and the
+entries in use after this cycle's read and pop (held plus outstanding, which a
+response does not change). ``vb_dd`` takes our request valid as its
+``i_port_busy``, so this keeps the equalizer's logic out of the write path of
+``vb_dd``.
+
 Tags on the output stream come from the descriptor. The symbol index in frame
 and the frame counter read zero when the descriptor's frame-sync flag is clear.
 

@@ -65,6 +65,14 @@ partner exists. After reset ``vb_tint`` writes every entry invalid, one per
 cycle, which takes 2,273 cycles. ``o_init_busy`` is high while it runs, the
 pilot port is not ready, and no job may start.
 
+The RAM enables, those of the data delay included, and ``o_pilot_ready`` are
+not gated with the reset, which keeps the reset out of the paths into the
+macros. In the first reset cycle an access that was due may still take place,
+and a pilot may be taken. A read goes into a
+pipeline stage that is reset at the same edge, and a write can only change
+entries that are cleared after reset or rewritten before they are read, as
+above. From the second reset cycle on, only the clear of entry 0 runs.
+
 Storing a symbol
 ----------------
 

@@ -53,10 +53,11 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # vb_seq into the sample-buffer write of vb_fft. A transform-memory request
 # runs from a client through the sequencer's AND-OR select, which takes each
 # request's own valid bit (the top bit of a one-branch tm_req_t), into the
-# address logic of vb_fft. The valid bits therefore settle early, and the one
-# of vb_dd early enough for its input from the valid bit of vb_eq. vb_dd also
-# gates that bit with the reset, which settles later, so vb_dd misses on
-# i_rst_n to o_tm_req[157].
+# address logic of vb_fft. Every client drives its request from registers,
+# so the valid bits settle with the rest of the request and the select gets a
+# quarter of the period. The valid bit of vb_eq leaves a register with no
+# logic behind it and settles earlier still, because vb_dd writes only in the
+# cycles that vb_eq leaves free and sends its own valid bit on from it.
 set settle {
   reset           0.40
   block_in        0.40
@@ -80,9 +81,9 @@ set settle {
   tap_cap         0.25
   cfg_tap_cap     0.25
   taps_on         0.28
-  eq_tm_valid     0.20
+  eq_tm_valid     0.14
   client_tm_req   0.25
-  client_tm_valid 0.35
+  client_tm_valid 0.30
   fft_tm_req      0.50
   fft_tm_valid    0.80
   fft_tm_rsp      0.15

@@ -133,6 +133,13 @@ module vb_ram_pool #(
   // Checks
 `ifndef SYNTHESIS
   logic bank_clash;
+  logic checks_on_r = 1'b0;
+
+  // Enables are not gated with the reset, so the arbitrary state before the
+  // first clock edge may enable any port. The checks start after that edge.
+  always_ff @(posedge i_clk) begin
+    checks_on_r <= 1'b1;
+  end
 
   always_comb begin
     bank_clash = 1'b0;
@@ -147,16 +154,18 @@ module vb_ram_pool #(
   end
 
   ap_bank_clash :
-  assert property (@(posedge i_clk) !bank_clash)
+  assert property (@(posedge i_clk) disable iff (!checks_on_r) !bank_clash)
   else $error("vb_ram_pool: two ports in one bank");
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port_checks
     ap_addr_range :
-    assert property (@(posedge i_clk) disable iff (!i_en[port]) int'(i_addr[port]) < DEPTH)
+    assert property (@(posedge i_clk) disable iff (!checks_on_r || !i_en[port])
+                   int'(i_addr[port]) < DEPTH)
     else $error("vb_ram_pool: port %0d address %0d out of range", port, i_addr[port]);
 
     ap_region_range :
-    assert property (@(posedge i_clk) disable iff (!i_en[port]) int'(i_region[port]) < REGIONS)
+    assert property (@(posedge i_clk) disable iff (!checks_on_r || !i_en[port])
+                   int'(i_region[port]) < REGIONS)
     else $error("vb_ram_pool: port %0d region %0d out of range", port, i_region[port]);
   end
 `endif

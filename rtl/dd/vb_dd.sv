@@ -137,6 +137,11 @@ module vb_dd
   logic                                   guard_push;
   logic                                   push;
   logic                                   write;
+  logic           [     QUEUE_W-1:0]      queue_rd_nxt;
+  logic                                   can_write_r;
+  logic                                   can_write_nxt;
+  group_t                                 head_r;
+  group_t                                 head_nxt;
 
   // Mode constants
   always_comb begin
@@ -293,14 +298,37 @@ module vb_dd
     end
   end
 
-  // Write queue, drained whenever vb_eq leaves the port free
-  assign write = (state_r == DD_RUN) && (queue_count_r != '0) && !(|i_port_busy) && i_rst_n;
+  // Write queue, drained whenever vb_eq leaves the port free. Whether a write
+  // is due is kept in can_write_r, so the valid is one gate after
+  // i_port_busy. The write is not gated with the reset. The control registers
+  // it reaches here, in vb_seq and in vb_fft are reset at the same edge, so a
+  // write in the first reset cycle reaches no bank.
+  assign write = can_write_r && !(|i_port_busy);
   assign queue_count_nxt = queue_count_r + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(write);
+  assign can_write_nxt = !start && (state_nxt == DD_RUN) && (queue_count_nxt != '0);
 
   always_ff @(posedge i_clk) begin
     if (push) begin
       queue_r[queue_wr_r] <= push_data;
     end
+  end
+
+  // Queue head register, so that the request data leave a register. A push
+  // into the entry that becomes the head bypasses the queue.
+  always_comb begin
+    if (start) begin
+      queue_rd_nxt = '0;
+    end else begin
+      queue_rd_nxt = queue_rd_r + QUEUE_W'(write);
+    end
+    head_nxt = queue_r[queue_rd_nxt];
+    if (push && !start && (queue_wr_r == queue_rd_nxt)) begin
+      head_nxt = push_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
   end
 
   always_comb begin
@@ -310,7 +338,7 @@ module vb_dd
       o_tm_req[branch].write = 1'b1;
       o_tm_req[branch].set   = wr_set_r[branch];
       o_tm_req[branch].group = group_r;
-      o_tm_req[branch].wdata = queue_r[queue_rd_r][branch];
+      o_tm_req[branch].wdata = head_r[branch];
     end
   end
 
@@ -334,8 +362,10 @@ module vb_dd
       queue_wr_r      <= '0;
       queue_rd_r      <= '0;
       queue_count_r   <= '0;
+      can_write_r     <= 1'b0;
     end else begin
       state_r       <= state_nxt;
+      can_write_r   <= can_write_nxt;
       taken_r       <= taken_nxt;
       pushed_r      <= pushed_nxt;
       written_r     <= written_nxt;
@@ -357,9 +387,7 @@ module vb_dd
         if (push) begin
           queue_wr_r <= queue_wr_r + 1'b1;
         end
-        if (write) begin
-          queue_rd_r <= queue_rd_r + 1'b1;
-        end
+        queue_rd_r <= queue_rd_nxt;
         queue_count_r <= queue_count_nxt;
       end
     end
@@ -457,8 +485,18 @@ module vb_dd
   else $error("vb_dd: request while vb_eq owns the port");
 
   ap_request_in_job :
-  assert property (@(posedge i_clk) o_tm_req[0].valid |-> i_rst_n && (state_r == DD_RUN))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tm_req[0].valid |-> (state_r == DD_RUN))
   else $error("vb_dd: request outside a job");
+
+  ap_can_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    can_write_r == ((state_r == DD_RUN) && (queue_count_r != '0)))
+  else $error("vb_dd: write register differs from the queue state");
+
+  ap_head_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (queue_count_r != '0) |-> (head_r == queue_r[queue_rd_r]))
+  else $error("vb_dd: queue head register differs from entry %0d", queue_rd_r);
 
   ap_branches_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -147,6 +147,9 @@ module vb_eq
   logic           [              HBUF_W-1:0]                     hbuf_push_data;
   logic           [              HBUF_W-1:0]                     hbuf_head;
   logic                                                          fetch;
+  logic                                                          fetch_r;
+  logic                                                          fetch_nxt;
+  logic           [        HBUF_COUNT_W-1:0]                     in_use_nxt;
   logic                                                          hbuf_pop;
   logic           [             GROUP_W-1:0]                     group_mask;
 
@@ -308,9 +311,14 @@ module vb_eq
       .o_last     (map_last)
   );
 
-  // Channel fetch, limited so that every response finds a free entry
-  assign fetch = ((state_r == EQ_PREP) || (state_r == EQ_RUN)) && (groups_left_r != '0) &&
-      (32'(hbuf_count) + 32'(outstanding_r) < HBUF_DEPTH);
+  // Channel fetch, limited so that every response finds a free entry. Each
+  // fetch is decided a cycle ahead, so the request valid leaves a register.
+  // The entries in use, held or outstanding, change by the fetch and the pop
+  // alone, because a response only moves one from outstanding to held.
+  assign in_use_nxt = hbuf_count + outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(hbuf_pop);
+  assign fetch_nxt = ((state_nxt == EQ_PREP) || (state_nxt == EQ_RUN)) &&
+      (groups_left_nxt != '0) && (32'(in_use_nxt) < HBUF_DEPTH);
+  assign fetch = fetch_r;
 
   always_comb begin
     for (int branch = 0; branch < NUM_BRANCHES; branch++) begin
@@ -576,6 +584,7 @@ module vb_eq
       group_r         <= '0;
       groups_left_r   <= '0;
       outstanding_r   <= '0;
+      fetch_r         <= 1'b0;
       in_flight_r     <= '0;
       enter_r         <= 1'b0;
       scaled_valid_r  <= 1'b0;
@@ -590,6 +599,7 @@ module vb_eq
       group_r        <= group_nxt;
       groups_left_r  <= groups_left_nxt;
       outstanding_r  <= outstanding_r + HBUF_COUNT_W'(fetch) - HBUF_COUNT_W'(i_tm_rsp[0].valid);
+      fetch_r        <= fetch_nxt;
       in_flight_r    <= in_flight_nxt;
       enter_r        <= enter;
       scaled_valid_r <= enter_r;
@@ -653,6 +663,12 @@ module vb_eq
   ap_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == EQ_IDLE))
   else $error("vb_eq: start while busy");
+
+  ap_fetch_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch == (((state_r == EQ_PREP) || (state_r == EQ_RUN)) && (groups_left_r != '0) &&
+              (32'(hbuf_count) + 32'(outstanding_r) < HBUF_DEPTH)))
+  else $error("vb_eq: fetch register differs from the fetch rule");
 
   ap_trial_first_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_trial |-> !i_final)

@@ -123,7 +123,11 @@ module vb_tint
   logic [1:0][LATEST_HALF_W-1:0] latest_halves_rdata;
   logic latest_port_en;
 
-  assign latest_port_en = i_rst_n && (latest_en || read_en);
+  // The enables of both pools are not gated with the reset. An access in a
+  // reset cycle comes from a stage that is reset at that edge, the latest
+  // pilots are all cleared after reset, and every slot entry that the reader
+  // trusts is rewritten before it is read.
+  assign latest_port_en = latest_en || read_en;
   assign latest_halves_wdata = (2 * LATEST_HALF_W)'(latest_wdata);
   assign latest_rdata = LATEST_W'(latest_halves_rdata);
 
@@ -155,7 +159,7 @@ module vb_tint
 
   always_comb begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      slot_en[slot] = i_rst_n && (slot_we[slot] || (read_en && (read_slot == SLOT_W'(slot))));
+      slot_en[slot] = slot_we[slot] || (read_en && (read_slot == SLOT_W'(slot)));
       slot_region[slot] = SLOT_W'(slot);
       slot_port_addr[slot] = slot_we[slot] ? slot_addr : read_addr;
     end

@@ -149,7 +149,7 @@ module vb_tint_delay
       .WIDTH  (CPLX18_W)
   ) u_pool (
       .i_clk   (i_clk),
-      .i_en    ({issue, wr_fire} & {2{i_rst_n}}),
+      .i_en    ({issue, wr_fire}),
       .i_we    (2'b01),
       .i_region({rd_slot_r, wr_slot_r}),
       .i_addr  ({rd_addr_r, wr_addr_r}),

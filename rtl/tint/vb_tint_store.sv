@@ -166,7 +166,10 @@ module vb_tint_store
   logic [FFT_LOG2_MAX-1:0] bin_sum;
   logic [FFT_LOG2_MAX-1:0] centre;
 
-  assign o_pilot_ready = i_rst_n && !init_r && !block_r;
+  // The ready is not gated with the reset. From the second reset cycle on
+  // init_r holds it low, and a pilot taken in the first one only starts a
+  // latest-pilot read into stage 1, which is reset at the same edge.
+  assign o_pilot_ready = !init_r && !block_r;
   assign accept = i_pilot_valid && o_pilot_ready && armed_r;
   assign centre = (own_mode_r == MODE_8K) ? FFT_LOG2_MAX'(CENTRE_8K) : FFT_LOG2_MAX'(CENTRE_2K);
   assign bin_sum = FFT_LOG2_MAX'({i_pilot.grid, 1'b0}) + FFT_LOG2_MAX'(i_pilot.grid) - centre;

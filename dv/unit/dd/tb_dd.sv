@@ -144,13 +144,20 @@ module tb_dd;
   string lines[$];
   logic [NB-1:0] job_set;
 
+  // A write in the first reset cycle is not gated and goes nowhere, because
+  // the transform memory takes its reset at the same edge
+  bit was_in_reset = 0;
+  int reset_writes = 0;
+
   always @(posedge i_clk) begin
     string   line;
     cplx18_t lane_value;
     if (tm_req[0].valid) begin
-      if (!i_rst_n) begin
-        $error("tb_dd: request during reset");
+      if (!i_rst_n && was_in_reset) begin
+        $error("tb_dd: request after the first reset cycle");
         errors++;
+      end else if (!i_rst_n) begin
+        reset_writes++;
       end else if (!job_open) begin
         $error("tb_dd: request outside a job");
         errors++;
@@ -183,6 +190,7 @@ module tb_dd;
         errors++;
       end
     end
+    was_in_reset = !i_rst_n;
   end
 
   // Jobs
@@ -398,6 +406,7 @@ module tb_dd;
     $fclose(out_fd);
     if (job == 0) $fatal(1, "tb_dd: no jobs");
     if (errors != 0) $fatal(1, "tb_dd: %0d errors", errors);
+    $display("tb_dd: %0d writes in a first reset cycle", reset_writes);
     $display("TEST PASSED (%0d jobs)", job);
     $finish;
   end
