@@ -133,11 +133,13 @@ module vb_ram_pool #(
   // Checks
 `ifndef SYNTHESIS
   logic bank_clash;
-  logic checks_on_r = 1'b0;
+  logic checks_on_r;
 
   // Enables are not gated with the reset, so the arbitrary state before the
   // first clock edge may enable any port. The checks start after that edge.
-  always_ff @(posedge i_clk) begin
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
     checks_on_r <= 1'b1;
   end
 
