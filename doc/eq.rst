@@ -477,10 +477,11 @@ in stage 13. The noise correction of ``vb_eq_stats`` runs in its final-pass
 step sequence, one register per step, and takes the 48 x 16 product as three
 16 x 16 slices whose sums are spread over two steps.
 
-``make synth BLOCK=vb_eq`` gives 96,113 cells and, before placement with reset
-paths excluded, a worst setup slack of 251.6 ps at the slow corner (the
-combinational ``i_rd_valid`` to ``o_rd_ready`` port path) and a worst hold
-slack of 12.1 ps at the fast corner, with no failing endpoint.
+``make synth BLOCK=vb_eq`` gives 96,485 cells and, before placement with the
+unit settle times, a worst setup slack of 67.1 ps at the slow corner (the fetch
+register to the valid bit of ``o_tm_req``). Hold at the fast corner misses by
+1.3 ps on 36 endpoints (``i_rd_data`` into the join register), which is before
+any hold repair.
 
 Verification
 ------------
