@@ -53,11 +53,11 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # vb_seq into the sample-buffer write of vb_fft. A transform-memory request
 # runs from a client through the sequencer's AND-OR select, which takes each
 # request's own valid bit (the top bit of a one-branch tm_req_t), into the
-# address logic of vb_fft. Every client drives its request from registers,
-# so the valid bits settle with the rest of the request and the select gets a
-# quarter of the period. The valid bit of vb_eq leaves a register with no
-# logic behind it and settles earlier still, because vb_dd writes only in the
-# cycles that vb_eq leaves free and sends its own valid bit on from it.
+# address logic of vb_fft. Every client drives its request from registers
+# through a few gates at most, which leaves the select a fifth of the period.
+# The valid bit of vb_eq leaves a register directly and settles earliest,
+# because vb_dd writes only in the cycles that vb_eq leaves free and forms its
+# own valid bit from it in one gate.
 set settle {
   reset           0.40
   block_in        0.40
