@@ -93,23 +93,50 @@ A branch is included when it passes the lock ratio (see the lock section
 below). When no branch does, all are included. A symbol is good when at least
 one branch passes. ``o_branch_ok`` shows the last symbol's branches.
 
-Over the included branches we sum the four phase energies (33 bits unsigned),
-the CPE correlation and the slope correlation (33 bits signed, each part), the
-TPS metric (33 bits signed) and, for every offset, the integer-offset metric
-(33 bits unsigned). Summing complex correlations weights each branch by its
-signal, and none of these sums can overflow.
+Over the included branches we sum the four phase energies ``E[p]`` (33 bits
+unsigned), the four coherent pilot correlations ``C[p]`` (34 bits signed, each
+part), the CPE correlation and the slope correlation (33 bits signed, each
+part), the TPS metric (33 bits signed) and, for every offset, the
+integer-offset metric (33 bits unsigned). Summing complex correlations weights
+each branch by its signal, and none of these sums can overflow.
 
-* The pilot phase ``p`` is the index of the largest energy. Energies 0 and 1,
-  and 2 and 3, are compared first, then the two winners. The higher index wins
-  only if strictly larger, so ties go to the lower index. The runner-up is the
-  larger of the other pair's winner and the loser of the winning pair, and
-  ``p`` is clear when ``4 * best >= 5 * runner-up`` (35-bit compare).
+* The pilot phase is decided twice and the coherent decision takes precedence.
+  Both use the same search over four values: values 0 and 1, and 2 and 3, are
+  compared first, then the two winners. The higher index wins only if
+  strictly larger, so ties go to the lower index. The runner-up is the larger
+  of the other pair's winner and the loser of the winning pair.
+* The coherent decision searches the magnitudes
+
+  .. code-block:: text
+
+     Q[p] = max(|C[p].re|, |C[p].im|) + (min(|C[p].re|, |C[p].im|) >> 1)
+
+  (35 bits unsigned, between 1 and 1.118 times ``|C[p]|``). Its winner ``pc``
+  is clear when ``Q[pc] >= 2 * Q[runner-up]`` and ``8 * Q[pc] >= E[pc]``.
+* The energy decision searches ``E[p]``. Its winner ``pe`` is clear when
+  ``4 * E[pe] >= 5 * E[runner-up]`` (35-bit compare).
+* The pilot phase ``p`` is ``pc`` and is clear when the coherent winner is
+  clear. Otherwise ``p`` is ``pe`` and is clear when the energy winner is.
 * The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
   ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
   index replaces the best only if strictly larger, so ties go to the most
   negative offset. ``v = j - 8``.
 * The CPE angle ``t`` and the slope angle ``a`` are the angles of the two
   summed correlations, in units of 2π/2^16.
+
+All the compares above are exact. The coherent winner is clear behind an
+echo at a multiple of N/12, where every carrier of a class sees the same gain
+and the energies follow the channel rather than the pilots. Where the
+channel's correlation over 12 carriers is small (an echo near N/24 of similar
+power, or a long dense channel) it is not clear and the energies decide, and
+in those channels the class energies stay balanced.
+
+The phase is used in ``ICFO`` when ``v`` is 0, in ``PHASE`` after the NCO has
+taken ``v``, and for the slip test in ``TRACK``, so every use comes after the
+integer offset is found to be 0 or removed. A symbol measured with an integer
+offset left has no class whose signs line up, its coherent winner is not
+clear, and the energies decide as before. In ``ICFO`` with ``v`` not 0 the
+phase is not used.
 
 The angle of ``(x, y)`` is computed by vectoring on 35-bit signed values. If
 ``x < 0``, ``x`` and ``y`` are negated and ``z = -32,768``, otherwise
@@ -144,11 +171,12 @@ symbol, a measured phase ``p`` different from ``expected`` is a slip of
 ``adjust`` both grow by ``s``, ``o_slip`` pulses, and frame sync is cleared.
 A mismatch whose ``p`` is not clear is no slip, and the symbol counts as bad
 for lock. A symbol that no branch passes is never taken as a slip, because in
-a silent window the four phase energies tie and ``p`` reads 0. An inserted
+a silent window the four classes tie in both decisions and ``p`` reads 0. An inserted
 symbol therefore moves the tag forward by 3.
 
 We need the margin because a deep fade still passes the lock ratio. In 2K at
-0 dB SNR the wrong class has the largest energy on about 3 symbols in 1,000
+0 dB SNR, with the energy decision alone, the wrong class has the largest
+energy on about 3 symbols in 1,000
 (613 of 200,000 in ``make test-py_phase_margin``, 115 at 1 dB), and each of
 them would be a false slip that ends the epoch and moves the tag for good. No
 wrong class won by a quarter in those runs, while at 10 dB SNR the right class
@@ -991,6 +1019,9 @@ Ports
    * - ``i_phase_energy[b]``, ``i_cfo_metric[b]``, ``i_cpe_corr[b]``, ``i_slope_corr[b]``, ``i_tps_metric[b]``, ``i_pilot_quality[b]``, ``i_pilot_power[b]``
      - in
      - Measurement results of ``vb_pilot`` (32 bits each)
+   * - ``i_coherent[b]``
+     - in
+     - Coherent pilot correlations of ``vb_pilot`` (4 × 2 × 33 bits signed)
    * - ``i_cfo_range``, ``i_meas_symbols``
      - in
      - ``ACQ_CTRL`` fields

@@ -165,7 +165,7 @@ until the next extraction starts.
      - Transform-memory client port, reads only. The response must arrive
        ``TM_RD_LAT`` (3) cycles after the request, and no response may come
        without a request (``vb_seq`` routes each response to its reader).
-   * - ``o_phase_energy`` ... ``o_prev_valid``
+   * - ``o_phase_energy`` ... ``o_prev_valid``, ``o_coherent``
      - out
      - Measurement results, see below
    * - ``o_pilot_valid``, ``i_pilot_ready``, ``o_pilot``
@@ -245,7 +245,7 @@ example (131,071, 131,071) turned by 45 degrees saturates the imaginary part.
 Measurement job
 ---------------
 
-The measurement job normalizes every carrier to ``y_k`` and forms five groups
+The measurement job normalizes every carrier to ``y_k`` and forms six groups
 of results. All accumulators start from zero at ``i_start_meas``.
 
 Pilot-phase energy
@@ -266,6 +266,41 @@ class with the largest energy, the lowest index winning a tie, and
 extraction does not look at either. It always uses ``i_ext_phase``, and
 ``vb_seq`` decides what to start it with. An energy sum stays below 2^32
 because one class has at most 569 carriers and ``e_k`` is below 2^22.
+
+Coherent pilot correlation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The class energies follow the channel when an echo lies near a multiple of
+N/12, because every carrier of one class then sees the same gain. We therefore
+also correlate each grid carrier with the grid carrier 12 below it, both taken
+with the reference sign of their own carrier. For every carrier with ``k mod 3
+= 0`` and ``k >= 12`` (both carriers in the band) we form
+
+.. code-block:: text
+
+   g_k.re = (y_k.re * y_(k-12).re + y_k.im * y_(k-12).im + 2^12) >> 13
+   g_k.im = (y_k.im * y_(k-12).re - y_k.re * y_(k-12).im + 2^12) >> 13
+   f_k    = w_k xor w_(k-12)
+
+and add ``g_k`` to ``coherent[(k mod 12) / 3]`` when ``f_k`` is 0, or subtract
+it (each part) when ``f_k`` is 1. Here ``w_k`` is bit ``k mod 32`` of
+reference-sign word ``k / 32``, the same table that the extraction uses, so
+the sum is that of ``a_k conj(a_(k-12))`` with ``a_k = (1 - 2 w_k) y_k``.
+Note that the sign is applied after the rounding. The sign words are read for
+every carrier of the measurement walk, as for the extraction, so the walk and
+its port timing do not change.
+
+The class of the symbol's phase holds scattered pilots only, so its sum is
+about 16/9 times the pilot energy times the channel's frequency correlation
+over 12 carriers. That correlation is 1 for an echo at any multiple of N/12,
+where the energies fail. The other classes hold data and continual pilots and
+sum incoherently, smaller by about the square root of the pair count. A
+common phase, a timing offset or a branch phase cancels in the product.
+With an integer carrier offset the signs do not line up, and no class sums
+coherently.
+
+``|g_k|`` stays below 2^22 in each part and a class has at most 568 pairs
+(142 in 2K), so the 33-bit signed accumulators cannot overflow.
 
 Previous-symbol store
 ~~~~~~~~~~~~~~~~~~~~~
@@ -327,6 +362,9 @@ Results
    * - ``o_phase_best``, ``o_phase_mismatch``
      - 2, 1
      - Largest energy class, and its difference from the descriptor
+   * - ``o_coherent[p]``
+     - 4 × 2 × 33 signed
+     - Signed sum of ``g_k`` over ``k mod 3 = 0``, ``k >= 12`` and ``(k mod 12) / 3 = p``
    * - ``o_cpe_corr``
      - 2 × 32 signed
      - Sum of ``z_k`` over continual pilots
