@@ -101,18 +101,22 @@ integer-offset metric (33 bits unsigned). Summing complex correlations weights
 each branch by its signal, and none of these sums can overflow.
 
 * The pilot phase is decided twice and the coherent decision takes precedence.
-  Both use the same search over four values: values 0 and 1, and 2 and 3, are
-  compared first, then the two winners. The higher index wins only if
-  strictly larger, so ties go to the lower index. The runner-up is the larger
-  of the other pair's winner and the loser of the winning pair.
-* The coherent decision searches the magnitudes
+  Both search four values in the same way: values 0 and 1, and 2 and 3, are
+  compared first, then the two winners. The higher index wins only if it is
+  strictly larger, so ties go to the lower index. The runner-up is the loser
+  of the winning pair if it is strictly larger than the other pair's winner,
+  and that winner otherwise.
+* The coherent decision compares the ratios ``Q[p] / E[p]`` of the magnitudes
 
   .. code-block:: text
 
      Q[p] = max(|C[p].re|, |C[p].im|) + (min(|C[p].re|, |C[p].im|) >> 1)
 
-  (35 bits unsigned, between 1 and 1.118 times ``|C[p]|``). Its winner ``pc``
-  is clear when ``Q[pc] >= 2 * Q[runner-up]`` and ``8 * Q[pc] >= E[pc]``.
+  (35 bits unsigned, between 1 and 1.118 times ``|C[p]|``) to the class
+  energies. No division is done. The ratio of ``a`` is larger than that of
+  ``b`` when ``Q[a] * E[b] > Q[b] * E[a]``, with exact products. The winner
+  ``pc`` is clear when ``Q[pc] * E[r] >= 2 * Q[r] * E[pc]`` for the runner-up
+  ``r`` and ``4 * Q[pc] >= E[pc]``.
 * The energy decision searches ``E[p]``. Its winner ``pe`` is clear when
   ``4 * E[pe] >= 5 * E[runner-up]`` (35-bit compare).
 * The pilot phase ``p`` is ``pc`` and is clear when the coherent winner is
@@ -124,12 +128,15 @@ each branch by its signal, and none of these sums can overflow.
 * The CPE angle ``t`` and the slope angle ``a`` are the angles of the two
   summed correlations, in units of 2π/2^16.
 
-All the compares above are exact. The coherent winner is clear behind an
-echo at a multiple of N/12, where every carrier of a class sees the same gain
-and the energies follow the channel rather than the pilots. Where the
-channel's correlation over 12 carriers is small (an echo near N/24 of similar
-power, or a long dense channel) it is not clear and the energies decide, and
-in those channels the class energies stay balanced.
+The sent class holds scattered pilots only, so its ratio is close to the
+channel's correlation over 12 carriers, which is 1 for an echo at any multiple
+of N/12, and noise of the pilots' own power lowers it to 16/25. A data class
+reaches about the inverse square root of its pair count (1/12 in 2K). Taking the
+ratio rather than ``Q`` alone keeps the decision right when the echo leaves
+the sent class with the least energy. Where the channel's correlation over 12
+carriers is small (an echo near N/24 of similar power, or a long dense
+channel) no class is clear and the energies decide, and in those channels
+the class energies stay balanced.
 
 The phase is used in ``ICFO`` when ``v`` is 0, in ``PHASE`` after the NCO has
 taken ``v``, and for the slip test in ``TRACK``, so every use comes after the
