@@ -117,6 +117,14 @@ package vb_pkg;
     logic signed [CORR_W-1:0] re;
   } corr_t;
 
+  // Coherent pilot correlation of one class
+  localparam int COHERENT_W = 33;
+
+  typedef struct packed {
+    logic signed [COHERENT_W-1:0] im;
+    logic signed [COHERENT_W-1:0] re;
+  } coherent_t;
+
   // Symbol descriptor, one per captured window
   typedef struct packed {
     logic [TAG_W-1:0]          tag;

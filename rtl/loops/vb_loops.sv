@@ -38,6 +38,7 @@ module vb_loops
 
     // Pilot metrics per branch, valid from the measurement hand-off to the ack
     input logic [NUM_BRANCHES-1:0][SP_PHASES-1:0][METRIC_W-1:0] i_phase_energy,
+    input coherent_t [NUM_BRANCHES-1:0][SP_PHASES-1:0] i_coherent,
     input logic [NUM_BRANCHES-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] i_cfo_metric,
     input corr_t [NUM_BRANCHES-1:0] i_cpe_corr,
     input corr_t [NUM_BRANCHES-1:0] i_slope_corr,
@@ -692,6 +693,7 @@ module vb_loops
       .i_start         (meas_start_r),
       .i_clear         (flush_r || !i_run),
       .i_phase_energy  (i_phase_energy),
+      .i_coherent      (i_coherent),
       .i_cfo_metric    (i_cfo_metric),
       .i_cpe_corr      (i_cpe_corr),
       .i_slope_corr    (i_slope_corr),

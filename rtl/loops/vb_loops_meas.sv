@@ -8,11 +8,12 @@
 // fails the floor only when three quarters of its pilots vote, so a branch
 // that steps down in level is taken back after a few symbols. It
 // then sums every metric over those branches (all of them when none
-// passes), picks the strongest pilot phase, flags whether it beats the
-// runner-up by a quarter, picks the strongest integer offset within the range,
-// and turns the summed CPE and slope correlations into angles with one shared
-// CORDIC. Done pulses when every result is valid; results hold until the next
-// start.
+// passes), picks the pilot phase, picks the strongest integer offset within
+// the range, and turns the summed CPE and slope correlations into angles with
+// one shared CORDIC. The phase is the class with the largest coherent pilot
+// correlation when that one is clear, and the class with the largest energy
+// otherwise. Done pulses when every result is valid; results hold until the
+// next start.
 module vb_loops_meas
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -24,18 +25,19 @@ module vb_loops_meas
     input logic i_start,
     input logic i_clear,
 
-    input logic  [NUM_BRANCHES-1:0][  SP_PHASES-1:0][METRIC_W-1:0] i_phase_energy,
-    input logic  [NUM_BRANCHES-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] i_cfo_metric,
-    input corr_t [NUM_BRANCHES-1:0]                                i_cpe_corr,
-    input corr_t [NUM_BRANCHES-1:0]                                i_slope_corr,
-    input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_tps_metric,
-    input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_quality,
-    input logic  [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_power,
-    input logic  [NUM_BRANCHES-1:0][ CP_COUNT_W-1:0]               i_pilot_votes,
-    input logic  [NUM_BRANCHES-1:0][ CP_COUNT_W-1:0]               i_pilot_count,
-    input logic  [            15:0]                                i_lock_thresh,
-    input logic  [             3:0]                                i_lock_vote,
-    input logic  [             3:0]                                i_cfo_range,
+    input logic      [NUM_BRANCHES-1:0][  SP_PHASES-1:0][METRIC_W-1:0] i_phase_energy,
+    input coherent_t [NUM_BRANCHES-1:0][  SP_PHASES-1:0]               i_coherent,
+    input logic      [NUM_BRANCHES-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] i_cfo_metric,
+    input corr_t     [NUM_BRANCHES-1:0]                                i_cpe_corr,
+    input corr_t     [NUM_BRANCHES-1:0]                                i_slope_corr,
+    input logic      [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_tps_metric,
+    input logic      [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_quality,
+    input logic      [NUM_BRANCHES-1:0][   METRIC_W-1:0]               i_pilot_power,
+    input logic      [NUM_BRANCHES-1:0][ CP_COUNT_W-1:0]               i_pilot_votes,
+    input logic      [NUM_BRANCHES-1:0][ CP_COUNT_W-1:0]               i_pilot_count,
+    input logic      [            15:0]                                i_lock_thresh,
+    input logic      [             3:0]                                i_lock_vote,
+    input logic      [             3:0]                                i_cfo_range,
 
     output logic                           o_done,
     output logic        [NUM_BRANCHES-1:0] o_branch_ok,
@@ -63,6 +65,31 @@ module vb_loops_meas
   localparam int FLOOR_SHIFT = 4;
   localparam int FLOOR_W = METRIC_W + FLOOR_SHIFT;
   localparam int MARGIN_W = SUM_W + 3;
+
+  // A coherent winner is clear at twice the runner-up's ratio of magnitude to
+  // energy and a ratio of at least a quarter
+  localparam int COHERENT_SUM_W = COHERENT_W + 1;
+  localparam int MAGNITUDE_W = COHERENT_SUM_W + 1;
+  localparam int FACTOR_W = MAGNITUDE_W + 1;
+  localparam int ENERGY_LOW_W = (SUM_W + 1) / 2;
+  localparam int ENERGY_HIGH_W = SUM_W - ENERGY_LOW_W;
+  localparam int CROSS_W = FACTOR_W + SUM_W;
+  localparam int FLOOR_RATIO_W = MAGNITUDE_W + 2;
+
+  // Steps of the ratio search. A compare issued at one step has its result four
+  // steps later, and each compare needs the one before it.
+  localparam int STEP_W = 5;
+  localparam logic [STEP_W-1:0] STEP_PAIR_0 = 5'd1;
+  localparam logic [STEP_W-1:0] STEP_PAIR_1 = 5'd2;
+  localparam logic [STEP_W-1:0] STEP_PAIR_0_DONE = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_PAIR_1_DONE = 5'd6;
+  localparam logic [STEP_W-1:0] STEP_WINNER = 5'd7;
+  localparam logic [STEP_W-1:0] STEP_WINNER_DONE = 5'd11;
+  localparam logic [STEP_W-1:0] STEP_RUNNER = 5'd12;
+  localparam logic [STEP_W-1:0] STEP_FLOOR = 5'd13;
+  localparam logic [STEP_W-1:0] STEP_RUNNER_DONE = 5'd16;
+  localparam logic [STEP_W-1:0] STEP_MARGIN = 5'd17;
+  localparam logic [STEP_W-1:0] STEP_LAST = 5'd21;
 
   // VOTE is in sixteenths of the continual pilots
   localparam int VOTE_W = 4;
@@ -139,7 +166,29 @@ module vb_loops_meas
   logic [NUM_BRANCHES-1:0] step_vote_ok;
   logic [1:0][SUM_W-1:0] pair_low_r;
   logic [SUM_W-1:0] phase_top_r, phase_second_r;
-  logic phase_clear_r;
+  logic phase_clear_r, phase_clear_nxt;
+  logic [1:0] energy_best_r;
+  logic energy_clear_r;
+
+  // Coherent decision, free running behind the branch sums
+  logic [SP_PHASES-1:0][COHERENT_SUM_W-1:0] coherent_re_nxt, coherent_im_nxt;
+  logic [SP_PHASES-1:0][COHERENT_SUM_W-1:0] coherent_re_r, coherent_im_r;
+  logic [SP_PHASES-1:0][COHERENT_SUM_W-1:0] coherent_abs_re_r, coherent_abs_im_r;
+  logic [SP_PHASES-1:0][MAGNITUDE_W-1:0] magnitude_r;
+  logic [STEP_W-1:0] step_r;
+  logic [1:0] left_index, right_index;
+  logic [MAGNITUDE_W-1:0] left_magnitude_r;
+  logic [FACTOR_W-1:0] right_magnitude_r;
+  logic [SUM_W-1:0] left_energy_r, right_energy_r;
+  logic [FACTOR_W+ENERGY_LOW_W-1:0] left_low_r, right_low_r;
+  logic [FACTOR_W+ENERGY_HIGH_W-1:0] left_high_r, right_high_r;
+  logic [CROSS_W-1:0] left_cross_r, right_cross_r;
+  logic left_greater_r, left_at_least_r;
+  logic [1:0][1:0] ratio_winner_r, ratio_loser_r;
+  logic [1:0] runner_low_r, runner_other_r, runner_r;
+  logic coherent_floor_r;
+  logic [1:0] coherent_best_r;
+  logic coherent_clear_r;
 
   assign cfo_range = (i_cfo_range > RANGE_MAX) ? RANGE_MAX : i_cfo_range;
 
@@ -152,17 +201,21 @@ module vb_loops_meas
 
   // Branch sums
   always_comb begin
-    energy_nxt   = '0;
-    cpe_re_nxt   = '0;
-    cpe_im_nxt   = '0;
+    energy_nxt = '0;
+    coherent_re_nxt = '0;
+    coherent_im_nxt = '0;
+    cpe_re_nxt = '0;
+    cpe_im_nxt = '0;
     slope_re_nxt = '0;
     slope_im_nxt = '0;
-    tps_sum_nxt  = '0;
+    tps_sum_nxt = '0;
     scan_sum_nxt = '0;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (include_r[b]) begin
         for (int p = 0; p < SP_PHASES; p++) begin
           energy_nxt[p] = energy_nxt[p] + SUM_W'(i_phase_energy[b][p]);
+          coherent_re_nxt[p] = coherent_re_nxt[p] + COHERENT_SUM_W'(i_coherent[b][p].re);
+          coherent_im_nxt[p] = coherent_im_nxt[p] + COHERENT_SUM_W'(i_coherent[b][p].im);
         end
         cpe_re_nxt   = cpe_re_nxt + XY_W'(i_cpe_corr[b].re);
         cpe_im_nxt   = cpe_im_nxt + XY_W'(i_cpe_corr[b].im);
@@ -182,6 +235,7 @@ module vb_loops_meas
     include_nxt = include_r;
     good_nxt = good_r;
     phase_best_nxt = phase_best_r;
+    phase_clear_nxt = phase_clear_r;
     scan_idx_nxt = scan_idx_r;
     scan_last_nxt = scan_last_r;
     scan_feed_nxt = 1'b0;
@@ -219,7 +273,6 @@ module vb_loops_meas
       M_SUM: state_nxt = M_PHASE_PAIR;
       M_PHASE_PAIR: state_nxt = M_PHASE_BEST;
       M_PHASE_BEST: begin
-        phase_best_nxt = (pair_val_r[1] > pair_val_r[0]) ? pair_idx_r[1] : pair_idx_r[0];
         scan_feed_nxt = 1'b1;
         state_nxt = M_SCAN;
       end
@@ -257,6 +310,8 @@ module vb_loops_meas
       M_SLOPE: begin
         if (cordic_done) begin
           slope_angle_nxt = cordic_angle;
+          phase_best_nxt = coherent_clear_r ? coherent_best_r : energy_best_r;
+          phase_clear_nxt = coherent_clear_r || energy_clear_r;
           done_nxt = 1'b1;
           state_nxt = M_IDLE;
         end
@@ -274,6 +329,7 @@ module vb_loops_meas
       include_r <= '0;
       good_r <= 1'b0;
       phase_best_r <= '0;
+      phase_clear_r <= 1'b0;
       scan_idx_r <= '0;
       scan_last_r <= '0;
       scan_feed_r <= 1'b0;
@@ -288,6 +344,7 @@ module vb_loops_meas
       include_r <= include_nxt;
       good_r <= good_nxt;
       phase_best_r <= phase_best_nxt;
+      phase_clear_r <= phase_clear_nxt;
       scan_idx_r <= scan_idx_nxt;
       scan_last_r <= scan_last_nxt;
       scan_feed_r <= scan_feed_nxt;
@@ -348,12 +405,14 @@ module vb_loops_meas
   // Datapath registers qualified by the state above
   always_ff @(posedge i_clk) begin
     if (state_r == M_SUM) begin
-      energy_r   <= energy_nxt;
-      cpe_re_r   <= cpe_re_nxt;
-      cpe_im_r   <= cpe_im_nxt;
+      energy_r <= energy_nxt;
+      coherent_re_r <= coherent_re_nxt;
+      coherent_im_r <= coherent_im_nxt;
+      cpe_re_r <= cpe_re_nxt;
+      cpe_im_r <= cpe_im_nxt;
       slope_re_r <= slope_re_nxt;
       slope_im_r <= slope_im_nxt;
-      tps_sum_r  <= tps_sum_nxt;
+      tps_sum_r <= tps_sum_nxt;
     end
     for (int pair = 0; pair < 2; pair++) begin
       if (energy_r[2*pair+1] > energy_r[2*pair]) begin
@@ -369,6 +428,7 @@ module vb_loops_meas
 
     // Phase margin, best times 4 against the runner-up times 5
     if (state_r == M_PHASE_BEST) begin
+      energy_best_r <= (pair_val_r[1] > pair_val_r[0]) ? pair_idx_r[1] : pair_idx_r[0];
       if (pair_val_r[1] > pair_val_r[0]) begin
         phase_top_r <= pair_val_r[1];
         phase_second_r <= (pair_low_r[1] > pair_val_r[0]) ? pair_low_r[1] : pair_val_r[0];
@@ -377,7 +437,7 @@ module vb_loops_meas
         phase_second_r <= (pair_low_r[0] > pair_val_r[1]) ? pair_low_r[0] : pair_val_r[1];
       end
     end
-    phase_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
+    energy_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
         (MARGIN_W'(phase_second_r) << 2) + MARGIN_W'(phase_second_r);
     scan_sum_r <= scan_sum_nxt;
     scan_pos_r <= scan_idx_r;
@@ -387,6 +447,109 @@ module vb_loops_meas
     cordic_y_r <= cordic_y_nxt;
     cpe_angle_r <= cpe_angle_nxt;
     slope_angle_r <= slope_angle_nxt;
+  end
+
+  function automatic logic [COHERENT_SUM_W-1:0] absolute_sum(logic [COHERENT_SUM_W-1:0] value);
+    return value[COHERENT_SUM_W-1] ? -value : value;
+  endfunction
+
+  // Coherent magnitudes, max(|re|, |im|) + min(|re|, |im|) / 2, ready two
+  // cycles after the branch sums
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < SP_PHASES; p++) begin
+      coherent_abs_re_r[p] <= absolute_sum(coherent_re_r[p]);
+      coherent_abs_im_r[p] <= absolute_sum(coherent_im_r[p]);
+      if (coherent_abs_re_r[p] >= coherent_abs_im_r[p]) begin
+        magnitude_r[p] <= MAGNITUDE_W'(coherent_abs_re_r[p]) + MAGNITUDE_W'(coherent_abs_im_r[p] >> 1);
+      end else begin
+        magnitude_r[p] <= MAGNITUDE_W'(coherent_abs_im_r[p]) + MAGNITUDE_W'(coherent_abs_re_r[p] >> 1);
+      end
+    end
+  end
+
+  // Ratio search, Q[a] * E[b] against Q[b] * E[a] on one shared compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+    end else if (state_r == M_PHASE_BEST) begin
+      step_r <= STEP_PAIR_0;
+    end else if (step_r == STEP_LAST) begin
+      step_r <= '0;
+    end else if (step_r != '0) begin
+      step_r <= step_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    case (step_r)
+      STEP_PAIR_0: begin
+        left_index  = 2'd1;
+        right_index = 2'd0;
+      end
+      STEP_PAIR_1: begin
+        left_index  = 2'd3;
+        right_index = 2'd2;
+      end
+      STEP_WINNER: begin
+        left_index  = ratio_winner_r[1];
+        right_index = ratio_winner_r[0];
+      end
+      STEP_RUNNER: begin
+        left_index  = runner_low_r;
+        right_index = runner_other_r;
+      end
+      default: begin
+        left_index  = coherent_best_r;
+        right_index = runner_r;
+      end
+    endcase
+  end
+
+  // Operands, split products, cross products, compare
+  always_ff @(posedge i_clk) begin
+    left_magnitude_r <= magnitude_r[left_index];
+    left_energy_r <= energy_r[left_index];
+    right_energy_r <= energy_r[right_index];
+    right_magnitude_r <= (step_r == STEP_MARGIN) ? {magnitude_r[right_index], 1'b0} :
+        FACTOR_W'(magnitude_r[right_index]);
+
+    left_low_r <= FACTOR_W'(left_magnitude_r) * right_energy_r[ENERGY_LOW_W-1:0];
+    left_high_r <= FACTOR_W'(left_magnitude_r) * right_energy_r[SUM_W-1:ENERGY_LOW_W];
+    right_low_r <= right_magnitude_r * left_energy_r[ENERGY_LOW_W-1:0];
+    right_high_r <= right_magnitude_r * left_energy_r[SUM_W-1:ENERGY_LOW_W];
+
+    left_cross_r <= (CROSS_W'(left_high_r) << ENERGY_LOW_W) + CROSS_W'(left_low_r);
+    right_cross_r <= (CROSS_W'(right_high_r) << ENERGY_LOW_W) + CROSS_W'(right_low_r);
+
+    left_greater_r <= left_cross_r > right_cross_r;
+    left_at_least_r <= left_cross_r >= right_cross_r;
+  end
+
+  // Results of the compares
+  always_ff @(posedge i_clk) begin
+    if (step_r == STEP_PAIR_0_DONE) begin
+      ratio_winner_r[0] <= left_greater_r ? 2'd1 : 2'd0;
+      ratio_loser_r[0]  <= left_greater_r ? 2'd0 : 2'd1;
+    end
+    if (step_r == STEP_PAIR_1_DONE) begin
+      ratio_winner_r[1] <= left_greater_r ? 2'd3 : 2'd2;
+      ratio_loser_r[1]  <= left_greater_r ? 2'd2 : 2'd3;
+    end
+    if (step_r == STEP_WINNER_DONE) begin
+      coherent_best_r <= left_greater_r ? ratio_winner_r[1] : ratio_winner_r[0];
+      runner_low_r    <= left_greater_r ? ratio_loser_r[1] : ratio_loser_r[0];
+      runner_other_r  <= left_greater_r ? ratio_winner_r[0] : ratio_winner_r[1];
+    end
+    if (step_r == STEP_FLOOR) begin
+      coherent_floor_r <= (FLOOR_RATIO_W'(magnitude_r[coherent_best_r]) << 2) >=
+          FLOOR_RATIO_W'(energy_r[coherent_best_r]);
+    end
+    if (step_r == STEP_RUNNER_DONE) begin
+      runner_r <= left_greater_r ? runner_low_r : runner_other_r;
+    end
+    if (step_r == STEP_LAST) begin
+      coherent_clear_r <= left_at_least_r && coherent_floor_r;
+    end
   end
 
   vb_loops_cordic #(
@@ -425,6 +588,10 @@ module vb_loops_meas
       {1'b0, cfo_range}
   )))
   else $error("vb_loops_meas: integer offset %0d outside the range", o_integer_offset);
+
+  ap_coherent_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_nxt |-> (step_r == '0))
+  else $error("vb_loops_meas: coherent phase decision not finished at the done pulse");
 
   ap_clear_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (power_avg_r == '0))

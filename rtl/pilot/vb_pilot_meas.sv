@@ -6,8 +6,10 @@
 // The previous value is first rotated by the window-move ramp, then the
 // products feed the phase-energy, common-phase, band-half, TPS and
 // integer-offset accumulators, and the continual-pilot energy is summed for
-// the lock ratio. i_finish starts a short sequence that turns the accumulators
-// into the job's results and ends with o_results_ready.
+// the lock ratio. Every grid carrier is also correlated with the grid carrier
+// 12 below it, both taken with their reference signs, per pilot class. i_finish
+// starts a short sequence that turns the accumulators into the job's results
+// and ends with o_results_ready.
 module vb_pilot_meas
   import vb_pkg::*;
   import vb_pilot_pkg::*;
@@ -31,6 +33,7 @@ module vb_pilot_meas
     input  logic         [            1:0]               i_expected_phase,
     output logic                                         o_last_done,
     output logic         [            3:0][ENERGY_W-1:0] o_phase_energy,
+    output coherent_t    [            3:0]               o_coherent,
     output logic         [            1:0]               o_phase_best,
     output logic                                         o_phase_mismatch,
     output corr_t                                        o_cpe_corr,
@@ -48,6 +51,8 @@ module vb_pilot_meas
   localparam int SLOPE_PRODUCT_W = 2 * SLOPE_IN_W;
   localparam int SLOPE_SHIFT_W = $clog2(CORR_W);
   localparam int FINISH_STEPS = 4;
+  localparam int PAIR_SPACING = SP_SPACING;
+  localparam int GRID_LAG = SP_SPACING / 3;
 
   // The accumulators see a carrier ACC_STAGE cycles after the walker issued it
   localparam int ACC_STAGE = 10;
@@ -95,6 +100,26 @@ module vb_pilot_meas
   logic signed  [            Z_W-1:0]               z_re_r;
   logic signed  [            Z_W-1:0]               z_im_r;
   logic         [            Z_W-1:0]               energy_r;
+
+  // Coherent pilot correlation
+  cplx18_t      [       GRID_LAG-1:0]               grid_value_r;
+  logic         [       GRID_LAG-1:0]               grid_sign_r;
+  logic                                             pair_7;
+  logic                                             pair_8_r;
+  logic                                             pair_9_r;
+  logic                                             pair_10_r;
+  logic                                             flip_8_r;
+  logic                                             flip_9_r;
+  logic                                             flip_10_r;
+  logic signed  [      PRODUCT_W-1:0]               cr_pr;
+  logic signed  [      PRODUCT_W-1:0]               ci_pi;
+  logic signed  [      PRODUCT_W-1:0]               ci_pr;
+  logic signed  [      PRODUCT_W-1:0]               cr_pi;
+  logic signed  [          SUM_W-1:0]               pair_re_sum;
+  logic signed  [          SUM_W-1:0]               pair_im_sum;
+  logic signed  [            Z_W-1:0]               pair_re_r;
+  logic signed  [            Z_W-1:0]               pair_im_r;
+  coherent_t    [                3:0]               coherent_acc_r;
 
   // Per-pilot vote
   logic signed  [      PRODUCT_W-1:0]               pr_pr;
@@ -249,6 +274,69 @@ module vb_pilot_meas
     acc_tag_r <= tag_9_r;
   end
 
+  // Grid carriers of the last 12 carriers, newest first
+  always_ff @(posedge i_clk) begin
+    if (valid_7_r && tag_7_r.on_grid) begin
+      grid_value_r <= {grid_value_r[GRID_LAG-2:0], value_7_r};
+      grid_sign_r  <= {grid_sign_r[GRID_LAG-2:0], tag_7_r.sign};
+    end
+  end
+
+  assign pair_7 = valid_7_r && tag_7_r.on_grid &&
+      (tag_7_r.carrier >= CARRIER_W'(unsigned'(PAIR_SPACING)));
+
+  // Products with the grid carrier 12 below, two stages each
+  vb_pilot_mult u_cr_pr (
+      .i_clk    (i_clk),
+      .i_a      (value_7_r.re),
+      .i_b      (grid_value_r[GRID_LAG-1].re),
+      .o_product(cr_pr)
+  );
+
+  vb_pilot_mult u_ci_pi (
+      .i_clk    (i_clk),
+      .i_a      (value_7_r.im),
+      .i_b      (grid_value_r[GRID_LAG-1].im),
+      .o_product(ci_pi)
+  );
+
+  vb_pilot_mult u_ci_pr (
+      .i_clk    (i_clk),
+      .i_a      (value_7_r.im),
+      .i_b      (grid_value_r[GRID_LAG-1].re),
+      .o_product(ci_pr)
+  );
+
+  vb_pilot_mult u_cr_pi (
+      .i_clk    (i_clk),
+      .i_a      (value_7_r.re),
+      .i_b      (grid_value_r[GRID_LAG-1].im),
+      .o_product(cr_pi)
+  );
+
+  assign pair_re_sum = SUM_W'(cr_pr) + SUM_W'(ci_pi) + SUM_W'(1 << (Z_SHIFT - 1));
+  assign pair_im_sum = SUM_W'(ci_pr) - SUM_W'(cr_pi) + SUM_W'(1 << (Z_SHIFT - 1));
+
+  always_ff @(posedge i_clk) begin
+    pair_re_r <= Z_W'(pair_re_sum >>> Z_SHIFT);
+    pair_im_r <= Z_W'(pair_im_sum >>> Z_SHIFT);
+    flip_8_r  <= tag_7_r.sign ^ grid_sign_r[GRID_LAG-1];
+    flip_9_r  <= flip_8_r;
+    flip_10_r <= flip_9_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_8_r  <= 1'b0;
+      pair_9_r  <= 1'b0;
+      pair_10_r <= 1'b0;
+    end else begin
+      pair_8_r  <= pair_7;
+      pair_9_r  <= pair_8_r;
+      pair_10_r <= pair_9_r;
+    end
+  end
+
   // Continual-pilot flags from eight carriers ahead of the accumulators to
   // eight behind. Bit i belongs to the carrier i + 1 cycles behind the walker.
   always_ff @(posedge i_clk) begin
@@ -284,17 +372,27 @@ module vb_pilot_meas
   // Accumulators
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
-      energy_acc_r <= '0;
-      cpe_acc_r    <= '0;
-      power_acc_r  <= '0;
-      tps_acc_r    <= '0;
-      cfo_acc_r    <= '0;
-      upper_acc_r  <= '0;
-      lower_acc_r  <= '0;
+      energy_acc_r   <= '0;
+      coherent_acc_r <= '0;
+      cpe_acc_r      <= '0;
+      power_acc_r    <= '0;
+      tps_acc_r      <= '0;
+      cfo_acc_r      <= '0;
+      upper_acc_r    <= '0;
+      lower_acc_r    <= '0;
     end else begin
       if (acc_valid_r && acc_tag_r.on_grid) begin
         energy_acc_r[acc_tag_r.offset_class] <=
           energy_acc_r[acc_tag_r.offset_class] + ENERGY_W'(energy_r);
+      end
+      // The reference signs differ, so the pair is subtracted
+      if (pair_10_r) begin
+        coherent_acc_r[acc_tag_r.offset_class].re <=
+          coherent_acc_r[acc_tag_r.offset_class].re +
+          (COHERENT_W'(pair_re_r) ^ {COHERENT_W{flip_10_r}}) + COHERENT_W'(flip_10_r);
+        coherent_acc_r[acc_tag_r.offset_class].im <=
+          coherent_acc_r[acc_tag_r.offset_class].im +
+          (COHERENT_W'(pair_im_r) ^ {COHERENT_W{flip_10_r}}) + COHERENT_W'(flip_10_r);
       end
       if (acc_valid_r && acc_tag_r.continual) begin
         cpe_acc_r.re <= cpe_acc_r.re + CORR_W'(z_re_r);
@@ -516,6 +614,7 @@ module vb_pilot_meas
   assign o_pilots         = pilots_r;
   assign o_last_done      = done_valid_r && done_last_r;
   assign o_phase_energy   = energy_acc_r;
+  assign o_coherent       = coherent_acc_r;
   assign o_phase_best     = best_r;
   assign o_phase_mismatch = mismatch_r;
   assign o_cpe_corr       = cpe_acc_r;
@@ -535,6 +634,10 @@ module vb_pilot_meas
   ap_window_in_store :
   assert property (acc_valid_r && (cp_window != '0) |-> acc_tag_r.in_store)
   else $error("vb_pilot_meas: carrier %0d near a continual pilot is not stored", acc_tag_r.carrier);
+
+  ap_pair_in_step :
+  assert property (pair_10_r |-> acc_valid_r && acc_tag_r.on_grid)
+  else $error("vb_pilot_meas: coherent pair out of step with the accumulators");
 
   ap_tps_in_store :
   assert property (i_valid_6 && i_active && i_tag_6.tps |-> i_tag_6.in_store)

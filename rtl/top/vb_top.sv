@@ -182,6 +182,7 @@ module vb_top
 
   // Pilot metrics
   logic [NUM_BRANCHES-1:0][SP_PHASES-1:0][31:0] phase_energy;
+  coherent_t [NUM_BRANCHES-1:0][SP_PHASES-1:0] coherent;
   logic [NUM_BRANCHES-1:0][16:0][31:0] cfo_metric;
   corr_t [NUM_BRANCHES-1:0] cpe_corr;
   corr_t [NUM_BRANCHES-1:0] slope_corr;
@@ -483,6 +484,7 @@ module vb_top
       .o_meas_desc      (loops_meas_desc),
       .o_flush          (flush),
       .i_phase_energy   (phase_energy),
+      .i_coherent       (coherent),
       .i_cfo_metric     (cfo_metric),
       .i_cpe_corr       (cpe_corr),
       .i_slope_corr     (slope_corr),
@@ -814,6 +816,7 @@ module vb_top
         .o_tm_req        (pilot_tm_req[branch]),
         .i_tm_rsp        (pilot_tm_rsp[branch]),
         .o_phase_energy  (pilot_energy),
+        .o_coherent      (coherent[branch]),
         .o_phase_best    (phase_best),
         .o_phase_mismatch(phase_mismatch),
         .o_cpe_corr      (pilot_cpe_corr),

@@ -50,6 +50,7 @@ module tb_loops;
   sym_desc_t ack_desc;
   logic flush;
   logic [NB-1:0][SP_PHASES-1:0][METRIC_W-1:0] phase_energy;
+  coherent_t [NB-1:0][SP_PHASES-1:0] coherent;
   logic [NB-1:0][CFO_OFFSETS-1:0][METRIC_W-1:0] cfo_metric;
   corr_t [NB-1:0] cpe_corr;
   corr_t [NB-1:0] slope_corr;
@@ -106,6 +107,7 @@ module tb_loops;
       .o_meas_desc      (ack_desc),
       .o_flush          (flush),
       .i_phase_energy   (phase_energy),
+      .i_coherent       (coherent),
       .i_cfo_metric     (cfo_metric),
       .i_cpe_corr       (cpe_corr),
       .i_slope_corr     (slope_corr),
@@ -215,6 +217,11 @@ module tb_loops;
   int narrow_seen;
   bit narrow_now;
   bit narrow_then_low;
+  int echo_requests;
+  int echo_seen;
+  bit echo_now;
+  bit echo_acquire;
+  int coherent_clear_drawn;
   int drop_requests;
   int drops_done;
   int skip_requests;
@@ -353,14 +360,27 @@ module tb_loops;
     return shift;
   endfunction
 
+  function automatic coherent_t polar(real magnitude, real angle);
+    coherent_t value;
+    value.re = COHERENT_W'($rtoi(magnitude * $cos(angle)));
+    value.im = COHERENT_W'($rtoi(magnitude * $sin(angle)));
+    return value;
+  endfunction
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * $itor($urandom_range(1_000_000, 0)) / 1_000_000.0;
+  endfunction
+
   function automatic void set_metrics(int index);
-    int phase = (index + phase_base) % 4;
-    int decoy = (phase + $urandom_range(3, 1)) % 4;
-    int frame = index / SYMBOLS_PER_FRAME;
-    int position = index % SYMBOLS_PER_FRAME;
-    bit tps_bit = frame_bits[frame%2][position];
-    int applied = (int'(cfo) + (carrier_step / 2)) >>> (PHASE_W - log2n);
-    int residual = integer_offset - applied;
+    int  phase = (index + phase_base) % 4;
+    int  decoy = (phase + $urandom_range(3, 1)) % 4;
+    int  coherent_mode;
+    real common_angle = uniform(-3.14159265, 3.14159265);
+    int  frame = index / SYMBOLS_PER_FRAME;
+    int  position = index % SYMBOLS_PER_FRAME;
+    bit  tps_bit = frame_bits[frame%2][position];
+    int  applied = (int'(cfo) + (carrier_step / 2)) >>> (PHASE_W - log2n);
+    int  residual = integer_offset - applied;
     // A wrong phase that wins by less than a quarter is neither a slip nor a good symbol
     narrow_now = tracking && !quality_low && (narrow_requests > 0);
     if (narrow_now) begin
@@ -368,8 +388,26 @@ module tb_loops;
       if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
     end
     vote_off_wanted = ($unsigned($random(vote_seed)) % 4 == 0);
+
+    // Behind an echo at N/12 a wrong class has the largest energy by far, and
+    // only the coherent correlation shows the sent phase
+    echo_now = !quality_low && !narrow_now && (echo_acquire || (tracking && echo_requests > 0));
+    if (echo_now && tracking && !echo_acquire) echo_requests--;
+
+    // Coherent correlation clear on the sent phase (1), on a decoy whose ratio
+    // to its class energy beats the rest twice over but stays below a quarter
+    // (2), on a decoy that beats the sent phase by less than twice (3), or with
+    // no class standing out (0). Signs do not line up while an integer offset
+    // is left.
+    if (narrow_now) coherent_mode = (narrow_requests % 2 == 0) ? 2 : 3;
+    else if (quality_low || residual != 0) coherent_mode = 0;
+    else if (echo_now) coherent_mode = 1;
+    else coherent_mode = $urandom_range(1, 0);
+    if (coherent_mode == 1) coherent_clear_drawn++;
+
     for (int b = 0; b < NB; b++) begin
       bit dead = (b == 1) && dead_branch;
+      logic [SP_PHASES-1:0][METRIC_W-1:0] energy;
       real angle = $itor($urandom_range(4000, 0) - 2000) * 3.14159265 / 32768.0;
       real slope_angle = $itor(
           tracking ? $urandom_range(600, 0) - 300 : slope_acq
@@ -395,19 +433,55 @@ module tb_loops;
       // the phase pick if the sums ever take the previous symbol's branches
       for (int p = 0; p < SP_PHASES; p++) begin
         if (narrow_now && !dead && (p == phase || p == decoy)) begin
-          phase_energy[b][p] <= (p == phase) ? METRIC_W'(1_600_000) :
+          energy[p] = (p == phase) ? METRIC_W'(1_600_000) :
               METRIC_W'($urandom_range(1_900_000, 1_700_000));
+        end else if (echo_now && !dead && p == phase) begin
+          // The echo leaves the sent class the weakest
+          energy[p] = METRIC_W'($urandom_range(300_000, 150_000));
         end else if (p == phase && !dead) begin
-          phase_energy[b][p] <= METRIC_W'($urandom_range(2_000_000, 1_500_000));
+          energy[p] = METRIC_W'($urandom_range(2_000_000, 1_500_000));
         end else if (dead && !quality_low && p == decoy) begin
-          phase_energy[b][p] <= METRIC_W'($urandom_range(3_500_000, 3_000_000));
+          energy[p] = METRIC_W'($urandom_range(3_500_000, 3_000_000));
         end else if (quality_low && tracking && p == decoy) begin
           // A tracked symbol that no branch passes shows a wrong phase, which
           // must not be taken as a slip
-          phase_energy[b][p] <= METRIC_W'($urandom_range(3_500_000, 3_000_000));
+          energy[p] = METRIC_W'($urandom_range(3_500_000, 3_000_000));
+        end else if (echo_now && !dead && p == decoy) begin
+          energy[p] = METRIC_W'($urandom_range(3_500_000, 3_000_000));
         end else begin
-          phase_energy[b][p] <= METRIC_W'($urandom_range(900_000, 0));
+          energy[p] = METRIC_W'($urandom_range(900_000, 0));
         end
+      end
+      phase_energy[b] <= energy;
+
+      // A dead branch shows a strong coherent decoy too, which must stay out
+      // of the sums
+      for (int p = 0; p < SP_PHASES; p++) begin
+        real share;
+        real coherent_angle;
+        coherent_angle = uniform(-3.14159265, 3.14159265);
+        if (dead && !quality_low && p == decoy) begin
+          share = 0.9;
+        end else if (!dead && coherent_mode == 1 && p == phase) begin
+          share = uniform(0.6, 0.9);
+          coherent_angle = common_angle;
+        end else if (!dead && coherent_mode == 2 && p == decoy) begin
+          share = 1.0 / 12.0;
+          coherent_angle = common_angle;
+        end else if (!dead && coherent_mode == 3 && p == decoy) begin
+          share = 0.5;
+          coherent_angle = common_angle;
+        end else if (!dead && coherent_mode == 3 && p == phase) begin
+          share = 0.4;
+          coherent_angle = common_angle;
+        end else if (!dead && echo_now && p == decoy) begin
+          share = uniform(0.04, 0.05);
+        end else if (coherent_mode == 2) begin
+          share = uniform(0.0, 0.01);
+        end else begin
+          share = uniform(0.0, 0.05);
+        end
+        coherent[b][p] <= polar($itor(energy[p]) * share, coherent_angle);
       end
       for (int o = 0; o < CFO_OFFSETS; o++) begin
         cfo_metric[b][o] <= (o == CFO_RANGE_MAX + residual && !dead) ? METRIC_W
@@ -768,6 +842,7 @@ module tb_loops;
         good_now = 0;
         good_now = |pass_now && !narrow_now;
         if (narrow_now && |pass_now) narrow_seen++;
+        if (echo_now && |pass_now) echo_seen++;
         if (branch_ok != pass_now) begin
           $fatal(1, "branch_ok %b, model %b, quality %p power %p recent %p votes %p pilots %p VOTE %0d",
                  branch_ok, pass_now, quality, power, power_recent, votes, pilots, lock_vote);
@@ -1058,6 +1133,10 @@ module tb_loops;
     narrow_requests = 0;
     narrow_seen = 0;
     narrow_then_low = 0;
+    echo_requests = 0;
+    echo_seen = 0;
+    echo_acquire = 0;
+    coherent_clear_drawn = 0;
     foreach (power_bits[b]) begin
       power_bits[b] = $urandom_range(28, 8);
       power_recent[b] = 0;
@@ -1138,7 +1217,14 @@ module tb_loops;
     wait_kept(6);
     if (slips_seen != 2) $fatal(1, "narrow phase win taken as a slip");
     if (narrow_seen != 3) $fatal(1, "%0d narrow phase wins judged", narrow_seen);
-    wait_kept(90);
+    wait_kept(20);
+
+    // Six symbols behind an echo at N/12, where a wrong class has the most energy
+    echo_requests = 6;
+    wait_kept(8);
+    if (slips_seen != 2) $fatal(1, "phase taken from the energies behind an echo at N/12");
+    if (echo_seen != 6) $fatal(1, "%0d symbols behind an echo judged", echo_seen);
+    wait_kept(70);
 
     // Lock loss and a new acquisition; sync now in an even frame. Three narrow
     // phase wins lead the bad run, so lock falls five symbols after them.
@@ -1177,8 +1263,14 @@ module tb_loops;
     @(posedge clk);
     if (acq_state != ACQ_DETECT) $fatal(1, "acquisition did not restart after reset");
     resets_done++;
+
+    // This acquisition and its first tracked symbols sit behind an echo at N/12
+    echo_acquire = 1;
     acquire(2 * SYMBOLS_PER_FRAME * 7 - 8, 0, 2);
-    wait_kept(100);
+    wait_kept(10);
+    echo_acquire = 0;
+    if (echo_seen < 12) $fatal(1, "acquisition behind an echo not reached");
+    wait_kept(90);
 
     // Second lock loss, then 8K with a 1/16 guard, sync on the inverted word
     quality_low = 1;
@@ -1237,6 +1329,8 @@ module tb_loops;
     $display("loops: %0d branch symbols passed the ratio and the floor and failed the vote",
              vote_blocks);
     if (vote_blocks < 5) $fatal(1, "the continual-pilot vote was hardly reached");
+    $display("loops: %0d symbols behind an echo at N/12, %0d with a clear coherent correlation",
+             echo_seen, coherent_clear_drawn);
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
     if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin

@@ -31,6 +31,8 @@ def spectrum(rng, job, cp, tps, signs, tps_bit):
     cp_set, tps_set = set(cp), set(tps)
     taps = [(1.0, 0.0)] + [(rng.uniform(0.1, 0.5), rng.uniform(1, points / 16))
                             for _ in range(rng.randrange(3))]
+    if job["echo"]:
+        taps.append((job["echo"], points / 12))
     norm = math.sqrt(sum(a * a for a, _ in taps))
     common = cmath.exp(1j * rng.uniform(-math.pi, math.pi)) * job["gain"]
     sent = []
@@ -62,7 +64,7 @@ def spectrum(rng, job, cp, tps, signs, tps_bit):
 def plan(rng):
     """Symbols of the test, with reset points and parameter corners."""
     base = {"exp": 0, "scale": 0, "gain": 1.0, "shift": 0, "reset": 0, "reset_after": 0,
-            "cp_count": 177, "tps_count": 68}
+            "cp_count": 177, "tps_count": 68, "echo": 0.0}
     # The carrier offset is held over consecutive symbols, as a real one is,
     # so that the differential search sees it in both symbols.
     rows = [
@@ -85,6 +87,9 @@ def plan(rng):
         dict(mode=1, win=5, true_phase=0, cp_count=121, tps_count=40),
         dict(mode=1, win=6, true_phase=1, cp_count=121, tps_count=40, shift=2),
         dict(mode=1, win=6, true_phase=2, cp_count=121, tps_count=40, shift=2),
+        dict(mode=0, win=9, true_phase=3, echo=0.8),
+        dict(mode=0, win=9, true_phase=0, echo=0.8),
+        dict(mode=1, win=9, true_phase=1, echo=0.7),
     ]
     jobs = []
     for row in rows:
@@ -134,7 +139,8 @@ def main():
             lines.append(" ".join(str(v) for v in (
                 meas["energy"] + [meas["best"], meas["mismatch"]] + meas["cpe"] + meas["slope"]
                 + [meas["tps"], meas["quality"], meas["prev_valid"]] + meas["cfo"]
-                + [meas["power"], meas["votes"], meas["pilots"], meas["votes_valid"]])))
+                + [meas["power"], meas["votes"], meas["pilots"], meas["votes_valid"]]
+                + meas["coherent"])))
             data, pilots, saturated, grid_saturated = model.extract(job, bins)
             lines.append(f"{len(data)} {len(pilots)} {saturated} {grid_saturated}")
             lines += [f"{re} {im}" for re, im in data]

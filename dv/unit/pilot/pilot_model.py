@@ -137,6 +137,13 @@ class PilotModel:
             for index in range(2 * CFO_RANGE + 1):
                 if k + CFO_RANGE - index in cmap.cp:
                     cfo[index] = [cfo[index][0] + z[0], cfo[index][1] + z[1]]
+        coherent = [[0, 0] for _ in range(4)]
+        for k in range(12, cmap.carriers, 3):
+            y, x = values[k], values[k - 12]
+            pair = ((y[0] * x[0] + y[1] * x[1] + 4096) >> 13, (y[1] * x[0] - y[0] * x[1] + 4096) >> 13)
+            sign = -1 if self.signs[k] != self.signs[k - 12] else 1
+            coherent[(k % 12) // 3] = [coherent[(k % 12) // 3][part] + sign * pair[part]
+                                       for part in range(2)]
         best = max(range(4), key=lambda phase: (energy[phase], -phase))
         cpe, upper, lower = ([wrap(v, 32) for v in pair] for pair in (cpe, upper, lower))
         quality = abs(cpe[0]) + abs(cpe[1])
@@ -155,6 +162,7 @@ class PilotModel:
             "votes": votes,
             "pilots": pilots,
             "votes_valid": int(prev_valid and self.quadrant_valid),
+            "coherent": [part for pair in coherent for part in pair],
         }
         if abs(cpe[0]) >= abs(cpe[1]):
             self.quadrant = 2 if cpe[0] < 0 else 0

@@ -31,6 +31,7 @@ module tb_pilot;
   tm_req_t                                      tm_req;
   tm_rsp_t                                      tm_rsp;
   logic        [            3:0][ ENERGY_W-1:0] phase_energy;
+  coherent_t   [            3:0]                coherent;
   logic        [            1:0]                phase_best;
   logic                                         phase_mismatch;
   corr_t                                        cpe_corr;
@@ -77,6 +78,7 @@ module tb_pilot;
       .o_tm_req        (tm_req),
       .i_tm_rsp        (tm_rsp),
       .o_phase_energy  (phase_energy),
+      .o_coherent      (coherent),
       .o_phase_best    (phase_best),
       .o_phase_mismatch(phase_mismatch),
       .o_cpe_corr      (cpe_corr),
@@ -137,7 +139,7 @@ module tb_pilot;
     longint pilot_rows[$][5];
 
     function new();
-      meas = new[17 + CFO_OFFSETS];
+      meas = new[25 + CFO_OFFSETS];
     endfunction
 
     function void load(string path, bit with_meas);
@@ -228,6 +230,12 @@ module tb_pilot;
     for (int phase = 0; phase < 4; phase++) begin
       compare({tag, $sformatf(" energy %0d", phase)}, longint'(phase_energy[phase]),
               expected.meas[phase]);
+    end
+    for (int phase = 0; phase < 4; phase++) begin
+      compare({tag, $sformatf(" coherent %0d re", phase)}, longint'(coherent[phase].re),
+              expected.meas[17+CFO_OFFSETS+2*phase]);
+      compare({tag, $sformatf(" coherent %0d im", phase)}, longint'(coherent[phase].im),
+              expected.meas[18+CFO_OFFSETS+2*phase]);
     end
     compare({tag, " best"}, phase_best, expected.meas[4]);
     compare({tag, " mismatch"}, phase_mismatch, expected.meas[5]);
