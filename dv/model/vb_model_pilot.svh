@@ -4,6 +4,7 @@ class vb_pilot_model;
   localparam int CFO_SEARCH = 8;
   localparam int CFO_METRICS = 2 * CFO_SEARCH + 1;
   localparam int TRIG_ONE = 1 << 14;
+  localparam int COHERENT_W = 33;
 
   bit reference[CARRIERS_8K];
   int continual_table[$];
@@ -17,6 +18,8 @@ class vb_pilot_model;
 
   // Measurement results
   longint energy[SP_PHASES];
+  logic signed [COHERENT_W-1:0] coherent_re[SP_PHASES];
+  logic signed [COHERENT_W-1:0] coherent_im[SP_PHASES];
   int phase_best;
   bit phase_mismatch;
   logic signed [31:0] cpe_re;
@@ -124,6 +127,9 @@ class vb_pilot_model;
     longint lower[2];
     longint tps_sum;
     longint cfo[CFO_METRICS][2];
+    longint coherent[SP_PHASES][2];
+    longint g_re;
+    longint g_im;
     longint turned;
     longint both;
     int centre;
@@ -146,6 +152,27 @@ class vb_pilot_model;
     phase_best = 0;
     for (int p = 1; p < SP_PHASES; p++) if (energy[p] > energy[phase_best]) phase_best = p;
     phase_mismatch = (phase_best != desc_phase);
+
+    // coherent pilot correlation, each grid carrier against the one 12 below
+    foreach (coherent[p]) coherent[p] = '{0, 0};
+    foreach (values[k]) begin
+      if (k % GRID_STEP == 0 && k >= SP_SPACING) begin
+        g_re = (longint'(values[k].re) * values[k-SP_SPACING].re +
+                longint'(values[k].im) * values[k-SP_SPACING].im + 4096) >>> 13;
+        g_im = (longint'(values[k].im) * values[k-SP_SPACING].re -
+                longint'(values[k].re) * values[k-SP_SPACING].im + 4096) >>> 13;
+        if (reference[k] ^ reference[k-SP_SPACING]) begin
+          g_re = -g_re;
+          g_im = -g_im;
+        end
+        coherent[(k%SP_SPACING)/SP_STEP][0] += g_re;
+        coherent[(k%SP_SPACING)/SP_STEP][1] += g_im;
+      end
+    end
+    foreach (coherent[p]) begin
+      coherent_re[p] = COHERENT_W'(coherent[p][0]);
+      coherent_im[p] = COHERENT_W'(coherent[p][1]);
+    end
 
     // differential sums, previous value turned by the window-move ramp
     cpe = '{0, 0};

@@ -9,6 +9,7 @@ package vb_model_pkg;
   `include "vb_model_tps.svh"
   `include "vb_model_regs.svh"
   `include "vb_model_pilot.svh"
+  `include "vb_model_phase.svh"
   `include "vb_model_eq.svh"
   `include "vb_model_fft.svh"
   `include "vb_model_tint.svh"

@@ -134,6 +134,7 @@ def main():
             f.write("".join(str(int(b)) for b in bits) + f" {words[0]:08x} {words[1]:08x} {words[2]:08x} {match}\n")
 
     write_pilot_jobs(out, rng)
+    write_phase_decisions(out)
     write_eq_jobs(out, rng)
     write_fft_jobs(out, rng)
     write_tint_jobs(out, rng)
@@ -158,6 +159,93 @@ def spectrum_of(rng, mode, index, gain, saturate_some):
     re = np.clip(np.round(spectrum.real), -limit - 1, limit).astype(int)
     im = np.clip(np.round(spectrum.imag), -limit - 1, limit).astype(int)
     return list(zip(re.tolist(), im.tolist()))
+
+
+def wrap_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def coherent_sums(model, job, spectrum):
+    """Coherent pilot correlation per class: g_k of carrier k against k - 12, signed by w_k xor w_(k-12)."""
+    _, values, _ = model.carriers(job, spectrum)
+    sums = [[0, 0] for _ in range(4)]
+    for k in range(12, len(values), 3):
+        y, x = values[k], values[k - 12]
+        g_re = (y[0] * x[0] + y[1] * x[1] + 4096) >> 13
+        g_im = (y[1] * x[0] - y[0] * x[1] + 4096) >> 13
+        sign = -1 if model.signs[k] != model.signs[k - 12] else 1
+        sums[(k % 12) // 3][0] += sign * g_re
+        sums[(k % 12) // 3][1] += sign * g_im
+    return [wrap_signed(v, 33) for pair in sums for v in pair]
+
+
+def decide_phase(energy, coherent):
+    """Loops' phase decision: coherent winner when clear, else the energy winner with its margin.
+
+    coherent holds (re, im) pairs. Returns phase, clear and the coherent clear flag.
+    """
+    energy = [e & ((1 << 33) - 1) for e in energy]
+    strength = []
+    for re, im in coherent:
+        a, b = abs(wrap_signed(re, 34)), abs(wrap_signed(im, 34))
+        strength.append((max(a, b) + (min(a, b) >> 1)) & ((1 << 35) - 1))
+    pc = strength.index(max(strength))
+    coherent_clear = (strength[pc] >= 2 * max(v for p, v in enumerate(strength) if p != pc)
+                      and 8 * strength[pc] >= energy[pc])
+    pe = energy.index(max(energy))
+    energy_clear = 4 * energy[pe] >= 5 * max(v for p, v in enumerate(energy) if p != pe)
+    if coherent_clear:
+        return pc, 1, 1
+    return pe, int(energy_clear), 0
+
+
+def write_phase_decisions(out):
+    """Branch sums on the edges of every compare, ties, extremes and random values."""
+    rng = np.random.default_rng(12)
+    cases = []
+    for _ in range(3000):
+        scale = 1 << int(rng.integers(0, 34))
+        energy = [int(v) for v in rng.integers(0, min(scale, 1 << 33), 4)]
+        coherent = [(int(rng.integers(-scale // 2, scale // 2 + 1)), int(rng.integers(-scale // 2, scale // 2 + 1)))
+                    for _ in range(4)]
+        kind = int(rng.integers(0, 6))
+        p = int(rng.integers(0, 4))
+        q = (p + int(rng.integers(1, 4))) % 4
+        if kind == 1:
+            # Coherent winner on both edges: twice the runner-up, and an eighth of its energy
+            half = int(rng.integers(1, 1 << 29))
+            coherent = [(int(v), 0) for v in rng.integers(0, half, 4)]
+            coherent[p] = (2 * half, 0)
+            coherent[q] = (0, -(half + int(rng.integers(0, 2))))
+            energy[p] = 16 * half + int(rng.integers(-1, 2))
+        elif kind == 2:
+            # Energies on the 5/4 margin, no coherent class
+            base = 4 * int(rng.integers(1, 1 << 29))
+            energy = [int(v) for v in rng.integers(0, base // 4 + 1, 4)]
+            energy[p] = 5 * base // 4 + int(rng.integers(-1, 2))
+            energy[q] = base
+            coherent = [(0, 0)] * 4
+        elif kind == 3:
+            # Ties between classes
+            energy[q] = energy[p]
+            coherent[q] = coherent[p]
+        elif kind == 4:
+            # Magnitude with equal parts and odd minimum
+            value = int(rng.integers(0, 1 << 32)) | 1
+            coherent[p] = (value * (1 if rng.integers(0, 2) else -1), -value)
+        cases.append((energy, coherent))
+    cases.append(([0] * 4, [(0, 0)] * 4))
+    top = (1 << 33) - 1
+    cases.append(([top] * 4, [(-(1 << 33), top)] * 4))
+    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)]))
+    with open(out / "phase_decisions.txt", "w") as f:
+        f.write(f"{len(cases)}\n")
+        for energy, coherent in cases:
+            phase, clear, coherent_clear = decide_phase(energy, coherent)
+            # Sums pass 32 bits, so they go as 64-bit two's complement in hexadecimal
+            sums = energy + [v for pair in coherent for v in pair]
+            f.write(" ".join(f"{v & (2**64 - 1):016x}" for v in sums) + f" {phase} {clear} {coherent_clear}\n")
 
 
 def write_pilot_jobs(out, rng):
@@ -189,7 +277,7 @@ def write_pilot_jobs(out, rng):
             if kind == "measure":
                 values = (result["energy"] + [result["best"], result["mismatch"]] + result["cpe"]
                           + result["slope"] + [result["tps"], result["quality"]] + result["cfo"]
-                          + [result["prev_valid"]])
+                          + [result["prev_valid"]] + coherent_sums(model, job, spectrum))
                 f.write(" ".join(str(v) for v in values) + "\n")
             else:
                 data, pilots, saturated, grid_saturated = result

@@ -212,8 +212,8 @@ module tb_refmodel;
       int mode, exponent, ref_scale, win, desc_phase, cpe, ext_phase;
       int size;
       int re, im;
-      longint expected[30];
-      longint got[30];
+      longint expected[38];
+      longint got[38];
       int saturated, grid_saturated, data_count, pilot_count;
       int grid, scattered, continual;
       cplx18_t spectrum[];
@@ -259,9 +259,16 @@ module tb_refmodel;
           got[11] = model.quality;
           foreach (model.cfo_metric[j]) got[12+j] = model.cfo_metric[j];
           got[29] = model.prev_valid;
+          foreach (model.coherent_re[p]) begin
+            got[30+2*p] = model.coherent_re[p];
+            got[31+2*p] = model.coherent_im[p];
+          end
           expect_equal("pilot job prev_valid", got[29], expected[29]);
           for (int n = 0; n < 6; n++) begin
             expect_equal("pilot job energy result", got[n], expected[n]);
+          end
+          for (int n = 30; n < 38; n++) begin
+            expect_equal("pilot job coherent correlation", got[n], expected[n]);
           end
           if (expected[29] != 0) begin
             for (int n = 6; n < 29; n++) begin
@@ -294,6 +301,43 @@ module tb_refmodel;
             end
           end
         end
+      end
+      $fclose(fd);
+    endfunction
+
+    function longint read_wide(int fd);
+      logic [63:0] value;
+      if ($fscanf(fd, "%h", value) != 1) $fatal(1, "phase_decisions.txt: %s", scope);
+      return longint'(value);
+    endfunction
+
+    // Loops' phase decision against the Python decision
+    function void check_phase_decisions();
+      int fd;
+      int count;
+      longint energy[SP_PHASES];
+      longint coherent_re[SP_PHASES];
+      longint coherent_im[SP_PHASES];
+      int phase;
+      bit clear;
+      bit coherent_clear;
+      int expected_phase;
+      int expected_clear;
+      int expected_coherent;
+      count = open_count("phase_decisions.txt", fd);
+      for (int n = 0; n < count; n++) begin
+        scope = $sformatf("phase decision %0d", n);
+        foreach (energy[p]) energy[p] = read_wide(fd);
+        foreach (coherent_re[p]) begin
+          coherent_re[p] = read_wide(fd);
+          coherent_im[p] = read_wide(fd);
+        end
+        if ($fscanf(fd, "%d %d %d", expected_phase, expected_clear, expected_coherent) != 3)
+          $fatal(1, "phase_decisions.txt: case %0d", n);
+        vb_phase_model::decide(energy, coherent_re, coherent_im, phase, clear, coherent_clear);
+        expect_equal("phase", phase, expected_phase);
+        expect_equal("phase clear", clear, expected_clear);
+        expect_equal("coherent clear", coherent_clear, expected_coherent);
       end
       $fclose(fd);
     endfunction
@@ -868,6 +912,8 @@ module tb_refmodel;
     run.check_registers();
     @(posedge clk);
     run.check_pilot_jobs(tables);
+    @(posedge clk);
+    run.check_phase_decisions();
     @(posedge clk);
     run.check_eq_jobs(tables);
     @(posedge clk);
