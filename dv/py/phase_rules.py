@@ -1,0 +1,100 @@
+"""Scattered-pilot phase decisions in floating point: the class energies and the coherent rule."""
+
+import numpy as np
+
+import dvbt
+
+ENERGY_TOP = 4
+ENERGY_SECOND = 5
+COHERENT_RATIO = 2
+COHERENT_FLOOR = 8
+# Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
+PAIR_DISTANCE = 12
+
+
+def magnitude(values):
+    """The loops' approximation of the modulus, max + min / 2 of the parts (1 to 1.118 times |C|)."""
+    re = np.abs(values.real)
+    im = np.abs(values.imag)
+    return np.maximum(re, im) + 0.5 * np.minimum(re, im)
+
+
+def measure(carriers, reference):
+    """Class energies E[p] and class correlations C[p] of symbols given on every carrier (rows)."""
+    count = carriers.shape[-1]
+    grid = np.arange(0, count, 3)
+    classes = (grid % 12) // 3
+    power = np.abs(carriers[..., grid]) ** 2
+    signed = carriers[..., grid] * reference[grid]
+    later = grid >= PAIR_DISTANCE
+    products = np.zeros_like(signed)
+    step = PAIR_DISTANCE // 3
+    products[..., step:] = signed[..., step:] * np.conj(signed[..., :-step])
+    energy = np.stack([power[..., classes == p].sum(axis=-1) for p in range(4)], axis=-1)
+    correlation = np.stack([products[..., later & (classes == p)].sum(axis=-1) for p in range(4)], axis=-1)
+    return energy, correlation
+
+
+def energy_rule(energy):
+    """Phase and clear flag of the class energies: the largest, clear at 5/4 of the runner-up."""
+    order = np.sort(energy, axis=-1)
+    phase = np.argmax(energy, axis=-1)
+    clear = ENERGY_TOP * order[..., -1] >= ENERGY_SECOND * order[..., -2]
+    return phase, clear
+
+
+def coherent_rule(energy, correlation):
+    """Phase and clear flag of the coherent rule, which falls back to the class energies when not clear."""
+    strength = magnitude(correlation)
+    order = np.sort(strength, axis=-1)
+    winner = np.argmax(strength, axis=-1)
+    winner_energy = np.take_along_axis(energy, winner[..., None], axis=-1)[..., 0]
+    coherent = ((order[..., -1] >= COHERENT_RATIO * order[..., -2])
+                & (COHERENT_FLOOR * order[..., -1] >= winner_energy))
+    fallback, fallback_clear = energy_rule(energy)
+    phase = np.where(coherent, winner, fallback)
+    clear = coherent | fallback_clear
+    return phase, clear, coherent
+
+
+def judge(phase, clear, sent):
+    """False slips (a wrong phase that is clear), and symbols on which a real slip would be missed."""
+    right = phase == sent
+    return ~right & clear, ~(right & clear)
+
+
+class SymbolSource:
+    """Sent carriers of random DVB-T symbols with 64-QAM data, one row per symbol, by pilot phase."""
+
+    def __init__(self, mode):
+        self.transmitter = dvbt.Transmitter(mode=mode, guard_divisor=8)
+        self.count = self.transmitter.carrier_count
+        self.reference = self.transmitter.reference
+        self.kinds = np.stack([self.transmitter.carrier_kinds(p) for p in range(4)])
+
+    def symbols(self, rng, phases):
+        kind = self.kinds[phases]
+        shape = kind.shape
+        levels = np.arange(-7, 8, 2)
+        data = levels[rng.integers(0, 8, shape)] + 1j * levels[rng.integers(0, 8, shape)]
+        sent = data / np.sqrt(42.0)
+        pilots = (kind == dvbt.KIND_SCATTERED) | (kind == dvbt.KIND_CONTINUAL)
+        sent = np.where(pilots, dvbt.PILOT_AMPLITUDE * self.reference, sent)
+        tps_sign = rng.choice((-1.0, 1.0), shape[0])[:, None]
+        sent = np.where(kind == dvbt.KIND_TPS, tps_sign * self.reference, sent)
+        return sent
+
+    def receive(self, rng, phases, channel, snr_db):
+        sent = self.symbols(rng, phases)
+        sigma = np.sqrt(10.0 ** (-snr_db / 10.0) / 2.0)
+        noise = rng.standard_normal(sent.shape) + 1j * rng.standard_normal(sent.shape)
+        return sent * channel + sigma * noise
+
+
+def both_rules(carriers, reference, sent):
+    """False slips and missed real slips per symbol, class energies then coherent rule."""
+    energy, correlation = measure(carriers, reference)
+    old = judge(*energy_rule(energy), sent)
+    phase, clear, _ = coherent_rule(energy, correlation)
+    new = judge(phase, clear, sent)
+    return old, new
