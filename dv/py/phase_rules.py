@@ -7,7 +7,7 @@ import dvbt
 ENERGY_TOP = 4
 ENERGY_SECOND = 5
 COHERENT_RATIO = 2
-COHERENT_FLOOR = 8
+COHERENT_FLOOR = 4
 # Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
 PAIR_DISTANCE = 12
 
@@ -44,13 +44,17 @@ def energy_rule(energy):
 
 
 def coherent_rule(energy, correlation):
-    """Phase and clear flag of the coherent rule, which falls back to the class energies when not clear."""
+    """Phase and clear flag of the coherent rule, which falls back to the class energies when not clear.
+
+    The winner has the largest ratio Q/E and is clear at twice the runner-up's
+    ratio and a ratio of at least 1/COHERENT_FLOOR.
+    """
     strength = magnitude(correlation)
-    order = np.sort(strength, axis=-1)
-    winner = np.argmax(strength, axis=-1)
-    winner_energy = np.take_along_axis(energy, winner[..., None], axis=-1)[..., 0]
+    ratio = strength / np.maximum(energy, np.finfo(float).tiny)
+    order = np.sort(ratio, axis=-1)
+    winner = np.argmax(ratio, axis=-1)
     coherent = ((order[..., -1] >= COHERENT_RATIO * order[..., -2])
-                & (COHERENT_FLOOR * order[..., -1] >= winner_energy))
+                & (COHERENT_FLOOR * order[..., -1] >= 1.0))
     fallback, fallback_clear = energy_rule(energy)
     phase = np.where(coherent, winner, fallback)
     clear = coherent | fallback_clear

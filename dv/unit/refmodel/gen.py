@@ -180,8 +180,19 @@ def coherent_sums(model, job, spectrum):
     return [wrap_signed(v, 33) for pair in sums for v in pair]
 
 
+def tournament(greater):
+    """Winner and runner-up of four classes: 0 against 1 and 2 against 3, then the winners; ties go low."""
+    first = 1 if greater(1, 0) else 0
+    second = 3 if greater(3, 2) else 2
+    if greater(second, first):
+        winner, pair_loser, other = second, 5 - second, first
+    else:
+        winner, pair_loser, other = first, 1 - first, second
+    return winner, pair_loser if greater(pair_loser, other) else other
+
+
 def decide_phase(energy, coherent):
-    """Loops' phase decision: coherent winner when clear, else the energy winner with its margin.
+    """Loops' phase decision: coherent winner by Q/E when clear, else the energy winner with its margin.
 
     coherent holds (re, im) pairs. Returns phase, clear and the coherent clear flag.
     """
@@ -190,14 +201,13 @@ def decide_phase(energy, coherent):
     for re, im in coherent:
         a, b = abs(wrap_signed(re, 34)), abs(wrap_signed(im, 34))
         strength.append((max(a, b) + (min(a, b) >> 1)) & ((1 << 35) - 1))
-    pc = strength.index(max(strength))
-    coherent_clear = (strength[pc] >= 2 * max(v for p, v in enumerate(strength) if p != pc)
-                      and 8 * strength[pc] >= energy[pc])
-    pe = energy.index(max(energy))
-    energy_clear = 4 * energy[pe] >= 5 * max(v for p, v in enumerate(energy) if p != pe)
+    pc, rc = tournament(lambda a, b: strength[a] * energy[b] > strength[b] * energy[a])
+    coherent_clear = (strength[pc] * energy[rc] >= 2 * strength[rc] * energy[pc]
+                      and 4 * strength[pc] >= energy[pc])
+    pe, re_ = tournament(lambda a, b: energy[a] > energy[b])
     if coherent_clear:
         return pc, 1, 1
-    return pe, int(energy_clear), 0
+    return pe, int(4 * energy[pe] >= 5 * energy[re_]), 0
 
 
 def write_phase_decisions(out):
@@ -213,12 +223,15 @@ def write_phase_decisions(out):
         p = int(rng.integers(0, 4))
         q = (p + int(rng.integers(1, 4))) % 4
         if kind == 1:
-            # Coherent winner on both edges: twice the runner-up, and an eighth of its energy
+            # Coherent winner on both edges: twice the runner-up's ratio, and a quarter of its energy
             half = int(rng.integers(1, 1 << 29))
-            coherent = [(int(v), 0) for v in rng.integers(0, half, 4)]
+            energy = [int(v) for v in rng.integers(1 << 31, 1 << 32, 4)]
+            coherent = [(int(v), 0) for v in rng.integers(0, 1 << 20, 4)]
             coherent[p] = (2 * half, 0)
-            coherent[q] = (0, -(half + int(rng.integers(0, 2))))
-            energy[p] = 16 * half + int(rng.integers(-1, 2))
+            energy[p] = 8 * half + int(rng.integers(-1, 2))
+            # Runner-up ratio half that of p, or one step above: Q[q] E[p] against Q[p] E[q] / 2
+            energy[q] = 2 * energy[p]
+            coherent[q] = (0, -(2 * half + int(rng.integers(0, 2))))
         elif kind == 2:
             # Energies on the 5/4 margin, no coherent class
             base = 4 * int(rng.integers(1, 1 << 29))
