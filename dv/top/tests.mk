@@ -155,3 +155,6 @@ TOP_TESTS += dd_span_fallback_2k dd_span_fallback_2k_2b
 
 # A tone left with the vote off
 TOP_TESTS += level_tone_drop_2k
+
+# An echo at N/12 in two branches a quarter turn apart
+TOP_TESTS += phase_echo_n12_turn_2k_2b
