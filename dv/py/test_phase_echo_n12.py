@@ -163,6 +163,17 @@ def dense(rng, name):
     return drawn, tally
 
 
+def long_pair(rng, source, mode, spacing, snr_db):
+    """FLAT_SYMBOLS symbols behind two equal paths spacing samples apart, each at a random phase between them."""
+    tally = Tally()
+    for _ in range(FLAT_SYMBOLS // FLAT_CHUNK):
+        phases = rng.integers(0, 4, FLAT_CHUNK)
+        channel = echo_response(source.count, dvbt.FFT_SIZE[mode], spacing, 0.0, rng.uniform(0.0, 360.0, FLAT_CHUNK))
+        carriers = source.receive(rng, phases, channel, snr_db)
+        tally.add(*phase_rules.both_rules(carriers, source.reference, phases))
+    return tally
+
+
 def flat(rng, source, snr_db):
     """2K flat channel: false slips of both rules, and how often a real slip is found."""
     tally = Tally()
@@ -237,6 +248,13 @@ def main():
             label = f"{mode} {what} N/24 ({spacing:.2f} samples) apart"
             print(f"{label}, {SNR_DB:.0f} dB SNR: {tally.line()}")
             no_worse(failures, label, tally)
+    # A data class that passes the floor by chance is the risk here, so the 2K pair runs longer
+    spacing = dvbt.FFT_SIZE["2k"] / 24.0
+    for snr_db in (SNR_DB, SLIP_SNR_DB):
+        tally = long_pair(rng, sources["2k"], "2k", spacing, snr_db)
+        label = f"2k two equal paths N/24 apart, random phase between them, {snr_db:.0f} dB SNR"
+        print(f"{label}: {tally.line()}")
+        no_worse(failures, label, tally)
     for name in DENSE_CHANNELS:
         drawn, tally = dense(rng, name)
         print(f"{name} ({drawn.case.mode} 1/{drawn.case.guard_divisor}, {drawn.relative.size} paths from "
