@@ -1115,7 +1115,15 @@ a second branch with noise-only metrics that fail the ratio, a dropped
 window, an upstream symbol loss (slip of one), an inserted symbol (slip of
 three, so the tag steps by four), an acquisition held back by
 ``MEAS_SYMBOLS`` until it gives up after 32 symbols without a lock-loss event,
-and frame sync found twice on the inverted and three times on the plain word. It takes about 25 seconds with
+and frame sync found twice on the inverted and three times on the plain word.
+Every class also gets a coherent correlation, clear on the sent phase on
+about half the symbols and far below a quarter of its energy otherwise. Six
+tracked symbols, and the 2K acquisition with a 1/4 guard with its first ten
+kept symbols, sit behind an echo at N/12, where a wrong class has ten to twenty times
+the energy of the sent one and only the coherent ratio shows the sent phase.
+The symbols whose wrong class wins narrowly also carry a coherent winner that
+fails either the ratio margin or the quarter. A dead branch carries a strong
+wrong coherent class that must stay out of the sums. It takes about 25 seconds with
 the build. CI uses seed 1, and seeds 2 to 6 were also run and pass.
 
 The sampling loop's integral gears are checked on every update, and the

@@ -537,10 +537,10 @@ tables, random ready patterns and a reset in the middle of a walk, for both
 the full walk and the grid walk.
 
 ``make test-pilot`` builds spectra from known pilots, TPS and 64-QAM data
-through random multipath, window moves, a common phase, integer carrier
+through random multipath, an echo at N/12, window moves, a common phase, integer carrier
 offsets held over two symbols, levels that saturate or vanish and shortened
 tables, and compares
-every measurement result and every carrier and pilot of both streams with the
+every measurement result (the four coherent sums included) and every carrier and pilot of both streams with the
 NumPy model ``dv/unit/pilot/pilot_model.py``, which follows this chapter.
 Every symbol gets a measurement, a pilot extraction and a data extraction, and
 the idle stream of each extraction is checked to stay silent. The
