@@ -116,7 +116,7 @@ each branch by its signal, and none of these sums can overflow.
   energies. No division is done. The ratio of ``a`` is larger than that of
   ``b`` when ``Q[a] * E[b] > Q[b] * E[a]``, with exact products. The winner
   ``pc`` is clear when ``Q[pc] * E[r] >= 2 * Q[r] * E[pc]`` for the runner-up
-  ``r`` and ``4 * Q[pc] >= E[pc]``.
+  ``r`` and ``5 * Q[pc] >= 2 * E[pc]``.
 * The energy decision searches ``E[p]``. Its winner ``pe`` is clear when
   ``4 * E[pe] >= 5 * E[runner-up]`` (35-bit compare).
 * The pilot phase ``p`` is ``pc`` and is clear when the coherent winner is
@@ -1122,7 +1122,7 @@ tracked symbols, and the 2K acquisition with a 1/4 guard with its first ten
 kept symbols, sit behind an echo at N/12, where a wrong class has ten to twenty times
 the energy of the sent one and only the coherent ratio shows the sent phase.
 The symbols whose wrong class wins narrowly also carry a coherent winner that
-fails either the ratio margin or the quarter. A dead branch carries a strong
+fails either the ratio margin or the 2/5 floor. A dead branch carries a strong
 wrong coherent class that must stay out of the sums. It takes about 25 seconds with
 the build. CI uses seed 1, and seeds 2 to 6 were also run and pass.
 

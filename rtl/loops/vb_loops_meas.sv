@@ -67,14 +67,14 @@ module vb_loops_meas
   localparam int MARGIN_W = SUM_W + 3;
 
   // A coherent winner is clear at twice the runner-up's ratio of magnitude to
-  // energy and a ratio of at least a quarter
+  // energy and a ratio of at least 2/5
   localparam int COHERENT_SUM_W = COHERENT_W + 1;
   localparam int MAGNITUDE_W = COHERENT_SUM_W + 1;
   localparam int FACTOR_W = MAGNITUDE_W + 1;
   localparam int ENERGY_LOW_W = (SUM_W + 1) / 2;
   localparam int ENERGY_HIGH_W = SUM_W - ENERGY_LOW_W;
   localparam int CROSS_W = FACTOR_W + SUM_W;
-  localparam int FLOOR_RATIO_W = MAGNITUDE_W + 2;
+  localparam int FLOOR_RATIO_W = MAGNITUDE_W + 3;
 
   // Steps of the ratio search. A compare issued at one step has its result four
   // steps later, and each compare needs the one before it.
@@ -541,8 +541,9 @@ module vb_loops_meas
       runner_other_r  <= left_greater_r ? ratio_winner_r[0] : ratio_winner_r[1];
     end
     if (step_r == STEP_FLOOR) begin
-      coherent_floor_r <= (FLOOR_RATIO_W'(magnitude_r[coherent_best_r]) << 2) >=
-          FLOOR_RATIO_W'(energy_r[coherent_best_r]);
+      coherent_floor_r <= (FLOOR_RATIO_W'(magnitude_r[coherent_best_r]) << 2) +
+          FLOOR_RATIO_W'(magnitude_r[coherent_best_r]) >=
+          (FLOOR_RATIO_W'(energy_r[coherent_best_r]) << 1);
     end
     if (step_r == STEP_RUNNER_DONE) begin
       runner_r <= left_greater_r ? runner_low_r : runner_other_r;

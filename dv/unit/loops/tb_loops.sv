@@ -395,7 +395,7 @@ module tb_loops;
     if (echo_now && tracking && !echo_acquire) echo_requests--;
 
     // Coherent correlation clear on the sent phase (1), on a decoy whose ratio
-    // to its class energy beats the rest twice over but stays below a quarter
+    // to its class energy beats the rest twice over but stays below 2/5
     // (2), on a decoy that beats the sent phase by less than twice (3), or with
     // no class standing out (0). Signs do not line up while an integer offset
     // is left.
@@ -466,7 +466,7 @@ module tb_loops;
           share = uniform(0.6, 0.9);
           coherent_angle = common_angle;
         end else if (!dead && coherent_mode == 2 && p == decoy) begin
-          share = 1.0 / 12.0;
+          share = 0.3;
           coherent_angle = common_angle;
         end else if (!dead && coherent_mode == 3 && p == decoy) begin
           share = 0.5;
