@@ -4,7 +4,6 @@ class vb_pilot_model;
   localparam int CFO_SEARCH = 8;
   localparam int CFO_METRICS = 2 * CFO_SEARCH + 1;
   localparam int TRIG_ONE = 1 << 14;
-  localparam int COHERENT_W = 33;
 
   bit reference[CARRIERS_8K];
   int continual_table[$];
