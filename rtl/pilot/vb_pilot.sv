@@ -83,6 +83,7 @@ module vb_pilot
   state_e                                             state_r;
   state_e                                             state_nxt;
   logic                                               extract_r;
+  logic                                               ext_data_r;
   logic                                               extract_nxt;
   logic          [             1:0]                   prep_count_r;
   logic                                               meas_done_r;
@@ -256,6 +257,7 @@ module vb_pilot
       cpe_angle_r  <= i_start_ext ? i_cpe : '0;
       ramp_8k_r    <= (i_desc.mode == MODE_8K);
       if (i_start_ext) begin
+        ext_data_r  <= i_ext_data;
         unit_step_r <= -i_ramp;
         ramp_step_r <= i_ext_data ? -i_ramp : -(i_ramp + (i_ramp << 1));
       end else if (i_desc.mode == MODE_8K) begin
@@ -302,8 +304,10 @@ module vb_pilot
   assign fire = cmap_valid && cmap_ready;
 
   // A pilot extraction needs only the third-carrier grid, so it takes the
-  // second walker, which steps three carriers at a time
-  assign grid_walk = extract_r && !i_ext_data;
+  // second walker, which steps three carriers at a time. The walker select
+  // comes from the copy of i_ext_data, because it steers the whole carrier
+  // path and the port settles late.
+  assign grid_walk = extract_r && !ext_data_r;
 
   for (genvar walk = 0; walk < 2; walk++) begin : g_walk
     vb_cmap #(
@@ -527,7 +531,7 @@ module vb_pilot
       .i_rst_n      (i_rst_n),
       .i_clear      (start && i_start_ext),
       .i_active     (extract_r),
-      .i_send_data  (i_ext_data),
+      .i_send_data  (ext_data_r),
       .i_cos_4      (trig_cos),
       .i_sin_4      (trig_sin),
       .i_valid_6    (valid_r[6]),
