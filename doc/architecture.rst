@@ -92,6 +92,16 @@ Units
    * - ``vb_regs``
      - one
      - APB4 slave, registers, tables, snapshots, statistics, interrupt
+   * - ``vb_reset_pipe``
+     - one
+     - Reset distribution: a register at the pin and one per unit
+
+The reset from the pin is registered once near the pin and once more in a
+register of each unit's own, so no net has to cross the block and reach every
+flop in the same cycle. Every unit therefore enters and leaves reset in the
+same cycle, two cycles after ``i_rst_n`` does, and ``vb_top`` keeps its ports
+closed until then. Synthesis would merge the per-unit registers because they
+have the same input, so they carry the ``keep`` attribute.
 
 Symbol processing
 -----------------
@@ -355,14 +365,21 @@ OpenROAD flow, keeping the hierarchy of the larger modules, and OpenSTA then
 times the netlist before placement, setup at the slow corner and hold at the
 fast corner, with ideal clocks, the clock uncertainty, port drive and load of
 ``syn/constraint.sdc`` and 40% of the 1,876 ps period outside the block on
-every port. Before timing, ``syn/timing.tcl`` buffers the reset net with a
+every port. Before timing, ``syn/timing.tcl`` buffers every reset net with
+more than 16 loads (the pin net and the net of each reset register) with a
 tree of BUFx4 cells, 16 loads each, so reset paths are timed like any other
-path. Because the reset must also cross the core, which no net before
-placement does, the worst reset path to a register is timed once more with a
-chain of repeaters in front of the tree. The chain runs 1.5 times the side of
-a square core at the configured utilization, from a pin at the middle of one
-edge to the far corner, with a BUFx12f every 100 µm on the platform's
-signal wire RC.
+path. Two kinds of reset net must also cross a distance that no net before
+placement does, so they are timed once more with a chain of repeaters, a
+BUFx12f every 100 µm on the platform's signal wire RC. The net from the pin
+register to the unit registers gets a chain of 1.5 times the side of a square
+core at the configured utilization, from a pin at the middle of one edge to
+the far corner. The net of each unit register gets a chain of one side of a
+square of the unit's area at the same utilization, from the middle of the
+unit to a corner, in front of its tree. A unit's area is the sum of the cells
+and macros whose instance names lie under the unit's instance. The report
+gives the worst path and failing count from the pin, across the core and
+through each unit. A unit built alone has no reset pipeline, so its pin net
+takes the unit's chain.
 
 ``make synth BLOCK=vb_<unit>`` and ``make pnr BLOCK=vb_<unit>`` build one
 unit from its own file list with the same configuration. A unit port faces
@@ -380,9 +397,9 @@ in that unit until it is listed.
 
 A unit layout times the paths inside the unit with routed wires, its own
 clock tree and its own reset tree. The glue logic of ``vb_top`` (the reset
-gates on the output ports, the slot counter of the input, the tap-cap
-compares) and the reset from the block's pin to each unit are timed only by
-the full build, before placement. The wires between units and the skew
+pipeline and port gates, the slot counter of the input, the tap-cap
+compares) and the reset from the block's pin to each unit register are timed
+only by the full build, before placement. The wires between units and the skew
 between the clock trees of two units are timed by no run. A chain through
 several units is charged the clock uncertainty once in every unit, so the
 unit budgets are stricter than the assembled block by 50 ps for every unit

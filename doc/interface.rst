@@ -143,7 +143,8 @@ per slot on average. At 10 Msps and 533 MHz a sample arrives every 53.3
 cycles, long after its slot and any closed slot behind it, so at that rate the
 pacing never holds the upstream. Samples are accepted and discarded while
 the receiver is stopped, so the upstream is never stalled by a stop.
-``o_s_axis_tready`` is low while ``i_rst_n`` is low.
+``o_s_axis_tready`` is low while the ports are closed around a reset
+(`Reset`_).
 
 Output stream
 ~~~~~~~~~~~~~
@@ -155,7 +156,8 @@ scattered pilot, continual pilot or TPS carrier of that symbol. ``tvalid``
 stays high until the transfer, and ``tdata``, ``tuser`` and ``tlast`` are
 stable meanwhile. Backpressure is unlimited. A symbol that has started on the
 output always finishes, and a partial symbol is never sent. ``tvalid`` is low
-while ``i_rst_n`` is low, and ``tlast`` is low whenever ``tvalid`` is.
+while the ports are closed around a reset (`Reset`_), and ``tlast`` is low
+whenever ``tvalid`` is.
 
 The symbol tag of a symbol is the number of FFT windows started since reset,
 dropped windows included, plus the forward moves of every slip so far, modulo
@@ -170,9 +172,9 @@ APB4 access rules
 
 Every access is a 32-bit word access at an address with ``paddr[1:0] = 0``.
 An access with ``paddr[1:0] != 0`` completes with ``pslverr`` and changes
-nothing. Every access has exactly one wait state: ``o_pready`` is low in the
-first cycle of the access phase and high in the second. A completed access has
-these outcomes:
+nothing. Outside a reset every access has exactly one wait state: ``o_pready``
+is low in the first cycle of the access phase and high in the second. A
+completed access has these outcomes:
 
 .. list-table::
    :header-rows: 1
@@ -208,12 +210,12 @@ these outcomes:
      - Always allowed, reads the frozen snapshot
    * - Snapshot write
      - ``pslverr``, nothing changes
-   * - Access phase in a cycle with ``i_rst_n`` low
-     - No response, nothing changes
+   * - Access phase in a cycle in which the ports are closed around a reset
+       (`Reset`_)
+     - No response, nothing changes. An access still held when the ports
+       open is served then.
 
 Table words keep only their entry's bits, and the other bits read zero.
-``o_pready`` is low in every cycle in which ``i_rst_n`` is low. An access whose
-setup phase falls in the first cycle after reset is served normally.
 
 Register map
 ------------
@@ -667,9 +669,37 @@ Reset
 
 Reset returns every register and all control state to the reset values above,
 ends any symbol on the output without completing it, and leaves table
-contents unchanged. While ``i_rst_n`` is low, ``o_s_axis_tready``,
-``o_m_axis_tvalid`` and ``o_pready`` are low. An APB access whose setup phase
-is in the first cycle after reset is served normally.
+contents unchanged. The reset is registered twice on its way to the units, so
+the logic is in reset two cycles later than ``i_rst_n`` is low, for as many
+cycles. A reset of one cycle resets the logic for one cycle.
+
+The ports are closed in every cycle in which ``i_rst_n`` is low and in the two
+cycles after it rises, so that nothing is accepted or completed while any part
+of the logic is in reset or has a reset on its way. For example, with
+``i_rst_n`` low in cycles 10 to 12, the logic is in reset in cycles 12 to 14
+and the ports are closed in cycles 10 to 14. The outputs in those cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - While the ports are closed
+   * - ``o_s_axis_tready``
+     - Low. A sample offered then is not taken.
+   * - ``o_m_axis_tvalid``, ``o_m_axis_tlast``
+     - Low. ``i_m_axis_tready`` is ignored, so nothing leaves the output
+       buffer.
+   * - ``o_pready``
+     - Low. An access phase neither completes nor changes anything, and an
+       access still held when the ports open is served then. An access whose
+       setup phase is in the first cycle after reset therefore sees two wait
+       states, and one in the second cycle the usual one.
+   * - ``o_pslverr``, ``o_prdata``
+     - 0 from the second closed cycle on
+   * - ``o_lock``, ``o_mode``, ``o_guard``, ``o_irq``
+     - Their reset values (0, 2K, 1/32, 0) from the second closed cycle on
+   * - ``o_m_axis_tdata``, ``o_m_axis_tuser``
+     - Not defined
 
 Mode changes
 ------------

@@ -4,6 +4,7 @@ rtl/common/vb_ram_sp.sv
 rtl/common/vb_ram_pool.sv
 rtl/common/vb_ram_1r1w.sv
 rtl/common/vb_fifo.sv
+rtl/common/vb_reset_pipe.sv
 rtl/front/vb_atan_table_pkg.sv
 rtl/front/vb_farrow_coef_pkg.sv
 rtl/front/vb_farrow.sv

@@ -145,12 +145,12 @@ set unit_ports {
   vb_eq {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] eq_tm_valid
     i_tm_rsp client_tm_rsp i_rd_valid rd_valid o_dec_valid dec_valid
-    i_m_tready block_in o_m_tvalid block_out_glue o_m_tlast block_out_glue
+    i_m_tready block_in_glue o_m_tvalid block_out_glue o_m_tlast block_out_glue
   }
   vb_regs {
     i_rst_n reset i_stopped stopped i_tap_cap_active tap_cap i_cfo cfo
     o_cfg_tap_cap cfg_tap_cap i_sign_addr sign_addr i_psel block_in
-    i_penable block_in i_pwrite block_in i_paddr block_in i_pwdata block_in
+    i_penable block_in_glue i_bus_open block_in_glue i_pwrite block_in i_paddr block_in i_pwdata block_in
     i_pstrb block_in i_pprot block_in o_pready block_out_glue i_evt_sat glue
     o_cfg_backoff backoff o_kernel kernel
   }

@@ -17,8 +17,8 @@ RESET_TREE_LINE = re.compile(r"^reset tree loads (\d+) buffers (\d+) levels (\d+
 RESET_HOLD_LINE = re.compile(
     r"^reset BC min slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) failing (\d+)$")
 RESET_SETUP_LINE = re.compile(
-    r"^reset WC max slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) failing (\d+) "
-    r"span (\d+) repeaters (\d+)$")
+    r"^reset (port|core|unit (\S+)) WC max slack (-?\d+(?:\.\d+)?) start (\S+) end (\S+) "
+    r"failing (\d+)(?: area (\d+))?(?: span (\d+) repeaters (\d+))?$")
 ROUTE_TIMING_LINE = re.compile(
     r"^(WC|BC) (setup|hold) slack (-?\d+(?:\.\d+)?) failing (\d+) start (\S+) end (\S+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
@@ -86,9 +86,20 @@ def parse_timing(path, full):
             slack, start, end, failing = hold.groups()
             reset["hold"] = (float(slack), start, end, int(failing))
         elif setup:
-            slack, start, end, failing, span, repeaters = setup.groups()
-            reset["setup"] = (float(slack), start, end, int(failing))
-            reset["span"], reset["repeaters"] = int(span), int(repeaters)
+            kind, unit, slack, start, end, failing, area, span, repeaters = setup.groups()
+            kind = kind.split()[0]
+            # The port paths have no wire, the core wire no area, a unit wire both
+            if (span is None) != (kind == "port") or (area is None) != (kind != "unit"):
+                raise ReportError(f"{path}: cannot parse: {line}")
+            row = (kind, unit or "", float(slack), start, end, int(failing),
+                   None if span is None else int(span),
+                   None if repeaters is None else int(repeaters))
+            if kind == "unit":
+                reset.setdefault("units", []).append(row)
+            elif kind in reset:
+                raise ReportError(f"{path}: second reset {kind} line")
+            else:
+                reset[kind] = row
         elif PART_LINE.match(line):
             part, cells, macro_count, slack, start, end = PART_LINE.match(line).groups()
             slack = None if slack is None else float(slack)
@@ -107,9 +118,12 @@ def parse_timing(path, full):
     for key in (("WC", "max"), ("BC", "min")):
         if key not in paths:
             raise ReportError(f"{path}: no {key[0]} {key[1]} path")
-    for key in ("loads", "hold", "setup"):
+    # A full build has the reset pipeline, a unit alone only its own reset
+    for key in ("loads", "hold", "units") + (("port", "core") if full else ()):
         if key not in reset:
             raise ReportError(f"{path}: no reset {key} line")
+    if not full and len(reset["units"]) != 1:
+        raise ReportError(f"{path}: {len(reset['units'])} reset unit lines for a unit")
     if full and not parts:
         raise ReportError(f"{path}: no unit lines for the full build")
     return paths, reset, parts, macros
@@ -293,18 +307,29 @@ def main():
         if setup[0] < 0:
             failed = True
 
-    # Reset from the port to every register, setup with the wire across the core
+    # Reset trees, hold without wires, and setup of each kind of reset path with
+    # a repeated wire where the net crosses the core or a unit
     print()
-    print("Reset tree and its worst paths, setup with a repeated wire from the pin across the core")
-    print(f"{'block':<12} {'loads':>6} {'buffers':>7} {'levels':>6} {'span um':>7} "
-          f"{'repeaters':>9} {'WC setup ps':>11} {'failing':>7} {'BC hold ps':>10}  worst setup path")
+    print("Reset trees and hold without wires")
+    print(f"{'block':<12} {'loads':>6} {'buffers':>7} {'levels':>6} {'BC hold ps':>10} "
+          f"{'failing':>7}  worst hold path")
     for block, reset in resets:
-        setup = reset["setup"]
+        hold = reset["hold"]
         print(f"{block:<12} {reset['loads']:>6} {reset['buffers']:>7} {reset['levels']:>6} "
-              f"{reset['span']:>7} {reset['repeaters']:>9} {setup[0]:>11.1f} {setup[3]:>7} "
-              f"{reset['hold'][0]:>10.1f}  {setup[1]} -> {setup[2]}")
-        if setup[0] < 0:
-            failed = True
+              f"{hold[0]:>10.1f} {hold[3]:>7}  {hold[1]} -> {hold[2]}")
+    print()
+    print("Reset setup from the pin, across the core to the unit registers, and through each unit")
+    print(f"{'block':<12} {'kind':<5} {'unit':<24} {'span um':>7} {'repeaters':>9} "
+          f"{'WC setup ps':>11} {'failing':>7}  worst setup path")
+    for block, reset in resets:
+        rows_of_block = [reset[kind] for kind in ("port", "core") if kind in reset]
+        for kind, unit, slack, start, end, failing, span, repeaters in rows_of_block + reset["units"]:
+            span_text = "-" if span is None else str(span)
+            repeater_text = "-" if repeaters is None else str(repeaters)
+            print(f"{block:<12} {kind:<5} {unit:<24} {span_text:>7} {repeater_text:>9} "
+                  f"{slack:>11.1f} {failing:>7}  {start} -> {end}")
+            if slack < 0:
+                failed = True
 
     # Units of the full build
     for block, _, _, _, parts in rows:

@@ -91,6 +91,22 @@ module tb_top;
       $fatal(1, "watchdog: test still running after %0d cycles", watchdog_limit);
   end
 
+  // The reset pipeline of vb_top starts in an unknown state, so for two
+  // cycles the units would run on random state before the reset reaches them.
+  // Hardware is reset right after, but the probes would take those cycles for
+  // jobs, so the units are held in reset until the pipeline has filled.
+  initial begin
+    force u_top_one.unit_rst_n = '0;
+    force u_top_one.glue_rst_n = 1'b0;
+    force u_top_two.unit_rst_n = '0;
+    force u_top_two.glue_rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    release u_top_one.unit_rst_n;
+    release u_top_one.glue_rst_n;
+    release u_top_two.unit_rst_n;
+    release u_top_two.glue_rst_n;
+  end
+
   initial begin
     string name;
     string base;

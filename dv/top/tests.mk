@@ -155,3 +155,6 @@ TOP_TESTS += dd_span_fallback_2k dd_span_fallback_2k_2b
 
 # A tone left with the vote off
 TOP_TESTS += level_tone_drop_2k
+
+# Ports closed until the reset has reached every unit
+TOP_TESTS += reset_ports reset_ports_2b

@@ -15,6 +15,7 @@ module vb_regs
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_bus_open,
 
     // APB4
     input  logic                  i_psel,
@@ -851,23 +852,27 @@ module vb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pready_r |=> !pready_r)
   else $error("vb_regs: pready held for two cycles");
 
+  // The block closes its ports up to two cycles before this unit's reset
+  // arrives, and a master may leave an access then, so the bus checks pause
   ap_response_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pready_r |-> i_psel && i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bus_open) pready_r |-> i_psel && i_penable)
   else $error("vb_regs: master left the access phase before pready");
 
   ap_stable_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bus_open) first |=> $stable(
       {i_paddr, i_pwrite, i_pstrb}
   ))
   else $error("vb_regs: APB request changed during the access phase");
 
   // A read leaves pwdata to the master, so only a write must hold it
   ap_stable_write_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first && i_pwrite |=> $stable(i_pwdata))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bus_open) first && i_pwrite |=> $stable(
+      i_pwdata
+  ))
   else $error("vb_regs: write data changed during the access phase");
 
   ap_setup_before_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bus_open)
     i_psel && !i_penable |=> i_psel && i_penable)
   else $error("vb_regs: setup phase not followed by an access phase");
 

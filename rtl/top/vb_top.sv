@@ -48,6 +48,41 @@ module vb_top
   localparam int SLOT_CNT_W = $clog2(2 * SLOT_CYCLES);
   localparam int SIGN_PORTS = NUM_BRANCHES + 1;
 
+  // Reset copy of each unit
+  localparam int RESET_REGS = 0;
+  localparam int RESET_GISYNC = 1;
+  localparam int RESET_LOOPS = 2;
+  localparam int RESET_SEQ = 3;
+  localparam int RESET_DD = 4;
+  localparam int RESET_EQ = 5;
+  localparam int RESET_BRANCH = 6;
+  localparam int RESET_INGRESS = 0;
+  localparam int RESET_FFT = 1;
+  localparam int RESET_PILOT = 2;
+  localparam int RESET_TINT = 3;
+  localparam int RESET_FINT = 4;
+  localparam int RESET_TAPEST = 5;
+  localparam int RESET_PILOT_LS = 6;
+  localparam int RESET_PER_BRANCH = 7;
+  localparam int RESET_UNITS = RESET_BRANCH + RESET_PER_BRANCH * NUM_BRANCHES;
+
+  logic [RESET_UNITS-1:0] unit_rst_n;
+  logic                   glue_rst_n;
+  logic                   reset_settled;
+  logic                   ports_open;
+
+  // Reset distribution
+  vb_reset_pipe #(
+      .UNITS(RESET_UNITS)
+  ) u_reset_pipe (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_unit_rst_n(unit_rst_n),
+      .o_glue_rst_n(glue_rst_n),
+      .o_settled   (reset_settled),
+      .o_open      (ports_open)
+  );
+
   // Front-end slot
   logic [  SLOT_CNT_W-1:0] slot_r;
   logic                    slot_open;
@@ -59,7 +94,7 @@ module vb_top
   // average, whatever the input rate and the sampling offset. The flag comes
   // three cycles after the input, while the counter still reads one.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!glue_rst_n) begin
       slot_r <= '0;
     end else if (slot_open) begin
       slot_r <= SLOT_CNT_W'(SLOT_CYCLES - 1);
@@ -71,7 +106,7 @@ module vb_top
   end
 
   // The slot waits for every branch, so a transfer never opens a new slot early
-  assign slot_open = i_rst_n && (slot_r == '0) && (&i_s_axis_tvalid);
+  assign slot_open = ports_open && (slot_r == '0) && (&i_s_axis_tvalid);
   assign accept = slot_open;
   assign o_s_axis_tready = {NUM_BRANCHES{slot_open}};
 
@@ -134,7 +169,11 @@ module vb_top
   logic [NUM_BRANCHES-1:0] search_grid;
   logic [NUM_BRANCHES-1:0][ITER_W-1:0] search_iterations;
   logic [NUM_BRANCHES-1:0] search_fallback;
+  logic regs_penable;
+  logic [APB_DATA_W-1:0] regs_prdata;
   logic regs_pready;
+  logic regs_pslverr;
+  logic regs_irq;
 
   // Front end
   logic [NUM_BRANCHES-1:0] ingress_valid;
@@ -294,6 +333,7 @@ module vb_top
   logic [NUM_BRANCHES-1:0] eq_rd_ready;
   cplx18_t [NUM_BRANCHES-1:0] tint_rd_data;
   logic eq_tvalid;
+  logic eq_m_tready;
   logic eq_tlast;
   /* verilator lint_off UNUSEDSIGNAL */
   // Job state of the equalizer is tracked by vb_seq from its done
@@ -316,17 +356,18 @@ module vb_top
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_regs (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_REGS]),
+      .i_bus_open         (ports_open),
       .i_psel             (i_psel),
-      .i_penable          (i_penable),
+      .i_penable          (regs_penable),
       .i_pwrite           (i_pwrite),
       .i_paddr            (i_paddr),
       .i_pwdata           (i_pwdata),
       .i_pstrb            (i_pstrb),
       .i_pprot            (i_pprot),
-      .o_prdata           (o_prdata),
+      .o_prdata           (regs_prdata),
       .o_pready           (regs_pready),
-      .o_pslverr          (o_pslverr),
+      .o_pslverr          (regs_pslverr),
       .o_cfg_enable       (cfg_enable),
       .o_cfg_force_mode   (cfg_force_mode),
       .o_cfg_mode         (cfg_mode),
@@ -396,7 +437,7 @@ module vb_top
       .i_tps_valid        (tps_frame_valid),
       .i_tps_bits         (tps_bits),
       .i_tps_mask         (tps_mask),
-      .o_irq              (o_irq),
+      .o_irq              (regs_irq),
       .o_cp_table         (cp_table),
       .o_tps_table        (tps_table),
       .i_sign_addr        (sign_addr),
@@ -422,7 +463,14 @@ module vb_top
       .o_snap_req         (snap_req)
   );
 
-  assign o_pready = i_rst_n && regs_pready;
+  // APB gates. Only the enable is held back, so that vb_regs still takes the
+  // position checks from the write data of a held access and serves it once
+  // the ports open.
+  assign regs_penable = ports_open && i_penable;
+  assign o_pready = ports_open && regs_pready;
+  assign o_pslverr = reset_settled && regs_pslverr;
+  assign o_prdata = reset_settled ? regs_prdata : '0;
+  assign o_irq = reset_settled && regs_irq;
 
   // Frame position of the last measured symbol, zero without frame sync
   assign frame_index = loops_frame_sync ? loops_meas_desc.sym_in_frame : '0;
@@ -443,7 +491,7 @@ module vb_top
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_gisync (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RESET_GISYNC]),
       .i_valid      (ingress_valid[0]),
       .i_sample     (ingress_sample),
       .i_force_mode (cfg_force_mode),
@@ -465,7 +513,7 @@ module vb_top
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_loops (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (unit_rst_n[RESET_LOOPS]),
       .i_run            (!stopped),
       .i_valid          (ingress_valid[0]),
       .i_det_valid      (det_valid),
@@ -539,16 +587,17 @@ module vb_top
       .o_tps_mask       (tps_mask)
   );
 
-  assign o_lock  = loops_lock;
-  assign o_mode  = loops_mode;
-  assign o_guard = loops_guard;
+  // Status at its reset value until the units have taken the reset
+  assign o_lock  = reset_settled && loops_lock;
+  assign o_mode  = reset_settled ? loops_mode : MODE_2K;
+  assign o_guard = reset_settled ? loops_guard : GUARD_1_32;
 
   // Symbol sequencer
   vb_seq #(
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_seq (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_SEQ]),
       .i_enable           (cfg_enable),
       .o_stopped          (stopped),
       .i_flush            (flush),
@@ -662,7 +711,7 @@ module vb_top
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_dd (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RESET_DD]),
       .i_start        (dd_start),
       .i_mode         (out_desc.mode),
       .i_constellation(constellation),
@@ -694,6 +743,8 @@ module vb_top
 
   // Branches
   for (genvar branch = 0; branch < NUM_BRANCHES; branch++) begin : g_branch
+    localparam int RESET_BASE = RESET_BRANCH + RESET_PER_BRANCH * branch;
+
     cplx12_t in_sample;
     logic [3:0][31:0] pilot_energy;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -756,7 +807,7 @@ module vb_top
         .SFO_W(SFO_W)
     ) u_ingress (
         .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
+        .i_rst_n (unit_rst_n[RESET_BASE + RESET_INGRESS]),
         .i_valid (accept),
         .i_sample(in_sample),
         .i_cfo   (loops_cfo),
@@ -768,7 +819,7 @@ module vb_top
 
     vb_fft u_fft (
         .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (unit_rst_n[RESET_BASE + RESET_FFT]),
         .i_cap_valid (ingress_valid[branch]),
         .i_cap_sample(ingress_sample[branch]),
         .i_cap_start (cap_start),
@@ -791,7 +842,7 @@ module vb_top
 
     vb_pilot u_pilot (
         .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
+        .i_rst_n         (unit_rst_n[RESET_BASE + RESET_PILOT]),
         .i_start_meas    (pilot_meas_start[branch]),
         .i_start_ext     (pilot_ext_start[branch]),
         .o_meas_done     (pilot_meas_done[branch]),
@@ -841,7 +892,7 @@ module vb_top
 
     vb_tint u_tint (
         .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
+        .i_rst_n         (unit_rst_n[RESET_BASE + RESET_TINT]),
         .i_start_store   (tint_store_start[branch]),
         .i_store_desc    (cur_desc),
         .i_pilot_valid   (pilot_valid),
@@ -879,7 +930,7 @@ module vb_top
 
     vb_fint u_fint (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (unit_rst_n[RESET_BASE + RESET_FINT]),
         .i_start      (fint_start[branch]),
         .i_mode       (out_desc.mode),
         .i_est_mode   (grid_est_mode),
@@ -901,7 +952,7 @@ module vb_top
 
     vb_tapest u_tapest (
         .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
+        .i_rst_n          (unit_rst_n[RESET_BASE + RESET_TAPEST]),
         .i_start          (tapest_start[branch] && !tapest_values_1d),
         .i_op             (tapest_op),
         .i_mode           (out_desc.mode),
@@ -965,7 +1016,7 @@ module vb_top
     // check that a stalled stream holds its payload.
     vb_tapest_pilot_ls u_pilot_ls (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (unit_rst_n[RESET_BASE + RESET_PILOT_LS]),
         .i_start      (tapest_start[branch] && tapest_values_1d),
         .i_mode       (out_desc.mode),
         .i_sweeps     (dd_ctrl[11:8]),
@@ -993,7 +1044,7 @@ module vb_top
       .NUM_BRANCHES(NUM_BRANCHES)
   ) u_eq (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RESET_EQ]),
       .i_start        (eq_start),
       .i_final        (eq_final),
       .i_trial        (eq_trial),
@@ -1016,7 +1067,7 @@ module vb_top
       .o_rd_ready     (eq_rd_ready),
       .i_rd_data      (tint_rd_data),
       .o_m_tvalid     (eq_tvalid),
-      .i_m_tready     (i_m_axis_tready),
+      .i_m_tready     (eq_m_tready),
       .o_m_tdata      (o_m_axis_tdata),
       .o_m_tuser      (o_m_axis_tuser),
       .o_m_tlast      (eq_tlast),
@@ -1034,7 +1085,9 @@ module vb_top
       .o_mer_valid    (mer_valid)
   );
 
-  assign o_m_axis_tvalid = i_rst_n && eq_tvalid;
+  // Neither side of the output may see a transfer while a reset is in flight
+  assign eq_m_tready = ports_open && i_m_axis_tready;
+  assign o_m_axis_tvalid = ports_open && eq_tvalid;
 
   // The last flag is read from the output FIFO, whose storage has no reset.
   // Gate it with tvalid so that it leaves reset known.
@@ -1048,15 +1101,15 @@ module vb_top
 
 `ifndef SYNTHESIS
   ap_tready_pacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_open |=> !slot_open [* 3])
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) slot_open |=> !slot_open [* 3])
   else $error("vb_top: input accepted twice within one slot");
 
   ap_extra_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ingress_extra[0] |-> slot_r == SLOT_CNT_W'(1))
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) ingress_extra[0] |-> slot_r == SLOT_CNT_W'(1))
   else $error("vb_top: second resampled output outside the slot it belongs to");
 
   ap_extra_branches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ingress_extra == '0 || &ingress_extra)
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n) ingress_extra == '0 || &ingress_extra)
   else $error("vb_top: branches disagree on a second resampled output");
 
   ap_tvalid_hold :

@@ -19,10 +19,11 @@ class regs_reset_write_test extends vb_test;
     env.vif.rst_n <= 1'b1;
   endtask
 
-  // Read in the first cycle after reset
+  // Read in the first cycle after reset, which waits until the logic leaves
+  // reset two cycles after i_rst_n rises
   task read_after_reset(logic [15:0] addr, output logic [31:0] data);
     env.read(addr, data);
-    if (env.apb.last_waits != 1)
+    if (env.apb.last_waits != 2)
       $fatal(1, "0x%04h read after reset with %0d wait states", addr, env.apb.last_waits);
   endtask
 

@@ -45,6 +45,7 @@ package vb_top_test_pkg;
   `include "early_step.sv"
   `include "centre_tests.sv"
   `include "tap_drop.sv"
+  `include "reset_ports.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -112,6 +113,7 @@ package vb_top_test_pkg;
     regs_tables_test regs_tables;
     regs_reset_traffic_test regs_reset_traffic;
     regs_reset_write_test regs_reset_write;
+    reset_ports_test reset_ports;
     stop_no_signal_test stop_no_signal;
     input_pacing_test input_pacing;
     irq_test irq;
@@ -195,6 +197,10 @@ package vb_top_test_pkg;
       "regs_reset_write": begin
         regs_reset_write = new(env);
         return regs_reset_write;
+      end
+      "reset_ports": begin
+        reset_ports = new(env);
+        return reset_ports;
       end
       "stop_no_signal": begin
         stop_no_signal = new(env);

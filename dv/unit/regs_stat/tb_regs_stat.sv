@@ -41,6 +41,7 @@ module tb_regs_stat;
   ) dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
+      .i_bus_open         (1'b1),
       .i_psel             (psel),
       .i_penable          (penable),
       .i_pwrite           (pwrite),
