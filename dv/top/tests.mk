@@ -161,3 +161,6 @@ TOP_TESTS += fallback_1d_echo_2k fallback_1d_echo_whole_2k fallback_1d_near_2k
 
 # An echo at N/12 in two branches a quarter turn apart
 TOP_TESTS += phase_echo_n12_turn_2k_2b
+
+# Ports closed until the reset has reached every unit
+TOP_TESTS += reset_ports reset_ports_2b
