@@ -40,8 +40,11 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # from port to port through a unit on such a signal gets nothing and fails in
 # that unit until its signals are listed here.
 #
-# The reset and the unit ports wired straight to a block port (block_in)
-# settle at the block's 40%. A port that passes a gate of vb_top on the way
+# Every unit takes its reset from a register of its own in vb_reset_pipe, so
+# the reset settles after that register's clock-to-output (99.3 ps for a
+# DFFHQx4 at the slow corner), and the tree and wire inside the unit are timed
+# in the unit's own run. The unit ports wired straight to a block port
+# (block_in) settle at the block's 40%. A port that passes a gate of vb_top on the way
 # settles 3% later or earlier to leave that gate its time, and so do inputs
 # that vb_top derives from other units' outputs (glue, run from stopped,
 # taps_on from the tap caps). Early settle times go to signals that leave a
@@ -59,7 +62,7 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # because vb_dd writes only in the cycles that vb_eq leaves free and forms its
 # own valid bit from it in one gate.
 set settle {
-  reset           0.40
+  reset           0.06
   block_in        0.40
   block_in_glue   0.43
   block_out_glue  0.57

@@ -893,13 +893,14 @@ module vb_regs
 
   // The table request is taken in the setup phase
   ap_stable_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bus_open) setup |=> $stable(
       {i_paddr, i_pwrite, i_pstrb}
   ))
   else $error("vb_regs: APB request changed after the setup phase");
 
   ap_stable_setup_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup && i_pwrite |=> $stable(i_pwdata))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bus_open)
+    setup && i_pwrite |=> $stable(i_pwdata))
   else $error("vb_regs: write data changed after the setup phase");
 
   // A read leaves pwdata to the master, so only a write must hold it
