@@ -1366,10 +1366,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        of its centre (``echo_1d_2k``'s echo 250 samples late behind a dense
        cluster would read about -3 dB).
      - Serious
-     - None yet. ``FALLBACK`` resets to 0, so the rule is off unless firmware
-       sets a level. In one-dimensional mode the fallback would have to be
-       off or judged on the pilot residual of the tap values.
-     - None (worked out from the tap-estimator chapter).
+     - A one-dimensional search with a tap N/24 or more from the unclamped
+       centre does not fall back (R10-D1).
+     - ``fallback_1d_echo_whole_2k``, ``fallback_1d_near_2k``
+       (``fallback_1d_echo_2k`` listed, see R10-D1).
    * - R7-F5
      - Review of the fallback, an armed alias list with a search that falls
        back on one branch. The trial runs only with T1 set on every branch,
@@ -1648,7 +1648,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        with the divisor rule that switches to the mean while the references
        lie within 3/2 the 2K figures rise to 389, 350, 308 and 249 of 768.
      - Serious
-     - None yet.
+     - Mended by the coherent pilot correlation (R10-D2).
      - ``make test-py_phase_echo_n12`` (listed) gives the figures above.
        ``phase_echo_n12_2k`` (CI, listed) sends the -3 dB echo at 210
        degrees, where half the symbols slip in both modes, and judges it as
@@ -1991,7 +1991,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        two symbols, tried in a probe that was not kept, also fail in 8K at
        100 Hz (195 and 379 false slips of 768 at -3 dB).
      - Serious
-     - None. R8-V1 stays open.
+     - None. R8-V1 was mended another way (R10-D2).
      - ``make test-py_phase_echo_n12`` (listed) gives the figures above next
        to those of the class energies. No RTL or model was changed.
 
@@ -2219,3 +2219,227 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        summary fails when a reset figure is missing.
      - ``make synth``. The reset distribution misses with the wire estimate
        (known issues).
+   * - R10-D1
+     - 2K 1/4, 16-QAM, one-dimensional, a path at 0 and a -4 dB echo 180 to
+       300 samples later, ``TAP_CAP`` 8, ``LSE_THRESH`` 0 and
+       ``FALLBACK.LEVEL`` 1. Every grid search fell back, the own-pilot
+       interpolation that replaced its taps holds a path only within N/24 of
+       its centre, and every output matched no sent symbol (1.8 dB, then
+       about -5.6 dB) with lock set.
+     - Serious
+     - A one-dimensional search, grid or full-density, with a tap N/24 or
+       more from the unclamped centre that ``REINTERP`` would use does not
+       fall back and keeps its taps (tap estimator chapter, "Taps beyond the
+       own-pilot reach").
+     - ``fallback_1d_echo_whole_2k`` (24.78 dB lowest), ``fallback_1d_near_2k``
+       (every search with taps still falls back), ``tapest`` unit test.
+       ``fallback_1d_echo_2k`` keeps its taps but reads 13.30 to 13.97 dB, as
+       it does with the fallback off (listed).
+   * - R10-D2
+     - 2K 1/8, ``TAP_CAP`` 0, a -1 to -3 dB echo at 2,048/12 samples. Every
+       carrier of one pilot class sees the same gain, the class energies
+       followed the channel, and 8 to 11 of 12 outputs slipped with lock set
+       (R8-V1).
+     - Serious
+     - The measurement sums per class each grid carrier times the conjugate
+       of the one 12 carriers below, with both reference signs. The loops take
+       the class with the largest ratio of that magnitude to its energy when
+       it beats the runner-up twice over and holds 2/5 of its energy, and
+       the class energies otherwise (pilot and loops chapters).
+     - ``phase_echo_n12_2k`` (no slip, bit-exact), ``phase_echo_n12_turn_2k_2b``,
+       ``loops`` and ``pilot`` unit tests, ``py_phase_echo_n12``,
+       ``py_phase_margin`` (0 false slips in 200,000 flat symbols at 0 dB).
+   * - R10-S1
+     - The transform-memory request chain from ``vb_eq`` through ``vb_dd`` and
+       the select of ``vb_seq`` into ``vb_fft`` missed its unit budgets
+       (``vb_eq`` -80.0 ps, ``vb_dd`` -383.8 ps before placement), and
+       ``vb_dd`` gated its request valid with the reset, the worst path of
+       the full build (-272.2 ps). ``vb_tint`` gated its pool enables with
+       the reset.
+     - Serious
+     - ``vb_eq`` decides each fetch a cycle ahead, ``vb_dd`` keeps a
+       registered write-due flag and queue head, and neither ``vb_dd`` nor
+       ``vb_tint`` gates a request or RAM enable with the reset. Every source
+       is reset at the same edge as the receiving logic, so a request in the
+       first reset cycle reaches no bank. The settle times were rebalanced
+       with the same sum.
+     - ``make synth BLOCK=vb_eq`` (+67.1 ps), ``BLOCK=vb_dd`` (+108.2 ps),
+       ``BLOCK=vb_seq`` (+48.2 ps), ``BLOCK=vb_tint`` (+58.5 ps), and
+       ``ap_fetch_rule``, ``ap_can_write`` and ``ap_head_current`` in every
+       test. The ``dd`` unit test now accepts a write in the first reset
+       cycle only.
+   * - R10-S2
+     - Fast-corner hold before clock-tree synthesis: ``i_paddr`` and
+       ``i_pwdata`` reached the pins of the coefficient, sign and snapshot
+       memories in the same cycle (-35.1 ps on 1,008 endpoints of the full
+       build), under the macros' 50 ps hold time.
+     - Serious
+     - ``vb_regs`` takes the table and snapshot request in the setup phase,
+       starts a read from a registered strobe and writes a table in the
+       second access cycle. The APB timing at the ports is unchanged.
+     - ``make synth BLOCK=vb_regs`` (no port path to a macro pin left),
+       ``regs_tables``, ``regs_reset_write``, ``regs_reset_traffic``.
+   * - R10-S3
+     - The synchronous reset had to reach every flop of the assembled block
+       from the pin in one cycle: -1,107.5 ps on 13,416 endpoints behind a
+       repeated wire across the estimated core, and ``i_rst_n`` to
+       ``o_pready`` -4.0 ps because the pin net fed the whole tree.
+     - Serious
+     - ``vb_reset_pipe`` registers the reset at the pin and once per unit, so
+       every unit enters and leaves reset two cycles after ``i_rst_n``, all
+       together. The ports are closed while ``i_rst_n`` is low and until
+       every unit has taken the reset, and an access held across it is served
+       when they open. ``syn/timing.tcl`` times the pin, the core wire to the
+       unit registers and a wire across each unit. The unit SDC takes the
+       reset at the register's clock-to-output.
+     - ``reset_ports``, ``reset_ports_2b``, every reset test, ``make synth``.
+   * - R10-S4
+     - ``vb_tapest`` missed its unit budget by 51.4 ps (``i_mode`` into the
+       fallback limit), and ``vb_pilot`` by 165.0 ps (``i_ext_data`` through
+       the walker select into the previous-symbol rank).
+     - Moderate
+     - Both units take the mode and the extraction kind from copies made at
+       the job start, which the sequencer holds for the job anyway.
+     - ``make synth BLOCK=vb_tapest``, ``make synth BLOCK=vb_pilot``.
+   * - R10-W1
+     - Review of R10-D2 with a floor of 1/4: 2K, two equal paths N/24
+       apart. The sent class sums to about zero, a data class with only 142
+       pairs reached the floor and twice the runner-up, and 33 of 80,000
+       symbols at 30 dB (19 of 40,000 at 10 dB) decided a wrong phase as
+       clear, where the energies took none.
+     - Serious
+     - The floor is 2/5 of the class energy (0 wrong in 80,000 in the
+       reviewer's check, and in 50,000 in ``py_phase_echo_n12``).
+     - ``py_phase_echo_n12``, ``loops`` unit test.
+   * - R10-W2
+     - Review of R10-D2: 2K, a -1.5 dB echo at N/12, 10 dB SNR. The sent
+       class is 18 dB under the others, too weak for the coherent floor, the
+       energies decide and take a wrong class on 1,369 of 2,000 symbols of
+       phase 2 (379 of 500 in 8K, 10 of 2,000 at 15 dB). The class energies
+       alone fail the same way.
+     - Serious
+     - None yet. A slip that rests on the energies alone could be confirmed
+       on the next symbol, whose sent class sees another gain. Listed in the
+       known issues.
+     - None (the reviewer's NumPy check, not a project test).
+   * - R10-W3
+     - Review of R10-D1: a dense cluster within N/24 of the centre and one
+       -40 dB commit beyond it, a noise pick or a ghost of a cluster wider
+       than about 140 samples (652 in 8K). The one weak tap blocks the
+       fallback, and the search keeps a tap estimate that the fallback exists
+       to replace.
+     - Moderate
+     - None yet. Only taps with a share of the energy, or outside the
+       kernel of an in-reach tap, should count. Listed.
+     - None (worked out from the tap estimator chapter).
+   * - R10-W4
+     - Review of R10-D1: the full-density search replaces the grid list at
+       its first commit and tests only its own taps. If it ends before it
+       finds the grid's echo beyond the reach again and then falls back,
+       ``REINTERP_DD`` shows the echo at its alias.
+     - Minor
+     - None yet. Listed.
+     - None (worked out from the tap estimator chapter).
+   * - R10-W5
+     - Review of R10-D2: with every class at zero (a silent window, or
+       carriers under 64 LSB) both coherent tests read 0 >= 0 and phase 0 is
+       clear.
+     - Minor
+     - None. The energy rule does the same, and a symbol that no branch
+       passes for lock is never taken as a slip.
+     - None (worked out from the loops chapter).
+   * - R10-W6
+     - Review of R10-D2, text only: the pilot chapter gave the ratio of the
+       sent class at noise equal to the pilots' power as 16/25, which is the
+       figure for noise at the data power.
+     - Minor
+     - The text was corrected.
+     - None (text).
+   * - R10-W7
+     - Review of R10-S2: the table read strobe is registered in the setup
+       phase while the outcome is decided from ``STATUS.STOPPED`` a cycle
+       later, so a refused read might take the sign RAM from the receiver,
+       or an accepted one might find no read.
+     - Minor
+     - No fault. The sign and coefficient RAMs take address and enable from
+       the running state of the cycle in which they are read, so a refused
+       read reads the receiver's address and an accepted one its own.
+     - ``regs_tables``, ``regs_reset_write``.
+   * - R10-W8
+     - Review of R10-S2 and R10-S3: what an APB access that spans the end of
+       reset does was not specified, nor whether the setup-phase registers
+       are reset.
+     - Moderate
+     - The interface specification gives the outcome of every such access
+       (closed ports, a held access served when they open, a write decided
+       before the reset lands), and the capture registers take the request
+       in every cycle that shows a setup phase to ``vb_regs``, which is every
+       closed cycle, because only the enable is held back.
+     - ``reset_ports``, ``reset_ports_2b``, ``regs_reset_write``.
+   * - R10-W9
+     - Review of R10-S3: ``vb_regs`` decides writes from its own reset,
+       which comes two cycles late, so a write could be decided in a closed
+       cycle.
+     - Moderate
+     - The enable into ``vb_regs`` is gated with the open ports, so no
+       decision is taken in a closed cycle.
+     - ``reset_ports`` (writes abandoned in reset change nothing).
+   * - R10-W10
+     - Review of R10-S3 with R10-S2: gating ``PSEL`` would leave the setup
+       capture stale, and a held access would act on the previous address.
+     - Serious
+     - Only ``PENABLE`` is gated, so the capture sees a setup phase in every
+       closed cycle of a held access.
+     - ``reset_ports`` (accesses held across reset land on their own word).
+   * - R10-W11
+     - Review of R10-S3 with R10-S2: a table read held across a reset would
+       return the word the receiver read last.
+     - Moderate
+     - As R10-W10: the read strobe follows the setup phase seen in the last
+       closed cycle, and the receiver is stopped after reset, so the RAM is
+       read at the request's own address.
+     - ``reset_ports`` (reads held across reset).
+   * - R10-W12
+     - Review of R10-S2: the register chapter let a table write decided in
+       the first access cycle land when reset came in the second, while the
+       interface said an access in reset changes nothing.
+     - Moderate
+     - The interface specification states that such a write lands although
+       the master sees no ``PREADY``.
+     - Not tested at the top level.
+   * - R10-W13
+     - Review of R10-S3: the APB stability checks of ``vb_regs`` were
+       disabled only by its own, later reset, so a master reset with the
+       block that leaves its access in a closed cycle fired them.
+     - Moderate
+     - Every bus check pauses while the ports are closed.
+     - ``regs_reset_traffic``, ``reset_ports``.
+   * - R10-W14
+     - Review of R10-S3, text: the status outputs in the first closed cycle
+       and the cycle of the first ``PREADY`` after a setup in a closed cycle
+       were not stated.
+     - Minor
+     - The interface specification gives a table of every output in closed
+       cycles and an example with cycle numbers.
+     - ``reset_ports`` checks every cycle against it.
+   * - R10-W15
+     - Review of R10-S3, text: the first cycle in which the input slot opens
+       after reset was not stated.
+     - Minor
+     - None yet. ``reset_ports`` checks only that ``o_s_axis_tready`` is low
+       while the ports are closed.
+     - ``reset_ports``.
+   * - R10-W16
+     - Review of R10-S2, text: which cycle's ``STATUS.STOPPED`` decides a
+       table access was not stated.
+     - Minor
+     - None yet (see R10-W7 for the RAM side).
+     - None.
+   * - R10-W17
+     - Review of R10-S1, text: the data-path chapter says a ``vb_dd`` write in
+       the first reset cycle reaches no bank, which rests on registers of
+       ``vb_fft`` that the FFT chapter does not name.
+     - Minor
+     - None yet. The outcome is harmless either way, because the transform
+       memory keeps nothing across a reset.
+     - ``dd`` unit test.

@@ -693,7 +693,9 @@ and the ports are closed in cycles 10 to 14. The outputs in those cycles:
      - Low. An access phase neither completes nor changes anything, and an
        access still held when the ports open is served then. An access whose
        setup phase is in the first cycle after reset therefore sees two wait
-       states, and one in the second cycle the usual one.
+       states, and one in the second cycle the usual one. A table write whose
+       first access cycle came before the ports closed lands, although the
+       master never sees its ``o_pready``.
    * - ``o_pslverr``, ``o_prdata``
      - 0 from the second closed cycle on
    * - ``o_lock``, ``o_mode``, ``o_guard``, ``o_irq``

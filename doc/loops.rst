@@ -130,7 +130,8 @@ each branch by its signal, and none of these sums can overflow.
 
 The sent class holds scattered pilots only, so its ratio is close to the
 channel's correlation over 12 carriers, which is 1 for an echo at any multiple
-of N/12, and noise of the pilots' own power lowers it to 16/25. A data class
+of N/12. Noise of the data carriers' power lowers it to 16/25, and noise of
+the pilots' own power to 1/2. A data class
 reaches about the inverse square root of its pair count (1/12 in 2K). Taking the
 ratio rather than ``Q`` alone keeps the decision right when the echo leaves
 the sent class with the least energy. Where the channel's correlation over 12

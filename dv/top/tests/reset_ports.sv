@@ -133,6 +133,39 @@ class reset_ports_test extends vb_test;
     env.write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
+  // A table read whose access phase is held across reset is served once the
+  // ports open, from its own word
+  task read_across_reset();
+    logic [15:0] addr = TBL_SIGN_BASE + 16'(4 * $urandom_range(0, TBL_SIGN_WORDS - 1));
+    logic [31:0] value = $urandom();
+    int waits = 0;
+    env.write(addr, value);
+    env.vif.psel <= 1'b1;
+    env.vif.penable <= 1'b0;
+    env.vif.pwrite <= 1'b0;
+    env.vif.paddr <= addr;
+    env.vif.pwdata <= $urandom();
+    env.vif.pstrb <= 4'h0;
+    @(posedge env.vif.clk);
+
+    env.vif.rst_n   <= 1'b0;
+    env.vif.penable <= 1'b1;
+    repeat ($urandom_range(1, 6)) @(posedge env.vif.clk);
+    env.vif.rst_n <= 1'b1;
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.pready) break;
+      waits++;
+      if (waits > 16) $fatal(1, "read held across reset never served");
+    end
+    if (env.vif.pslverr) violation("table read held across reset refused");
+    if (env.vif.prdata != value)
+      violation($sformatf(
+                "table read held across reset returned %08h, expected %08h", env.vif.prdata, value
+                ));
+    env.apb.release_bus();
+  endtask
+
   virtual task body();
     cold_start();
     fork
@@ -150,7 +183,10 @@ class reset_ports_test extends vb_test;
           env.reset($urandom_range(1, 6));
           write_after_reset((round % 8 == 0) ? REG_IRQ_ENABLE : REG_SCALE, (round / 4) % 4);
         end
-        1: table_across_reset(1'b1);
+        1: begin
+          table_across_reset(1'b1);
+          read_across_reset();
+        end
         2: table_across_reset(1'b0);
         default: register_across_reset(round % 8 == 3);
       endcase
