@@ -78,7 +78,7 @@ class vb_phase_model;
     runner_up_side = 2 * product_t'(strength[coherent_runner_up]) *
         product_t'(energy_sum[coherent_winner]);
     coherent_clear = (winner_side >= runner_up_side) &&
-        (4 * strength[coherent_winner] >= energy_sum[coherent_winner]);
+        (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
 
     search(energy_sum, energy_sum, 1'b0, energy_winner, energy_runner_up);
     if (coherent_clear) begin

@@ -7,7 +7,8 @@ import dvbt
 ENERGY_TOP = 4
 ENERGY_SECOND = 5
 COHERENT_RATIO = 2
-COHERENT_FLOOR = 4
+# The winner's ratio Q/E must reach 2/5
+COHERENT_FLOOR = 2.5
 # Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
 PAIR_DISTANCE = 12
 

@@ -203,7 +203,7 @@ def decide_phase(energy, coherent):
         strength.append((max(a, b) + (min(a, b) >> 1)) & ((1 << 35) - 1))
     pc, rc = tournament(lambda a, b: strength[a] * energy[b] > strength[b] * energy[a])
     coherent_clear = (strength[pc] * energy[rc] >= 2 * strength[rc] * energy[pc]
-                      and 4 * strength[pc] >= energy[pc])
+                      and 5 * strength[pc] >= 2 * energy[pc])
     pe, re_ = tournament(lambda a, b: energy[a] > energy[b])
     if coherent_clear:
         return pc, 1, 1
@@ -223,12 +223,12 @@ def write_phase_decisions(out):
         p = int(rng.integers(0, 4))
         q = (p + int(rng.integers(1, 4))) % 4
         if kind == 1:
-            # Coherent winner on both edges: twice the runner-up's ratio, and a quarter of its energy
+            # Coherent winner on both edges: twice the runner-up's ratio, and 2/5 of its energy
             half = int(rng.integers(1, 1 << 29))
             energy = [int(v) for v in rng.integers(1 << 31, 1 << 32, 4)]
             coherent = [(int(v), 0) for v in rng.integers(0, 1 << 20, 4)]
             coherent[p] = (2 * half, 0)
-            energy[p] = 8 * half + int(rng.integers(-1, 2))
+            energy[p] = 5 * half + int(rng.integers(-1, 2))
             # Runner-up ratio half that of p, or one step above: Q[q] E[p] against Q[p] E[q] / 2
             energy[q] = 2 * energy[p]
             coherent[q] = (0, -(2 * half + int(rng.integers(0, 2))))
