@@ -53,20 +53,6 @@ module tb_tapest_model;
     end
   endfunction
 
-  // A tap of the list N/24 or more from the unclamped centre, out of reach of the own-pilot
-  // interpolation
-  function automatic bit list_beyond_reach(fft_mode_e mode, int centre);
-    int size = vb_tapest_model::size_of(mode);
-    int offset;
-    foreach (model.tap_delay[i]) begin
-      offset = (model.tap_delay[i] - centre) % size;
-      if (offset < 0) offset += size;
-      if (offset > size - offset) offset = size - offset;
-      if (24 * offset >= size) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   initial begin
     int cases;
     string name;
@@ -160,7 +146,7 @@ module tb_tapest_model;
         end
         // The caller applies the fallback, as the top-level model does
         fell = model.falls_back((op == 0) ? fallback_level : dd_fallback_level, exponent, mode) &&
-            !(est_mode != 0 && list_beyond_reach(mode, tau_c_1d));
+            !(est_mode != 0 && model.beyond_reach(mode, tau_c_1d));
         if (fell) model.estimate = 1'b0;
         if (fell && op == 0) model.rejected = 1'b1;
         $fdisplay(out_fd, "search %0d %0d %0d %0d %0d", model.search_taps, model.iterations,
