@@ -121,7 +121,7 @@ module vb_tapest
   logic        [       DELAY_W-1:0]              tau_c_r;
   logic        [       DELAY_W-1:0]              span_start_nxt;
   logic        [       DELAY_W-1:0]              span_start_r;
-  logic        [       DELAY_W-1:0]              scan_first_nxt;
+  logic        [               1:0]              scan_first_lane;
   logic        [       DELAY_W-1:0]              scan_first;
   logic        [         GROUP_W:0]              beats_r;
   logic        [         TAP_W-1:0]              tap_cap_r;
@@ -287,7 +287,7 @@ module vb_tapest
   end
 
   assign span_start_nxt = (tau_c_r - DELAY_W'(span_r >> 1)) & delay_mask;
-  assign scan_first_nxt = (span_start_nxt - 1'b1) & delay_mask;
+  assign scan_first_lane = span_start_nxt[1:0] - 1'b1;
   assign scan_first = (span_start_r - 1'b1) & delay_mask;
 
   always_ff @(posedge i_clk) begin
@@ -304,7 +304,7 @@ module vb_tapest
       centre_1d_r  <= DELAY_W'(i_tau_c_1d);
     end
     if (state_r == STATE_SETUP) begin
-      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first_nxt[1:0]) + (SPAN_W + 1)'(span_r) +
+      beats_r <= (GROUP_W + 1)'(((SPAN_W + 1)'(scan_first_lane) + (SPAN_W + 1)'(span_r) +
                                  (SPAN_W + 1)'(5)) >> 2);
     end
   end
