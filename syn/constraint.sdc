@@ -49,7 +49,8 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # that vb_top derives from other units' outputs (glue, run from stopped,
 # taps_on from the tap caps). Early settle times go to signals that leave a
 # register and enter deep logic (cfo feeds the NCO phase adder of vb_ingress,
-# and the kernel table of vb_regs is indexed in vb_tapest in the same cycle),
+# and the kernel and gain tables of vb_regs are indexed in vb_tapest in the
+# same cycle),
 # late ones to chains without a register (vb_pilot forms the sign-table
 # address from i_ext_data, and vb_fint gates o_grid_ready with the reset).
 # win_start runs from the sample valid of vb_ingress through vb_loops and
@@ -140,7 +141,7 @@ set unit_ports {
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
     i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue
-    i_kernel kernel
+    i_kernel kernel i_gain kernel
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -156,7 +157,7 @@ set unit_ports {
     o_cfg_tap_cap cfg_tap_cap i_sign_addr sign_addr i_psel block_in
     i_penable block_in_glue i_bus_open block_in_glue i_pwrite block_in i_paddr block_in i_pwdata block_in
     i_pstrb block_in i_pprot block_in o_pready block_out_glue i_evt_sat glue
-    o_cfg_backoff backoff o_kernel kernel
+    o_cfg_backoff backoff o_kernel kernel o_gain kernel
   }
   vb_tint {
     i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue o_grid grid
