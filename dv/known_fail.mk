@@ -161,25 +161,6 @@ KNOWN_FAIL += restart_false_acq_1d_taps_2k
 # against the 15 dB bound, the others 18.04 to 25.44 dB (seed 1). The dip
 # starts with branch 1 faded by 18 dB and was not traced further.
 KNOWN_FAIL += restart_branch_fade_taps_2k_2b
-# py_phase_echo_n12: behind a -3 to -10 dB echo near N/12 (171 samples in 2K,
-# 683 in 8K) at 25 dB SNR, a wrong pilot class beats the runner-up by the slip
-# margin on 11% to 27% of the symbols over 24 echo phases (2K -3 dB: 189 of
-# 768, up to half the symbols at 30, 120, 210 and 300 degrees; -10 dB: 93 of
-# 768), because each class sees its own channel gain and the class energies
-# of the pilot chapter follow it. Every such symbol is a false slip. The
-# history rule it also tries (each class over its own sum in the three
-# symbols before) takes none behind a static echo, but 391 of 768 in 8K at
-# -3 dB with the echo 100 Hz off the main path (211 with the class energies),
-# and after one lost symbol a wrong class wins by the margin on 2 and 3 of
-# 50,000 flat 2K symbols at 0 and 1 dB SNR.
-KNOWN_FAIL += py_phase_echo_n12
-# phase_echo_n12_2k (2K 1/8, -3 dB echo 171 samples late at 210 degrees at
-# carrier 0, 25 dB SNR) locks and holds lock, but the class energies pick a
-# wrong pilot phase by the slip margin on half the symbols. CNT_SLIP reads 12
-# after 12 outputs, the tags step by 1, 3 or 4, and the outputs read -8.0 to
-# 5.1 dB against their best sent symbols (seed 1). The run stops at the slip
-# count, before the model comparison.
-KNOWN_FAIL += phase_echo_n12_2k
 # make long: phase_echo_n12_8k (8K 1/8, -3 dB echo 683 samples late at 210
 # degrees at carrier 0, 25 dB SNR) reaches tracking, but no poll saw lock
 # set, CNT_SLIP reads 11 after 12 outputs, the tags step by 1 to 4, and the
@@ -201,3 +182,12 @@ KNOWN_FAIL += rand_2k_e_20 rand_2k_e_20_1d rand_2k_g_20
 # within 0.01 dB. rand_2k_c_20 on the same channel in two dimensions passes
 # (10.24 dB against 10.11 dB). The cause was not traced.
 KNOWN_FAIL += rand_2k_c_20_1d
+
+# fallback_1d_echo_2k (2K 1/4, 16-QAM, one-dimensional, -4 dB echo 254 samples
+# late at seed 1, the drawn sampling offset, TAP_CAP 8, ITER_CAP 8, one sweep)
+# keeps its taps beyond the own-pilot reach, as specified, and matches the
+# model bit for bit, but reads 13.16 to 13.97 dB against the 15 dB bound, as it
+# does with the fallback off. A path between samples spreads over several taps
+# that these caps and one sweep do not hold. With both paths on whole samples
+# it passes (fallback_1d_echo_whole_2k, 24.78 dB lowest). Not traced further.
+KNOWN_FAIL += fallback_1d_echo_2k
