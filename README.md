@@ -60,6 +60,10 @@ Features that work:
   vote of the continual pilots (`LOCK_VOTE`) so
   that a tone on one pilot cannot hold lock, and a margin before a
   pilot-phase change counts as a slip;
+- the scattered-pilot phase taken from a correlation of each pilot class with
+  itself 12 carriers away under the reference signs, where it is clear, and
+  from the class energies otherwise, so an echo at a multiple of N/12 does
+  not make false slips;
 - the FFT engine, pilot measurement and extraction, time interpolation over
   four symbols and cubic frequency interpolation;
 - the tap search with carrier-scale thresholds, re-estimation and the tap
@@ -88,9 +92,9 @@ Features that work:
 
 Release 1.0 is not made yet, although `VERSION` already reads 1.0. A release
 has all its features and no known data corruption or hang, and this tree still
-sends wrong symbols with lock set behind an echo near N/12 (171 samples in 2K,
-683 in 8K, where the pilot-phase metric takes false slips,
-`phase_echo_n12_2k`) and behind an echo at exactly N/4 (`tap_far_path_8k`),
+sends wrong symbols with lock set behind a strong echo at N/12 at low SNR
+(a reviewer's check, no project test) and behind an echo at exactly N/4
+(`tap_far_path_8k`),
 places the window from coarse timing alone while `TAP_CAP` is 0, misses its
 own per-symbol bound on the highway runs through long echoes, misses timing
 with the sign-off constraints, and has not been laid out unit by unit. The known issues below give each.
@@ -225,14 +229,14 @@ the plan's figure (about 33 macros per branch).
 - After a channel step earlier than `BACKOFF` the window follows only once a group mean of four rises shows it, and the outputs until then are wrong with lock set (`early_step_2k_g4`: 10.2 to 12.3 dB before the move, `early_step_2k_g8`: 12.9 to 16.3 dB). The move leaves a residual of up to `BACKOFF`, so the window can open at the first useful sample with no margin. With the narrower early band, noise can move the schedule earlier in a static channel (`gisync_echo_long`, one scenario). The long 8K runs at `TAP_CAP` 0 were not run after the change.
 - Two branches after a level step: at the reset `NOISE_CTRL.AVG_SHIFT` of 4 the combined outputs of `branch_step_2k_2b` stay at 14.4 to 15.3 dB for 20 symbols after a 13 dB step, under the 16.12 dB bound, which we take to be the stepped branch's noise average carrying symbols from across the step (not probed), so the test runs with `AVG_SHIFT` 0. The equalizer takes `BRANCH_OK` of the newest measured symbol, about three symbols ahead of the output, so the three outputs before a branch falls out are combined from the other branch alone (13.7 to 14.4 dB against about 27 dB). A signal whose continual pilots vote under three quarters after a fall of more than 12 dB is not followed by the floor (two paths at ±100 Hz vote about 64%), so with one branch it loses lock and with two it stays out of the sums. The leak of a tone branch into the sums with the vote on is bounded by calculation only.
 - When the guard correlator's schedule moves, the back-off centre moves for every symbol in the data delay at once, as list centres do. No top-level test covers this.
-- An APB master that holds `PSEL` and `PENABLE` past the end of reset without a new setup phase is served in the first cycle after reset. That breaks the protocol and is not tested.
+- The reset reaches the units through two registers, so the logic is in reset two cycles after `i_rst_n` and the ports stay closed until then. An access held across a reset is served when the ports open (`reset_ports`), and a table write whose first access cycle came before the ports closed lands although the master never sees its `o_pready` (specified, not tested at the top level). `tb_top` forces the unit reset copies low for the first three clock edges, which would hide a pipeline that fails to flush from unknown state; only `make netlist` starts it from unknown state. Which cycle's `STATUS.STOPPED` decides a table access, and the first cycle in which the input slot opens after reset, are not specified (design review R10-W15, R10-W16). The `dd` unit test accepts a `vb_dd` request in the first reset cycle, because it is not gated with the reset and reaches no bank, and the checks of `vb_ram_pool` start after the first clock edge, because its enables are not gated with the reset either.
 - A compiler cache shared between work trees once returned an object built from an older source for a unit testbench. CI starts from an empty cache, but the planted-fault copies of one run share it.
 - In two-dimensional mode the first output symbols of an epoch hold pilots of later symbols. With an echo that turns 10 degrees per symbol, `step_2k` gives 8.6 and 12.8 dB on the first two symbols after lock against the 15 dB bound (listed in `dv/known_fail.mk`). Estimating them from their own pilots would follow the turn but aliases any echo beyond N/64 of the centre (`make test-py_epoch_start`), so holding is kept.
 - The tap model loses against interpolation on dense path clusters and at high SNR, in the RTL and the float model alike: `py_float_dense` (5 to 11 dB on dense clusters, listed), and 1.1 to 2.2 dB in the float comparison runs `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd`. A path between samples spreads over several taps, so `TAP_CAP` 8 cannot hold two such paths: `tap_deep_fade_2k` (listed) reads 12.6 to 13.0 dB against 15 dB, and the float model on the same carriers gives 13.32 dB at `TAP_CAP` 8 and 17.06 dB from 12 up (`float_tap_deep_fade_2k`); `tap_deep_fade_taps32_2k` passes at 16.80 dB. Firmware should allow about four taps per path. On two paths one sample apart the specified search leaves an error 26 to 28 dB under the channel power without noise.
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 11.73 and 14.05 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`), so the bound is not met by any estimator on this draw. The RTL now reads 1.2 and 0.7 dB under the true channel, against about 0 dB when that comparison was made. The same figures were read on the tree before this landing's mends, and the cause was not traced.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
-- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0. On a branch not merged in this landing, a rule that divides each pilot class by the mean of its off-grid references while they lie within 3/2, and by its own reference otherwise, together with a first grid search raised by G/32, gave an 8K lock with the right phase and both paths at their own delays after the 2K detour (13.4 to 17.4 dB), but the rule takes more false slips than the class energies behind an echo near N/12 (design review R8-M1, R8-M2, R8-W5), and when the guard correlator holds the later path the main path stays at its alias with lock set (R8-M3).
-- Behind an echo near N/12 (171 samples in 2K, 683 in 8K, inside a 1/8 guard) every pilot-phase class sees its own channel gain, and a wrong class wins by the slip margin on up to half the symbols of the worst echo phases: 189 of 768 symbols at -3 dB in 2K in the NumPy check, and in `phase_echo_n12_2k` (CI, listed) 12 slips in 12 outputs with lock set, outputs -8.0 to 5.1 dB. `phase_echo_n12_8k` (`make long`, listed) takes 11 slips without lock (design review R8-V1). A rule that divides each class by its own energy in the three previous symbols was tried in the NumPy check and rejected (R8-T1). This is data corruption with lock set and blocks release 1.0 (`make test-py_phase_echo_n12`, listed).
+- `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is kept on the branch `trough-test`. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0. On a branch not merged in this landing, a rule that divides each pilot class by the mean of its off-grid references while they lie within 3/2, and by its own reference otherwise, together with a first grid search raised by G/32, gave an 8K lock with the right phase and both paths at their own delays after the 2K detour (13.4 to 17.4 dB), but the rule takes more false slips than the class energies behind an echo near N/12 (design review R8-M1, R8-M2, R8-W5), and when the guard correlator holds the later path the main path stays at its alias with lock set (R8-M3). The coherent phase decision (R10-D2), which the NumPy check finds right behind an echo at N/4, was not run on it.
+- Behind an echo at a multiple of N/12 every pilot class sees its own channel gain, so the class energies follow the channel. The phase is now taken from the coherent pilot correlation wherever it is clear (R10-D2): `phase_echo_n12_2k` and `phase_echo_n12_turn_2k_2b` take no slip and are bit-exact, and `py_phase_echo_n12` finds no false slip behind a -3 to -10 dB echo at N/12 or N/4 in 2K and 8K, static or at 100 Hz, nor over 200,000 flat symbols at 0 and 1 dB (`py_phase_margin`). `phase_echo_n12_8k` (`make long`, listed) passed with the first floor of 1/4 and was not run again at 2/5. A strong echo at N/12 leaves the sent class too weak for the coherent floor at low SNR, and the energies then still take false slips: a reviewer's NumPy check found 1,369 of 2,000 phase-2 symbols wrong behind a -1.5 dB echo at 10 dB in 2K (R10-W2). That is data corruption with lock set and blocks release 1.0. The top-level model takes the phase from the RTL's descriptors, so the loops' decision is checked against an independent model only in the `refmodel` and `loops` unit tests.
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares every cleared field of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, the kept state with what the table keeps, the data-delay descriptors and the guard correlators' pass and fill state, and reports the fields whose stale value already equalled the cold one. The pilot-store valid bits and the snapshot state are not compared. An alias result in the cycle of a restart is now blocked by the clear (R7-R2, R8-R1), which the `place` unit test checks; no top-level test aims one at a restart. `restart_false_acq_1d_taps_2k` (14.80 and 14.87 dB against 15 dB, cause not found, R8-R3) and `restart_branch_fade_taps_2k_2b` (noise taps of the fading branch pull the window early, then a second window swing that was not traced, R8-R4) fail in `make long` (listed). 8K detection takes a sample as good at 2\|S\|/E of 1/4 (R8-R2); apart from `restart_cut_8k`, which ran before that change, no 8K restart run has a result, and `acq_8k` was not run again with it.
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The review of the trial left open (design review R5-3 to R5-10, R8-W6, R8-W7, R8-A6): a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch or one whose search falls back blocks the trial, an aliased cluster wider than the stated 15 samples (a pre-echo transmitter with two paths 10 samples apart) is not armed and stays at its alias, `TAU_C` after a won trial disagrees with the snapshot, and the occupancy runs never take the trial (its 23,353 cycles in 8K, about 81.8% in one-dimensional mode, are worked out, not measured). The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols. `occupancy_frame_8k` (59.4%, two landings ago) and `occupancy_frame_8k_1d` (76.6%, on the tree before this landing's merges, 2,250 s of CPU) reach their end condition with no drop. Both two-branch frame runs and `occupancy_frame_8k_mode_change` have no result (one was stopped before lock for lack of a slot), and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional lists (R5-11). None of the occupancy runs takes an alias trial (design review R8-W10): the one-dimensional peak with a trial, about 81.8%, is worked out, not measured.
@@ -245,7 +249,7 @@ the plan's figure (about 33 macros per branch).
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
 - Until the alias trial moves the list, symbols leave with lock set at low MER and no status bit marks them: tags 24 to 29 at 5.5 to 12.7 dB in one-dimensional mode (`alias_after_lock_1d_2k`, design review R8-A3) and eight symbols at 4.3 to 12.0 dB in two-dimensional mode (`alias_after_lock_2k`, R7-H2).
 - Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was traced in the float model on a branch (design review R8-H1): the timing loop leaves every path about 0.15 samples off the sample grid, and the 33-word kernel leaves the 1/D tails of the several taps each path then needs. A 129-word kernel with `START` set from the noise took the run to 2 of 70 symbols under the bound (by 0.04 dB at most), but it fails `py_float_model` and its occupancy and synthesis were not measured, so it is not merged. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
-- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation, which aliases echoes beyond N/12 (design review R7-F4), a fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
+- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation only while every tap lies within N/24 of the unclamped centre (R10-D1). One weak tap beyond that reach, a noise pick or a ghost of a wide cluster, keeps a tap estimate that the fallback should have replaced (R10-W3), and a decision-directed search that falls back before it finds the grid's echo beyond the reach again lets `REINTERP_DD` show that echo at its alias (R10-W4); neither is tested. `fallback_1d_echo_2k` (listed) keeps its taps behind a -4 dB echo 254 samples late as specified and is bit-exact, but reads 13.16 to 13.97 dB against 15 dB with the paths between samples, as it does with the fallback off, while `fallback_1d_echo_whole_2k` passes at 24.78 dB with the paths on whole samples; the cause was not traced. A fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - `rand_2k_e_20`, `rand_2k_e_20_1d` and `rand_2k_g_20` (`make float-set`, listed) miss ideal reception by 0.6 to 1.2 dB through the peak timing of the 1/16 guard, as `rand_2k_e` and `rand_2k_g` do, and `rand_2k_c_20_1d` misses by 1.0 dB in one dimension, cause not traced (the same channel passes in two dimensions). In all four the RTL equals the float model.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
