@@ -48,19 +48,6 @@ class centre_test extends place_test;
     start_signal();
   endtask
 
-  // Grid searches that ran to the end, and how many of them committed a tap
-  function void count_searches(output int searches, output int with_taps);
-    searches  = 0;
-    with_taps = 0;
-    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
-      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
-      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
-      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID)) continue;
-      searches++;
-      if (job.search_taps != 0) with_taps++;
-    end
-  endfunction
-
   virtual task body();
     string what = name();
     logic [31:0] value;

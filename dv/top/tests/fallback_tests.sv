@@ -223,8 +223,8 @@ class fallback_1d_test extends fallback_test;
     logic [31:0] value;
     int drops;
     int fell;
-    int searches = 0;
-    int with_taps = 0;
+    int searches;
+    int with_taps;
 
     acquire_with_estimator();
     run_until_outputs(2, what);
@@ -247,13 +247,7 @@ class fallback_1d_test extends fallback_test;
     fell = check_rebuilt(what);
     check_rebuild_centre(what);
 
-    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
-      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
-      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
-      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID)) continue;
-      searches++;
-      if (job.search_taps != 0) with_taps++;
-    end
+    count_searches(searches, with_taps);
     env.read(REG_CNT_FALLBACK, value);
     $display(
         "%s: echo at %0d samples, %0d grid searches, %0d with taps, %0d fell back, %0d kept beyond the reach, CNT_FALLBACK %0d, model %0d of %0d output symbols",

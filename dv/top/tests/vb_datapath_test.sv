@@ -346,6 +346,19 @@ class vb_datapath_test extends vb_test;
     env.ddc.on = 1'b1;
   endtask
 
+  // Grid searches that ran to the end, and how many of them committed a tap
+  function void count_searches(output int searches, output int with_taps);
+    searches  = 0;
+    with_taps = 0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID)) continue;
+      searches++;
+      if (job.search_taps != 0) with_taps++;
+    end
+  endfunction
+
   function int segment_outputs(int segment);
     int count = 0;
     foreach (board.item_segment[i]) if (board.item_segment[i] == segment) count++;
