@@ -50,7 +50,8 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # taps_on from the tap caps). Early settle times go to signals that leave a
 # register and enter deep logic (cfo feeds the NCO phase adder of vb_ingress,
 # and the kernel and gain tables of vb_regs are indexed in vb_tapest in the
-# same cycle),
+# same cycle, and the position tables, flops in vb_regs as well, by the walkers
+# of vb_pilot),
 # late ones to chains without a register (vb_pilot forms the sign-table
 # address from i_ext_data, and vb_fint gates o_grid_ready with the reset).
 # win_start runs from the sample valid of vb_ingress through vb_loops and
@@ -74,6 +75,7 @@ set settle {
   cfo             0.15
   backoff         0.25
   kernel          0.40
+  positions       0.25
   ramp            0.25
   grid            0.35
   win_desc        0.30
@@ -133,6 +135,7 @@ set unit_ports {
   vb_pilot {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
     i_tm_rsp client_tm_rsp o_sign_addr sign_addr i_ramp ramp
+    i_cp_table positions i_tps_table positions
   }
   vb_fint {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -158,6 +161,7 @@ set unit_ports {
     i_penable block_in_glue i_bus_open block_in_glue i_pwrite block_in i_paddr block_in i_pwdata block_in
     i_pstrb block_in i_pprot block_in o_pready block_out_glue i_evt_sat glue
     o_cfg_backoff backoff o_kernel kernel o_gain kernel
+    o_cp_table positions o_tps_table positions
   }
   vb_tint {
     i_rst_n reset o_rd_valid rd_valid i_grid_ready grid_ready_glue o_grid grid
