@@ -161,11 +161,6 @@ KNOWN_FAIL += restart_false_acq_1d_taps_2k
 # against the 15 dB bound, the others 18.04 to 25.44 dB (seed 1). The dip
 # starts with branch 1 faded by 18 dB and was not traced further.
 KNOWN_FAIL += restart_branch_fade_taps_2k_2b
-# make long: phase_echo_n12_8k (8K 1/8, -3 dB echo 683 samples late at 210
-# degrees at carrier 0, 25 dB SNR) reaches tracking, but no poll saw lock
-# set, CNT_SLIP reads 11 after 12 outputs, the tags step by 1 to 4, and the
-# outputs read -10.6 to 2.8 dB against their best sent symbols (seed 1).
-KNOWN_FAIL += phase_echo_n12_8k
 
 # make float-set: rand_2k_e_20, rand_2k_e_20_1d and rand_2k_g_20 (the
 # 1/16-guard channels of rand_2k_e and rand_2k_g at 20 dB, interpolated
