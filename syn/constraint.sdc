@@ -59,7 +59,7 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # runs from a client through the sequencer's AND-OR select, which takes each
 # request's own valid bit (the top bit of a one-branch tm_req_t), into the
 # address logic of vb_fft. Every client drives its request from registers
-# through a few gates at most, which leaves the select a fifth of the period.
+# through a few gates at most, which leaves the select about a fifth of the period.
 # The valid bit of vb_eq leaves a register directly and settles earliest,
 # because vb_dd writes only in the cycles that vb_eq leaves free and forms its
 # own valid bit from it in one gate.
@@ -89,7 +89,7 @@ set settle {
   taps_on         0.28
   eq_tm_valid     0.14
   client_tm_req   0.25
-  client_tm_valid 0.30
+  client_tm_valid 0.295
   fft_tm_req      0.50
   fft_tm_valid    0.80
   fft_tm_rsp      0.15
