@@ -2262,9 +2262,10 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        ``vb_tint`` gates a request or RAM enable with the reset. Every source
        is reset at the same edge as the receiving logic, so a request in the
        first reset cycle reaches no bank. The settle times were rebalanced
-       with the same sum.
+       with the same sum, the client valid at 29.5% of the period.
      - ``make synth BLOCK=vb_eq`` (+67.1 ps), ``BLOCK=vb_dd`` (+108.2 ps),
-       ``BLOCK=vb_seq`` (+48.2 ps), ``BLOCK=vb_tint`` (+58.5 ps), and
+       ``BLOCK=vb_seq`` (+48.2 ps), ``BLOCK=vb_tint`` (+58.5 ps),
+       ``make pnr BLOCK=vb_seq`` (+4.0 ps) and ``BLOCK=vb_dd`` (+16.1 ps), and
        ``ap_fetch_rule``, ``ap_can_write`` and ``ap_head_current`` in every
        test. The ``dd`` unit test now accepts a write in the first reset
        cycle only.
@@ -2292,7 +2293,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        when they open. ``syn/timing.tcl`` times the pin, the core wire to the
        unit registers and a wire across each unit. The unit SDC takes the
        reset at the register's clock-to-output.
-     - ``reset_ports``, ``reset_ports_2b``, every reset test, ``make synth``.
+     - ``reset_ports``, ``reset_ports_2b``, every reset test, ``make synth``
+       (port +141.9 ps, core wire +831.9 ps, unit wires +581.0 ps or more,
+       the pin register's hold -0.4 ps before the clock tree).
    * - R10-S4
      - ``vb_tapest`` missed its unit budget by 51.4 ps (``i_mode`` into the
        fallback limit), and ``vb_pilot`` by 165.0 ps (``i_ext_data`` through
@@ -2300,7 +2303,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Moderate
      - Both units take the mode and the extraction kind from copies made at
        the job start, which the sequencer holds for the job anyway.
-     - ``make synth BLOCK=vb_tapest``, ``make synth BLOCK=vb_pilot``.
+     - ``make synth BLOCK=vb_tapest`` (+55.6 ps), ``make synth BLOCK=vb_pilot``
+       (+118.4 ps, with the position tables settled early as well).
    * - R10-W1
      - Review of R10-D2 with a floor of 1/4: 2K, two equal paths N/24
        apart. The sent class sums to about zero, a data class with only 142

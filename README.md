@@ -96,8 +96,9 @@ sends wrong symbols with lock set behind a strong echo at N/12 at low SNR
 (a reviewer's check, no project test) and behind an echo at exactly N/4
 (`tap_far_path_8k`),
 places the window from coarse timing alone while `TAP_CAP` is 0, misses its
-own per-symbol bound on the highway runs through long echoes, misses timing
-with the sign-off constraints, and has not been laid out unit by unit. The known issues below give each.
+own per-symbol bound on the highway runs through long echoes, misses
+fast-corner hold before the clock tree on the full build, and has not been
+laid out unit by unit. The known issues below give each.
 
 ## Using it
 
@@ -126,23 +127,28 @@ block, and at least 20 ps for hold. A unit synthesized or laid out alone
 takes the settle time of each port's signal from a table in the SDC. The
 driving unit must have the signal settled by then and the receiving unit
 takes it from then, so a path through any number of units is given one
-period in all. Unlisted signals settle at half the period, the reset and the
-APB inputs at 40%, and an input behind a gate of `vb_top` 3% after the
-outputs that feed the gate.
+period in all. Unlisted signals settle at half the period, the APB inputs at
+40%, and an input behind a gate of `vb_top` 3% after the outputs that feed
+the gate. The reset settles at 6% (112.6 ps), because every unit takes it
+from a register of its own in `vb_reset_pipe` (99.3 ps clock-to-output for a
+DFFHQx4 at the slow corner).
 
 A unit layout times the paths inside the unit with routed wires, its own
-clock tree and its own reset tree. The glue logic of `vb_top` (the reset
-gates on `o_pready`, `o_m_axis_tvalid` and `o_m_axis_tlast`, the input slot
-counter, the tap-cap compares) and the reset from the block's pin to each
-unit are timed only by the full build, before placement. The wires between
+clock tree and its own reset tree. The glue logic of `vb_top` (the port
+gates on `o_pready`, `o_s_axis_tready`, `o_m_axis_tvalid` and
+`o_m_axis_tlast`, the input slot counter, the tap-cap compares) and the reset
+from the block's pin to each unit's register are timed only by the full
+build, before placement. The wires between
 units and the skew between the clock trees of two units are timed by no run.
 Because each unit charges the 50 ps uncertainty, a chain through several
 units is timed 50 ps stricter for every unit after the first than the
-assembled block would be. Before timing the full build, `syn/timing.tcl`
-buffers the reset net into a tree of BUFx4 cells of 16 loads, with no timing
-exception, and it times the worst reset path to a register once more behind
-a chain of BUFx12f repeaters every 100 µm across 1.5 times the side of a
-square core at 40% utilization.
+assembled block would be. Before timing, `syn/timing.tcl` buffers every
+reset net of more than 16 loads (the pin and each register of
+`vb_reset_pipe`) into a tree of BUFx4 cells, with no timing exception. It
+then times the reset once more behind chains of BUFx12f repeaters every
+100 µm: from the pin register to the unit registers across 1.5 times the
+side of a square core at 40% utilization, and from each unit register across
+one side of a square of that unit's cell and macro area.
 
 The shipped builds are `vb_top` with `NUM_BRANCHES` set to 1 and to 2, from
 the file list `rtl/vb_top.f`. The software header is `sw/vb_regs.h`, and
@@ -160,9 +166,9 @@ at `-O1` and share one compiler cache per build folder.
 | FFT bank addressing never conflicts, at 64 and 128 points | Proved (abc pdr, unbounded) | `make formal` |
 | Each carrier leaves exactly once per symbol, in order, at 64 points | Proved without a bound (smtbmc k-induction) on the equalizer's final passes at 64 points with 49 active and 41 data carriers, and at 32 points with 25 and 21: every data carrier once, in carrier order, `tlast` on the last, done after all, the job's tag, tags of back-to-back symbols stepping by one plus the dropped windows, no decision in a final pass, under free backpressure that fills the output FIFO. The sequencer's part (one final pass per symbol of the data delay, on the oldest, with its descriptor held) is proved of `vb_seq` (abc pdr, unbounded). Four proofs in 4 min 3 s on a loaded machine; each property also runs as SVA in the `out_order` unit test and in `vb_eq` and `vb_seq` | `make formal`, `make test-out_order` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
-| Unit and top-level tests | 152 of 164 pass. 12 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `py_phase_echo_n12`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `tap_deep_fade_2k`, `alias_pre_echo_2k`, `tap_iter_cap_2k`, `lock_level_sweep_2k`, `noise_2k_64qam_30`, `fallback_none_2k` and `phase_echo_n12_2k` | `make test` |
-| Planted faults | 61 rows over every unit (M22 and M42 left when their lines were rewritten). M53 to M58 were drawn with line ranges on the alias trial's arming, pending and move lines in the sequencer, loops and tap vector, and M59 to M63 on the restart clears of loops, mode detection, sequencer, tap estimator and equalizer. `make mutants` on the merged tree kills 59 rows, the new ones by `alias_after_lock_1d_2k`, `alias_late_echo_1d_2k`, `seq`, `place`, `restart_cut_2k` and `restart_cut_taps_2k`. 2 (M15, M27) are proved equivalent and waived. In this landing the rows of M40 and M63 follow their lines, which the lock-floor rule renamed and the tap estimator's new states moved, and both are killed again. `.ci/run` on the merged tree before that reported them as gone; the two rows were then run alone. No row was drawn on this landing's new rules. Nine rows drawn on a branch over the continual-pilot vote, the lock floor, the fallback and the noise correction gave eight kills and one survivor that is equivalent by hand, and were not added to the table because both waivers are used (design review R8-C1), so those four rules still have no row | `make mutants` |
-| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.8% of lines and 98.0% of branches over the 145 testbench runs that pass, every unit at 93.8% of lines and 95.7% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
+| Unit and top-level tests | 159 of 170 pass. 11 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `tap_deep_fade_2k`, `alias_pre_echo_2k`, `tap_iter_cap_2k`, `lock_level_sweep_2k`, `noise_2k_64qam_30`, `fallback_none_2k` and `fallback_1d_echo_2k` | `make test` |
+| Planted faults | 61 rows over every unit (M22 and M42 left when their lines were rewritten). M53 to M58 were drawn with line ranges on the alias trial's arming, pending and move lines in the sequencer, loops and tap vector, and M59 to M63 on the restart clears of loops, mode detection, sequencer, tap estimator and equalizer. `make mutants` on the merged tree kills 59 rows, the new ones by `alias_after_lock_1d_2k`, `alias_late_echo_1d_2k`, `seq`, `place`, `restart_cut_2k` and `restart_cut_taps_2k`. 2 (M15, M27) are proved equivalent and waived. The row of M63 follows its line, which the tap estimator's new copies moved. No row was drawn on this landing's new rules (the coherent phase decision, the one-dimensional reach, the reset pipeline and the registered request paths). Nine rows drawn on a branch over the continual-pilot vote, the lock floor, the fallback and the noise correction gave eight kills and one survivor that is equivalent by hand, and were not added to the table because both waivers are used (design review R8-C1), so those four rules still have no row | `make mutants` |
+| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.9% of lines and 98.1% of branches over the 151 testbench runs that pass, every unit at 93.8% of lines and 96.2% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. In this landing 13 more were made on the tree before its merges: `rand_2k_c` to `rand_2k_h` at 20 dB, interpolated in both modes, and `rand_2k_c_20_taps_dd`. All 42 are bit-exact, and the worst MSE and MER differences are 0.00 dB for the interpolated estimate in both modes and 2K and 8K, 0.03 and 0.01 dB for the two-dimensional tap path with the pass, and 0.00 and 0.03 dB for the one-dimensional tap path with the pass. Four miss ideal reception with the RTL equal to the float model (known issues). The other 214 runs, among them every 8K one-dimensional and 8K tap-path run, were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols. Over a whole frame after frame sync in one branch: two-dimensional mode, no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, measured two landings ago; one-dimensional mode, no drop and no slip, tags 5 to 98 (frame sync from tag 31), 344,763 cycles (76.6%), lock after 14.05 input symbols, on the tree before this landing's merges (`occupancy_frame_8k_1d` passes; outputs 4.9 to 5.8 dB on the 32 dense paths, R6-C1). None of these runs takes an alias trial (0 taken in `occupancy_frame_8k_1d`). `occupancy_frame_8k_mode_change` and both two-branch frame runs have no result (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
@@ -177,8 +183,8 @@ at `-O1` and share one compiler cache per build folder.
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB from the sidelobes of a path between samples under `START` (design review R8-H1). With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Not met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit 7b70579, before the last lock-floor change, which adds one compare to `vb_loops_meas`) has 839,491 cells and 73 macros and took 54 minutes under load. Its worst setup slack is -272.2 ps on 382 endpoints, every one of them on a path from `i_rst_n`: the reset, buffered into a tree of 19 BUFx4 cells in two levels over 265 loads, runs through the valid gate of the `vb_dd` transform-memory request and the sequencer's select into the address and data registers of the FFT's transform memory, and `i_rst_n` to `o_pready` misses by 4.0 ps. No path that starts at a register or a data port misses (the worst unit without a reset path, `vb_pilot`, has +186.8 ps). Fast-corner hold before clock-tree synthesis fails by 35.1 ps on 1,008 endpoints (`i_paddr` into the coefficient register file's write address), and reset hold is met (+50.7 ps). With the reset wire estimate in front of the tree (1,196 µm, 12 repeaters) the worst reset path to a register misses by 1,107.5 ps on 13,412 endpoints (known issues). Units synthesized alone with the unit settle times, before placement: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_loops` +116.8 ps, `vb_fft` +49.5 ps, `vb_regs` +45.4 ps, `vb_tint` +21.6 ps, `vb_seq` +19.0 ps, `vb_tapest` -51.4 ps (`i_mode` into `fallback_limit_r`), `vb_eq` -80.0 ps (`state_r` to the valid bit of `o_tm_req`), `vb_dd` -383.8 ps (`i_rst_n` to the valid bit of `o_tm_req`, its only failing endpoint); `vb_pilot` and `vb_tapest_pilot_ls` missed by 222.3 and 106.9 ps on ports whose settle times were set afterwards and were not synthesized again. These unit runs were made during this landing's work, before its RTL mends were merged. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
-| Layout (every net routed, no DRC, setup and hold at both corners) | Not met with the sign-off constraints. `vb_seq`: routed, 0 DRC, setup -56.9 ps slow on 158 endpoints (all from the valid bit of a client's transform-memory request to the data of `o_fft_tm_req`) and +70.5 ps fast, hold +35.4 ps slow and +13.9 ps fast, 8,168 cells with 1,787 hold buffers, 951.6 µm², 52% utilization, 1,608 s. `vb_dd`: routed, 0 DRC, setup -284.9 ps slow on 145 endpoints (`i_rst_n` to the valid bit of `o_tm_req`, and the request data from `queue_rd_r`, which grew from 385 to about 575 ps in layout) and -208.7 ps fast on one, hold +38.1 ps slow and +11.6 ps fast, 14,614 cells, 1,931.5 µm², 43% utilization, 1,006 s. Both were laid out during this landing's work from the tree before its RTL mends, which change neither unit's ports. The `vb_loops` figures of earlier landings were taken with the chip budget on every unit port and no longer apply. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Setup met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit 82b3fe1; the landing's RTL differs only by the width of one lane select in `vb_tapest`) has 875,244 cells and 73 macros and took 72 minutes under load. Worst setup slack +136.6 ps, 0 failing (`vb_eq` datapath); `i_rst_n` to `o_s_axis_tready` +141.9 ps. With the reset wires, the pin register to the unit registers across 1,207 µm (13 repeaters) has +831.9 ps and the worst unit register to its flops +581.0 ps (`vb_regs`, to `o_pready`). Fast-corner hold before clock-tree synthesis misses by 17.3 ps on 1,009 endpoints, registers driving macro pins (the FFT sample buffer's chip enable), and by 0.4 ps from `i_rst_n` into the pin register (known issues). Units synthesized alone with the unit settle times, before placement: `vb_gisync` +325.1 ps, `vb_tapest_pilot_ls` +174.5 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_pilot` +118.4 ps, `vb_loops` +116.8 ps, `vb_dd` +108.2 ps, `vb_eq` +67.1 ps, `vb_tint` +58.5 ps, `vb_tapest` +55.6 ps, `vb_fft` +49.5 ps, `vb_seq` +48.2 ps, `vb_regs` +16.8 ps. `vb_gisync`, `vb_fint`, `vb_ingress` and `vb_loops` were synthesized alone in the last landing, `vb_loops` before the coherent phase decision; the others during this landing's work, `vb_dd`, `vb_eq`, `vb_seq`, `vb_tint`, `vb_fft` and `vb_regs` with the reset still at 40% of the period and the transform-memory valid at 30%. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
+| Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out, with the SDC of this landing (commit 13a35f3). `vb_seq`: routed, 0 DRC, setup +4.0 ps slow and +81.6 ps fast, hold +50.9 ps slow and +16.5 ps fast, 8,391 cells, 964.5 µm², 52% utilization, 1,342 s. `vb_dd`: routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization, 1,606 s. With the transform-memory valid at 30% of the period instead of 29.5% (commit fea162b) `vb_seq` missed setup by 2.4 ps on two endpoints and `vb_dd` met it by 24.9 ps. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
 | Synthesized netlist from unknown state, one top-level test | Passes on the full one-branch netlist of this landing's RTL (commit 7b70579, before the last lock-floor change): every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 89 s to compile, 229 s to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
@@ -259,8 +265,8 @@ the plan's figure (about 33 macros per branch).
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: `.ci/run` (coverage, formal and planted faults included) took about 27 minutes on this 8-core machine while a synthesis and the netlist test shared it, within the half-hour aim. On 2 cores it would take well over an hour.
-- `make synth BLOCK=vb_pilot` failed setup by 2.7 ps on the port path `i_desc[18]` into `ramp_first_r`; the ramp now takes the mode from a register (design review R7-M3). `make synth BLOCK=vb_pilot` on the tree with that fix meets setup by +20.4 ps and fast-corner hold by +12.1 ps (107,958 cells, worst path `i_ramp[1]` into `ramp_step_r[27]`), but the continual-pilot vote merged after it adds two multipliers and a compare to `vb_pilot_meas`, and the unit was not synthesized again with them.
-- Timing with the sign-off constraints is not met, in three places. The transform-memory request chain from `vb_eq` through the valid gate of `vb_dd` and the sequencer's AND-OR select, which takes each request's own valid bit, into the address and data logic of `vb_fft` does not fit the unit budgets (`vb_eq` -80.0 ps before placement, routed `vb_seq` -56.9 ps and `vb_dd` -284.9 ps, while `vb_fft` meets its share by 49.5 ps). Each unit charges the 50 ps uncertainty, so the assembled chain has about 150 ps more than the units show, but it has not been timed with wires. `vb_dd` also gates the valid bit of its request with `i_rst_n`, so the reset, which arrives at 40% of the period, runs on through the select into the FFT's registers, which is the worst path of the full build. By reasoning, not by a test, the reset only ever clears that bit in a cycle where no other client requests and the FFT's write enable is itself reset, so the late address is never used, but no exception was made and the gate was not moved. Third, the synchronous reset of the assembled block is not shown to reach every flop in one cycle: with a repeated wire from the pin across the core (1,195 µm, 12 BUFx12f) the worst reset path to a register misses by 1,107.5 ps at the slow corner on 13,412 endpoints of this landing's full build, and by 654.1 ps outside the transform-memory path (`vb_regs` read data) on the netlist of its starting tree. The wire is an estimate for a block that has never been placed, and `vb_tint` alone misses the same estimate by 100.0 ps on the reset gate of its slot RAM's address. `vb_tapest` misses its unit budget by 51.4 ps (`i_mode` into `fallback_limit_r`). Fast-corner hold before clock-tree synthesis fails on the full build (`i_paddr` into the coefficient register file's write address). Every port is timed from an ideal external clock, so hold repair adds buffers on port paths (1,787 in `vb_seq`). Layout: only `vb_dd` and `vb_seq` were laid out with these constraints, `vb_loops` was stopped in detailed routing in an earlier landing under the old budget, and `vb_ingress`, `vb_gisync`, `vb_fft` and `vb_tint` were not laid out. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole (`vb_regs` is 32,934 cells alone and was not laid out); they would have to be split along their sub-units. The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing and ran for over three hours without finishing in the one after.
+- `make synth BLOCK=vb_pilot` meets setup by +118.4 ps with the coherent correlation (126,856 cells), after the walker select was taken from a copy of `i_ext_data` made at the job start and the position tables were given an early settle time (they leave flops in `vb_regs`). Its fast-corner hold before the clock tree misses by 1.3 ps on one port path (`i_set` into `o_tm_req`).
+- Timing: setup of the full build before placement and the two unit layouts meet the sign-off constraints, but the block as a whole is not signed off. Fast-corner hold before clock-tree synthesis misses on the full build by 17.3 ps on 1,009 endpoints, all registers that drive a macro pin directly (a fast-corner flop's clock-to-output is under the macros' 50 ps hold time plus the 15 ps uncertainty), and by 0.4 ps from `i_rst_n` into the pin register of `vb_reset_pipe`. Hold repair after the clock tree fixes such paths in the routed `vb_seq` and `vb_dd`, but no unit with macros was laid out. `make synth BLOCK=vb_regs` misses fast-corner hold by 37.8 ps before the clock tree on receiver-side ports and registers driving macro pins, and its layout stopped in global routing on congestion (GRT-0116). The reset estimate assumes each unit register sits in the middle of its unit and counts only named cells of a unit's area. The wires between units and the skew between the clock trees of two units are timed by no run. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing and ran for over three hours without finishing in the one after.
 - The synthesis of the 082a251 tree shows where the cells go: eight rotators are 80% of `vb_tapest_pilot_ls` (150,575 cells), 23 multipliers 44% of `vb_tapest` (134,809), three FIFOs in flops 29% of `vb_eq` (90,628), and in `vb_pilot` (107,208) 14 multipliers, two walkers with 177-way position-table multiplexers and a FIFO in flops (`doc/architecture.rst`). Only `vb_regs` was corrected. The position tables, kernel and gains (4,803 bits) stay in flops, because several readers index them in the same cycle. Two adders of the tap estimator's update could be shared (about 5,000 cells) and the equalizer's FIFOs could be macros (design review R8-S3, R8-S4); neither was done. The macro total of 73 in the one-branch build with the new register files is from unit figures, not a full build.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
