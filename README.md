@@ -185,7 +185,7 @@ at `-O1` and share one compiler cache per build folder.
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Setup met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit 82b3fe1; the landing's RTL differs only by the width of one lane select in `vb_tapest`) has 875,244 cells and 73 macros and took 72 minutes under load. Worst setup slack +136.6 ps, 0 failing (`vb_eq` datapath); `i_rst_n` to `o_s_axis_tready` +141.9 ps. With the reset wires, the pin register to the unit registers across 1,207 µm (13 repeaters) has +831.9 ps and the worst unit register to its flops +581.0 ps (`vb_regs`, to `o_pready`). Fast-corner hold before clock-tree synthesis misses by 17.3 ps on 1,009 endpoints, registers driving macro pins (the FFT sample buffer's chip enable), and by 0.4 ps from `i_rst_n` into the pin register (known issues). Units synthesized alone with the unit settle times, before placement: `vb_gisync` +325.1 ps, `vb_tapest_pilot_ls` +174.5 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_pilot` +118.4 ps, `vb_loops` +116.8 ps, `vb_dd` +108.2 ps, `vb_eq` +67.1 ps, `vb_tint` +58.5 ps, `vb_tapest` +55.6 ps, `vb_fft` +49.5 ps, `vb_seq` +48.2 ps, `vb_regs` +16.8 ps. `vb_gisync`, `vb_fint`, `vb_ingress` and `vb_loops` were synthesized alone in the last landing, `vb_loops` before the coherent phase decision; the others during this landing's work, `vb_dd`, `vb_eq`, `vb_seq`, `vb_tint`, `vb_fft` and `vb_regs` with the reset still at 40% of the period and the transform-memory valid at 30%. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out, with the SDC of this landing (commit 13a35f3). `vb_seq`: routed, 0 DRC, setup +4.0 ps slow and +81.6 ps fast, hold +50.9 ps slow and +16.5 ps fast, 8,391 cells, 964.5 µm², 52% utilization, 1,342 s. `vb_dd`: routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization, 1,606 s. With the transform-memory valid at 30% of the period instead of 29.5% (commit fea162b) `vb_seq` missed setup by 2.4 ps on two endpoints and `vb_dd` met it by 24.9 ps. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
-| Synthesized netlist from unknown state, one top-level test | Passes on the full one-branch netlist of this landing's RTL (commit 7b70579, before the last lock-floor change): every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 89 s to compile, 229 s to run | `make netlist` |
+| Synthesized netlist from unknown state, one top-level test | Passes on the full one-branch netlist of this landing's RTL (commit 82b3fe1, with the pipelined reset): every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 65 s to compile, 204 s to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
 this landing's work (874,967 cells). The twelve `vb_rotate` instances take
