@@ -81,6 +81,17 @@ class fallback_test extends dd_echo_test;
     end while (!value[1]);
   endtask
 
+  // Under a fallback of every grid search the snapshot holds no tap
+  task check_empty_snapshot(string what);
+    logic [31:0] value;
+    wait_snapshot(what);
+    env.read(REG_SNAP_INFO0, value);
+    $display("%s: snapshot of tag %0d holds %0d taps", what, value[31:16], value[5:0]);
+    if (value[5:0] != 0)
+      $fatal(1, "%s: snapshot holds %0d taps with every grid search falling back", what,
+             value[5:0]);
+  endtask
+
   virtual task body();
     string what = name();
     logic [31:0] value;
@@ -92,14 +103,8 @@ class fallback_test extends dd_echo_test;
     $display("%s: FALLBACK 0x%08h", what, value);
     run_until_outputs(2, what);
 
-    // Under a fallback of every grid search the snapshot holds no tap
     if (expect_fallback && level == 16'd1) begin
-      wait_snapshot(what);
-      env.read(REG_SNAP_INFO0, value);
-      $display("%s: snapshot of tag %0d holds %0d taps", what, value[31:16], value[5:0]);
-      if (value[5:0] != 0)
-        $fatal(1, "%s: snapshot holds %0d taps with every grid search falling back", what,
-               value[5:0]);
+      check_empty_snapshot(what);
     end
 
     run_until_enough(what);
@@ -229,13 +234,7 @@ class fallback_1d_test extends fallback_test;
     acquire_with_estimator();
     run_until_outputs(2, what);
     if (near) begin
-      wait_snapshot(what);
-      env.read(REG_SNAP_INFO0, value);
-      $display("%s: snapshot of tag %0d holds %0d taps", what, value[31:16], value[5:0]);
-      if (value[5:0] != 0)
-        $fatal(
-            1, "%s: snapshot holds %0d taps with every grid search falling back", what, value[5:0]
-        );
+      check_empty_snapshot(what);
     end
 
     run_until_enough(what);
