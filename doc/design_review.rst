@@ -32,7 +32,10 @@ branches rewrote. The cases marked R9-D and R9-P were found by verification
 at the ports of the block against the requirements and the interface
 specification, R9-S by a check of the sign-off setup, and R9-W by a reviewer
 who had only the requirements, the plan and the chapters that the R9 fixes
-rewrote. Each row gives the failing case, its severity, the fix that
+rewrote. The cases marked R10-D and R10-S are the remaining port-level
+defects and sign-off misses of that verification, and R10-W were found by
+two reviewers who had only the requirements, the plan and the chapters that
+the R10 fixes rewrote. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
