@@ -264,7 +264,7 @@ the plan's figure (about 33 macros per branch).
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
-- CI time: `.ci/run` (coverage, formal and planted faults included) took about 27 minutes on this 8-core machine while a synthesis and the netlist test shared it, within the half-hour aim. On 2 cores it would take well over an hour.
+- CI time: `.ci/run` (coverage, formal and planted faults included) took about 27 minutes on this 8-core machine for this landing, within the half-hour aim, and about 52 minutes while a full synthesis and two layouts shared the machine. On 2 cores it would take well over an hour.
 - `make synth BLOCK=vb_pilot` meets setup by +118.4 ps with the coherent correlation (126,856 cells), after the walker select was taken from a copy of `i_ext_data` made at the job start and the position tables were given an early settle time (they leave flops in `vb_regs`). Its fast-corner hold before the clock tree misses by 1.3 ps on one port path (`i_set` into `o_tm_req`).
 - Timing: setup of the full build before placement and the two unit layouts meet the sign-off constraints, but the block as a whole is not signed off. Fast-corner hold before clock-tree synthesis misses on the full build by 17.3 ps on 1,009 endpoints, all registers that drive a macro pin directly (a fast-corner flop's clock-to-output is under the macros' 50 ps hold time plus the 15 ps uncertainty), and by 0.4 ps from `i_rst_n` into the pin register of `vb_reset_pipe`. Hold repair after the clock tree fixes such paths in the routed `vb_seq` and `vb_dd`, but no unit with macros was laid out. `make synth BLOCK=vb_regs` misses fast-corner hold by 37.8 ps before the clock tree on receiver-side ports and registers driving macro pins, and its layout stopped in global routing on congestion (GRT-0116). The reset estimate assumes each unit register sits in the middle of its unit and counts only named cells of a unit's area. The wires between units and the skew between the clock trees of two units are timed by no run. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing and ran for over three hours without finishing in the one after.
 - The synthesis of the 082a251 tree shows where the cells go: eight rotators are 80% of `vb_tapest_pilot_ls` (150,575 cells), 23 multipliers 44% of `vb_tapest` (134,809), three FIFOs in flops 29% of `vb_eq` (90,628), and in `vb_pilot` (107,208) 14 multipliers, two walkers with 177-way position-table multiplexers and a FIFO in flops (`doc/architecture.rst`). Only `vb_regs` was corrected. The position tables, kernel and gains (4,803 bits) stay in flops, because several readers index them in the same cycle. Two adders of the tap estimator's update could be shared (about 5,000 cells) and the equalizer's FIFOs could be macros (design review R8-S3, R8-S4); neither was done. The macro total of 73 in the one-branch build with the new register files is from unit figures, not a full build.
