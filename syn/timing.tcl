@@ -3,6 +3,17 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Endpoints with negative slack among the given path ends
+proc failing_count { ends } {
+  set failing 0
+  foreach path_end $ends {
+    if { [get_property $path_end slack] < 0 } {
+      incr failing
+    }
+  }
+  return $failing
+}
+
 set report $::env(REPORTS_DIR)/vb_timing.rpt
 set paths_file $::env(REPORTS_DIR)/vb_timing_paths.rpt
 set out [open $report w]
@@ -168,12 +179,7 @@ set ends [find_timing_paths -from $reset_starts -path_delay min -corner BC \
 if { [llength $ends] == 0 } {
   error "no reset path at BC"
 }
-set failing 0
-foreach path_end $ends {
-  if { [get_property $path_end slack] < 0 } {
-    incr failing
-  }
-}
+set failing [failing_count $ends]
 set worst [lindex $ends 0]
 puts $out [format "reset tree loads %d buffers %d levels %d" \
   $reset_loads $reset_buffers $reset_levels]
@@ -309,12 +315,7 @@ proc worst_setup { starts ends_at } {
   if { [llength $ends] == 0 } {
     error "no reset path at WC from [get_full_name [lindex $starts 0]]"
   }
-  set failing 0
-  foreach path_end $ends {
-    if { [get_property $path_end slack] < 0 } {
-      incr failing
-    }
-  }
+  set failing [failing_count $ends]
   set worst [lindex $ends 0]
   return [format "WC max slack %.1f start %s end %s failing %d" [get_property $worst slack] \
     [get_full_name [get_property $worst startpoint]] \

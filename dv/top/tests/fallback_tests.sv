@@ -81,6 +81,16 @@ class fallback_test extends dd_echo_test;
     end while (!value[1]);
   endtask
 
+  // Rest of the run, with no window dropped and every tap job as the model has it
+  task run_to_end(string what);
+    int drops;
+    run_until_enough(what);
+    settle();
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    check_model_taps(what);
+  endtask
+
   // Under a fallback of every grid search the snapshot holds no tap
   task check_empty_snapshot(string what);
     logic [31:0] value;
@@ -95,7 +105,6 @@ class fallback_test extends dd_echo_test;
   virtual task body();
     string what = name();
     logic [31:0] value;
-    int drops;
     int fell;
 
     acquire_with_estimator();
@@ -107,11 +116,7 @@ class fallback_test extends dd_echo_test;
       check_empty_snapshot(what);
     end
 
-    run_until_enough(what);
-    settle();
-    check_counters(0, what, drops);
-    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_model_taps(what);
+    run_to_end(what);
     check_passes(what);
     fell = check_rebuilt(what);
 
@@ -226,7 +231,6 @@ class fallback_1d_test extends fallback_test;
   virtual task body();
     string what = name();
     logic [31:0] value;
-    int drops;
     int fell;
     int searches;
     int with_taps;
@@ -237,11 +241,7 @@ class fallback_1d_test extends fallback_test;
       check_empty_snapshot(what);
     end
 
-    run_until_enough(what);
-    settle();
-    check_counters(0, what, drops);
-    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    check_model_taps(what);
+    run_to_end(what);
     check_outputs(0, what);
     fell = check_rebuilt(what);
     check_rebuild_centre(what);
