@@ -912,7 +912,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        starts later under strong echoes, and four top-level tests that had
        passed failed with it (``rand_2k_a``, ``rand_2k_b``,
        ``tap_window_move_2k`` and ``tap_reject_near_2k``), so it was
-       withdrawn before the merge. It is kept on the branch ``trough-test``.
+       withdrawn before the merge and is not in the repository.
      - ``tap_far_path_8k`` (``make long``, listed).
    * - R6-M2
      - With the trough test of R6-M1, a spur or a DC offset from about -12 dB
@@ -925,7 +925,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        tests, which fixed the spur and DC scenarios of the ``gisync`` unit
        tests but moved the starts late under echoes. The design without the
        trough test detects these spurs, because the plateau stays over 3/8.
-     - The spur and DC scenarios on the branch ``trough-test``.
+     - None in the repository. The spur and DC scenarios ran only on the
+       withdrawn design.
    * - R6-M3
      - A wrong mode that still reaches the loops is found only by lock loss
        in tracking, after carriers of the wrong mode have left. No pilot
