@@ -207,10 +207,15 @@ for it, when it rotates each stored pilot into the timing of the symbol it is
 used for. The measurement pass subtracts the known ramp before it forms its
 metrics, so a window move is never read as a sampling offset.
 
-An epoch ends at acquisition, at a slip, at a dropped window and at lock loss.
-Pilots of different epochs are never interpolated together, and a position
-without a partner in its epoch holds its nearest pilot. This covers the first
-three symbols after lock in two-dimensional mode.
+An epoch ends at acquisition, at a slip and at lock loss. Pilots of different
+epochs are never interpolated together, and a position without a partner in
+its epoch holds its nearest pilot. This covers the first three symbols after
+lock in two-dimensional mode. A window that the receiver drops itself does not
+end an epoch that has carried all four pilot phases, because the tags tell how
+many symbols are missing. The pilots
+from before the gap then fill the pilot phases that the symbols after it lack,
+and the common phase and timing ramp that the extraction removes are carried
+across the gap by the differential angles of the first symbol after it.
 
 Memories
 --------

@@ -718,10 +718,14 @@ Drops and slips
 ---------------
 
 A window that finds no free sample-buffer half at its start is dropped whole.
-``CNT_DROP`` counts it, ``IRQ_STATUS.SYM_DROP`` is set, and the pilot store
-starts a new epoch, so no pilot of the dropped symbol's neighbours is
-interpolated across the gap. The symbol tag jumps by the number of symbols
-missed.
+``CNT_DROP`` counts it and ``IRQ_STATUS.SYM_DROP`` is set. The symbol tag
+jumps by the number of symbols missed, and the kept symbols on both sides stay
+in one epoch, unless the symbols kept since lock or the last slip have not yet
+carried all four pilot phases. The pilot store interpolates only between pilots exactly four
+tags apart and otherwise holds the nearest pilot of the epoch, so the pilots
+before the gap fill the phases that the symbols after it lack. On a static
+channel a kept symbol is then estimated as well as without drops, while a
+fast-fading channel is not followed across the gap.
 
 A pilot-phase mismatch found in a symbol's measurement pass is a slip (a
 symbol dropped or inserted upstream). The receiver resynchronizes the pilot

@@ -195,9 +195,19 @@ A dropped window shows as a step of 2 in ``w``. The descriptor's pilot phase
 is ``expected`` after the slip correction.
 
 A kept symbol follows a gap when it is the first kept symbol since tracking
-started, or when its tag is not the last kept tag plus one. The epoch counter
-(4 bits) grows by one at every gap and at every restart, and the descriptor
-carries its value after the increment. The window descriptor's own epoch and
+started, or when its tag is not the last kept tag plus one. It starts a new
+epoch when it is the first kept symbol since tracking started, when a slip was
+found in it, or when it follows a gap while the kept symbols of the current
+epoch have not yet carried all four pilot phases. A gap left by windows that
+the receiver dropped itself otherwise keeps the epoch, because the tags say
+exactly how many symbols are missing and the pilot store bridges such a gap
+(see the pilot-store chapter, section "Epochs"). The phase condition keeps
+the sequencer's whole-grid rule exact, since four stored symbols of one epoch
+then always have a pilot of the epoch at every grid position. We keep a 4-bit
+mask of the pilot phases of the epoch's kept symbols for it, cleared at every
+restart and stop. The epoch counter (4 bits) grows by one at every new epoch
+and at every restart, and the descriptor carries its value after the
+increment. The window descriptor's own epoch and
 pilot phase are predictions and are replaced at the ack. ``win_offset``,
 ``mode`` and ``guard`` are passed on unchanged.
 
@@ -207,8 +217,11 @@ Common phase
 ``o_cpe`` is the phase that the extraction of the acknowledged symbol removes,
 in units of 2π/2^16. It is the sum, modulo 2^16, of the CPE angles ``t`` of the
 kept symbols of the epoch, so every symbol of an epoch is turned back to the
-phase of the epoch's first symbol. A kept symbol that follows a gap sets it to
-0, and a kept symbol that is not clean leaves it unchanged. It changes before
+phase of the epoch's first symbol. A kept symbol that starts an epoch sets it
+to 0, and a kept symbol that is not clean leaves it unchanged. The CPE angle
+compares a symbol with the previous measured symbol, so for a symbol after
+dropped windows it spans the whole gap, and adding it keeps the sum right
+across the drop. It changes before
 the ack, so it is stable for the whole extraction.
 
 Timing ramp
@@ -225,8 +238,8 @@ turns the band edge by 0.2 rad per symbol, and its first output symbol, which
 holds pilots of the three symbols after it, reached 12.4 dB instead of about
 20 dB.
 
-It follows the rules of ``o_cpe``. A kept symbol that follows a gap sets it to
-0, a kept symbol that is not clean leaves it unchanged, and every other kept
+It follows the rules of ``o_cpe``. A kept symbol that starts an epoch sets it
+to 0, a kept symbol that is not clean leaves it unchanged, and every other kept
 symbol adds
 
 .. code-block:: text
@@ -238,6 +251,12 @@ centroid distance ``D`` above, so ``step`` is the measured change of phase per
 carrier. The slope angle already excludes the window moves, which the pilot
 store handles with ``win_offset``, so the two corrections never count a move
 twice. It changes before the ack, like ``o_cpe``.
+
+After dropped windows the slope angle holds the drift over the whole gap. It
+is unambiguous only while that drift stays under ``N / (2D)`` samples (1.34 in
+2K, 1.19 in 8K), for example over up to 116 symbols of 8K 1/4 at a residual
+sampling offset of 1 ppm. A longer gap at a larger residual leaves the ramp
+one turn across ``D`` carriers off for the rest of the epoch.
 
 Carrier and sampling loops
 --------------------------
@@ -910,8 +929,9 @@ cleared, and each row says what keeps a stale entry from being read.
        filters and their integrators, the sampling-loop gear, window timing
        (disarmed, offset 0 at the next arming), tap list, both centres, the
        ramps of the last four kept symbols, the recent pilot power of the
-       lock floor, TPS shift register, frame sync and frame register. The run
-       counters, clean run and measurement count restart at detection.
+       lock floor, TPS shift register, frame sync and frame register, and the
+       pilot phases of the epoch. The run counters, clean run and
+       measurement count restart at detection.
      - Window count ``w`` and ``adjust``, so tags keep counting. The epoch
        grows by one, and the first kept symbol after it (a gap) by one
        more. ``phase_offset`` is set again in ``ICFO`` or ``PHASE``.

@@ -235,7 +235,12 @@ Epochs
 ------
 
 Pilots of different epochs are never interpolated together, and a position
-without a partner in its epoch takes the nearest pilot of the same epoch.
+without a partner in its epoch takes the nearest pilot of the same epoch. An
+epoch starts with the first kept symbol after lock and at every slip (see the
+loops chapter, section "Symbol numbering"). Windows that the receiver drops
+itself leave gaps in the tags of one epoch and do not end it, once the epoch
+has carried all four pilot phases. A drop before that still starts a new
+epoch.
 
 After lock, the first stored symbol ``e`` starts a new epoch. When ``e`` is
 output (after ``e + 3`` is stored), every position that is not its own pilot
@@ -271,24 +276,81 @@ than that (32 samples in 2K), which holding handles exactly. We keep holding.
      - 18.5 to 18.8 dB
      - -2.8 to -2.7 dB
 
-After a dropped window, say ``n + 1``, the symbols ``n - 2`` to ``n`` of the
-old epoch are still to be output while ``n + 2`` starts a new one. Where the
-writer of an old symbol is in the new epoch, it writes the old-epoch pilot that
-it replaces in the latest-pilot RAM, rotated into its own timing, into the slot
-of the old symbol (the third row of the table above). A position without a
-stored writer, such as a position of ``n`` on the phase of ``n + 1`` before
-``n + 5`` is stored, is read from the latest pilot, which is still the
-old-epoch pilot of ``n - 3``.
+Drops within an epoch
+~~~~~~~~~~~~~~~~~~~~~
 
-With two or more windows dropped in a row, a new-epoch symbol can replace a
-latest pilot that a stored old-epoch symbol still needs and that is more than
-three tags away. The writer rule covers this case too. For example, with
-``n + 1`` and ``n + 2`` dropped, ``n + 5`` is stored before ``n`` is output
-and has the phase of ``n + 1``. It is the writer of ``n`` at those positions,
-so it writes the pilot of ``n - 3`` into the slot of ``n`` before it takes
-that pilot's place. An old-epoch symbol therefore keeps a pilot of its own
-epoch at every position where that epoch has one, however many windows are
-dropped.
+A dropped window needs no rule of its own. The partner must be exactly four
+tags back, and where it is missing the writer table holds a single pilot of
+the epoch, the later one for a tag distance of 1 to 3 and the earlier one
+beyond that. A position without a stored writer reads the latest pilot. For
+example, with tags 11 and 14 dropped, the output symbol 10 (phase 2) is read
+once 12, 13 and 15 are stored. Its phase-0 positions hold half of 12 and half
+of 8, and its phase-1 positions 1/4 of 13 and 3/4 of 9. Its phase-3 positions
+hold the pilot of 7, because 15 is five tags away and 11 was dropped.
+
+With every other window dropped the kept symbols carry two pilot phases only.
+The other two are read from the latest-pilot RAM, from the last symbols of the
+epoch that carried them, however long ago. That is exact on a static channel
+and is why we keep the epoch. A symbol alone in its epoch would have only its
+own pilots, so its grid response repeats every 12 carriers and every path
+beyond ``N/24`` of the centre is seen at an alias. Held pilots cannot follow a
+fading channel, though. ``make test-py_drop_epoch`` compares the two rules in
+floating point at 30 dB SNR, with paths of 0.9 at the window start and 0.45
+at the given delay, and about ten windows dropped over eight kept symbols
+(tag steps of 1, 2 and 3). The MER counts the estimate error and the noise
+enhancement against the true channel.
+
+.. list-table:: Mean MER with drops, ``TAP_CAP`` 0, floating point
+   :header-rows: 1
+
+   * - Channel
+     - Without drops
+     - Drop starts an epoch
+     - Drop keeps the epoch
+   * - Static, echo at 155 samples
+     - 24.7 dB
+     - 1.7 dB
+     - 24.4 dB
+   * - Static, echo at 205 samples, every other window dropped
+     - 19.4 dB
+     - 2.2 dB
+     - 19.4 dB
+   * - Echo at 155 samples, both paths fading at 10 Hz
+     - 27.1 dB
+     - 9.4 dB
+     - 20.9 dB
+   * - Echo at 155 samples, both paths fading at 100 Hz
+     - 23.1 dB
+     - 3.3 dB
+     - 1.4 dB
+
+On the tap path the grid search then finds both paths of the static channel
+and the output reads as without drops (27.8 dB at 155 and 217 samples). At
+100 Hz neither rule is usable, because pilots two to eight symbols apart no
+longer describe the same channel.
+
+New epochs
+~~~~~~~~~~
+
+After a slip that moves the tag from ``n`` to ``n + 2``, the symbols ``n - 2``
+to ``n`` of the old epoch are still to be output while ``n + 2`` starts a new
+one. Where the writer of an old symbol is in the new epoch, it writes the
+old-epoch pilot that it replaces in the latest-pilot RAM, rotated into its own
+timing, into the slot of the old symbol (the third row of the table above). A
+position without a stored writer, such as a position of ``n`` on the phase of
+``n + 1`` before ``n + 5`` is stored, is read from the latest pilot, which is
+still the old-epoch pilot of ``n - 3``.
+
+When the new epoch starts three or more tags after the old one ended (a
+larger slip, or a slip after dropped windows), a new-epoch symbol can replace
+a latest pilot that a stored old-epoch symbol still needs and that is more
+than three tags away. The writer rule covers this case too. For example, with
+``n + 1`` and ``n + 2`` missing and the new epoch starting at ``n + 3``,
+``n + 5`` is stored before ``n`` is output and has the phase of ``n + 1``. It
+is the writer of ``n`` at those positions, so it writes the pilot of ``n - 3``
+into the slot of ``n`` before it takes that pilot's place. An old-epoch
+symbol therefore keeps a pilot of its own epoch at every position where that
+epoch has one, however many tags are missing.
 
 Data delay
 ----------
@@ -396,10 +458,13 @@ window with a Doppler channel, two windows dropped in a row, and epochs two
 symbols long, so that three epochs meet in the store. The 2K sequence has a
 reset in the middle of a store job, a new epoch with a window move, a
 one-dimensional job, and a data job started in the first cycle after a reset,
-which reads back a slot written before it. It ends on a static channel with
-two and then three windows dropped in a row, where ``gen.py`` also requires
-every grid value of every output symbol to be valid, because no epoch there is
-shorter than four symbols. Every row of the two tables above is reached. On
+which reads back a slot written before it. On a static channel it then misses
+two and then three tags in a row, each time with a new epoch after the gap as
+a slip would start, and after the 2K slip run it keeps one epoch through gaps
+of one to three tags and a stretch with every other window dropped, with
+window moves. In both segments ``gen.py`` also requires every grid value of
+every output symbol to be valid, because every epoch there carries all four
+pilot phases before its first symbol is output. Every row of the two tables above is reached. On
 the static segments ``gen.py`` also checks every valid model value against the
 true channel in the target's window timing within 4 LSB, which tests the sign
 of the rotation independently of the model. With the sign reversed that check
@@ -422,16 +487,18 @@ the target reversed in RTL and model alike, the grid job asked for the symbol
 after the output symbol, and the data read from the slot of the symbol after
 it.
 
-Seed 1 checks 122,203 grid values and 107,376 data carriers in about 554,000
+Seed 1 checks 131,307 grid values and 107,376 data carriers in about 573,000
 cycles, 86,364 of them against the true channel, where the largest error is
 0.61 of the allowance. Seeds 2 and 3 pass as well.
 
 At the top level, ``make test-epoch_drop_2k`` and
 ``make test-epoch_drop_2k_g16_2b`` move ``WIN_CTRL.BACKOFF`` from 16 to 50
 while locked and hold the output until two and then three windows are dropped
-in a row (2K 1/32 and 1/16, one flat path at 30 dB SNR). Every output symbol
-must be bit-exact against the model, reach 26 dB against the sent points, and
-have every grid value valid.
+in a row (2K 1/32 and 1/16, one flat path at 30 dB SNR). The drops keep the
+epoch, so these tests bridge the gaps within one epoch. At the top level the
+old-epoch rules above now arise only at a slip. Every output
+symbol must be bit-exact against the model, reach 26 dB against the sent
+points, and have every grid value valid.
 
 The pilot store is not tested in the first cycle after reset, because no job
 may start during the clear. Wrapping of the 4-bit epoch and the 16-bit tag is

@@ -215,6 +215,7 @@ class vb_top_model;
   cplx18_t extracted[MAX_BRANCHES][int][];
   grid_pilot_t extracted_pilots[MAX_BRANCHES][int][$];
   int interp_tag[MAX_BRANCHES];
+  int interp_invalid[MAX_BRANCHES];
   cplx18_t image[MAX_BRANCHES][2][];
   bit image_written[MAX_BRANCHES][2];
 
@@ -647,6 +648,8 @@ class vb_top_model;
     bit known[$];
     interp_tag[b] = int'(job.desc.tag);
     tint[b].interpolate(job.desc, job.est_mode, tables.continual, values, known);
+    interp_invalid[b] = 0;
+    foreach (values[g]) if (job.est_mode != EST_2D || !values[g].valid) interp_invalid[b]++;
     if (job.target_missing != tint[b].target_missing) begin
       mismatch(JOB_INTERP, $sformatf(
                "%s: target missing %0d, model %0d",
@@ -1063,31 +1066,24 @@ class vb_top_model;
                ));
   endfunction
 
-  // A grid search runs only on a target whose epoch holds four consecutive
-  // stored tags that include it, because a shorter epoch leaves pilot phases
-  // of the grid to be filled by holding
+  // A grid search runs only on a target whose grid has every pilot phase
+  // filled from its own epoch. Drops keep the epoch, so the stored tags of the
+  // epoch need not be consecutive, and the test is on the grid itself.
   function void check_whole_grid(vb_unit_job job, int b);
     int tag = interp_tag[b];
-    int epoch;
-    int low = tag;
-    int high = tag;
     whole_checked++;
     if (!stored_epoch[b].exists(tag)) begin
       mismatch(JOB_TAPEST, $sformatf("%s: grid search on tag %0d, which was never stored",
                                      job.describe(), tag));
       return;
     end
-    epoch = stored_epoch[b][tag];
-    while (stored_epoch[b].exists(low - 1) && stored_epoch[b][low-1] == epoch) low--;
-    while (stored_epoch[b].exists(high + 1) && stored_epoch[b][high+1] == epoch) high++;
-    if (high - low + 1 < 4)
+    if (interp_invalid[b] != 0)
       mismatch(JOB_TAPEST, $sformatf(
-               "%s: grid search on tag %0d, whose epoch %0d has stored tags %0d to %0d only",
+               "%s: grid search on tag %0d of epoch %0d, whose grid has %0d positions without a pilot of the epoch",
                job.describe(),
                tag,
-               epoch,
-               low,
-               high
+               stored_epoch[b][tag],
+               interp_invalid[b]
                ));
   endfunction
 

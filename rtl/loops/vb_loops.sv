@@ -143,6 +143,7 @@ module vb_loops
   logic [TAG_W-1:0] tag_adj_r, tag_adj_nxt;
   logic [1:0] phase_off_r, phase_off_nxt;
   logic [EPOCH_W-1:0] epoch_r, epoch_nxt;
+  logic [3:0] epoch_phases_r, epoch_phases_nxt;
   logic [TAG_W-1:0] clean_from_r, clean_from_nxt;
   logic [TAG_W-1:0] last_raw_r, last_raw_nxt;
   logic have_raw_r, have_raw_nxt;
@@ -242,6 +243,7 @@ module vb_loops
   logic [1:0] expected_phase;
   logic [1:0] slip_steps;
   logic gap;
+  logic new_epoch;
   logic [TAG_W-1:0] tag_step;
   logic signed [PHASE_W-1:0] integer_increment;
   logic signed [PHASE_W-1:0] frac_increment;
@@ -264,6 +266,12 @@ module vb_loops
   assign slip_steps = phase_best - expected_phase;
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
+
+  // A window that we dropped ourselves is a known gap and keeps the epoch once
+  // the epoch holds all four pilot phases. Before that a drop still starts a
+  // new epoch, because the sequencer takes four stored symbols of one epoch
+  // for a whole grid.
+  assign new_epoch = !have_last_r || slip_found_r || (gap && (epoch_phases_r != 4'hF));
 
   always_comb begin
     if (!clean_age[TAG_W-1]) begin
@@ -328,6 +336,7 @@ module vb_loops
     tag_adj_nxt = tag_adj_r;
     phase_off_nxt = phase_off_r;
     epoch_nxt = epoch_r;
+    epoch_phases_nxt = epoch_phases_r;
     clean_from_nxt = clean_from_r;
     last_raw_nxt = last_raw_r;
     have_raw_nxt = have_raw_r;
@@ -438,7 +447,7 @@ module vb_loops
       end
       P_DECIDE: begin
         sym_phase_nxt = expected_phase;
-        sym_epoch_nxt = gap ? epoch_r + 1'b1 : epoch_r;
+        sym_epoch_nxt = new_epoch ? epoch_r + 1'b1 : epoch_r;
         keep_nxt = 1'b0;
         proc_nxt = P_TPS;
 
@@ -477,13 +486,15 @@ module vb_loops
             keep_nxt = 1'b1;
             last_tag_nxt = tag_c_r;
             have_last_nxt = 1'b1;
-            if (gap) begin
+            if (new_epoch) begin
               epoch_nxt = epoch_r + 1'b1;
             end
+            epoch_phases_nxt = (new_epoch ? 4'h0 : epoch_phases_r) | (4'h1 << expected_phase);
             slip_nxt = slip_found_r;
 
-            // Common phase of the epoch, removed by the extraction that follows the ack
-            if (gap) begin
+            // Common phase of the epoch, removed by the extraction that follows the ack.
+            // The angles of a symbol after a drop span the gap, so they are added too.
+            if (new_epoch) begin
               cpe_acc_nxt  = '0;
               ramp_acc_nxt = '0;
             end else if (clean_r) begin
@@ -562,6 +573,7 @@ module vb_loops
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
       epoch_nxt = epoch_r + 1'b1;
+      epoch_phases_nxt = '0;
     end
 
     // Stopped receiver
@@ -572,6 +584,7 @@ module vb_loops
       proc_nxt = P_IDLE;
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
+      epoch_phases_nxt = '0;
     end
   end
 
@@ -589,6 +602,7 @@ module vb_loops
       tag_adj_r <= '0;
       phase_off_r <= '0;
       epoch_r <= '0;
+      epoch_phases_r <= '0;
       clean_from_r <= '0;
       last_raw_r <= '0;
       have_raw_r <= 1'b0;
@@ -633,6 +647,7 @@ module vb_loops
       tag_adj_r <= tag_adj_nxt;
       phase_off_r <= phase_off_nxt;
       epoch_r <= epoch_nxt;
+      epoch_phases_r <= epoch_phases_nxt;
       clean_from_r <= clean_from_nxt;
       last_raw_r <= last_raw_nxt;
       have_raw_r <= have_raw_nxt;

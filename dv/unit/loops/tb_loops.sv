@@ -271,6 +271,8 @@ module tb_loops;
   int syncs_plain;
   int syncs_inverse;
   int gaps_seen;
+  int drop_sums;
+  bit [3:0] epoch_phases;
   int moves_seen;
   int resets_done;
   int timeout_start;
@@ -873,6 +875,7 @@ module tb_loops;
       if (meas_keep) begin
         int tag;
         bit gap;
+        bit new_epoch;
         int advance;
         bit lose;
         longint cpe_re, cpe_im, slope_re, slope_im, tps_sum;
@@ -894,18 +897,25 @@ module tb_loops;
         end
         gap = !have_last || (tag - last_tag != 1);
         if (gap) gaps_seen++;
-        if (have_last && ((int'(ack_desc.epoch) - last_epoch) & 15) != (gap ? 1 : 0)) begin
-          $fatal(1, "epoch %0d after %0d with gap %0b", ack_desc.epoch, last_epoch, gap);
+
+        // The first kept symbol of a run and a slip start an epoch. A drop keeps
+        // it once the epoch has carried all four pilot phases.
+        new_epoch = !have_last || lose || (gap && epoch_phases != 4'hF);
+        epoch_phases = (new_epoch ? 4'h0 : epoch_phases) | (4'h1 << ((meas_true + phase_base) % 4));
+        if (have_last && ((int'(ack_desc.epoch) - last_epoch) & 15) != (new_epoch ? 1 : 0)) begin
+          $fatal(1, "epoch %0d after %0d with gap %0b and slip %0b", ack_desc.epoch, last_epoch, gap,
+                 lose);
         end
         advance = have_last ? tag - last_tag : 127;
 
         // Loop updates on clean symbols with a reference
         included_sums(cpe_re, cpe_im, slope_re, slope_im, tps_sum);
         clean = int'(meas_desc.tag) >= clean_from;
-        if (gap) begin
+        if (new_epoch) begin
           cpe_expect  = 0;
           ramp_expect = 0;
         end else if (clean) begin
+          if (gap) drop_sums++;
           cpe_expect = (cpe_expect + longint'(loops_model::cordic_angle(cpe_re, cpe_im))) & 'hFFFF;
           ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
                                          inv_d + 128) >>> 8)) & 'hFFF_FFFF;
@@ -1316,6 +1326,8 @@ module tb_loops;
       $fatal(1, "the sampling-loop gear never reached KI_SHIFT");
     end
     if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
+    $display("loops: %0d symbols after a drop added their angles to the epoch", drop_sums);
+    if (drop_sums < 1) $fatal(1, "no drop was carried by the common phase");
     $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
     if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
     $display(

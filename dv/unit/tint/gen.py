@@ -299,6 +299,21 @@ def main():
 
     slip_run(mode, 300, 9, 20, {5: 1, 6: 1, 9: -1}, 12, cps)
 
+    # Drops that keep the epoch: gaps of one to three tags, then every other
+    # window, on a static channel with window moves. Pilots from before each gap
+    # fill the phases that the kept symbols around it lack.
+    pending = []
+    win = 90
+    kept = [500, 501, 502, 503, 505, 508, 509, 511, 514, 516, 517, 520, 522, 524, 526, 528, 530,
+            532, 533]
+    for tag in kept:
+        win += {505: 6, 514: -4, 524: 11}.get(tag, 0)
+        stored[tag] = store(mode, tag, 13, win, static, tag, cps)
+        pending.append(tag)
+        if len(pending) == 4:
+            target = pending.pop(0)
+            interp(stored[target], "2D", cps, truth=(static, target), complete=True)
+
     out.close()
     print(f"gen: {checks['interp']} interpolation jobs, {checks['missing']} with a missing target, "
           f"{checks['physical']} values checked against the true channel")

@@ -1,0 +1,287 @@
+"""Pilot-store epochs across dropped windows, in floating point."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import float_model as fm  # noqa: E402
+
+SNR_DB = 30.0
+SAMPLE_RATE = 64e6 / 7
+LOCK_SYMBOLS = 8
+KEPT_SYMBOLS = 24
+TRIALS = 3
+
+# Registers of the drop case: EST_CTRL 8 | 16 << 8 | 683 << 16,
+# TAP_THRESH 2,728 | 55,705 << 16, LSE_THRESH 546
+TAP_CAP = 8
+ITERATION_CAP = 16
+SEARCH_WINDOW = 683
+THRESHOLD_START = 2728
+THRESHOLD_FALL = 55705
+LSE_THRESHOLD = 546
+BACKOFF = 16
+
+
+class Store:
+    """Pilot store of the pilot-store chapter on the third-carrier grid, no window moves.
+
+    Slots are taken in turn, the latest scattered pilot is kept per position
+    with its tag and epoch, and the writer and reader rules follow the two
+    tables of the chapter. NaN marks an invalid entry.
+    """
+
+    def __init__(self, layout):
+        self.layout = layout
+        grid = np.arange(layout.grid_count)
+        self.grid_phase = grid % 4
+        self.grid_continual = layout.continual[3 * grid]
+        self.slots = []
+        self.latest = np.full(layout.grid_count, np.nan + 0j)
+        self.latest_tag = np.zeros(layout.grid_count, dtype=int)
+        self.latest_epoch = np.full(layout.grid_count, -1)
+
+    def store(self, tag, epoch, ls):
+        phase = tag % 4
+        values = np.full(self.layout.grid_count, np.nan + 0j)
+        own = (self.grid_phase == phase) | self.grid_continual
+        values[own] = ls[3 * np.flatnonzero(own)]
+        symbol = dict(tag=tag, epoch=epoch, phase=phase, values=values)
+
+        scattered = np.flatnonzero(self.grid_phase == phase)
+        newer = ls[3 * scattered]
+        older = self.latest[scattered]
+        known = ~np.isnan(older)
+        partner = known & (self.latest_epoch[scattered] == epoch) & \
+            (self.latest_tag[scattered] == tag - 4)
+        others = ~self.grid_continual[scattered]
+        for slot in reversed(self.slots[-3:]):
+            if slot["phase"] == phase:
+                break
+            j = tag - slot["tag"]
+            entry = np.full(scattered.size, np.nan + 0j)
+            if 1 <= j <= 3:
+                blend = (j * older + (4 - j) * newer) / 4.0
+                entry = np.where(partner, blend, entry)
+                if slot["epoch"] == epoch:
+                    entry = np.where(~partner, newer, entry)
+            held = known & (self.latest_epoch[scattered] == slot["epoch"]) & np.isnan(entry)
+            entry = np.where(held, older, entry)
+            slot["values"][scattered[others]] = entry[others]
+
+        self.latest[scattered] = newer
+        self.latest_tag[scattered] = tag
+        self.latest_epoch[scattered] = epoch
+        self.slots = (self.slots + [symbol])[-4:]
+
+    def grid(self):
+        """Grid of the output symbol, the fourth newest stored."""
+        target = self.slots[0]
+        values = target["values"].copy()
+        own = (self.grid_phase == target["phase"]) | self.grid_continual
+        for r in (1, 2, 3):
+            select = ~own & (self.grid_phase == (target["phase"] + r) % 4)
+            writers = [s for s in self.slots[1:] if s["phase"] == (target["phase"] + r) % 4]
+            if writers:
+                continue
+            same = select & (self.latest_epoch == target["epoch"])
+            values[same] = self.latest[same]
+            values[select & ~same] = np.nan
+        return target, values
+
+    def whole_by_links(self):
+        """The sequencer's rule: the four newest stored symbols share one epoch."""
+        return len({s["epoch"] for s in self.slots}) == 1 and len(self.slots) == 4
+
+
+def hold_invalid(points, layout, tau_c):
+    """Invalid filter points take the last valid point before them after pre-rotation."""
+    turn = fm.rotation(layout, tau_c)[3 * np.arange(points.size)]
+    centred = points * turn
+    last = 0j
+    for index, value in enumerate(centred):
+        if np.isnan(value):
+            centred[index] = last
+        else:
+            last = value
+    return centred / turn
+
+
+def channel_at(layout, delay, echo, time_s, doppler_hz, fading):
+    """Two paths, 0.9 at 0 and 0.45 at delay, turned to the window start at BACKOFF.
+
+    With doppler_hz each path gain is a sum of eight sinusoids at the maximum
+    Doppler times the cosine of a random angle, so the two paths fade apart.
+    """
+    gains = [0.9, 0.45 * echo]
+    if doppler_hz:
+        gains = [g * np.sum(f["weight"] * np.exp(1j * (2 * np.pi * doppler_hz * f["cosines"] *
+                                                       time_s + f["phases"])))
+                 for g, f in zip(gains, fading)]
+    size = layout.fft_size
+    response = np.zeros(layout.count, dtype=complex)
+    for gain, tau in zip(gains, (BACKOFF, BACKOFF + delay)):
+        response += gain * np.exp(-2j * np.pi * layout.offsets * tau / size)
+    return response
+
+
+def config_for(layout, tau_c, tap_cap):
+    size = layout.fft_size
+    return fm.EstimatorConfig(
+        est_mode="2d", tau_c=tau_c, tap_cap=tap_cap, iteration_cap=ITERATION_CAP,
+        threshold_start=float(THRESHOLD_START), threshold_fall=THRESHOLD_FALL / 65536.0,
+        lse_threshold=LSE_THRESHOLD * 2.0 ** 32 / 8192.0 ** 2 / size ** 2,
+        threshold_unit=2.0 ** 8 / 8192.0 / size, search_window=SEARCH_WINDOW,
+        constellation="16qam")
+
+
+def run_case(delay, steps, keep_epoch, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=LOCK_SYMBOLS):
+    """MER in dB of each judged output symbol.
+
+    steps gives the tag step from each kept symbol to the next after lock.
+    keep_epoch True is the loops' rule (a drop keeps an epoch that has carried
+    all four pilot phases), False the former one (every gap starts an epoch). The MER counts the estimate error
+    and the noise enhancement against the true channel of the output symbol.
+    """
+    rng = np.random.default_rng(seed)
+    layout = fm.Layout("2k")
+    size = layout.fft_size
+    symbol_s = (size + size // 8) / SAMPLE_RATE
+    variance = 10.0 ** (-SNR_DB / 10.0)
+    fading = [dict(weight=np.full(8, 1 / np.sqrt(8)), cosines=np.cos(rng.uniform(0, 2 * np.pi, 8)),
+                   phases=rng.uniform(0, 2 * np.pi, 8)) for _ in range(2)]
+    echo = np.exp(1j * rng.uniform(0, 2 * np.pi))
+    middle = BACKOFF + delay / 2.0
+    receiver = fm.FloatReceiver("2k", config_for(layout, middle, tap_cap))
+    receiver.config.tau_c_1d = middle
+
+    store = Store(layout)
+    tags = list(range(lock_symbols))
+    for step in steps:
+        tags.append(tags[-1] + step)
+    truth = {}
+    epoch = 0
+    phases = set()
+    previous = None
+    results = []
+    for index, tag in enumerate(tags):
+        if previous is not None and tag != previous + 1 and (not keep_epoch or len(phases) < 4):
+            epoch += 1
+            phases = set()
+        phases.add(tag % 4)
+        previous = tag
+        response = channel_at(layout, delay, echo, tag * symbol_s, doppler_hz, fading)
+        truth[tag] = response
+        noise = rng.standard_normal(layout.count) + 1j * rng.standard_normal(layout.count)
+        ls = response + noise * np.sqrt(variance / 2.0) * fm.PILOT_LS_FACTOR
+        store.store(tag, epoch, ls)
+        if len(store.slots) < 4 or index < lock_symbols + 3:
+            continue
+
+        target, grid = store.grid()
+        phase = target["tag"] % 4
+        own = layout.own_pilots(phase)
+        ls_target = np.full(layout.count, np.nan + 0j)
+        ls_target[3 * np.arange(layout.grid_count)] = target["values"]
+        centre = receiver.config.tau_c if tap_cap else BACKOFF
+        h_grid = fm.frequency_interpolate(hold_invalid(grid, layout, centre), 3, 0, layout,
+                                          centre)
+        h_grid[own] = ls_target[own]
+        estimate = h_grid
+        whole = store.whole_by_links()
+        assert not (whole and np.isnan(grid).any()), "a grid taken for whole has empty phases"
+        if tap_cap and whole:
+            first = fm.tap_search(fm.to_cir(h_grid, layout), receiver.grid_span(), receiver.shape,
+                                  receiver.config)
+            if first.delays:
+                fm.reestimate(first, receiver.shape)
+                delays, values = receiver.write_taps(first, True)
+                estimate = fm.taps_to_response(delays, values, layout)
+        elif tap_cap:
+            points = grid[phase::4]
+            estimate = fm.frequency_interpolate(points, 12, 3 * phase, layout, middle)
+            estimate[own] = ls_target[own]
+
+        data = layout.data(phase)
+        true = truth[target["tag"]][data]
+        error = np.mean(np.abs(estimate[data] - true) ** 2 / np.abs(true) ** 2)
+        error += variance * np.mean(1.0 / np.abs(true) ** 2)
+        results.append(-10.0 * np.log10(error))
+    return np.array(results)
+
+
+def drop_steps(rng, count):
+    """Tag steps of the issue's backpressure, about ten drops per eight kept symbols."""
+    return list(rng.choice([1, 2, 3], size=count, p=[0.15, 0.45, 0.40]))
+
+
+def mean_mer(delay, steps, keep_epoch, tap_cap, doppler_hz=0.0):
+    return np.concatenate([run_case(delay, steps, keep_epoch, tap_cap, doppler_hz, seed)
+                           for seed in range(1, TRIALS + 1)])
+
+
+def compare(name, delay, steps, tap_cap, doppler_hz=0.0):
+    """Both rules with drops and the same channel without drops, as mean MER in dB."""
+    figures = dict(none=mean_mer(delay, NO_DROPS, True, tap_cap, doppler_hz),
+                   gap=mean_mer(delay, steps, False, tap_cap, doppler_hz),
+                   keep=mean_mer(delay, steps, True, tap_cap, doppler_hz))
+    print(f"{name}: without drops {figures['none'].mean():.1f} dB, with drops "
+          f"{figures['gap'].mean():.1f} dB (lowest {figures['gap'].min():.1f}) when every gap "
+          f"starts an epoch, {figures['keep'].mean():.1f} dB (lowest "
+          f"{figures['keep'].min():.1f}) when a drop keeps it")
+    return {name: value.mean() for name, value in figures.items()}
+
+
+STEPS = drop_steps(np.random.default_rng(7), KEPT_SYMBOLS)
+NO_DROPS = [1] * KEPT_SYMBOLS
+ALTERNATE = [2] * KEPT_SYMBOLS
+
+
+def test_static_cap_0():
+    # The issue's channel at TAP_CAP 0: a lone symbol reads a few dB, pilots
+    # held across the gap give the figure without drops back
+    for delay in (155, 205, 240):
+        figures = compare(f"cap 0, static echo at {delay}", delay, STEPS, 0)
+        assert figures["gap"] < 10.0, "a symbol alone in its epoch should read wrong"
+        assert figures["keep"] > figures["none"] - 0.5, "held pilots should fill the grid"
+
+
+def test_static_tap_path():
+    for delay in (155, 217):
+        figures = compare(f"tap path, static echo at {delay}", delay, STEPS, TAP_CAP)
+        assert figures["gap"] < 10.0, "own pilots should alias a path beyond N/24"
+        assert figures["keep"] > figures["none"] - 0.5, "the grid search should find both paths"
+
+
+def test_static_alternate():
+    # Two pilot phases never arrive again and are held from before the drops
+    figures = compare("cap 0, static echo at 205, every other window dropped", 205, ALTERNATE, 0)
+    assert figures["keep"] > figures["none"] - 0.5
+
+
+def test_drops_from_lock():
+    # Drops from the second kept symbol on: the epoch never carries all four
+    # phases, so every drop still starts an epoch and no grid with empty phases
+    # is taken for whole (run_case asserts it)
+    for keep in (False, True):
+        run_case(155, ALTERNATE, keep, TAP_CAP, lock_symbols=1)
+        run_case(155, STEPS, keep, TAP_CAP, lock_symbols=2)
+
+
+def test_fading():
+    # Held pilots help a slow fade and lose against the lone symbol at 100 Hz,
+    # where neither rule comes near the same channel without drops
+    slow = compare("cap 0, echo at 155, 10 Hz", 155, STEPS, 0, 10.0)
+    assert slow["keep"] > slow["gap"] + 6.0
+    fast = compare("cap 0, echo at 155, 100 Hz", 155, STEPS, 0, 100.0)
+    assert max(fast["keep"], fast["gap"]) < fast["none"] - 10.0
+    assert fast["keep"] < fast["gap"]
+
+
+if __name__ == "__main__":
+    from checks import run_tests
+
+    sys.exit(run_tests(globals()))
