@@ -20,10 +20,12 @@
 // list moves the window about two records later. The lists of the mixed grids
 // before it can first move the window to images of the paths at multiples of
 // N/12, and every move is clipped to G/4, so we allow FOLLOW_MAX = 12 records
-// for the window to follow the step by at least half of it. From that record
-// on every output must be back at the bound, because the pilot store turns
-// pilots from before a move into the new timing by their window offset. The
-// outputs from the first one up to STEP_RECORD - 4 are held to the same bound.
+// for the window to come within FOLLOW_SLACK samples of the step. A window
+// left a sample or two off by the timing ramp still counts, and its outputs
+// then decide. From that record on every output must be back at the bound,
+// because the pilot store turns pilots from before a move into the new timing
+// by their window offset. The outputs from the first one up to
+// STEP_RECORD - 4 are held to the same bound.
 //
 // The bound is the zero-forcing MER of this channel at the run's SNR, less
 // 4 dB for the estimate and the fixed-point chain, as the one-path runs at
@@ -57,6 +59,7 @@ class delay_step_test extends tap_echo_test;
   localparam int STEP_RECORD = 36;
   localparam int INTERP_REACH = 3;
   localparam int FOLLOW_MAX = 12;
+  localparam int FOLLOW_SLACK = 2;
   localparam int RUN_AFTER = 26;
   localparam int JUDGED_BEFORE_MIN = 16;
   localparam int JUDGED_AFTER_MIN = 12;
@@ -98,8 +101,12 @@ class delay_step_test extends tap_echo_test;
   endfunction
 
   virtual function string name();
-    return $sformatf("%s: 2K 1/4 16-QAM tap path, channel %0d samples later from record %0d",
-                     test_name, step, STEP_RECORD);
+    return $sformatf(
+        "%s: 2K 1/4 16-QAM tap path, channel %0d samples later from record %0d",
+        test_name,
+        step,
+        STEP_RECORD
+    );
   endfunction
 
   // Main path of 1 on the sample grid, the echo 9 dB under it
@@ -108,7 +115,7 @@ class delay_step_test extends tap_echo_test;
     real amplitude = 10.0 ** (ECHO_DB / 20.0);
     real zf_sum = 0.0;
     real zf_db;
-    int count = 0;
+    int  count = 0;
     channel.gain_re[0] *= scale;
     channel.gain_im[0] *= scale;
     scale = amplitude / $sqrt(channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
@@ -144,7 +151,7 @@ class delay_step_test extends tap_echo_test;
     real re;
     real im;
     real variance;
-    int centre = (tx.carrier_count - 1) / 2;
+    int  centre = (tx.carrier_count - 1) / 2;
     foreach (tx.continual[n]) begin
       int k = tx.continual[n];
       channel.symbol_response(0, tx.bin_of(k), re, im);
@@ -160,11 +167,12 @@ class delay_step_test extends tap_echo_test;
     real variance = 1.0;
     real weight;
     for (int k = 2; k <= updates; k++) begin
-      weight = 1.0 / real'(1 << ($clog2(k + 1) - 1));
+      weight   = 1.0 / real'(1 << ($clog2(k + 1) - 1));
       variance = (1.0 - weight) ** 2 * variance + weight * weight;
     end
-    return SFO_SIGMAS * sfo_sigma * ($sqrt(variance) + 2.0 / 64.0) +
-        real'(CORDIC_LSB) * real'(SLOPE_GAIN_2K_G4) / 256.0;
+    return SFO_SIGMAS * sfo_sigma * ($sqrt(
+        variance
+    ) + 2.0 / 64.0) + real'(CORDIC_LSB) * real'(SLOPE_GAIN_2K_G4) / 256.0;
   endfunction
 
   // The step samples before the middle of the step record's useful part,
@@ -173,7 +181,8 @@ class delay_step_test extends tap_echo_test;
     int cut = source.truth[STEP_RECORD].start_sample + tx.guard_length + tx.fft_size / 2;
     for (int b = 0; b < env.branches; b++)
     for (int i = 0; i < step; i++) env.ddc.queued[b].insert(cut + i, env.ddc.queued[b][cut-step+i]);
-    $display("signal: input samples %0d to %0d sent again from sample %0d", cut - step, cut - 1, cut);
+    $display("signal: input samples %0d to %0d sent again from sample %0d", cut - step, cut - 1,
+             cut);
   endfunction
 
   virtual task load_estimator();
@@ -271,9 +280,13 @@ class delay_step_test extends tap_echo_test;
       int window = window_of(tag_of(i));
       if (out_record[i] >= 0 && out_record[i] < STEP_RECORD - INTERP_REACH) window_before = window;
       if (follow_record < 0 && out_record[i] > STEP_RECORD && window_before >= 0 && window >= 0 &&
-          2 * moved(window_before, window) >= step) begin
+          moved(
+              window_before, window
+          ) >= step - FOLLOW_SLACK && moved(
+              window_before, window
+          ) <= step + FOLLOW_SLACK) begin
         follow_record = out_record[i];
-        follow_move = moved(window_before, window);
+        follow_move   = moved(window_before, window);
       end
     end
 
@@ -287,7 +300,9 @@ class delay_step_test extends tap_echo_test;
       if (!ahead && !after) note = ", not judged";
       else if (out_mer[i] < mer_min_db) note = ", under the bound";
       if (i < sfo_at_output.size())
-        note = {$sformatf(", SFO %0d (bound %.0f)", sfo_at_output[i], sfo_bound_at_output[i]), note};
+        note = {
+          $sformatf(", SFO %0d (bound %.0f)", sfo_at_output[i], sfo_bound_at_output[i]), note
+        };
       $display("%s: tag %0d, record %0d at %.2f dB, window offset %0d%s", what, tag_of(i), record,
                out_mer[i], window_of(tag_of(i)), note);
       if (ahead) begin
@@ -305,32 +320,63 @@ class delay_step_test extends tap_echo_test;
         "%s: window followed by %0d samples at record %0d; %0d judged before the step (%0d under, lowest %.2f dB), %0d after (%0d under, lowest %.2f dB), bound %.2f dB",
         what, follow_move, follow_record, judged_before, low_before, lowest_before, judged_after,
         low_after, lowest_after, mer_min_db);
-    $display("%s: SFO furthest over its bound %0d LSB near record %0d, bound %.0f LSB; %0d lock falls",
-             what, sfo_worst, sfo_worst_record, sfo_worst_bound, lock_falls);
+    $display(
+        "%s: SFO furthest over its bound %0d LSB near record %0d, bound %.0f LSB; %0d lock falls",
+        what, sfo_worst, sfo_worst_record, sfo_worst_bound, lock_falls);
 
     check_model_taps(what);
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     if (lock_falls != 0) $fatal(1, "%s: lock fell %0d times after lock", what, lock_falls);
     if (sfo_excess > 0.0)
-      $fatal(1, "%s: SFO reached %0d LSB near record %0d, bound %.0f LSB", what, sfo_worst,
-             sfo_worst_record, sfo_worst_bound);
+      $fatal(
+          1,
+          "%s: SFO reached %0d LSB near record %0d, bound %.0f LSB",
+          what,
+          sfo_worst,
+          sfo_worst_record,
+          sfo_worst_bound
+      );
     if (follow_record < 0 || follow_record > STEP_RECORD + FOLLOW_MAX)
-      $fatal(1, "%s: the window did not follow the step by %0d samples within %0d records", what,
-             (step + 1) / 2, FOLLOW_MAX);
+      $fatal(
+          1,
+          "%s: the window did not come within %0d samples of the step within %0d records",
+          what,
+          FOLLOW_SLACK,
+          FOLLOW_MAX
+      );
     if (judged_before < JUDGED_BEFORE_MIN || judged_after < JUDGED_AFTER_MIN)
-      $fatal(1, "%s: %0d outputs judged before the step and %0d after", what, judged_before,
-             judged_after);
-    if (low_before != 0) $fatal(1, "%s: %0d outputs before the step under the bound", what, low_before);
+      $fatal(
+          1,
+          "%s: %0d outputs judged before the step and %0d after",
+          what,
+          judged_before,
+          judged_after
+      );
+    if (low_before != 0)
+      $fatal(1, "%s: %0d outputs before the step under the bound", what, low_before);
     if (low_after != 0)
-      $fatal(1, "%s: %0d outputs after the window followed the step under the bound", what, low_after);
+      $fatal(
+          1, "%s: %0d outputs after the window followed the step under the bound", what, low_after
+      );
 
     // Tags step with the sent symbols over every judged output
     foreach (board.items[i]) begin
       if (!judged[i]) continue;
       if (last >= 0 && tag_of(i) - tag_of(last) != out_record[i] - out_record[last])
-        $fatal(1, "%s: tag %0d holds record %0d, tag %0d held record %0d", what, tag_of(i),
-               out_record[i], tag_of(last), out_record[last]);
+        $fatal(
+            1,
+            "%s: tag %0d holds record %0d, tag %0d held record %0d",
+            what,
+            tag_of(
+                i
+            ),
+            out_record[i],
+            tag_of(
+                last
+            ),
+            out_record[last]
+        );
       last = i;
     end
     env.finish();

@@ -3,11 +3,12 @@
 // 2K 1/8, QPSK at 10 dB SNR, TAP_CAP 0 and one input sample every 8 cycles,
 // with no carrier or sampling offset. The main path sits on the sample grid
 // and the echo lies exactly 2,048/12 samples after it, which the integer
-// delays of vb_channel cannot give, so we send the echo through a channel of
-// its own at 171 samples whose resampler starts a third of a sample late and
-// add it to the main path before the ADC. Scattered-pilot class p then sees
-// one gain over the whole band, 1 + a exp(j (theta - p pi/2)), theta being
-// the echo phase against the main path at carrier 0.
+// delays of vb_channel cannot give. We send the echo through a channel of
+// its own at 171 samples whose resampler samples a third of a sample late,
+// which puts it at 170 2/3 samples with a response flat to 0.001 dB over the
+// band, and add it to the main path before the ADC. Scattered-pilot class p
+// then sees one gain over the whole band, 1 + a exp(j (theta - p pi/2)),
+// theta being the echo phase against the main path at carrier 0.
 //
 // Zero forcing lifts the noise of the carriers near the echo's notches far
 // above the SNR, so the plain MER of a right symbol says little. We judge
@@ -54,8 +55,11 @@ class phase_echo_low_snr_test extends path_test;
   endfunction
 
   virtual function string name();
-    return $sformatf("phase_echo_low_snr_2k: 2K 1/8 QPSK at 10 dB, echo %.2f dB at N/12 at %.0f degrees",
-                     ECHO_DB, ECHO_DEGREES);
+    return $sformatf(
+        "phase_echo_low_snr_2k: 2K 1/8 QPSK at 10 dB, echo %.2f dB at N/12 at %.0f degrees",
+        ECHO_DB,
+        ECHO_DEGREES
+    );
   endfunction
 
   // One main path on the grid, total power one with the echo, no offsets
@@ -147,7 +151,7 @@ class phase_echo_low_snr_test extends path_test;
     real want_q;
     int correct = 0;
     int n = 0;
-    mer = -100.0;
+    mer   = -100.0;
     right = 0.0;
     if (truth.level_i.size() != item.carriers.size()) return;
     foreach (truth.kind[k]) begin
@@ -168,7 +172,7 @@ class phase_echo_low_snr_test extends path_test;
   // Best sent record of every output by the weighted MER
   function void match_outputs();
     foreach (board.items[i]) begin
-      int best = -1;
+      int  best = -1;
       real best_mer = -1000.0;
       real best_right = 0.0;
       real mer;
