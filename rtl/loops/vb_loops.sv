@@ -118,6 +118,10 @@ module vb_loops
   localparam logic [3:0] SHIFT_8K = 4'(FFT_LOG2_MAX);
   localparam logic [3:0] SHIFT_2K = 4'(FFT_LOG2_2K);
   localparam logic [TAG_W-1:0] TAG_ADVANCE_MAX = TAG_W'(127);
+  localparam int QP_SUM_W = METRIC_W + $clog2(NUM_BRANCHES + 1);
+  localparam int QP_SCALED_W = QP_SUM_W + SLOPE_QUALITY_SHIFT;
+  localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_HIGH = PRODUCT_W'(1 << SLOPE_RATE_LOG2);
+  localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_LOW = -SLOPE_RATE_HIGH;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -253,6 +257,18 @@ module vb_loops
   logic [RAMP_W-1:0] ramp_acc_r;
   logic [RAMP_W-1:0] ramp_acc_nxt;
 
+  // Slope check of the sampling loop and the timing ramp
+  logic [NUM_BRANCHES-1:0] slope_branches;
+  logic [QP_SUM_W-1:0] quality_sum_r;
+  logic [QP_SUM_W-1:0] power_sum_r;
+  logic [QP_SCALED_W-1:0] quality_scaled_r;
+  logic [QP_SCALED_W-1:0] power_scaled_r;
+  logic slope_coherent_r;
+  logic slope_in_range;
+  logic slope_usable;
+  logic slope_held_r, slope_held_nxt;
+  logic signed [ERR_W-1:0] slope_held_error_r, slope_held_error_nxt;
+
   assign cfo_base_shift = (mode_r == MODE_8K) ? SHIFT_8K : SHIFT_2K;
   assign loops_clear = restart_r || (acq_r == ACQ_COLD);
 
@@ -315,6 +331,36 @@ module vb_loops
     first_sfo = SFO_W'(rounded);
   end
 
+  // Continual-pilot agreement over the included branches, free running. The
+  // metrics are held from the hand-off to the ack and the branch pick settles
+  // long before the measurement is done, so the result is valid in P_DECIDE.
+  assign slope_branches = (|branch_ok) ? branch_ok : '1;
+
+  always_ff @(posedge i_clk) begin
+    logic [QP_SUM_W-1:0] quality_acc;
+    logic [QP_SUM_W-1:0] power_acc;
+    quality_acc = '0;
+    power_acc   = '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      if (slope_branches[b]) begin
+        quality_acc = quality_acc + QP_SUM_W'(i_pilot_quality[b]);
+        power_acc   = power_acc + QP_SUM_W'(i_pilot_power[b]);
+      end
+    end
+    quality_sum_r <= quality_acc;
+    power_sum_r <= power_acc;
+    quality_scaled_r <= QP_SCALED_W'(quality_sum_r) << SLOPE_QUALITY_SHIFT;
+    power_scaled_r <= QP_SCALED_W'(power_sum_r) * QP_SCALED_W'(SLOPE_QUALITY_NUM);
+    slope_coherent_r <= quality_scaled_r > power_scaled_r;
+  end
+
+  // A delay step turns the pilots by many turns across the band, so their sums
+  // lose their agreement and the slope angle lands anywhere on the turn. Such a
+  // symbol, or one whose slope reads a rate no tracked offset can have, moves
+  // neither the ramp nor the loop.
+  assign slope_in_range = (slope_product_r >= SLOPE_RATE_LOW) && (slope_product_r < SLOPE_RATE_HIGH);
+  assign slope_usable = slope_coherent_r && slope_in_range;
+
   always_comb begin
     acq_nxt = acq_r;
     mode_nxt = mode_r;
@@ -368,6 +414,8 @@ module vb_loops
     tps_gap_nxt = tps_gap_r;
     tps_advance_nxt = tps_advance_r;
     tps_lose_nxt = 1'b0;
+    slope_held_nxt = slope_held_r;
+    slope_held_error_nxt = slope_held_error_r;
 
     // Acquisition up to the first window
     case (acq_r)
@@ -488,16 +536,27 @@ module vb_loops
               ramp_acc_nxt = '0;
             end else if (clean_r) begin
               cpe_acc_nxt  = cpe_acc_r + cpe_angle;
-              ramp_acc_nxt = ramp_acc_r + ramp_step;
+              if (slope_usable) begin
+                ramp_acc_nxt = ramp_acc_r + ramp_step;
+              end
             end
 
             // Loops run on clean symbols with a differential reference
             if (clean_r && !gap) begin
               cfo_update_nxt = 1'b1;
               cfo_error_nxt  = ERR_W'(cfo_product_r);
-              sfo_update_nxt = 1'b1;
-              sfo_error_nxt  = ERR_W'(slope_product_r);
             end
+
+            // The sampling loop takes a slope one symbol late, and only when the
+            // next kept symbol's slope is usable too. A step inside a window mixes
+            // both timings into two symbols, and the first of them can still
+            // look coherent while its angle is already off.
+            if (slope_held_r && slope_usable) begin
+              sfo_update_nxt = 1'b1;
+              sfo_error_nxt  = slope_held_error_r;
+            end
+            slope_held_nxt = clean_r && !gap && slope_usable;
+            slope_held_error_nxt = ERR_W'(slope_product_r);
 
             tps_update_nxt = 1'b1;
             tps_metric_nxt = tps_sum;
@@ -562,6 +621,7 @@ module vb_loops
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
       epoch_nxt = epoch_r + 1'b1;
+      slope_held_nxt = 1'b0;
     end
 
     // Stopped receiver
@@ -572,6 +632,7 @@ module vb_loops
       proc_nxt = P_IDLE;
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
+      slope_held_nxt = 1'b0;
     end
   end
 
@@ -620,6 +681,7 @@ module vb_loops
       sfo_load_r <= 1'b0;
       tps_update_r <= 1'b0;
       tps_lose_r <= 1'b0;
+      slope_held_r <= 1'b0;
     end else begin
       acq_r <= acq_nxt;
       mode_r <= mode_nxt;
@@ -664,6 +726,7 @@ module vb_loops
       sfo_load_r <= sfo_load_nxt;
       tps_update_r <= tps_update_nxt;
       tps_lose_r <= tps_lose_nxt;
+      slope_held_r <= slope_held_nxt;
     end
   end
 
@@ -678,6 +741,7 @@ module vb_loops
     tps_metric_r <= tps_metric_nxt;
     tps_gap_r <= tps_gap_nxt;
     tps_advance_r <= tps_advance_nxt;
+    slope_held_error_r <= slope_held_error_nxt;
   end
 
   assign cfo_load = cfo_load_r;
@@ -926,6 +990,15 @@ module vb_loops
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    loops_clear |=> (sfo_gear_r == '0) && (sfo_left_r == '0))
   else $error("vb_loops: sampling-loop gear left by a restart");
+
+  ap_slope_update_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sfo_update_nxt |-> slope_held_r && slope_usable && (proc_r == P_DECIDE))
+  else $error("vb_loops: sampling-loop update without two usable slopes");
+
+  ap_slope_held_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loops_clear |-> !slope_held_r)
+  else $error("vb_loops: slope held across a restart or stop");
 
   ap_gear_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,13 @@ package vb_loops_pkg;
   // span offset of the first moved tap
   localparam int ALIAS_NEAR = 15;
   localparam int ALIAS_FROM_W = 12;
+  // The sampling loop and the timing ramp take a slope only where the continual
+  // pilots agree within 7/8 of their power (16 Q > 7 P over the included branches)
+  // and the rate it reads, the slope times its gain, stays within +-2^24 before
+  // the shift by SLOPE_SHIFT (about 61 ppm)
+  localparam int SLOPE_QUALITY_NUM = 7;
+  localparam int SLOPE_QUALITY_SHIFT = 4;
+  localparam int SLOPE_RATE_LOG2 = 24;
   // Timing-ramp step per slope angle, round(2^20 / D), used as (a * INV_D + 128) >> 8
   localparam int INV_D_W = 11;
   localparam int RAMP_SHIFT = 8;

@@ -226,6 +226,8 @@ module tb_loops;
   int drops_done;
   int skip_requests;
   int skips_done;
+  int step_requests;
+  int steps_done;
   bit timing_shift;
   bit [TPS_BITS-1:0] frame_bits[2];
 
@@ -238,6 +240,13 @@ module tb_loops;
   int sfo_updates;
   int sfo_updates_most;
   longint sfo_expect;
+  // Slope of the last kept symbol, waiting for the next one to be usable too
+  bit slope_held;
+  longint slope_held_error;
+  int slope_incoherent;
+  int slope_out_of_range;
+  int slope_held_dropped;
+  int slope_taken;
   int windows_seen;
   int clean_from;
   acq_state_e last_state;
@@ -371,6 +380,9 @@ module tb_loops;
     return low + (high - low) * $itor($urandom_range(1_000_000, 0)) / 1_000_000.0;
   endfunction
 
+  bit  step_now;
+  real step_angle;
+
   function automatic void set_metrics(int index);
     int  phase = (index + phase_base) % 4;
     int  decoy = (phase + $urandom_range(3, 1)) % 4;
@@ -388,6 +400,12 @@ module tb_loops;
       if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
     end
     vote_off_wanted = ($unsigned($random(vote_seed)) % 4 == 0);
+    step_now = tracking && (step_requests > 0);
+    if (step_now) begin
+      step_requests--;
+      steps_done++;
+      step_angle = uniform(-3.14159265, 3.14159265);
+    end
 
     // Behind an echo at N/12 a wrong class has the largest energy by far, and
     // only the coherent correlation shows the sent phase
@@ -413,6 +431,8 @@ module tb_loops;
           tracking ? $urandom_range(600, 0) - 300 : slope_acq
       ) * 3.14159265 / 32768.0;
       real magnitude = $itor($urandom_range(2_000_000, 200_000));
+      // A delay step puts the slope anywhere on the turn, the same on every branch
+      if (step_now) slope_angle = step_angle;
       case ($urandom_range(3, 0))
         0: power_bits[b] = (power_bits[b] < 31) ? power_bits[b] + 1 : 31;
         1: power_bits[b] = (power_bits[b] > 4) ? power_bits[b] - 1 : 4;
@@ -712,6 +732,29 @@ module tb_loops;
     end
   endfunction
 
+  // The slope is usable when the continual pilots of the included branches
+  // agree, 16 Q > 7 P, and its rate stays within +-2^24 before the shift by 8
+  function automatic bit slope_usable(longint error);
+    bit [NB-1:0] ok;
+    longint quality_sum;
+    longint power_sum;
+    bit coherent;
+    ok = pass_now;
+    if (ok == '0) ok = '1;
+    quality_sum = 0;
+    power_sum = 0;
+    for (int b = 0; b < NB; b++) begin
+      if (ok[b]) begin
+        quality_sum += longint'(quality[b]);
+        power_sum += longint'(power[b]);
+      end
+    end
+    coherent = 16 * quality_sum > 7 * power_sum;
+    if (!coherent) slope_incoherent++;
+    else if (error < -(longint'(1) << 24) || error >= (longint'(1) << 24)) slope_out_of_range++;
+    return coherent && error >= -(longint'(1) << 24) && error < (longint'(1) << 24);
+  endfunction
+
   // TPS model with shift register, sync and frame register
   function automatic void tps_model(int index, bit bit_value, bit bit_valid, int advance, bit lose);
     int position = index % SYMBOLS_PER_FRAME;
@@ -877,6 +920,8 @@ module tb_loops;
         bit lose;
         longint cpe_re, cpe_im, slope_re, slope_im, tps_sum;
         bit clean;
+        longint slope_error;
+        bit usable;
         tag = int'(ack_desc.tag);
         kept++;
 
@@ -902,13 +947,17 @@ module tb_loops;
         // Loop updates on clean symbols with a reference
         included_sums(cpe_re, cpe_im, slope_re, slope_im, tps_sum);
         clean = int'(meas_desc.tag) >= clean_from;
+        slope_error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
+        usable = slope_usable(slope_error);
         if (gap) begin
           cpe_expect  = 0;
           ramp_expect = 0;
         end else if (clean) begin
           cpe_expect = (cpe_expect + longint'(loops_model::cordic_angle(cpe_re, cpe_im))) & 'hFFFF;
-          ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
-                                         inv_d + 128) >>> 8)) & 'hFFF_FFFF;
+          if (usable) begin
+            ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
+                                           inv_d + 128) >>> 8)) & 'hFFF_FFFF;
+          end
         end
         if (longint'(cpe) != cpe_expect || longint'(ramp) != ramp_expect) begin
           $fatal(1, "common phase %0d and timing ramp %0d at the ack, expected %0d and %0d", cpe,
@@ -935,16 +984,29 @@ module tb_loops;
           cfo_expect = loops_model::saturate(loops_model::round_shift(cfo_integ, INTEG_FRAC) +
                                              loops_model::round_shift(error, log2n + CFO_KP),
                                              CFO_MAX);
-          error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
-          sfo_integ = loops_model::saturate(
-              sfo_integ + loops_model::round_shift(error, 8 + gear_shift(sfo_updates + 1) - INTEG_FRAC),
-              longint'(SFO_MAX) <<< INTEG_FRAC);
-          sfo_expect = loops_model::saturate(loops_model::round_shift(sfo_integ, INTEG_FRAC) +
-                                             loops_model::round_shift(error, 8 + SFO_KP), SFO_MAX);
-          sfo_updates++;
-          if (sfo_updates > sfo_updates_most) sfo_updates_most = sfo_updates;
-          pi_check_at = cycle + 8;
         end
+
+        // The sampling loop takes the held slope once the next kept symbol's is usable too
+        if (slope_held && usable) begin
+          sfo_integ = loops_model::saturate(
+              sfo_integ + loops_model::round_shift(
+                  slope_held_error, 8 + gear_shift(sfo_updates + 1) - INTEG_FRAC),
+              longint'(SFO_MAX) <<< INTEG_FRAC);
+          sfo_expect = loops_model::saturate(
+              loops_model::round_shift(sfo_integ, INTEG_FRAC) +
+              loops_model::round_shift(slope_held_error, 8 + SFO_KP), SFO_MAX);
+          sfo_updates++;
+          slope_taken++;
+          if (sfo_updates > sfo_updates_most) sfo_updates_most = sfo_updates;
+        end else if (slope_held) begin
+          slope_held_dropped++;
+        end
+        slope_held = clean && !gap && usable;
+        slope_held_error = slope_error;
+
+        // Both loop outputs are compared after every kept symbol, so a refused
+        // slope that moved the sampling loop is caught at once
+        pi_check_at = cycle + 8;
 
         // TPS register and frame fields
         tps_model(meas_true, tps_sum < 0, !gap, advance, lose);
@@ -1073,6 +1135,7 @@ module tb_loops;
     sfo_integ  = longint'(sfo) <<< INTEG_FRAC;
     sfo_updates = 0;
     sfo_expect = longint'(sfo);
+    slope_held = 0;
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
     end
@@ -1146,6 +1209,13 @@ module tb_loops;
     drops_done = 0;
     skip_requests = 0;
     skips_done = 0;
+    step_requests = 0;
+    steps_done = 0;
+    slope_held = 0;
+    slope_incoherent = 0;
+    slope_out_of_range = 0;
+    slope_held_dropped = 0;
+    slope_taken = 0;
     timing_shift = 0;
     slip_raw = -1;
     skip_amount = 1;
@@ -1224,7 +1294,15 @@ module tb_loops;
     wait_kept(8);
     if (slips_seen != 2) $fatal(1, "phase taken from the energies behind an echo at N/12");
     if (echo_seen != 6) $fatal(1, "%0d symbols behind an echo judged", echo_seen);
-    wait_kept(70);
+    wait_kept(20);
+
+    // Delay steps, each putting one symbol's slope anywhere on the turn
+    for (int i = 0; i < 12; i++) begin
+      step_requests = 1;
+      wait_kept(4);
+    end
+    if (steps_done != 12) $fatal(1, "%0d delay steps applied", steps_done);
+    wait_kept(50);
 
     // Lock loss and a new acquisition; sync now in an even frame. Three narrow
     // phase wins lead the bad run, so lock falls five symbols after them.
@@ -1331,6 +1409,12 @@ module tb_loops;
     if (vote_blocks < 5) $fatal(1, "the continual-pilot vote was hardly reached");
     $display("loops: %0d symbols behind an echo at N/12, %0d with a clear coherent correlation",
              echo_seen, coherent_clear_drawn);
+    $display(
+        "loops: slopes taken by the sampling loop %0d, refused as incoherent %0d, out of range %0d, held and dropped for the next symbol %0d",
+        slope_taken, slope_incoherent, slope_out_of_range, slope_held_dropped);
+    if (slope_incoherent < 20 || slope_out_of_range < 5 || slope_held_dropped < 10) begin
+      $fatal(1, "the slope checks of the sampling loop were hardly reached");
+    end
     $display("loops: %0d slips, %0d lock losses, sync %0d plain and %0d inverted, %0d window moves",
              slips_seen, losses_seen, syncs_plain, syncs_inverse, moves_seen);
     if (resets_done != 1 || timeouts_seen != 1 || pi_checks < 200 || frames_checked < 5 || syncs_plain == 0 || syncs_inverse == 0) begin
