@@ -266,6 +266,7 @@ module vb_loops
   logic slope_coherent_r;
   logic slope_in_range;
   logic slope_usable;
+  logic slope_before_r, slope_before_nxt;
   logic slope_held_r, slope_held_nxt;
   logic signed [ERR_W-1:0] slope_held_error_r, slope_held_error_nxt;
 
@@ -414,6 +415,7 @@ module vb_loops
     tps_gap_nxt = tps_gap_r;
     tps_advance_nxt = tps_advance_r;
     tps_lose_nxt = 1'b0;
+    slope_before_nxt = slope_before_r;
     slope_held_nxt = slope_held_r;
     slope_held_error_nxt = slope_held_error_r;
 
@@ -548,15 +550,16 @@ module vb_loops
             end
 
             // The sampling loop takes a slope one symbol late, and only when the
-            // next kept symbol's slope is usable too. A step inside a window mixes
-            // both timings into two symbols, and the first of them can still
-            // look coherent while its angle is already off.
+            // kept symbols before and after it have usable slopes too. A step
+            // inside a window mixes both timings into two symbols, and either of
+            // them can still look coherent while its angle is already off.
             if (slope_held_r && slope_usable) begin
               sfo_update_nxt = 1'b1;
               sfo_error_nxt  = slope_held_error_r;
             end
-            slope_held_nxt = clean_r && !gap && slope_usable;
+            slope_held_nxt = clean_r && !gap && slope_usable && slope_before_r;
             slope_held_error_nxt = ERR_W'(slope_product_r);
+            slope_before_nxt = slope_usable;
 
             tps_update_nxt = 1'b1;
             tps_metric_nxt = tps_sum;
@@ -621,6 +624,7 @@ module vb_loops
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
       epoch_nxt = epoch_r + 1'b1;
+      slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
     end
 
@@ -632,6 +636,7 @@ module vb_loops
       proc_nxt = P_IDLE;
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
+      slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
     end
   end
@@ -681,6 +686,7 @@ module vb_loops
       sfo_load_r <= 1'b0;
       tps_update_r <= 1'b0;
       tps_lose_r <= 1'b0;
+      slope_before_r <= 1'b0;
       slope_held_r <= 1'b0;
     end else begin
       acq_r <= acq_nxt;
@@ -726,6 +732,7 @@ module vb_loops
       sfo_load_r <= sfo_load_nxt;
       tps_update_r <= tps_update_nxt;
       tps_lose_r <= tps_lose_nxt;
+      slope_before_r <= slope_before_nxt;
       slope_held_r <= slope_held_nxt;
     end
   end
@@ -997,7 +1004,8 @@ module vb_loops
   else $error("vb_loops: sampling-loop update without two usable slopes");
 
   ap_slope_held_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) loops_clear |-> !slope_held_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   loops_clear |-> !slope_held_r && !slope_before_r)
   else $error("vb_loops: slope held across a restart or stop");
 
   ap_gear_left :

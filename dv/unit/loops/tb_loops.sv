@@ -240,7 +240,9 @@ module tb_loops;
   int sfo_updates;
   int sfo_updates_most;
   longint sfo_expect;
-  // Slope of the last kept symbol, waiting for the next one to be usable too
+  // Slope of the last kept symbol, waiting for the next one to be usable too,
+  // and whether the one before it was
+  bit slope_before;
   bit slope_held;
   longint slope_held_error;
   int slope_incoherent;
@@ -986,7 +988,7 @@ module tb_loops;
                                              CFO_MAX);
         end
 
-        // The sampling loop takes the held slope once the next kept symbol's is usable too
+        // The sampling loop takes a held slope once the next kept symbol's is usable too
         if (slope_held && usable) begin
           sfo_integ = loops_model::saturate(
               sfo_integ + loops_model::round_shift(
@@ -1001,8 +1003,9 @@ module tb_loops;
         end else if (slope_held) begin
           slope_held_dropped++;
         end
-        slope_held = clean && !gap && usable;
+        slope_held = clean && !gap && usable && slope_before;
         slope_held_error = slope_error;
+        slope_before = usable;
 
         // Both loop outputs are compared after every kept symbol, so a refused
         // slope that moved the sampling loop is caught at once
@@ -1136,6 +1139,7 @@ module tb_loops;
     sfo_updates = 0;
     sfo_expect = longint'(sfo);
     slope_held = 0;
+    slope_before = 0;
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
     end
