@@ -225,9 +225,10 @@ turns the band edge by 0.2 rad per symbol, and its first output symbol, which
 holds pilots of the three symbols after it, reached 12.4 dB instead of about
 20 dB.
 
-It follows the rules of ``o_cpe``. A kept symbol that follows a gap sets it to
-0, a kept symbol that is not clean leaves it unchanged, and every other kept
-symbol adds
+It follows the rules of ``o_cpe``, with one more condition. A kept symbol that
+follows a gap sets it to 0, a kept symbol that is not clean or whose slope is
+not usable (see "Slopes that the loops refuse" below) leaves it unchanged, and
+every other kept symbol adds
 
 .. code-block:: text
 
@@ -238,6 +239,19 @@ centroid distance ``D`` above, so ``step`` is the measured change of phase per
 carrier. The slope angle already excludes the window moves, which the pilot
 store handles with ``win_offset``, so the two corrections never count a move
 twice. It changes before the ack, like ``o_cpe``.
+
+A step of the channel delay is not removed by the ramp. A slope angle could
+hold it only modulo a turn, which is ``N / D`` samples (2.7 in 2K, 2.4 in 8K),
+so the ramp should not move at the symbols around the step. It keeps its value
+wherever the slope is refused, and ``o_cpe`` and the epoch follow their own
+rules. The pilot store then interpolates across the step for the symbols next
+to it, until it holds pilots of the new delay only. The ramp cannot wait for
+the next symbol as the sampling loop does, so it still takes the slopes of
+the symbols that a step only partly mixes and that pass both tests (22% of
+the slopes a step touches in 2K 1/4 and 17% in 8K 1/4 in
+``make test-py_slope_step``). The rate limit bounds each such move to the
+drift of 61 ppm over one symbol period, 0.156 samples in 2K 1/4 and 0.625 in
+8K 1/4.
 
 Carrier and sampling loops
 --------------------------
@@ -280,8 +294,12 @@ hardware computes ``rs`` as ``((e >> (s - 1)) + 1) >> 1``, which is the same.
 The gains are ``CFO_LOOP`` and ``SFO_LOOP``. With ``KP_SHIFT`` = 0 a
 discriminator step is corrected in full by the next symbol.
 
-A loop is updated by a tracked symbol that is clean, does not follow a gap and
-does not end in a lock loss. The outputs change within eight cycles of the ack.
+The carrier loop is updated by a tracked symbol that is clean, does not follow
+a gap and does not end in a lock loss. The sampling loop takes the slope of
+such a symbol one symbol late, at the ack of the next kept symbol, and only
+when the slopes of this symbol and of the kept symbols just before and after
+it are all usable (see "Slopes that the loops refuse" below). The outputs
+change within eight cycles of the ack.
 
 After its acquisition load the sampling loop shifts its integral gain down
 in gears. Update ``k`` after the load (``k`` = 1 for the first) uses
@@ -289,8 +307,9 @@ in gears. Update ``k`` after the load (``k`` = 1 for the first) uses
 update goes into the integrator whole, the next two with half weight, the
 four after them with a quarter, and so on until the programmed shift is
 reached (after 1,024 updates with the reset ``KI_SHIFT`` of 10). The count
-restarts at every acquisition load and restart, and stops at gear 31. The
-gear only serves the integrator. The proportional term always uses ``KP_SHIFT``.
+restarts at every acquisition load and restart, and stops at gear 31. Only
+the updates that the loop takes are counted. The gear only serves the
+integrator. The proportional term always uses ``KP_SHIFT``.
 
 The first update is taken whole because the load is measured at the full
 offset, where the phase spread within each half of the band makes the slope
@@ -325,6 +344,66 @@ range. Restart and ``COLD`` clear both loops to 0.
 and a positive slope angle raises ``o_sfo``. These signs follow the
 definitions of the front-end and pilot chapters and need the top-level
 acquisition test to confirm them.
+
+Slopes that the loops refuse
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slope is usable when both of these hold:
+
+.. code-block:: text
+
+   16 * sum(Q) > 7 * sum(P)              over the included branches
+   -2^24 <= Ps < 2^24                    Ps = a * SLOPE_GAIN[mode][guard]
+
+``Q`` and ``P`` are the lock quality and power of each branch (see "Lock
+ratio"), summed over the branches that the measurement reduction includes.
+Two identical symbols give ``Q = P / 2`` at zero common phase, so the first
+test asks for 7/8 of that agreement. The second limits the rate that the
+slope reads to ±65,536 in units of 2^-30 (about 61 ppm). A refused slope
+moves neither the timing ramp nor the sampling loop. The carrier loop and
+``o_cpe`` do not look at it.
+
+We need this because a step of the channel delay, such as a change of
+transmitter, is no sampling offset. A sampling offset turns the continual
+pilots a little more on every symbol, while a step of ``d`` samples turns them
+by ``d (k - c) / N`` turns, many turns across the band for any step of more
+than a sample or two. The sums over each half of the band then lose their
+agreement, and the slope angle lands anywhere on the turn. Before this rule
+the loop read such an angle as a rate, and in the first 1,024 updates after
+the acquisition load the integral gear turned it into thousands of LSB of
+``o_sfo``.
+
+The rate limit alone does not catch steps. A slope spread evenly over the
+turn passes it with a probability of ``2^9 / SLOPE_GAIN`` (12% in 2K 1/4,
+53% in 8K 1/4), and a step inside a window mixes both delays into the two
+symbols around it, whose slopes keep part of their agreement and read
+smaller angles. ``make test-py_slope_step`` simulates the continual pilots
+of 2K 1/4 with paths at 0 and 4 samples and steps of 62 to 119 samples at
+30 dB SNR. The rate limit alone passes 58% of the slopes that a step
+touches, and the agreement test refuses most of the rest. One of the two
+mixed symbols can still pass both tests with its slope off by a few
+thousand LSB of angle, which is why the loop also waits for the neighbours.
+With the whole rule the integrator at gear 4 (updates 16 to 31 after the
+load) moves by at most 210 LSB over
+1,000 steps, against a median of 8,754 and a maximum of 34,299 with the old
+rule (8K 1/4 with steps of 62 to 476 samples: at most 23 LSB, against up to
+7,716).
+
+A real offset passes. After the acquisition load the residual is about a
+tenth of the offset at most (see the gears above), far inside the rate
+limit, and at 10 dB SNR, the lowest the requirements name, the continual
+pilots agree to about 0.94 of full agreement. In
+``make test-py_slope_step`` a residual of 12 ppm at 10 dB SNR loses none of
+740 slopes in 2K and 222 in 8K, and the slopes taken read the offset within
+0.4 ppm, while one 2K symbol's slope scatters by 12 to 14 ppm.
+
+The agreement test also refuses symbols in which the channel itself changes
+fast. With two equal paths at plus and minus a Doppler frequency at 30 dB
+SNR, the loop takes every slope up to 150 Hz in 2K 1/4 and 50 Hz in 8K 1/4,
+19% at 72 Hz in 8K and none from 100 Hz in 8K (``make test-py_slope_step``).
+While slopes are refused, ``o_sfo`` and the ramp hold their values. Below about
+6 dB SNR the pilots fail the agreement test as well, while lock can still
+hold.
 
 Window placement
 ----------------

@@ -69,17 +69,20 @@ def margin(tx):
     return min(MARGIN, tx.guard // 2)
 
 
-def receive(tx, rng, symbols, snr_db, step=None, residual_ppm=0.0):
+def receive(tx, rng, symbols, snr_db, step=None, residual_ppm=0.0, paths=ECHO, doppler=()):
     """Slope angle (2^16 per turn) and continual-pilot agreement of each symbol after the first.
 
     step is (delay, sample) for a channel that comes delay samples later from
     that input sample on. A residual sampling offset is applied as the timing
-    ramp it leaves, growing by one period's drift per symbol.
+    ramp it leaves, growing by one period's drift per symbol. doppler gives
+    each path's turn in cycles per symbol period.
     """
     sent = tx.signal(rng, symbols)
     received = np.zeros(len(sent) + 512, complex)
-    for gain, delay in ECHO:
-        received[delay:delay + len(sent)] += gain * np.exp(2j * np.pi * rng.uniform()) * sent
+    samples = np.arange(len(sent))
+    for index, (gain, delay) in enumerate(paths):
+        turn = doppler[index] * samples / tx.period if doppler else 0.0
+        received[delay:delay + len(sent)] += gain * np.exp(2j * np.pi * (rng.uniform() + turn)) * sent
     if step is not None:
         delay, sample = step
         later = np.zeros_like(received)
@@ -126,7 +129,7 @@ def step_kicks(mode, guard_divisor, delays, trials, seed):
     rng = np.random.default_rng(seed)
     tx = Transmitter(mode, guard_divisor)
     gain = slope_gain(mode, guard_divisor)
-    old, new, affected_in_range, affected = [], [], 0, 0
+    old, new, affected_in_range, affected_usable, affected = [], [], 0, 0, 0
     symbols = 6
     for _ in range(trials):
         delay = int(rng.integers(delays[0], delays[1] + 1))
@@ -144,13 +147,15 @@ def step_kicks(mode, guard_divisor, delays, trials, seed):
             if first < sample <= last:
                 affected += 1
                 affected_in_range += abs(angles[pair - 1] * gain) < RATE_LIMIT
-    return np.array(old), np.array(new), affected_in_range / affected
+                affected_usable += ok[pair - 1]
+    return np.array(old), np.array(new), (affected_in_range / affected, affected_usable / affected)
 
 
 def report(case, old, new, share):
     print(f"{case}: o_sfo move at gear {GEAR}, old rule median {np.median(old):.0f} "
           f"max {old.max():.0f} LSB, new rule median {np.median(new):.0f} max {new.max():.0f} LSB; "
-          f"rate limit alone passes {100 * share:.1f}% of the slopes the step touches")
+          f"of the slopes the step touches, the rate limit alone passes {100 * share[0]:.1f}% and "
+          f"the timing ramp takes {100 * share[1]:.1f}%")
 
 
 def test_step_2k():
@@ -184,9 +189,31 @@ def test_tracking_at_lowest_snr():
             taken_rates.extend(sign * angles[taken] * gain / 256.0 / PPM)
         mean = abs(np.mean(taken_rates))
         print(f"{mode} 1/{guard_divisor} at {LOWEST_SNR_DB:.0f} dB, {RESIDUAL_PPM:.0f} ppm: "
-              f"{refused} of {total} slopes refused, taken slopes read {mean:.2f} ppm")
+              f"{refused} of {total} slopes refused, taken slopes read {mean:.2f} ppm, "
+              f"one symbol's slope scatters by {np.std(taken_rates):.2f} ppm")
         assert refused <= 0.01 * total, "more than 1% of real slopes refused"
         assert abs(mean - RESIDUAL_PPM) < 0.1 * RESIDUAL_PPM, "taken slopes do not read the offset"
+
+
+def test_doppler_reach():
+    # Two equal paths at plus and minus the Doppler frequency lower the pilots'
+    # agreement by the channel's correlation from one symbol to the next. The
+    # loop must take every slope up to 50 Hz in 8K 1/4 and 150 Hz in 2K 1/4 at
+    # 30 dB. Beyond that it holds, which the printed shares show.
+    paths = ((np.sqrt(0.5), 0), (np.sqrt(0.5), 3))
+    for mode, reach, frequencies in (("2k", 150.0, (150.0, 250.0, 400.0)),
+                                     ("8k", 50.0, (50.0, 72.0, 100.0))):
+        tx = Transmitter(mode, 4)
+        gain = slope_gain(mode, 4)
+        duration = tx.period / (64e6 / 7.0)
+        for frequency in frequencies:
+            rng = np.random.default_rng(5)
+            cycles = frequency * duration
+            angles, coherent = receive(tx, rng, 30, 30.0, paths=paths, doppler=(cycles, -cycles))
+            share = loop_takes(usable(angles, coherent, gain))[1:-1].mean()
+            print(f"{mode} 1/4, two paths at +-{frequency:.0f} Hz: loop takes {100 * share:.0f}% of the slopes")
+            if frequency <= reach:
+                assert share == 1.0, f"slopes refused at {frequency:.0f} Hz"
 
 
 if __name__ == "__main__":
