@@ -168,3 +168,6 @@ TOP_TESTS += reset_ports reset_ports_2b
 # A strong echo at exactly N/12 at 10 dB SNR, where the pilot phase must not slip
 TOP_TESTS += phase_echo_low_snr_2k
 
+# The whole channel 62 or 119 samples later in the middle of a symbol on the
+# tap path, which must not move the sampling loop
+TOP_TESTS += delay_step_62_2k delay_step_119_2k

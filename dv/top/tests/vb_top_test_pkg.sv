@@ -47,6 +47,7 @@ package vb_top_test_pkg;
   `include "tap_drop.sv"
   `include "reset_ports.sv"
   `include "phase_echo_low_snr.sv"
+  `include "delay_step.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -307,6 +308,8 @@ package vb_top_test_pkg;
         found = create_tap_drop_test(name, env);
         if (found != null) return found;
         found = create_phase_echo_low_snr_test(name, env);
+        if (found != null) return found;
+        found = create_delay_step_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);

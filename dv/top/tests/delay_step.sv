@@ -1,0 +1,348 @@
+// A step of the channel's delay on the tap path, which is no sampling offset
+
+// 2K 1/4, 16-QAM at 30 dB SNR, paths of 1 at 0 and -9 dB at 4 samples, no
+// carrier or sampling offset, WIN_CTRL with MARGIN 9 and BACKOFF 163, and
+// the tap path of tap_drop_*: TAP_CAP 8, ITER_CAP 16, SEARCH_WIN 683,
+// TAP_THRESH 2,728 | 55,705 << 16 and LSE_THRESH 546. In the middle of the
+// useful part of record STEP_RECORD the whole channel comes step samples
+// later and stays, which we make by sending the step samples before that
+// point again. The new paths still lie inside the guard of the unmoved
+// window, so no symbol after the step carries interference from its
+// neighbour.
+//
+// Time interpolation takes each grid value from the scattered pilots four
+// symbols apart around it, so records STEP_RECORD - 3 to STEP_RECORD + 3
+// mix pilots from both sides of the step, and STEP_RECORD itself holds both
+// channels. These seven records are printed and not judged.
+//
+// The first grid without pilots from before the step is that of
+// STEP_RECORD + 4. Its search runs once STEP_RECORD + 7 is stored, and its
+// list moves the window about two records later. The lists of the mixed grids
+// before it can first move the window to images of the paths at multiples of
+// N/12, and every move is clipped to G/4, so we allow FOLLOW_MAX = 12 records
+// for the window to follow the step by at least half of it. From that record
+// on every output must be back at the bound, because the pilot store turns
+// pilots from before a move into the new timing by their window offset. The
+// outputs from the first one up to STEP_RECORD - 4 are held to the same bound.
+//
+// The bound is the zero-forcing MER of this channel at the run's SNR, less
+// 4 dB for the estimate and the fixed-point chain, as the one-path runs at
+// 30 dB allow with their 26 dB bound.
+//
+// SFO must stay within four standard deviations of the noise that the slope
+// measurements leave in it, from lock to the end. The slope angle is that of
+// U conj(L), the sums of the continual-pilot products
+// z_k = p_k(s) conj(p_k(s-1)) above and below the centre carrier. Each z_k
+// carries |H_k|^2 B of signal and a noise of variance |H_k|^2 B N0 across it,
+// with B = 16/9 the pilot power and N0 the noise of a unit carrier, so the
+// angle of one measurement varies by
+//   var(a) = N0 / B * (1 / sum_U |H_k|^2 + 1 / sum_L |H_k|^2)   rad^2
+// and moves the rate by a * SLOPE_GAIN / 256 in 2^-30, with a in 2π/2^16 and
+// SLOPE_GAIN 4,398 for 2K 1/4. Update k after the acquisition load takes the
+// measured residual with weight w = 2^-floor(log2 k), so the integrator's
+// variance goes as v_k = (1 - w)^2 v_(k-1) + w^2 from v_1 = 1 in units of one
+// measurement's (0.27 after 4 updates, 0.04 after 30). The proportional term
+// adds 1/64 of a measurement, which we count twice, and the vectoring four
+// LSB of angle. Every kept symbol after the first is one update, so at an
+// output with tag t at least t - t_0 updates have been made, t_0 being the
+// first output's tag, and we take the bound of that count.
+class delay_step_test extends tap_echo_test;
+  localparam real ECHO_DB = -9.0;
+  localparam int ECHO_SAMPLES = 4;
+  localparam int WIN_MARGIN = 9;
+  localparam int WIN_BACKOFF = 163;
+  localparam logic [15:0] STEP_THRESH_START = 16'd2728;
+  localparam logic [15:0] STEP_THRESH_FALL = 16'd55705;
+  localparam logic [31:0] STEP_LSE_THRESH = 32'd546;
+  localparam int STEP_RECORD = 36;
+  localparam int INTERP_REACH = 3;
+  localparam int FOLLOW_MAX = 12;
+  localparam int RUN_AFTER = 26;
+  localparam int JUDGED_BEFORE_MIN = 16;
+  localparam int JUDGED_AFTER_MIN = 12;
+  localparam real ALLOWANCE_DB = 4.0;
+  localparam real PILOT_POWER = 16.0 / 9.0;
+  localparam int SLOPE_GAIN_2K_G4 = 4398;
+  localparam int CORDIC_LSB = 4;
+  localparam real SFO_SIGMAS = 4.0;
+
+  string test_name;
+  int step;
+  real sfo_sigma;
+  longint lock_falls = 0;
+
+  // SFO from lock on, its value and bound when each output arrived, and the
+  // read furthest over its bound
+  int sfo_at_output[$];
+  real sfo_bound_at_output[$];
+  int sfo_worst = 0;
+  real sfo_worst_bound = 0.0;
+  int sfo_worst_record = -1;
+  real sfo_excess = -1.0e9;
+  bit judged[$];
+
+  function new(vb_env env, string test_name, int step);
+    super.new(env);
+    this.test_name = test_name;
+    this.step = step;
+    salt = 181;
+    echo_delay = ECHO_SAMPLES;
+    echo_db = ECHO_DB;
+    snr_centi = 3000;
+    iter_cap = 16;
+    search_win = 683;
+    thresh_start = STEP_THRESH_START;
+    constellation = CONST_16QAM;
+    signal_symbols = STEP_RECORD + RUN_AFTER + 10;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2560.0 * real'(rate_den) / real'(rate_num));
+  endfunction
+
+  virtual function string name();
+    return $sformatf("%s: 2K 1/4 16-QAM tap path, channel %0d samples later from record %0d",
+                     test_name, step, STEP_RECORD);
+  endfunction
+
+  // Main path of 1 on the sample grid, the echo 9 dB under it
+  virtual function void shape_signal();
+    real scale = 1.0 / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2);
+    real amplitude = 10.0 ** (ECHO_DB / 20.0);
+    real zf_sum = 0.0;
+    real zf_db;
+    int count = 0;
+    channel.gain_re[0] *= scale;
+    channel.gain_im[0] *= scale;
+    scale = amplitude / $sqrt(channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
+    channel.gain_re[1] *= scale;
+    channel.gain_im[1] *= scale;
+    channel.cfo = 0.0;
+    channel.ppm = 0.0;
+    channel.start_time = 0.0;
+    tx.constellation = CONST_16QAM;
+    tx.configure();
+
+    // Zero-forcing MER over the data carriers of a symbol
+    for (int k = 0; k < tx.carrier_count; k++) begin
+      real re;
+      real im;
+      if (k inside {tx.continual} || k inside {tx.tps}) continue;
+      channel.symbol_response(0, tx.bin_of(k), re, im);
+      zf_sum += 1.0 / (re * re + im * im);
+      count++;
+    end
+    zf_db = real'(snr_centi) / 100.0 - 10.0 * $log10(zf_sum / real'(count));
+    mer_min_db = zf_db - ALLOWANCE_DB;
+    sfo_sigma = slope_sigma();
+    $display(
+        "signal: zero-forcing MER %.2f dB, bound %.2f dB; one slope measurement spreads SFO by %.0f LSB, SFO bound %.0f LSB after 1 update and %.0f after 30",
+        zf_db, mer_min_db, sfo_sigma, sfo_bound(1), sfo_bound(30));
+  endfunction
+
+  // Standard deviation of one sampling-rate measurement, 2^-30 per sample
+  function real slope_sigma();
+    real upper = 0.0;
+    real lower = 0.0;
+    real re;
+    real im;
+    real variance;
+    int centre = (tx.carrier_count - 1) / 2;
+    foreach (tx.continual[n]) begin
+      int k = tx.continual[n];
+      channel.symbol_response(0, tx.bin_of(k), re, im);
+      if (k > centre) upper += re * re + im * im;
+      if (k < centre) lower += re * re + im * im;
+    end
+    variance = 10.0 ** (-real'(snr_centi) / 1000.0) / PILOT_POWER * (1.0 / upper + 1.0 / lower);
+    return $sqrt(variance) * 65536.0 / (2.0 * PI) * real'(SLOPE_GAIN_2K_G4) / 256.0;
+  endfunction
+
+  // SFO bound after a number of sampling-loop updates
+  function real sfo_bound(int updates);
+    real variance = 1.0;
+    real weight;
+    for (int k = 2; k <= updates; k++) begin
+      weight = 1.0 / real'(1 << ($clog2(k + 1) - 1));
+      variance = (1.0 - weight) ** 2 * variance + weight * weight;
+    end
+    return SFO_SIGMAS * sfo_sigma * ($sqrt(variance) + 2.0 / 64.0) +
+        real'(CORDIC_LSB) * real'(SLOPE_GAIN_2K_G4) / 256.0;
+  endfunction
+
+  // The step samples before the middle of the step record's useful part,
+  // sent again on every branch
+  virtual function void shape_input();
+    int cut = source.truth[STEP_RECORD].start_sample + tx.guard_length + tx.fft_size / 2;
+    for (int b = 0; b < env.branches; b++)
+    for (int i = 0; i < step; i++) env.ddc.queued[b].insert(cut + i, env.ddc.queued[b][cut-step+i]);
+    $display("signal: input samples %0d to %0d sent again from sample %0d", cut - step, cut - 1, cut);
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    env.write(REG_TAP_THRESH, {STEP_THRESH_FALL, STEP_THRESH_START});
+    env.write(REG_LSE_THRESH, STEP_LSE_THRESH);
+    env.write(REG_WIN_CTRL, {4'b0, 12'(WIN_BACKOFF), 4'b0, 12'(WIN_MARGIN)});
+  endtask
+
+  virtual function bit enough();
+    return analysed > 0 && out_record[analysed-1] >= STEP_RECORD + RUN_AFTER;
+  endfunction
+
+  // Window offset of the data extraction of a tag, -1 if none was seen
+  function int window_of(int tag);
+    int offset = -1;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind == vb_model_pkg::JOB_EXTRACT && job.ext_data && int'(job.desc.tag) == tag)
+        offset = int'(job.desc.win_offset);
+    end
+    return offset;
+  endfunction
+
+  // Window move from a to b, later positive, modulo N
+  function int moved(int a, int b);
+    int difference = (b - a) & (tx.fft_size - 1);
+    return (difference >= tx.fft_size / 2) ? difference - tx.fft_size : difference;
+  endfunction
+
+  task watch_lock();
+    fork
+      begin
+        wait (env.vif.lock === 1'b1);
+        forever begin
+          @(posedge env.vif.clk);
+          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
+            lock_falls++;
+            wait (env.vif.lock === 1'b1);
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // SFO after every poll from lock on
+  task watch_sfo();
+    logic [31:0] value;
+    int sfo;
+    int updates;
+    real bound;
+    if (lock_cycle < 0) return;
+    env.read(REG_SFO, value);
+    sfo = int'($signed(value));
+    updates = (board.items.size() > 1) ? tag_of(board.items.size() - 1) - tag_of(0) : 1;
+    bound = sfo_bound(updates);
+    if (real'(sfo < 0 ? -sfo : sfo) - bound > sfo_excess) begin
+      sfo_excess = real'(sfo < 0 ? -sfo : sfo) - bound;
+      sfo_worst = sfo;
+      sfo_worst_bound = bound;
+      sfo_worst_record = measured_record();
+    end
+    while (sfo_at_output.size() < board.items.size()) begin
+      sfo_at_output.push_back(sfo);
+      sfo_bound_at_output.push_back(bound);
+    end
+  endtask
+
+  virtual task body();
+    string what = name();
+    string note;
+    int drops;
+    int window_before = -1;
+    int follow_record = -1;
+    int follow_move = 0;
+    int judged_before = 0;
+    int judged_after = 0;
+    int low_before = 0;
+    int low_after = 0;
+    int last = -1;
+    real lowest_before = 1000.0;
+    real lowest_after = 1000.0;
+
+    acquire_with_estimator();
+    watch_lock();
+    while (!enough()) begin
+      poll_step(what);
+      watch_sfo();
+    end
+    settle();
+    watch_sfo();
+
+    // Window of the last record judged before the step, then the first record that followed it
+    foreach (board.items[i]) begin
+      int window = window_of(tag_of(i));
+      if (out_record[i] >= 0 && out_record[i] < STEP_RECORD - INTERP_REACH) window_before = window;
+      if (follow_record < 0 && out_record[i] > STEP_RECORD && window_before >= 0 && window >= 0 &&
+          2 * moved(window_before, window) >= step) begin
+        follow_record = out_record[i];
+        follow_move = moved(window_before, window);
+      end
+    end
+
+    // Every output printed before any check
+    foreach (board.items[i]) begin
+      int record = out_record[i];
+      bit ahead = record >= 0 && record < STEP_RECORD - INTERP_REACH;
+      bit after = record > STEP_RECORD + INTERP_REACH && follow_record >= 0 && record >= follow_record;
+      judged.push_back(ahead || after);
+      note = "";
+      if (!ahead && !after) note = ", not judged";
+      else if (out_mer[i] < mer_min_db) note = ", under the bound";
+      if (i < sfo_at_output.size())
+        note = {$sformatf(", SFO %0d (bound %.0f)", sfo_at_output[i], sfo_bound_at_output[i]), note};
+      $display("%s: tag %0d, record %0d at %.2f dB, window offset %0d%s", what, tag_of(i), record,
+               out_mer[i], window_of(tag_of(i)), note);
+      if (ahead) begin
+        judged_before++;
+        if (out_mer[i] < mer_min_db) low_before++;
+        if (out_mer[i] < lowest_before) lowest_before = out_mer[i];
+      end
+      if (after) begin
+        judged_after++;
+        if (out_mer[i] < mer_min_db) low_after++;
+        if (out_mer[i] < lowest_after) lowest_after = out_mer[i];
+      end
+    end
+    $display(
+        "%s: window followed by %0d samples at record %0d; %0d judged before the step (%0d under, lowest %.2f dB), %0d after (%0d under, lowest %.2f dB), bound %.2f dB",
+        what, follow_move, follow_record, judged_before, low_before, lowest_before, judged_after,
+        low_after, lowest_after, mer_min_db);
+    $display("%s: SFO furthest over its bound %0d LSB near record %0d, bound %.0f LSB; %0d lock falls",
+             what, sfo_worst, sfo_worst_record, sfo_worst_bound, lock_falls);
+
+    check_model_taps(what);
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    if (lock_falls != 0) $fatal(1, "%s: lock fell %0d times after lock", what, lock_falls);
+    if (sfo_excess > 0.0)
+      $fatal(1, "%s: SFO reached %0d LSB near record %0d, bound %.0f LSB", what, sfo_worst,
+             sfo_worst_record, sfo_worst_bound);
+    if (follow_record < 0 || follow_record > STEP_RECORD + FOLLOW_MAX)
+      $fatal(1, "%s: the window did not follow the step by %0d samples within %0d records", what,
+             (step + 1) / 2, FOLLOW_MAX);
+    if (judged_before < JUDGED_BEFORE_MIN || judged_after < JUDGED_AFTER_MIN)
+      $fatal(1, "%s: %0d outputs judged before the step and %0d after", what, judged_before,
+             judged_after);
+    if (low_before != 0) $fatal(1, "%s: %0d outputs before the step under the bound", what, low_before);
+    if (low_after != 0)
+      $fatal(1, "%s: %0d outputs after the window followed the step under the bound", what, low_after);
+
+    // Tags step with the sent symbols over every judged output
+    foreach (board.items[i]) begin
+      if (!judged[i]) continue;
+      if (last >= 0 && tag_of(i) - tag_of(last) != out_record[i] - out_record[last])
+        $fatal(1, "%s: tag %0d holds record %0d, tag %0d held record %0d", what, tag_of(i),
+               out_record[i], tag_of(last), out_record[last]);
+      last = i;
+    end
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_delay_step_test(string name, vb_env env);
+  delay_step_test test;
+  case (name)
+    "delay_step_62_2k": test = new(env, name, 62);
+    "delay_step_119_2k": test = new(env, name, 119);
+    default: return null;
+  endcase
+  return test;
+endfunction
