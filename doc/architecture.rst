@@ -146,8 +146,10 @@ mode.
      - spectrum n
 
 With the tap cap at 0, steps 4 to 11 are skipped and H_interp is used
-directly. They are also skipped for a symbol whose epoch has fewer than four
-stored symbols around it, which is then interpolated from its own pilots alone
+directly. For a symbol whose epoch has fewer than four stored symbols around
+it, steps 4, 5 and 8 to 11 are skipped. The tap list of the last search then
+takes its values from the symbol's own pilots in step 6 and is transformed in
+step 7, and a branch without a list is interpolated from its own pilots alone
 (see the sequencer chapter). Without a decision-directed pass, steps 8 to 11
 are skipped. A search that commits no tap keeps the estimate it would have
 replaced. That estimate has already been overwritten by the IFFT passes, so it

@@ -121,7 +121,7 @@ mask is simply not started, and a step with an empty mask ends at once.
      - ``o_tapest_start``, ``TAP_OP_VALUES`` with ``o_tapest_values_1d`` (starts
        ``vb_tapest_pilot_ls``), ``o_tint_interp_start`` (one-dimensional grid
        job to the pilot job)
-     - T1, one-dimensional
+     - T1, one-dimensional or without a whole grid
      - tapest
    * - ``TRIAL_WRITE`` (6)
      - ``o_tapest_start``, ``TAP_OP_WRITE`` with ``o_tapest_trial``
@@ -200,13 +200,15 @@ The list branches in four places:
 * After ``EXT_PILOT`` steps 3 to 12 run only if the data delay holds three
   symbols. Otherwise the list goes on with ``FFT_SECOND``, which is how the
   delay fills after acquisition, a flush or a stop.
-* After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0,
-  and also when the output symbol's grid is not whole (see below).
+* After ``INTERP`` steps 4 to 11 are skipped while the copied tap cap is 0.
+  When the output symbol's grid is not whole, only ``VALUES_1D``,
+  ``WRITE_GRID`` and ``FFT_H1`` run, on the branches that hold a tap list,
+  and the list goes on with ``EQ_OUT`` (see below).
 * After ``REINTERP`` steps 8 to 11 are skipped while the copied
   decision-directed enable is 0. With the tap cap at 0 they are skipped anyway.
 * After ``VALUES_GRID`` or ``VALUES_1D`` the three trial steps run when
-  ``i_alias_armed`` is high and T1 is set on every branch. Otherwise the list
-  goes on with ``WRITE_GRID``.
+  ``i_alias_armed`` is high, T1 is set on every branch and the grid is whole.
+  Otherwise the list goes on with ``WRITE_GRID``.
 
 In one-dimensional mode with the copied tap cap above 0 and a whole grid,
 ``INTERP`` runs ``vb_tint`` and ``vb_fint`` on the two-dimensional third-carrier grid
@@ -235,7 +237,9 @@ carriers over tags 7 to 19. The assertion ``ap_values_1d_not_search`` in
 T1 and T2 are per-branch flags taken from ``i_tapest_taps[b]`` and
 ``i_tapest_fallback[b]`` at the done of ``SEARCH_GRID`` and ``SEARCH_DD``: 1
 when the search committed at least one tap and did not fall back (see the tap
-estimator chapter, section "Fallback to the interpolated estimate"). A
+estimator chapter, section "Fallback to the interpolated estimate"). On a
+symbol without a whole grid, T1 is instead taken when ``INTERP`` ends, 1 for a
+branch that holds a tap list (see `Whole grids`_). A
 ``SEARCH_DD`` that falls back also clears T1, because its commits have
 replaced the grid list. A branch whose grid search committed nothing skips the tap values, the
 tap write and the transform, and instead runs the interpolation again, so that
@@ -261,23 +265,58 @@ carriers, and the impulse response shows every path again at multiples of
 N/12. A grid search would commit those images, and the loops would put the
 earliest of them at ``MARGIN`` and move the window off the channel.
 
-We therefore run the grid search only on a whole grid. Any other output
-symbol on the tap path is estimated from its own pilots. ``INTERP`` runs
-``vb_tint`` and ``vb_fint`` in one-dimensional mode around the
-one-dimensional centre, whatever the copied mode, the list goes on with
-``EQ_OUT``, and the symbol is equalized once with that estimate, without the
-decision-directed pass. Its own scattered pilots are all that such a symbol
-has of its epoch, and the cubic filter on them follows the paths near the
-centre, which a grid filled by holding does not. Interpolated from the filled
-grid instead, the symbols alone in their epoch in ``tap_drop_fast_in_2k``
-read 12.0 to 12.3 dB against the sent points.
+We therefore run the grid search only on a whole grid. The held tap list of
+the last search still describes the channel on the other symbols, until the
+loops empty it (restart, stop, tap cap of 0). Only the tap values have to
+follow the symbol, and its own pilots give them. So an output symbol on the
+tap path without a whole grid runs these steps:
+
+* ``INTERP`` on every branch, in one-dimensional mode around the unclamped
+  centre, whatever the copied mode,
+* ``VALUES_1D`` on the branches whose ``vb_tapest`` holds a list
+  (``i_tapest_count[b]`` above 0 when ``INTERP`` ends) that did not come
+  from a search that fell back, which takes the values of the held taps from
+  the symbol's own pilots,
+* ``WRITE_GRID`` and ``FFT_H1`` on the same branches,
+* ``EQ_OUT``.
+
+A branch without a list keeps the own-pilot interpolation of ``INTERP``, and
+when no branch holds one the list goes from ``INTERP`` straight to
+``EQ_OUT``. A search that falls back leaves its commits in the held list, but
+it has judged them worse than the interpolated estimate, so ``vb_seq`` keeps a
+flag per branch, taken at the done of every search that commits a tap, and
+such a list is not used until a search commits again. The grid job of ``VALUES_1D`` always runs in one-dimensional
+mode here, and ``o_values_sweeps`` asks ``vb_tapest_pilot_ls`` for 12 sweeps,
+the most it runs, instead of ``DD_CTRL.SWEEPS``. No search runs on such a
+symbol, so the time is there. The held delays are shown to the pilot job and
+written into the vector in the window of the output symbol (see the tap
+estimator chapter, section "Held list"), and the values are written on the
+scale of the list, so the estimate exponent follows the rules below
+unchanged.
+
+Two taps close to N/12 apart (170.67 samples in 2K, 682.67 in 8K) look alike
+on the scattered pilots, which lie 12 carriers apart. The pilot job forms no
+matrix, so nothing becomes singular, but only the continual pilots and the
+fraction of a sample by which whole delays miss N/12 tell the two taps
+apart. The sweeps then converge slowly, and after one sweep a good part of
+one tap can still sit on the other, which is why such a symbol takes every
+sweep.
+
+Neither the alias trial nor the decision-directed pass runs on such a
+symbol. The trial judges the list of a search of the same symbol, and there
+is none. The full-density search would replace the held list with taps found
+on this symbol alone at its first commit, and with ``SEARCH_WIN`` narrower
+than the channel it would drop the paths outside its span, because it keeps
+grid taps only from a grid search of the same symbol. The symbols after it
+without a whole grid would then lose those paths as well.
 
 The loops see no grid search, so their list, the window target and both
 centres stay as the last searched symbol left them, and ``vb_tapest`` keeps
-its held list. The copied tap cap itself is not changed, because the loops
-empty their list while it is 0. With a copied tap cap of 0 the job list does
-not look at the grid, and a symbol whose grid is not whole is interpolated
-from the filled grid in the copied mode.
+its held list, with the values of the last symbol that took them. The copied
+tap cap itself is not changed, because the loops empty their list while it
+is 0. With a copied tap cap of 0 the job list does not look at the grid, and
+a symbol whose grid is not whole is interpolated from the filled grid in the
+copied mode.
 
 ``vb_seq`` keeps a link bit for each of the last six stored symbols, set when
 that symbol has the epoch of the symbol stored before it. The bits shift when
@@ -599,6 +638,12 @@ Ports
    * - ``o_tapest_start[b]``, ``o_tapest_op``, ``i_tapest_done[b]``, ``i_tapest_taps[b]``
      - out, out, in, in
      - Tap-estimator job, operation, done and committed tap count
+   * - ``i_tapest_count[b]``
+     - in
+     - Entries of the held tap list (``o_tap_count`` of ``vb_tapest``)
+   * - ``o_tapest_values_1d``, ``o_values_sweeps``
+     - out
+     - The tap job of the step is ``vb_tapest_pilot_ls``, and its sweep count
    * - ``o_dd_start[b]``, ``i_dd_done[b]``
      - out, in
      - Decision-directed job
@@ -696,6 +741,15 @@ not, and the test fails unless both occur. Seeds 2 to 13 pass with 26 to 62
 symbols without a whole grid. On the sequencer without the whole-grid rule
 the test fails at cycle 22,179, where the grid jobs of an output symbol
 without a whole grid run in two-dimensional mode.
+
+The tap models also drive a held-list count per branch, drawn again at every
+extraction start (0 for a third of the draws), and the independent model
+takes T1 from it when ``INTERP`` of a symbol without a whole grid ends. It
+predicts the own-pilot values, write and transform steps with their masks,
+the estimate exponent at ``EQ_OUT``, the one-dimensional grid mode and the 12
+sweeps of that values step, and that no trial follows it. The test fails
+unless some symbols without a whole grid take a held list and some do not,
+and, with two branches, unless some take it on one branch only.
 
 Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made

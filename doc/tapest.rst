@@ -162,7 +162,8 @@ Ports
    * - ``i_tap_index``, ``o_tap_delay``, ``o_tap_value``
      - in, out, out
      - 5, 13, ``cplx18_t``
-     - Read port of the held list, data registered one cycle after the index
+     - Read port of the held list, data registered one cycle after the index,
+       the delay in the window of ``i_desc`` (see `Held list`_)
    * - ``o_iter_valid``, ``o_iter_commit``, ``o_iter_delay``, ``o_iter_value``, ``o_iter_lse``
      - out
      - 1, 1, 13, ``cplx18_t``, 49
@@ -550,8 +551,8 @@ Tap vector
 ----------
 
 ``TAP_OP_WRITE`` writes every group of set ``i_tm_wr_set``, 0 to N/4 - 1 in
-order, with the value of the list tap whose delay is ``4g + lane`` and zero
-elsewhere. It never reads. Delays in the list are distinct, because a search
+order, with the value of the list tap whose delay, taken in the window of
+``i_desc`` (see `Held list`_), is ``4g + lane`` and zero elsewhere. It never reads. Delays in the list are distinct, because a search
 never picks a delay twice. The forward transform then gives the channel
 estimate at every carrier.
 
@@ -645,13 +646,28 @@ For example, an 8K list holds delays up to 8,191. After a lock loss and
 reacquisition in 2K, the flush has emptied it before the first 2K grid
 search, so no 8K delay can be written into a 2K tap vector or the snapshot.
 
-The list is re-estimated and written only for the symbol it was searched on.
-``vb_tapest`` never shifts a delay. A window move between two symbols reaches
-the estimate once, through the window itself, and the loops read each new
-list against its own window offset, so the move is never counted a second
-time through the list. The assertion ``ap_list_own_symbol`` checks at the
-start of every values and write job on a list that is not empty that the
-list's tag, epoch, window offset, mode and guard equal those of ``i_desc``.
+The delays stay in the timing of the searched symbol, whose window offset
+``W`` the tag keeps. The read port, the tap vector and the snapshot show each
+delay ``d`` in the window of the symbol in ``i_desc`` instead, at
+
+``(d + W - W') mod N``, with ``W'`` the window offset of ``i_desc``.
+
+For the searched symbol itself the shift is 0. It matters for an output
+symbol without a whole grid, which reuses the list of an earlier symbol (see
+the sequencer chapter, section "Whole grids"). A window move between the two
+symbols then reaches the estimate once, through the window itself, and the
+loops read each new list against its own window offset, so the move is never
+counted a second time. The shift is in whole samples. The timing ramp of the
+searched symbol's epoch is not carried over, so a list found late in a long
+epoch at a large sampling offset sits off the later symbol by the drift that
+the ramp removed (the loops chapter, section "Placement from the list", gives
+it).
+
+The assertion ``ap_list_own_symbol`` checks at the start of every values job
+and every trial write on a list that is not empty that the list's tag, epoch,
+window offset, mode and guard equal those of ``i_desc``, because both work on
+the searched symbol's own impulse response or span. ``ap_list_same_mode``
+checks at every write that mode and guard match.
 
 Fallback to the interpolated estimate
 -------------------------------------
@@ -995,6 +1011,12 @@ port, so the list that ``TAP_OP_WRITE`` writes is the one-dimensional one. No
 gain correction applies, because the values do not pass through the
 interpolator.
 
+The same job gives an output symbol without a whole grid its tap values, in
+either estimation mode, from the list that an earlier symbol's search left
+(see the sequencer chapter, section "Whole grids"). The read port then shows
+the delays in that symbol's window (see `Held list`_), and the job runs 12
+sweeps.
+
 The method is single-tap LS with the other taps removed, as in "Joint time and
 frequency channel estimation for DVB-T", sections 3.2.2 and 3.2.4, carried
 out on the pilots instead of on the impulse response, and repeated over
@@ -1026,7 +1048,8 @@ continual), in stream order, and ``M`` is their count.
 Sweeps
 ~~~~~~
 
-``S`` is ``DD_CTRL.SWEEPS`` limited to 1 to 12 (0 acts as 1, larger values as
+``S`` is ``i_sweeps`` (``DD_CTRL.SWEEPS``, or 12 on a symbol without a whole
+grid) limited to 1 to 12 (0 acts as 1, larger values as
 12). ``T`` is the list count. All values ``h_t`` start at zero, and the
 residual ``E_p`` starts at ``P_p``. The job visits the taps in list order, which
 is the order in which the search committed them, strongest first, ``S`` times
@@ -1057,8 +1080,9 @@ Value scale
 The values ``h_t`` are on the carrier scale, while the list holds taps on the
 scale of the grid CIR (see `Scale`_). A tap of ``h`` reads ``h · N / 2`` times
 the CIR's block scale, so each value is written as ``v_t = h_t · 2^s`` with
-``s = log2 N - e - 1``, where ``e`` is the block exponent of the grid's inverse
-transform (``vb_fft`` keeps it until the next transform starts). A positive
+``s = log2 N - e - 1``, where ``e`` is the block exponent of the CIR that the
+list was found in (``o_tap_exp`` of ``vb_tapest``). Right after the grid
+search that is the grid's inverse transform. A positive
 ``s`` shifts left and saturates (any nonzero value saturates from ``s = 18``
 on), and a negative ``s`` shifts right with rounding half up. The entries are
 written in list order, one per cycle, after the last visit. A job with ``M = 0``
@@ -1088,7 +1112,8 @@ pipeline is not overlapped between visits.
      - Job start while idle, busy from the next cycle through the one-cycle done
    * - ``i_mode``, ``i_sweeps``, ``i_cir_exp``, ``i_tap_count``
      - in
-     - 2K or 8K, ``DD_CTRL.SWEEPS``, exponent ``e``, list count, sampled at the start
+     - 2K or 8K, sweeps (``o_values_sweeps`` of ``vb_seq``), exponent ``e``,
+       list count, sampled at the start
    * - ``o_tap_index``, ``i_tap_delay``
      - out, in
      - List read port, data one cycle after the index

@@ -438,9 +438,12 @@ class vb_tapest_model;
     end
   endfunction
 
-  function void write(fft_mode_e mode, int wr_set);
-    for (int n = 0; n < size_of(mode); n++) memory[wr_set][n] = '0;
-    foreach (tap_delay[i]) memory[wr_set][tap_delay[i]] = tap_value[i];
+  // The list is written in the window of the written symbol, shift samples
+  // after that of the searched one
+  function void write(fft_mode_e mode, int wr_set, int shift);
+    int size = size_of(mode);
+    for (int n = 0; n < size; n++) memory[wr_set][n] = '0;
+    foreach (tap_delay[i]) memory[wr_set][((tap_delay[i] + shift) % size + size) % size] = tap_value[i];
   endfunction
 
   static function int grid_span(fft_mode_e mode);

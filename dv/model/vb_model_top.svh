@@ -243,6 +243,14 @@ class vb_top_model;
   int list_scale[MAX_BRANCHES];
   bit list_known[MAX_BRANCHES];
 
+  // Window offsets of the symbol the held list was searched on and of the
+  // symbol last interpolated, and the tap jobs of output symbols without a
+  // whole grid that re-timed a list from another window
+  int list_offset[MAX_BRANCHES];
+  int target_offset[MAX_BRANCHES];
+  int held_jobs;
+  int held_retimed;
+
   // Fallback to the interpolated estimate: searches checked, a fallback that
   // no tap job may follow until the next search, each branch's fallback in
   // the symbol on its way out, and the output symbols with one. A
@@ -646,6 +654,7 @@ class vb_top_model;
     grid_value_t values[$];
     bit known[$];
     interp_tag[b] = int'(job.desc.tag);
+    target_offset[b] = int'(job.desc.win_offset);
     tint[b].interpolate(job.desc, job.est_mode, tables.continual, values, known);
     if (job.target_missing != tint[b].target_missing) begin
       mismatch(JOB_INTERP, $sformatf(
@@ -977,7 +986,7 @@ class vb_top_model;
         tapest[b].write_trial(job.mode, target, job.tau_c, job.alias_from);
       end else begin
         check_no_trial(job, b);
-        tapest[b].write(job.mode, target);
+        tapest[b].write(job.mode, target, list_offset[b] - int'(job.desc.win_offset));
       end
       image[b][target] = new[size];
       foreach (image[b][target][n]) image[b][target][n] = tapest[b].memory[target][n];
@@ -1013,7 +1022,10 @@ class vb_top_model;
                    job.search_taps,
                    tapest[b].search_taps
                    ));
-        if (tapest[b].search_taps != 0) list_scale[b] = image_scale[b][rd] + 1;
+        if (tapest[b].search_taps != 0) begin
+          list_scale[b]  = image_scale[b][rd] + 1;
+          list_offset[b] = int'(job.desc.win_offset);
+        end
         search_fell = tapest[b].falls_back(job.fallback_level, image_scale[b][rd], job.mode);
         if (search_fell && job.est_mode == EST_1D &&
             tapest[b].beyond_reach(job.mode, job.tau_c_1d)) begin
@@ -1068,27 +1080,28 @@ class vb_top_model;
   // of the grid to be filled by holding
   function void check_whole_grid(vb_unit_job job, int b);
     int tag = interp_tag[b];
-    int epoch;
-    int low = tag;
-    int high = tag;
     whole_checked++;
     if (!stored_epoch[b].exists(tag)) begin
       mismatch(JOB_TAPEST, $sformatf("%s: grid search on tag %0d, which was never stored",
                                      job.describe(), tag));
       return;
     end
-    epoch = stored_epoch[b][tag];
-    while (stored_epoch[b].exists(low - 1) && stored_epoch[b][low-1] == epoch) low--;
-    while (stored_epoch[b].exists(high + 1) && stored_epoch[b][high+1] == epoch) high++;
-    if (high - low + 1 < 4)
+    if (!whole_grid(b, tag))
       mismatch(JOB_TAPEST, $sformatf(
-               "%s: grid search on tag %0d, whose epoch %0d has stored tags %0d to %0d only",
+               "%s: grid search on tag %0d, whose epoch %0d has fewer than four stored tags",
                job.describe(),
                tag,
-               epoch,
-               low,
-               high
+               stored_epoch[b][tag]
                ));
+  endfunction
+
+  function bit whole_grid(int b, int tag);
+    int epoch = stored_epoch[b][tag];
+    int low = tag;
+    int high = tag;
+    while (stored_epoch[b].exists(low - 1) && stored_epoch[b][low-1] == epoch) low--;
+    while (stored_epoch[b].exists(high + 1) && stored_epoch[b][high+1] == epoch) high++;
+    return (high - low + 1) >= 4;
   endfunction
 
   // The loops' rule on the lists of the last grid search: the latest taps
@@ -1188,6 +1201,9 @@ class vb_top_model;
   function void run_pilot_ls(vb_unit_job job);
     int b = branch(job.path);
     int cir_exp;
+    int size;
+    int shift;
+    int delays[$];
     if (fallback_open[b])
       mismatch(JOB_PILOT_LS, $sformatf(
                "%s: one-dimensional values after a search that fell back", job.describe()));
@@ -1207,7 +1223,21 @@ class vb_top_model;
                tapest[b].tap_delay.size(),
                cir_exp
                ));
-    pilot_ls.run(job.mode, job.sweeps, cir_exp, tapest[b].tap_delay, job.grid);
+    size = vb_tapest_model::size_of(job.mode);
+    shift = list_offset[b] - target_offset[b];
+    foreach (tapest[b].tap_delay[t])
+      delays.push_back(((tapest[b].tap_delay[t] + shift) % size + size) % size);
+    // A symbol without a whole grid takes the values of the held list with
+    // every sweep the job allows
+    if (!stored_epoch[b].exists(interp_tag[b]) || !whole_grid(b, interp_tag[b])) begin
+      held_jobs++;
+      if (shift % size != 0) held_retimed++;
+      if (job.sweeps != 12)
+        mismatch(JOB_PILOT_LS, $sformatf(
+                 "%s: %0d sweeps on a held list for tag %0d without a whole grid, 12 expected",
+                 job.describe(), job.sweeps, interp_tag[b]));
+    end
+    pilot_ls.run(job.mode, job.sweeps, cir_exp, delays, job.grid);
     foreach (pilot_ls.value_index[n])
       tapest[b].tap_value[pilot_ls.value_index[n]] = pilot_ls.value_written[n];
 
@@ -1383,12 +1413,14 @@ class vb_top_model;
     string text = "";
     vb_job_kind_e kind;
     text = $sformatf(
-        "searches checked for the fallback %0d, %0d fell back, %0d kept beyond the own-pilot reach, %0d output symbols with one; %0d grid searches checked for a whole grid; ",
+        "searches checked for the fallback %0d, %0d fell back, %0d kept beyond the own-pilot reach, %0d output symbols with one; %0d grid searches checked for a whole grid; %0d own-pilot value jobs on a held list without a whole grid, %0d of them re-timed; ",
         fallback_checked,
         fallback_searches,
         fallback_kept,
         fallback_symbols,
-        whole_checked
+        whole_checked,
+        held_jobs,
+        held_retimed
     );
     foreach (checked[kind])
     text = {

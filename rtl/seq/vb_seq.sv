@@ -121,7 +121,9 @@ module vb_seq
     input  logic      [NUM_BRANCHES-1:0]            i_tapest_done,
     input  logic      [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_taps,
     input  logic      [NUM_BRANCHES-1:0]            i_tapest_fallback,
+    input  logic      [NUM_BRANCHES-1:0][TAP_W-1:0] i_tapest_count,
     output logic                                    o_tapest_values_1d,
+    output logic      [                        3:0] o_values_sweeps,
     output logic                                    o_tapest_trial,
     output est_mode_e                               o_grid_est_mode,
 
@@ -154,6 +156,7 @@ module vb_seq
   localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
   localparam logic [TAG_W-1:0] TAG_STEP_MAX = TAG_W'(1 << (TAG_W - 1));
   localparam int EPOCH_LINKS = 6;
+  localparam logic [3:0] SWEEPS_MAX = 4'd12;
 
   // Step engine
   seq_step_e step_r, step_nxt;
@@ -235,6 +238,9 @@ module vb_seq
   logic stored_any_r;
   logic grid_whole;
   logic grid_search;
+  logic [NUM_BRANCHES-1:0] list_held;
+  logic [NUM_BRANCHES-1:0] list_rejected_r, list_rejected_nxt;
+  logic held_values;
 
   // Shadow copies that decide the list
   logic [TAP_W-1:0] tap_cap;
@@ -311,8 +317,18 @@ module vb_seq
       (&epoch_link_r[5:3]);
   assign grid_search = (tap_cap != '0) && grid_whole;
 
-  // The trial needs every branch's list, so that every branch holds a trial estimate
-  assign take_trial = i_alias_armed && (taps_grid_r == ALL_BRANCHES);
+  // Without a whole grid, a branch that still holds a tap list takes its
+  // values from the symbol's own pilots and writes the vector. The list is
+  // re-timed to the output symbol's window by vb_tapest. A list whose search
+  // fell back stays rejected until a search commits again.
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_held
+    assign list_held[b] = (i_tapest_count[b] != '0) && !list_rejected_r[b];
+  end
+  assign held_values = (tap_cap != '0) && !grid_whole && (list_held != '0);
+
+  // The trial needs every branch's list, so that every branch holds a trial
+  // estimate, and a search of this symbol for the loops to move
+  assign take_trial = i_alias_armed && (taps_grid_r == ALL_BRANCHES) && grid_search;
 
   // Next step of the list
   always_comb begin
@@ -322,7 +338,8 @@ module vb_seq
       STEP_MEAS: step_after = STEP_MEAS_ACK;
       STEP_MEAS_ACK: step_after = i_meas_keep ? STEP_EXT_PILOT : STEP_IDLE;
       STEP_EXT_PILOT: step_after = delay_full ? STEP_INTERP : STEP_FFT_SECOND;
-      STEP_INTERP: step_after = grid_search ? STEP_IFFT_GRID : STEP_EQ_OUT;
+      STEP_INTERP:
+      step_after = grid_search ? STEP_IFFT_GRID : (held_values ? STEP_VALUES_1D : STEP_EQ_OUT);
       STEP_IFFT_GRID: step_after = STEP_SEARCH_GRID;
       STEP_SEARCH_GRID: step_after = (o_est_mode == EST_1D) ? STEP_VALUES_1D : STEP_VALUES_GRID;
       STEP_VALUES_GRID, STEP_VALUES_1D:
@@ -331,7 +348,7 @@ module vb_seq
       STEP_TRIAL_FFT: step_after = STEP_TRIAL_EQ;
       STEP_TRIAL_EQ: step_after = STEP_WRITE_GRID;
       STEP_WRITE_GRID: step_after = STEP_FFT_H1;
-      STEP_FFT_H1: step_after = STEP_REINTERP;
+      STEP_FFT_H1: step_after = grid_search ? STEP_REINTERP : STEP_EQ_OUT;
       STEP_REINTERP: step_after = dd_enable ? STEP_EQ_FIRST : STEP_EQ_OUT;
       STEP_EQ_FIRST: step_after = STEP_IFFT_DD;
       STEP_IFFT_DD: step_after = STEP_SEARCH_DD;
@@ -417,6 +434,7 @@ module vb_seq
     owner_nxt = owner_r;
     taps_grid_nxt = taps_grid_r;
     taps_dd_nxt = taps_dd_r;
+    list_rejected_nxt = list_rejected_r;
     data_set_nxt = data_set_r;
 
     cur_half_nxt = cur_half_r;
@@ -434,6 +452,10 @@ module vb_seq
       end
       if (i_tapest_done[b] && (step_r == STEP_SEARCH_GRID)) begin
         taps_grid_nxt[b] = (i_tapest_taps[b] != '0) && !i_tapest_fallback[b];
+      end
+      if (i_tapest_done[b] && ((step_r == STEP_SEARCH_GRID) || (step_r == STEP_SEARCH_DD)) &&
+          (i_tapest_taps[b] != '0)) begin
+        list_rejected_nxt[b] = i_tapest_fallback[b];
       end
       // A decision-directed fallback has replaced the grid list as well
       if (i_tapest_done[b] && (step_r == STEP_SEARCH_DD)) begin
@@ -571,6 +593,9 @@ module vb_seq
       if (step_r == STEP_TRIAL_EQ) begin
         trial_pend_nxt = 1'b1;
       end
+      if ((step_r == STEP_INTERP) && !grid_search) begin
+        taps_grid_nxt = held_values ? list_held : '0;
+      end
 
       // The first equalization of the list as found settles the trial. A
       // symbol that is about to be discarded reports nothing.
@@ -658,6 +683,7 @@ module vb_seq
       owner_r <= '0;
       taps_grid_r <= '0;
       taps_dd_r <= '0;
+      list_rejected_r <= '0;
       data_set_r <= '0;
       cur_half_r <= 1'b0;
       fft_mode_r <= MODE_2K;
@@ -692,6 +718,7 @@ module vb_seq
       owner_r <= owner_next;
       taps_grid_r <= taps_grid_nxt;
       taps_dd_r <= taps_dd_nxt;
+      list_rejected_r <= list_rejected_nxt;
       data_set_r <= data_set_nxt;
       cur_half_r <= cur_half_nxt;
       fft_mode_r <= fft_mode_nxt;
@@ -920,6 +947,11 @@ module vb_seq
   assign o_tapest_start = tap_start_r;
   assign o_tapest_op = tap_op_r;
   assign o_tapest_values_1d = (step_r == STEP_VALUES_1D);
+
+  // Values on a held list take every sweep the job allows. No search runs on
+  // such a symbol, so the time is there, and only the continual pilots tell
+  // apart two taps close to N/12 apart, which one sweep leaves far off.
+  assign o_values_sweeps = grid_search ? o_dd_ctrl[11:8] : SWEEPS_MAX;
   assign o_tapest_trial = (step_r == STEP_TRIAL_WRITE);
   assign o_eq_trial = eq_trial_r;
   assign o_alias_done = alias_done_r;
@@ -928,11 +960,15 @@ module vb_seq
   // The grid search of the one-dimensional mode runs on the two-dimensional
   // grid, so that an echo beyond Tu/12 is found at its own delay. A symbol on
   // the tap path whose grid is not whole is interpolated from its own pilots
-  // instead of from a grid filled by holding.
+  // instead of from a grid filled by holding. The tap values on own pilots
+  // need the one-dimensional stream whatever the copied mode.
   always_comb begin
     o_grid_est_mode = o_est_mode;
     if ((step_r == STEP_INTERP) && (tap_cap != '0)) begin
       o_grid_est_mode = grid_whole ? EST_2D : EST_1D;
+    end
+    if (step_r == STEP_VALUES_1D) begin
+      o_grid_est_mode = EST_1D;
     end
   end
   assign o_dd_start = dd_start_r;
@@ -1067,6 +1103,17 @@ module vb_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (step_r == STEP_TRIAL_WRITE) |-> !i_alias_pending)
   else $error("vb_seq: alias trial taken while the loops still check the list");
+
+  ap_search_whole_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_r && (step_r == STEP_SEARCH_GRID) |-> grid_search)
+  else $error("vb_seq: grid search on an output symbol without a whole grid");
+
+  ap_held_values_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_r && (step_r == STEP_VALUES_1D) && !grid_search |->
+                   (taps_grid_r != '0) && ((taps_grid_r & ~list_held) == '0))
+  else $error("vb_seq: own-pilot tap values for a branch without a held list");
 
   ap_values_1d_not_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

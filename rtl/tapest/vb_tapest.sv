@@ -174,6 +174,7 @@ module vb_tapest
   logic                                          list_grid_r;
   logic signed [         EXP_W-1:0]              list_exp_r;
   list_tag_t                                     list_tag_r;
+  logic        [       DELAY_W-1:0]              list_shift_r;
   logic                                          clear_pend_r;
   logic                                          list_clear;
   logic                                          snap_empty_req_r;
@@ -844,8 +845,16 @@ module vb_tapest
     end
   end
 
+  // The list stays in the timing of the symbol it was searched on. The read
+  // port and the vector show it in the window of the symbol in i_desc, which
+  // is a later window when a symbol without a whole grid reuses the list.
   always_ff @(posedge i_clk) begin
-    o_tap_delay <= taps_r[i_tap_index].delay;
+    list_shift_r <= list_tag_r.win_offset - i_desc.win_offset;
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_tap_delay <= (taps_r[i_tap_index].delay + list_shift_r) &
+        ((i_mode == MODE_8K) ? DELAY_W'(FFT_N_MAX - 1) : DELAY_W'((FFT_N_MAX / 4) - 1));
     o_tap_value <= taps_r[i_tap_index].value;
   end
 
@@ -1019,6 +1028,7 @@ module vb_tapest
       .i_trial     (trial_r),
       .i_span_start(span_start_nxt),
       .i_alias_from(alias_from_r),
+      .i_shift     (list_shift_r),
       .i_taps      (taps_r),
       .i_count     (tap_count_r),
       .o_done      (vector_done),
@@ -1176,17 +1186,23 @@ module vb_tapest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(vector_snap_done && snap_empty_r))
   else $error("vb_tapest: empty and written snapshot reports together");
 
-  // The list is written and re-estimated only for the symbol it was searched
-  // on. Its delays are in that symbol's window timing, so a window move since
-  // the search reaches the estimate once, through the window, and never
-  // through the list as well.
+  // The list is re-estimated on the impulse response and written as a trial
+  // only for the symbol it was searched on. An ordinary write may serve a
+  // later symbol of the same mode and guard, shifted into its window.
   ap_list_own_symbol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_start && (i_op == TAP_OP_VALUES || i_op == TAP_OP_WRITE) && tap_count_r != '0 &&
-       !list_clear) |-> (list_tag_r == tag_of(
+      (i_start && (i_op == TAP_OP_VALUES || (i_op == TAP_OP_WRITE && i_trial)) &&
+       tap_count_r != '0 && !list_clear) |-> (list_tag_r == tag_of(
       i_desc
   )))
   else $error("vb_tapest: list of tag %0d used for tag %0d", list_tag_r.tag, i_desc.tag);
+
+  ap_list_same_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_start && i_op == TAP_OP_WRITE && tap_count_r != '0 && !list_clear) |->
+      (list_tag_r.mode == i_desc.mode) && (list_tag_r.guard == i_desc.guard))
+  else $error("vb_tapest: list of tag %0d written for tag %0d of another mode or guard",
+              list_tag_r.tag, i_desc.tag);
 
   ap_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_clear |=> (tap_count_r == '0))

@@ -19,6 +19,8 @@ module vb_tapest_vector
     input  logic                        i_trial,
     input  logic      [    DELAY_W-1:0] i_span_start,
     input  logic      [    DELAY_W-1:0] i_alias_from,
+    // Window offset of the list's symbol less that of the written symbol
+    input  logic      [    DELAY_W-1:0] i_shift,
     input  tap_t      [    TAP_MAX-1:0] i_taps,
     input  logic      [      TAP_W-1:0] i_count,
     output logic                        o_done,
@@ -77,7 +79,8 @@ module vb_tapest_vector
       moved_r[tap] <= i_trial &&
           (((i_taps[tap].delay - i_span_start) & delay_mask) >= i_alias_from);
       shifted_r[tap] <= (i_taps[tap].delay - grid_span) & delay_mask;
-      target_r[tap] <= moved_r[tap] ? shifted_r[tap] : i_taps[tap].delay;
+      target_r[tap] <= ((moved_r[tap] ? shifted_r[tap] : i_taps[tap].delay) + i_shift) &
+          delay_mask;
     end
   end
 
@@ -151,7 +154,7 @@ module vb_tapest_vector
 
   always_ff @(posedge i_clk) begin
     o_snap_index <= snap_next_r[TAP_INDEX_W-1:0];
-    o_snap_delay <= i_taps[snap_next_r[TAP_INDEX_W-1:0]].delay;
+    o_snap_delay <= (i_taps[snap_next_r[TAP_INDEX_W-1:0]].delay + i_shift) & delay_mask;
     o_snap_value <= i_taps[snap_next_r[TAP_INDEX_W-1:0]].value;
     o_snap_count <= i_count;
   end

@@ -248,6 +248,7 @@ module vb_top
   logic [31:0] dd_lse_thresh;
   vb_seq_pkg::tap_op_e tapest_op;
   logic tapest_values_1d;
+  logic [3:0] values_sweeps;
   logic tapest_trial;
   logic alias_pending;
   logic alias_armed;
@@ -316,6 +317,7 @@ module vb_top
   logic [NUM_BRANCHES-1:0] tap_commit;
   logic [NUM_BRANCHES-1:0][FFT_LOG2_MAX-1:0] tap_commit_delay;
   logic [NUM_BRANCHES-1:0][TAP_W-1:0] tapest_taps;
+  logic [NUM_BRANCHES-1:0][TAP_W-1:0] tapest_count;
   logic [NUM_BRANCHES-1:0] dd_start;
   logic [NUM_BRANCHES-1:0] dd_done;
   logic [NUM_BRANCHES-1:0] eq_port_busy;
@@ -687,7 +689,9 @@ module vb_top
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
       .i_tapest_fallback  (search_fallback),
+      .i_tapest_count     (tapest_count),
       .o_tapest_values_1d (tapest_values_1d),
+      .o_values_sweeps    (values_sweeps),
       .o_tapest_trial     (tapest_trial),
       .o_grid_est_mode    (grid_est_mode),
       .o_dd_start         (dd_start),
@@ -773,7 +777,6 @@ module vb_top
     logic [vb_tapest_pkg::DELAY_W-1:0] iter_delay;
     cplx18_t iter_value;
     logic [vb_tapest_pkg::LSE_W-1:0] iter_lse;
-    logic [TAP_W-1:0] tap_count;
     logic signed [EXP_W-1:0] tap_exp;
     logic [vb_tapest_pkg::DELAY_W-1:0] tap_delay;
     cplx18_t tap_value;
@@ -1000,7 +1003,7 @@ module vb_top
         .o_iter_value     (iter_value),
         .o_iter_lse       (iter_lse),
         .i_clear          (tapest_clear),
-        .o_tap_count      (tap_count),
+        .o_tap_count      (tapest_count[branch]),
         .o_tap_exp        (tap_exp),
         .i_tap_index      (list_index),
         .o_tap_delay      (tap_delay),
@@ -1026,9 +1029,9 @@ module vb_top
         .i_rst_n      (unit_rst_n[RESET_BASE + RESET_PILOT_LS]),
         .i_start      (tapest_start[branch] && tapest_values_1d),
         .i_mode       (out_desc.mode),
-        .i_sweeps     (dd_ctrl[11:8]),
-        .i_cir_exp    (fft_exp[branch]),
-        .i_tap_count  (tap_count),
+        .i_sweeps     (values_sweeps),
+        .i_cir_exp    (tap_exp),
+        .i_tap_count  (tapest_count[branch]),
         .o_busy       (pilot_ls_busy),
         .o_done       (pilot_ls_done),
         .o_tap_index  (list_index),

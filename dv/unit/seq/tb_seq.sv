@@ -146,6 +146,7 @@ module tb_seq;
   logic [NB-1:0] tap_start;
   tap_op_e tap_op;
   logic tapest_values_1d;
+  logic [3:0] values_sweeps;
   logic tapest_trial;
   logic eq_trial;
   logic [DEC_ERR_W-1:0] eq_dec_err;
@@ -156,6 +157,8 @@ module tb_seq;
   est_mode_e grid_est_mode;
   logic [NB-1:0] tap_done;
   logic [NB-1:0][TAP_W-1:0] tap_count;
+  logic [NB-1:0][TAP_W-1:0] list_count;
+  logic [NB-1:0] tap_fallback;
   logic [NB-1:0] dd_start;
   logic [NB-1:0] dd_done;
   logic eq_start;
@@ -252,11 +255,13 @@ module tb_seq;
       .o_tapest_start     (tap_start),
       .o_tapest_op        (tap_op),
       .o_tapest_values_1d (tapest_values_1d),
+      .o_values_sweeps    (values_sweeps),
       .o_tapest_trial     (tapest_trial),
       .o_grid_est_mode    (grid_est_mode),
       .i_tapest_done      (tap_done),
       .i_tapest_taps      (tap_count),
-      .i_tapest_fallback  ('0),
+      .i_tapest_fallback  (tap_fallback),
+      .i_tapest_count     (list_count),
       .o_dd_start         (dd_start),
       .i_dd_done          (dd_done),
       .o_eq_start         (eq_start),
@@ -387,6 +392,8 @@ module tb_seq;
   bit ref_out_due;
   bit [NB-1:0] ref_taps1;
   bit [NB-1:0] ref_taps2;
+  bit [NB-1:0] ref_rejected;
+  int fallbacks;
   bit [NB-1:0] ref_set;
   int ref_cir_exp[NB];
   int ref_list_exp[NB];
@@ -421,6 +428,8 @@ module tb_seq;
   bit ref_whole;
   int whole_grids;
   int broken_grids;
+  int held_symbols;
+  int held_partial;
   kind_e step_kind;
   logic [NB-1:0] step_mask;
   bit step_pending;
@@ -551,10 +560,12 @@ module tb_seq;
   function automatic pos_e next_pos(input pos_e pos);
     case (pos)
       POS_EXT_PILOT: return ref_out_due ? POS_INTERP : POS_FFT_SECOND;
-      POS_INTERP: return ref_grid_search() ? POS_IFFT_GRID : POS_EQ_OUT;
+      POS_INTERP:
+      return ref_grid_search() ? POS_IFFT_GRID : (ref_taps1 != '0 ? POS_VALUES_1D : POS_EQ_OUT);
       POS_SEARCH_GRID: return (ref_est_mode == EST_1D) ? POS_VALUES_1D : POS_VALUES_GRID;
       POS_VALUES_GRID: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
       POS_VALUES_1D: return ref_trial ? POS_TRIAL_WRITE : POS_WRITE_GRID;
+      POS_FFT_H1: return ref_grid_search() ? POS_REINTERP : POS_EQ_OUT;
       POS_REINTERP: return ref_dd ? POS_EQ_FIRST : POS_EQ_OUT;
       POS_EXT_DATA: return POS_END;
       default: return pos_e'(int'(pos) + 1);
@@ -632,6 +643,7 @@ module tb_seq;
     ref_stored_epoch.delete();
     ref_whole = 0;
     ref_set = '0;
+    ref_rejected = '0;
     ref_cir_exp = '{default: 0};
     ref_list_exp = '{default: 0};
     ref_est_exp = '{default: 0};
@@ -793,6 +805,8 @@ module tb_seq;
       store_idle <= '0;
       fint_done <= '0;
       tap_done <= '0;
+      tap_fallback <= '0;
+      list_count <= '0;
       dd_done <= '0;
       eq_done <= 1'b0;
       pilot_req <= '0;
@@ -802,6 +816,7 @@ module tb_seq;
       eq_req <= '0;
     end else begin
       bit eq_ended;
+      logic [TAP_W-1:0] count;
       eq_ended = eq_unit.tick(eq_start);
       eq_done <= eq_ended;
       // Few distinct errors, so that ties and both outcomes are common
@@ -823,12 +838,15 @@ module tb_seq;
         fint_done[b]  <= fint_unit[b].tick(fint_start[b]);
         ended = tap_unit[b].tick(tap_start[b]);
         tap_done[b] <= ended;
-        tap_count[b] <= ($urandom_range(
-            taps_zero_rate, 0
-        ) == 0) ? '0 : TAP_W'($urandom_range(
-            32, 1
-        ));
+        count = ($urandom_range(taps_zero_rate, 0) == 0) ? '0 : TAP_W'($urandom_range(32, 1));
+        tap_count[b] <= count;
+        // Only a search with taps can fall back
+        tap_fallback[b] <= (count != '0) && ($urandom_range(5, 0) == 0);
         dd_done[b] <= dd_unit[b].tick(dd_start[b]);
+        // The held list changes far from the decisions that read it
+        if (ext_start[b]) begin
+          list_count[b] <= ($urandom_range(2, 0) == 0) ? '0 : TAP_W'($urandom_range(32, 1));
+        end
 
         pilot_req[b] <= ((meas_unit[b].busy || ext_unit[b].busy) && $urandom_range(
             3, 0
@@ -1055,8 +1073,20 @@ module tb_seq;
       // Results the list depends on, as the models report them
       for (int b = 0; b < NB; b++) begin
         if (fft_done[b]) ref_set[b] = fft_result_set[b];
-        if (tap_done[b] && step_kind == K_SEARCH_GRID) ref_taps1[b] = (tap_count[b] != 0);
-        if (tap_done[b] && step_kind == K_SEARCH_FULL) ref_taps2[b] = (tap_count[b] != 0);
+        // A search falls back only with taps. A full-density fallback has
+        // replaced the grid list too, and a list that fell back is not taken
+        // by a later symbol without a whole grid until a search commits again.
+        if (tap_done[b] && (step_kind == K_SEARCH_GRID || step_kind == K_SEARCH_FULL) &&
+            tap_count[b] != 0) begin
+          ref_rejected[b] = tap_fallback[b];
+          if (tap_fallback[b]) fallbacks++;
+        end
+        if (tap_done[b] && step_kind == K_SEARCH_GRID)
+          ref_taps1[b] = (tap_count[b] != 0) && !tap_fallback[b];
+        if (tap_done[b] && step_kind == K_SEARCH_FULL) begin
+          ref_taps2[b] = (tap_count[b] != 0) && !tap_fallback[b];
+          if (tap_count[b] != 0 && tap_fallback[b]) ref_taps1[b] = 0;
+        end
 
         // Estimate exponent: the inverse transform, the half-scale list it gave and the
         // vector transform
@@ -1099,7 +1129,7 @@ module tb_seq;
         // A values step with no branch is skipped, and no trial follows it
         if (step_kind == K_SEARCH_GRID) ref_trial = 0;
         if (grid_values) begin
-          ref_trial = alias_armed && (ref_taps1 == ALL);
+          ref_trial = alias_armed && (ref_taps1 == ALL) && ref_grid_search();
           if (ref_trial) trials++;
           if (ref_trial && ref_pos == POS_VALUES_1D) trials_1d++;
         end
@@ -1135,6 +1165,13 @@ module tb_seq;
           end
           K_INTERP, K_WRITE, K_EQ_FIRST, K_TRIAL_WRITE: begin
             ref_set ^= step_mask;
+            // Without a whole grid, the branches that hold a list estimate from it
+            if (step_kind == K_INTERP && ref_pos == POS_INTERP && !ref_grid_search()) begin
+              for (int b = 0; b < NB; b++)
+                ref_taps1[b] = (ref_tap_cap != 0) && (list_count[b] != 0) && !ref_rejected[b];
+              if (ref_tap_cap != 0 && ref_taps1 != '0) held_symbols++;
+              if (ref_tap_cap != 0 && ref_taps1 != '0 && ref_taps1 != ALL) held_partial++;
+            end
             if (step_kind == K_INTERP) begin
               for (int b = 0; b < NB; b++) if (step_mask[b]) ref_est_exp[b] = 0;
             end
@@ -1250,6 +1287,13 @@ module tb_seq;
           $fatal(1, "output read from slot %0d, expected %0d", tint_rd_slot, ref_head);
         end
         if (kind == K_VALUES_1D) values_1d_steps++;
+        if (kind == K_VALUES_1D && grid_est_mode != EST_1D)
+          $fatal(1, "own-pilot tap values of output tag %0d with a grid in mode %0d", out_desc.tag,
+                 grid_est_mode);
+        if (kind == K_VALUES_1D &&
+            int'(values_sweeps) != (ref_grid_search() ? int'(dd_ctrl_out[11:8]) : 12))
+          $fatal(1, "own-pilot tap values of output tag %0d with %0d sweeps", out_desc.tag,
+                 values_sweeps);
         if (kind == K_INTERP && grid_est_mode !=
             ref_grid_mode()) begin
           $fatal(1, "grid jobs of output tag %0d in estimation mode %0d", out_desc.tag,
@@ -1433,6 +1477,8 @@ module tb_seq;
     loops_kept_any = 1'b0;
     whole_grids = 0;
     broken_grids = 0;
+    held_symbols = 0;
+    held_partial = 0;
     tag_adjust_seen = 0;
     cycle = 0;
     ref_occ_peak = 0;
@@ -1595,6 +1641,12 @@ module tb_seq;
              whole_grids, broken_grids);
     if (whole_grids == 0 || broken_grids == 0)
       $fatal(1, "output symbols with and without a whole grid not both reached");
+    $display("seq: %0d of them estimated from a held list, %0d on some branches only",
+             held_symbols, held_partial);
+    $display("seq: %0d searches with taps fell back", fallbacks);
+    if (fallbacks == 0) $fatal(1, "no search fell back");
+    if (held_symbols == 0 || held_symbols == broken_grids || (NB > 1 && held_partial == 0))
+      $fatal(1, "symbols without a whole grid not covered with and without a held list");
     $display("seq: %0d outputs, %0d discarded, %0d slips, %0d shadow checks, peak occupancy %0d",
              outputs, discarded, slips, shadow_checks, max_occ);
     $display(

@@ -118,7 +118,7 @@ def case(name, mode, op, tau_c, cir, **fields):
                  iter_cap=48, search_win=0, thresh_start=0, thresh_fall=0, lse_thresh=0,
                  exp=tm.THRESH_SHIFT, run_values=1, run_write=1, snap_req=0, alias_from=-1,
                  load_cir=int(cir is not None), cir=cir, fallback_level=0, dd_fallback_level=0,
-                 est_mode=0, tau_c_1d=0, kernel=tm.kernel_table(MODE[mode]),
+                 est_mode=0, tau_c_1d=0, win_shift=0, kernel=tm.kernel_table(MODE[mode]),
                  gain=gain_table(MODE[mode]))
     if cir is not None and "thresh_start" not in fields and op != tm.OP_NONE:
         size = tm.FFT_SIZE[MODE[mode]]
@@ -337,6 +337,11 @@ def build_cases(seed):
                       spikes("2k", [(60, 0, 28000), (200, 36000, 2000), (230, 15000, 0),
                                     (300, -21000, 1000)]),
                       search_win=100, tap_cap=3, snap_req=1, **spaced))
+
+    # The list of keep_full_2k written for a symbol whose window lies 70 samples later,
+    # as for an output symbol without a whole grid. The tap at 60 wraps to 2,038.
+    cases.append(case("held_later_window_2k", "2k", tm.OP_NONE, 200, None, run_values=0,
+                      snap_req=1, win_shift=-70))
 
     # Two kept taps fill a cap of 2, so the search does not scan and the grid list stays
     cases.append(case("keep_cap_grid_2k", "2k", tm.OP_SEARCH_GRID, 200,

@@ -309,12 +309,13 @@ class TapEstimator:
 
     # Tap vector
 
-    def write(self, mode, wr_set):
+    def write(self, mode, wr_set, shift=0):
+        """The list in the window of the written symbol, shift samples after the searched one's."""
         size = FFT_SIZE[mode]
         memory = self.sets[wr_set]
         memory[:size] = 0
         for delay, value in self.taps:
-            memory[delay] = value
+            memory[(delay + shift) % size] = value
         self.known[wr_set] = True
 
 
@@ -334,7 +335,8 @@ def kernel_table(mode):
 CASE_FIELDS = ("reset_before", "mode", "search_op", "tau_c", "tap_cap", "iter_cap", "search_win",
                "thresh_start", "thresh_fall", "lse_thresh", "dd_thresh_start", "dd_thresh_fall",
                "dd_lse_thresh", "exp", "run_values", "run_write", "snap_req", "load_cir",
-               "alias_from", "fallback_level", "dd_fallback_level", "est_mode", "tau_c_1d")
+               "alias_from", "fallback_level", "dd_fallback_level", "est_mode", "tau_c_1d",
+               "win_shift")
 
 
 def read_cases(path):
@@ -368,9 +370,10 @@ def value_exponent(model):
     return signed_exp(model.exponent + 1)
 
 
-def tap_lines(model):
+def tap_lines(model, shift=0, size=None):
     lines = [f"list {len(model.taps)} {model.exponent}"]
-    lines += [f"tap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
+    lines += [f"tap {i} {(d + shift) % size if size else d} {v[0]} {v[1]}"
+              for i, (d, v) in enumerate(model.taps)]
     return lines
 
 
@@ -420,12 +423,16 @@ def expected_lines(cases, model=None, first_index=0):
             out += tap_lines(model)
 
         if case["run_write"]:
-            model.write(mode, wr_set)
+            shift = case["win_shift"]
+            model.write(mode, wr_set, shift)
             vector = model.sets[wr_set]
             for d in np.flatnonzero(np.any(vector[:size] != 0, axis=1)):
                 out.append(f"w {d} {vector[d, 0]} {vector[d, 1]}")
+            if shift != 0:
+                out += tap_lines(model, shift, size)
             if case["snap_req"]:
-                snaps += [f"snap {i} {d} {v[0]} {v[1]}" for i, (d, v) in enumerate(model.taps)]
+                snaps += [f"snap {i} {(d + shift) % size} {v[0]} {v[1]}"
+                          for i, (d, v) in enumerate(model.taps)]
                 snaps.append(f"snapdone {len(model.taps)} {value_exponent(model)}")
 
         # Trial vector of an alias trial: the taps from span offset alias_from

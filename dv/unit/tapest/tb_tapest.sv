@@ -346,6 +346,7 @@ module tb_tapest;
     int run_write;
     int load_cir;
     int alias_value;
+    int win_shift;
     int value;
     int re;
     int im;
@@ -422,6 +423,8 @@ module tb_tapest;
       ok = $fscanf(file, "%d", value);
       if (ok != 1) $fatal(1, "cases.txt: no unclamped centre in case %0d", case_index);
       tau_c_1d = TAU_W'(value);
+      ok = $fscanf(file, "%d", win_shift);
+      if (ok != 1) $fatal(1, "cases.txt: no window shift in case %0d", case_index);
       mode = (mode_code != 0) ? MODE_8K : MODE_2K;
       size = (mode == MODE_8K) ? FFT_N_MAX : FFT_N_MAX / 4;
       tm_rd_set = case_index[0];
@@ -494,7 +497,17 @@ module tb_tapest;
       end
 
       // Tap vector, then the trial vector with any snapshot request still standing
-      if (run_write != 0) write_vector(1'b0, size);
+      // A later symbol reuses the list in its own window, W - W' = win_shift
+      if (run_write != 0 && win_shift != 0) begin
+        desc.win_offset = desc.win_offset - FFT_LOG2_MAX'(win_shift);
+        @(negedge clk);
+        write_vector(1'b0, size);
+        dump_list();
+        desc.win_offset = desc.win_offset + FFT_LOG2_MAX'(win_shift);
+        @(negedge clk);
+      end else if (run_write != 0) begin
+        write_vector(1'b0, size);
+      end
       if (alias_value >= 0) begin
         alias_from = (DELAY_W - 1)'(alias_value);
         write_vector(1'b1, size);
