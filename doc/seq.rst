@@ -725,9 +725,9 @@ with every done, so that ties and both outcomes are common. The independent
 model predicts the trial steps, their masks and estimate exponents, and the
 result of every trial, which must match ``o_alias_done`` and ``o_alias_wins``
 in order, after ``VALUES_GRID`` and after ``VALUES_1D`` alike. At seed 1 the
-run took 107 trials, 56 of them in one-dimensional mode, 47 of which moved
-the list, and values steps were held by the pending flag for 7,338 cycles in
-all (3,831 in one-dimensional mode). The test fails unless both modes take a
+run took 90 trials, 24 of them in one-dimensional mode, 37 of which moved
+the list, and values steps were held by the pending flag for 7,328 cycles in
+all (1,953 in one-dimensional mode). The test fails unless both modes take a
 trial and both values steps are held. A fault planted in a copy that lets
 ``VALUES_GRID`` end while the flag is high made it fail.
 
@@ -736,20 +736,31 @@ after every gap and after every discard, so that drops, measurement-only
 symbols and slips leave short epochs. The independent model decides from the
 tags and epochs of the stored symbols whether the grid of each output symbol
 is whole, and predicts the steps, grid mode and centre of the list from it.
-At seed 1, 409 output symbols on the tap path had a whole grid and 30 did
-not, and the test fails unless both occur. Seeds 2 to 13 pass with 26 to 62
+At seed 1, 407 output symbols on the tap path had a whole grid and 41 did
+not, and the test fails unless both occur. Seeds 2 to 13 pass with 30 to 73
 symbols without a whole grid. On the sequencer without the whole-grid rule
 the test fails at cycle 22,179, where the grid jobs of an output symbol
 without a whole grid run in two-dimensional mode.
 
 The tap models also drive a held-list count per branch, drawn again at every
-extraction start (0 for a third of the draws), and the independent model
-takes T1 from it when ``INTERP`` of a symbol without a whole grid ends. It
-predicts the own-pilot values, write and transform steps with their masks,
-the estimate exponent at ``EQ_OUT``, the one-dimensional grid mode and the 12
+extraction start (0 for a third of the draws), and a fallback flag with one
+search in six that commits taps. The independent model applies the T1 and T2
+rules of the fallback, and takes T1 from the held count and the last
+fallback when ``INTERP`` of a symbol without a whole grid ends. It predicts
+the own-pilot values, write and transform steps with their masks, the
+estimate exponent at ``EQ_OUT``, the one-dimensional grid mode and the 12
 sweeps of that values step, and that no trial follows it. The test fails
 unless some symbols without a whole grid take a held list and some do not,
-and, with two branches, unless some take it on one branch only.
+unless, with two branches, some take it on one branch only, and unless a
+search falls back. At seed 1, 35 of the 41 symbols without a whole grid took
+a held list, 24 of them on one branch only, and 159 searches fell back. Seeds
+2 to 13 pass with 23 to 63 such symbols.
+
+Seven faults were planted in copies of ``vb_seq`` for this rule (deliberate
+test bugs, not in the tree): a held list taken after a fallback, a trial
+after the own-pilot values, ``REINTERP`` after ``FFT_H1``, the copied sweep
+count, the copied mode for the values grid job, T1 on every branch, and no
+held-list steps at all. Each made the test fail.
 
 Two further faults were planted in a copy for the centres: the centres copied
 only with the shadowed fields, and every job given the grid centre. Each made

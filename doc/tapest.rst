@@ -948,7 +948,13 @@ After the last case the testbench clears
 the list while idle and checks that it is empty in the next cycle, then runs
 that case's search again with a clear part way and checks that the search
 commits taps and leaves no list. All cases run with one descriptor, because
-they hand their lists on from case to case as one symbol would.
+they hand their lists on from case to case as one symbol would, except
+``held_later_window_2k``. It writes the list of ``keep_full_2k`` for a
+descriptor whose window offset is 70 samples later, as for an output symbol
+without a whole grid, and checks the vector, the read port and the snapshot
+at the shifted delays (the tap at 60 wraps to 2,038). Copies of the unit with
+the shift left out of the vector, the read port or the snapshot, or with its
+sign reversed (deliberate test bugs, not in the tree), each fail this case.
 
 At the top level ``make test-tap_deep_fade_2k`` fades a 2K echo by 40 dB for
 nine symbols with the tap search on. It checks that some grid search commits

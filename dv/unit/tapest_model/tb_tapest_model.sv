@@ -59,7 +59,7 @@ module tb_tapest_model;
     int reset_before, alias_from, mode_code, op, tau_c, tap_cap, iter_cap, search_win;
     int thresh_start, thresh_fall, run_values, run_write, snap_req, load_cir;
     int dd_thresh_start, dd_thresh_fall, exponent;
-    int fallback_level, dd_fallback_level, est_mode, tau_c_1d;
+    int fallback_level, dd_fallback_level, est_mode, tau_c_1d, win_shift;
     bit fell;
     longint lse_thresh;
     longint dd_lse_thresh;
@@ -108,6 +108,7 @@ module tb_tapest_model;
       dd_fallback_level = read_int("dd_fallback_level");
       est_mode = read_int("est_mode");
       tau_c_1d = read_int("tau_c_1d");
+      win_shift = read_int("win_shift");
       mode = (mode_code == 1) ? MODE_8K : MODE_2K;
       size = vb_tapest_model::size_of(mode);
       rd_set = c % 2;
@@ -167,9 +168,16 @@ module tb_tapest_model;
 
       // Tap vector, then the trial vector, then the snapshot, which the unit sends after both
       if (run_write != 0) begin
-        model.write(mode, wr_set);
+        model.write(mode, wr_set, win_shift);
         for (int n = 0; n < size; n++) begin
           if (model.memory[wr_set][n] != '0) dump_sample("w", n, model.memory[wr_set][n]);
+        end
+        // A later window sees the list shifted, as the read port shows it
+        if (win_shift != 0) begin
+          $fdisplay(out_fd, "list %0d %0d", model.tap_delay.size(), model.list_exp);
+          foreach (model.tap_delay[i])
+          dump_tap("tap", i, ((model.tap_delay[i] + win_shift) % size + size) % size,
+                   model.tap_value[i]);
         end
       end
 
@@ -183,7 +191,9 @@ module tb_tapest_model;
       if (run_write != 0 && snap_req != 0) begin
         foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
         snaps.delete();
-        foreach (model.tap_delay[i]) dump_tap("snap", i, model.tap_delay[i], model.tap_value[i]);
+        foreach (model.tap_delay[i])
+        dump_tap("snap", i, ((model.tap_delay[i] + win_shift) % size + size) % size,
+                 model.tap_value[i]);
         $fdisplay(out_fd, "snapdone %0d %0d", model.tap_delay.size(), model.value_exp());
       end
       foreach (snaps[i]) $fdisplay(out_fd, "%s", snaps[i]);
