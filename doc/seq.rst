@@ -310,6 +310,14 @@ than the channel it would drop the paths outside its span, because it keeps
 grid taps only from a grid search of the same symbol. The symbols after it
 without a whole grid would then lose those paths as well.
 
+A channel whose paths all lie close to the centre is held by the own-pilot
+interpolation as well, and there it can read better than the tap estimate,
+which is only as good as on the whole grids around it. We do not choose
+between the two by the reach, because the cubic filter on pilots 12 carriers
+apart loses paths well inside N/24. The two paths of
+``far_echo_drop_155_2k``, which the centre rule puts about 77 samples either
+side of the centre, are not held by it.
+
 The loops see no grid search, so their list, the window target and both
 centres stay as the last searched symbol left them, and ``vb_tapest`` keeps
 its held list, with the values of the last symbol that took them. The copied
