@@ -285,8 +285,9 @@ when no branch holds one the list goes from ``INTERP`` straight to
 ``EQ_OUT``. A search that falls back leaves its commits in the held list, but
 it has judged them worse than the interpolated estimate, so ``vb_seq`` keeps a
 flag per branch, taken at the done of every search that commits a tap, and
-such a list is not used until a search commits again. The grid job of ``VALUES_1D`` always runs in one-dimensional
-mode here, and ``o_values_sweeps`` asks ``vb_tapest_pilot_ls`` for 12 sweeps,
+such a list is not used until a search commits again.
+
+The grid job of ``VALUES_1D`` always runs in one-dimensional mode here, and ``o_values_sweeps`` asks ``vb_tapest_pilot_ls`` for 12 sweeps,
 the most it runs, instead of ``DD_CTRL.SWEEPS``. No search runs on such a
 symbol, so the time is there. The held delays are shown to the pilot job and
 written into the vector in the window of the output symbol (see the tap
