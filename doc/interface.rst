@@ -732,8 +732,10 @@ frame-sync flag until the sync word is found again, so later TPS bits are not
 written to wrong positions as valid. A symbol on which no branch passes the
 lock test of ``LOCK_CTRL`` is never counted as a slip, so a silent
 stretch or one without pilots moves neither ``CNT_SLIP`` nor the tag. Nor is
-a mismatch whose best phase energy is less than 5/4 of the runner-up. Such a
-symbol counts as bad for lock instead.
+a mismatch whose phase is not clear, such as one whose best phase energy is
+less than 5/4 of the runner-up, or one whose energy winner holds four times
+the energy of the expected class (loops chapter, "Measurement reduction").
+Such a symbol counts as bad for lock instead.
 
 TPS bits
 --------

@@ -120,7 +120,15 @@ each branch by its signal, and none of these sums can overflow.
 * The energy decision searches ``E[p]``. Its winner ``pe`` is clear when
   ``4 * E[pe] >= 5 * E[runner-up]`` (35-bit compare).
 * The pilot phase ``p`` is ``pc`` and is clear when the coherent winner is
-  clear. Otherwise ``p`` is ``pe`` and is clear when the energy winner is.
+  clear. Otherwise ``p`` is ``pe`` and is clear when the energy winner is,
+  unless it is refused in ``TRACK``.
+* In ``TRACK`` the symbol's expected phase ``x`` is known (see "Symbol
+  numbering"). An energy winner ``pe`` other than ``x`` is refused when
+  ``E[pe] >= 4 * E[x]`` (35-bit compare). On a refused symbol ``p`` is ``x``
+  and clear when ``pc`` is ``x`` and
+  ``Q[pc] * E[r] >= 2 * Q[r] * E[pc]`` for the runner-up ``r``, the coherent
+  compare without the floor. Otherwise ``p`` stays ``pe`` and is not clear,
+  so the symbol is no slip and counts as bad for lock.
 * The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
   ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
   index replaces the best only if strictly larger, so ties go to the most
@@ -138,6 +146,28 @@ the sent class with the least energy. Where the channel's correlation over 12
 carriers is small (an echo near N/24 of similar power, or a long dense
 channel) no class is clear and the energies decide, and in those channels
 the class energies stay balanced.
+
+Behind an echo of about the main path's power at exactly N/12 the class
+gains differ by 20 dB and more. When the class in the notch is sent at low SNR,
+its pilots sink into the noise, its ratio falls under 2/5, and the largest
+energy belongs to a data class at the peak. That is why an energy winner is
+refused in tracking. At equal gains the boosted pilots give the sent class
+16/9 of a data class's energy, so a gap of four times or more comes from the
+channel and says nothing about the phase. A real slip in such a channel is
+still found by the coherent winner, because the classes outside the notch
+keep a high ratio. The expected class is kept on a refused symbol only when
+its ratio beats every other twice over. Otherwise the symbol is bad for lock,
+so a slip that is never found still ends in a lock loss. The refusal needs
+the expected phase, so acquisition decides as before.
+
+For example, in 2K with QPSK behind an echo of -1.2 to -1.8 dB exactly
+2,048/12 samples late at 10 dB SNR, the decision without the refusal took
+1,342 false slips in 20,000 symbols and the decision with it none, and 438
+of those symbols counted as bad. A real slip was found on its first symbol
+equally often by both (93.3% behind that echo, where the sent class lies in
+the notch on some symbols, and 99.2% to 100% in flat channels, behind echoes
+near N/24 and in the long channels of the random set), all in
+``make test-py_phase_tracking``.
 
 The phase is used in ``ICFO`` when ``v`` is 0, in ``PHASE`` after the NCO has
 taken ``v``, and for the slip test in ``TRACK``, so every use comes after the

@@ -5,6 +5,7 @@ class vb_phase_model;
   localparam int COHERENT_SUM_W = 34;
   localparam int MAGNITUDE_W = 35;
   localparam int PRODUCT_W = MAGNITUDE_W + ENERGY_W + 2;
+  localparam int REFUSE_FACTOR = 4;
 
   typedef logic [PRODUCT_W-1:0] product_t;
 
@@ -51,6 +52,18 @@ class vb_phase_model;
   static function void decide(longint energy[SP_PHASES], longint coherent_re[SP_PHASES],
                               longint coherent_im[SP_PHASES], output int phase, output bit clear,
                               output bit coherent_clear);
+    decide_expected(energy, coherent_re, coherent_im, 1'b0, 0, phase, clear, coherent_clear);
+  endfunction
+
+  // The same in tracking, where an energy winner other than the expected class
+  // is refused at REFUSE_FACTOR times the expected class's energy
+  static function void decide_expected(longint energy[SP_PHASES], longint coherent_re[SP_PHASES],
+                                       longint coherent_im[SP_PHASES], bit tracking, int expected,
+                                       output int phase, output bit clear,
+                                       output bit coherent_clear);
+    bit twice;
+    bit refused;
+    bit keep;
     longint strength[SP_PHASES];
     longint energy_sum[SP_PHASES];
     int coherent_winner;
@@ -77,16 +90,19 @@ class vb_phase_model;
     winner_side = product_t'(strength[coherent_winner]) * product_t'(energy_sum[coherent_runner_up]);
     runner_up_side = 2 * product_t'(strength[coherent_runner_up]) *
         product_t'(energy_sum[coherent_winner]);
-    coherent_clear = (winner_side >= runner_up_side) &&
-        (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
+    twice = winner_side >= runner_up_side;
+    coherent_clear = twice && (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
 
     search(energy_sum, energy_sum, 1'b0, energy_winner, energy_runner_up);
-    if (coherent_clear) begin
+    refused = tracking && !coherent_clear && (energy_winner != expected) &&
+        (energy_sum[energy_winner] >= REFUSE_FACTOR * energy_sum[expected]);
+    keep = refused && twice && (coherent_winner == expected);
+    if (coherent_clear || keep) begin
       phase = coherent_winner;
       clear = 1'b1;
     end else begin
       phase = energy_winner;
-      clear = (4 * energy_sum[energy_winner] >= 5 * energy_sum[energy_runner_up]);
+      clear = !refused && (4 * energy_sum[energy_winner] >= 5 * energy_sum[energy_runner_up]);
     end
   endfunction
 

@@ -11,6 +11,8 @@ COHERENT_RATIO = 2
 COHERENT_FLOOR = 2.5
 # Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
 PAIR_DISTANCE = 12
+# In tracking an energy winner other than the expected class is refused at this many times its energy
+REFUSE_FACTOR = 4
 
 
 def magnitude(values):
@@ -62,6 +64,31 @@ def coherent_rule(energy, correlation):
     return phase, clear, coherent
 
 
+def tracking_rule(energy, correlation, expected):
+    """Phase and clear flag of the coherent rule in tracking, against the expected class of each symbol.
+
+    An energy winner other than the expected class with at least REFUSE_FACTOR
+    times its energy is refused, because the pilot boost alone cannot give such
+    a gap. The expected class is kept on a refused symbol when it wins the
+    ratios by twice the runner-up, without the floor, and the symbol is left
+    not clear otherwise.
+    """
+    phase, clear, coherent = coherent_rule(energy, correlation)
+    strength = magnitude(correlation)
+    ratio = strength / np.maximum(energy, np.finfo(float).tiny)
+    order = np.sort(ratio, axis=-1)
+    twice = order[..., -1] >= COHERENT_RATIO * order[..., -2]
+    winner = np.argmax(ratio, axis=-1)
+    energy_winner = np.argmax(energy, axis=-1)
+    expected_energy = np.take_along_axis(energy, expected[..., None], axis=-1)[..., 0]
+    refused = (~coherent & (energy_winner != expected)
+               & (energy.max(axis=-1) >= REFUSE_FACTOR * expected_energy))
+    keep = refused & twice & (winner == expected)
+    phase = np.where(keep, expected, phase)
+    clear = np.where(refused, keep, clear)
+    return phase, clear
+
+
 def judge(phase, clear, sent):
     """False slips (a wrong phase that is clear), and symbols on which a real slip would be missed."""
     right = phase == sent
@@ -69,20 +96,21 @@ def judge(phase, clear, sent):
 
 
 class SymbolSource:
-    """Sent carriers of random DVB-T symbols with 64-QAM data, one row per symbol, by pilot phase."""
+    """Sent carriers of random DVB-T symbols, 64-QAM data unless told, one row per symbol, by pilot phase."""
 
-    def __init__(self, mode):
+    def __init__(self, mode, constellation="64qam"):
         self.transmitter = dvbt.Transmitter(mode=mode, guard_divisor=8)
         self.count = self.transmitter.carrier_count
         self.reference = self.transmitter.reference
         self.kinds = np.stack([self.transmitter.carrier_kinds(p) for p in range(4)])
+        self.size, self.norm = dvbt.CONSTELLATIONS[constellation]
 
     def symbols(self, rng, phases):
         kind = self.kinds[phases]
         shape = kind.shape
-        levels = np.arange(-7, 8, 2)
-        data = levels[rng.integers(0, 8, shape)] + 1j * levels[rng.integers(0, 8, shape)]
-        sent = data / np.sqrt(42.0)
+        levels = np.arange(1 - self.size, self.size, 2)
+        data = levels[rng.integers(0, self.size, shape)] + 1j * levels[rng.integers(0, self.size, shape)]
+        sent = data / self.norm
         pilots = (kind == dvbt.KIND_SCATTERED) | (kind == dvbt.KIND_CONTINUAL)
         sent = np.where(pilots, dvbt.PILOT_AMPLITUDE * self.reference, sent)
         tps_sign = rng.choice((-1.0, 1.0), shape[0])[:, None]

@@ -1,7 +1,8 @@
 """Pilot-phase classes in a deep flat fade, with and without the slip margin of a quarter.
 
 Beside the class energies we run the loops' phase decision, which takes the
-coherent pilot correlation first and the energies when it is not clear.
+coherent pilot correlation first and the energies when it is not clear, both
+as in acquisition and as in tracking, where the sent class is the expected one.
 """
 
 import sys
@@ -50,7 +51,10 @@ def class_metrics(rng, snr_db, trials, phase=0):
 
 
 def wrong_wins(rng, snr_db):
-    """Symbols whose best class is wrong, wrong by the margin, and wrong and clear by the loops' decision."""
+    """Symbols whose best class is wrong, wrong by the margin, and wrong and clear by the loops' decision.
+
+    The last count adds those of acquisition and of tracking.
+    """
     plain = margin = decided = 0
     for _ in range(TRIALS // CHUNK):
         energy, correlation = class_metrics(rng, snr_db, CHUNK)
@@ -59,6 +63,8 @@ def wrong_wins(rng, snr_db):
         plain += int(np.sum(wrong > right))
         margin += int(np.sum(MARGIN_TOP * wrong >= MARGIN_SECOND * right))
         phase, clear, _ = phase_rules.coherent_rule(energy, correlation)
+        decided += int(np.sum((phase != 0) & clear))
+        phase, clear = phase_rules.tracking_rule(energy, correlation, np.zeros(CHUNK, dtype=int))
         decided += int(np.sum((phase != 0) & clear))
     return plain, margin, decided
 
@@ -84,8 +90,12 @@ def main():
     clear = int(np.sum((np.argmax(energy, axis=1) == 0) & (MARGIN_TOP * energy[:, 0] >= MARGIN_SECOND * second)))
     phase, decided, _ = phase_rules.coherent_rule(energy, correlation)
     found = int(np.sum((phase == 0) & decided))
-    print(f"10 dB SNR: right class clear by the margin in {clear} of {CHUNK}, by the loops' decision in {found}")
-    if clear != CHUNK or found != CHUNK:
+    slipped = np.full(CHUNK, 1 + np.arange(CHUNK) % 3)
+    phase, decided = phase_rules.tracking_rule(energy, correlation, slipped)
+    found_tracking = int(np.sum((phase == 0) & decided))
+    print(f"10 dB SNR: right class clear by the margin in {clear} of {CHUNK}, by the loops' decision in {found}, "
+          f"and in tracking one to three symbols after a slip in {found_tracking}")
+    if clear != CHUNK or found != CHUNK or found_tracking != CHUNK:
         print("FAIL: a real slip at 10 dB would be missed")
         failed = True
     if failed:

@@ -240,6 +240,7 @@ module vb_loops
   logic [3:0] clean_run_new;
   logic [7:0] meas_count_new;
   logic [1:0] expected_phase;
+  logic [1:0] meas_expected_phase;
   logic [1:0] slip_steps;
   logic gap;
   logic [TAG_W-1:0] tag_step;
@@ -262,6 +263,7 @@ module vb_loops
   assign consecutive_raw = have_raw_r && (raw_tag == last_raw_r + TAG_ONE);
   assign expected_phase = tag_c_r[1:0] + phase_off_r;
   assign slip_steps = phase_best - expected_phase;
+  assign meas_expected_phase = raw_tag[1:0] + tag_adj_r[1:0] + phase_off_r;
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
 
@@ -705,6 +707,8 @@ module vb_loops
       .i_lock_thresh   (i_lock_thresh),
       .i_lock_vote     (i_lock_vote),
       .i_cfo_range     (i_cfo_range),
+      .i_expected_phase(meas_expected_phase),
+      .i_tracking      (acq_r == ACQ_TRACK),
       .o_done          (meas_done),
       .o_branch_ok     (branch_ok),
       .o_good          (good),

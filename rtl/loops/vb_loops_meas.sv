@@ -12,8 +12,10 @@
 // the range, and turns the summed CPE and slope correlations into angles with
 // one shared CORDIC. The phase is the class with the largest coherent pilot
 // correlation when that one is clear, and the class with the largest energy
-// otherwise. Done pulses when every result is valid; results hold until the
-// next start.
+// otherwise. In tracking an energy winner that is not the expected class is
+// refused when it holds four times the expected class's energy, because such
+// a gap is the channel's gain per class and not the pilot boost. Done pulses
+// when every result is valid; results hold until the next start.
 module vb_loops_meas
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -38,6 +40,8 @@ module vb_loops_meas
     input logic      [            15:0]                                i_lock_thresh,
     input logic      [             3:0]                                i_lock_vote,
     input logic      [             3:0]                                i_cfo_range,
+    input logic      [             1:0]                                i_expected_phase,
+    input logic                                                        i_tracking,
 
     output logic                           o_done,
     output logic        [NUM_BRANCHES-1:0] o_branch_ok,
@@ -170,6 +174,13 @@ module vb_loops_meas
   logic [1:0] energy_best_r;
   logic energy_clear_r;
 
+  // Expected class in tracking
+  logic [1:0] expected_r;
+  logic tracking_r;
+  logic [SUM_W-1:0] expected_energy_r;
+  logic energy_imbalance_r;
+  logic energy_refused_r;
+
   // Coherent decision, free running behind the branch sums
   logic [SP_PHASES-1:0][COHERENT_SUM_W-1:0] coherent_re_nxt, coherent_im_nxt;
   logic [SP_PHASES-1:0][COHERENT_SUM_W-1:0] coherent_re_r, coherent_im_r;
@@ -189,6 +200,8 @@ module vb_loops_meas
   logic coherent_floor_r;
   logic [1:0] coherent_best_r;
   logic coherent_clear_r;
+  logic coherent_confirm_r;
+  logic coherent_keep;
 
   assign cfo_range = (i_cfo_range > RANGE_MAX) ? RANGE_MAX : i_cfo_range;
 
@@ -310,8 +323,8 @@ module vb_loops_meas
       M_SLOPE: begin
         if (cordic_done) begin
           slope_angle_nxt = cordic_angle;
-          phase_best_nxt = coherent_clear_r ? coherent_best_r : energy_best_r;
-          phase_clear_nxt = coherent_clear_r || energy_clear_r;
+          phase_best_nxt = coherent_keep ? coherent_best_r : energy_best_r;
+          phase_clear_nxt = coherent_keep || (energy_clear_r && !energy_refused_r);
           done_nxt = 1'b1;
           state_nxt = M_IDLE;
         end
@@ -364,6 +377,8 @@ module vb_loops_meas
       vote_r    <= i_lock_vote;
       votes_r   <= i_pilot_votes;
       pilots_r  <= i_pilot_count;
+      expected_r <= i_expected_phase;
+      tracking_r <= i_tracking;
     end
     for (int b = 0; b < NUM_BRANCHES; b++) begin
       if (state_r == M_LOCK_MULTIPLY) begin
@@ -439,6 +454,12 @@ module vb_loops_meas
     end
     energy_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
         (MARGIN_W'(phase_second_r) << 2) + MARGIN_W'(phase_second_r);
+
+    // Energy winner against the expected class, ready three cycles after
+    // M_PHASE_BEST
+    expected_energy_r <= energy_r[expected_r];
+    energy_imbalance_r <= MARGIN_W'(phase_top_r) >= (MARGIN_W'(expected_energy_r) << 2);
+    energy_refused_r <= tracking_r && (energy_best_r != expected_r) && energy_imbalance_r;
     scan_sum_r <= scan_sum_nxt;
     scan_pos_r <= scan_idx_r;
     best_val_r <= best_val_nxt;
@@ -550,8 +571,13 @@ module vb_loops_meas
     end
     if (step_r == STEP_LAST) begin
       coherent_clear_r <= left_at_least_r && coherent_floor_r;
+      coherent_confirm_r <= left_at_least_r && (coherent_best_r == expected_r);
     end
   end
+
+  // A refused energy winner leaves the expected class when that class wins
+  // the ratios by twice the runner-up, without the floor
+  assign coherent_keep = coherent_clear_r || (energy_refused_r && coherent_confirm_r);
 
   vb_loops_cordic #(
       .IN_W   (XY_W),
@@ -593,6 +619,11 @@ module vb_loops_meas
   ap_coherent_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_nxt |-> (step_r == '0))
   else $error("vb_loops_meas: coherent phase decision not finished at the done pulse");
+
+  ap_refused_no_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && !coherent_clear_r && energy_refused_r |-> !o_phase_clear || (o_phase_best == expected_r))
+  else $error("vb_loops_meas: refused energy winner %0d taken as a clear phase", o_phase_best);
 
   ap_clear_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (power_avg_r == '0))

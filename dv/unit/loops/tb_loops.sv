@@ -221,6 +221,11 @@ module tb_loops;
   int echo_seen;
   bit echo_now;
   bit echo_acquire;
+  int fade_requests;
+  int fade_seen;
+  int fade_doubts;
+  bit fade_now;
+  bit fade_doubt;
   int coherent_clear_drawn;
   int drop_requests;
   int drops_done;
@@ -394,12 +399,26 @@ module tb_loops;
     echo_now = !quality_low && !narrow_now && (echo_acquire || (tracking && echo_requests > 0));
     if (echo_now && tracking && !echo_acquire) echo_requests--;
 
+    // Behind a stronger echo at low SNR the sent class also falls under the
+    // coherent floor. The decoy's energy, four times the sent class's and more,
+    // must be refused. The sent class is kept where its ratio beats every
+    // other twice over, and the symbol is bad otherwise.
+    fade_now = tracking && !quality_low && !narrow_now && !echo_now && (fade_requests > 0);
+    if (fade_now) begin
+      fade_requests--;
+      fade_doubt = (fade_requests % 2 == 1);
+    end else begin
+      fade_doubt = 0;
+    end
+
     // Coherent correlation clear on the sent phase (1), on a decoy whose ratio
     // to its class energy beats the rest twice over but stays below 2/5
-    // (2), on a decoy that beats the sent phase by less than twice (3), or with
-    // no class standing out (0). Signs do not line up while an integer offset
-    // is left.
+    // (2), on a decoy that beats the sent phase by less than twice (3), on the
+    // sent phase under 2/5 but twice the rest (4), on the sent phase and a
+    // rival under 2/5 and less than twice apart (5), or with no class standing
+    // out (0). Signs do not line up while an integer offset is left.
     if (narrow_now) coherent_mode = (narrow_requests % 2 == 0) ? 2 : 3;
+    else if (fade_now) coherent_mode = fade_doubt ? 5 : 4;
     else if (quality_low || residual != 0) coherent_mode = 0;
     else if (echo_now) coherent_mode = 1;
     else coherent_mode = $urandom_range(1, 0);
@@ -435,7 +454,7 @@ module tb_loops;
         if (narrow_now && !dead && (p == phase || p == decoy)) begin
           energy[p] = (p == phase) ? METRIC_W'(1_600_000) :
               METRIC_W'($urandom_range(1_900_000, 1_700_000));
-        end else if (echo_now && !dead && p == phase) begin
+        end else if ((echo_now || fade_now) && !dead && p == phase) begin
           // The echo leaves the sent class the weakest
           energy[p] = METRIC_W'($urandom_range(300_000, 150_000));
         end else if (p == phase && !dead) begin
@@ -446,8 +465,13 @@ module tb_loops;
           // A tracked symbol that no branch passes shows a wrong phase, which
           // must not be taken as a slip
           energy[p] = METRIC_W'($urandom_range(3_500_000, 3_000_000));
-        end else if (echo_now && !dead && p == decoy) begin
+        end else if ((echo_now || fade_now) && !dead && p == decoy) begin
           energy[p] = METRIC_W'($urandom_range(3_500_000, 3_000_000));
+        end else if (coherent_mode == 0) begin
+          // Without a coherent winner the energies decide, and a real slip is
+          // only taken from them while the expected class keeps over a quarter
+          // of the winner's energy, as every balanced channel gives
+          energy[p] = METRIC_W'($urandom_range(900_000, 600_000));
         end else begin
           energy[p] = METRIC_W'($urandom_range(900_000, 0));
         end
@@ -476,6 +500,16 @@ module tb_loops;
           coherent_angle = common_angle;
         end else if (!dead && echo_now && p == decoy) begin
           share = uniform(0.04, 0.05);
+        end else if (!dead && coherent_mode == 4 && p == phase) begin
+          share = uniform(0.15, 0.3);
+          coherent_angle = common_angle;
+        end else if (!dead && coherent_mode == 5 && p == phase) begin
+          share = uniform(0.15, 0.18);
+          coherent_angle = common_angle;
+        end else if (!dead && coherent_mode == 5 && p == (decoy + 1) % 4 && p != phase) begin
+          share = 0.2;
+        end else if (!dead && coherent_mode == 5 && p == (decoy + 2) % 4 && (decoy + 1) % 4 == phase) begin
+          share = 0.2;
         end else if (coherent_mode == 2) begin
           share = uniform(0.0, 0.01);
         end else begin
@@ -840,9 +874,11 @@ module tb_loops;
       if (state_at_meas == ACQ_TRACK) begin
         bit good_now;
         good_now = 0;
-        good_now = |pass_now && !narrow_now;
+        good_now = |pass_now && !narrow_now && !fade_doubt;
         if (narrow_now && |pass_now) narrow_seen++;
         if (echo_now && |pass_now) echo_seen++;
+        if (fade_now && |pass_now) fade_seen++;
+        if (fade_doubt && |pass_now) fade_doubts++;
         if (branch_ok != pass_now) begin
           $fatal(1, "branch_ok %b, model %b, quality %p power %p recent %p votes %p pilots %p VOTE %0d",
                  branch_ok, pass_now, quality, power, power_recent, votes, pilots, lock_vote);
@@ -1136,6 +1172,11 @@ module tb_loops;
     echo_requests = 0;
     echo_seen = 0;
     echo_acquire = 0;
+    fade_requests = 0;
+    fade_seen = 0;
+    fade_doubts = 0;
+    fade_now = 0;
+    fade_doubt = 0;
     coherent_clear_drawn = 0;
     foreach (power_bits[b]) begin
       power_bits[b] = $urandom_range(28, 8);
@@ -1224,7 +1265,17 @@ module tb_loops;
     wait_kept(8);
     if (slips_seen != 2) $fatal(1, "phase taken from the energies behind an echo at N/12");
     if (echo_seen != 6) $fatal(1, "%0d symbols behind an echo judged", echo_seen);
-    wait_kept(70);
+    wait_kept(20);
+
+    // Six symbols whose sent class is faded under the coherent floor, and
+    // whose energies point at a decoy
+    fade_requests = 6;
+    wait_kept(8);
+    if (slips_seen != 2) $fatal(1, "phase taken from the energies behind a faded class");
+    if (fade_seen != 6 || fade_doubts != 3) begin
+      $fatal(1, "%0d faded symbols judged, %0d of them bad", fade_seen, fade_doubts);
+    end
+    wait_kept(42);
 
     // Lock loss and a new acquisition; sync now in an even frame. Three narrow
     // phase wins lead the bad run, so lock falls five symbols after them.

@@ -191,10 +191,13 @@ def tournament(greater):
     return winner, pair_loser if greater(pair_loser, other) else other
 
 
-def decide_phase(energy, coherent):
+def decide_phase(energy, coherent, tracking=0, expected=0):
     """Loops' phase decision: coherent winner by Q/E when clear, else the energy winner with its margin.
 
-    coherent holds (re, im) pairs. Returns phase, clear and the coherent clear flag.
+    coherent holds (re, im) pairs. In tracking an energy winner other than the
+    expected class is refused at four times that class's energy, and the
+    expected class is kept when it wins the ratios by twice the runner-up.
+    Returns phase, clear and the coherent clear flag.
     """
     energy = [e & ((1 << 33) - 1) for e in energy]
     strength = []
@@ -202,11 +205,15 @@ def decide_phase(energy, coherent):
         a, b = abs(wrap_signed(re, 34)), abs(wrap_signed(im, 34))
         strength.append((max(a, b) + (min(a, b) >> 1)) & ((1 << 35) - 1))
     pc, rc = tournament(lambda a, b: strength[a] * energy[b] > strength[b] * energy[a])
-    coherent_clear = (strength[pc] * energy[rc] >= 2 * strength[rc] * energy[pc]
-                      and 5 * strength[pc] >= 2 * energy[pc])
+    twice = strength[pc] * energy[rc] >= 2 * strength[rc] * energy[pc]
+    coherent_clear = twice and 5 * strength[pc] >= 2 * energy[pc]
     pe, re_ = tournament(lambda a, b: energy[a] > energy[b])
     if coherent_clear:
         return pc, 1, 1
+    if tracking and pe != expected and energy[pe] >= 4 * energy[expected]:
+        if twice and pc == expected:
+            return pc, 1, 0
+        return pe, 0, 0
     return pe, int(4 * energy[pe] >= 5 * energy[re_]), 0
 
 
@@ -219,7 +226,7 @@ def write_phase_decisions(out):
         energy = [int(v) for v in rng.integers(0, min(scale, 1 << 33), 4)]
         coherent = [(int(rng.integers(-scale // 2, scale // 2 + 1)), int(rng.integers(-scale // 2, scale // 2 + 1)))
                     for _ in range(4)]
-        kind = int(rng.integers(0, 6))
+        kind = int(rng.integers(0, 8))
         p = int(rng.integers(0, 4))
         q = (p + int(rng.integers(1, 4))) % 4
         if kind == 1:
@@ -247,18 +254,32 @@ def write_phase_decisions(out):
             # Magnitude with equal parts and odd minimum
             value = int(rng.integers(0, 1 << 32)) | 1
             coherent[p] = (value * (1 if rng.integers(0, 2) else -1), -value)
-        cases.append((energy, coherent))
-    cases.append(([0] * 4, [(0, 0)] * 4))
+        elif kind in (5, 6):
+            # Energy winner q on the edge of four times the expected class p, whose
+            # ratio is under the floor and twice the runner-up's or one step short
+            low = int(rng.integers(1 << 20, 1 << 29))
+            energy = [int(v) for v in rng.integers(low, 2 * low, 4)]
+            energy[p] = low
+            energy[q] = 4 * low + int(rng.integers(-1, 2))
+            coherent = [(int(v), 0) for v in rng.integers(0, low >> 5, 4)]
+            runner = max(range(4), key=lambda c: -1 if c == p else coherent[c][0] / energy[c])
+            share = coherent[runner][0] * energy[p]
+            coherent[p] = ((2 * share) // energy[runner] + int(rng.integers(-1, 2)) * (kind == 6), 0)
+        cases.append((energy, coherent, int(rng.integers(0, 2)) if kind < 5 else 1,
+                      p if kind >= 5 or rng.integers(0, 2) else int(rng.integers(0, 4))))
+    cases.append(([0] * 4, [(0, 0)] * 4, 1, 0))
     top = (1 << 33) - 1
-    cases.append(([top] * 4, [(-(1 << 33), top)] * 4))
-    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)]))
+    cases.append(([top] * 4, [(-(1 << 33), top)] * 4, 1, 3))
+    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)], 0, 1))
+    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)], 1, 1))
     with open(out / "phase_decisions.txt", "w") as f:
         f.write(f"{len(cases)}\n")
-        for energy, coherent in cases:
-            phase, clear, coherent_clear = decide_phase(energy, coherent)
+        for energy, coherent, tracking, expected in cases:
+            phase, clear, coherent_clear = decide_phase(energy, coherent, tracking, expected)
             # Sums pass 32 bits, so they go as 64-bit two's complement in hexadecimal
             sums = energy + [v for pair in coherent for v in pair]
-            f.write(" ".join(f"{v & (2**64 - 1):016x}" for v in sums) + f" {phase} {clear} {coherent_clear}\n")
+            f.write(" ".join(f"{v & (2**64 - 1):016x}" for v in sums)
+                    + f" {tracking} {expected} {phase} {clear} {coherent_clear}\n")
 
 
 def write_pilot_jobs(out, rng):

@@ -324,6 +324,8 @@ module tb_refmodel;
       int expected_phase;
       int expected_clear;
       int expected_coherent;
+      int tracking;
+      int expected_class;
       count = open_count("phase_decisions.txt", fd);
       for (int n = 0; n < count; n++) begin
         scope = $sformatf("phase decision %0d", n);
@@ -332,9 +334,18 @@ module tb_refmodel;
           coherent_re[p] = read_wide(fd);
           coherent_im[p] = read_wide(fd);
         end
-        if ($fscanf(fd, "%d %d %d", expected_phase, expected_clear, expected_coherent) != 3)
+        if ($fscanf(
+                fd,
+                "%d %d %d %d %d",
+                tracking,
+                expected_class,
+                expected_phase,
+                expected_clear,
+                expected_coherent
+            ) != 5)
           $fatal(1, "phase_decisions.txt: case %0d", n);
-        vb_phase_model::decide(energy, coherent_re, coherent_im, phase, clear, coherent_clear);
+        vb_phase_model::decide_expected(energy, coherent_re, coherent_im, tracking[0],
+                                        expected_class, phase, clear, coherent_clear);
         expect_equal("phase", phase, expected_phase);
         expect_equal("phase clear", clear, expected_clear);
         expect_equal("coherent clear", coherent_clear, expected_coherent);
