@@ -164,3 +164,7 @@ TOP_TESTS += phase_echo_n12_turn_2k_2b
 
 # Ports closed until the reset has reached every unit
 TOP_TESTS += reset_ports reset_ports_2b
+
+# A strong echo at exactly N/12 at 10 dB SNR, where the pilot phase must not slip
+TOP_TESTS += phase_echo_low_snr_2k
+

@@ -46,6 +46,7 @@ package vb_top_test_pkg;
   `include "centre_tests.sv"
   `include "tap_drop.sv"
   `include "reset_ports.sv"
+  `include "phase_echo_low_snr.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
     fade_test fade;
@@ -304,6 +305,8 @@ package vb_top_test_pkg;
         found = create_early_step_test(name, env);
         if (found != null) return found;
         found = create_tap_drop_test(name, env);
+        if (found != null) return found;
+        found = create_phase_echo_low_snr_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);

@@ -1,0 +1,292 @@
+// Pilot phase behind a strong echo at exactly N/12, at the lowest specified SNR
+
+// 2K 1/8, QPSK at 10 dB SNR, TAP_CAP 0 and one input sample every 8 cycles,
+// with no carrier or sampling offset. The main path sits on the sample grid
+// and the echo lies exactly 2,048/12 samples after it, which the integer
+// delays of vb_channel cannot give, so we send the echo through a channel of
+// its own at 171 samples whose resampler starts a third of a sample late and
+// add it to the main path before the ADC. Scattered-pilot class p then sees
+// one gain over the whole band, 1 + a exp(j (theta - p pi/2)), theta being
+// the echo phase against the main path at carrier 0.
+//
+// Zero forcing lifts the noise of the carriers near the echo's notches far
+// above the SNR, so the plain MER of a right symbol says little. We judge
+// every output by its MER weighted with the channel power of each carrier,
+// sum |H|^2 |x|^2 over sum |H|^2 |x' - x|^2, which is the SNR less the
+// estimate's own error, and hold it to the SNR less 6 dB as the noise tests
+// do. A symbol equalized against the wrong pilot map stays far below.
+// The run must also count no slip, keep lock from lock to the end, drop no
+// window, step its tags and its sent symbols by one together, and match the
+// model bit for bit.
+class phase_echo_low_snr_test extends path_test;
+  // At 180 degrees the class of carrier 0 sits in the echo's notch, so
+  // whenever it is the sent class its pilots lie 19 dB under the mean channel
+  // power. With the notch between two classes (45 or 135 degrees) no class
+  // falls that deep.
+  localparam real ECHO_DB = -1.4;
+  localparam real ECHO_DEGREES = 180.0;
+  localparam int OUTPUTS = 26;
+  localparam int ECHO_WHOLE = 171;
+  localparam real ECHO_LEAD = 1.0 / 3.0;
+  localparam real ALLOWANCE_DB = 6.0;
+
+  real echo_gain_re;
+  real echo_gain_im;
+  real main_gain_re;
+  real main_gain_im;
+  real weight[];
+  longint lock_falls = 0;
+
+  // Per output symbol
+  int matched[$];
+  real weighted_db[$];
+  real decisions_right[$];
+
+  function new(vb_env env);
+    super.new(env, MODE_2K, GUARD_1_8, 1);
+    salt = 173;
+    snr_centi = 1000;
+    rate_den = 8;
+    outputs_wanted = OUTPUTS;
+    signal_symbols = OUTPUTS + 20;
+    mer_min_db = 10.0 - ALLOWANCE_DB;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2304.0 * real'(rate_den));
+  endfunction
+
+  virtual function string name();
+    return $sformatf("phase_echo_low_snr_2k: 2K 1/8 QPSK at 10 dB, echo %.2f dB at N/12 at %.0f degrees",
+                     ECHO_DB, ECHO_DEGREES);
+  endfunction
+
+  // One main path on the grid, total power one with the echo, no offsets
+  virtual function void shape_signal();
+    real amplitude = 10.0 ** (ECHO_DB / 20.0);
+    real scale = 1.0 / $sqrt(1.0 + amplitude * amplitude);
+    real main_angle = $atan2(channel.gain_im[0], channel.gain_re[0]);
+    real echo_angle;
+
+    tx.constellation = CONST_QPSK;
+    tx.configure();
+    channel.cfo = 0.0;
+    channel.cfo_phase = 0.0;
+    channel.ppm = 0.0;
+    channel.start_time = 0.0;
+    main_gain_re = scale * $cos(main_angle);
+    main_gain_im = scale * $sin(main_angle);
+    channel.gain_re[0] = main_gain_re;
+    channel.gain_im[0] = main_gain_im;
+
+    // Carrier 0 lies 852 carriers below the centre, a whole number of turns of N/12
+    echo_angle = main_angle + ECHO_DEGREES * PI / 180.0;
+    echo_gain_re = amplitude * scale * $cos(echo_angle);
+    echo_gain_im = amplitude * scale * $sin(echo_angle);
+
+    weight = new[tx.carrier_count];
+    foreach (weight[k]) begin
+      real re;
+      real im;
+      response(k, re, im);
+      weight[k] = re * re + im * im;
+    end
+  endfunction
+
+  // Channel at carrier k, on the signed frequency the fractional delay needs
+  function void response(int k, output real re, output real im);
+    real angle = -2.0 * PI * real'(k - (tx.carrier_count - 1) / 2) / 12.0;
+    re = main_gain_re + echo_gain_re * $cos(angle) - echo_gain_im * $sin(angle);
+    im = main_gain_im + echo_gain_re * $sin(angle) + echo_gain_im * $cos(angle);
+  endfunction
+
+  // Echo added to the main path of branch 0 before the ADC
+  virtual function void shape_input();
+    vb_channel echo = new();
+    real echo_re[];
+    real echo_im[];
+    real sum_re[];
+    real sum_im[];
+    cplx12_t codes[];
+
+    echo.fft_size = tx.fft_size;
+    echo.delays = '{ECHO_WHOLE};
+    echo.gain_re = '{echo_gain_re};
+    echo.gain_im = '{echo_gain_im};
+    echo.angles = new[1];
+    echo.phases = new[1];
+    echo.doppler = 0.0;
+    echo.cfo = 0.0;
+    echo.cfo_phase = 0.0;
+    echo.ppm = 0.0;
+    echo.start_time = ECHO_LEAD;
+    echo.noise = 1'b0;
+    echo.propagate(source.tx_re, source.tx_im, echo_re, echo_im);
+
+    sum_re = new[echo_re.size()];
+    sum_im = new[echo_re.size()];
+    foreach (sum_re[n]) begin
+      sum_re[n] = source.received_re[n] + echo_re[n];
+      sum_im[n] = source.received_im[n] + echo_im[n];
+    end
+    channel.clip_count = 0;
+    channel.adc(sum_re, sum_im, codes);
+    env.ddc.queued[0].delete();
+    foreach (codes[n]) env.ddc.queued[0].push_back(codes[n]);
+    $display(
+        "signal: echo %.2f dB at %0d - 1/3 samples, %.0f degrees against the main path at carrier 0, %0d ADC clips",
+        ECHO_DB, ECHO_WHOLE, ECHO_DEGREES, channel.clip_count);
+  endfunction
+
+  // Channel-weighted MER of an output against sent record s, and the share
+  // of its QPSK decisions that are right
+  function void judge_record(vb_sym_item item, int s, output real mer, output real right);
+    vb_symbol_truth truth = source.truth[s];
+    real signal_sum = 0.0;
+    real error_sum = 0.0;
+    real got_i;
+    real got_q;
+    real want_i;
+    real want_q;
+    int correct = 0;
+    int n = 0;
+    mer = -100.0;
+    right = 0.0;
+    if (truth.level_i.size() != item.carriers.size()) return;
+    foreach (truth.kind[k]) begin
+      if (truth.kind[k] != CARRIER_DATA) continue;
+      got_i  = real'(int'($signed(item.carriers[n][11:0])));
+      got_q  = real'(int'($signed(item.carriers[n][23:12])));
+      want_i = OUT_UNIT * real'(truth.level_i[n]) / tx.divisor;
+      want_q = OUT_UNIT * real'(truth.level_q[n]) / tx.divisor;
+      signal_sum += weight[k] * (want_i * want_i + want_q * want_q);
+      error_sum += weight[k] * ((got_i - want_i) ** 2 + (got_q - want_q) ** 2);
+      if ((got_i >= 0.0) == (want_i > 0.0) && (got_q >= 0.0) == (want_q > 0.0)) correct++;
+      n++;
+    end
+    mer   = (error_sum > 0.0) ? 10.0 * $log10(signal_sum / error_sum) : 99.0;
+    right = real'(correct) / real'(n);
+  endfunction
+
+  // Best sent record of every output by the weighted MER
+  function void match_outputs();
+    foreach (board.items[i]) begin
+      int best = -1;
+      real best_mer = -1000.0;
+      real best_right = 0.0;
+      real mer;
+      real right;
+      foreach (source.truth[s]) begin
+        if (source.truth[s].copies == 0) continue;
+        judge_record(board.items[i], s, mer, right);
+        if (mer > best_mer) begin
+          best = s;
+          best_mer = mer;
+          best_right = right;
+        end
+      end
+      matched.push_back(best);
+      weighted_db.push_back(best_mer);
+      decisions_right.push_back(best_right);
+    end
+  endfunction
+
+  task watch_lock();
+    fork
+      begin
+        wait (env.vif.lock === 1'b1);
+        forever begin
+          @(posedge env.vif.clk);
+          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
+            lock_falls++;
+            wait (env.vif.lock === 1'b1);
+          end
+        end
+      end
+    join_none
+  endtask
+
+  virtual task body();
+    string what = name();
+    logic [31:0] ctrl;
+    logic [31:0] slips;
+    int drops;
+    int low = 0;
+    int off_step = 0;
+    real lowest = 1000.0;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    start_watch();
+    watch_lock();
+    ctrl = ctrl_value();
+    ctrl[11:10] = CONST_QPSK;
+    enable(ctrl);
+    start_signal();
+    run_until_enough(what);
+    settle();
+    analyse();
+
+    // Every output printed before any check
+    match_outputs();
+    foreach (board.items[i]) begin
+      bit stepped = i == 0 || (tag_of(i) - tag_of(i - 1) == 1 && matched[i] - matched[i-1] == 1);
+      string note = "";
+      if (!stepped) note = ", out of step";
+      $display(
+          "%s: tag %0d, sent symbol %0d, weighted MER %.2f dB (bound %.1f dB), %.1f%% of decisions right, plain MER %.2f dB%s",
+          what, tag_of(i), matched[i], weighted_db[i], mer_min_db, 100.0 * decisions_right[i],
+          out_mer[i], note);
+      if (weighted_db[i] < mer_min_db) low++;
+      if (!stepped) off_step++;
+      if (weighted_db[i] < lowest) lowest = weighted_db[i];
+    end
+    env.read(REG_CNT_SLIP, slips);
+    $display(
+        "%s: %0d outputs, %0d slips counted, %0d outputs under the bound (lowest %.2f dB), %0d out of step, %0d lock falls",
+        what, board.items.size(), slips, low, lowest, off_step, lock_falls);
+
+    check_model(what);
+    check_counters(0, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    if (lock_falls != 0) $fatal(1, "%s: lock fell %0d times after lock", what, lock_falls);
+    foreach (board.items[i]) begin
+      if (weighted_db[i] < mer_min_db)
+        $fatal(
+            1,
+            "%s: tag %0d reads %.2f dB weighted against its best sent symbol, bound %.1f dB",
+            what,
+            tag_of(
+                i
+            ),
+            weighted_db[i],
+            mer_min_db
+        );
+      if (i > 0 && (tag_of(i) - tag_of(i - 1) != 1 || matched[i] - matched[i-1] != 1))
+        $fatal(
+            1,
+            "%s: tag steps from %0d to %0d while the sent symbol steps from %0d to %0d",
+            what,
+            tag_of(
+                i - 1
+            ),
+            tag_of(
+                i
+            ),
+            matched[i-1],
+            matched[i]
+        );
+    end
+    if (board.items.size() < OUTPUTS)
+      $fatal(1, "%s: %0d outputs, %0d wanted", what, board.items.size(), OUTPUTS);
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_phase_echo_low_snr_test(string name, vb_env env);
+  phase_echo_low_snr_test test;
+  if (name != "phase_echo_low_snr_2k") return null;
+  test = new(env);
+  return test;
+endfunction
