@@ -56,7 +56,7 @@ Acquisition
      - two consecutive clean symbols have been measured
    * - 4
      - ``PHASE``
-     - a clean symbol has been measured
+     - a clean symbol whose phase is not refused has been measured
    * - 5
      - ``SFO``
      - two consecutive clean symbols, and at least ``MEAS_SYMBOLS`` measured since detection
@@ -67,7 +67,8 @@ Acquisition
 On detection we latch mode and guard (``o_mode_valid`` rises), load the NCO
 with the fractional offset and arm the window timing. In ``ICFO`` the integer
 offset ``v`` of the winning metric is added to the NCO. If ``v`` is 0 the same
-symbol also gives the pilot phase and ``PHASE`` is skipped. In ``SFO`` the
+symbol also gives the pilot phase and ``PHASE`` is skipped, unless that phase
+is refused (see "Measurement reduction"). In ``SFO`` the
 first sampling offset is added to the Farrow rate, and tracking starts.
 
 A measured symbol is clean if its window started after the last NCO or Farrow
@@ -121,14 +122,15 @@ each branch by its signal, and none of these sums can overflow.
   ``4 * E[pe] >= 5 * E[runner-up]`` (35-bit compare).
 * The pilot phase ``p`` is ``pc`` and is clear when the coherent winner is
   clear. Otherwise ``p`` is ``pe`` and is clear when the energy winner is,
-  unless it is refused in ``TRACK``.
-* In ``TRACK`` the symbol's expected phase ``x`` is known (see "Symbol
-  numbering"). An energy winner ``pe`` other than ``x`` is refused when
-  ``E[pe] >= 4 * E[x]`` (35-bit compare). On a refused symbol ``p`` is ``x``
-  and clear when ``pc`` is ``x`` and
-  ``Q[pc] * E[r] >= 2 * Q[r] * E[pc]`` for the runner-up ``r``, the coherent
-  compare without the floor. Otherwise ``p`` stays ``pe`` and is not clear,
-  so the symbol is no slip and counts as bad for lock.
+  unless it is refused.
+* An energy winner is refused when ``E[pe] >= 4 * E[y]`` (35-bit compare).
+  In ``TRACK`` ``y`` is the symbol's expected phase ``x`` (see "Symbol
+  numbering") and ``pe`` must differ from it. In acquisition ``y`` is the
+  class with the least energy.
+* On a refused symbol in ``TRACK``, ``p`` is ``x`` and clear when ``x`` has
+  the largest ratio (``pc`` is ``x``, without the coherent compares). Otherwise ``p`` stays ``pe`` and is not clear, so the
+  symbol is no slip and counts as bad for lock. In acquisition the phase of
+  a refused symbol is not taken, and ``PHASE`` waits for the next one.
 * The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
   ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
   index replaces the best only if strictly larger, so ties go to the most
@@ -150,21 +152,25 @@ the class energies stay balanced.
 Behind an echo of about the main path's power at exactly N/12 the class
 gains differ by 20 dB and more. When the class in the notch is sent at low SNR,
 its pilots sink into the noise, its ratio falls under 2/5, and the largest
-energy belongs to a data class at the peak. That is why an energy winner is
-refused in tracking. At equal gains the boosted pilots give the sent class
+energy belongs to a data class at the peak. That is why such an energy
+winner is refused. At equal gains the boosted pilots give the sent class
 16/9 of a data class's energy, so a gap of four times or more comes from the
 channel and says nothing about the phase. A real slip in such a channel is
 still found by the coherent winner, because the classes outside the notch
 keep a high ratio. The expected class is kept on a refused symbol only when
-its ratio beats every other twice over. Otherwise the symbol is bad for lock,
-so a slip that is never found still ends in a lock loss. The refusal needs
-the expected phase, so acquisition decides as before.
+its ratio is the largest. Otherwise the symbol is bad for lock, so a slip
+that is never found still ends in a lock loss. Acquisition has no expected
+phase and compares with the weakest class instead, which is the notch when
+the sent class lies in it. A phase that is merely not clear is still taken
+in acquisition, as a signal without pilots must reach ``TRACK`` and lose
+lock there.
 
 For example, in 2K with QPSK behind an echo of -1.2 to -1.8 dB exactly
 2,048/12 samples late at 10 dB SNR, the decision without the refusal took
-1,342 false slips in 20,000 symbols and the decision with it none, and 438
-of those symbols counted as bad. A real slip was found on its first symbol
-equally often by both (93.3% behind that echo, where the sent class lies in
+1,342 false slips in 20,000 symbols and the decision with it none, and 46
+of those symbols counted as bad. Acquisition would have taken a wrong phase
+on the same 1,342 symbols, and now takes none. A real slip was found on its
+first symbol equally often by both (93.3% behind that echo, where the sent class lies in
 the notch on some symbols, and 99.2% to 100% in flat channels, behind echoes
 near N/24 and in the long channels of the random set), all in
 ``make test-py_phase_tracking``.

@@ -55,15 +55,16 @@ class vb_phase_model;
     decide_expected(energy, coherent_re, coherent_im, 1'b0, 0, phase, clear, coherent_clear);
   endfunction
 
-  // The same in tracking, where an energy winner other than the expected class
-  // is refused at REFUSE_FACTOR times the expected class's energy
+  // An energy winner is refused at REFUSE_FACTOR times the energy of the
+  // expected class in tracking (unless it is that class), or of the weakest
+  // class in acquisition
   static function void decide_expected(longint energy[SP_PHASES], longint coherent_re[SP_PHASES],
                                        longint coherent_im[SP_PHASES], bit tracking, int expected,
                                        output int phase, output bit clear,
                                        output bit coherent_clear);
-    bit twice;
     bit refused;
     bit keep;
+    longint reference;
     longint strength[SP_PHASES];
     longint energy_sum[SP_PHASES];
     int coherent_winner;
@@ -90,13 +91,16 @@ class vb_phase_model;
     winner_side = product_t'(strength[coherent_winner]) * product_t'(energy_sum[coherent_runner_up]);
     runner_up_side = 2 * product_t'(strength[coherent_runner_up]) *
         product_t'(energy_sum[coherent_winner]);
-    twice = winner_side >= runner_up_side;
-    coherent_clear = twice && (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
+    coherent_clear = (winner_side >= runner_up_side) &&
+        (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
 
     search(energy_sum, energy_sum, 1'b0, energy_winner, energy_runner_up);
-    refused = tracking && !coherent_clear && (energy_winner != expected) &&
-        (energy_sum[energy_winner] >= REFUSE_FACTOR * energy_sum[expected]);
-    keep = refused && twice && (coherent_winner == expected);
+    reference = energy_sum[0];
+    foreach (energy_sum[p]) if (energy_sum[p] < reference) reference = energy_sum[p];
+    if (tracking) reference = energy_sum[expected];
+    refused = !coherent_clear && (!tracking || (energy_winner != expected)) &&
+        (energy_sum[energy_winner] >= REFUSE_FACTOR * reference);
+    keep = refused && tracking && (coherent_winner == expected);
     if (coherent_clear || keep) begin
       phase = coherent_winner;
       clear = 1'b1;

@@ -11,7 +11,8 @@ COHERENT_RATIO = 2
 COHERENT_FLOOR = 2.5
 # Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
 PAIR_DISTANCE = 12
-# In tracking an energy winner other than the expected class is refused at this many times its energy
+# An energy winner is refused at this many times the energy of the expected class in tracking, or of
+# the weakest class in acquisition
 REFUSE_FACTOR = 4
 
 
@@ -65,28 +66,37 @@ def coherent_rule(energy, correlation):
 
 
 def tracking_rule(energy, correlation, expected):
-    """Phase and clear flag of the coherent rule in tracking, against the expected class of each symbol.
+    """Phase and clear flag of the loops in tracking, against the expected class of each symbol.
 
     An energy winner other than the expected class with at least REFUSE_FACTOR
     times its energy is refused, because the pilot boost alone cannot give such
-    a gap. The expected class is kept on a refused symbol when it wins the
-    ratios by twice the runner-up, without the floor, and the symbol is left
-    not clear otherwise.
+    a gap. A refused symbol keeps the expected class when that class has the
+    largest ratio Q/E, and is left not clear otherwise.
     """
     phase, clear, coherent = coherent_rule(energy, correlation)
     strength = magnitude(correlation)
     ratio = strength / np.maximum(energy, np.finfo(float).tiny)
-    order = np.sort(ratio, axis=-1)
-    twice = order[..., -1] >= COHERENT_RATIO * order[..., -2]
     winner = np.argmax(ratio, axis=-1)
     energy_winner = np.argmax(energy, axis=-1)
     expected_energy = np.take_along_axis(energy, expected[..., None], axis=-1)[..., 0]
     refused = (~coherent & (energy_winner != expected)
                & (energy.max(axis=-1) >= REFUSE_FACTOR * expected_energy))
-    keep = refused & twice & (winner == expected)
+    keep = refused & (winner == expected)
     phase = np.where(keep, expected, phase)
     clear = np.where(refused, keep, clear)
     return phase, clear
+
+
+def acquisition_rule(energy, correlation):
+    """Phase of the loops in acquisition and whether it is taken.
+
+    An energy winner at REFUSE_FACTOR times the weakest class is refused, and
+    acquisition then waits for the next symbol. Any other phase is taken,
+    clear or not.
+    """
+    phase, _, coherent = coherent_rule(energy, correlation)
+    refused = ~coherent & (energy.max(axis=-1) >= REFUSE_FACTOR * energy.min(axis=-1))
+    return phase, ~refused
 
 
 def judge(phase, clear, sent):

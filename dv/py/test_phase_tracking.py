@@ -2,11 +2,12 @@
 
 Behind an echo of about the main path's power exactly N/12 late, the sent class
 can lie in a notch, fall under the coherent floor, and leave the class
-energies, which follow the channel's gain per class, to pick a wrong class. In
-tracking the loops refuse an energy winner that holds four times the energy
-of the expected class. A real slip must still be found on the first symbol
-after it, so we count that too, with the rule of the loops before and after
-the refusal on the same received symbols.
+energies, which follow the channel's gain per class, to pick a wrong class. The
+loops refuse an energy winner that holds four times the energy of the
+expected class in tracking, or of the weakest class in acquisition, where the
+phase is then taken from a later symbol. A real slip must still be found on
+the first symbol after it, so we count that too, with the rule of the loops
+before and after the refusal on the same received symbols.
 """
 
 import sys
@@ -43,6 +44,8 @@ class Count:
         self.bad = np.zeros(2, dtype=np.int64)
         self.found = np.zeros(2, dtype=np.int64)
         self.wrong_step = np.zeros(2, dtype=np.int64)
+        self.acquired_wrong = np.zeros(2, dtype=np.int64)
+        self.acquired_right = np.zeros(2, dtype=np.int64)
 
     def add(self, energy, correlation, sent):
         self.symbols += sent.size
@@ -55,6 +58,10 @@ class Count:
                 phase, clear = rule(energy, correlation, expected)
                 self.found[row] += int(np.sum((phase == sent) & clear))
                 self.wrong_step[row] += int(np.sum((phase != sent) & (phase != expected) & clear))
+        for row, rule in enumerate((old_acquisition, phase_rules.acquisition_rule)):
+            phase, taken = rule(energy, correlation)
+            self.acquired_wrong[row] += int(np.sum((phase != sent) & taken))
+            self.acquired_right[row] += int(np.sum((phase == sent) & taken))
 
     def rate(self, row):
         return self.found[row] / (len(SLIP_STEPS) * self.symbols)
@@ -63,12 +70,19 @@ class Count:
         return (f"false slips {self.false_slips[0]} before and {self.false_slips[1]} after, "
                 f"bad symbols {self.bad[0]} and {self.bad[1]}, real slip found on its first symbol "
                 f"{100 * self.rate(0):.2f}% and {100 * self.rate(1):.2f}% "
-                f"(slips by a wrong step {self.wrong_step[0]} and {self.wrong_step[1]}), of {self.symbols} symbols")
+                f"(slips by a wrong step {self.wrong_step[0]} and {self.wrong_step[1]}), acquisition phase taken "
+                f"wrong {self.acquired_wrong[0]} and {self.acquired_wrong[1]}, taken right "
+                f"{self.acquired_right[0]} and {self.acquired_right[1]}, of {self.symbols} symbols")
 
 
 def old_rule(energy, correlation, expected):
     phase, clear, _ = phase_rules.coherent_rule(energy, correlation)
     return phase, clear
+
+
+def old_acquisition(energy, correlation):
+    phase, _, _ = phase_rules.coherent_rule(energy, correlation)
+    return phase, np.ones(phase.shape, dtype=bool)
 
 
 def new_rule(energy, correlation, expected):
@@ -155,6 +169,11 @@ def main():
         print(f"{label}: {count.line()}")
         if strict and count.false_slips[1]:
             failures.append(f"{label}: {count.false_slips[1]} false slips")
+        if strict and count.acquired_wrong[1]:
+            failures.append(f"{label}: {count.acquired_wrong[1]} wrong phases taken in acquisition")
+        if not strict and count.acquired_right[1] < count.acquired_right[0]:
+            failures.append(f"{label}: the right phase taken in acquisition on {count.acquired_right[1]} symbols, "
+                            f"{count.acquired_right[0]} before the refusal")
         if count.found[1] < count.found[0]:
             failures.append(f"{label}: a real slip found on {count.found[1]} first symbols, "
                             f"{count.found[0]} before the refusal")

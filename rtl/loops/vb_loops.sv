@@ -167,6 +167,7 @@ module vb_loops
   logic good;
   logic [1:0] phase_best;
   logic phase_clear;
+  logic phase_refused;
   logic phase_doubt_r, phase_doubt_nxt;
   logic signed [4:0] integer_offset;
   logic signed [ANGLE_W-1:0] cpe_angle;
@@ -452,14 +453,16 @@ module vb_loops
                 cfo_load_value_nxt = o_cfo + integer_increment;
                 clean_from_nxt = wseq_r;
                 acq_nxt = ACQ_PHASE;
-              end else begin
+              end else if (!phase_refused) begin
                 phase_off_nxt = phase_best - tag_c_r[1:0];
                 acq_nxt = ACQ_SFO;
+              end else begin
+                acq_nxt = ACQ_PHASE;
               end
             end
           end
           ACQ_PHASE: begin
-            if (clean_r) begin
+            if (clean_r && !phase_refused) begin
               phase_off_nxt = phase_best - tag_c_r[1:0];
               acq_nxt = ACQ_SFO;
             end
@@ -714,6 +717,7 @@ module vb_loops
       .o_good          (good),
       .o_phase_best    (phase_best),
       .o_phase_clear   (phase_clear),
+      .o_phase_refused (phase_refused),
       .o_integer_offset(integer_offset),
       .o_cpe_angle     (cpe_angle),
       .o_slope_angle   (slope_angle),

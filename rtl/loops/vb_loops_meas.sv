@@ -12,10 +12,11 @@
 // the range, and turns the summed CPE and slope correlations into angles with
 // one shared CORDIC. The phase is the class with the largest coherent pilot
 // correlation when that one is clear, and the class with the largest energy
-// otherwise. In tracking an energy winner that is not the expected class is
-// refused when it holds four times the expected class's energy, because such
-// a gap is the channel's gain per class and not the pilot boost. Done pulses
-// when every result is valid; results hold until the next start.
+// otherwise. An energy winner that holds four times the energy of the
+// expected class in tracking, or of the weakest class in acquisition, is
+// refused, because such a gap is the channel's gain per class and not the
+// pilot boost. Done pulses when every result is valid; results hold until
+// the next start.
 module vb_loops_meas
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -48,6 +49,7 @@ module vb_loops_meas
     output logic                           o_good,
     output logic        [             1:0] o_phase_best,
     output logic                           o_phase_clear,
+    output logic                           o_phase_refused,
     output logic signed [             4:0] o_integer_offset,
     output logic signed [     ANGLE_W-1:0] o_cpe_angle,
     output logic signed [     ANGLE_W-1:0] o_slope_angle,
@@ -171,13 +173,15 @@ module vb_loops_meas
   logic [1:0][SUM_W-1:0] pair_low_r;
   logic [SUM_W-1:0] phase_top_r, phase_second_r;
   logic phase_clear_r, phase_clear_nxt;
+  logic phase_refused_r, phase_refused_nxt;
   logic [1:0] energy_best_r;
   logic energy_clear_r;
 
   // Expected class in tracking
   logic [1:0] expected_r;
   logic tracking_r;
-  logic [SUM_W-1:0] expected_energy_r;
+  logic [SUM_W-1:0] weakest_energy_r;
+  logic [SUM_W-1:0] reference_energy_r;
   logic energy_imbalance_r;
   logic energy_refused_r;
 
@@ -249,6 +253,7 @@ module vb_loops_meas
     good_nxt = good_r;
     phase_best_nxt = phase_best_r;
     phase_clear_nxt = phase_clear_r;
+    phase_refused_nxt = phase_refused_r;
     scan_idx_nxt = scan_idx_r;
     scan_last_nxt = scan_last_r;
     scan_feed_nxt = 1'b0;
@@ -325,6 +330,7 @@ module vb_loops_meas
           slope_angle_nxt = cordic_angle;
           phase_best_nxt = coherent_keep ? coherent_best_r : energy_best_r;
           phase_clear_nxt = coherent_keep || (energy_clear_r && !energy_refused_r);
+          phase_refused_nxt = !coherent_keep && energy_refused_r;
           done_nxt = 1'b1;
           state_nxt = M_IDLE;
         end
@@ -343,6 +349,7 @@ module vb_loops_meas
       good_r <= 1'b0;
       phase_best_r <= '0;
       phase_clear_r <= 1'b0;
+      phase_refused_r <= 1'b0;
       scan_idx_r <= '0;
       scan_last_r <= '0;
       scan_feed_r <= 1'b0;
@@ -358,6 +365,7 @@ module vb_loops_meas
       good_r <= good_nxt;
       phase_best_r <= phase_best_nxt;
       phase_clear_r <= phase_clear_nxt;
+      phase_refused_r <= phase_refused_nxt;
       scan_idx_r <= scan_idx_nxt;
       scan_last_r <= scan_last_nxt;
       scan_feed_r <= scan_feed_nxt;
@@ -455,11 +463,12 @@ module vb_loops_meas
     energy_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
         (MARGIN_W'(phase_second_r) << 2) + MARGIN_W'(phase_second_r);
 
-    // Energy winner against the expected class, ready three cycles after
-    // M_PHASE_BEST
-    expected_energy_r <= energy_r[expected_r];
-    energy_imbalance_r <= MARGIN_W'(phase_top_r) >= (MARGIN_W'(expected_energy_r) << 2);
-    energy_refused_r <= tracking_r && (energy_best_r != expected_r) && energy_imbalance_r;
+    // Energy winner against the expected or the weakest class, ready four
+    // cycles after M_PHASE_BEST
+    weakest_energy_r <= (pair_low_r[1] < pair_low_r[0]) ? pair_low_r[1] : pair_low_r[0];
+    reference_energy_r <= tracking_r ? energy_r[expected_r] : weakest_energy_r;
+    energy_imbalance_r <= MARGIN_W'(phase_top_r) >= (MARGIN_W'(reference_energy_r) << 2);
+    energy_refused_r <= energy_imbalance_r && (!tracking_r || (energy_best_r != expected_r));
     scan_sum_r <= scan_sum_nxt;
     scan_pos_r <= scan_idx_r;
     best_val_r <= best_val_nxt;
@@ -571,12 +580,12 @@ module vb_loops_meas
     end
     if (step_r == STEP_LAST) begin
       coherent_clear_r <= left_at_least_r && coherent_floor_r;
-      coherent_confirm_r <= left_at_least_r && (coherent_best_r == expected_r);
+      coherent_confirm_r <= tracking_r && (coherent_best_r == expected_r);
     end
   end
 
-  // A refused energy winner leaves the expected class when that class wins
-  // the ratios by twice the runner-up, without the floor
+  // A refused energy winner in tracking leaves the expected class when that
+  // class has the largest ratio, clear or not
   assign coherent_keep = coherent_clear_r || (energy_refused_r && coherent_confirm_r);
 
   vb_loops_cordic #(
@@ -597,6 +606,7 @@ module vb_loops_meas
   assign o_good = good_r;
   assign o_phase_best = phase_best_r;
   assign o_phase_clear = phase_clear_r;
+  assign o_phase_refused = phase_refused_r;
   assign o_integer_offset = signed'(best_idx_r) - signed'(SCAN_CENTER);
   assign o_cpe_angle = cpe_angle_r;
   assign o_slope_angle = slope_angle_r;
@@ -622,7 +632,8 @@ module vb_loops_meas
 
   ap_refused_no_slip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done && !coherent_clear_r && energy_refused_r |-> !o_phase_clear || (o_phase_best == expected_r))
+      o_done && !coherent_clear_r && energy_refused_r |->
+      !o_phase_clear || (tracking_r && (o_phase_best == expected_r)))
   else $error("vb_loops_meas: refused energy winner %0d taken as a clear phase", o_phase_best);
 
   ap_clear_floor :

@@ -222,6 +222,7 @@ module tb_loops;
   bit echo_now;
   bit echo_acquire;
   int fade_requests;
+  int fade_acquire;
   int fade_seen;
   int fade_doubts;
   bit fade_now;
@@ -401,22 +402,24 @@ module tb_loops;
 
     // Behind a stronger echo at low SNR the sent class also falls under the
     // coherent floor. The decoy's energy, four times the sent class's and more,
-    // must be refused. The sent class is kept where its ratio beats every
-    // other twice over, and the symbol is bad otherwise.
-    fade_now = tracking && !quality_low && !narrow_now && !echo_now && (fade_requests > 0);
-    if (fade_now) begin
+    // must be refused. In tracking the sent class is kept where its ratio is
+    // the largest, and the symbol is bad otherwise. Acquisition must wait for
+    // a phase that is not refused.
+    fade_now = !quality_low && !narrow_now && !echo_now &&
+        ((tracking && fade_requests > 0) || (!tracking && fade_acquire > 0 && residual == 0));
+    fade_doubt = 0;
+    if (fade_now && tracking) begin
       fade_requests--;
       fade_doubt = (fade_requests % 2 == 1);
-    end else begin
-      fade_doubt = 0;
+    end else if (fade_now) begin
+      fade_acquire--;
     end
 
     // Coherent correlation clear on the sent phase (1), on a decoy whose ratio
     // to its class energy beats the rest twice over but stays below 2/5
     // (2), on a decoy that beats the sent phase by less than twice (3), on the
-    // sent phase under 2/5 but twice the rest (4), on the sent phase and a
-    // rival under 2/5 and less than twice apart (5), or with no class standing
-    // out (0). Signs do not line up while an integer offset is left.
+    // sent phase under 2/5 but twice the rest (4), on a rival under 2/5 above
+    // the sent phase (5), or with no class standing out (0). Signs do not line up while an integer offset is left.
     if (narrow_now) coherent_mode = (narrow_requests % 2 == 0) ? 2 : 3;
     else if (fade_now) coherent_mode = fade_doubt ? 5 : 4;
     else if (quality_low || residual != 0) coherent_mode = 0;
@@ -507,9 +510,9 @@ module tb_loops;
           share = uniform(0.15, 0.18);
           coherent_angle = common_angle;
         end else if (!dead && coherent_mode == 5 && p == (decoy + 1) % 4 && p != phase) begin
-          share = 0.2;
+          share = 0.25;
         end else if (!dead && coherent_mode == 5 && p == (decoy + 2) % 4 && (decoy + 1) % 4 == phase) begin
-          share = 0.2;
+          share = 0.25;
         end else if (coherent_mode == 2) begin
           share = uniform(0.0, 0.01);
         end else begin
@@ -1173,6 +1176,7 @@ module tb_loops;
     echo_seen = 0;
     echo_acquire = 0;
     fade_requests = 0;
+    fade_acquire = 0;
     fade_seen = 0;
     fade_doubts = 0;
     fade_now = 0;
@@ -1205,8 +1209,12 @@ module tb_loops;
     @(posedge clk);
     if (acq_state != ACQ_DETECT) $fatal(1, "acquisition did not start");
 
-    // Cold start; sync is first found in an odd frame (inverted word)
+    // Cold start; sync is first found in an odd frame (inverted word). The sent
+    // class lies under the coherent floor on the first two symbols whose
+    // integer offset is gone, so the phase must wait for the next one.
+    fade_acquire = 2;
     acquire(SYMBOLS_PER_FRAME - 12, 0, 0);
+    if (fade_acquire != 0) $fatal(1, "%0d faded acquisition symbols left", fade_acquire);
     wait_kept(20);
     if (!lock) $fatal(1, "no lock in tracking");
 

@@ -194,10 +194,11 @@ def tournament(greater):
 def decide_phase(energy, coherent, tracking=0, expected=0):
     """Loops' phase decision: coherent winner by Q/E when clear, else the energy winner with its margin.
 
-    coherent holds (re, im) pairs. In tracking an energy winner other than the
-    expected class is refused at four times that class's energy, and the
-    expected class is kept when it wins the ratios by twice the runner-up.
-    Returns phase, clear and the coherent clear flag.
+    coherent holds (re, im) pairs. An energy winner is refused at four times
+    the energy of the expected class in tracking (unless it is that class),
+    or of the weakest class in acquisition. A refused symbol in tracking keeps
+    the expected class when that class wins the ratios. Returns phase, clear
+    and the coherent clear flag.
     """
     energy = [e & ((1 << 33) - 1) for e in energy]
     strength = []
@@ -205,14 +206,14 @@ def decide_phase(energy, coherent, tracking=0, expected=0):
         a, b = abs(wrap_signed(re, 34)), abs(wrap_signed(im, 34))
         strength.append((max(a, b) + (min(a, b) >> 1)) & ((1 << 35) - 1))
     pc, rc = tournament(lambda a, b: strength[a] * energy[b] > strength[b] * energy[a])
-    twice = strength[pc] * energy[rc] >= 2 * strength[rc] * energy[pc]
-    coherent_clear = twice and 5 * strength[pc] >= 2 * energy[pc]
+    coherent_clear = (strength[pc] * energy[rc] >= 2 * strength[rc] * energy[pc]
+                      and 5 * strength[pc] >= 2 * energy[pc])
     pe, re_ = tournament(lambda a, b: energy[a] > energy[b])
     if coherent_clear:
         return pc, 1, 1
     if tracking and pe != expected and energy[pe] >= 4 * energy[expected]:
-        if twice and pc == expected:
-            return pc, 1, 0
+        return (pc, 1, 0) if pc == expected else (pe, 0, 0)
+    if not tracking and energy[pe] >= 4 * min(energy):
         return pe, 0, 0
     return pe, int(4 * energy[pe] >= 5 * energy[re_]), 0
 
@@ -255,17 +256,17 @@ def write_phase_decisions(out):
             value = int(rng.integers(0, 1 << 32)) | 1
             coherent[p] = (value * (1 if rng.integers(0, 2) else -1), -value)
         elif kind in (5, 6):
-            # Energy winner q on the edge of four times the expected class p, whose
-            # ratio is under the floor and twice the runner-up's or one step short
+            # Energy winner q on the edge of four times the weakest class p, whose
+            # ratio is under the floor and ties the runner-up's (kind 6) or beats it
             low = int(rng.integers(1 << 20, 1 << 29))
-            energy = [int(v) for v in rng.integers(low, 2 * low, 4)]
+            energy = [int(v) for v in rng.integers(low + 1, 2 * low, 4)]
             energy[p] = low
             energy[q] = 4 * low + int(rng.integers(-1, 2))
             coherent = [(int(v), 0) for v in rng.integers(0, low >> 5, 4)]
             runner = max(range(4), key=lambda c: -1 if c == p else coherent[c][0] / energy[c])
             share = coherent[runner][0] * energy[p]
-            coherent[p] = ((2 * share) // energy[runner] + int(rng.integers(-1, 2)) * (kind == 6), 0)
-        cases.append((energy, coherent, int(rng.integers(0, 2)) if kind < 5 else 1,
+            coherent[p] = (share // energy[runner] + int(rng.integers(0, 2)) * (kind == 6) + 2 * (kind == 5), 0)
+        cases.append((energy, coherent, int(rng.integers(0, 2)),
                       p if kind >= 5 or rng.integers(0, 2) else int(rng.integers(0, 4))))
     cases.append(([0] * 4, [(0, 0)] * 4, 1, 0))
     top = (1 << 33) - 1
