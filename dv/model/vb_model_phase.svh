@@ -5,6 +5,7 @@ class vb_phase_model;
   localparam int COHERENT_SUM_W = 34;
   localparam int MAGNITUDE_W = 35;
   localparam int PRODUCT_W = MAGNITUDE_W + ENERGY_W + 2;
+  localparam int REFUSE_FACTOR = 4;
 
   typedef logic [PRODUCT_W-1:0] product_t;
 
@@ -51,6 +52,19 @@ class vb_phase_model;
   static function void decide(longint energy[SP_PHASES], longint coherent_re[SP_PHASES],
                               longint coherent_im[SP_PHASES], output int phase, output bit clear,
                               output bit coherent_clear);
+    decide_expected(energy, coherent_re, coherent_im, 1'b0, 0, phase, clear, coherent_clear);
+  endfunction
+
+  // An energy winner is refused at REFUSE_FACTOR times the energy of the
+  // expected class in tracking (unless it is that class), or of the weakest
+  // class in acquisition
+  static function void decide_expected(longint energy[SP_PHASES], longint coherent_re[SP_PHASES],
+                                       longint coherent_im[SP_PHASES], bit tracking, int expected,
+                                       output int phase, output bit clear,
+                                       output bit coherent_clear);
+    bit refused;
+    bit keep;
+    longint reference;
     longint strength[SP_PHASES];
     longint energy_sum[SP_PHASES];
     int coherent_winner;
@@ -81,12 +95,18 @@ class vb_phase_model;
         (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
 
     search(energy_sum, energy_sum, 1'b0, energy_winner, energy_runner_up);
-    if (coherent_clear) begin
+    reference = energy_sum[0];
+    foreach (energy_sum[p]) if (energy_sum[p] < reference) reference = energy_sum[p];
+    if (tracking) reference = energy_sum[expected];
+    refused = !coherent_clear && (!tracking || (energy_winner != expected)) &&
+        (energy_sum[energy_winner] >= REFUSE_FACTOR * reference);
+    keep = refused && tracking && (coherent_winner == expected);
+    if (coherent_clear || keep) begin
       phase = coherent_winner;
       clear = 1'b1;
     end else begin
       phase = energy_winner;
-      clear = (4 * energy_sum[energy_winner] >= 5 * energy_sum[energy_runner_up]);
+      clear = !refused && (4 * energy_sum[energy_winner] >= 5 * energy_sum[energy_runner_up]);
     end
   endfunction
 

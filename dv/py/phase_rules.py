@@ -11,6 +11,9 @@ COHERENT_RATIO = 2
 COHERENT_FLOOR = 2.5
 # Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
 PAIR_DISTANCE = 12
+# An energy winner is refused at this many times the energy of the expected class in tracking, or of
+# the weakest class in acquisition
+REFUSE_FACTOR = 4
 
 
 def magnitude(values):
@@ -62,6 +65,40 @@ def coherent_rule(energy, correlation):
     return phase, clear, coherent
 
 
+def tracking_rule(energy, correlation, expected):
+    """Phase and clear flag of the loops in tracking, against the expected class of each symbol.
+
+    An energy winner other than the expected class with at least REFUSE_FACTOR
+    times its energy is refused, because the pilot boost alone cannot give such
+    a gap. A refused symbol keeps the expected class when that class has the
+    largest ratio Q/E, and is left not clear otherwise.
+    """
+    phase, clear, coherent = coherent_rule(energy, correlation)
+    strength = magnitude(correlation)
+    ratio = strength / np.maximum(energy, np.finfo(float).tiny)
+    winner = np.argmax(ratio, axis=-1)
+    energy_winner = np.argmax(energy, axis=-1)
+    expected_energy = np.take_along_axis(energy, expected[..., None], axis=-1)[..., 0]
+    refused = (~coherent & (energy_winner != expected)
+               & (energy.max(axis=-1) >= REFUSE_FACTOR * expected_energy))
+    keep = refused & (winner == expected)
+    phase = np.where(keep, expected, phase)
+    clear = np.where(refused, keep, clear)
+    return phase, clear
+
+
+def acquisition_rule(energy, correlation):
+    """Phase of the loops in acquisition and whether it is taken.
+
+    An energy winner at REFUSE_FACTOR times the weakest class is refused, and
+    acquisition then waits for the next symbol. Any other phase is taken,
+    clear or not.
+    """
+    phase, _, coherent = coherent_rule(energy, correlation)
+    refused = ~coherent & (energy.max(axis=-1) >= REFUSE_FACTOR * energy.min(axis=-1))
+    return phase, ~refused
+
+
 def judge(phase, clear, sent):
     """False slips (a wrong phase that is clear), and symbols on which a real slip would be missed."""
     right = phase == sent
@@ -69,20 +106,21 @@ def judge(phase, clear, sent):
 
 
 class SymbolSource:
-    """Sent carriers of random DVB-T symbols with 64-QAM data, one row per symbol, by pilot phase."""
+    """Sent carriers of random DVB-T symbols, 64-QAM data unless told, one row per symbol, by pilot phase."""
 
-    def __init__(self, mode):
+    def __init__(self, mode, constellation="64qam"):
         self.transmitter = dvbt.Transmitter(mode=mode, guard_divisor=8)
         self.count = self.transmitter.carrier_count
         self.reference = self.transmitter.reference
         self.kinds = np.stack([self.transmitter.carrier_kinds(p) for p in range(4)])
+        self.size, self.norm = dvbt.CONSTELLATIONS[constellation]
 
     def symbols(self, rng, phases):
         kind = self.kinds[phases]
         shape = kind.shape
-        levels = np.arange(-7, 8, 2)
-        data = levels[rng.integers(0, 8, shape)] + 1j * levels[rng.integers(0, 8, shape)]
-        sent = data / np.sqrt(42.0)
+        levels = np.arange(1 - self.size, self.size, 2)
+        data = levels[rng.integers(0, self.size, shape)] + 1j * levels[rng.integers(0, self.size, shape)]
+        sent = data / self.norm
         pilots = (kind == dvbt.KIND_SCATTERED) | (kind == dvbt.KIND_CONTINUAL)
         sent = np.where(pilots, dvbt.PILOT_AMPLITUDE * self.reference, sent)
         tps_sign = rng.choice((-1.0, 1.0), shape[0])[:, None]

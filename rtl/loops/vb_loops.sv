@@ -172,6 +172,7 @@ module vb_loops
   logic good;
   logic [1:0] phase_best;
   logic phase_clear;
+  logic phase_refused;
   logic phase_doubt_r, phase_doubt_nxt;
   logic signed [4:0] integer_offset;
   logic signed [ANGLE_W-1:0] cpe_angle;
@@ -245,6 +246,7 @@ module vb_loops
   logic [3:0] clean_run_new;
   logic [7:0] meas_count_new;
   logic [1:0] expected_phase;
+  logic [1:0] meas_expected_phase;
   logic [1:0] slip_steps;
   logic gap;
   logic new_epoch;
@@ -281,6 +283,7 @@ module vb_loops
   assign consecutive_raw = have_raw_r && (raw_tag == last_raw_r + TAG_ONE);
   assign expected_phase = tag_c_r[1:0] + phase_off_r;
   assign slip_steps = phase_best - expected_phase;
+  assign meas_expected_phase = raw_tag[1:0] + tag_adj_r[1:0] + phase_off_r;
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
 
@@ -509,14 +512,16 @@ module vb_loops
                 cfo_load_value_nxt = o_cfo + integer_increment;
                 clean_from_nxt = wseq_r;
                 acq_nxt = ACQ_PHASE;
-              end else begin
+              end else if (!phase_refused) begin
                 phase_off_nxt = phase_best - tag_c_r[1:0];
                 acq_nxt = ACQ_SFO;
+              end else begin
+                acq_nxt = ACQ_PHASE;
               end
             end
           end
           ACQ_PHASE: begin
-            if (clean_r) begin
+            if (clean_r && !phase_refused) begin
               phase_off_nxt = phase_best - tag_c_r[1:0];
               acq_nxt = ACQ_SFO;
             end
@@ -791,11 +796,14 @@ module vb_loops
       .i_lock_thresh   (i_lock_thresh),
       .i_lock_vote     (i_lock_vote),
       .i_cfo_range     (i_cfo_range),
+      .i_expected_phase(meas_expected_phase),
+      .i_tracking      (acq_r == ACQ_TRACK),
       .o_done          (meas_done),
       .o_branch_ok     (branch_ok),
       .o_good          (good),
       .o_phase_best    (phase_best),
       .o_phase_clear   (phase_clear),
+      .o_phase_refused (phase_refused),
       .o_integer_offset(integer_offset),
       .o_cpe_angle     (cpe_angle),
       .o_slope_angle   (slope_angle),

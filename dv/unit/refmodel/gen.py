@@ -191,10 +191,14 @@ def tournament(greater):
     return winner, pair_loser if greater(pair_loser, other) else other
 
 
-def decide_phase(energy, coherent):
+def decide_phase(energy, coherent, tracking=0, expected=0):
     """Loops' phase decision: coherent winner by Q/E when clear, else the energy winner with its margin.
 
-    coherent holds (re, im) pairs. Returns phase, clear and the coherent clear flag.
+    coherent holds (re, im) pairs. An energy winner is refused at four times
+    the energy of the expected class in tracking (unless it is that class),
+    or of the weakest class in acquisition. A refused symbol in tracking keeps
+    the expected class when that class wins the ratios. Returns phase, clear
+    and the coherent clear flag.
     """
     energy = [e & ((1 << 33) - 1) for e in energy]
     strength = []
@@ -207,6 +211,10 @@ def decide_phase(energy, coherent):
     pe, re_ = tournament(lambda a, b: energy[a] > energy[b])
     if coherent_clear:
         return pc, 1, 1
+    if tracking and pe != expected and energy[pe] >= 4 * energy[expected]:
+        return (pc, 1, 0) if pc == expected else (pe, 0, 0)
+    if not tracking and energy[pe] >= 4 * min(energy):
+        return pe, 0, 0
     return pe, int(4 * energy[pe] >= 5 * energy[re_]), 0
 
 
@@ -219,7 +227,7 @@ def write_phase_decisions(out):
         energy = [int(v) for v in rng.integers(0, min(scale, 1 << 33), 4)]
         coherent = [(int(rng.integers(-scale // 2, scale // 2 + 1)), int(rng.integers(-scale // 2, scale // 2 + 1)))
                     for _ in range(4)]
-        kind = int(rng.integers(0, 6))
+        kind = int(rng.integers(0, 8))
         p = int(rng.integers(0, 4))
         q = (p + int(rng.integers(1, 4))) % 4
         if kind == 1:
@@ -247,18 +255,32 @@ def write_phase_decisions(out):
             # Magnitude with equal parts and odd minimum
             value = int(rng.integers(0, 1 << 32)) | 1
             coherent[p] = (value * (1 if rng.integers(0, 2) else -1), -value)
-        cases.append((energy, coherent))
-    cases.append(([0] * 4, [(0, 0)] * 4))
+        elif kind in (5, 6):
+            # Energy winner q on the edge of four times the weakest class p, whose
+            # ratio is under the floor and ties the runner-up's (kind 6) or beats it
+            low = int(rng.integers(1 << 20, 1 << 29))
+            energy = [int(v) for v in rng.integers(low + 1, 2 * low, 4)]
+            energy[p] = low
+            energy[q] = 4 * low + int(rng.integers(-1, 2))
+            coherent = [(int(v), 0) for v in rng.integers(0, low >> 5, 4)]
+            runner = max(range(4), key=lambda c: -1 if c == p else coherent[c][0] / energy[c])
+            share = coherent[runner][0] * energy[p]
+            coherent[p] = (share // energy[runner] + int(rng.integers(0, 2)) * (kind == 6) + 2 * (kind == 5), 0)
+        cases.append((energy, coherent, int(rng.integers(0, 2)),
+                      p if kind >= 5 or rng.integers(0, 2) else int(rng.integers(0, 4))))
+    cases.append(([0] * 4, [(0, 0)] * 4, 1, 0))
     top = (1 << 33) - 1
-    cases.append(([top] * 4, [(-(1 << 33), top)] * 4))
-    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)]))
+    cases.append(([top] * 4, [(-(1 << 33), top)] * 4, 1, 3))
+    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)], 0, 1))
+    cases.append(([top, 0, 0, 0], [(0, 0), (-(1 << 33), -(1 << 33)), (0, 0), (0, 0)], 1, 1))
     with open(out / "phase_decisions.txt", "w") as f:
         f.write(f"{len(cases)}\n")
-        for energy, coherent in cases:
-            phase, clear, coherent_clear = decide_phase(energy, coherent)
+        for energy, coherent, tracking, expected in cases:
+            phase, clear, coherent_clear = decide_phase(energy, coherent, tracking, expected)
             # Sums pass 32 bits, so they go as 64-bit two's complement in hexadecimal
             sums = energy + [v for pair in coherent for v in pair]
-            f.write(" ".join(f"{v & (2**64 - 1):016x}" for v in sums) + f" {phase} {clear} {coherent_clear}\n")
+            f.write(" ".join(f"{v & (2**64 - 1):016x}" for v in sums)
+                    + f" {tracking} {expected} {phase} {clear} {coherent_clear}\n")
 
 
 def write_pilot_jobs(out, rng):
