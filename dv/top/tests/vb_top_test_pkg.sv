@@ -45,6 +45,7 @@ package vb_top_test_pkg;
   `include "early_step.sv"
   `include "centre_tests.sv"
   `include "tap_drop.sv"
+  `include "far_echo_drop.sv"
   `include "reset_ports.sv"
 
   function automatic vb_test create_event_test(string name, vb_env env);
@@ -304,6 +305,8 @@ package vb_top_test_pkg;
         found = create_early_step_test(name, env);
         if (found != null) return found;
         found = create_tap_drop_test(name, env);
+        if (found != null) return found;
+        found = create_far_echo_drop_test(name, env);
         if (found != null) return found;
         if (alias_trial != null) return alias_trial;
         found = create_status_test(name, env);

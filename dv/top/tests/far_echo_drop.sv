@@ -1,0 +1,244 @@
+// Dropped windows behind an echo beyond the own-pilot reach, on the tap path and at TAP_CAP 0
+
+// The receiver locks at 2K 1/8, 16-QAM and 30 dB SNR on paths of 0.9 and
+// 0.45, the echo 155 or 205 samples late with a drawn phase, while the input
+// comes at a sample every 12 cycles into an output that is always ready. Then
+// the input drops to 10 Msps and the output takes one carrier in 141 cycles,
+// so about every other window is dropped. We let 3 symbols leave and judge the
+// next 8 on the tap path, write TAP_CAP 0 and judge 8 more, counted from the
+// first output symbol that copies the new cap. Both paths lie beyond N/24 of
+// any centre, so a kept symbol estimated from its own pilots alone sees them at
+// their aliases. Every output is judged as in the other datapath tests.
+class far_echo_drop_test extends tap_drop_test;
+  localparam int SETTLE_OUTPUTS = 3;
+  localparam int JUDGED_OUTPUTS = 8;
+  localparam int COPY_WAIT_OUTPUTS = 12;
+
+  int delay;
+
+  // Output index of the first judged symbol of each phase, and the cycle of the EST_CTRL write
+  int tap_first = -1;
+  int cap0_first = -1;
+  int copy_index = -1;
+  longint cap0_write_cycle = -1;
+
+  int lock_falls = 0;
+
+  function new(vb_env env, string test_name, int delay);
+    super.new(env, test_name, 1'b1, 1'b0);
+    this.delay = delay;
+    salt = delay;
+    guard = GUARD_1_8;
+    echo_delay = delay;
+    echo_delay_max = delay;
+    rate_num = 1;
+    rate_den = 12;
+    signal_symbols = 84;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2304.0 * 53.3);
+  endfunction
+
+  // No carrier or sampling offset
+  virtual function void shape_signal();
+    super.shape_signal();
+    channel.retune(0, 0, channel.start_micro);
+    $display("signal: echo phase %.1f degrees against the main path", $atan2(
+             channel.gain_im[1] * channel.gain_re[0] - channel.gain_re[1] * channel.gain_im[0],
+             channel.gain_re[1] * channel.gain_re[0] + channel.gain_im[1] * channel.gain_im[0]) *
+             180.0 / PI);
+  endfunction
+
+  task watch_lock();
+    fork
+      forever begin
+        @(posedge env.vif.clk);
+        if (lock_cycle >= 0 && env.vif.rst_n && !env.vif.lock) lock_falls++;
+      end
+    join_none
+  endtask
+
+  // Epoch of every stored symbol of branch 0, by tag
+  function void stored_epochs(ref int epoch_of[int]);
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind == vb_model_pkg::JOB_STORE && !job.aborted && model.branch(job.path) == 0)
+        epoch_of[int'(job.desc.tag)] = int'(job.desc.epoch);
+    end
+  endfunction
+
+  function bit alone_in_epoch(int i, ref int epoch_of[int]);
+    int tag = tag_of(i);
+    if (!epoch_of.exists(tag)) return 1'b0;
+    for (int t = tag - 3; t <= tag + 3; t++)
+    if (t != tag && epoch_of.exists(t) && epoch_of[t] == epoch_of[tag]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function int tag_step(int i);
+    return (i == 0) ? 1 : int'(16'(board.items[i].tag() - board.items[i-1].tag()));
+  endfunction
+
+  // First interpolation job of branch 0 for each output tag
+  function void interp_starts(ref longint start_of[int]);
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      int tag = int'(job.desc.tag);
+      if (job.kind != vb_model_pkg::JOB_INTERP || job.aborted || model.branch(job.path) != 0)
+        continue;
+      if (!start_of.exists(tag) || job.start_cycle < start_of[tag]) start_of[tag] = job.start_cycle;
+    end
+  endfunction
+
+  // The new cap is copied for the first output symbol whose estimate starts
+  // after the write and that has no frame sync or is symbol 0 of its frame
+  function int find_copy();
+    longint start_of[int];
+    interp_starts(start_of);
+    for (int i = tap_first + JUDGED_OUTPUTS; i < board.items.size(); i++) begin
+      logic [31:0] user = board.items[i].user;
+      if (!start_of.exists(tag_of(i)) || start_of[tag_of(i)] <= cap0_write_cycle) continue;
+      if (!user[16] || user[23:17] == 0) return i;
+    end
+    return -1;
+  endfunction
+
+  task run_until_copy(string what);
+    while (copy_index < 0) begin
+      if (board.items.size() > tap_first + JUDGED_OUTPUTS + COPY_WAIT_OUTPUTS)
+        $fatal(1, "%s: no output symbol copied TAP_CAP 0 within %0d outputs of the write", what,
+               COPY_WAIT_OUTPUTS);
+      poll_step(what);
+      copy_index = find_copy();
+    end
+  endtask
+
+  // Tap jobs run at the cap of the phase: 8 before the write, none from the copy on
+  task check_tap_jobs(string what);
+    int earlier = 0;
+    int copy_tag = tag_of(copy_index);
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted) continue;
+      if (int'(job.desc.tag) >= copy_tag)
+        $fatal(1, "%s: tap job for tag %0d after tag %0d copied TAP_CAP 0", what, job.desc.tag,
+               copy_tag);
+      if (job.start_cycle < cap0_write_cycle) begin
+        earlier++;
+        if (job.tap_cap != tap_cap)
+          $fatal(1, "%s: tap job for tag %0d runs with cap %0d", what, job.desc.tag, job.tap_cap);
+      end
+    end
+    if (earlier == 0) $fatal(1, "%s: no tap job ran before TAP_CAP 0 was written", what);
+    $display("%s: %0d tap jobs before the write, none from tag %0d on", what, earlier, copy_tag);
+  endtask
+
+  // One phase of judged outputs: a line for each, then MER, gaps and epochs
+  function void judge_phase(string what, string phase, int first, ref int epoch_of[int],
+                            output int under, output int after_drop);
+    int missed = 0;
+    int alone = 0;
+    real low = 1000.0;
+    real high = -1000.0;
+    under = 0;
+    after_drop = 0;
+    for (int i = first; i < first + JUDGED_OUTPUTS; i++) begin
+      int step = tag_step(i);
+      bit lone = alone_in_epoch(i, epoch_of);
+      if (step > 1) after_drop++;
+      missed += step - 1;
+      alone += int'(lone);
+      if (out_mer[i] < mer_min_db) under++;
+      if (out_mer[i] < low) low = out_mer[i];
+      if (out_mer[i] > high) high = out_mer[i];
+      $display("%s: %s tag %0d, step %0d, %s, sent symbol %0d at %.2f dB", what, phase, tag_of(i),
+               step, lone ? "alone in its epoch" : "shares its epoch", out_record[i], out_mer[i]);
+    end
+    $display(
+        "%s: %s, %0d outputs from tag %0d: %.2f to %.2f dB, %0d under %.1f dB, %0d after a dropped window, %0d windows dropped between them, %0d alone in their epoch",
+        what, phase, JUDGED_OUTPUTS, tag_of(first), low, high, under, mer_min_db, after_drop, missed,
+        alone);
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] ctrl;
+    logic [31:0] value;
+    int epoch_of[int];
+    int drops;
+    int tap_under;
+    int cap0_under;
+    int tap_after_drop;
+    int cap0_after_drop;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    load_estimator();
+    start_watch();
+    watch_lock();
+    env.monitor.ready_percent = 100;
+    ctrl = ctrl_value();
+    ctrl[11:10] = CONST_16QAM;
+    enable(ctrl);
+    start_signal();
+    run_until_outputs(LOCKED_OUTPUTS, what);
+    $display("%s: %0d symbols out before the drops", what, board.items.size());
+
+    // Slow input and slow output
+    drops_allowed = 1'b1;
+    rate_num = drop_rate_num;
+    rate_den = drop_rate_den;
+    env.ddc.set_rate(rate_num, rate_den);
+    env.monitor.ready_period = 141;
+    tap_first = board.items.size() + SETTLE_OUTPUTS;
+    run_until_outputs(tap_first + JUDGED_OUTPUTS, what);
+    env.read(REG_CNT_DROP, value);
+    $display("%s: CNT_DROP %0d after the tap-path outputs", what, value);
+
+    // TAP_CAP 0, the rest of EST_CTRL kept
+    env.write(REG_EST_CTRL, {2'b0, 14'(search_win), 2'b0, 6'(iter_cap), 2'b0, 6'(0)});
+    cap0_write_cycle = longint'($time / 2);
+    run_until_copy(what);
+    cap0_first = copy_index + SETTLE_OUTPUTS;
+    $display("%s: tag %0d is the first output at TAP_CAP 0 (frame sync %0d, symbol %0d)", what,
+             tag_of(copy_index), board.items[copy_index].user[16],
+             board.items[copy_index].user[23:17]);
+    run_until_outputs(cap0_first + JUDGED_OUTPUTS, what);
+    env.read(REG_CNT_DROP, value);
+    $display("%s: CNT_DROP %0d after the TAP_CAP 0 outputs", what, value);
+    settle();
+
+    stored_epochs(epoch_of);
+    judge_phase(what, "tap path", tap_first, epoch_of, tap_under, tap_after_drop);
+    judge_phase(what, "TAP_CAP 0", cap0_first, epoch_of, cap0_under, cap0_after_drop);
+    check_model(what);
+
+    // Lock, counters and the cap of the tap jobs
+    check_counters(0, what, drops);
+    if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
+    check_tap_jobs(what);
+
+    // Most kept symbols follow a drop when about every other window is dropped
+    if (2 * tap_after_drop < JUDGED_OUTPUTS || 2 * cap0_after_drop < JUDGED_OUTPUTS)
+      $fatal(1, "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each follow a dropped window",
+             what, tap_after_drop, cap0_after_drop, JUDGED_OUTPUTS);
+
+    if (tap_under != 0 || cap0_under != 0)
+      $fatal(1, "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each under %.1f dB", what,
+             tap_under, cap0_under, JUDGED_OUTPUTS, mer_min_db);
+    check_outputs(drops, what);
+    env.finish();
+  endtask
+endclass
+
+function automatic vb_test create_far_echo_drop_test(string name, vb_env env);
+  far_echo_drop_test test;
+  case (name)
+    "far_echo_drop_205_2k": test = new(env, name, 205);
+    "far_echo_drop_155_2k": test = new(env, name, 155);
+    default: return null;
+  endcase
+  return test;
+endfunction
