@@ -37,10 +37,12 @@ class far_echo_drop_test extends tap_drop_test;
     cycle_limit = longint'(real'(signal_symbols + 8) * 2304.0 * 53.3);
   endfunction
 
-  // No carrier or sampling offset
+  // No carrier or sampling offset, and the resampler starts on a whole sample
+  // so that both paths stay on the sample grid. Between samples each path
+  // spreads over more taps than TAP_CAP 8 holds.
   virtual function void shape_signal();
     super.shape_signal();
-    channel.retune(0, 0, channel.start_micro);
+    channel.retune(0, 0, 0);
     $display("signal: echo phase %.1f degrees against the main path", $atan2(
              channel.gain_im[1] * channel.gain_re[0] - channel.gain_re[1] * channel.gain_im[0],
              channel.gain_re[1] * channel.gain_re[0] + channel.gain_im[1] * channel.gain_im[0]) *
