@@ -1,20 +1,12 @@
 // Dropped windows behind an echo beyond the own-pilot reach, on the tap path and at TAP_CAP 0
 
-// The receiver locks at 2K 1/8, 16-QAM and 30 dB SNR on paths of 0.9 and
-// 0.45, the echo 155 or 205 samples late with a drawn phase, while the input
-// comes at a sample every 12 cycles into an output that is always ready. Then
-// the input drops to 10 Msps and the output takes one carrier in 141 cycles,
-// so about every other window is dropped. We let 3 symbols leave and judge the
-// next 8 on the tap path, write TAP_CAP 0 and judge 8 more, counted from the
-// first output symbol that copies the new cap. Both paths lie beyond N/24 of
-// any centre, so a kept symbol estimated from its own pilots alone sees them at
-// their aliases. Every output is judged as in the other datapath tests.
+// Both paths lie beyond N/24 of any centre, so a kept symbol estimated from
+// its own pilots alone sees them at their aliases. EST_CTRL is shadowed, so the
+// TAP_CAP 0 outputs are counted from the first output symbol that copies it.
 class far_echo_drop_test extends tap_drop_test;
   localparam int SETTLE_OUTPUTS = 3;
   localparam int JUDGED_OUTPUTS = 8;
   localparam int COPY_WAIT_OUTPUTS = 12;
-
-  int delay;
 
   // Output index of the first judged symbol of each phase, and the cycle of the EST_CTRL write
   int tap_first = -1;
@@ -26,7 +18,6 @@ class far_echo_drop_test extends tap_drop_test;
 
   function new(vb_env env, string test_name, int delay);
     super.new(env, test_name, 1'b1, 1'b0);
-    this.delay = delay;
     salt = delay;
     guard = GUARD_1_8;
     echo_delay = delay;
@@ -210,6 +201,17 @@ class far_echo_drop_test extends tap_drop_test;
     run_until_outputs(cap0_first + JUDGED_OUTPUTS, what);
     env.read(REG_CNT_DROP, value);
     $display("%s: CNT_DROP %0d after the TAP_CAP 0 outputs", what, value);
+
+    // Back to the first rate with the output always ready. Symbols kept after
+    // the last drop are still in the data delay when two more have left, so we
+    // wait for six more to put every drop between two outputs.
+    rate_num = 1;
+    rate_den = 12;
+    env.ddc.set_rate(rate_num, rate_den);
+    env.monitor.ready_period = 0;
+    run_until_outputs(board.items.size() + 2, what);
+    drops_allowed = 1'b0;
+    run_until_outputs(board.items.size() + 6, what);
     settle();
 
     stored_epochs(epoch_of);
