@@ -237,11 +237,80 @@ class far_echo_drop_test extends tap_drop_test;
   endtask
 endclass
 
+// The same channel on the tap path with symbols 22 and 24 of the run lost
+// upstream. A slip ends the epoch under any drop rule, so received symbol 23
+// is alone in its epoch and has no whole grid.
+class far_echo_slip_test extends far_echo_drop_test;
+  localparam int SLIP_AT = 22;
+  localparam int AFTER_SLIPS = 6;
+
+  function new(vb_env env, string test_name, int delay);
+    super.new(env, test_name, delay);
+    dropped.push_back(SLIP_AT);
+    dropped.push_back(SLIP_AT + 2);
+    signal_symbols = 40;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2304.0 * real'(rate_den));
+  endfunction
+
+  virtual function bit enough();
+    analyse();
+    foreach (out_record[i]) if (out_record[i] >= SLIP_AT + 2 + AFTER_SLIPS) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] ctrl;
+    int epoch_of[int];
+    int drops;
+    int alone = 0;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    load_estimator();
+    start_watch();
+    watch_lock();
+    env.monitor.ready_percent = 100;
+    ctrl = ctrl_value();
+    ctrl[11:10] = CONST_16QAM;
+    enable(ctrl);
+    start_signal();
+    run_until_enough(what);
+    settle();
+
+    stored_epochs(epoch_of);
+    foreach (board.items[i]) begin
+      bit lone = alone_in_epoch(i, epoch_of);
+      alone += int'(lone);
+      $display("%s: tag %0d, step %0d, %s, sent symbol %0d at %.2f dB", what, tag_of(i),
+               tag_step(i), lone ? "alone in its epoch" : "shares its epoch", out_record[i],
+               out_mer[i]);
+    end
+    $display("%s: %0d outputs alone in their epoch", what, alone);
+
+    check_counters(2, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
+    if (alone == 0) $fatal(1, "%s: no output symbol was alone in its epoch", what);
+    check_outputs(0, what);
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_far_echo_drop_test(string name, vb_env env);
   far_echo_drop_test test;
+  far_echo_slip_test slip;
   case (name)
     "far_echo_drop_205_2k": test = new(env, name, 205);
     "far_echo_drop_155_2k": test = new(env, name, 155);
+    "far_echo_slip_205_2k": begin
+      slip = new(env, name, 205);
+      return slip;
+    end
     default: return null;
   endcase
   return test;
