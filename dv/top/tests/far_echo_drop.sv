@@ -32,12 +32,14 @@ class far_echo_drop_test extends tap_drop_test;
   // so that both paths stay on the sample grid. Between samples each path
   // spreads over more taps than TAP_CAP 8 holds.
   virtual function void shape_signal();
+    real cross_re;
+    real cross_im;
     super.shape_signal();
     channel.retune(0, 0, 0);
-    $display("signal: echo phase %.1f degrees against the main path", $atan2(
-             channel.gain_im[1] * channel.gain_re[0] - channel.gain_re[1] * channel.gain_im[0],
-             channel.gain_re[1] * channel.gain_re[0] + channel.gain_im[1] * channel.gain_im[0]) *
-             180.0 / PI);
+    cross_re = channel.gain_re[1] * channel.gain_re[0] + channel.gain_im[1] * channel.gain_im[0];
+    cross_im = channel.gain_im[1] * channel.gain_re[0] - channel.gain_re[1] * channel.gain_im[0];
+    $display("signal: echo at %.1f degrees to the main path", $atan2(cross_im, cross_re)
+             * 180.0 / PI);
   endfunction
 
   task watch_lock();
@@ -97,8 +99,12 @@ class far_echo_drop_test extends tap_drop_test;
   task run_until_copy(string what);
     while (copy_index < 0) begin
       if (board.items.size() > tap_first + JUDGED_OUTPUTS + COPY_WAIT_OUTPUTS)
-        $fatal(1, "%s: no output symbol copied TAP_CAP 0 within %0d outputs of the write", what,
-               COPY_WAIT_OUTPUTS);
+        $fatal(
+            1,
+            "%s: no output symbol copied TAP_CAP 0 within %0d outputs of the write",
+            what,
+            COPY_WAIT_OUTPUTS
+        );
       poll_step(what);
       copy_index = find_copy();
     end
@@ -112,8 +118,13 @@ class far_echo_drop_test extends tap_drop_test;
       vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
       if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted) continue;
       if (int'(job.desc.tag) >= copy_tag)
-        $fatal(1, "%s: tap job for tag %0d after tag %0d copied TAP_CAP 0", what, job.desc.tag,
-               copy_tag);
+        $fatal(
+            1,
+            "%s: tap job for tag %0d after tag %0d copied TAP_CAP 0",
+            what,
+            job.desc.tag,
+            copy_tag
+        );
       if (job.start_cycle < cap0_write_cycle) begin
         earlier++;
         if (job.tap_cap != tap_cap)
@@ -127,8 +138,8 @@ class far_echo_drop_test extends tap_drop_test;
   // One phase of judged outputs: a line for each, then MER, gaps and epochs
   function void judge_phase(string what, string phase, int first, ref int epoch_of[int],
                             output int under, output int after_drop);
-    int missed = 0;
-    int alone = 0;
+    int  missed = 0;
+    int  alone = 0;
     real low = 1000.0;
     real high = -1000.0;
     under = 0;
@@ -147,8 +158,8 @@ class far_echo_drop_test extends tap_drop_test;
     end
     $display(
         "%s: %s, %0d outputs from tag %0d: %.2f to %.2f dB, %0d under %.1f dB, %0d after a dropped window, %0d windows dropped between them, %0d alone in their epoch",
-        what, phase, JUDGED_OUTPUTS, tag_of(first), low, high, under, mer_min_db, after_drop, missed,
-        alone);
+        what, phase, JUDGED_OUTPUTS, tag_of(first), low, high, under, mer_min_db, after_drop,
+        missed, alone);
   endfunction
 
   virtual task body();
@@ -226,12 +237,25 @@ class far_echo_drop_test extends tap_drop_test;
 
     // Most kept symbols follow a drop when about every other window is dropped
     if (2 * tap_after_drop < JUDGED_OUTPUTS || 2 * cap0_after_drop < JUDGED_OUTPUTS)
-      $fatal(1, "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each follow a dropped window",
-             what, tap_after_drop, cap0_after_drop, JUDGED_OUTPUTS);
+      $fatal(
+          1,
+          "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each follow a dropped window",
+          what,
+          tap_after_drop,
+          cap0_after_drop,
+          JUDGED_OUTPUTS
+      );
 
     if (tap_under != 0 || cap0_under != 0)
-      $fatal(1, "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each under %.1f dB", what,
-             tap_under, cap0_under, JUDGED_OUTPUTS, mer_min_db);
+      $fatal(
+          1,
+          "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each under %.1f dB",
+          what,
+          tap_under,
+          cap0_under,
+          JUDGED_OUTPUTS,
+          mer_min_db
+      );
     check_outputs(drops, what);
     env.finish();
   endtask
@@ -285,10 +309,10 @@ class far_echo_slip_test extends far_echo_drop_test;
     stored_epochs(epoch_of);
     foreach (board.items[i]) begin
       bit lone = alone_in_epoch(i, epoch_of);
+      int step = tag_step(i);
       alone += int'(lone);
-      $display("%s: tag %0d, step %0d, %s, sent symbol %0d at %.2f dB", what, tag_of(i),
-               tag_step(i), lone ? "alone in its epoch" : "shares its epoch", out_record[i],
-               out_mer[i]);
+      $display("%s: tag %0d, step %0d, %s, sent symbol %0d at %.2f dB", what, tag_of(i), step,
+               lone ? "alone in its epoch" : "shares its epoch", out_record[i], out_mer[i]);
     end
     $display("%s: %0d outputs alone in their epoch", what, alone);
 
