@@ -1,20 +1,12 @@
 // Dropped windows behind an echo beyond the own-pilot reach, on the tap path and at TAP_CAP 0
 
-// The receiver locks at 2K 1/8, 16-QAM and 30 dB SNR on paths of 0.9 and
-// 0.45, the echo 155 or 205 samples late with a drawn phase, while the input
-// comes at a sample every 12 cycles into an output that is always ready. Then
-// the input drops to 10 Msps and the output takes one carrier in 141 cycles,
-// so about every other window is dropped. We let 3 symbols leave and judge the
-// next 8 on the tap path, write TAP_CAP 0 and judge 8 more, counted from the
-// first output symbol that copies the new cap. Both paths lie beyond N/24 of
-// any centre, so a kept symbol estimated from its own pilots alone sees them at
-// their aliases. Every output is judged as in the other datapath tests.
+// Both paths lie beyond N/24 of any centre, so a kept symbol estimated from
+// its own pilots alone sees them at their aliases. EST_CTRL is shadowed, so the
+// TAP_CAP 0 outputs are counted from the first output symbol that copies it.
 class far_echo_drop_test extends tap_drop_test;
   localparam int SETTLE_OUTPUTS = 3;
   localparam int JUDGED_OUTPUTS = 8;
   localparam int COPY_WAIT_OUTPUTS = 12;
-
-  int delay;
 
   // Output index of the first judged symbol of each phase, and the cycle of the EST_CTRL write
   int tap_first = -1;
@@ -26,7 +18,6 @@ class far_echo_drop_test extends tap_drop_test;
 
   function new(vb_env env, string test_name, int delay);
     super.new(env, test_name, 1'b1, 1'b0);
-    this.delay = delay;
     salt = delay;
     guard = GUARD_1_8;
     echo_delay = delay;
@@ -41,12 +32,14 @@ class far_echo_drop_test extends tap_drop_test;
   // so that both paths stay on the sample grid. Between samples each path
   // spreads over more taps than TAP_CAP 8 holds.
   virtual function void shape_signal();
+    real cross_re;
+    real cross_im;
     super.shape_signal();
     channel.retune(0, 0, 0);
-    $display("signal: echo phase %.1f degrees against the main path", $atan2(
-             channel.gain_im[1] * channel.gain_re[0] - channel.gain_re[1] * channel.gain_im[0],
-             channel.gain_re[1] * channel.gain_re[0] + channel.gain_im[1] * channel.gain_im[0]) *
-             180.0 / PI);
+    cross_re = channel.gain_re[1] * channel.gain_re[0] + channel.gain_im[1] * channel.gain_im[0];
+    cross_im = channel.gain_im[1] * channel.gain_re[0] - channel.gain_re[1] * channel.gain_im[0];
+    $display("signal: echo at %.1f degrees to the main path", $atan2(cross_im, cross_re)
+             * 180.0 / PI);
   endfunction
 
   task watch_lock();
@@ -106,8 +99,12 @@ class far_echo_drop_test extends tap_drop_test;
   task run_until_copy(string what);
     while (copy_index < 0) begin
       if (board.items.size() > tap_first + JUDGED_OUTPUTS + COPY_WAIT_OUTPUTS)
-        $fatal(1, "%s: no output symbol copied TAP_CAP 0 within %0d outputs of the write", what,
-               COPY_WAIT_OUTPUTS);
+        $fatal(
+            1,
+            "%s: no output symbol copied TAP_CAP 0 within %0d outputs of the write",
+            what,
+            COPY_WAIT_OUTPUTS
+        );
       poll_step(what);
       copy_index = find_copy();
     end
@@ -121,8 +118,13 @@ class far_echo_drop_test extends tap_drop_test;
       vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
       if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted) continue;
       if (int'(job.desc.tag) >= copy_tag)
-        $fatal(1, "%s: tap job for tag %0d after tag %0d copied TAP_CAP 0", what, job.desc.tag,
-               copy_tag);
+        $fatal(
+            1,
+            "%s: tap job for tag %0d after tag %0d copied TAP_CAP 0",
+            what,
+            job.desc.tag,
+            copy_tag
+        );
       if (job.start_cycle < cap0_write_cycle) begin
         earlier++;
         if (job.tap_cap != tap_cap)
@@ -136,8 +138,8 @@ class far_echo_drop_test extends tap_drop_test;
   // One phase of judged outputs: a line for each, then MER, gaps and epochs
   function void judge_phase(string what, string phase, int first, ref int epoch_of[int],
                             output int under, output int after_drop);
-    int missed = 0;
-    int alone = 0;
+    int  missed = 0;
+    int  alone = 0;
     real low = 1000.0;
     real high = -1000.0;
     under = 0;
@@ -156,8 +158,8 @@ class far_echo_drop_test extends tap_drop_test;
     end
     $display(
         "%s: %s, %0d outputs from tag %0d: %.2f to %.2f dB, %0d under %.1f dB, %0d after a dropped window, %0d windows dropped between them, %0d alone in their epoch",
-        what, phase, JUDGED_OUTPUTS, tag_of(first), low, high, under, mer_min_db, after_drop, missed,
-        alone);
+        what, phase, JUDGED_OUTPUTS, tag_of(first), low, high, under, mer_min_db, after_drop,
+        missed, alone);
   endfunction
 
   virtual task body();
@@ -210,6 +212,17 @@ class far_echo_drop_test extends tap_drop_test;
     run_until_outputs(cap0_first + JUDGED_OUTPUTS, what);
     env.read(REG_CNT_DROP, value);
     $display("%s: CNT_DROP %0d after the TAP_CAP 0 outputs", what, value);
+
+    // Back to the first rate with the output always ready. Symbols kept after
+    // the last drop are still in the data delay when two more have left, so we
+    // wait for six more to put every drop between two outputs.
+    rate_num = 1;
+    rate_den = 12;
+    env.ddc.set_rate(rate_num, rate_den);
+    env.monitor.ready_period = 0;
+    run_until_outputs(board.items.size() + 2, what);
+    drops_allowed = 1'b0;
+    run_until_outputs(board.items.size() + 6, what);
     settle();
 
     stored_epochs(epoch_of);
@@ -224,22 +237,104 @@ class far_echo_drop_test extends tap_drop_test;
 
     // Most kept symbols follow a drop when about every other window is dropped
     if (2 * tap_after_drop < JUDGED_OUTPUTS || 2 * cap0_after_drop < JUDGED_OUTPUTS)
-      $fatal(1, "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each follow a dropped window",
-             what, tap_after_drop, cap0_after_drop, JUDGED_OUTPUTS);
+      $fatal(
+          1,
+          "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each follow a dropped window",
+          what,
+          tap_after_drop,
+          cap0_after_drop,
+          JUDGED_OUTPUTS
+      );
 
     if (tap_under != 0 || cap0_under != 0)
-      $fatal(1, "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each under %.1f dB", what,
-             tap_under, cap0_under, JUDGED_OUTPUTS, mer_min_db);
+      $fatal(
+          1,
+          "%s: %0d tap-path and %0d TAP_CAP 0 outputs of %0d each under %.1f dB",
+          what,
+          tap_under,
+          cap0_under,
+          JUDGED_OUTPUTS,
+          mer_min_db
+      );
     check_outputs(drops, what);
+    env.finish();
+  endtask
+endclass
+
+// The same channel on the tap path with symbols 22 and 24 of the run lost
+// upstream. A slip ends the epoch under any drop rule, so received symbol 23
+// is alone in its epoch and has no whole grid.
+class far_echo_slip_test extends far_echo_drop_test;
+  localparam int SLIP_AT = 22;
+  localparam int AFTER_SLIPS = 6;
+
+  function new(vb_env env, string test_name, int delay);
+    super.new(env, test_name, delay);
+    dropped.push_back(SLIP_AT);
+    dropped.push_back(SLIP_AT + 2);
+    signal_symbols = 40;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2304.0 * real'(rate_den));
+  endfunction
+
+  virtual function bit enough();
+    analyse();
+    foreach (out_record[i]) if (out_record[i] >= SLIP_AT + 2 + AFTER_SLIPS) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] ctrl;
+    int epoch_of[int];
+    int drops;
+    int alone = 0;
+
+    build_signal();
+    check_comparison();
+    env.reset($urandom_range(1, 12));
+    @(posedge env.vif.clk);
+    env.expect_reg(REG_ID, ID_VALUE, "ID after reset");
+    load_tables();
+    load_estimator();
+    start_watch();
+    watch_lock();
+    env.monitor.ready_percent = 100;
+    ctrl = ctrl_value();
+    ctrl[11:10] = CONST_16QAM;
+    enable(ctrl);
+    start_signal();
+    run_until_enough(what);
+    settle();
+
+    stored_epochs(epoch_of);
+    foreach (board.items[i]) begin
+      bit lone = alone_in_epoch(i, epoch_of);
+      int step = tag_step(i);
+      alone += int'(lone);
+      $display("%s: tag %0d, step %0d, %s, sent symbol %0d at %.2f dB", what, tag_of(i), step,
+               lone ? "alone in its epoch" : "shares its epoch", out_record[i], out_mer[i]);
+    end
+    $display("%s: %0d outputs alone in their epoch", what, alone);
+
+    check_counters(2, what, drops);
+    if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
+    if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
+    if (alone == 0) $fatal(1, "%s: no output symbol was alone in its epoch", what);
+    check_outputs(0, what);
     env.finish();
   endtask
 endclass
 
 function automatic vb_test create_far_echo_drop_test(string name, vb_env env);
   far_echo_drop_test test;
+  far_echo_slip_test slip;
   case (name)
     "far_echo_drop_205_2k": test = new(env, name, 205);
     "far_echo_drop_155_2k": test = new(env, name, 155);
+    "far_echo_slip_205_2k": begin
+      slip = new(env, name, 205);
+      return slip;
+    end
     default: return null;
   endcase
   return test;
