@@ -5,8 +5,8 @@
 // windows. tap_drop_slow_out_2k feeds 10 Msps and takes one output carrier
 // every 141 cycles, so about every other window finds no free half.
 // tap_drop_fast_in_2k feeds one sample every 5.2 cycles into an output that is
-// always ready. Kept symbols are then often alone in their epoch, and at least
-// one output symbol must be. tap_drop_fast_in_1d_2k runs the fast input in
+// always ready. Dropped windows keep the epoch, so at least one output symbol
+// must follow a drop inside its epoch. tap_drop_fast_in_1d_2k runs the fast input in
 // one-dimensional mode and tap_drop_fast_in_2k_2b on two branches, the second
 // with its own paths. The first rate then returns, and no window may drop once
 // two more symbols have left. Every output is judged as in the other datapath
@@ -61,6 +61,7 @@ class tap_drop_test extends tap_echo_test;
     channel.gain_re[1] *= scale;
     channel.gain_im[1] *= scale;
     tx.constellation = CONST_16QAM;
+    tx.configure();
   endfunction
 
   virtual task load_estimator();
@@ -69,10 +70,11 @@ class tap_drop_test extends tap_echo_test;
     env.write(REG_LSE_THRESH, DROP_LSE_THRESH);
   endtask
 
-  // Stored symbols of each epoch by tag, from the pilot-store jobs of branch 0
-  function int lone_outputs();
+  // Outputs whose stored predecessor, a dropped window or more back, has the
+  // same epoch, from the pilot-store jobs of branch 0
+  function int bridged_outputs();
     int epoch_of[int];
-    int lone = 0;
+    int bridged = 0;
     foreach (vb_model_pkg::vb_probes::jobs[n]) begin
       vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
       if (job.kind == vb_model_pkg::JOB_STORE && !job.aborted && model.branch(job.path) == 0)
@@ -80,13 +82,11 @@ class tap_drop_test extends tap_echo_test;
     end
     foreach (board.items[i]) begin
       int tag = tag_of(i);
-      int mates = 0;
-      if (!epoch_of.exists(tag)) continue;
-      for (int t = tag - 3; t <= tag + 3; t++)
-      if (t != tag && epoch_of.exists(t) && epoch_of[t] == epoch_of[tag]) mates++;
-      if (mates == 0) lone++;
+      int before = tag;
+      if (!epoch_of.exists(tag) || !epoch_of.prev(before)) continue;
+      if (before < tag - 1 && epoch_of[before] == epoch_of[tag]) bridged++;
     end
-    return lone;
+    return bridged;
   endfunction
 
   virtual task body();
@@ -94,7 +94,7 @@ class tap_drop_test extends tap_echo_test;
     logic [31:0] ctrl;
     logic [31:0] value;
     int drops;
-    int lone;
+    int bridged;
     int locked_num = rate_num;
     int locked_den = rate_den;
 
@@ -137,9 +137,9 @@ class tap_drop_test extends tap_echo_test;
     settle();
 
     check_counters(0, what, drops);
-    lone = lone_outputs();
-    $display("%s: %0d output symbols were alone in their epoch", what, lone);
-    if (lone == 0) $fatal(1, "%s: no output symbol was alone in its epoch", what);
+    bridged = bridged_outputs();
+    $display("%s: %0d output symbols follow a dropped window in their epoch", what, bridged);
+    if (bridged == 0) $fatal(1, "%s: no output symbol follows a drop inside its epoch", what);
     check_outputs(drops, what);
     env.finish();
   endtask
