@@ -128,8 +128,10 @@ each branch by its signal, and none of these sums can overflow.
   numbering") and ``pe`` must differ from it. In acquisition ``y`` is the
   class with the least energy.
 * On a refused symbol in ``TRACK``, ``p`` is ``x`` and clear when ``x`` has
-  the largest ratio (``pc`` is ``x``, without the coherent compares). Otherwise ``p`` stays ``pe`` and is not clear, so the
-  symbol is no slip and counts as bad for lock. In acquisition the phase of
+  the largest ratio (``pc`` is ``x``, without the coherent compares).
+  Otherwise ``p`` stays ``pe`` and is not clear, so the symbol is no slip.
+  It counts as bad for lock but leaves the good run as it is (see "Lock").
+  In acquisition the phase of
   a refused symbol is not taken, and ``PHASE`` waits for the next one.
 * The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
   ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
@@ -814,14 +816,29 @@ Lock
 ----
 
 Lock is judged on tracked symbols only. A good symbol (see above) that is
-not a mismatch without a clear phase counts up a
-run of good symbols and resets the run of bad ones, and lock is set when the
-good run reaches ``LOCK_SYMBOLS``. A bad symbol resets the good run, and when
-the bad run reaches ``LOSS_SYMBOLS`` (0 acts as 1) acquisition restarts. The
-restart pulses ``o_flush`` and ``o_gisync_restart``, raises ``o_lock_loss`` if
+not a mismatch without a clear phase counts up a run of good symbols and
+resets the run of bad ones, and lock is set when the good run reaches
+``LOCK_SYMBOLS``. Every other symbol counts up the bad run and resets the
+good run. The one exception is a good symbol whose phase was refused and
+not kept (see "Measurement reduction"), which counts up the bad run but
+leaves the good run as it is. When the bad run reaches ``LOSS_SYMBOLS`` (0
+acts as 1) acquisition restarts. The restart pulses ``o_flush`` and ``o_gisync_restart``, raises ``o_lock_loss`` if
 lock was set, acknowledges the symbol with keep low, disarms the window
 timing, clears both loops and the TPS state and returns to ``DETECT``. Lock
 stays set until a restart or ``COLD``.
+
+We hold the good run on a refused phase because of echoes at exactly N/12
+near antiphase. Behind such an echo the sent class lies in the notch on one
+symbol in four, and most of those symbols are refused, so four good symbols
+in a row would come late or only by chance. A run of refusals still ends in
+a lock loss, and a slip that is never found is therefore not hidden. For
+example, in 2K with QPSK behind a 0 dB echo exactly 2,048/12 samples late
+with one class at antiphase, at 10 dB SNR, lock came after a median of 12
+and at worst 32 tracked symbols when a refusal reset the good run, and in
+one of 40 draws not within 60. With the hold it came after a median of 5 and
+at worst 6. The check (``make test-py_phase_tracking``) requires lock within
+8 tracked symbols at ``LOCK_SYMBOLS`` 4 behind echoes of 0, -0.5 and -1.2 dB
+at antiphase and 5 and 10 degrees from it, at 10, 20 and 30 dB SNR.
 
 Lock ratio
 ~~~~~~~~~~

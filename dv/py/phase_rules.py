@@ -66,12 +66,19 @@ def coherent_rule(energy, correlation):
 
 
 def tracking_rule(energy, correlation, expected):
-    """Phase and clear flag of the loops in tracking, against the expected class of each symbol.
+    """Phase and clear flag of the loops in tracking, against the expected class of each symbol."""
+    phase, clear, _ = tracking_decision(energy, correlation, expected)
+    return phase, clear
+
+
+def tracking_decision(energy, correlation, expected):
+    """Phase, clear flag and refusal of the loops in tracking.
 
     An energy winner other than the expected class with at least REFUSE_FACTOR
     times its energy is refused, because the pilot boost alone cannot give such
     a gap. A refused symbol keeps the expected class when that class has the
-    largest ratio Q/E, and is left not clear otherwise.
+    largest ratio Q/E, and is left not clear otherwise. The third value marks
+    the refused symbols that were not kept.
     """
     phase, clear, coherent = coherent_rule(energy, correlation)
     strength = magnitude(correlation)
@@ -84,7 +91,23 @@ def tracking_rule(energy, correlation, expected):
     keep = refused & (winner == expected)
     phase = np.where(keep, expected, phase)
     clear = np.where(refused, keep, clear)
-    return phase, clear
+    return phase, clear, refused & ~keep
+
+
+def lock_symbol(bad, refused, lock_symbols, hold=True):
+    """Tracked symbols until lock (0 if never) for per-symbol bad and refused flags.
+
+    A good symbol counts up the good run and a bad one resets it. With hold,
+    a refused symbol leaves the good run where it is, as the loops do.
+    """
+    run = 0
+    for index, (symbol_bad, symbol_refused) in enumerate(zip(bad, refused)):
+        if symbol_bad and symbol_refused and hold:
+            continue
+        run = 0 if symbol_bad else run + 1
+        if run >= lock_symbols:
+            return index + 1
+    return 0
 
 
 def acquisition_rule(energy, correlation):

@@ -7,7 +7,9 @@ loops refuse an energy winner that holds four times the energy of the
 expected class in tracking, or of the weakest class in acquisition, where the
 phase is then taken from a later symbol. A real slip must still be found on
 the first symbol after it, so we count that too, with the rule of the loops
-before and after the refusal on the same received symbols.
+before and after the refusal on the same received symbols. Behind such an
+echo near antiphase one symbol in four is refused, and lock must still set
+soon after tracking starts.
 """
 
 import sys
@@ -33,6 +35,15 @@ DOPPLER_HZ = 100.0
 
 # A slip by one is a dropped symbol, by three an inserted one
 SLIP_STEPS = (1, 2, 3)
+
+# Lock behind an echo exactly N/12 late whose phase puts class 0 at or near antiphase
+LOCK_SYMBOLS = 4
+LOCK_WITHIN = LOCK_SYMBOLS + 4
+NOTCH_DBS = (0.0, -0.5, -1.2)
+NOTCH_DEGREES = (180.0, 175.0, 170.0)
+NOTCH_SNRS = (10.0, 20.0, 30.0)
+NOTCH_DRAWS = 40
+NOTCH_SYMBOLS = 60
 
 
 class Count:
@@ -147,6 +158,40 @@ def dense_symbols(rng, name):
     return label, np.concatenate(energies), np.concatenate(correlations), np.concatenate(sents)
 
 
+def notch_lock(rng, source, echo_db, degrees, snr_db):
+    """Tracked symbols until lock per draw, refused symbols holding the good run and resetting it.
+
+    Every draw starts tracking on a random pilot phase with the right expected
+    phase, behind a fixed echo, and the lock ratio passes on every symbol.
+    """
+    held, reset = [], []
+    false_slips = refused_count = 0
+    size = dvbt.FFT_SIZE["2k"]
+    sigma = np.sqrt(10.0 ** (-snr_db / 10.0) / 2.0)
+    channel = echo_channel(source.count, size, size / 12, echo_db, np.full(1, degrees))
+    for _ in range(NOTCH_DRAWS):
+        sent = (rng.integers(0, 4) + np.arange(NOTCH_SYMBOLS)) % 4
+        carriers = source.symbols(rng, sent) * channel
+        noise = rng.standard_normal(carriers.shape) + 1j * rng.standard_normal(carriers.shape)
+        energy, correlation = phase_rules.measure(carriers + sigma * noise, source.reference)
+        phase, clear, refused = phase_rules.tracking_decision(energy, correlation, sent)
+        bad = (phase != sent) & ~clear
+        false_slips += int(np.sum((phase != sent) & clear))
+        refused_count += int(np.sum(refused))
+        held.append(phase_rules.lock_symbol(bad, refused, LOCK_SYMBOLS))
+        reset.append(phase_rules.lock_symbol(bad, refused, LOCK_SYMBOLS, hold=False))
+    return np.array(held), np.array(reset), false_slips, refused_count
+
+
+def lock_figures(symbols):
+    locked = symbols[symbols > 0]
+    never = symbols.size - locked.size
+    if locked.size == 0:
+        return f"never within {NOTCH_SYMBOLS} in all {symbols.size}"
+    return (f"median {np.median(locked):.0f}, 90% within {np.percentile(locked, 90):.0f}, "
+            f"at worst {locked.max()}, never within {NOTCH_SYMBOLS} in {never}")
+
+
 def counted(sums):
     count = Count()
     count.add(*sums)
@@ -222,6 +267,28 @@ def main():
     for name in DENSE_CHANNELS:
         label, *sums = dense_symbols(rng, name)
         report(f"{label}, {SNR_DB:.0f} dB SNR", counted(sums), False)
+
+    # Lock behind a notch, with the refused symbols holding the good run and, as
+    # before, resetting it
+    slow_before = 0
+    for echo_db in NOTCH_DBS:
+        for snr_db in NOTCH_SNRS:
+            for degrees in NOTCH_DEGREES:
+                held, reset, false_slips, refused = notch_lock(rng, qpsk, echo_db, degrees, snr_db)
+                label = (f"2k QPSK lock, echo {echo_db} dB exactly N/12 late at {degrees:.0f} degrees, "
+                         f"{snr_db:.0f} dB SNR")
+                print(f"{label}: tracked symbols to lock {lock_figures(held)} (refusals resetting the run: "
+                      f"{lock_figures(reset)}), {refused} refused and {false_slips} false slips "
+                      f"in {NOTCH_DRAWS * NOTCH_SYMBOLS} symbols")
+                late = np.sum((held == 0) | (held > LOCK_WITHIN))
+                if late:
+                    failures.append(f"{label}: lock later than {LOCK_WITHIN} tracked symbols in {late} "
+                                    f"of {NOTCH_DRAWS} draws")
+                if false_slips:
+                    failures.append(f"{label}: {false_slips} false slips")
+                slow_before += int(np.sum((reset == 0) | (reset > LOCK_WITHIN)))
+    if not slow_before:
+        failures.append("refusals resetting the good run never delay lock, so the lock case misses the fault")
 
     print(f"CPU time {time.process_time() - started:.0f} s")
     for failure in failures:

@@ -591,8 +591,13 @@ module vb_loops
                 lock_nxt = 1'b1;
               end
             end else begin
-              good_run_nxt = '0;
-              bad_run_nxt  = (bad_run_r == COUNT_MAX) ? COUNT_MAX : bad_run_r + 1'b1;
+              // A refused phase holds the good run. Behind a notch at N/12 about one
+              // symbol in four is refused, and lock would wait for a lucky run.
+              // Refusals still count up the bad run towards a lock loss.
+              if (!(good && phase_refused)) begin
+                good_run_nxt = '0;
+              end
+              bad_run_nxt = (bad_run_r == COUNT_MAX) ? COUNT_MAX : bad_run_r + 1'b1;
               if (bad_run_nxt >= i_loss_symbols) begin
                 lock_loss_nxt = lock_r;
                 restart_nxt = 1'b1;

@@ -222,6 +222,9 @@ module tb_loops;
   bit echo_now;
   bit echo_acquire;
   int fade_requests;
+  int notch_requests;
+  int notch_every;
+  bit notch_doubt;
   int fade_acquire;
   int fade_seen;
   int fade_doubts;
@@ -427,10 +430,20 @@ module tb_loops;
     // must be refused. In tracking the sent class is kept where its ratio is
     // the largest, and the symbol is bad otherwise. Acquisition must wait for
     // a phase that is not refused.
+    // Behind an echo at exactly N/12 near antiphase the sent class lies in the
+    // notch on one symbol of every notch_every, which is refused
+    notch_doubt = 0;
+    if (tracking && !quality_low && !narrow_now && !echo_now && notch_requests > 0) begin
+      notch_requests--;
+      notch_doubt = (notch_requests % notch_every == notch_every / 2);
+    end
     fade_now = !quality_low && !narrow_now && !echo_now &&
-        ((tracking && fade_requests > 0) || (!tracking && fade_acquire > 0 && residual == 0));
+        (notch_doubt || (tracking && fade_requests > 0) ||
+         (!tracking && fade_acquire > 0 && residual == 0));
     fade_doubt = 0;
-    if (fade_now && tracking) begin
+    if (notch_doubt) begin
+      fade_doubt = 1;
+    end else if (fade_now && tracking) begin
       fade_requests--;
       fade_doubt = (fade_requests % 2 == 1);
     end else if (fade_now) begin
@@ -534,9 +547,13 @@ module tb_loops;
           share = uniform(0.15, 0.18);
           coherent_angle = common_angle;
         end else if (!dead && coherent_mode == 5 && p == (decoy + 1) % 4 && p != phase) begin
+          // The rival lines up across branches too, or two branches can cancel it
+          // and leave the sent class with the largest ratio
           share = 0.25;
+          coherent_angle = common_angle;
         end else if (!dead && coherent_mode == 5 && p == (decoy + 2) % 4 && (decoy + 1) % 4 == phase) begin
           share = 0.25;
+          coherent_angle = common_angle;
         end else if (coherent_mode == 2) begin
           share = uniform(0.0, 0.01);
         end else begin
@@ -938,7 +955,8 @@ module tb_loops;
           bad_run = 0;
           if (good_run >= LOCK_SYMBOLS) lock_model = 1;
         end else begin
-          good_run = 0;
+          // A refused phase holds the good run and still counts as bad
+          if (!(fade_doubt && |pass_now)) good_run = 0;
           bad_run++;
         end
         if (flush_seen != (bad_run >= LOSS_SYMBOLS)) begin
@@ -1254,6 +1272,9 @@ module tb_loops;
     echo_acquire = 0;
     fade_requests = 0;
     fade_acquire = 0;
+    notch_requests = 0;
+    notch_every = 4;
+    notch_doubt = 0;
     fade_seen = 0;
     fade_doubts = 0;
     fade_now = 0;
@@ -1390,8 +1411,15 @@ module tb_loops;
     tracking = 0;
     model_sync = 0;
     recent_valid = '0;
+
+    // Its first 16 tracked symbols have one refused phase in every four, so
+    // no four good symbols come in a row
+    notch_every = 4;
+    notch_requests = 16;
     acquire(2 * SYMBOLS_PER_FRAME * 3 - 10, 0, 3);
-    wait_kept(150);
+    wait_kept(16);
+    if (!lock) $fatal(1, "no lock behind a notch on every fourth symbol");
+    wait_kept(134);
 
     // Reset in tracking, run held high, then a third acquisition with a 1/8 guard
     wait_cycles($urandom_range(3000, 100));
@@ -1408,6 +1436,8 @@ module tb_loops;
     good_run = 0;
     bad_run = 0;
     clean_from = 0;
+    // The raw window count restarts, so the old slip's raw tag comes round again
+    slip_raw = -1;
     rst_n <= 1'b1;
     @(posedge clk);
     @(posedge clk);
@@ -1423,11 +1453,26 @@ module tb_loops;
     if (echo_seen < 12) $fatal(1, "acquisition behind an echo not reached");
     wait_kept(90);
 
-    // Second lock loss, then 8K with a 1/16 guard, sync on the inverted word
-    quality_low = 1;
+    // Refused phases in a row, as after a slip that is never found, end in a
+    // lock loss
+    if (!lock) $fatal(1, "no lock before the refused run");
+    notch_every = 1;
+    notch_requests = LOSS_SYMBOLS;
     wait_state(ACQ_DETECT, LOSS_SYMBOLS + 4);
     wait_cycles(4);
     if (losses_seen != 2) $fatal(1, "lock loss event count %0d", losses_seen);
+    if (notch_requests != 0) $fatal(1, "lock lost with %0d refused symbols left", notch_requests);
+    tracking = 0;
+    model_sync = 0;
+    recent_valid = '0;
+    acquire(2 * SYMBOLS_PER_FRAME * 9 - 4, 0, 2);
+    wait_kept(40);
+
+    // Third lock loss, then 8K with a 1/16 guard, sync on the inverted word
+    quality_low = 1;
+    wait_state(ACQ_DETECT, LOSS_SYMBOLS + 4);
+    wait_cycles(4);
+    if (losses_seen != 3) $fatal(1, "lock loss event count %0d", losses_seen);
     quality_low = 0;
     tracking = 0;
     model_sync = 0;
