@@ -24,19 +24,29 @@ class phase_echo_low_snr_test extends path_test;
   // whenever it is the sent class its pilots lie 19 dB under the mean channel
   // power. With the notch between two classes (45 or 135 degrees) no class
   // falls that deep.
-  localparam real ECHO_DB = -1.4;
   localparam real ECHO_DEGREES = 180.0;
   localparam int OUTPUTS = 26;
   localparam int ECHO_WHOLE = 171;
   localparam real ECHO_LEAD = 1.0 / 3.0;
   localparam real ALLOWANCE_DB = 6.0;
 
+  real echo_db = -1.4;
   real echo_gain_re;
   real echo_gain_im;
   real main_gain_re;
   real main_gain_im;
   real weight[];
   longint lock_falls = 0;
+
+  // Acquisition as seen through STATUS, in samples accepted at the input
+  localparam int STATE_DETECT = 1;
+  localparam int STATE_TRACK = 6;
+  longint detect_accepted = -1;
+  longint track_accepted = -1;
+  int restarts = 0;
+
+  // Bound on input symbols from detection to lock, 0 where lock time is only reported
+  int lock_bound = 0;
 
   // Per output symbol
   int matched[$];
@@ -54,17 +64,23 @@ class phase_echo_low_snr_test extends path_test;
     cycle_limit = longint'(real'(signal_symbols + 6) * 2304.0 * real'(rate_den));
   endfunction
 
+  virtual function string test_name();
+    return "phase_echo_low_snr_2k";
+  endfunction
+
   virtual function string name();
     return $sformatf(
-        "phase_echo_low_snr_2k: 2K 1/8 QPSK at 10 dB, echo %.2f dB at N/12 at %.0f degrees",
-        ECHO_DB,
+        "%s: 2K 1/8 QPSK at %.0f dB, echo %.2f dB at N/12 at %.0f degrees",
+        test_name(),
+        real'(snr_centi) / 100.0,
+        echo_db,
         ECHO_DEGREES
     );
   endfunction
 
   // One main path on the grid, total power one with the echo, no offsets
   virtual function void shape_signal();
-    real amplitude = 10.0 ** (ECHO_DB / 20.0);
+    real amplitude = 10.0 ** (echo_db / 20.0);
     real scale = 1.0 / $sqrt(1.0 + amplitude * amplitude);
     real main_angle = $atan2(channel.gain_im[0], channel.gain_re[0]);
     real echo_angle;
@@ -136,7 +152,7 @@ class phase_echo_low_snr_test extends path_test;
     foreach (codes[n]) env.ddc.queued[0].push_back(codes[n]);
     $display(
         "signal: echo %.2f dB at %0d - 1/3 samples, %.0f degrees against the main path at carrier 0, %0d ADC clips",
-        ECHO_DB, ECHO_WHOLE, ECHO_DEGREES, channel.clip_count);
+        echo_db, ECHO_WHOLE, ECHO_DEGREES, channel.clip_count);
   endfunction
 
   // Channel-weighted MER of an output against sent record s, and the share
@@ -207,6 +223,29 @@ class phase_echo_low_snr_test extends path_test;
     join_none
   endtask
 
+  // Detection, start of tracking and restarts from STATUS until lock, while
+  // start_watch takes the lock edge itself from o_lock
+  task follow_acquisition();
+    logic [31:0] status;
+    int state;
+    int last_state = 0;
+    while (lock_cycle < 0 && signal_left()) begin
+      env.read(REG_STATUS, status);
+      state = int'(status[11:9]);
+      if (state > STATE_DETECT && detect_accepted < 0) detect_accepted = env.ddc.accepted;
+      if (state == STATE_TRACK && track_accepted < 0) track_accepted = env.ddc.accepted;
+      if (state == STATE_DETECT && last_state > STATE_DETECT) restarts++;
+      last_state = state;
+      env.cycles(128);
+    end
+  endtask
+
+  // Input symbols from detection to lock, or -1 without lock
+  function real lock_symbols_taken();
+    if (lock_cycle < 0 || detect_accepted < 0) return -1.0;
+    return real'(lock_accepted - detect_accepted) / real'(period_samples);
+  endfunction
+
   virtual task body();
     string what = name();
     logic [31:0] ctrl;
@@ -228,6 +267,7 @@ class phase_echo_low_snr_test extends path_test;
     ctrl[11:10] = CONST_QPSK;
     enable(ctrl);
     start_signal();
+    follow_acquisition();
     run_until_enough(what);
     settle();
     analyse();
@@ -251,6 +291,12 @@ class phase_echo_low_snr_test extends path_test;
         "%s: %0d outputs, %0d slips counted, %0d outputs under the bound (lowest %.2f dB), %0d out of step, %0d lock falls",
         what, board.items.size(), slips, low, lowest, off_step, lock_falls);
 
+    if (track_accepted >= 0 && detect_accepted >= 0)
+      $display(
+          "%s: detection after %.2f input symbols, tracking %.2f and lock %.2f input symbols after detection (bound %0d), %0d restarts",
+          what, real'(detect_accepted) / real'(period_samples),
+          real'(track_accepted - detect_accepted) / real'(period_samples), lock_symbols_taken(),
+          lock_bound, restarts);
     check_model(what);
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
@@ -282,15 +328,60 @@ class phase_echo_low_snr_test extends path_test;
             matched[i]
         );
     end
+    if (lock_bound > 0) begin
+      if (lock_symbols_taken() < 0.0)
+        $fatal(1, "%s: no lock in %0d input symbols", what, env.ddc.accepted / period_samples);
+      if (lock_symbols_taken() > real'(lock_bound))
+        $fatal(1, "%s: lock %.2f input symbols after detection, bound %0d", what,
+               lock_symbols_taken(), lock_bound);
+    end
     if (board.items.size() < OUTPUTS)
       $fatal(1, "%s: %0d outputs, %0d wanted", what, board.items.size(), OUTPUTS);
     env.finish();
   endtask
 endclass
 
+// The same channel with an echo as strong as the main path, so the class of
+// carrier 0 gets no pilot power at all, at the lowest and highest specified SNR
+class phase_echo_notch_lock_test extends phase_echo_low_snr_test;
+  // Lock bound in input symbols after detection, from the loops chapter:
+  // one symbol until the first window after detection, eight windows until
+  // tracking, one more when the phase of the offset symbol is refused (the
+  // next class lies outside the notch), LOCK_SYMBOLS at reset, and two
+  // notch symbols among those, since every fourth tracked symbol carries the
+  // notch class and has no phase of its own to count. One symbol of margin
+  // covers the measurement and ack after the last window.
+  localparam int LOCK_SYMBOLS = 4;
+  localparam int NOTCH_SYMBOLS = 2;
+  localparam int MARGIN_SYMBOLS = 1;
+
+  function new(vb_env env, int snr_db);
+    super.new(env);
+    echo_db = 0.0;
+    snr_centi = 100 * snr_db;
+    mer_min_db = real'(snr_db) - ALLOWANCE_DB;
+    lock_bound = 1 + 8 + 1 + LOCK_SYMBOLS + NOTCH_SYMBOLS + MARGIN_SYMBOLS;
+  endfunction
+
+  virtual function string test_name();
+    return (snr_centi == 1000) ? "phase_echo_notch_lock_2k" : "phase_echo_notch_lock_30_2k";
+  endfunction
+endclass
+
 function automatic vb_test create_phase_echo_low_snr_test(string name, vb_env env);
   phase_echo_low_snr_test test;
-  if (name != "phase_echo_low_snr_2k") return null;
-  test = new(env);
+  phase_echo_notch_lock_test notch;
+  case (name)
+    "phase_echo_low_snr_2k": test = new(env);
+    "phase_echo_notch_lock_2k": begin
+      notch = new(env, 10);
+      test  = notch;
+    end
+    "phase_echo_notch_lock_30_2k": begin
+      notch = new(env, 30);
+      test  = notch;
+    end
+    default: return null;
+  endcase
   return test;
 endfunction
