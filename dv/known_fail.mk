@@ -188,11 +188,12 @@ KNOWN_FAIL += rand_2k_c_20_1d
 KNOWN_FAIL += fallback_1d_echo_2k
 
 # Behind a 0 dB echo at exactly N/12 with the class of carrier 0 in the notch,
-# phase_echo_notch_lock_2k (10 dB) counts no slip and matches the model, but
-# LOCK rises 33.80 input symbols after detection against a bound of 17,
-# because a notch symbol whose expected class lacks the largest ratio is bad
-# and resets the good run. phase_echo_notch_lock_30_2k locks in 9.80 but reads
-# 18.67 to 22.79 dB weighted against 24 dB. A NumPy probe (not kept) of cubic
-# interpolation on the noiseless third-carrier grid of this channel gives only
-# 24.15 dB, so the bound of SNR less 6 dB cannot be met here
+# both runs count no slip and match the model, but LOCK rises 25.8 to 37.8
+# input symbols after detection against a bound of 17 at seeds 1 to 3 (30 dB:
+# 9.8 at seed 1, 25.8 and 29.8 at seeds 2 and 3), because a notch symbol whose
+# expected class lacks the largest ratio is bad and resets the good run. At
+# 30 dB the outputs also read 17.1 to 22.8 dB weighted against 24 dB. A NumPy
+# probe (not kept) of cubic interpolation on the third-carrier grid of this
+# channel, without noise, gives 24.15 dB, so the bound of the SNR less 6 dB
+# is not met by that estimator here
 KNOWN_FAIL += phase_echo_notch_lock_2k phase_echo_notch_lock_30_2k
