@@ -190,8 +190,10 @@ KNOWN_FAIL += fallback_1d_echo_2k
 # Behind a 0 dB echo at exactly N/12 with the class of carrier 0 in the notch,
 # both runs count no slip and match the model, but LOCK rises 25.8 to 37.8
 # input symbols after detection against a bound of 17 at seeds 1 to 3 (30 dB:
-# 9.8 at seed 1, 25.8 and 29.8 at seeds 2 and 3), because a notch symbol whose
-# expected class lacks the largest ratio is bad and resets the good run. At
+# 9.8 at seed 1, 25.8 and 29.8 at seeds 2 and 3). Every tracked symbol passes
+# the lock ratio (3,892 to 4,301 at seed 1, 10 dB), so the good run is reset
+# by mismatches without a clear phase, which the phase rule gives on notch
+# symbols whose expected class lacks the largest ratio. At
 # 30 dB the outputs also read 17.1 to 22.8 dB weighted against 24 dB. A NumPy
 # probe (not kept) of cubic interpolation on the third-carrier grid of this
 # channel, without noise, gives 24.15 dB, so the bound of the SNR less 6 dB
