@@ -293,10 +293,11 @@ class phase_echo_low_snr_test extends path_test;
 
     if (track_accepted >= 0 && detect_accepted >= 0)
       $display(
-          "%s: detection after %.2f input symbols, tracking %.2f and lock %.2f input symbols after detection (bound %0d), %0d restarts",
+          "%s: detection after %.2f input symbols, tracking %.2f and lock %.2f input symbols after detection (%s), %0d restarts",
           what, real'(detect_accepted) / real'(period_samples),
           real'(track_accepted - detect_accepted) / real'(period_samples), lock_symbols_taken(),
-          lock_bound, restarts);
+          (lock_bound > 0) ? $sformatf("bound %0d", lock_bound) : "not judged", restarts);
+
     check_model(what);
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
