@@ -187,10 +187,12 @@ KNOWN_FAIL += rand_2k_c_20_1d
 # it passes (fallback_1d_echo_whole_2k, 24.78 dB lowest). Not traced further.
 KNOWN_FAIL += fallback_1d_echo_2k
 
-# Behind a 0 dB echo at exactly N/12 with the class of carrier 0 in the notch,
-# phase_echo_notch_lock_30_2k (30 dB) counts no slip, locks in time and matches
-# the model, but reads 18.67 to 22.79 dB weighted against 24 dB at seed 1. A
-# NumPy probe (not kept) of cubic interpolation on the noiseless third-carrier
-# grid of this channel gives only 24.15 dB, so the bound of the SNR less 6 dB
-# is not met by that estimator here
+# Behind a 0 dB echo at exactly N/12 at 30 dB SNR, phase_echo_notch_lock_30_2k
+# counts no slip, locks 9.8 to 10.8 input symbols after detection against a
+# bound of 17 and matches the model, but reads 17.1 to 22.8 dB weighted
+# against 24 dB at seeds 1 to 3. A NumPy probe (not kept) of cubic
+# interpolation on the third-carrier grid of this channel gives 24.15 dB
+# without noise and about 21.4 dB with the pilot noise of 30 dB, so the bound
+# of the SNR less 6 dB is not met by that estimator here. The RTL lies up to
+# 4 dB under the noisy probe, which was not traced
 KNOWN_FAIL += phase_echo_notch_lock_30_2k
