@@ -146,8 +146,9 @@ mode.
      - spectrum n
 
 With the tap cap at 0, steps 4 to 11 are skipped and H_interp is used
-directly. For a symbol whose epoch has fewer than four stored symbols around
-it, steps 4, 5 and 8 to 11 are skipped. The tap list of the last search then
+directly. For a symbol whose grid is not whole, because the symbols of its
+epoch around it do not yet carry all four pilot phases, steps 4, 5 and 8 to
+11 are skipped. The tap list of the last search then
 takes its values from the symbol's own pilots in step 6 and is transformed in
 step 7, and a branch without a list is interpolated from its own pilots alone
 (see the sequencer chapter). Without a decision-directed pass, steps 8 to 11
@@ -213,8 +214,7 @@ An epoch ends at acquisition, at a slip and at lock loss. Pilots of different
 epochs are never interpolated together, and a position without a partner in
 its epoch holds its nearest pilot. This covers the first three symbols after
 lock in two-dimensional mode. A window that the receiver drops itself does not
-end an epoch that has carried all four pilot phases, because the tags tell how
-many symbols are missing. The pilots
+end an epoch, because the tags tell how many symbols are missing. The pilots
 from before the gap then fill the pilot phases that the symbols after it lack,
 and the common phase and timing ramp that the extraction removes are carried
 across the gap by the differential angles of the first symbol after it.

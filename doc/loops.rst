@@ -196,18 +196,16 @@ is ``expected`` after the slip correction.
 
 A kept symbol follows a gap when it is the first kept symbol since tracking
 started, or when its tag is not the last kept tag plus one. It starts a new
-epoch when it is the first kept symbol since tracking started, when a slip was
-found in it, or when it follows a gap while the kept symbols of the current
-epoch have not yet carried all four pilot phases. A gap left by windows that
-the receiver dropped itself otherwise keeps the epoch, because the tags say
-exactly how many symbols are missing and the pilot store bridges such a gap
-(see the pilot-store chapter, section "Epochs"). The phase condition keeps
-the sequencer's whole-grid rule exact, since four stored symbols of one epoch
-then always have a pilot of the epoch at every grid position. We keep a 4-bit
-mask of the pilot phases of the epoch's kept symbols for it, cleared at every
-restart and stop. The epoch counter (4 bits) grows by one at every new epoch
-and at every restart, and the descriptor carries its value after the
-increment. The window descriptor's own epoch and
+epoch when it is the first kept symbol since tracking started or when a slip
+was found in it. A gap left by windows that the receiver dropped itself keeps
+the epoch, however young the epoch is, because the tags say exactly how many
+symbols are missing and the pilot store bridges such a gap (see the
+pilot-store chapter, section "Epochs"). An epoch that starts under sustained
+drops therefore collects its four pilot phases over the kept symbols that
+follow, and the sequencer decides from those phases whether a grid is whole
+(see the sequencer chapter, section "Whole grids"). The epoch counter (4 bits)
+grows by one at every new epoch and at every restart, and the descriptor
+carries its value after the increment. The window descriptor's own epoch and
 pilot phase are predictions and are replaced at the ack. ``win_offset``,
 ``mode`` and ``guard`` are passed on unchanged.
 

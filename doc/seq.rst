@@ -51,9 +51,9 @@ A half is owned from its grant until the transform of step 13 has read it
 the loops do not keep the symbol. The capture is complete when every branch
 has pulsed ``i_cap_done``. Captured halves enter the job list in grant order.
 
-The drop ends the epoch. ``vb_loops`` sees it as a jump in the raw window
-count of the next measured symbol, so ``o_drop`` itself only feeds the
-counter and the interrupt.
+``vb_loops`` sees the drop as a jump in the raw window count of the next
+measured symbol, and the kept symbols on both sides stay in one epoch.
+``o_drop`` itself only feeds the counter and the interrupt.
 
 ``o_fft_mode`` gives the size of every transform job and, because ``vb_fft``
 samples it with ``o_cap_start``, the length of every capture. While a symbol
@@ -256,9 +256,22 @@ Whole grids
 The grid search needs the third-carrier grid of the output symbol with all
 four pilot phases filled from its own epoch. The pilot store fills a
 position only from symbols of the target's epoch (see the pilot-store
-chapter), so the grid is whole when four consecutive stored symbols that
-include the output symbol share its epoch. In an epoch of one to three
-symbols the phases that no symbol of the epoch carries are sent invalid, and
+chapter). A phase is filled when a symbol of the epoch that carries it was
+stored before the output symbol, or when one is stored at most three tags
+after it, because a later writer further away passes only the earlier pilot
+of the epoch on. So the grid is whole when these stored symbols of the
+output symbol's epoch carry all four pilot phases between them:
+
+* the output symbol and every symbol of its epoch stored before it,
+* the symbols of its epoch stored after it whose tag is at most 3 above its
+  own.
+
+Without drops this is the old count of four consecutive symbols. Under drops
+an epoch fills its phases over several kept symbols. For example, an epoch
+that starts at tag 20 (phase 0) with tags 22, 25 and 27 kept after it gives
+phases 0, 2, 1 and 3. Tag 20 has no whole grid, because 27 is seven tags
+away, while 22, 25 and 27 and every later symbol of the epoch have one. The
+phases that no such symbol carries are sent invalid, and
 ``vb_fint`` fills them by holding the last valid point. A symbol alone in its
 epoch then has only its own pilots, its grid response repeats every 12
 carriers, and the impulse response shows every path again at multiples of
@@ -327,18 +340,19 @@ is 0. With a copied tap cap of 0 the job list does not look at the grid, and
 a symbol whose grid is not whole is interpolated from the filled grid in the
 copied mode.
 
-``vb_seq`` keeps a link bit for each of the last six stored symbols, set when
-that symbol has the epoch of the symbol stored before it. The bits shift when
-``EXT_PILOT`` ends and are cleared at reset and at every discard. When
-``INTERP`` is decided, the output symbol is the oldest of the four newest
-stored symbols, so the six bits cover the links from three symbols before it
-to the current symbol, and the grid is whole when three adjacent bits are
-set. For example, when every other window is dropped each kept symbol is
-alone in its epoch, and no grid search runs until four windows in a row are
-kept. A single drop in a long run skips no search, because the old epoch's
-last symbols still have three stored symbols before them, and the new
-epoch's first symbol is output only after three more of its epoch are
-stored.
+``vb_seq`` builds this from the descriptors of the stored symbols. It keeps
+a 4-bit mask of the pilot phases that the current epoch has stored so far,
+restarted by the first stored symbol of a new epoch, and for each of the four
+newest stored symbols its tag, its pilot phase, a copy of the mask after it
+was stored, and a link bit that is set when it has the epoch of the symbol
+stored before it. All of them shift when ``EXT_PILOT`` ends and are cleared
+at reset and at every discard. When ``INTERP`` is decided the output symbol is
+the oldest of the four, and the grid is whole when its mask copy, together
+with the phases of the newer symbols linked to it whose tag is at most 3
+above its own, holds all four phases. An assertion checks that the oldest
+entry is the output symbol. With every other window dropped in a long epoch
+every kept symbol has a whole grid, and a new epoch under such drops has its
+first whole grid once its mask is full.
 
 Alias trial
 ~~~~~~~~~~~
@@ -741,15 +755,18 @@ trial and both values steps are held. A fault planted in a copy that lets
 ``VALUES_GRID`` end while the flag is high made it fail.
 
 The loops model gives every kept symbol an epoch as the loops do, a new one
-after every gap and after every discard, so that drops, measurement-only
-symbols and slips leave short epochs. The independent model decides from the
+at the first kept symbol after a discard and at a slip, while drops and
+measurement-only symbols keep it. The independent model decides from the
 tags and epochs of the stored symbols whether the grid of each output symbol
 is whole, and predicts the steps, grid mode and centre of the list from it.
-At seed 1, 407 output symbols on the tap path had a whole grid and 41 did
-not, and the test fails unless both occur. Seeds 2 to 13 pass with 30 to 73
-symbols without a whole grid. On the sequencer without the whole-grid rule
-the test fails at cycle 22,179, where the grid jobs of an output symbol
-without a whole grid run in two-dimensional mode.
+At seed 1, 422 output symbols on the tap path had a whole grid and 20 did
+not, and the test fails unless both occur. It also fails unless some grids
+are whole across dropped windows (49 at seed 1) and some are not whole
+although four stored symbols in a row share the epoch (8). Seeds 2 to 13
+pass with 9 to 39 symbols without a whole grid. On the sequencer with the
+earlier rule (four stored symbols in a row) the test fails at cycle 16,465,
+where the grid jobs of an output symbol without a whole grid run in
+two-dimensional mode.
 
 The tap models also drive a held-list count per branch, drawn again at every
 extraction start (0 for a third of the draws), and a fallback flag with one
@@ -761,9 +778,9 @@ estimate exponent at ``EQ_OUT``, the one-dimensional grid mode and the 12
 sweeps of that values step, and that no trial follows it. The test fails
 unless some symbols without a whole grid take a held list and some do not,
 unless, with two branches, some take it on one branch only, and unless a
-search falls back. At seed 1, 35 of the 41 symbols without a whole grid took
-a held list, 24 of them on one branch only, and 159 searches fell back. Seeds
-2 to 13 pass with 23 to 63 such symbols.
+search falls back. At seed 1, 17 of the 20 symbols without a whole grid took
+a held list, 12 of them on one branch only, and 142 searches fell back.
+Seeds 2 to 13 pass with 8 to 34 such symbols.
 
 Seven faults were planted in copies of ``vb_seq`` for this rule (deliberate
 test bugs, not in the tree): a held list taken after a fallback, a trial

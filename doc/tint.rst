@@ -238,9 +238,7 @@ Pilots of different epochs are never interpolated together, and a position
 without a partner in its epoch takes the nearest pilot of the same epoch. An
 epoch starts with the first kept symbol after lock and at every slip (see the
 loops chapter, section "Symbol numbering"). Windows that the receiver drops
-itself leave gaps in the tags of one epoch and do not end it, once the epoch
-has carried all four pilot phases. A drop before that still starts a new
-epoch.
+itself leave gaps in the tags of one epoch and do not end it.
 
 After lock, the first stored symbol ``e`` starts a new epoch. When ``e`` is
 output (after ``e + 3`` is stored), every position that is not its own pilot
@@ -325,7 +323,14 @@ enhancement against the true channel.
      - 1.4 dB
 
 On the tap path the grid search then finds both paths of the static channel
-and the output reads as without drops (27.8 dB at 155 and 217 samples). At
+and the output reads as without drops (27.8 dB at 155 and 217 samples). After a slip in the middle of such drops
+the new epoch has to collect its four phases from the kept symbols that
+follow. With tag steps of 2, 2, 2, 2, 3, 3 and 3 after the slip the first five
+of them have no whole grid, and from the sixth on the outputs read as without
+drops again (19.3 dB at ``TAP_CAP`` 0 and 27.8 dB on the tap path at 205
+samples). The earlier rule, under which a drop started an epoch until the
+epoch had carried all four phases, left every symbol after such a slip alone
+in its epoch (2.2 and -1.8 dB). At
 100 Hz neither rule is usable, because pilots two to eight symbols apart no
 longer describe the same channel.
 

@@ -209,6 +209,7 @@ class vb_top_model;
   // Epoch of every stored symbol by branch and tag, and grid searches checked
   // against the whole-grid rule
   int stored_epoch[MAX_BRANCHES][int];
+  int stored_phase[MAX_BRANCHES][int];
   int whole_checked;
 
   // Data extractions by branch and tag, and the last image per branch and set
@@ -400,12 +401,14 @@ class vb_top_model;
           fallback_open[branch(job.path)] = 1'b0;
           fallback_symbol[branch(job.path)] = 1'b0;
           stored_epoch[branch(job.path)].delete();
+          stored_phase[branch(job.path)].delete();
         end
       end
       JOB_EXTRACT: run_extract(job);
       JOB_STORE: begin
         tint[branch(job.path)].store(job.desc, job.pilots);
         stored_epoch[branch(job.path)][int'(job.desc.tag)] = int'(job.desc.epoch);
+        stored_phase[branch(job.path)][int'(job.desc.tag)] = int'(job.desc.pilot_phase);
       end
       JOB_INTERP: run_interp(job);
       JOB_FINT: run_fint(job);
@@ -1079,8 +1082,7 @@ class vb_top_model;
   endfunction
 
   // A grid search runs only on a target whose grid has every pilot phase
-  // filled from its own epoch. Drops keep the epoch, so the stored tags of the
-  // epoch need not be consecutive, and the test is on the grid itself.
+  // filled from its own epoch. The rule is checked, and so is the grid itself.
   function void check_whole_grid(vb_unit_job job, int b);
     int tag = interp_tag[b];
     whole_checked++;
@@ -1099,23 +1101,27 @@ class vb_top_model;
                ));
     if (!whole_grid(b, tag))
       mismatch(JOB_TAPEST, $sformatf(
-               "%s: grid search on tag %0d, whose epoch %0d has fewer than four stored symbols in a row",
+               "%s: grid search on tag %0d, whose epoch %0d has not carried all four pilot phases",
                job.describe(),
                tag,
                stored_epoch[b][tag]
                ));
   endfunction
 
-  // Whole when at least four stored symbols in a row, in store order, share the
-  // target's epoch. Drops keep the epoch, so their tags need not be consecutive.
+  // Whole when every pilot phase is carried by a stored symbol of the target's
+  // epoch that is stored up to the target or lies at most three tags after it.
+  // Drops keep the epoch, so its tags need not be consecutive.
   function bit whole_grid(int b, int tag);
     int epoch = stored_epoch[b][tag];
-    int count = 1;
+    bit [3:0] phases = '0;
     int key = tag;
-    while (stored_epoch[b].prev(key) && stored_epoch[b][key] == epoch) count++;
+    phases[stored_phase[b][tag]] = 1'b1;
+    while (stored_epoch[b].prev(key) && stored_epoch[b][key] == epoch)
+      phases[stored_phase[b][key]] = 1'b1;
     key = tag;
-    while (stored_epoch[b].next(key) && stored_epoch[b][key] == epoch) count++;
-    return count >= 4;
+    while (stored_epoch[b].next(key) && stored_epoch[b][key] == epoch && key - tag <= 3)
+      phases[stored_phase[b][key]] = 1'b1;
+    return phases == 4'hF;
   endfunction
 
   // The loops' rule on the lists of the last grid search: the latest taps

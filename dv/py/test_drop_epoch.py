@@ -43,13 +43,16 @@ class Store:
         self.latest = np.full(layout.grid_count, np.nan + 0j)
         self.latest_tag = np.zeros(layout.grid_count, dtype=int)
         self.latest_epoch = np.full(layout.grid_count, -1)
+        self.epoch_phases = {}
 
     def store(self, tag, epoch, ls):
         phase = tag % 4
         values = np.full(self.layout.grid_count, np.nan + 0j)
         own = (self.grid_phase == phase) | self.grid_continual
         values[own] = ls[3 * np.flatnonzero(own)]
-        symbol = dict(tag=tag, epoch=epoch, phase=phase, values=values)
+        self.epoch_phases.setdefault(epoch, set()).add(phase)
+        symbol = dict(tag=tag, epoch=epoch, phase=phase, values=values,
+                      phases_so_far=set(self.epoch_phases[epoch]))
 
         scattered = np.flatnonzero(self.grid_phase == phase)
         newer = ls[3 * scattered]
@@ -92,9 +95,17 @@ class Store:
             values[select & ~same] = np.nan
         return target, values
 
-    def whole_by_links(self):
-        """The sequencer's rule: the four newest stored symbols share one epoch."""
-        return len({s["epoch"] for s in self.slots}) == 1 and len(self.slots) == 4
+    def whole_by_phases(self):
+        """The sequencer's rule: the output symbol's epoch carries all four phases in the
+        symbols stored up to it and in those at most three tags after it."""
+        if len(self.slots) < 4:
+            return False
+        target = self.slots[0]
+        phases = set(target["phases_so_far"])
+        for slot in self.slots[1:]:
+            if slot["epoch"] == target["epoch"] and slot["tag"] - target["tag"] <= 3:
+                phases.add(slot["phase"])
+        return len(phases) == 4
 
 
 def hold_invalid(points, layout, tau_c):
@@ -138,13 +149,17 @@ def config_for(layout, tau_c, tap_cap):
         constellation="16qam")
 
 
-def run_case(delay, steps, keep_epoch, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=LOCK_SYMBOLS):
+def run_case(delay, steps, rule, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=LOCK_SYMBOLS,
+             slip_at=None):
     """MER in dB of each judged output symbol.
 
-    steps gives the tag step from each kept symbol to the next after lock.
-    keep_epoch True is the loops' rule (a drop keeps an epoch that has carried
-    all four pilot phases), False the former one (every gap starts an epoch). The MER counts the estimate error
-    and the noise enhancement against the true channel of the output symbol.
+    steps gives the tag step from each kept symbol to the next after lock, and
+    slip_at the index of a kept symbol that starts an epoch as a slip does.
+    rule "keep" is the loops' rule (a drop keeps the epoch), "phases" an earlier
+    one (a drop starts an epoch until the epoch has carried all four phases)
+    and "gap" the first one (every gap starts an epoch). The MER counts the
+    estimate error and the noise enhancement against the true channel of the
+    output symbol.
     """
     rng = np.random.default_rng(seed)
     layout = fm.Layout("2k")
@@ -168,7 +183,8 @@ def run_case(delay, steps, keep_epoch, tap_cap, doppler_hz=0.0, seed=1, lock_sym
     previous = None
     results = []
     for index, tag in enumerate(tags):
-        if previous is not None and tag != previous + 1 and (not keep_epoch or len(phases) < 4):
+        gap = previous is not None and tag != previous + 1
+        if index == slip_at or (gap and (rule == "gap" or (rule == "phases" and len(phases) < 4))):
             epoch += 1
             phases = set()
         phases.add(tag % 4)
@@ -191,7 +207,7 @@ def run_case(delay, steps, keep_epoch, tap_cap, doppler_hz=0.0, seed=1, lock_sym
                                           centre)
         h_grid[own] = ls_target[own]
         estimate = h_grid
-        whole = store.whole_by_links()
+        whole = store.whole_by_phases()
         assert not (whole and np.isnan(grid).any()), "a grid taken for whole has empty phases"
         if tap_cap and whole:
             first = fm.tap_search(fm.to_cir(h_grid, layout), receiver.grid_span(), receiver.shape,
@@ -218,16 +234,16 @@ def drop_steps(rng, count):
     return list(rng.choice([1, 2, 3], size=count, p=[0.15, 0.45, 0.40]))
 
 
-def mean_mer(delay, steps, keep_epoch, tap_cap, doppler_hz=0.0):
-    return np.concatenate([run_case(delay, steps, keep_epoch, tap_cap, doppler_hz, seed)
+def mean_mer(delay, steps, rule, tap_cap, doppler_hz=0.0):
+    return np.concatenate([run_case(delay, steps, rule, tap_cap, doppler_hz, seed)
                            for seed in range(1, TRIALS + 1)])
 
 
 def compare(name, delay, steps, tap_cap, doppler_hz=0.0):
     """Both rules with drops and the same channel without drops, as mean MER in dB."""
-    figures = dict(none=mean_mer(delay, NO_DROPS, True, tap_cap, doppler_hz),
-                   gap=mean_mer(delay, steps, False, tap_cap, doppler_hz),
-                   keep=mean_mer(delay, steps, True, tap_cap, doppler_hz))
+    figures = dict(none=mean_mer(delay, NO_DROPS, "keep", tap_cap, doppler_hz),
+                   gap=mean_mer(delay, steps, "gap", tap_cap, doppler_hz),
+                   keep=mean_mer(delay, steps, "keep", tap_cap, doppler_hz))
     print(f"{name}: without drops {figures['none'].mean():.1f} dB, with drops "
           f"{figures['gap'].mean():.1f} dB (lowest {figures['gap'].min():.1f}) when every gap "
           f"starts an epoch, {figures['keep'].mean():.1f} dB (lowest "
@@ -263,12 +279,32 @@ def test_static_alternate():
 
 
 def test_drops_from_lock():
-    # Drops from the second kept symbol on: the epoch never carries all four
-    # phases, so every drop still starts an epoch and no grid with empty phases
-    # is taken for whole (run_case asserts it)
-    for keep in (False, True):
-        run_case(155, ALTERNATE, keep, TAP_CAP, lock_symbols=1)
-        run_case(155, STEPS, keep, TAP_CAP, lock_symbols=2)
+    # Drops from the second kept symbol on, so the epoch fills its phases under
+    # drops or never does, and no grid with empty phases is taken for whole
+    # (run_case asserts it)
+    for rule in ("gap", "phases", "keep"):
+        run_case(155, ALTERNATE, rule, TAP_CAP, lock_symbols=1)
+        run_case(155, STEPS, rule, TAP_CAP, lock_symbols=2)
+
+
+def test_slip_under_drops():
+    # A slip in the middle of sustained drops. Under the earlier phase rule every
+    # later kept symbol is alone in its epoch. A kept epoch fills its four phases
+    # again over the kept symbols after the slip (tags s, s + 2, s + 4, s + 6,
+    # s + 9, s + 12 and s + 15 here, so the first five miss), and the outputs
+    # after that read as without drops.
+    slip_at = LOCK_SYMBOLS + 12
+    for tap_cap in (0, TAP_CAP):
+        none = mean_mer(205, NO_DROPS, "keep", tap_cap).mean()
+        for seed in range(1, TRIALS + 1):
+            phases = run_case(205, STEPS, "phases", tap_cap, seed=seed, slip_at=slip_at)
+            keep = run_case(205, STEPS, "keep", tap_cap, seed=seed, slip_at=slip_at)
+            print(f"slip under drops, cap {tap_cap}, seed {seed}: without drops {none:.1f} dB, "
+                  f"last four outputs {np.round(phases[-4:], 1)} dB under the phase rule, "
+                  f"{np.round(keep[-4:], 1)} dB when a drop keeps the epoch, "
+                  f"{np.sum(keep < 15.0)} of {keep.size} under 15 dB")
+            assert np.all(phases[-4:] < 15.0), "the earlier rule should leave lone symbols"
+            assert np.all(keep[-4:] > none - 0.5), "the kept epoch should fill its grid again"
 
 
 def test_fading():

@@ -147,7 +147,6 @@ module vb_loops
   logic [TAG_W-1:0] tag_adj_r, tag_adj_nxt;
   logic [1:0] phase_off_r, phase_off_nxt;
   logic [EPOCH_W-1:0] epoch_r, epoch_nxt;
-  logic [3:0] epoch_phases_r, epoch_phases_nxt;
   logic [TAG_W-1:0] clean_from_r, clean_from_nxt;
   logic [TAG_W-1:0] last_raw_r, last_raw_nxt;
   logic have_raw_r, have_raw_nxt;
@@ -284,11 +283,8 @@ module vb_loops
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
 
-  // A window that we dropped ourselves is a known gap and keeps the epoch once
-  // the epoch holds all four pilot phases. Before that a drop still starts a
-  // new epoch, because the sequencer takes four stored symbols of one epoch
-  // for a whole grid.
-  assign new_epoch = !have_last_r || slip_found_r || (gap && (epoch_phases_r != 4'hF));
+  // Windows that we dropped ourselves keep the epoch
+  assign new_epoch = !have_last_r || slip_found_r;
 
   always_comb begin
     if (!clean_age[TAG_W-1]) begin
@@ -383,7 +379,6 @@ module vb_loops
     tag_adj_nxt = tag_adj_r;
     phase_off_nxt = phase_off_r;
     epoch_nxt = epoch_r;
-    epoch_phases_nxt = epoch_phases_r;
     clean_from_nxt = clean_from_r;
     last_raw_nxt = last_raw_r;
     have_raw_nxt = have_raw_r;
@@ -539,7 +534,6 @@ module vb_loops
             if (new_epoch) begin
               epoch_nxt = epoch_r + 1'b1;
             end
-            epoch_phases_nxt = (new_epoch ? 4'h0 : epoch_phases_r) | (4'h1 << expected_phase);
             slip_nxt = slip_found_r;
 
             // Common phase of the epoch, removed by the extraction that follows the ack.
@@ -635,7 +629,6 @@ module vb_loops
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
       epoch_nxt = epoch_r + 1'b1;
-      epoch_phases_nxt = '0;
       slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
     end
@@ -648,7 +641,6 @@ module vb_loops
       proc_nxt = P_IDLE;
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
-      epoch_phases_nxt = '0;
       slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
     end
@@ -668,7 +660,6 @@ module vb_loops
       tag_adj_r <= '0;
       phase_off_r <= '0;
       epoch_r <= '0;
-      epoch_phases_r <= '0;
       clean_from_r <= '0;
       last_raw_r <= '0;
       have_raw_r <= 1'b0;
@@ -715,7 +706,6 @@ module vb_loops
       tag_adj_r <= tag_adj_nxt;
       phase_off_r <= phase_off_nxt;
       epoch_r <= epoch_nxt;
-      epoch_phases_r <= epoch_phases_nxt;
       clean_from_r <= clean_from_nxt;
       last_raw_r <= last_raw_nxt;
       have_raw_r <= have_raw_nxt;

@@ -155,7 +155,8 @@ module vb_seq
   localparam logic [NUM_BRANCHES-1:0] ALL_BRANCHES = '1;
   localparam logic [TAG_W-1:0] TAG_ONE = TAG_W'(1);
   localparam logic [TAG_W-1:0] TAG_STEP_MAX = TAG_W'(1 << (TAG_W - 1));
-  localparam int EPOCH_LINKS = 6;
+  localparam int EPOCH_LINKS = 3;
+  localparam logic [TAG_W-1:0] TAG_NEAR_MAX = TAG_W'(3);
   localparam logic [3:0] SWEEPS_MAX = 4'd12;
 
   // Step engine
@@ -236,6 +237,14 @@ module vb_seq
   logic [EPOCH_LINKS-1:0] epoch_link_r, epoch_link_nxt;
   logic [EPOCH_W-1:0] stored_epoch_r;
   logic stored_any_r;
+
+  // Pilot phases of the epoch so far, and per stored symbol (newest at 0) its
+  // tag, its phase and the epoch's phases up to and including it
+  logic [3:0] epoch_mask_r, epoch_mask_nxt;
+  logic [EPOCH_LINKS:0][TAG_W-1:0] stored_tag_r;
+  logic [EPOCH_LINKS:0][1:0] stored_phase_r;
+  logic [EPOCH_LINKS:0][3:0] stored_mask_r;
+  logic [3:0] near_mask;
   logic grid_whole;
   logic grid_search;
   logic [NUM_BRANCHES-1:0] list_held;
@@ -309,12 +318,25 @@ module vb_seq
       ((step_r != STEP_EXT_PILOT) || (i_tint_store_idle == ALL_BRANCHES)) &&
       (((step_r != STEP_VALUES_GRID) && (step_r != STEP_VALUES_1D)) || !i_alias_pending);
 
-  // The output symbol's grid is whole when four consecutive stored symbols
-  // around it share its epoch. Otherwise vb_fint fills the missing phases by
-  // holding and a search would commit images at multiples of N/12, so such a
-  // symbol runs no search and sends no list to the placement.
-  assign grid_whole = (&epoch_link_r[2:0]) || (&epoch_link_r[3:1]) || (&epoch_link_r[4:2]) ||
-      (&epoch_link_r[5:3]);
+  // The output symbol (stored entry 3) has a whole grid when its epoch has
+  // carried every pilot phase by it, or carries the rest in a stored symbol at
+  // most three tags later. A writer further away passes on only the epoch's
+  // earlier pilot. Otherwise vb_fint fills the missing phases by holding and a
+  // search would commit images at multiples of N/12, so such a symbol runs no
+  // search and sends no list to the placement.
+  always_comb begin
+    logic linked;
+    near_mask = '0;
+    linked = 1'b1;
+    for (int k = EPOCH_LINKS - 1; k >= 0; k--) begin
+      linked = linked && epoch_link_r[k];
+      if (linked && ((stored_tag_r[k] - stored_tag_r[EPOCH_LINKS]) <= TAG_NEAR_MAX)) begin
+        near_mask = near_mask | (4'h1 << stored_phase_r[k]);
+      end
+    end
+  end
+
+  assign grid_whole = &(stored_mask_r[EPOCH_LINKS] | near_mask);
   assign grid_search = (tap_cap != '0) && grid_whole;
 
   // Without a whole grid, a branch that still holds a tap list takes its
@@ -733,27 +755,41 @@ module vb_seq
     cur_desc_r <= cur_desc_nxt;
   end
 
-  // Epoch links, shifted when a symbol's pilots are stored
+  // Epoch links and phases, shifted when a symbol's pilots are stored
   always_comb begin
+    logic same_epoch;
+    same_epoch = stored_any_r && (cur_desc_r.epoch == stored_epoch_r);
     epoch_link_nxt = epoch_link_r;
+    epoch_mask_nxt = epoch_mask_r;
     if (step_complete && (step_r == STEP_EXT_PILOT)) begin
-      epoch_link_nxt = {
-        epoch_link_r[EPOCH_LINKS-2:0], stored_any_r && (cur_desc_r.epoch == stored_epoch_r)
-      };
+      epoch_link_nxt = {epoch_link_r[EPOCH_LINKS-2:0], same_epoch};
+      epoch_mask_nxt = (same_epoch ? epoch_mask_r : 4'h0) | (4'h1 << cur_desc_r.pilot_phase);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || discard_now) begin
       epoch_link_r   <= '0;
+      epoch_mask_r   <= '0;
+      stored_mask_r  <= '0;
       stored_any_r   <= 1'b0;
       stored_epoch_r <= '0;
     end else begin
       epoch_link_r <= epoch_link_nxt;
+      epoch_mask_r <= epoch_mask_nxt;
       if (step_complete && (step_r == STEP_EXT_PILOT)) begin
         stored_any_r   <= 1'b1;
         stored_epoch_r <= cur_desc_r.epoch;
+        stored_mask_r  <= {stored_mask_r[EPOCH_LINKS-1:0], epoch_mask_nxt};
       end
+    end
+  end
+
+  // Tags and phases are qualified by the links and the masks
+  always_ff @(posedge i_clk) begin
+    if (step_complete && (step_r == STEP_EXT_PILOT)) begin
+      stored_tag_r   <= {stored_tag_r[EPOCH_LINKS-1:0], cur_desc_r.tag};
+      stored_phase_r <= {stored_phase_r[EPOCH_LINKS-1:0], cur_desc_r.pilot_phase};
     end
   end
 
@@ -1103,6 +1139,11 @@ module vb_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (step_r == STEP_TRIAL_WRITE) |-> !i_alias_pending)
   else $error("vb_seq: alias trial taken while the loops still check the list");
+
+  ap_whole_grid_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_r && (step_r == STEP_INTERP) |-> (stored_tag_r[EPOCH_LINKS] == out_desc.tag))
+  else $error("vb_seq: output tag %0d is not the stored symbol the grid rule reads", out_desc.tag);
 
   ap_search_whole_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -283,6 +283,7 @@ module tb_loops;
   int syncs_inverse;
   int gaps_seen;
   int drop_sums;
+  int young_gaps;
   bit [3:0] epoch_phases;
   int moves_seen;
   int resets_done;
@@ -945,9 +946,9 @@ module tb_loops;
         gap = !have_last || (tag - last_tag != 1);
         if (gap) gaps_seen++;
 
-        // The first kept symbol of a run and a slip start an epoch. A drop keeps
-        // it once the epoch has carried all four pilot phases.
-        new_epoch = !have_last || lose || (gap && epoch_phases != 4'hF);
+        // The first kept symbol of a run and a slip start an epoch, drops keep it
+        new_epoch = !have_last || lose;
+        if (gap && !new_epoch && epoch_phases != 4'hF) young_gaps++;
         epoch_phases = (new_epoch ? 4'h0 : epoch_phases) | (4'h1 << ((meas_true + phase_base) % 4));
         if (have_last && ((int'(ack_desc.epoch) - last_epoch) & 15) != (new_epoch ? 1 : 0)) begin
           $fatal(1, "epoch %0d after %0d with gap %0b and slip %0b", ack_desc.epoch, last_epoch, gap,
@@ -1318,6 +1319,17 @@ module tb_loops;
     if (steps_done != 12) $fatal(1, "%0d delay steps applied", steps_done);
     wait_kept(50);
 
+    // Upstream symbol loss, then a dropped window after every kept symbol
+    skip_amount   = 1;
+    skip_requests = 3;
+    wait_kept(1);
+    for (int i = 0; i < 8; i++) begin
+      drop_requests = drop_requests + 1;
+      wait_kept(1);
+    end
+    if (slips_seen != 3) $fatal(1, "slip count %0d", slips_seen);
+    wait_kept(20);
+
     // Lock loss and a new acquisition; sync now in an even frame. Three narrow
     // phase wins lead the bad run, so lock falls five symbols after them.
     narrow_then_low = 1;
@@ -1410,6 +1422,8 @@ module tb_loops;
     if (cpe_ramp_checks < 200) $fatal(1, "only %0d common-phase checks", cpe_ramp_checks);
     $display("loops: %0d symbols after a drop added their angles to the epoch", drop_sums);
     if (drop_sums < 1) $fatal(1, "no drop was carried by the common phase");
+    $display("loops: %0d drops kept an epoch that had not yet carried all four phases", young_gaps);
+    if (young_gaps < 1) $fatal(1, "no drop in an epoch without all four phases");
     $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
     if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
     $display(

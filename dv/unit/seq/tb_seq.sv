@@ -424,9 +424,13 @@ module tb_seq;
   logic [EPOCH_W-1:0] loops_epoch;
   logic [TAG_W-1:0] loops_last_tag;
   bit loops_kept_any;
+  int kept_adjust;
   int ref_stored_epoch[int];
+  int ref_stored_phase[int];
   bit ref_whole;
   int whole_grids;
+  int whole_across_gaps;
+  int broken_in_row;
   int broken_grids;
   int held_symbols;
   int held_partial;
@@ -548,8 +552,33 @@ module tb_seq;
     return ref_whole ? EST_2D : EST_1D;
   endfunction
 
-  // Four consecutive stored tags around the output symbol share its epoch
+  // Every pilot phase is carried by a stored symbol of the output symbol's
+  // epoch, either up to it or at most three tags after it
   function automatic bit grid_whole(input sym_desc_t desc);
+    int tag = int'(desc.tag);
+    bit [3:0] mask = '0;
+    int key = tag;
+    mask[ref_stored_phase[tag]] = 1'b1;
+    while (ref_stored_epoch.prev(key) && ref_stored_epoch[key] == int'(desc.epoch))
+      mask[ref_stored_phase[key]] = 1'b1;
+    key = tag;
+    while (ref_stored_epoch.next(key) && ref_stored_epoch[key] == int'(desc.epoch) && key - tag <= 3)
+      mask[ref_stored_phase[key]] = 1'b1;
+    return mask == 4'hF;
+  endfunction
+
+  // Four stored symbols in a row around the output symbol share its epoch
+  function automatic bit stored_in_row(input sym_desc_t desc);
+    int count = 1;
+    int key = int'(desc.tag);
+    while (ref_stored_epoch.prev(key) && ref_stored_epoch[key] == int'(desc.epoch)) count++;
+    key = int'(desc.tag);
+    while (ref_stored_epoch.next(key) && ref_stored_epoch[key] == int'(desc.epoch)) count++;
+    return count >= 4;
+  endfunction
+
+  // Four consecutive tags around the output symbol are stored in its epoch
+  function automatic bit tags_in_row(input sym_desc_t desc);
     int low = int'(desc.tag);
     int high = int'(desc.tag);
     while (ref_stored_epoch.exists(low - 1) && ref_stored_epoch[low-1] == int'(desc.epoch)) low--;
@@ -641,6 +670,7 @@ module tb_seq;
     ref_wait_ack = 0;
     ref_delay.delete();
     ref_stored_epoch.delete();
+    ref_stored_phase.delete();
     ref_whole = 0;
     ref_set = '0;
     ref_rejected = '0;
@@ -682,6 +712,7 @@ module tb_seq;
     ref_wait_ack = 0;
     ref_delay.delete();
     ref_stored_epoch.delete();
+    ref_stored_phase.delete();
     ack_countdown = 0;
     ref_trial_pend = 0;
     // A step already started drains without effect
@@ -940,15 +971,16 @@ module tb_seq;
       tag_adjust <= tag_adjust + steps;
       desc.tag = meas_desc_out.tag + TAG_W'(tag_adjust + steps);
 
-      // A kept symbol that does not follow the last kept tag opens an epoch
+      // The first kept symbol and a slip open an epoch, drops keep it
       desc.epoch = loops_epoch;
       if (keep) begin
-        if (!loops_kept_any || desc.tag != loops_last_tag + 1'b1) begin
+        if (!loops_kept_any || (tag_adjust + steps) != kept_adjust) begin
           desc.epoch = loops_epoch + 1'b1;
           loops_epoch <= loops_epoch + 1'b1;
         end
         loops_last_tag <= desc.tag;
         loops_kept_any <= 1'b1;
+        kept_adjust <= tag_adjust + steps;
       end
       desc.frame_sync = frame_mode;
       desc.sym_in_frame = frame_mode ? SYM_IN_FRAME_W'(int'(desc.tag) % FRAME_SYMBOLS) : '0;
@@ -1146,6 +1178,7 @@ module tb_seq;
           K_EXT_PILOT: begin
             ref_out_due = (ref_delay.size() == DELAY_SLOTS);
             ref_stored_epoch[int'(ref_cur_desc.tag)] = int'(ref_cur_desc.epoch);
+            ref_stored_phase[int'(ref_cur_desc.tag)] = int'(ref_cur_desc.pilot_phase);
             ref_whole = ref_out_due && grid_whole(ref_delay[0]);
             if (ref_out_due) begin
               if (ref_delay[0].frame_sync && ref_delay[0].sym_in_frame != 0 &&
@@ -1318,6 +1351,8 @@ module tb_seq;
         if (kind == K_INTERP && ref_pos == POS_INTERP && ref_tap_cap != 0) begin
           if (ref_whole) whole_grids++;
           else broken_grids++;
+          if (ref_whole && !tags_in_row(ref_delay[0])) whole_across_gaps++;
+          if (!ref_whole && stored_in_row(ref_delay[0])) broken_in_row++;
         end
         if (kind == K_INTERP && ref_pos == POS_INTERP) begin
           shadow_checks++;
@@ -1462,7 +1497,7 @@ module tb_seq;
     windows_paused = 0;
     window_gap_min = 350;
     window_gap_max = 650;
-    slip_rate = 40;
+    slip_rate = 20;
     skip_rate = 30;
     frame_mode = 0;
     taps_zero_rate = 3;
@@ -1641,6 +1676,10 @@ module tb_seq;
              whole_grids, broken_grids);
     if (whole_grids == 0 || broken_grids == 0)
       $fatal(1, "output symbols with and without a whole grid not both reached");
+    $display("seq: %0d whole grids across dropped windows, %0d not whole with four stored in a row",
+             whole_across_gaps, broken_in_row);
+    if (whole_across_gaps == 0 || broken_in_row == 0)
+      $fatal(1, "the phase rule of whole grids was not reached both ways");
     $display("seq: %0d of them estimated from a held list, %0d on some branches only",
              held_symbols, held_partial);
     $display("seq: %0d searches with taps fell back", fallbacks);
