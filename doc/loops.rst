@@ -196,9 +196,10 @@ is ``expected`` after the slip correction.
 
 A kept symbol follows a gap when it is the first kept symbol since tracking
 started, or when its tag is not the last kept tag plus one. It starts a new
-epoch when it is the first kept symbol since tracking started or when a slip
-was found in it. A gap left by windows that the receiver dropped itself keeps
-the epoch, however young the epoch is, because the tags say exactly how many
+epoch when it is the first kept symbol since tracking started, when a slip
+was found in it, or when its tag is more than 8 above the last kept tag (see
+"Timing ramp" for the bound). A shorter gap left by windows that the receiver
+dropped itself keeps the epoch, however young the epoch is, because the tags say exactly how many
 symbols are missing and the pilot store bridges such a gap (see the
 pilot-store chapter, section "Epochs"). An epoch that starts under sustained
 drops therefore collects its four pilot phases over the kept symbols that
@@ -253,9 +254,14 @@ twice. It changes before the ack, like ``o_cpe``.
 
 After dropped windows the slope angle holds the drift over the whole gap. It
 is unambiguous only while that drift stays under ``N / (2D)`` samples (1.34 in
-2K, 1.19 in 8K), for example over up to 116 symbols of 8K 1/4 at a residual
-sampling offset of 1 ppm. A longer gap at a larger residual leaves the ramp
-one turn across ``D`` carriers off for the rest of the epoch.
+2K, 1.19 in 8K). Past that the ramp would be one turn across ``D`` carriers
+off for the rest of the epoch, so a kept symbol more than 8 tags after the
+last kept one starts a new epoch. A tag step of 8 spans 8 symbol periods, and
+the drift over it stays unambiguous up to a residual of 14.5 ppm in 8K 1/4
+(the longest period) and 65 ppm in 2K 1/4. That is above the 9.5 ppm that the
+acquisition load left in ``acq_8k`` at -86 ppm, and the sampling loop takes
+the residual down from there. The issue's backpressure gives tag steps of 1
+to 3, far inside the bound.
 
 A step of the channel delay is not removed by the ramp. A slope angle could
 hold it only modulo a turn, which is ``N / D`` samples (2.7 in 2K, 2.4 in 8K),

@@ -238,7 +238,8 @@ Pilots of different epochs are never interpolated together, and a position
 without a partner in its epoch takes the nearest pilot of the same epoch. An
 epoch starts with the first kept symbol after lock and at every slip (see the
 loops chapter, section "Symbol numbering"). Windows that the receiver drops
-itself leave gaps in the tags of one epoch and do not end it.
+itself leave gaps in the tags of one epoch and do not end it, as long as the
+tag step stays at 8 or less.
 
 After lock, the first stored symbol ``e`` starts a new epoch. When ``e`` is
 output (after ``e + 3`` is stored), every position that is not its own pilot

@@ -122,6 +122,7 @@ module vb_loops
   localparam int QP_SCALED_W = QP_SUM_W + SLOPE_QUALITY_SHIFT;
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_HIGH = PRODUCT_W'(1 << SLOPE_RATE_LOG2);
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_LOW = -SLOPE_RATE_HIGH;
+  localparam logic [TAG_W-1:0] EPOCH_GAP_MAX = TAG_W'(8);
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -283,8 +284,10 @@ module vb_loops
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
 
-  // Windows that we dropped ourselves keep the epoch
-  assign new_epoch = !have_last_r || slip_found_r;
+  // Windows that we dropped ourselves keep the epoch, up to EPOCH_GAP_MAX tags.
+  // Over a longer gap the residual drift could pass half a turn of the slope,
+  // and the ramp would carry the held pilots a turn off.
+  assign new_epoch = !have_last_r || slip_found_r || (tag_step > EPOCH_GAP_MAX);
 
   always_comb begin
     if (!clean_age[TAG_W-1]) begin

@@ -284,6 +284,8 @@ module tb_loops;
   int gaps_seen;
   int drop_sums;
   int young_gaps;
+  int longest_kept_gaps;
+  int long_gaps;
   bit [3:0] epoch_phases;
   int moves_seen;
   int resets_done;
@@ -946,8 +948,11 @@ module tb_loops;
         gap = !have_last || (tag - last_tag != 1);
         if (gap) gaps_seen++;
 
-        // The first kept symbol of a run and a slip start an epoch, drops keep it
-        new_epoch = !have_last || lose;
+        // The first kept symbol of a run, a slip and a gap of more than 8 tags
+        // start an epoch, shorter drops keep it
+        new_epoch = !have_last || lose || (tag - last_tag > 8);
+        if (have_last && !lose && tag - last_tag == 8) longest_kept_gaps++;
+        if (have_last && !lose && tag - last_tag > 8) long_gaps++;
         if (gap && !new_epoch && epoch_phases != 4'hF) young_gaps++;
         epoch_phases = (new_epoch ? 4'h0 : epoch_phases) | (4'h1 << ((meas_true + phase_base) % 4));
         if (have_last && ((int'(ack_desc.epoch) - last_epoch) & 15) != (new_epoch ? 1 : 0)) begin
@@ -1330,6 +1335,17 @@ module tb_loops;
     if (slips_seen != 3) $fatal(1, "slip count %0d", slips_seen);
     wait_kept(20);
 
+    // Stalls of 7 and 9 windows, the longest gap that keeps the epoch and the
+    // shortest that ends it
+    drop_requests = drop_requests + 7;
+    wait_kept(6);
+    drop_requests = drop_requests + 9;
+    wait_kept(6);
+    if (longest_kept_gaps < 1 || long_gaps < 1) begin
+      $fatal(1, "stalls not reached: %0d of 8 tags, %0d longer", longest_kept_gaps, long_gaps);
+    end
+    wait_kept(20);
+
     // Lock loss and a new acquisition; sync now in an even frame. Three narrow
     // phase wins lead the bad run, so lock falls five symbols after them.
     narrow_then_low = 1;
@@ -1424,6 +1440,8 @@ module tb_loops;
     if (drop_sums < 1) $fatal(1, "no drop was carried by the common phase");
     $display("loops: %0d drops kept an epoch that had not yet carried all four phases", young_gaps);
     if (young_gaps < 1) $fatal(1, "no drop in an epoch without all four phases");
+    $display("loops: %0d gaps of 8 tags kept the epoch, %0d longer gaps ended it", longest_kept_gaps,
+             long_gaps);
     $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
     if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
     $display(

@@ -971,10 +971,12 @@ module tb_seq;
       tag_adjust <= tag_adjust + steps;
       desc.tag = meas_desc_out.tag + TAG_W'(tag_adjust + steps);
 
-      // The first kept symbol and a slip open an epoch, drops keep it
+      // The first kept symbol, a slip and a gap of more than 8 tags open an
+      // epoch, shorter drops keep it
       desc.epoch = loops_epoch;
       if (keep) begin
-        if (!loops_kept_any || (tag_adjust + steps) != kept_adjust) begin
+        if (!loops_kept_any || (tag_adjust + steps) != kept_adjust ||
+            TAG_W'(desc.tag - loops_last_tag) > TAG_W'(8)) begin
           desc.epoch = loops_epoch + 1'b1;
           loops_epoch <= loops_epoch + 1'b1;
         end
