@@ -239,8 +239,9 @@ holds pilots of the three symbols after it, reached 12.4 dB instead of about
 
 It follows the rules of ``o_cpe``, with one more condition. A kept symbol that
 starts an epoch sets it to 0, a kept symbol that is not clean or whose slope is
-not usable (see "Slopes that the loops refuse" below) leaves it unchanged, and
-every other kept symbol adds
+not usable for the ramp (see "Slopes that the loops refuse" below, where the
+rate limit is scaled by the tag step) leaves it unchanged, and every other
+kept symbol adds
 
 .. code-block:: text
 
@@ -385,6 +386,26 @@ test asks for 7/8 of that agreement. The second limits the rate that the
 slope reads to ±65,536 in units of 2^-30 (about 61 ppm). A refused slope
 moves neither the timing ramp nor the sampling loop. The carrier loop and
 ``o_cpe`` do not look at it.
+
+The test applies to the tracking updates of the sampling loop and to the
+timing ramp. The acquisition load of ``o_sfo`` takes the slope of its symbol
+unchecked, because an offset of up to ±100 ppm reads above the rate limit
+before the load (``Ps`` is about 1.64 × 2^24 at 100 ppm).
+
+For the ramp the rate limit is scaled by the tag step ``g`` of the symbol,
+because the slope of a symbol after dropped windows holds the drift over all
+``g`` periods of the gap:
+
+.. code-block:: text
+
+   -g * 2^24 <= Ps < g * 2^24              for the ramp, 1 <= g <= 8
+
+A real residual of 30 ppm, for example, reads about 90 ppm after a gap of
+two dropped windows (``g = 3``). The unscaled limit would refuse it, and the
+ramp would then miss that drift for the rest of the epoch. A step above 8
+starts an epoch, which clears the ramp anyway. The sampling loop takes only
+symbols that follow no gap, so its limit stays unscaled. In logic the test
+compares the bits of ``Ps`` above bit 24 with ``±g``.
 
 We need this because a step of the channel delay, such as a change of
 transmitter, is no sampling offset. A sampling offset turns the continual

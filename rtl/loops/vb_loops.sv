@@ -123,6 +123,7 @@ module vb_loops
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_HIGH = PRODUCT_W'(1 << SLOPE_RATE_LOG2);
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_LOW = -SLOPE_RATE_HIGH;
   localparam logic [TAG_W-1:0] EPOCH_GAP_MAX = TAG_W'(8);
+  localparam int RATE_TURNS_W = PRODUCT_W - SLOPE_RATE_LOG2;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -268,6 +269,10 @@ module vb_loops
   logic slope_coherent_r;
   logic slope_in_range;
   logic slope_usable;
+  logic signed [RATE_TURNS_W-1:0] slope_rate_turns;
+  logic signed [4:0] gap_periods;
+  logic ramp_in_range;
+  logic ramp_usable;
   logic slope_before_r, slope_before_nxt;
   logic slope_held_r, slope_held_nxt;
   logic signed [ERR_W-1:0] slope_held_error_r, slope_held_error_nxt;
@@ -368,6 +373,15 @@ module vb_loops
   // neither the ramp nor the loop.
   assign slope_in_range = (slope_product_r >= SLOPE_RATE_LOW) && (slope_product_r < SLOPE_RATE_HIGH);
   assign slope_usable = slope_coherent_r && slope_in_range;
+
+  // The slope of a symbol after dropped windows spans the whole gap, so the ramp
+  // scales the rate limit by the tag step. A step above EPOCH_GAP_MAX starts an
+  // epoch and adds nothing, so the clipped value never matters.
+  assign slope_rate_turns = RATE_TURNS_W'(slope_product_r >>> SLOPE_RATE_LOG2);
+  assign gap_periods = (tag_step > EPOCH_GAP_MAX) ? 5'sd8 : 5'(tag_step);
+  assign ramp_in_range = (slope_rate_turns >= RATE_TURNS_W'(-gap_periods)) &&
+      (slope_rate_turns < RATE_TURNS_W'(gap_periods));
+  assign ramp_usable = slope_coherent_r && ramp_in_range;
 
   always_comb begin
     acq_nxt = acq_r;
@@ -546,7 +560,7 @@ module vb_loops
               ramp_acc_nxt = '0;
             end else if (clean_r) begin
               cpe_acc_nxt  = cpe_acc_r + cpe_angle;
-              if (slope_usable) begin
+              if (ramp_usable) begin
                 ramp_acc_nxt = ramp_acc_r + ramp_step;
               end
             end

@@ -284,6 +284,11 @@ module tb_loops;
   int gaps_seen;
   int drop_sums;
   int young_gaps;
+  bit slope_coherent_last;
+  int ramp_gap_wide;
+  int ramp_gap_refused;
+  real drift_rad;
+  int last_metric_index;
   int longest_kept_gaps;
   int long_gaps;
   bit [3:0] epoch_phases;
@@ -438,6 +443,9 @@ module tb_loops;
           tracking ? $urandom_range(600, 0) - 300 : slope_acq
       ) * 3.14159265 / 32768.0;
       real magnitude = $itor($urandom_range(2_000_000, 200_000));
+      // A residual drift turns the slope in proportion to the windows since the
+      // last measured symbol
+      if (tracking && drift_rad != 0.0) slope_angle = drift_rad * $itor(index - last_metric_index);
       // A delay step puts the slope anywhere on the turn, the same on every branch
       if (step_now) slope_angle = step_angle;
       case ($urandom_range(3, 0))
@@ -542,6 +550,7 @@ module tb_loops;
         if (int'(votes[b]) * 16 < LOCK_VOTE * int'(pilots[b])) lock_vote = 4'(LOCK_VOTE);
       end
     end
+    last_metric_index = index;
   endfunction
 
   always @(posedge clk) begin
@@ -757,9 +766,22 @@ module tb_loops;
       end
     end
     coherent = 16 * quality_sum > 7 * power_sum;
+    slope_coherent_last = coherent;
     if (!coherent) slope_incoherent++;
     else if (error < -(longint'(1) << 24) || error >= (longint'(1) << 24)) slope_out_of_range++;
     return coherent && error >= -(longint'(1) << 24) && error < (longint'(1) << 24);
+  endfunction
+
+  // The ramp scales the rate limit by the tag step, since a slope after
+  // dropped windows spans the gap. Called after slope_usable.
+  function automatic bit ramp_usable(longint error, int periods);
+    longint limit = longint'(periods) << 24;
+    bit in_range = error >= -limit && error < limit;
+    if (periods > 1 && slope_coherent_last) begin
+      if (in_range && (error < -(longint'(1) << 24) || error >= (longint'(1) << 24))) ramp_gap_wide++;
+      if (!in_range) ramp_gap_refused++;
+    end
+    return slope_coherent_last && in_range;
   endfunction
 
   // TPS model with shift register, sync and frame register
@@ -930,6 +952,7 @@ module tb_loops;
         bit clean;
         longint slope_error;
         bit usable;
+        bit ramp_ok;
         tag = int'(ack_desc.tag);
         kept++;
 
@@ -966,13 +989,14 @@ module tb_loops;
         clean = int'(meas_desc.tag) >= clean_from;
         slope_error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
         usable = slope_usable(slope_error);
+        ramp_ok = ramp_usable(slope_error, have_last ? tag - last_tag : 1);
         if (new_epoch) begin
           cpe_expect  = 0;
           ramp_expect = 0;
         end else if (clean) begin
           if (gap) drop_sums++;
           cpe_expect = (cpe_expect + longint'(loops_model::cordic_angle(cpe_re, cpe_im))) & 'hFFFF;
-          if (usable) begin
+          if (ramp_ok) begin
             ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
                                            inv_d + 128) >>> 8)) & 'hFFF_FFFF;
           end
@@ -1346,6 +1370,18 @@ module tb_loops;
     end
     wait_kept(20);
 
+    // A residual drift of about 0.6 and then 1.2 times the rate limit per
+    // period, with gaps of 2 to 5 tags
+    for (int rate = 0; rate < 2; rate++) begin
+      drift_rad = (rate == 0) ? 0.18 : 0.36;
+      for (int i = 0; i < 16; i++) begin
+        drop_requests = drop_requests + (i % 4) + 1;
+        wait_kept(2);
+      end
+    end
+    drift_rad = 0.0;
+    wait_kept(20);
+
     // Lock loss and a new acquisition; sync now in an even frame. Three narrow
     // phase wins lead the bad run, so lock falls five symbols after them.
     narrow_then_low = 1;
@@ -1442,6 +1478,9 @@ module tb_loops;
     if (young_gaps < 1) $fatal(1, "no drop in an epoch without all four phases");
     $display("loops: %0d gaps of 8 tags kept the epoch, %0d longer gaps ended it", longest_kept_gaps,
              long_gaps);
+    $display("loops: %0d slopes after a gap taken by the ramp beyond the one-period limit, %0d refused",
+             ramp_gap_wide, ramp_gap_refused);
+    if (ramp_gap_wide < 1 || ramp_gap_refused < 1) $fatal(1, "the ramp's gap limit not reached both ways");
     $display("loops: %0d branch symbols passed the ratio and failed the power floor", floor_blocks);
     if (floor_blocks < 5) $fatal(1, "the power floor was hardly reached");
     $display(
