@@ -234,18 +234,17 @@ is ``expected`` after the slip correction.
 
 A kept symbol follows a gap when it is the first kept symbol since tracking
 started, or when its tag is not the last kept tag plus one. It starts a new
-epoch when it is the first kept symbol since tracking started, when a slip was
-found in it, or when it follows a gap while the kept symbols of the current
-epoch have not yet carried all four pilot phases. A gap left by windows that
-the receiver dropped itself otherwise keeps the epoch, because the tags say
-exactly how many symbols are missing and the pilot store bridges such a gap
-(see the pilot-store chapter, section "Epochs"). The phase condition keeps
-the sequencer's whole-grid rule exact, since four stored symbols of one epoch
-then always have a pilot of the epoch at every grid position. We keep a 4-bit
-mask of the pilot phases of the epoch's kept symbols for it, cleared at every
-restart and stop. The epoch counter (4 bits) grows by one at every new epoch
-and at every restart, and the descriptor carries its value after the
-increment. The window descriptor's own epoch and
+epoch when it is the first kept symbol since tracking started, when a slip
+was found in it, or when its tag is more than 8 above the last kept tag (see
+"Timing ramp" for the bound). A shorter gap left by windows that the receiver
+dropped itself keeps the epoch, however young the epoch is, because the tags say exactly how many
+symbols are missing and the pilot store bridges such a gap (see the
+pilot-store chapter, section "Epochs"). An epoch that starts under sustained
+drops therefore collects its four pilot phases over the kept symbols that
+follow, and the sequencer decides from those phases whether a grid is whole
+(see the sequencer chapter, section "Whole grids"). The epoch counter (4 bits)
+grows by one at every new epoch and at every restart, and the descriptor
+carries its value after the increment. The window descriptor's own epoch and
 pilot phase are predictions and are replaced at the ack. ``win_offset``,
 ``mode`` and ``guard`` are passed on unchanged.
 
@@ -278,8 +277,9 @@ holds pilots of the three symbols after it, reached 12.4 dB instead of about
 
 It follows the rules of ``o_cpe``, with one more condition. A kept symbol that
 starts an epoch sets it to 0, a kept symbol that is not clean or whose slope is
-not usable (see "Slopes that the loops refuse" below) leaves it unchanged, and
-every other kept symbol adds
+not usable for the ramp (see "Slopes that the loops refuse" below, where the
+rate limit is scaled by the tag step) leaves it unchanged, and every other
+kept symbol adds
 
 .. code-block:: text
 
@@ -293,9 +293,14 @@ twice. It changes before the ack, like ``o_cpe``.
 
 After dropped windows the slope angle holds the drift over the whole gap. It
 is unambiguous only while that drift stays under ``N / (2D)`` samples (1.34 in
-2K, 1.19 in 8K), for example over up to 116 symbols of 8K 1/4 at a residual
-sampling offset of 1 ppm. A longer gap at a larger residual leaves the ramp
-one turn across ``D`` carriers off for the rest of the epoch.
+2K, 1.19 in 8K). Past that the ramp would be one turn across ``D`` carriers
+off for the rest of the epoch, so a kept symbol more than 8 tags after the
+last kept one starts a new epoch. A tag step of 8 spans 8 symbol periods, and
+the drift over it stays unambiguous up to a residual of 14.5 ppm in 8K 1/4
+(the longest period) and 65 ppm in 2K 1/4. That is above the 9.5 ppm that the
+acquisition load left in ``acq_8k`` at -86 ppm, and the sampling loop takes
+the residual down from there. The issue's backpressure gives tag steps of 1
+to 3, far inside the bound.
 
 A step of the channel delay is not removed by the ramp. A slope angle could
 hold it only modulo a turn, which is ``N / D`` samples (2.7 in 2K, 2.4 in 8K),
@@ -419,6 +424,26 @@ test asks for 7/8 of that agreement. The second limits the rate that the
 slope reads to ±65,536 in units of 2^-30 (about 61 ppm). A refused slope
 moves neither the timing ramp nor the sampling loop. The carrier loop and
 ``o_cpe`` do not look at it.
+
+The test applies to the tracking updates of the sampling loop and to the
+timing ramp. The acquisition load of ``o_sfo`` takes the slope of its symbol
+unchecked, because an offset of up to ±100 ppm reads above the rate limit
+before the load (``Ps`` is about 1.64 × 2^24 at 100 ppm).
+
+For the ramp the rate limit is scaled by the tag step ``g`` of the symbol,
+because the slope of a symbol after dropped windows holds the drift over all
+``g`` periods of the gap:
+
+.. code-block:: text
+
+   -g * 2^24 <= Ps < g * 2^24              for the ramp, 1 <= g <= 8
+
+A real residual of 30 ppm, for example, reads about 90 ppm after a gap of
+two dropped windows (``g = 3``). The unscaled limit would refuse it, and the
+ramp would then miss that drift for the rest of the epoch. A step above 8
+starts an epoch, which clears the ramp anyway. The sampling loop takes only
+symbols that follow no gap, so its limit stays unscaled. In logic the test
+compares the bits of ``Ps`` above bit 24 with ``±g``.
 
 We need this because a step of the channel delay, such as a change of
 transmitter, is no sampling offset. A sampling offset turns the continual

@@ -122,6 +122,8 @@ module vb_loops
   localparam int QP_SCALED_W = QP_SUM_W + SLOPE_QUALITY_SHIFT;
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_HIGH = PRODUCT_W'(1 << SLOPE_RATE_LOG2);
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_LOW = -SLOPE_RATE_HIGH;
+  localparam logic [TAG_W-1:0] EPOCH_GAP_MAX = TAG_W'(8);
+  localparam int RATE_TURNS_W = PRODUCT_W - SLOPE_RATE_LOG2;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -147,7 +149,6 @@ module vb_loops
   logic [TAG_W-1:0] tag_adj_r, tag_adj_nxt;
   logic [1:0] phase_off_r, phase_off_nxt;
   logic [EPOCH_W-1:0] epoch_r, epoch_nxt;
-  logic [3:0] epoch_phases_r, epoch_phases_nxt;
   logic [TAG_W-1:0] clean_from_r, clean_from_nxt;
   logic [TAG_W-1:0] last_raw_r, last_raw_nxt;
   logic have_raw_r, have_raw_nxt;
@@ -270,6 +271,10 @@ module vb_loops
   logic slope_coherent_r;
   logic slope_in_range;
   logic slope_usable;
+  logic signed [RATE_TURNS_W-1:0] slope_rate_turns;
+  logic signed [4:0] gap_periods;
+  logic ramp_in_range;
+  logic ramp_usable;
   logic slope_before_r, slope_before_nxt;
   logic slope_held_r, slope_held_nxt;
   logic signed [ERR_W-1:0] slope_held_error_r, slope_held_error_nxt;
@@ -287,11 +292,10 @@ module vb_loops
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
 
-  // A window that we dropped ourselves is a known gap and keeps the epoch once
-  // the epoch holds all four pilot phases. Before that a drop still starts a
-  // new epoch, because the sequencer takes four stored symbols of one epoch
-  // for a whole grid.
-  assign new_epoch = !have_last_r || slip_found_r || (gap && (epoch_phases_r != 4'hF));
+  // Windows that we dropped ourselves keep the epoch, up to EPOCH_GAP_MAX tags.
+  // Over a longer gap the residual drift could pass half a turn of the slope,
+  // and the ramp would carry the held pilots a turn off.
+  assign new_epoch = !have_last_r || slip_found_r || (tag_step > EPOCH_GAP_MAX);
 
   always_comb begin
     if (!clean_age[TAG_W-1]) begin
@@ -373,6 +377,15 @@ module vb_loops
   assign slope_in_range = (slope_product_r >= SLOPE_RATE_LOW) && (slope_product_r < SLOPE_RATE_HIGH);
   assign slope_usable = slope_coherent_r && slope_in_range;
 
+  // The slope of a symbol after dropped windows spans the whole gap, so the ramp
+  // scales the rate limit by the tag step. A step above EPOCH_GAP_MAX starts an
+  // epoch and adds nothing, so the clipped value never matters.
+  assign slope_rate_turns = RATE_TURNS_W'(slope_product_r >>> SLOPE_RATE_LOG2);
+  assign gap_periods = (tag_step > EPOCH_GAP_MAX) ? 5'sd8 : 5'(tag_step);
+  assign ramp_in_range = (slope_rate_turns >= RATE_TURNS_W'(-gap_periods)) &&
+      (slope_rate_turns < RATE_TURNS_W'(gap_periods));
+  assign ramp_usable = slope_coherent_r && ramp_in_range;
+
   always_comb begin
     acq_nxt = acq_r;
     mode_nxt = mode_r;
@@ -386,7 +399,6 @@ module vb_loops
     tag_adj_nxt = tag_adj_r;
     phase_off_nxt = phase_off_r;
     epoch_nxt = epoch_r;
-    epoch_phases_nxt = epoch_phases_r;
     clean_from_nxt = clean_from_r;
     last_raw_nxt = last_raw_r;
     have_raw_nxt = have_raw_r;
@@ -544,7 +556,6 @@ module vb_loops
             if (new_epoch) begin
               epoch_nxt = epoch_r + 1'b1;
             end
-            epoch_phases_nxt = (new_epoch ? 4'h0 : epoch_phases_r) | (4'h1 << expected_phase);
             slip_nxt = slip_found_r;
 
             // Common phase of the epoch, removed by the extraction that follows the ack.
@@ -554,7 +565,7 @@ module vb_loops
               ramp_acc_nxt = '0;
             end else if (clean_r) begin
               cpe_acc_nxt  = cpe_acc_r + cpe_angle;
-              if (slope_usable) begin
+              if (ramp_usable) begin
                 ramp_acc_nxt = ramp_acc_r + ramp_step;
               end
             end
@@ -645,7 +656,6 @@ module vb_loops
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
       epoch_nxt = epoch_r + 1'b1;
-      epoch_phases_nxt = '0;
       slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
     end
@@ -658,7 +668,6 @@ module vb_loops
       proc_nxt = P_IDLE;
       have_last_nxt = 1'b0;
       have_raw_nxt = 1'b0;
-      epoch_phases_nxt = '0;
       slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
     end
@@ -678,7 +687,6 @@ module vb_loops
       tag_adj_r <= '0;
       phase_off_r <= '0;
       epoch_r <= '0;
-      epoch_phases_r <= '0;
       clean_from_r <= '0;
       last_raw_r <= '0;
       have_raw_r <= 1'b0;
@@ -725,7 +733,6 @@ module vb_loops
       tag_adj_r <= tag_adj_nxt;
       phase_off_r <= phase_off_nxt;
       epoch_r <= epoch_nxt;
-      epoch_phases_r <= epoch_phases_nxt;
       clean_from_r <= clean_from_nxt;
       last_raw_r <= last_raw_nxt;
       have_raw_r <= have_raw_nxt;
