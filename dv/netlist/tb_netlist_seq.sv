@@ -70,6 +70,8 @@ module tb_netlist_seq;
   logic fint_done;
   logic tapest_done;
   logic [TAP_W-1:0] tapest_taps;
+  logic [TAP_W-1:0] tapest_count;
+  logic [3:0] values_sweeps;
   logic dd_done;
   logic eq_done;
   logic occ_clear;
@@ -218,8 +220,10 @@ module tb_netlist_seq;
       .o_tapest_op        (tapest_op),
       .i_tapest_done      (tapest_done),
       .i_tapest_taps      (tapest_taps),
+      .i_tapest_count     (tapest_count),
       .i_tapest_fallback  ('0),
       .o_tapest_values_1d (tapest_values_1d),
+      .o_values_sweeps    (values_sweeps),
       .o_tapest_trial     (),
       .o_grid_est_mode    (grid_est_mode),
       .o_dd_start         (dd_start),
@@ -298,6 +302,7 @@ module tb_netlist_seq;
     `VB_CHECK_KNOWN(tapest_start)
     `VB_CHECK_KNOWN(tapest_op)
     `VB_CHECK_KNOWN(tapest_values_1d)
+    `VB_CHECK_KNOWN(values_sweeps)
     `VB_CHECK_KNOWN(grid_est_mode)
     `VB_CHECK_KNOWN(dd_start)
     `VB_CHECK_KNOWN(eq_start)
@@ -502,6 +507,7 @@ module tb_netlist_seq;
     fint_done = 1'b0;
     tapest_done = 1'b0;
     tapest_taps = '0;
+    tapest_count = '0;
     dd_done = 1'b0;
     eq_done = 1'b0;
     occ_clear = 1'b0;
