@@ -35,7 +35,11 @@ who had only the requirements, the plan and the chapters that the R9 fixes
 rewrote. The cases marked R10-D and R10-S are the remaining port-level
 defects and sign-off misses of that verification, and R10-W were found by
 two reviewers who had only the requirements, the plan and the chapters that
-the R10 fixes rewrote. Each row gives the failing case, its severity, the fix that
+the R10 fixes rewrote. The cases marked R11-D are port-level defects that
+those fixes left (dropped windows behind a far echo, false slips behind a
+strong echo at N/12 at 10 dB SNR, and a step of the channel delay), and R11-W
+were found by a reviewer who had only the requirements, the plan and the
+chapters that the R11 fixes rewrote. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -2326,10 +2330,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        phase 2 (379 of 500 in 8K, 10 of 2,000 at 15 dB). The class energies
        alone fail the same way.
      - Serious
-     - None yet. A slip that rests on the energies alone could be confirmed
-       on the next symbol, whose sent class sees another gain. Listed in the
-       known issues.
-     - None (the reviewer's NumPy check, not a project test).
+     - Mended by the refusal of energy winners that rest on the channel's
+       gain per class (R11-D3).
+     - ``phase_echo_low_snr_2k``, ``py_phase_tracking``.
    * - R10-W3
      - Review of R10-D1: a dense cluster within N/24 of the centre and one
        -40 dB commit beyond it, a noise pick or a ghost of a cluster wider
@@ -2451,3 +2454,142 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - None yet. The outcome is harmless either way, because the transform
        memory keeps nothing across a reset.
      - ``dd`` unit test.
+   * - R11-D1
+     - 2K 1/8, 16-QAM, 30 dB, ``TAP_CAP`` 8, paths 0.9 at 0 and 0.45 at 155
+       to 217 samples, input at 10 Msps and an output that takes a carrier
+       one cycle in 141, so about every other window is dropped. A kept
+       symbol alone in its epoch ran no grid search and was interpolated from
+       its own pilots, which do not hold paths that far from the centre, and
+       6 of 8 outputs matched no sent symbol with lock set.
+     - Serious
+     - A symbol on the tap path without a whole grid takes the held tap list,
+       shown in its own window, with values from its own pilots (12
+       sweeps), and writes and transforms the vector. A branch without a
+       list, or whose list came from a search that fell back, keeps the
+       own-pilot interpolation (sequencer chapter, "Whole grids", and tap
+       estimator chapter). R11-D2 makes such symbols rare.
+     - ``far_echo_slip_205_2k`` (a symbol alone between two slips, 27.26 dB
+       lowest), ``seq`` and ``tapest`` unit tests.
+   * - R11-D2
+     - The case of R11-D1 at ``TAP_CAP`` 0. Every kept symbol was alone in
+       its epoch and interpolated from a grid filled by holding its own
+       pilots, which repeats every 12 carriers, and all 8 outputs read 1.2
+       to 3.6 dB with lock set.
+     - Serious
+     - A window that the receiver drops itself no longer ends the epoch. The
+       pilot store bridges the gap with its tag rules, ``o_cpe`` and
+       ``o_ramp`` add the angles of the symbol after the gap, which span it,
+       and the loops still skip that symbol as a rate. An epoch starts at the
+       first kept symbol of tracking, at a slip and after a gap of more than
+       8 tags. A grid is whole when the output symbol's epoch carries all four
+       pilot phases up to it and within 3 tags after it (loops, pilot-store
+       and sequencer chapters). This changes the plan's rule that an epoch
+       ends at a dropped window.
+     - ``far_echo_drop_205_2k``, ``far_echo_drop_155_2k`` (both phases),
+       ``tap_drop_*``, ``epoch_drop_2k``, ``loops``, ``seq`` and ``tint`` unit
+       tests, ``py_drop_epoch``.
+   * - R11-D3
+     - 2K 1/8, QPSK, 10 dB SNR, ``TAP_CAP`` 0, an echo of -1.2 to -1.8 dB at
+       exactly 2,048/12 samples (R10-W2 at the ports). The sent class fell
+       under the coherent floor, the class energies decided, and 14 slips
+       were counted in 26 outputs, 6 of them against a wrong pilot map, with
+       lock set. A symbol in the notch during acquisition could also set a
+       wrong phase offset.
+     - Serious
+     - An energy winner with four times the energy of the expected class in
+       tracking, or of the weakest class in acquisition, is refused. In
+       tracking the expected phase is kept when its class has the largest
+       coherent ratio, and the symbol is bad for lock otherwise (loops
+       chapter, "Measurement reduction").
+     - ``phase_echo_low_snr_2k``, ``py_phase_tracking`` (no false slip in
+       20,000 symbols, first-symbol detection of a real slip unchanged),
+       ``py_phase_margin``, ``loops`` and ``refmodel`` unit tests.
+   * - R11-D4
+     - 2K 1/4, 16-QAM, 30 dB, the tap path locked, then the whole channel 62
+       or 119 samples later inside a symbol. The slope angle of the next
+       symbol held the step modulo a turn, the sampling loop read it as a
+       rate (``SFO`` -3,785 and -7,194 LSB at seed 1), and the outputs after
+       the window had followed read 22.4 to 24.5 dB against 28.6 dB.
+     - Minor
+     - A slope is usable when the continual pilots agree to 7/8 and the rate
+       it reads is within about 61 ppm. The ramp adds usable slopes only, the
+       sampling loop takes a slope one symbol late when the kept symbols
+       before, at and after it are usable, and the gear counts only the
+       updates taken (loops chapter, "Slopes that the loops refuse").
+     - ``delay_step_62_2k``, ``delay_step_119_2k``, ``loops`` unit test,
+       ``py_slope_step``.
+   * - R11-W1
+     - Review of R11-D2 as first built, where a gap still started an epoch
+       until it had carried all four phases: a slip under sustained drops left
+       every later kept symbol alone in its epoch for as long as the drops
+       lasted.
+     - Serious
+     - A dropped window never starts an epoch, and the sequencer judges a
+       whole grid by the pilot phases of the epoch (R11-D2).
+     - ``loops`` and ``seq`` unit tests, ``py_drop_epoch`` (slip under drops:
+       19.3 dB at ``TAP_CAP`` 0 and 27.8 dB on the tap path, against 2.2 and
+       -1.8 dB).
+   * - R11-W2
+     - Review of R11-D1: the held list has no age limit, and while no grid is
+       whole no search runs. A drift of 0.1 samples gives 16.5 dB from the held
+       list (reviewer's NumPy, noiseless), and a delay step of 62 samples
+       during such symbols 0 dB, against about 10 dB from the own pilots,
+       with lock set.
+     - Serious
+     - None yet. Such symbols are now only those of a new epoch under drops
+       (R11-D2). Judging the held list by the residual of its values job was
+       proposed. Listed in the known issues.
+     - None.
+   * - R11-W3
+     - Review of R11-D2: (a) with a steady tag step of 2, two pilot phases are
+       held from the last symbols that carried them, and after a change of the
+       channel that half of the grid holds the old one (a 62-sample step gives
+       1.3 dB at ``TAP_CAP`` 0 in the reviewer's NumPy). (b) A gap so long that
+       the drift passes N/(2D) left the ramp a turn off.
+     - Serious
+     - (a) None yet, listed in the known issues. Ageing the held pilots would
+       undo R11-D2 under such drops. (b) A gap of more than 8 tags starts an
+       epoch.
+     - (b) ``loops`` unit test (stalls of 7 and 9 windows).
+   * - R11-W4
+     - Review of R11-D3 as first built: behind a 0 dB echo at N/12 in
+       antiphase about three of four notch symbols are refused, and each reset
+       the good lock run, so lock came after a median of 12 and up to 32
+       tracked symbols at 10 dB (33.8 input symbols after detection at the
+       ports).
+     - Minor
+     - A refused symbol leaves the good run as it is and counts up the bad
+       run, so refusals in a row still end in a lock loss (loops chapter,
+       "Lock").
+     - ``phase_echo_notch_lock_2k`` (10.8 input symbols after detection,
+       bound 17), ``py_phase_tracking``, ``loops`` unit test.
+       ``phase_echo_notch_lock_30_2k`` locks in time but misses its MER bound
+       (listed).
+   * - R11-W5
+     - Review of R11-D2 with R11-D4: the symbol after a gap reads the drift
+       over the whole gap, but the rate limit was per symbol period, so a real
+       residual was refused after a few dropped windows and the ramp missed it.
+     - Minor
+     - For the ramp the limit is multiplied by the tag step.
+     - ``loops`` unit test (drift with gaps of 2 to 5 tags).
+   * - R11-W6
+     - Review of R11-D4: two equal paths at ±100 Hz agree to less than 7/8
+       in 8K, so every slope is refused and the residual left by the
+       acquisition load stays while the Doppler lasts.
+     - Minor
+     - None yet. The loops chapter says that ``o_sfo`` and the ramp hold while
+       slopes are refused. Listed in the known issues.
+     - None (``level_doppler_100_8k`` does not check ``o_sfo``).
+   * - R11-W7
+     - Review of R11-D4, text: the chapter did not exempt the acquisition load
+       from the usable-slope test.
+     - Minor
+     - The loops chapter says that the load takes its slope unchecked, as the
+       RTL does.
+     - ``acq_2k``, ``loops`` unit test.
+   * - R11-W8
+     - Review of R11-D2, text: the sequencer chapter still said that a drop
+       ends the epoch.
+     - Minor
+     - The sequencer chapter states the new rule.
+     - None (text).

@@ -299,7 +299,7 @@ last kept one starts a new epoch. A tag step of 8 spans 8 symbol periods, and
 the drift over it stays unambiguous up to a residual of 14.5 ppm in 8K 1/4
 (the longest period) and 65 ppm in 2K 1/4. That is above the 9.5 ppm that the
 acquisition load left in ``acq_8k`` at -86 ppm, and the sampling loop takes
-the residual down from there. The issue's backpressure gives tag steps of 1
+the residual down from there. The backpressure of ``far_echo_drop_205_2k`` gives tag steps of 1
 to 3, far inside the bound.
 
 A step of the channel delay is not removed by the ramp. A slope angle could

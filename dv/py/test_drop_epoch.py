@@ -230,7 +230,7 @@ def run_case(delay, steps, rule, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=L
 
 
 def drop_steps(rng, count):
-    """Tag steps of the issue's backpressure, about ten drops per eight kept symbols."""
+    """Tag steps of the far-echo drop tests' backpressure, about ten drops per eight kept symbols."""
     return list(rng.choice([1, 2, 3], size=count, p=[0.15, 0.45, 0.40]))
 
 
@@ -257,7 +257,7 @@ ALTERNATE = [2] * KEPT_SYMBOLS
 
 
 def test_static_cap_0():
-    # The issue's channel at TAP_CAP 0: a lone symbol reads a few dB, pilots
+    # The far-echo channel at TAP_CAP 0: a lone symbol reads a few dB, pilots
     # held across the gap give the figure without drops back
     for delay in (155, 205, 240):
         figures = compare(f"cap 0, static echo at {delay}", delay, STEPS, 0)

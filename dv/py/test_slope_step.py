@@ -20,7 +20,7 @@ QUALITY_NUM = 7
 QUALITY_SHIFT = 4
 RATE_LIMIT = 2 ** 24
 
-# The steps came about 25 updates after the acquisition load, where
+# The steps of delay_step_62_2k come about 25 updates after the acquisition load, where
 # the integral gear is floor(log2 k) = 4
 GEAR = 4
 PPM = 2 ** 30 * 1e-6
@@ -159,7 +159,7 @@ def report(case, old, new, share):
 
 
 def test_step_2k():
-    # The case: 2K 1/4, paths at 0 and 4 samples, steps of 62 to 119
+    # The case of the delay-step tests: 2K 1/4, paths at 0 and 4 samples, steps of 62 to 119
     old, new, share = step_kicks("2k", 4, (62, 119), 1000, seed=1)
     report("2K 1/4, steps of 62 to 119 samples", old, new, share)
     assert np.median(old) > 5 * PPM, "the old rule should reproduce the kick"

@@ -71,9 +71,10 @@ Features that work:
 - the tap search with carrier-scale thresholds, re-estimation and the tap
   vector (`TAP_CAP` above 0), with FFT window placement from the tap list
   (earliest tap at `WIN_CTRL.MARGIN`, pre-echoes included), the
-  interpolation centre from the list, a grid search only where four
-  consecutive stored symbols share one epoch (other symbols on the tap path
-  are estimated from their own pilots), and an alias trial that tells a
+  interpolation centre from the list, a grid search only where the output
+  symbol's epoch carries all four pilot phases around it (windows that the
+  receiver drops keep the epoch, and other symbols on the tap path take the
+  held tap list with values from their own pilots), and an alias trial that tells a
   pre-echo from the late echo it looks like on the third-carrier grid, in
   both estimation modes, counted in `CNT_ALIAS` and `CNT_ALIAS_WIN`;
 - the decision-directed pass (`CTRL.DD_ENABLE`) with its own thresholds,
@@ -232,7 +233,7 @@ the plan's figure (about 33 macros per branch).
 
 - The estimate kept by a fallback or an empty grid search, and the symbols after a mid-frame `TAP_CAP` write, are interpolated around the unclamped centre, as the receiver with `TAP_CAP` 0 is. At a 1/4 guard an echo that the list missed and that lies more than N/6 after that centre (a -6 dB echo 400 samples after the only listed path) then appears at its alias, as it does with `TAP_CAP` 0, where the clamped centre held it but lost 9 dB on every single path (design review R9-W1, by reasoning, not tested). The float model of `dv/py/top_float.py` still centres its fallback estimate on the grid centre at a 1/4 guard.
 - A grid tap kept by the decision-directed search carries a zero value until the values job, so its tails inside the span meet no tail bound and can be committed as ghost taps, and the values job, strongest first, estimates it last (design review R9-W3, by reasoning about 1.8 dB at 30 dB with a -40 dB threshold, not tested). One values pass is made. After a grid search that left no estimate, a span at least as wide as the grid span still replaces the whole list. The top-level model does not see list clears, so its kept-estimate and rejected flags could go stale across a clear.
-- A symbol on the tap path whose four neighbouring stored symbols do not share its epoch is estimated from its own pilots, which follow paths only within about N/64 of the one-dimensional centre, also when its epoch has two or three symbols. With `TAP_CAP` 0 such a symbol is still interpolated from the third-carrier grid filled by holding, and a probe (not kept) read 17.9 to 18.5 dB in two-symbol epochs against 25.5 to 26.7 dB in whole ones. No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, and epoch and tag wrap are not exercised.
+- Dropped windows keep the epoch, so under drops the pilot store holds the pilot phases that the kept symbols lack from the last symbols that carried them, however long ago. That is exact on a static channel (`far_echo_drop_205_2k` and `_155_2k`: 19.7 to 24.8 dB at `TAP_CAP` 0 and 27.4 to 27.9 dB on the tap path where every such symbol was wrong before). It cannot follow a fading channel across the gap: in the floating-point check `py_drop_epoch` an echo at 155 samples fading at 10 Hz reads 20.9 dB under drops against 27.1 dB without, and at 100 Hz 1.4 dB (3.3 dB when a drop ended the epoch). With a steady tag step of 2 two pilot phases stay held from before the drops, and a step of the channel delay then leaves that half of the grid on the old channel with lock set (1.3 dB at `TAP_CAP` 0 in a reviewer's NumPy check, design review R11-W3). An epoch that starts under drops (at lock, after a slip or after a gap of more than 8 tags) has no whole grid until its kept symbols carry all four phases, and never with a steady tag step of 2. Its symbols on the tap path take the held tap list with values from their own pilots, which has no age limit, so after a drift of the channel by 0.1 samples or a delay step they read wrong with lock set (R11-W2, reviewer's NumPy), and where the paths lie near the centre they read at tap-path quality (19.8 to 20.9 dB in `tap_drop_slow_out_2k` where the own pilots gave 25.7 to 26.3 dB). With `TAP_CAP` 0 such a symbol is interpolated from the third-carrier grid filled by holding (3.5 to 6.7 dB in `py_drop_epoch` for the first symbols of an epoch that starts under drops behind an echo at 205 samples). No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, no top-level test moves the window between a search and a symbol that takes the held list, and epoch and tag wrap are not exercised.
 - After a channel step earlier than `BACKOFF` the window follows only once a group mean of four rises shows it, and the outputs until then are wrong with lock set (`early_step_2k_g4`: 10.2 to 12.3 dB before the move, `early_step_2k_g8`: 12.9 to 16.3 dB). The move leaves a residual of up to `BACKOFF`, so the window can open at the first useful sample with no margin. With the narrower early band, noise can move the schedule earlier in a static channel (`gisync_echo_long`, one scenario). The long 8K runs at `TAP_CAP` 0 were not run after the change.
 - Two branches after a level step: at the reset `NOISE_CTRL.AVG_SHIFT` of 4 the combined outputs of `branch_step_2k_2b` stay at 14.4 to 15.3 dB for 20 symbols after a 13 dB step, under the 16.12 dB bound, which we take to be the stepped branch's noise average carrying symbols from across the step (not probed), so the test runs with `AVG_SHIFT` 0. The equalizer takes `BRANCH_OK` of the newest measured symbol, about three symbols ahead of the output, so the three outputs before a branch falls out are combined from the other branch alone (13.7 to 14.4 dB against about 27 dB). A signal whose continual pilots vote under three quarters after a fall of more than 12 dB is not followed by the floor (two paths at ±100 Hz vote about 64%), so with one branch it loses lock and with two it stays out of the sums. The leak of a tone branch into the sums with the vote on is bounded by calculation only.
 - When the guard correlator's schedule moves, the back-off centre moves for every symbol in the data delay at once, as list centres do. No top-level test covers this.
@@ -250,6 +251,7 @@ the plan's figure (about 33 macros per branch).
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
+- A slope whose continual pilots agree to less than 7/8, or which reads more than about 61 ppm (times the tag step for the ramp), moves neither the sampling loop nor the timing ramp (`delay_step_62_2k`, `delay_step_119_2k`). Two equal paths at ±100 Hz agree to less than that in 8K, so there the residual left by the acquisition load stays while the Doppler lasts (design review R11-W6, by reasoning, `o_sfo` not checked by a test), and below about 6 dB SNR the loop also stops taking slopes while lock can hold. A step only partly mixed into a symbol can still pass both tests and move the ramp by up to the drift of 61 ppm over one period (22% of the slopes a step touches in 2K 1/4 in `py_slope_step`). The carrier loop and `o_cpe` still take the common phase of the symbols around a step, and the pilot store interpolates across the step for the symbols next to it (the delay-step tests leave the seven records around the step unjudged).
 - The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
 - The noise estimate is corrected for the bias of decision errors by a table per constellation over the measured MER. On the tap path at 25 and 30 dB SNR it reads 1.7 to 4.2 dB over the AWGN, because the noise at the decision carries a receiver residual near -26 dB, the sidelobes of a path between samples that fall under `START` (design review R8-H1) (`noise_2k_64qam_30` in CI, `noise_2k_64qam_25` and `noise_2k_qpsk_30` in `make long`, listed). With two branches or a frequency-selective channel the correction is taken from the combined MER and is only approximate (design review R7-N3). The `MER` register is not corrected.
 - Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
