@@ -82,9 +82,9 @@ class tap_drop_test extends tap_echo_test;
     end
     foreach (board.items[i]) begin
       int tag = tag_of(i);
-      int before = tag;
-      if (!epoch_of.exists(tag) || !epoch_of.prev(before)) continue;
-      if (before < tag - 1 && epoch_of[before] == epoch_of[tag]) bridged++;
+      int previous = tag;
+      if (!epoch_of.exists(tag) || !epoch_of.prev(previous)) continue;
+      if (previous < tag - 1 && epoch_of[previous] == epoch_of[tag]) bridged++;
     end
     return bridged;
   endfunction
