@@ -50,8 +50,9 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # taps_on from the tap caps). Early settle times go to signals that leave a
 # register and enter deep logic (cfo feeds the NCO phase adder of vb_ingress,
 # and the kernel and gain tables of vb_regs are indexed in vb_tapest in the
-# same cycle, and the position tables, flops in vb_regs as well, by the walkers
-# of vb_pilot),
+# same cycle, the position tables, flops in vb_regs as well, by the walkers
+# of vb_pilot, and the tap index of vb_tapest_pilot_ls, a register output that
+# selects one of the held taps of vb_tapest),
 # late ones to chains without a register (vb_pilot forms the sign-table
 # address from i_ext_data, and vb_fint gates o_grid_ready with the reset).
 # win_start runs from the sample valid of vb_ingress through vb_loops and
@@ -97,6 +98,7 @@ set settle {
   sign_addr       0.75
   grid_ready      0.60
   grid_ready_glue 0.63
+  tap_index       0.10
 }
 
 # Ports of each unit on those signals. An entry for one bit of a bus
@@ -144,7 +146,7 @@ set unit_ports {
   vb_tapest {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
     i_tm_rsp client_tm_rsp i_clear run i_tap_cap tap_cap i_start glue
-    i_kernel kernel i_gain kernel
+    i_kernel kernel i_gain kernel i_tap_index tap_index
   }
   vb_dd {
     i_rst_n reset o_tm_req client_tm_req o_tm_req[157] client_tm_valid
@@ -168,7 +170,7 @@ set unit_ports {
   }
   vb_tapest_pilot_ls {
     i_rst_n reset i_start glue i_grid_valid glue o_grid_ready grid_ready
-    i_grid grid
+    i_grid grid o_tap_index tap_index
   }
 }
 if { $unit } {
