@@ -151,8 +151,9 @@ TOP_TESTS += epoch_drop_2k epoch_drop_2k_g16_2b
 TOP_TESTS += tap_drop_slow_out_2k tap_drop_fast_in_2k tap_drop_fast_in_1d_2k tap_drop_fast_in_2k_2b
 
 # Drops behind an echo beyond the own-pilot reach, on the tap path and at TAP_CAP 0,
-# and two slips that leave one symbol alone in its epoch behind the same echo
-TOP_TESTS += far_echo_drop_205_2k far_echo_drop_155_2k far_echo_slip_205_2k
+# two slips that leave one symbol alone in its epoch behind the same echo, and a
+# slip among the dropped windows at TAP_CAP 0
+TOP_TESTS += far_echo_drop_205_2k far_echo_drop_155_2k far_echo_slip_205_2k far_echo_slip_drop_205_2k
 
 # A narrow decision-directed span after a grid fallback
 TOP_TESTS += dd_span_fallback_2k dd_span_fallback_2k_2b

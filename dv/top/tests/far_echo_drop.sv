@@ -231,7 +231,7 @@ class far_echo_drop_test extends tap_drop_test;
     check_model(what);
 
     // Lock, counters and the cap of the tap jobs
-    check_counters(0, what, drops);
+    check_counters(dropped.size(), what, drops);
     if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
     check_tap_jobs(what);
 
@@ -331,6 +331,13 @@ function automatic vb_test create_far_echo_drop_test(string name, vb_env env);
   case (name)
     "far_echo_drop_205_2k": test = new(env, name, 205);
     "far_echo_drop_155_2k": test = new(env, name, 155);
+
+    // Symbol 35 of the run is lost upstream just after TAP_CAP 0 is copied, so
+    // the judged TAP_CAP 0 outputs follow a slip as well as dropped windows
+    "far_echo_slip_drop_205_2k": begin
+      test = new(env, name, 205);
+      test.dropped.push_back(35);
+    end
     "far_echo_slip_205_2k": begin
       slip = new(env, name, 205);
       return slip;
