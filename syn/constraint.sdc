@@ -55,7 +55,9 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # selects one of the held taps of vb_tapest),
 # late ones to chains without a register (vb_pilot forms the sign-table
 # address from i_ext_data, and vb_fint gates o_grid_ready with the reset).
-# win_start runs from the sample valid of vb_ingress through vb_loops and
+# The mode bit of the window descriptor (bit 18) leaves a register of vb_loops
+# and passes vb_seq to o_fft_mode while no symbol is held, so it settles early
+# as well. win_start runs from the sample valid of vb_ingress through vb_loops and
 # vb_seq into the sample-buffer write of vb_fft. A transform-memory request
 # runs from a client through the sequencer's AND-OR select, which takes each
 # request's own valid bit (the top bit of a one-branch tm_req_t), into the
@@ -99,6 +101,7 @@ set settle {
   grid_ready      0.60
   grid_ready_glue 0.63
   tap_index       0.10
+  win_mode        0.10
 }
 
 # Ports of each unit on those signals. An entry for one bit of a bus
@@ -113,12 +116,12 @@ set unit_ports {
   }
   vb_loops {
     i_rst_n reset i_valid sample_valid o_cfo cfo o_win_start win_start
-    o_win_desc win_desc i_search_grid glue i_backoff backoff i_run run
+    o_win_desc win_desc o_win_desc[18] win_mode i_search_grid glue i_backoff backoff i_run run
     i_taps_on taps_on i_taps_next taps_on o_ramp ramp
   }
   vb_seq {
     i_rst_n reset i_win_start win_start i_win_desc win_desc
-    o_cap_start cap_start o_fft_mode fft_mode o_stopped stopped
+    i_win_desc[18] win_mode o_cap_start cap_start o_fft_mode fft_mode o_stopped stopped
     o_tap_cap tap_cap i_tap_cap cfg_tap_cap i_pilot_tm_req client_tm_req
     i_pilot_tm_req[157] client_tm_valid i_fint_tm_req client_tm_req
     i_fint_tm_req[157] client_tm_valid i_tapest_tm_req client_tm_req

@@ -25,8 +25,8 @@ import dvbt  # noqa: E402
 import phase_rules  # noqa: E402
 
 SNR_DB = 10.0
-NOTCH_DBS = (-1.8, -1.2)
-NOTCH_SYMBOLS = 20_000
+STRONG_ECHO_DBS = (-1.8, -1.2)
+STRONG_ECHO_SYMBOLS = 20_000
 SLIP_SYMBOLS = 4_000
 DENSE_CHANNELS = ("pre_echo_2k", "random_f", "highway_2k", "dense32_8k", "random_c", "highway_8k")
 DENSE_RUNS = 4
@@ -225,26 +225,26 @@ def main():
         return count
 
     # The echo of the fault, exactly 2048/12 late
-    notch = []
+    strong = []
     for branches in (1, 2):
         for name, source in (("QPSK", qpsk), ("64-QAM", sources["2k"])):
-            count = counted(echo_symbols(rng, source, "2k", 2048 / 12, NOTCH_DBS, NOTCH_SYMBOLS, branches))
-            label = (f"2k {name}, echo {NOTCH_DBS[0]} to {NOTCH_DBS[1]} dB exactly N/12 late, "
+            count = counted(echo_symbols(rng, source, "2k", 2048 / 12, STRONG_ECHO_DBS, STRONG_ECHO_SYMBOLS, branches))
+            label = (f"2k {name}, echo {STRONG_ECHO_DBS[0]} to {STRONG_ECHO_DBS[1]} dB exactly N/12 late, "
                      f"{SNR_DB:.0f} dB SNR, {branches} branch{'es' if branches > 1 else ''}")
-            notch.append(report(label, count, True))
-    if not all(count.false_slips[0] for count in notch):
+            strong.append(report(label, count, True))
+    if not all(count.false_slips[0] for count in strong):
         failures.append("the rule before the refusal takes no false slip behind the echo, so the case misses the fault")
 
     # Other echoes at N/12, and one turning at DOPPLER_HZ
     for mode, source in sources.items():
         size = dvbt.FFT_SIZE[mode]
-        for echo_dbs in ((-0.5, 0.0), NOTCH_DBS, (-3.0, -3.0), (-6.0, -6.0)):
+        for echo_dbs in ((-0.5, 0.0), STRONG_ECHO_DBS, (-3.0, -3.0), (-6.0, -6.0)):
             for snr_db in (SNR_DB, 20.0):
                 count = counted(echo_symbols(rng, source, mode, size / 12, echo_dbs, SLIP_SYMBOLS, 1, snr_db))
                 report(f"{mode} echo {echo_dbs[0]} to {echo_dbs[1]} dB N/12 late, {snr_db:.0f} dB SNR", count, True)
-        count = counted(echo_symbols(rng, source, mode, size / 12, NOTCH_DBS, SLIP_SYMBOLS, 1,
+        count = counted(echo_symbols(rng, source, mode, size / 12, STRONG_ECHO_DBS, SLIP_SYMBOLS, 1,
                                      turn_degrees=turn_per_symbol(mode)))
-        report(f"{mode} echo {NOTCH_DBS[0]} to {NOTCH_DBS[1]} dB N/12 late turning at {DOPPLER_HZ:.0f} Hz, "
+        report(f"{mode} echo {STRONG_ECHO_DBS[0]} to {STRONG_ECHO_DBS[1]} dB N/12 late turning at {DOPPLER_HZ:.0f} Hz, "
                f"{SNR_DB:.0f} dB SNR", count, True)
 
     # Echoes near N/24 of similar power, where the classes decorrelate over 12 carriers
