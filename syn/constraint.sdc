@@ -100,8 +100,8 @@ set settle {
   sign_addr       0.75
   grid_ready      0.60
   grid_ready_glue 0.63
-  tap_index       0.10
-  win_mode        0.10
+  tap_index       0.12
+  win_mode        0.12
 }
 
 # Ports of each unit on those signals. An entry for one bit of a bus
