@@ -93,7 +93,7 @@ set settle {
   eq_tm_valid     0.14
   client_tm_req   0.25
   client_tm_valid 0.295
-  fft_tm_req      0.50
+  fft_tm_req      0.51
   fft_tm_valid    0.80
   fft_tm_rsp      0.15
   client_tm_rsp   0.30
@@ -101,7 +101,7 @@ set settle {
   grid_ready      0.60
   grid_ready_glue 0.63
   tap_index       0.12
-  win_mode        0.12
+  win_mode        0.13
 }
 
 # Ports of each unit on those signals. An entry for one bit of a bus
