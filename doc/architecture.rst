@@ -189,7 +189,7 @@ covers a guard interval from the earliest tap, so that no path inside the
 guard is searched at its alias (the loops chapter gives the rule). An
 interpolation that is kept as the estimate takes the middle without that
 clamp, because the clamp can leave a single path far from the centre, and on
-a symbol's own pilots the grid passes only ±N/24.
+a symbol's own pilots the cubic filter holds a path well only within ±N/64.
 
 Cubic interpolation attenuates a path far from τc: in 8K at 1,024 samples
 from the centre, the two carriers between grid points keep an in-phase gain of

@@ -131,7 +131,20 @@ point, one path ``N/16`` samples from ``τc`` (128 in 2K, 512 in 8K) is
 interpolated with an error of -30.8 dB against its own power, and one path
 ``N/8`` away with -9.8 dB (``make test-fint`` prints both). Every path that
 matters should therefore lie within ``N/16`` of ``τc``. The one-dimensional
-grid is four times coarser, so there the reach is ``N/64`` (32 samples in 2K).
+grid is four times coarser, so there the reach is ``N/64`` (32 samples in 2K,
+128 in 8K), and the tap estimator's fallback uses the same reach (see the tap
+estimator chapter, section "Taps beyond the own-pilot reach").
+
+We measured it in floating point with two paths of 0.83 and 0.56 placed
+symmetrically about ``τc``, each symbol equalized with the one-dimensional
+interpolation of its own pilots at 30 dB SNR. The MER is 24.2 dB with both
+paths next to the centre. In 2K it falls to 21.3 dB at 31 samples either side
+and 20.4 dB at 32, then by about 0.4 dB per sample, and reads 1.6 dB at 81
+samples and 0.3 dB at 85, just inside N/24. 8K reads 22.6 dB at 127 samples
+and 1.8 dB at 324 (``make test-py_own_pilot_reach``, which also prints the
+noiseless figures). So within ``N/64`` a fallback to the own-pilot estimate
+costs at most about 3 dB against paths at the centre, while at N/24 it loses
+the symbol.
 
 Without a tap list the loops set ``τc`` to the main path, which window
 placement puts ``BACKOFF`` samples into the window. Echoes up to ``N/16`` after

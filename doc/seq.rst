@@ -327,8 +327,9 @@ without a whole grid would then lose those paths as well.
 A channel whose paths all lie close to the centre is held by the own-pilot
 interpolation as well, and there it can read better than the tap estimate,
 which is only as good as on the whole grids around it. We do not choose
-between the two by the reach, because the cubic filter on pilots 12 carriers
-apart loses paths well inside N/24. The two paths of
+between the two and always take the held list. The own-pilot interpolation
+holds a path well only within N/64 of its centre (see the frequency
+interpolator chapter, section "Choosing the centre"), and the two paths of
 ``far_echo_drop_155_2k``, which the centre rule puts about 77 samples either
 side of the centre, are not held by it.
 

@@ -746,9 +746,11 @@ Taps beyond the own-pilot reach
 
 In one-dimensional mode a fallback hands the branch to the own-pilot
 interpolation of ``REINTERP`` or ``REINTERP_DD``. The scattered pilots of one
-symbol lie 12 carriers apart, so that estimate holds a path only within N/24
-of its centre (85.33 samples in 2K, 341.33 in 8K) and shows a path further
-out at an alias N/12 away. A search that found such a path would lose it by
+symbol lie 12 carriers apart, and the cubic filter on them holds a path well
+only within N/64 of its centre (32 samples in 2K, 128 in 8K). Further out the
+estimate degrades quickly, long before the grid's Nyquist limit of N/24 (see
+the frequency interpolator chapter, section "Choosing the centre", for the
+figures). A search that found a path out of that reach would lose it by
 falling back, and the branch would leave with a wrong estimate, which costs
 far more than the excess energy that made the search fail the check. So a
 one-dimensional search does not fall back while one of its taps lies out of
@@ -767,12 +769,11 @@ of reach when
 
 ``δ = (d - τ1) mod N`` and ``R <= δ <= N - R``,
 
-with ``R`` = 86 in 2K and 342 in 8K, the smallest whole number of samples at
-or beyond N/24. This is a circular distance ``min(δ, N - δ)`` of at least
-N/24. The taps tested are those of the list that the search leaves: its own
-commits and, for a full-density search, the grid taps that it keeps (see `Grid
-taps kept by the full-density search`_), which the interpolation would lose in
-the same way.
+with ``R`` = N/64, which is 32 in 2K and 128 in 8K. This is a circular
+distance ``min(δ, N - δ)`` of at least N/64. The taps tested are those of the
+list that the search leaves: its own commits and, for a full-density search,
+the grid taps that it keeps (see `Grid taps kept by the full-density
+search`_), which the interpolation would lose in the same way.
 
 A search that meets all four conditions of the check, runs in the copied
 one-dimensional mode and has a tap out of reach does not fall back.
@@ -783,12 +784,14 @@ starts from, no empty snapshot is reported, ``vb_seq`` keeps T1 or T2 and
 one-dimensional mode with every tap within reach (a dense cluster around the
 centre, the case the check was made for), the four conditions decide alone.
 
-For example, in 2K with τ1 = 40 a tap at 125 (``δ`` = 85) is within reach and
-one at 126 (``δ`` = 86) is out of reach. A pre-echo at 2,003 (``δ`` = 1,963) is
-within reach and one at 2,002 (``δ`` = 1,962) is out of reach. With a main path
-at 16 and an echo 180 samples later the loops put τ1 at the middle, 106, and
-both taps lie 90 samples from it, so a grid search that would fall back keeps
-its taps and ``VALUES_1D`` gives them their values on the symbol's own pilots.
+For example, in 2K with τ1 = 40 a tap at 71 (``δ`` = 31) is within reach and
+one at 72 (``δ`` = 32) is out of reach. With τ1 = 10 a pre-echo at 2,027
+(``δ`` = 2,017) is within reach and one at 2,026 (``δ`` = 2,016) is out of
+reach. With a main path at 0 and an echo 162 samples later the loops put τ1 at
+the middle, 81, and both taps lie 81 samples from it. That is inside N/24, but
+the own-pilot interpolation would leave such a symbol unusable, so a grid
+search that would fall back keeps its taps and ``VALUES_1D`` gives them their
+values on the symbol's own pilots.
 
 Choosing the level
 ~~~~~~~~~~~~~~~~~~

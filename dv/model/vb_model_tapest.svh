@@ -152,15 +152,15 @@ class vb_tapest_model;
     return lse >= fallback_limit(longint'(level), exponent, mode);
   endfunction
 
-  // A tap of the held list N/24 or more (circular) from the one-dimensional
-  // centre, where the own-pilot interpolation of a fallback would alias it
+  // A tap of the held list N/64 or more (circular) from the one-dimensional
+  // centre, further out than the own-pilot interpolation of a fallback holds
   function bit beyond_reach(fft_mode_e mode, int centre);
     int size = size_of(mode);
     int offset;
     foreach (tap_delay[t]) begin
       offset = ((tap_delay[t] - centre) % size + size) % size;
       if (size - offset < offset) offset = size - offset;
-      if (24 * offset >= size) return 1'b1;
+      if (64 * offset >= size) return 1'b1;
     end
     return 1'b0;
   endfunction

@@ -335,9 +335,9 @@ def falls_back(result, level):
 
 
 def beyond_reach(delays, centre, size):
-    """A delay N/24 or more (circular) from the centre, which own pilots 12 carriers apart alias."""
+    """A delay N/64 or more (circular) from the centre, further out than own pilots 12 carriers apart hold."""
     offsets = (np.asarray(delays, dtype=int) - int(round(centre))) % size
-    return bool(np.any(24 * np.minimum(offsets, size - offsets) >= size))
+    return bool(np.any(64 * np.minimum(offsets, size - offsets) >= size))
 
 
 def reestimate(result, shape):

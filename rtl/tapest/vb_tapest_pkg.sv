@@ -42,9 +42,9 @@ package vb_tapest_pkg;
   localparam int FALLBACK_SHIFT_2K = 32;
   localparam int FALLBACK_SHIFT_8K = 36;
 
-  // Reach of the own-pilot interpolation, the first whole distance at or beyond N/24
-  localparam int REACH_2K = 86;
-  localparam int REACH_8K = 342;
+  // Reach of the own-pilot interpolation, N/64
+  localparam int REACH_2K = 32;
+  localparam int REACH_8K = 128;
 
   localparam logic signed [MANT_W-1:0] MANT_POS_MAX = MANT_W'((1 << (MANT_W - 1)) - 1);
 

@@ -351,25 +351,25 @@ def build_cases(seed):
                       search_win=100, tap_cap=2, run_values=0, snap_req=1, **spaced))
 
     # Fallback at level 1, which every search with a tap fails. In one-dimensional mode a
-    # tap N/24 or more from the unclamped centre holds it back: 85 samples from 40 is within
-    # reach, 86 is not, on either side and around a negative centre, and 341 and 342 in 8K.
-    # The two-dimensional search falls back wherever its tap lies.
+    # tap N/64 or more from the unclamped centre holds it back: 31 samples from 40 is within
+    # reach, 32 is not, on either side, across delay 0 and around a negative centre, and 127
+    # and 128 in 8K. The two-dimensional search falls back wherever its tap lies.
     single = dict(tap_cap=1, iter_cap=4, thresh_start=20000, thresh_fall=65535, lse_thresh=0,
                   fallback_level=1, run_values=0, run_write=0)
     for name, mode, est_mode, centre, delay in (
-            ("reach_inside_1d_2k", "2k", 1, 40, 125), ("reach_outside_1d_2k", "2k", 1, 40, 126),
-            ("reach_pre_inside_1d_2k", "2k", 1, 40, 2003),
-            ("reach_pre_outside_1d_2k", "2k", 1, 40, 2002),
-            ("reach_outside_2d_2k", "2k", 0, 40, 126),
-            ("reach_negative_centre_1d_2k", "2k", 1, -20, 66),
-            ("reach_inside_1d_8k", "8k", 1, 100, 441), ("reach_outside_1d_8k", "8k", 1, 100, 442)):
-        fields = dict(single, snap_req=1, run_write=1) if delay in (125, 126) else single
+            ("reach_inside_1d_2k", "2k", 1, 40, 71), ("reach_outside_1d_2k", "2k", 1, 40, 72),
+            ("reach_pre_inside_1d_2k", "2k", 1, 10, 2027),
+            ("reach_pre_outside_1d_2k", "2k", 1, 10, 2026),
+            ("reach_outside_2d_2k", "2k", 0, 40, 72),
+            ("reach_negative_centre_1d_2k", "2k", 1, -20, 12),
+            ("reach_inside_1d_8k", "8k", 1, 100, 227), ("reach_outside_1d_8k", "8k", 1, 100, 228)):
+        fields = dict(single, snap_req=1, run_write=1) if delay in (71, 72) else single
         cases.append(case(name, mode, tm.OP_SEARCH_GRID, 200 if mode == "2k" else 1000,
                           spikes(mode, [(delay, 40000, 0)]), est_mode=est_mode, tau_c_1d=centre,
                           **fields))
 
     # A path at 16 and an echo 180 samples later, both 90 samples from the centre at 106,
-    # against a cluster within reach of it
+    # against a cluster 25 samples either side of it, within reach
     pair = dict(tap_cap=2, iter_cap=4, thresh_start=20000, thresh_fall=65535, lse_thresh=0,
                 fallback_level=1, run_values=0, run_write=0, tau_c_1d=106)
     far_echo = spikes("2k", [(16, 40000, 0), (196, 0, 26000)])
@@ -377,16 +377,22 @@ def build_cases(seed):
                       **pair))
     cases.append(case("reach_echo_2d_2k", "2k", tm.OP_SEARCH_GRID, 188, far_echo, **pair))
     cases.append(case("reach_cluster_1d_2k", "2k", tm.OP_SEARCH_GRID, 188,
-                      spikes("2k", [(60, 40000, 0), (150, 0, 26000)]), est_mode=1, **pair))
+                      spikes("2k", [(81, 40000, 0), (131, 0, 26000)]), est_mode=1, **pair))
 
-    # A kept grid tap counts as well. The grid list is 160 and 60, and the full-density
-    # search of 150 to 249 keeps 60 and commits 160. Around 230, 60 is out of reach and the
-    # search keeps its taps. Around 110 both are within reach and it falls back.
+    # Paths at 0 and 162 lie 81 samples either side of the centre at 81, inside N/24 but out
+    # of reach, where the own-pilot interpolation would leave the symbol unusable
+    cases.append(case("reach_wide_pair_1d_2k", "2k", tm.OP_SEARCH_GRID, 188,
+                      spikes("2k", [(0, 40000, 0), (162, 0, 26000)]), est_mode=1,
+                      **dict(pair, tau_c_1d=81)))
+
+    # A kept grid tap counts as well. The grid list is 160 and 120, and the full-density
+    # search of 150 to 249 keeps 120 and commits 160. Around 170, 120 is out of reach and the
+    # search keeps its taps. Around 140 both are within reach and it falls back.
     kept = dict(tap_cap=3, iter_cap=4, thresh_start=20000, thresh_fall=65535, lse_thresh=0,
                 est_mode=1, run_values=0, run_write=0)
-    grid_pair = spikes("2k", [(60, 0, 30000), (160, 36000, 0)])
-    full_pair = spikes("2k", [(60, 0, 28000), (160, 35000, 1000)])
-    for suffix, centre in (("outside", 230), ("inside", 110)):
+    grid_pair = spikes("2k", [(120, 0, 30000), (160, 36000, 0)])
+    full_pair = spikes("2k", [(120, 0, 28000), (160, 35000, 1000)])
+    for suffix, centre in (("outside", 170), ("inside", 140)):
         cases.append(case(f"reach_keep_grid_{suffix}_1d_2k", "2k", tm.OP_SEARCH_GRID, 200,
                           grid_pair, tau_c_1d=centre, **kept))
         cases.append(case(f"reach_keep_full_{suffix}_1d_2k", "2k", tm.OP_SEARCH_FULL, 200,
@@ -396,9 +402,9 @@ def build_cases(seed):
     # A one-dimensional grid search that falls back leaves no estimate, so a narrow
     # full-density search after it does not scan
     cases.append(case("reach_fallback_grid_1d_2k", "2k", tm.OP_SEARCH_GRID, 200, grid_pair,
-                      tau_c_1d=110, fallback_level=1, **kept))
+                      tau_c_1d=140, fallback_level=1, **kept))
     cases.append(case("reach_narrow_after_fallback_1d_2k", "2k", tm.OP_SEARCH_FULL, 200,
-                      full_pair, search_win=100, tau_c_1d=110, dd_fallback_level=1, **kept))
+                      full_pair, search_win=100, tau_c_1d=140, dd_fallback_level=1, **kept))
 
     # Caps and window above their limits act as the limit
     response, layout = full_response(list(range(0, 400, 11)), [0.5] * 37, "2k", 40.0, rng)
@@ -503,28 +509,29 @@ def held_back(report, mode, delays):
 
 
 PURPOSES.update({
-    "reach_inside_1d_2k": lambda r, m: fell_back(r, 0, [125]),
-    "reach_outside_1d_2k": lambda r, m: held_back(r, 0, [126]),
-    "reach_pre_inside_1d_2k": lambda r, m: fell_back(r, 0, [2003]),
-    "reach_pre_outside_1d_2k": lambda r, m: held_back(r, 0, [2002]),
-    "reach_outside_2d_2k": lambda r, m: fell_back(r, 0, [126]),
-    "reach_negative_centre_1d_2k": lambda r, m: held_back(r, 0, [66]),
-    "reach_inside_1d_8k": lambda r, m: fell_back(r, 1, [441]),
-    "reach_outside_1d_8k": lambda r, m: held_back(r, 1, [442]),
+    "reach_inside_1d_2k": lambda r, m: fell_back(r, 0, [71]),
+    "reach_outside_1d_2k": lambda r, m: held_back(r, 0, [72]),
+    "reach_pre_inside_1d_2k": lambda r, m: fell_back(r, 0, [2027]),
+    "reach_pre_outside_1d_2k": lambda r, m: held_back(r, 0, [2026]),
+    "reach_outside_2d_2k": lambda r, m: fell_back(r, 0, [72]),
+    "reach_negative_centre_1d_2k": lambda r, m: held_back(r, 0, [12]),
+    "reach_inside_1d_8k": lambda r, m: fell_back(r, 1, [227]),
+    "reach_outside_1d_8k": lambda r, m: held_back(r, 1, [228]),
     "reach_echo_1d_2k": lambda r, m: held_back(r, 0, [16, 196]),
     "reach_echo_2d_2k": lambda r, m: fell_back(r, 0, [16, 196]),
-    "reach_cluster_1d_2k": lambda r, m: fell_back(r, 0, [60, 150]),
+    "reach_cluster_1d_2k": lambda r, m: fell_back(r, 0, [81, 131]),
+    "reach_wide_pair_1d_2k": lambda r, m: held_back(r, 0, [0, 162]),
     "reach_keep_grid_outside_1d_2k": lambda r, m: r.fallback == 0 and
-        [d for d, _ in m.taps] == [160, 60],
+        [d for d, _ in m.taps] == [160, 120],
     "reach_keep_full_outside_1d_2k": lambda r, m: held_back(r, 0, [160]) and
-        [d for d, _ in m.taps] == [60, 160],
+        [d for d, _ in m.taps] == [120, 160],
     "reach_keep_grid_inside_1d_2k": lambda r, m: r.fallback == 0 and
-        [d for d, _ in m.taps] == [160, 60],
+        [d for d, _ in m.taps] == [160, 120],
     "reach_keep_full_inside_1d_2k": lambda r, m: fell_back(r, 0, [160]) and
-        [d for d, _ in m.taps] == [60, 160],
-    "reach_fallback_grid_1d_2k": lambda r, m: fell_back(r, 0, [160, 60]),
+        [d for d, _ in m.taps] == [120, 160],
+    "reach_fallback_grid_1d_2k": lambda r, m: fell_back(r, 0, [160, 120]),
     "reach_narrow_after_fallback_1d_2k": lambda r, m: r.taps == 0 and r.iterations == 0 and
-        [d for d, _ in m.taps] == [160, 60],
+        [d for d, _ in m.taps] == [160, 120],
 })
 
 

@@ -67,9 +67,9 @@ def fallback_limit(level, exponent, mode):
 
 
 def out_of_reach(delay, centre, size):
-    """A circular distance of N/24 or more from the one-dimensional centre."""
+    """A circular distance of N/64 or more from the one-dimensional centre."""
     offset = (delay - centre) % size
-    return 24 * min(offset, size - offset) >= size
+    return 64 * min(offset, size - offset) >= size
 
 
 def signed_exp(value):

@@ -258,7 +258,7 @@ the plan's figure (about 33 macros per branch).
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
 - Until the alias trial moves the list, symbols leave with lock set at low MER and no status bit marks them: tags 24 to 29 at 5.5 to 12.7 dB in one-dimensional mode (`alias_after_lock_1d_2k`, design review R8-A3) and eight symbols at 4.3 to 12.0 dB in two-dimensional mode (`alias_after_lock_2k`, R7-H2).
 - Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was traced in the float model on a branch (design review R8-H1): the timing loop leaves every path about 0.15 samples off the sample grid, and the 33-word kernel leaves the 1/D tails of the several taps each path then needs. A 129-word kernel with `START` set from the noise took the run to 2 of 70 symbols under the bound (by 0.04 dB at most), but it fails `py_float_model` and its occupancy and synthesis were not measured, so it is not merged. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
-- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation only while every tap lies within N/24 of the unclamped centre (R10-D1). One weak tap beyond that reach, a noise pick or a ghost of a wide cluster, keeps a tap estimate that the fallback should have replaced (R10-W3), and a decision-directed search that falls back before it finds the grid's echo beyond the reach again lets `REINTERP_DD` show that echo at its alias (R10-W4); neither is tested. `fallback_1d_echo_2k` (listed) keeps its taps behind a -4 dB echo 254 samples late as specified and is bit-exact, but reads 13.16 to 13.97 dB against 15 dB with the paths between samples, as it does with the fallback off, while `fallback_1d_echo_whole_2k` passes at 24.78 dB with the paths on whole samples; the cause was not traced. A fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
+- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation only while every tap lies within N/64 of the unclamped centre (R10-D1). One weak tap beyond that reach, a noise pick or a ghost of a wide cluster, keeps a tap estimate that the fallback should have replaced (R10-W3), and a decision-directed search that falls back before it finds the grid's echo beyond the reach again lets `REINTERP_DD` show that echo at its alias (R10-W4); neither is tested. `fallback_1d_echo_2k` (listed) keeps its taps behind a -4 dB echo 254 samples late as specified and is bit-exact, but reads 13.16 to 13.97 dB against 15 dB with the paths between samples, as it does with the fallback off, while `fallback_1d_echo_whole_2k` passes at 24.78 dB with the paths on whole samples; the cause was not traced. A fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - `rand_2k_e_20`, `rand_2k_e_20_1d` and `rand_2k_g_20` (`make float-set`, listed) miss ideal reception by 0.6 to 1.2 dB through the peak timing of the 1/16 guard, as `rand_2k_e` and `rand_2k_g` do, and `rand_2k_c_20_1d` misses by 1.0 dB in one dimension, cause not traced (the same channel passes in two dimensions). In all four the RTL equals the float model.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
