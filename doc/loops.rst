@@ -275,45 +275,130 @@ turns the band edge by 0.2 rad per symbol, and its first output symbol, which
 holds pilots of the three symbols after it, reached 12.4 dB instead of about
 20 dB.
 
-It follows the rules of ``o_cpe``, with one more condition. A kept symbol that
-starts an epoch sets it to 0, a kept symbol that is not clean or whose slope is
-not usable for the ramp (see "Slopes that the loops refuse" below, where the
-rate limit is scaled by the tag step) leaves it unchanged, and every other
-kept symbol adds
+The ramp advances by one step per kept symbol, and a step is either the
+symbol's measured slope or a prediction. A symbol's slope ``a`` spans the
+``g`` symbol periods since the last kept symbol, counted by the raw window
+count ``w`` (so a gap of dropped windows counts, and the tags that a slip
+adds do not). We predict it from the trusted slope ``S``, a per-period slope
+angle kept with 3 bits below the angle's LSB, and unwrap the measured angle
+around the prediction:
 
 .. code-block:: text
 
-   step = (a * INV_D[mode] + 128) >> 8        INV_D = 1374 in 2K, 304 in 8K
+   pred     = (S * g + 4) >> 3                     S in units of 2^-3 of the angle LSB
+   residual = (a - pred) mod 2^16, taken as signed
+   A        = pred + residual                      unwrapped slope angle
+   step(x)  = (x * INV_D[mode] + 128) >> 8         INV_D = 1374 in 2K, 304 in 8K
 
-where ``a`` is its slope angle. ``INV_D`` is ``round(2^20 / D)`` with the
-centroid distance ``D`` above, so ``step`` is the measured change of phase per
-carrier. The slope angle already excludes the window moves, which the pilot
-store handles with ``win_offset``, so the two corrections never count a move
-twice. It changes before the ack, like ``o_cpe``.
+``INV_D`` is ``round(2^20 / D)`` with the centroid distance ``D`` above, so
+``step(A)`` is the measured change of phase per carrier. The products are
+taken modulo 2^36 before the shift, which gives the 28-bit ramp exactly. With
+``g = 1`` and a usable slope ``A`` equals ``a``. ``S`` moves towards the
+slope that the sampling loop takes, at the ack where the loop takes it:
 
-After dropped windows the slope angle holds the drift over the whole gap. It
-is unambiguous only while that drift stays under ``N / (2D)`` samples (1.34 in
-2K, 1.19 in 8K). Past that the ramp would be one turn across ``D`` carriers
-off for the rest of the epoch, so a kept symbol more than 8 tags after the
-last kept one starts a new epoch. A tag step of 8 spans 8 symbol periods, and
-the drift over it stays unambiguous up to a residual of 14.5 ppm in 8K 1/4
-(the longest period) and 65 ppm in 2K 1/4. That is above the 9.5 ppm that the
-acquisition load left in ``acq_8k`` at -86 ppm, and the sampling loop takes
-the residual down from there. The backpressure of ``far_echo_drop_205_2k`` gives tag steps of 1
-to 3, far inside the bound.
+.. code-block:: text
 
-A step of the channel delay is not removed by the ramp. A slope angle could
-hold it only modulo a turn, which is ``N / D`` samples (2.7 in 2K, 2.4 in 8K),
-so the ramp should not move at the symbols around the step. It keeps its value
-wherever the slope is refused, and ``o_cpe`` and the epoch follow their own
-rules. The pilot store then interpolates across the step for the symbols next
-to it, until it holds pilots of the new delay only. The ramp cannot wait for
-the next symbol as the sampling loop does, so it still takes the slopes of
-the symbols that a step only partly mixes and that pass both tests (22% of
-the slopes a step touches in 2K 1/4 and 17% in 8K 1/4 in
-``make test-py_slope_step``). The rate limit bounds each such move to the
-drift of 61 ppm over one symbol period, 0.156 samples in 2K 1/4 and 0.625 in
-8K 1/4.
+   S = S + ((a_taken * 8 - S + 4) >> 3)
+
+and is cleared by the acquisition load of ``o_sfo``, a restart and a stop.
+
+A slope goes into the ramp for good only once the next kept symbol confirms
+it, as the sampling loop waits for its slope. Two ramp values are kept: the
+output ``R`` with the symbol's own step, and ``R_alt`` with the predicted
+step ``step(pred)`` in its place. At every kept symbol, with ``u`` its slope
+usable for the ramp (see "Slopes that the loops refuse" below):
+
+.. list-table:: Ramp update at a kept symbol
+   :header-rows: 1
+
+   * - Symbol
+     - Base ``B``
+     - New ``R``
+     - New ``R_alt``
+   * - starts an epoch
+     - (none)
+     - 0
+     - 0
+   * - not clean
+     - ``R`` if the last symbol's slope is pending and ``u``, else ``R_alt``
+     - ``B``
+     - ``B``
+   * - any other
+     - as above
+     - ``B + step(A)`` if ``u`` and the last kept symbol's slope was usable
+       or the symbol not clean, else ``R_alt``
+     - ``B + step(pred)``
+
+A slope is pending when it went into ``R``. So the extraction of a symbol
+still gets the symbol's own slope at once, as it did before there was a
+confirmation step, and only the value carried on to later symbols waits. A
+symbol that is not clean spans a load, so its slope counts as usable for the
+next symbol's condition. ``o_ramp`` is ``R`` and changes before the ack, like
+``o_cpe``.
+
+We need the confirmation because a step of the channel delay mixes both
+delays into two symbols, the one the step falls in and the next. Their
+slopes keep part of the pilots' agreement, and one of them can pass both
+tests of the refusal rule with its angle off by a few thousand LSB. Where the
+step falls a fraction ``f`` into the window, the first keeps about ``1 - f``
+of the agreement and the second about ``f``, so at most one of them passes
+7/8 of it, and neither is confirmed. The ramp
+takes the predicted step for both, and after the window has followed the
+step the extraction sees the channel as before. In ``make
+test-py_timing_ramp`` (300 steps at 30 dB for each case), 2K 1/4 with paths
+at 0 and 17 samples (-9 dB) and a step 43 samples later, with a window lead
+of 24 samples, keeps a median drift of 0.0031 samples and at most 0.0145,
+where a ramp that adds every usable slope at once keeps a median of 0.0069
+and up to 0.147 (41% of the steps over 0.02 samples). With 2K 1/8, paths at
+0 and 11 samples and a step 36 samples earlier, the figures are 0.0027 and
+0.0154 against 0.0036 and 0.132. The bound of the check is 0.02 samples, which
+turns the 2K band by 0.030 rad RMS, 30 dB under the signal. What is left is
+the noise of the pilots of the symbols just before and after the step, which
+the sum of the slopes no longer cancels. In ``delay_step_62_2k`` the outputs
+after the step read 28.64 dB and above (the bound is 25.34 dB).
+
+A steady residual is followed as before, because every symbol whose slope
+and the one before are usable adds its own slope. In ``make
+test-py_timing_ramp`` the largest error against the true drift over 29
+symbols is the same as that of a ramp without confirmation in every case
+run: 0.105 samples in 8K
+1/4 at 9.5 ppm and 30 dB (the acquisition residual of ``acq_8k``), 0.070 in
+2K 1/4 at 9.5 ppm, and 0.143, 0.118 and 0.129 samples at 12 ppm and 10 dB in
+8K 1/4, 2K 1/32 and 2K 1/4. These errors are the few percent by which the
+slope metric misreads a drift (see the gears below).
+
+After dropped windows the slope angle holds the drift over the whole gap,
+and alone it is known only modulo one turn, ``N / D`` samples (2.68 in 2K,
+2.38 in 8K). The unwrapping stays right while the drift that the prediction
+misses over the gap stays under half a turn:
+
+.. code-block:: text
+
+   g * P * |r - s| < N / (2 D)        1.34 samples in 2K, 1.19 in 8K
+
+where ``r`` is the residual rate and ``s`` the rate that ``S`` stands for,
+both as a fraction of the sample rate, and ``P`` is the symbol period in
+samples. Past it the ramp would be a whole turn across ``D`` carriers off
+for the rest of the epoch. The epoch logic can rely on the ramp across a gap
+of any length where this holds, which is the case once the sampling loop has
+taken slopes for a few symbols and ``S`` has followed them. In
+``make test-py_timing_ramp`` a steady 9.5 ppm at 30 dB (which the sampling
+loop would remove, so the test is harder than tracking) with ``S`` trained
+over the 23 kept symbols before the gap was bridged over 120 tags in 2K 1/4 (a drift of 3.53
+samples, ramp within 0.45 samples of it) and 40 tags in 8K 1/4 (6.32
+samples, within 0.36), and 2 ppm at 10 dB over 40 tags in 2K 1/4 stayed
+within 0.11 samples. The error grows with ``g`` because the slope metric
+reads the drift a few percent off. Without a trained ``S`` (the first kept
+symbols of tracking) the prediction is 0 and the bound is the old one: a
+residual of 14.5 ppm over 8 tags in 8K 1/4 and 65 ppm in 2K 1/4. The epoch
+rule of "Symbol numbering" still starts an epoch after a step of more than 8
+tags.
+
+One slope at 10 dB SNR scatters by 547 to 788 LSB of angle in 2K (9.7 to
+15.3 ppm over the guards) and 292 to 492 LSB in 8K (1.0 to 2.1 ppm), in
+``make test-py_timing_ramp``. That is why ``S`` averages over the loop's
+slopes instead of taking the last one, whose noise times ``g`` would
+reach half a turn after about 40 tags in 2K.
 
 Carrier and sampling loops
 --------------------------
@@ -422,7 +507,8 @@ ratio"), summed over the branches that the measurement reduction includes.
 Two identical symbols give ``Q = P / 2`` at zero common phase, so the first
 test asks for 7/8 of that agreement. The second limits the rate that the
 slope reads to ±65,536 in units of 2^-30 (about 61 ppm). A refused slope
-moves neither the timing ramp nor the sampling loop. The carrier loop and
+does not move the sampling loop, and the timing ramp takes its predicted
+step in its place. The carrier loop and
 ``o_cpe`` do not look at it.
 
 The test applies to the tracking updates of the sampling loop and to the
@@ -430,20 +516,21 @@ timing ramp. The acquisition load of ``o_sfo`` takes the slope of its symbol
 unchecked, because an offset of up to ±100 ppm reads above the rate limit
 before the load (``Ps`` is about 1.64 × 2^24 at 100 ppm).
 
-For the ramp the rate limit is scaled by the tag step ``g`` of the symbol,
-because the slope of a symbol after dropped windows holds the drift over all
-``g`` periods of the gap:
+For the ramp the rate limit is scaled by the periods ``g`` since the last
+kept symbol (see "Timing ramp"), because the slope of a symbol after dropped
+windows holds the drift over all ``g`` periods of the gap:
 
 .. code-block:: text
 
-   -g * 2^24 <= Ps < g * 2^24              for the ramp, 1 <= g <= 8
+   -m * 2^24 <= Ps < m * 2^24              for the ramp, m = min(g, 8)
 
 A real residual of 30 ppm, for example, reads about 90 ppm after a gap of
 two dropped windows (``g = 3``). The unscaled limit would refuse it, and the
-ramp would then miss that drift for the rest of the epoch. A step above 8
-starts an epoch, which clears the ramp anyway. The sampling loop takes only
-symbols that follow no gap, so its limit stays unscaled. In logic the test
-compares the bits of ``Ps`` above bit 24 with ``±g``.
+ramp would then take the prediction for that symbol. Beyond 8 periods the
+angle can hold any value of the turn, and the unwrapping of "Timing ramp"
+decides. The sampling loop takes only symbols that follow no gap, so its
+limit stays unscaled. In logic the test compares the bits of ``Ps`` above
+bit 24 with ``±m``.
 
 We need this because a step of the channel delay, such as a change of
 transmitter, is no sampling offset. A sampling offset turns the continual
@@ -483,7 +570,8 @@ The agreement test also refuses symbols in which the channel itself changes
 fast. With two equal paths at plus and minus a Doppler frequency at 30 dB
 SNR, the loop takes every slope up to 150 Hz in 2K 1/4 and 50 Hz in 8K 1/4,
 19% at 72 Hz in 8K and none from 100 Hz in 8K (``make test-py_slope_step``).
-While slopes are refused, ``o_sfo`` and the ramp hold their values. Below about
+While slopes are refused, ``o_sfo`` holds its value and the ramp advances
+by the predicted step. Below about
 6 dB SNR the pilots fail the agreement test as well, while lock can still
 hold.
 
@@ -1085,7 +1173,8 @@ cleared, and each row says what keeps a stale entry from being read.
      - Acquisition state (back to ``DETECT``), lock, mode valid, both loop
        filters and their integrators, the sampling-loop gear, window timing
        (disarmed, offset 0 at the next arming), tap list, both centres, the
-       ramps of the last four kept symbols, the recent pilot power of the
+       ramps of the last four kept symbols, the trusted slope of the timing
+       ramp and its pending slope, the recent pilot power of the
        lock floor, TPS shift register, frame sync and frame register, and the
        pilot phases of the epoch. The run counters, clean run and
        measurement count restart at detection.

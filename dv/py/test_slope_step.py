@@ -69,13 +69,18 @@ def margin(tx):
     return min(MARGIN, tx.guard // 2)
 
 
-def receive(tx, rng, symbols, snr_db, step=None, residual_ppm=0.0, paths=ECHO, doppler=()):
+def receive(tx, rng, symbols, snr_db, step=None, residual_ppm=0.0, paths=ECHO, doppler=(),
+            window_margin=None, drift=None, follow=False, keep=None):
     """Slope angle (2^16 per turn) and continual-pilot agreement of each symbol after the first.
 
     step is (delay, sample) for a channel that comes delay samples later from
-    that input sample on. A residual sampling offset is applied as the timing
-    ramp it leaves, growing by one period's drift per symbol. doppler gives
-    each path's turn in cycles per symbol period.
+    that input sample on (earlier for a negative delay). With follow, the
+    windows that start after the step follow it at once, and the pilots
+    before such a move are turned by it, as the pilot unit does. A residual sampling offset
+    is applied as the timing ramp it leaves, growing by one period's drift per
+    symbol, or drift gives the timing of every symbol in samples. doppler
+    gives each path's turn in cycles per symbol period. keep lists the
+    windows that are measured, each slope taken against the one before.
     """
     sent = tx.signal(rng, symbols)
     received = np.zeros(len(sent) + 512, complex)
@@ -85,19 +90,29 @@ def receive(tx, rng, symbols, snr_db, step=None, residual_ppm=0.0, paths=ECHO, d
         received[delay:delay + len(sent)] += gain * np.exp(2j * np.pi * (rng.uniform() + turn)) * sent
     if step is not None:
         delay, sample = step
-        later = np.zeros_like(received)
-        later[delay:] = received[:-delay]
-        received[sample:] = later[sample:]
+        moved = np.zeros_like(received)
+        if delay > 0:
+            moved[delay:] = received[:-delay]
+        else:
+            moved[:delay] = received[-delay:]
+        received[sample:] = moved[sample:]
     noise = rng.standard_normal(len(received)) + 1j * rng.standard_normal(len(received))
     received += noise * np.sqrt(0.5 * 10.0 ** (-snr_db / 10.0))
 
     offsets = np.arange(tx.count) - tx.centre
     angles, coherent, previous = [], [], None
-    for n in range(symbols):
-        start = n * tx.period + tx.guard - margin(tx)
+    lead = margin(tx) if window_margin is None else window_margin
+    for n in (range(symbols) if keep is None else keep):
+        start = n * tx.period + tx.guard - lead
+        move = 0
+        if follow and start >= step[1]:
+            move = step[0]
+            if start - tx.period < step[1]:
+                previous = previous * np.exp(2j * np.pi * offsets[tx.continual] * move / tx.size)
+        start += move
         carriers = np.fft.fft(received[start:start + tx.size])[tx.bins] / np.sqrt(tx.size)
-        drift = residual_ppm * 1e-6 * tx.period * n
-        carriers = carriers * np.exp(-2j * np.pi * offsets * drift / tx.size)
+        timing = residual_ppm * 1e-6 * tx.period * n if drift is None else drift[n]
+        carriers = carriers * np.exp(-2j * np.pi * offsets * timing / tx.size)
         pilots = carriers[tx.continual]
         if previous is not None:
             z = pilots * np.conj(previous)

@@ -124,6 +124,9 @@ module vb_loops
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_LOW = -SLOPE_RATE_HIGH;
   localparam logic [TAG_W-1:0] EPOCH_GAP_MAX = TAG_W'(8);
   localparam int RATE_TURNS_W = PRODUCT_W - SLOPE_RATE_LOG2;
+  localparam int TRUST_W = ANGLE_W + TRUST_SHIFT + 1;
+  localparam int PREDICT_W = RAMP_W + RAMP_SHIFT;
+  localparam int PERIODS_LIMIT = 8;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -257,10 +260,23 @@ module vb_loops
   logic signed [SFO_W-1:0] first_sfo;
   logic signed [PRODUCT_W-1:0] cfo_product_r;
   logic signed [PRODUCT_W-1:0] slope_product_r;
-  logic signed [ANGLE_W+INV_D_W:0] ramp_product_r;
-  logic [RAMP_W-1:0] ramp_step;
   logic [RAMP_W-1:0] ramp_acc_r;
   logic [RAMP_W-1:0] ramp_acc_nxt;
+
+  // Timing ramp: prediction from the trusted slope, and the slope confirmed one symbol late
+  logic [TAG_W-1:0] periods_r, periods_nxt;
+  logic signed [TRUST_W-1:0] trust_r, trust_nxt;
+  logic signed [ANGLE_W-1:0] slope_held_angle_r, slope_held_angle_nxt;
+  logic [PREDICT_W-1:0] predict_r;
+  logic [PREDICT_W-1:0] predict_scaled_r;
+  logic signed [ANGLE_W-1:0] slope_residual;
+  logic signed [ANGLE_W+INV_D_W:0] residual_scaled_r;
+  logic [RAMP_W-1:0] ramp_step_r;
+  logic [RAMP_W-1:0] ramp_predict_r;
+  logic [RAMP_W-1:0] ramp_base;
+  logic [RAMP_W-1:0] ramp_alt_r, ramp_alt_nxt;
+  logic ramp_pending_r, ramp_pending_nxt;
+  logic ramp_before_r, ramp_before_nxt;
 
   // Slope check of the sampling loop and the timing ramp
   logic [NUM_BRANCHES-1:0] slope_branches;
@@ -331,15 +347,28 @@ module vb_loops
     slope_gain = (mode_r == MODE_8K) ? SLOPE_GAIN_8K[guard_r] : SLOPE_GAIN_2K[guard_r];
     cfo_product_r <= PRODUCT_W'(cpe_angle) * PRODUCT_W'(signed'({1'b0, CFO_GAIN[guard_r]}));
     slope_product_r <= PRODUCT_W'(slope_angle) * PRODUCT_W'(signed'({1'b0, slope_gain}));
-    ramp_product_r <= (ANGLE_W + INV_D_W + 1)'(slope_angle) *
-        (ANGLE_W + INV_D_W + 1)'(signed'({1'b0, (mode_r == MODE_8K) ? INV_D_8K : INV_D_2K}));
   end
 
-  always_comb begin
-    logic signed [ANGLE_W+INV_D_W:0] rounded;
-    rounded   = (ramp_product_r + (ANGLE_W + INV_D_W + 1)'(1 << (RAMP_SHIFT - 1))) >>> RAMP_SHIFT;
-    ramp_step = RAMP_W'(rounded);
+  // Ramp steps, free running. The periods and the trusted slope are fixed from the
+  // hand-off, so the prediction settles during the reduction, and the two steps are
+  // ready two cycles after the slope angle, in P_DECIDE. Products are kept modulo
+  // 2^PREDICT_W, which is all that the wrapping ramp needs.
+  always_ff @(posedge i_clk) begin
+    logic [INV_D_W-1:0] inv_d;
+    logic signed [TRUST_W+TAG_W:0] trust_product;
+    inv_d = (mode_r == MODE_8K) ? INV_D_8K : INV_D_2K;
+    trust_product = (TRUST_W + TAG_W + 1)'(trust_r) * (TRUST_W + TAG_W + 1)'(signed'({1'b0, periods_r}));
+    predict_r <= PREDICT_W'((trust_product + (TRUST_W + TAG_W + 1)'(1 << (TRUST_SHIFT - 1))) >>> TRUST_SHIFT);
+    predict_scaled_r <= predict_r * PREDICT_W'(inv_d);
+    residual_scaled_r <= (ANGLE_W + INV_D_W + 1)'(slope_residual) *
+        (ANGLE_W + INV_D_W + 1)'(signed'({1'b0, inv_d}));
+    ramp_step_r <= RAMP_W'((predict_scaled_r + PREDICT_W'(residual_scaled_r) +
+                            PREDICT_W'(1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT);
+    ramp_predict_r <= RAMP_W'((predict_scaled_r + PREDICT_W'(1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT);
   end
+
+  // Unwrapped around the prediction, the slope angle is predict + residual
+  assign slope_residual = slope_angle - ANGLE_W'(predict_r);
 
   always_comb begin
     logic signed [PRODUCT_W-1:0] rounded;
@@ -378,10 +407,9 @@ module vb_loops
   assign slope_usable = slope_coherent_r && slope_in_range;
 
   // The slope of a symbol after dropped windows spans the whole gap, so the ramp
-  // scales the rate limit by the tag step. A step above EPOCH_GAP_MAX starts an
-  // epoch and adds nothing, so the clipped value never matters.
+  // scales the rate limit by the periods since the last kept symbol, up to 8
   assign slope_rate_turns = RATE_TURNS_W'(slope_product_r >>> SLOPE_RATE_LOG2);
-  assign gap_periods = (tag_step > EPOCH_GAP_MAX) ? 5'sd8 : 5'(tag_step);
+  assign gap_periods = (periods_r > TAG_W'(PERIODS_LIMIT)) ? 5'(PERIODS_LIMIT) : 5'(periods_r);
   assign ramp_in_range = (slope_rate_turns >= RATE_TURNS_W'(-gap_periods)) &&
       (slope_rate_turns < RATE_TURNS_W'(gap_periods));
   assign ramp_usable = slope_coherent_r && ramp_in_range;
@@ -423,6 +451,13 @@ module vb_loops
     keep_nxt = keep_r;
     cpe_acc_nxt = cpe_acc_r;
     ramp_acc_nxt = ramp_acc_r;
+    ramp_alt_nxt = ramp_alt_r;
+    ramp_pending_nxt = ramp_pending_r;
+    ramp_before_nxt = ramp_before_r;
+    ramp_base = (ramp_pending_r && ramp_usable) ? ramp_acc_r : ramp_alt_r;
+    periods_nxt = periods_r;
+    trust_nxt = trust_r;
+    slope_held_angle_nxt = slope_held_angle_r;
     meas_ack_nxt = 1'b0;
     meas_keep_nxt = meas_keep_r;
     meas_desc_nxt = meas_desc_r;
@@ -482,6 +517,7 @@ module vb_loops
       P_IDLE: begin
         if (i_meas_valid) begin
           desc_in_nxt = i_meas_desc;
+          periods_nxt = i_meas_desc.tag - last_raw_r;
           meas_start_nxt = 1'b1;
           proc_nxt = P_REDUCE;
         end
@@ -542,6 +578,7 @@ module vb_loops
             if ((clean_run_r >= 4'd2) && (meas_count_r >= i_meas_symbols)) begin
               sfo_load_nxt = 1'b1;
               sfo_load_value_nxt = o_sfo + first_sfo;
+              trust_nxt = '0;
               clean_from_nxt = wseq_r;
               have_last_nxt = 1'b0;
               good_run_nxt = '0;
@@ -561,14 +598,31 @@ module vb_loops
             // Common phase of the epoch, removed by the extraction that follows the ack.
             // The angles of a symbol after a drop span the gap, so they are added too.
             if (new_epoch) begin
-              cpe_acc_nxt  = '0;
-              ramp_acc_nxt = '0;
+              cpe_acc_nxt = '0;
             end else if (clean_r) begin
-              cpe_acc_nxt  = cpe_acc_r + cpe_angle;
-              if (ramp_usable) begin
-                ramp_acc_nxt = ramp_acc_r + ramp_step;
-              end
+              cpe_acc_nxt = cpe_acc_r + cpe_angle;
             end
+
+            // The ramp takes a slope for good only once the next kept symbol's slope is
+            // usable too, and the predicted step in its place otherwise. A delay step
+            // mixes two symbols, and one of them can pass both tests with its angle off.
+            // The extraction still gets this symbol's own slope at once where it and
+            // the one before are usable. A symbol that is not clean spans a load, so
+            // its slope says nothing against the next one.
+            if (new_epoch) begin
+              ramp_acc_nxt = '0;
+              ramp_alt_nxt = '0;
+              ramp_pending_nxt = 1'b0;
+            end else if (!clean_r) begin
+              ramp_acc_nxt = ramp_base;
+              ramp_alt_nxt = ramp_base;
+              ramp_pending_nxt = 1'b0;
+            end else begin
+              ramp_alt_nxt = ramp_base + ramp_predict_r;
+              ramp_pending_nxt = ramp_usable && ramp_before_r;
+              ramp_acc_nxt = ramp_pending_nxt ? ramp_base + ramp_step_r : ramp_alt_nxt;
+            end
+            ramp_before_nxt = ramp_usable || !clean_r;
 
             // Loops run on clean symbols with a differential reference
             if (clean_r && !gap) begin
@@ -580,12 +634,16 @@ module vb_loops
             // kept symbols before and after it have usable slopes too. A step
             // inside a window mixes both timings into two symbols, and either of
             // them can still look coherent while its angle is already off.
+            // Its angle also moves the trusted slope by an eighth of the difference.
             if (slope_held_r && slope_usable) begin
               sfo_update_nxt = 1'b1;
               sfo_error_nxt  = slope_held_error_r;
+              trust_nxt = trust_r + ((TRUST_W'(slope_held_angle_r) <<< TRUST_SHIFT) - trust_r +
+                                     TRUST_W'(1 << (TRUST_SHIFT - 1)) >>> TRUST_SHIFT);
             end
             slope_held_nxt = clean_r && !gap && slope_usable && slope_before_r;
             slope_held_error_nxt = ERR_W'(slope_product_r);
+            slope_held_angle_nxt = slope_angle;
             slope_before_nxt = slope_usable;
 
             tps_update_nxt = 1'b1;
@@ -658,6 +716,9 @@ module vb_loops
       epoch_nxt = epoch_r + 1'b1;
       slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
+      ramp_pending_nxt = 1'b0;
+      ramp_before_nxt = 1'b0;
+      trust_nxt = '0;
     end
 
     // Stopped receiver
@@ -670,6 +731,9 @@ module vb_loops
       have_raw_nxt = 1'b0;
       slope_before_nxt = 1'b0;
       slope_held_nxt = 1'b0;
+      ramp_pending_nxt = 1'b0;
+      ramp_before_nxt = 1'b0;
+      trust_nxt = '0;
     end
   end
 
@@ -710,6 +774,10 @@ module vb_loops
       keep_r <= 1'b0;
       cpe_acc_r <= '0;
       ramp_acc_r <= '0;
+      ramp_alt_r <= '0;
+      ramp_pending_r <= 1'b0;
+      ramp_before_r <= 1'b0;
+      trust_r <= '0;
       meas_ack_r <= 1'b0;
       meas_keep_r <= 1'b0;
       cfo_update_r <= 1'b0;
@@ -756,6 +824,10 @@ module vb_loops
       keep_r <= keep_nxt;
       cpe_acc_r <= cpe_acc_nxt;
       ramp_acc_r <= ramp_acc_nxt;
+      ramp_alt_r <= ramp_alt_nxt;
+      ramp_pending_r <= ramp_pending_nxt;
+      ramp_before_r <= ramp_before_nxt;
+      trust_r <= trust_nxt;
       meas_ack_r <= meas_ack_nxt;
       meas_keep_r <= meas_keep_nxt;
       cfo_update_r <= cfo_update_nxt;
@@ -781,6 +853,8 @@ module vb_loops
     tps_gap_r <= tps_gap_nxt;
     tps_advance_r <= tps_advance_nxt;
     slope_held_error_r <= slope_held_error_nxt;
+    slope_held_angle_r <= slope_held_angle_nxt;
+    periods_r <= periods_nxt;
   end
 
   assign cfo_load = cfo_load_r;
@@ -1040,7 +1114,8 @@ module vb_loops
 
   ap_slope_held_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   loops_clear |-> !slope_held_r && !slope_before_r)
+                   loops_clear |-> !slope_held_r && !slope_before_r && !ramp_pending_r && !ramp_before_r &&
+                   (trust_r == '0))
   else $error("vb_loops: slope held across a restart or stop");
 
   ap_gear_left :

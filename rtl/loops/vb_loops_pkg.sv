@@ -34,6 +34,9 @@ package vb_loops_pkg;
   localparam int RAMP_SHIFT = 8;
   localparam logic [INV_D_W-1:0] INV_D_2K = 11'd1374;
   localparam logic [INV_D_W-1:0] INV_D_8K = 11'd304;
+  // The trusted slope of the ramp keeps 3 bits below the angle LSB and follows
+  // the slopes that the sampling loop takes with a weight of 1/8
+  localparam int TRUST_SHIFT = 3;
 
   // Measured symbols allowed from detection to tracking
   localparam int ACQ_SYMBOLS_MAX = 32;

@@ -5,7 +5,7 @@ module tb_loops;
   import vb_loops_pkg::*;
 
   localparam int NB = 2;
-  localparam int WATCHDOG_CYCLES = 6_000_000;
+  localparam int WATCHDOG_CYCLES = 10_000_000;
   localparam int PERIOD_MAX = 8192 + 8192 / 4;
   localparam int SAMPLE_SPACING = 2;
   localparam int BACKOFF = 16;
@@ -322,6 +322,31 @@ module tb_loops;
   // Common phase and timing ramp of the epoch, checked at every kept ack
   longint cpe_expect;
   longint ramp_expect;
+  // Ramp without the pending slope, with the predicted step in its place, and
+  // the state of the one-symbol-late confirmation
+  longint ramp_alt;
+  bit ramp_pending;
+  bit ramp_before;
+  // Trusted slope in 2^-3 LSB of angle, and the angle of the slope the sampling loop holds
+  longint trust;
+  longint slope_held_angle;
+  int last_raw_kept;
+  // Ramp around the delay steps: the value before each step, the moves over the
+  // two symbols it mixes, and the bound from the trusted slope
+  longint step_ramp_from;
+  int step_ramp_left;
+  longint step_ramp_bound;
+  int step_ramp_checks;
+  longint step_ramp_worst;
+  // Delay steps that mix two symbols: the first passes both slope tests with its
+  // angle off, the second fails the agreement test
+  int mix_requests;
+  int mix_stage;
+  int mix_stage_meas;
+  // Gaps whose drift is checked against the ramp, and those beyond half a turn
+  bit gap_drift_check;
+  longint ramp_before_gap;
+  int long_drift_gaps;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -403,6 +428,7 @@ module tb_loops;
 
   bit  step_now;
   real step_angle;
+  real mix_angle;
 
   function automatic void set_metrics(int index);
     int  phase = (index + phase_base) % 4;
@@ -421,12 +447,19 @@ module tb_loops;
       if (narrow_requests == 0 && narrow_then_low) quality_low = 1;
     end
     vote_off_wanted = ($unsigned($random(vote_seed)) % 4 == 0);
+    mix_stage = (mix_stage == 1) ? 2 : 0;
+    if (mix_stage == 0 && tracking && mix_requests > 0 && !quality_low && !narrow_now) begin
+      mix_requests--;
+      mix_stage = 1;
+    end
+    mix_stage_meas = mix_stage;
     step_now = tracking && (step_requests > 0);
     if (step_now) begin
       step_requests--;
       steps_done++;
-      step_angle = uniform(-3.14159265, 3.14159265);
     end
+    step_angle = uniform(-3.14159265, 3.14159265);
+    mix_angle = uniform(1000.0, 3000.0) * (($urandom_range(1, 0) == 0) ? 1.0 : -1.0) * 3.14159265 / 32768.0;
 
     // Behind an echo at N/12 a wrong class has the largest energy by far, and
     // only the coherent correlation shows the sent phase
@@ -483,6 +516,8 @@ module tb_loops;
       if (tracking && drift_rad != 0.0) slope_angle = drift_rad * $itor(index - last_metric_index);
       // A delay step puts the slope anywhere on the turn, the same on every branch
       if (step_now) slope_angle = step_angle;
+      if (mix_stage == 1) slope_angle = mix_angle;
+      if (mix_stage == 2) slope_angle = step_angle;
       case ($urandom_range(3, 0))
         0: power_bits[b] = (power_bits[b] < 31) ? power_bits[b] + 1 : 31;
         1: power_bits[b] = (power_bits[b] > 4) ? power_bits[b] - 1 : 4;
@@ -498,6 +533,10 @@ module tb_loops;
         if (power_bits[b] > 31) power_bits[b] = 31;
       end
       draw_quality(b, !(quality_low || dead), quality[b], power[b]);
+      // The first mixed symbol agrees well, the second passes the lock ratio but
+      // fails the agreement test
+      if (mix_stage == 1 && !dead && power[b] != 0) quality[b] = METRIC_W'((longint'(power[b]) * 6) / 10);
+      if (mix_stage == 2 && !dead && power[b] != 0) quality[b] = METRIC_W'((longint'(power[b]) * 38) / 100);
       draw_votes(!(quality_low || dead), votes[b], pilots[b]);
       // A dead branch that is left out carries a strong wrong phase, which wins
       // the phase pick if the sums ever take the previous symbol's branches
@@ -838,6 +877,19 @@ module tb_loops;
     return slope_coherent_last && in_range;
   endfunction
 
+  function automatic longint wrap16(longint value);
+    return ((value + 32768) & 'hFFFF) - 32768;
+  endfunction
+
+  // Ramp units of an unwrapped slope angle, (A * INV_D + 128) >> 8 modulo 2^28
+  function automatic longint ramp_units(longint angle);
+    return ((angle * inv_d + 128) >>> 8) & 'hFFF_FFFF;
+  endfunction
+
+  function automatic longint signed28(longint value);
+    return ((value + (longint'(1) << 27)) & 'hFFF_FFFF) - (longint'(1) << 27);
+  endfunction
+
   // TPS model with shift register, sync and frame register
   function automatic void tps_model(int index, bit bit_value, bit bit_valid, int advance, bit lose);
     int position = index % SYMBOLS_PER_FRAME;
@@ -1010,8 +1062,12 @@ module tb_loops;
         longint slope_error;
         bit usable;
         bit ramp_ok;
+        int periods;
+        int mix_acked;
         tag = int'(ack_desc.tag);
         kept++;
+        mix_acked = mix_stage_meas;
+        if (mix_acked == 1) step_ramp_from = ramp_expect;
 
         // Tag, phase and epoch
         if (ack_desc.pilot_phase != 2'((meas_true + phase_base) % 4)) begin
@@ -1046,18 +1102,71 @@ module tb_loops;
         clean = int'(meas_desc.tag) >= clean_from;
         slope_error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
         usable = slope_usable(slope_error);
-        ramp_ok = ramp_usable(slope_error, have_last ? tag - last_tag : 1);
+        periods = have_last ? int'(16'(int'(meas_desc.tag) - last_raw_kept)) : 1;
+        ramp_ok = ramp_usable(slope_error, (periods > 8) ? 8 : periods);
         if (new_epoch) begin
-          cpe_expect  = 0;
-          ramp_expect = 0;
+          cpe_expect = 0;
         end else if (clean) begin
           if (gap) drop_sums++;
           cpe_expect = (cpe_expect + longint'(loops_model::cordic_angle(cpe_re, cpe_im))) & 'hFFFF;
-          if (ramp_ok) begin
-            ramp_expect = (ramp_expect + ((longint'(loops_model::cordic_angle(slope_re, slope_im)) *
-                                           inv_d + 128) >>> 8)) & 'hFFF_FFFF;
-          end
         end
+
+        // Ramp: a slope goes in for good once the next kept symbol's is usable,
+        // the prediction from the trusted slope in its place otherwise
+        begin
+          longint base;
+          longint predicted;
+          longint unwrapped;
+          predicted = (trust * periods + 4) >>> 3;
+          unwrapped = predicted + wrap16(longint'(loops_model::cordic_angle(slope_re, slope_im)) -
+                                         predicted);
+          base = (ramp_pending && ramp_ok) ? ramp_expect : ramp_alt;
+          if (new_epoch) begin
+            ramp_expect  = 0;
+            ramp_alt     = 0;
+            ramp_pending = 0;
+          end else if (!clean) begin
+            ramp_expect  = base;
+            ramp_alt     = base;
+            ramp_pending = 0;
+          end else begin
+            ramp_alt = (base + ramp_units(predicted)) & 'hFFF_FFFF;
+            ramp_pending = ramp_ok && ramp_before;
+            ramp_expect = ramp_pending ? (base + ramp_units(unwrapped)) & 'hFFF_FFFF : ramp_alt;
+          end
+          ramp_before = ramp_ok || !clean;
+        end
+
+        // A delay step that mixes two symbols may move the ramp by the trusted
+        // slope only, never by the angle of the mixed symbol that passed the tests
+        if (mix_acked == 2 && !new_epoch && step_ramp_left == 1) begin
+          longint moved;
+          moved = signed28(longint'(ramp) - step_ramp_from);
+          if (moved < 0) moved = -moved;
+          step_ramp_bound = 2 * ((2400 * inv_d) >>> 11) + 4;
+          if (moved > step_ramp_worst) step_ramp_worst = moved;
+          if (moved > step_ramp_bound)
+            $fatal(1, "the ramp moved by %0d over a delay step that mixes two symbols, bound %0d", moved,
+                   step_ramp_bound);
+          step_ramp_checks++;
+        end
+        step_ramp_left = (mix_acked == 1 && !new_epoch) ? 1 : 0;
+
+        // After a gap the ramp must carry the whole drift, also beyond half a turn
+        // of the slope angle
+        if (gap_drift_check && gap && !new_epoch && clean && ramp_pending) begin
+          longint moved;
+          longint drift;
+          moved = signed28(longint'(ramp) - ramp_before_gap);
+          drift = signed28(ramp_units(longint'($rtoi(drift_rad * 32768.0 / 3.14159265358979 *
+                                                      $itor(periods)))));
+          if (moved - drift > 64 || drift - moved > 64)
+            $fatal(1, "the ramp moved by %0d over a gap of %0d periods, the drift is %0d", moved,
+                   periods, drift);
+          if (periods * drift_rad * 32768.0 / 3.14159265358979 > 32768.0) long_drift_gaps++;
+        end
+        ramp_before_gap = ramp;
+
         if (longint'(cpe) != cpe_expect || longint'(ramp) != ramp_expect) begin
           $fatal(1, "common phase %0d and timing ramp %0d at the ack, expected %0d and %0d", cpe,
                  ramp, cpe_expect, ramp_expect);
@@ -1087,6 +1196,7 @@ module tb_loops;
 
         // The sampling loop takes a held slope once the next kept symbol's is usable too
         if (slope_held && usable) begin
+          trust = trust + ((((slope_held_angle <<< 3) - trust) + 4) >>> 3);
           sfo_integ = loops_model::saturate(
               sfo_integ + loops_model::round_shift(
                   slope_held_error, 8 + gear_shift(sfo_updates + 1) - INTEG_FRAC),
@@ -1102,6 +1212,7 @@ module tb_loops;
         end
         slope_held = clean && !gap && usable && slope_before;
         slope_held_error = slope_error;
+        slope_held_angle = longint'(loops_model::cordic_angle(slope_re, slope_im));
         slope_before = usable;
 
         // Both loop outputs are compared after every kept symbol, so a refused
@@ -1139,6 +1250,7 @@ module tb_loops;
         end
 
         last_tag   = tag;
+        last_raw_kept = int'(meas_desc.tag);
         last_true  = meas_true;
         last_epoch = int'(ack_desc.epoch);
         have_last  = 1;
@@ -1237,6 +1349,9 @@ module tb_loops;
     sfo_expect = longint'(sfo);
     slope_held = 0;
     slope_before = 0;
+    ramp_pending = 0;
+    ramp_before = 0;
+    trust = 0;
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
     end
@@ -1418,6 +1533,13 @@ module tb_loops;
     if (steps_done != 12) $fatal(1, "%0d delay steps applied", steps_done);
     wait_kept(50);
 
+    // Delay steps that mix two symbols
+    for (int i = 0; i < 8; i++) begin
+      mix_requests = 1;
+      wait_kept(6);
+    end
+    if (step_ramp_checks < 6) $fatal(1, "only %0d mixed delay steps checked", step_ramp_checks);
+
     // Six symbols whose sent class is faded under the coherent floor, and
     // whose energies point at a decoy
     fade_requests = 6;
@@ -1545,6 +1667,20 @@ module tb_loops;
     wait_kept(25);
     if (syncs_inverse < 2) $fatal(1, "no sync in 8K");
 
+    // A residual of 6,000 LSB of slope per period, within the rate limit of 8K,
+    // then gaps of 8 tags over which the drift passes half a turn
+    drift_rad = 6000.0 * 3.14159265358979 / 32768.0;
+    wait_kept(30);
+    gap_drift_check = 1;
+    for (int i = 0; i < 8; i++) begin
+      drop_requests = drop_requests + 7;
+      wait_kept(3);
+    end
+    gap_drift_check = 0;
+    drift_rad = 0.0;
+    if (long_drift_gaps < 4) $fatal(1, "only %0d gaps beyond half a turn checked", long_drift_gaps);
+    wait_kept(10);
+
     // An acquisition that cannot reach tracking restarts after 32 symbols
     meas_symbols = 8'd40;
     quality_low  = 1;
@@ -1582,6 +1718,8 @@ module tb_loops;
     if (young_gaps < 1) $fatal(1, "no drop in an epoch without all four phases");
     $display("loops: %0d gaps of 8 tags kept the epoch, %0d longer gaps ended it", longest_kept_gaps,
              long_gaps);
+    $display("loops: %0d mixed delay steps moved the ramp by at most %0d, %0d gaps beyond half a turn of the slope kept the drift",
+             step_ramp_checks, step_ramp_worst, long_drift_gaps);
     $display("loops: %0d slopes after a gap taken by the ramp beyond the one-period limit, %0d refused",
              ramp_gap_wide, ramp_gap_refused);
     if (ramp_gap_wide < 1 || ramp_gap_refused < 1) $fatal(1, "the ramp's gap limit not reached both ways");
