@@ -37,7 +37,8 @@ defects and sign-off misses of that verification, and R10-W were found by
 two reviewers who had only the requirements, the plan and the chapters that
 the R10 fixes rewrote. The cases marked R11-D are port-level defects that
 those fixes left (dropped windows behind a far echo, false slips behind a
-strong echo at N/12 at 10 dB SNR, and a step of the channel delay), and R11-W
+strong echo at N/12 at 10 dB SNR, a step of the channel delay, and a slip
+among dropped windows), and R11-W
 were found by a reviewer who had only the requirements, the plan and the
 chapters that the R11 fixes rewrote. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
@@ -2468,8 +2469,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        list, or whose list came from a search that fell back, keeps the
        own-pilot interpolation (sequencer chapter, "Whole grids", and tap
        estimator chapter). R11-D2 makes such symbols rare.
-     - ``far_echo_slip_205_2k`` (a symbol alone between two slips, 27.26 dB
-       lowest), ``seq`` and ``tapest`` unit tests.
+     - ``seq`` and ``tapest`` unit tests. Since slips keep the epoch
+       (R11-D5) no top-level test has such a symbol.
    * - R11-D2
      - The case of R11-D1 at ``TAP_CAP`` 0. Every kept symbol was alone in
        its epoch and interpolated from a grid filled by holding its own
@@ -2480,8 +2481,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        pilot store bridges the gap with its tag rules, ``o_cpe`` and
        ``o_ramp`` add the angles of the symbol after the gap, which span it,
        and the loops still skip that symbol as a rate. An epoch starts at the
-       first kept symbol of tracking, at a slip and after a gap of more than
-       8 tags. A grid is whole when the output symbol's epoch carries all four
+       first kept symbol of tracking and after a gap of more than 8 tags (a
+       slip did too until R11-D5). A grid is whole when the output symbol's epoch carries all four
        pilot phases up to it and within 3 tags after it (loops, pilot-store
        and sequencer chapters). This changes the plan's rule that an epoch
        ends at a dropped window.
@@ -2518,6 +2519,20 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        updates taken (loops chapter, "Slopes that the loops refuse").
      - ``delay_step_62_2k``, ``delay_step_119_2k``, ``loops`` unit test,
        ``py_slope_step``.
+   * - R11-D5
+     - The drop case of R11-D1 with paths at 150 to 240 samples, after four
+       outputs either one symbol lost upstream or the output held for 10.5
+       symbol periods. At ``TAP_CAP`` 0, 3 of 10 kept symbols after the loss
+       read 3.6 to 7.1 dB and 1 of 10 after the stall 8.9 to 9.1 dB, with lock
+       set. The slip or the long gap started an epoch, and with a steady tag
+       step of 2 its kept symbols never carried all four pilot phases.
+     - Serious
+     - A slip keeps the epoch, because the corrected tag counts the lost or
+       repeated symbol as a missing tag (loops chapter, "Symbol numbering",
+       which also gives the cost of a false slip). The stall is not mended:
+       a gap of more than 8 tags still starts an epoch (R11-W3).
+     - ``far_echo_slip_drop_205_2k``, ``far_echo_slip_205_2k`` (no output
+       alone in its epoch), ``loops`` unit test, ``py_drop_epoch``.
    * - R11-W1
      - Review of R11-D2 as first built, where a gap still started an epoch
        until it had carried all four phases: a slip under sustained drops left

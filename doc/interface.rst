@@ -729,9 +729,10 @@ fast-fading channel is not followed across the gap.
 
 A pilot-phase mismatch found in a symbol's measurement pass is a slip (a
 symbol dropped or inserted upstream). The receiver resynchronizes the pilot
-phase before anything of that symbol is extracted, starts a new epoch, counts
-the slip and moves the symbol tag forward by the phase step (1 to 3). An
-inserted symbol therefore moves the tag forward by 3. A slip also clears the
+phase before anything of that symbol is extracted, counts the slip and moves
+the symbol tag forward by the phase step (1 to 3). An inserted symbol
+therefore moves the tag forward by 3. The epoch is kept, and the pilot store
+bridges the missing tags as it bridges dropped windows. A slip also clears the
 frame-sync flag until the sync word is found again, so later TPS bits are not
 written to wrong positions as valid. A symbol on which no branch passes the
 lock test of ``LOCK_CTRL`` is never counted as a slip, so a silent

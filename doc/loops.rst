@@ -224,7 +224,7 @@ We need the margin because a deep fade still passes the lock ratio. In 2K at
 0 dB SNR, with the energy decision alone, the wrong class has the largest
 energy on about 3 symbols in 1,000
 (613 of 200,000 in ``make test-py_phase_margin``, 115 at 1 dB), and each of
-them would be a false slip that ends the epoch and moves the tag for good. No
+them would be a false slip that moves the tag for good. No
 wrong class won by a quarter in those runs, while at 10 dB SNR the right class
 was clear on all 10,000 symbols, so a real slip is still found. A real slip
 that is not clear (below about -3 dB SNR on average) gives bad symbols
@@ -234,12 +234,40 @@ is ``expected`` after the slip correction.
 
 A kept symbol follows a gap when it is the first kept symbol since tracking
 started, or when its tag is not the last kept tag plus one. It starts a new
-epoch when it is the first kept symbol since tracking started, when a slip
-was found in it, or when its tag is more than 8 above the last kept tag (see
-"Timing ramp" for the bound). A shorter gap left by windows that the receiver
-dropped itself keeps the epoch, however young the epoch is, because the tags say exactly how many
-symbols are missing and the pilot store bridges such a gap (see the
-pilot-store chapter, section "Epochs"). An epoch that starts under sustained
+epoch when it is the first kept symbol since tracking started or when its tag
+is more than 8 above the last kept tag (see "Timing ramp" for the bound). A
+shorter gap left by windows that the receiver dropped itself keeps the epoch,
+however young the epoch is, because the tags say exactly how many symbols are
+missing and the pilot store bridges such a gap (see the pilot-store chapter,
+section "Epochs").
+
+A slip keeps the epoch as well. After a real slip the corrected tag counts
+the symbols in between exactly, so the pilot store bridges it as it bridges a
+drop. A symbol lost upstream gives a tag step of 2 and a repeated one a step
+of 4, each plus the windows dropped around it. For example, with every other
+window dropped the kept tags before a lost symbol carry phases 0 and 2 and
+those after it phases 1 and 3. A slip that started an epoch would leave the
+new epoch with two phases for as long as the drops last, and no grid would
+ever be whole.
+
+The cost is a false slip, which now writes pilots of a wrong class into a
+live epoch. The false symbol is lost under any rule, because its pilots and
+data are taken from the wrong carriers. Its pilots also enter the grids of
+the three symbols stored before it, as their pseudo-pilots on its class, and
+of the symbols after it until a symbol of the right numbering rewrites that
+class. In ``make test-py_drop_epoch`` at 30 dB behind the echo at 205 samples
+and ``TAP_CAP`` 0, a false slip of 1, 2 or 3 followed by its correction costs
+one or two more outputs under 15 dB without drops, where a new epoch at each
+slip costs none. With every other window dropped a false slip of 1 or 3
+costs every later output while the drops last under either rule (all 12 in
+the run, and one before the slip as well when it keeps the epoch). A false
+slip of 2 there costs none when it keeps the epoch and all 12 when it starts
+one. False slips are rare (none in 200,000
+symbols at 0 dB in ``make test-py_phase_margin`` and none in 20,000 behind
+an echo at N/12 in ``make test-py_phase_tracking``), while a real slip under
+drops loses every later output when it starts an epoch.
+
+An epoch that starts under sustained
 drops therefore collects its four pilot phases over the kept symbols that
 follow, and the sequencer decides from those phases whether a grid is whole
 (see the sequencer chapter, section "Whole grids"). The epoch counter (4 bits)
@@ -257,8 +285,8 @@ kept symbols of the epoch, so every symbol of an epoch is turned back to the
 phase of the epoch's first symbol. A kept symbol that starts an epoch sets it
 to 0, and a kept symbol that is not clean leaves it unchanged. The CPE angle
 compares a symbol with the previous measured symbol, so for a symbol after
-dropped windows it spans the whole gap, and adding it keeps the sum right
-across the drop. It changes before
+dropped windows or a slip it spans the whole gap, and adding it keeps the sum
+right across the gap. It changes before
 the ack, so it is stable for the whole extraction.
 
 Timing ramp
@@ -1291,7 +1319,9 @@ floor failure under three quarters of the votes with the vote off leaves
 ``A`` alone at least five times (16 and 16 at seed 1). The script includes
 a second branch with noise-only metrics that fail the ratio, a dropped
 window, an upstream symbol loss (slip of one), an inserted symbol (slip of
-three, so the tag steps by four), an acquisition held back by
+three, so the tag steps by four), a symbol loss followed by a dropped window
+after each of the next eight kept symbols, dropped windows after each of the
+first kept symbols of an acquisition, an acquisition held back by
 ``MEAS_SYMBOLS`` until it gives up after 32 symbols without a lock-loss event,
 and frame sync found twice on the inverted and three times on the plain word.
 Every class also gets a coherent correlation, clear on the sent phase on
@@ -1301,8 +1331,12 @@ kept symbols, sit behind an echo at N/12, where a wrong class has ten to twenty 
 the energy of the sent one and only the coherent ratio shows the sent phase.
 The symbols whose wrong class wins narrowly also carry a coherent winner that
 fails either the ratio margin or the 2/5 floor. A dead branch carries a strong
-wrong coherent class that must stay out of the sums. It takes about 25 seconds with
-the build. CI uses seed 1, and seeds 2 to 6 were also run and pass.
+wrong coherent class that must stay out of the sums. The test fails unless
+three slips keep their epoch and a drop falls in an epoch that has not yet
+carried all four phases. It takes about 25 seconds with
+the build. CI uses seed 1, and seeds 2 to 5 also pass. Seed 6 stops at the
+first sampling-offset load of an acquisition (3,245 against 3,283 expected)
+with the slip rule as it is and as it was, and was not traced.
 
 The sampling loop's integral gears are checked on every update, and the
 test fails unless one acquisition reaches ``2^KI_SHIFT`` updates (it reaches

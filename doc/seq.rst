@@ -481,7 +481,7 @@ is copied from the head slot when ``EXT_PILOT`` of the current symbol ends.
 Descriptors come from ``vb_loops`` twice. The window descriptor is stored with
 the half at the grant, and ``i_meas_desc`` replaces it at a keeping ack,
 before anything of the symbol is extracted. That is where the loops correct
-the tag, pilot phase and epoch after a slip and fill in the frame fields. An
+the tag and pilot phase after a slip, set the epoch and fill in the frame fields. An
 assertion checks that successive output tags rise by 1 to 32,768.
 
 Shadow registers

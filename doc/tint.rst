@@ -236,10 +236,10 @@ Epochs
 
 Pilots of different epochs are never interpolated together, and a position
 without a partner in its epoch takes the nearest pilot of the same epoch. An
-epoch starts with the first kept symbol after lock and at every slip (see the
-loops chapter, section "Symbol numbering"). Windows that the receiver drops
-itself leave gaps in the tags of one epoch and do not end it, as long as the
-tag step stays at 8 or less.
+epoch starts with the first kept symbol after lock and after a gap of more
+than 8 tags (see the loops chapter, section "Symbol numbering"). Windows that
+the receiver drops itself and symbols lost or repeated upstream (slips) leave
+gaps in the tags of one epoch and do not end it.
 
 After lock, the first stored symbol ``e`` starts a new epoch. When ``e`` is
 output (after ``e + 3`` is stored), every position that is not its own pilot
@@ -324,39 +324,35 @@ enhancement against the true channel.
      - 1.4 dB
 
 On the tap path the grid search then finds both paths of the static channel
-and the output reads as without drops (27.8 dB at 155 and 217 samples). After a slip in the middle of such drops
-the new epoch has to collect its four phases from the kept symbols that
-follow. With tag steps of 2, 2, 2, 2, 3, 3 and 3 after the slip the first five
-of them have no whole grid, and from the sixth on the outputs read as without
-drops again (19.3 dB at ``TAP_CAP`` 0 and 27.8 dB on the tap path at 205
-samples). The earlier rule, under which a drop started an epoch until the
-epoch had carried all four phases, left every symbol after such a slip alone
-in its epoch (2.2 and -1.8 dB). At
-100 Hz neither rule is usable, because pilots two to eight symbols apart no
-longer describe the same channel.
+and the output reads as without drops (27.8 dB at 155 and 217 samples). At 100 Hz neither rule is usable,
+because pilots two to eight symbols apart no longer describe the same channel.
+
+A slip in the middle of such drops keeps the epoch, and its tag step counts
+the lost or repeated symbol as one more missing tag. With every other window
+dropped, the kept symbols after a lost symbol carry the two pilot phases that
+those before it did not, so an epoch started at the slip would have no whole
+grid while the drops last. In ``make test-py_drop_epoch`` at 205 samples, 12
+of 18 outputs after such a slip read under 15 dB (down to 3.5 dB at
+``TAP_CAP`` 0 and -1.8 dB on the tap path, where the float check takes the
+own-pilot interpolation instead of the held list) when it starts an epoch,
+and every one reads as without drops (19.2 and 27.8 dB) when it keeps it.
 
 New epochs
 ~~~~~~~~~~
 
-After a slip that moves the tag from ``n`` to ``n + 2``, the symbols ``n - 2``
-to ``n`` of the old epoch are still to be output while ``n + 2`` starts a new
-one. Where the writer of an old symbol is in the new epoch, it writes the
-old-epoch pilot that it replaces in the latest-pilot RAM, rotated into its own
-timing, into the slot of the old symbol (the third row of the table above). A
-position without a stored writer, such as a position of ``n`` on the phase of
-``n + 1`` before ``n + 5`` is stored, is read from the latest pilot, which is
-still the old-epoch pilot of ``n - 3``.
-
-When the new epoch starts three or more tags after the old one ended (a
-larger slip, or a slip after dropped windows), a new-epoch symbol can replace
-a latest pilot that a stored old-epoch symbol still needs and that is more
-than three tags away. The writer rule covers this case too. For example, with
-``n + 1`` and ``n + 2`` missing and the new epoch starting at ``n + 3``,
-``n + 5`` is stored before ``n`` is output and has the phase of ``n + 1``. It
-is the writer of ``n`` at those positions, so it writes the pilot of ``n - 3``
-into the slot of ``n`` before it takes that pilot's place. An old-epoch
-symbol therefore keeps a pilot of its own epoch at every position where that
-epoch has one, however many tags are missing.
+After a gap that moves the tag from ``n`` to ``n + 9`` or more, the symbols
+``n - 2`` to ``n`` of the old epoch are still to be output while the symbol
+after the gap starts a new one. Where the writer of an old symbol is in the
+new epoch, it writes the old-epoch pilot that it replaces in the latest-pilot
+RAM, rotated into its own timing, into the slot of the old symbol (the third
+row of the table above). That pilot can be more than three tags away. For
+example, with the new epoch starting at ``n + 9``, ``n + 11`` is stored
+before ``n`` is output and has the phase of ``n - 1``. It is the writer of
+``n`` at those positions, so it writes the pilot of ``n - 1`` into the slot
+of ``n`` before it takes that pilot's place. A position without a stored
+writer is read from the latest pilot, which is still the old-epoch pilot. An
+old-epoch symbol therefore keeps a pilot of its own epoch at every position
+where that epoch has one, however many tags are missing.
 
 Data delay
 ----------
@@ -465,8 +461,7 @@ symbols long, so that three epochs meet in the store. The 2K sequence has a
 reset in the middle of a store job, a new epoch with a window move, a
 one-dimensional job, and a data job started in the first cycle after a reset,
 which reads back a slot written before it. On a static channel it then misses
-two and then three tags in a row, each time with a new epoch after the gap as
-a slip would start, and after the 2K slip run it keeps one epoch through gaps
+two and then three tags in a row, each time with a new epoch after the gap, and after the 2K slip run it keeps one epoch through gaps
 of one to three tags and a stretch with every other window dropped, with
 window moves. In both segments ``gen.py`` also requires every grid value of
 every output symbol to be valid, because every epoch there carries all four
@@ -502,7 +497,7 @@ At the top level, ``make test-epoch_drop_2k`` and
 while locked and hold the output until two and then three windows are dropped
 in a row (2K 1/32 and 1/16, one flat path at 30 dB SNR). The drops keep the
 epoch, so these tests bridge the gaps within one epoch. At the top level the
-old-epoch rules above now arise only at a slip. Every output
+old-epoch rules above now arise only after a gap of more than 8 tags. Every output
 symbol must be bit-exact against the model, reach 26 dB against the sent
 points, and have every grid value valid.
 

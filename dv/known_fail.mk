@@ -196,11 +196,3 @@ KNOWN_FAIL += fallback_1d_echo_2k
 # of the SNR less 6 dB is not met by that estimator here. The RTL lies up to
 # 4 dB under the noisy probe, which was not traced
 KNOWN_FAIL += phase_echo_notch_lock_30_2k
-
-# far_echo_slip_drop_205_2k: one symbol lost upstream while about every other
-# window is dropped at TAP_CAP 0 behind an echo 205 samples late. The slip
-# starts an epoch, and until its kept symbols carry all four pilot phases no
-# grid is whole, so the first five outputs after it are interpolated from a
-# grid filled by holding their own phases and read 3.7 to 7.2 dB with lock
-# set (seed 1), then 19.8 dB once the mask is full
-KNOWN_FAIL += far_echo_slip_drop_205_2k

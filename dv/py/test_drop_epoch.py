@@ -154,12 +154,38 @@ def run_case(delay, steps, rule, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=L
     """MER in dB of each judged output symbol.
 
     steps gives the tag step from each kept symbol to the next after lock, and
-    slip_at the index of a kept symbol that starts an epoch as a slip does.
+    slip_at the index of a kept symbol that starts an epoch as a slip once did.
     rule "keep" is the loops' rule (a drop keeps the epoch), "phases" an earlier
     one (a drop starts an epoch until the epoch has carried all four phases)
-    and "gap" the first one (every gap starts an epoch). The MER counts the
-    estimate error and the noise enhancement against the true channel of the
-    output symbol.
+    and "gap" the first one (every gap starts an epoch).
+    """
+    tags = list(range(lock_symbols))
+    for step in steps:
+        tags.append(tags[-1] + step)
+    kept = []
+    epoch = 0
+    phases = set()
+    previous = None
+    for index, tag in enumerate(tags):
+        gap = previous is not None and tag != previous + 1
+        if index == slip_at or (gap and (rule == "gap" or (rule == "phases" and len(phases) < 4))):
+            epoch += 1
+            phases = set()
+        phases.add(tag % 4)
+        previous = tag
+        kept.append(dict(tag=tag, epoch=epoch))
+    results = run_kept(delay, kept, tap_cap, doppler_hz, seed, lock_symbols + 3)
+    return np.array([mer for _, mer in results])
+
+
+def run_kept(delay, kept, tap_cap, doppler_hz=0.0, seed=1, first_judged=LOCK_SYMBOLS + 3):
+    """(tag, MER in dB) of each judged output symbol of a list of kept symbols.
+
+    Every kept symbol has a tag and an epoch, and one with a "sent" tag was
+    numbered wrong by a false slip: its extraction takes the scattered pilots of
+    its tag's class from carriers that hold data of the sent symbol. The MER
+    counts the estimate error and the noise enhancement against the true
+    channel of the output symbol.
     """
     rng = np.random.default_rng(seed)
     layout = fm.Layout("2k")
@@ -174,27 +200,23 @@ def run_case(delay, steps, rule, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=L
     receiver.config.tau_c_1d = middle
 
     store = Store(layout)
-    tags = list(range(lock_symbols))
-    for step in steps:
-        tags.append(tags[-1] + step)
     truth = {}
-    epoch = 0
-    phases = set()
-    previous = None
     results = []
-    for index, tag in enumerate(tags):
-        gap = previous is not None and tag != previous + 1
-        if index == slip_at or (gap and (rule == "gap" or (rule == "phases" and len(phases) < 4))):
-            epoch += 1
-            phases = set()
-        phases.add(tag % 4)
-        previous = tag
-        response = channel_at(layout, delay, echo, tag * symbol_s, doppler_hz, fading)
+    for index, symbol in enumerate(kept):
+        tag = symbol["tag"]
+        sent = symbol.get("sent", tag)
+        response = channel_at(layout, delay, echo, sent * symbol_s, doppler_hz, fading)
         truth[tag] = response
         noise = rng.standard_normal(layout.count) + 1j * rng.standard_normal(layout.count)
         ls = response + noise * np.sqrt(variance / 2.0) * fm.PILOT_LS_FACTOR
-        store.store(tag, epoch, ls)
-        if len(store.slots) < 4 or index < lock_symbols + 3:
+        if sent % 4 != tag % 4:
+            data = ~layout.own_pilots(sent % 4)
+            points = (rng.choice([-3, -1, 1, 3], layout.count) +
+                      1j * rng.choice([-3, -1, 1, 3], layout.count)) / np.sqrt(10.0)
+            ls[data] = (response * points)[data] * fm.PILOT_LS_FACTOR + \
+                noise[data] * np.sqrt(variance / 2.0) * fm.PILOT_LS_FACTOR
+        store.store(tag, symbol["epoch"], ls)
+        if len(store.slots) < 4 or index < first_judged:
             continue
 
         target, grid = store.grid()
@@ -225,8 +247,8 @@ def run_case(delay, steps, rule, tap_cap, doppler_hz=0.0, seed=1, lock_symbols=L
         true = truth[target["tag"]][data]
         error = np.mean(np.abs(estimate[data] - true) ** 2 / np.abs(true) ** 2)
         error += variance * np.mean(1.0 / np.abs(true) ** 2)
-        results.append(-10.0 * np.log10(error))
-    return np.array(results)
+        results.append((target["tag"], -10.0 * np.log10(error)))
+    return results
 
 
 def drop_steps(rng, count):
@@ -288,23 +310,127 @@ def test_drops_from_lock():
 
 
 def test_slip_under_drops():
-    # A slip in the middle of sustained drops. Under the earlier phase rule every
-    # later kept symbol is alone in its epoch. A kept epoch fills its four phases
-    # again over the kept symbols after the slip (tags s, s + 2, s + 4, s + 6,
-    # s + 9, s + 12 and s + 15 here, so the first five miss), and the outputs
-    # after that read as without drops.
+    # A lost symbol in the middle of sustained drops, with tag steps of 2, 2, 2,
+    # 2, 3, 3 and 3 after it. When the slip starts an epoch, the new epoch
+    # collects its four phases again over the kept symbols after it and the
+    # first five miss. Under the earlier phase rule every later kept symbol is
+    # alone in its epoch. A slip that keeps the epoch reads as without drops.
     slip_at = LOCK_SYMBOLS + 12
     for tap_cap in (0, TAP_CAP):
         none = mean_mer(205, NO_DROPS, "keep", tap_cap).mean()
         for seed in range(1, TRIALS + 1):
             phases = run_case(205, STEPS, "phases", tap_cap, seed=seed, slip_at=slip_at)
-            keep = run_case(205, STEPS, "keep", tap_cap, seed=seed, slip_at=slip_at)
+            start = run_case(205, STEPS, "keep", tap_cap, seed=seed, slip_at=slip_at)
+            keep = run_case(205, STEPS, "keep", tap_cap, seed=seed)
             print(f"slip under drops, cap {tap_cap}, seed {seed}: without drops {none:.1f} dB, "
                   f"last four outputs {np.round(phases[-4:], 1)} dB under the phase rule, "
-                  f"{np.round(keep[-4:], 1)} dB when a drop keeps the epoch, "
-                  f"{np.sum(keep < 15.0)} of {keep.size} under 15 dB")
+                  f"{np.sum(start < 15.0)} of {start.size} under 15 dB when the slip starts an "
+                  f"epoch, {np.sum(keep < 15.0)} (lowest {keep.min():.1f} dB) when it keeps it")
             assert np.all(phases[-4:] < 15.0), "the earlier rule should leave lone symbols"
-            assert np.all(keep[-4:] > none - 0.5), "the kept epoch should fill its grid again"
+            assert np.all(start[-4:] > none - 0.5), "a new epoch should fill its grid again"
+            assert np.sum(start < 15.0) >= 3, "a new epoch under drops should miss a few grids"
+            assert np.all(keep > none - 0.5), "a slip that keeps the epoch should lose nothing"
+
+
+def slip_epochs(events, rule):
+    """Kept symbols with the epochs of a slip rule, from (tag, sent symbol, slip) triples.
+
+    rule "start" starts an epoch at every slip, "keep" never does. Drops keep
+    the epoch under both.
+    """
+    kept = []
+    epoch = 0
+    for index, (tag, sent, slip) in enumerate(events):
+        if index and slip and rule == "start":
+            epoch += 1
+        kept.append(dict(tag=tag, sent=sent, epoch=epoch))
+    return kept
+
+
+def real_slip_events(step, slip_step, lock_symbols=LOCK_SYMBOLS, before=6, after=14):
+    """A lost (slip_step = step + 1) or repeated (step + 3) symbol amid tag steps of step."""
+    tags = list(range(lock_symbols))
+    for _ in range(before):
+        tags.append(tags[-1] + step)
+    slip_tag = tags[-1] + slip_step
+    tags.append(slip_tag)
+    for _ in range(after):
+        tags.append(tags[-1] + step)
+    return [(tag, tag, tag == slip_tag) for tag in tags]
+
+
+def false_slip_events(step, wrong, doubts, lock_symbols=LOCK_SYMBOLS, before=8, after=14):
+    """A symbol numbered wrong + its tag by a false slip, amid tag steps of step.
+
+    The doubts symbols after it are measured with an unclear phase and keep the
+    wrong numbering, and the next one slips back, which leaves the tags 4 ahead
+    of the sent symbols.
+    """
+    events = [(tag, tag, False) for tag in range(lock_symbols)]
+    sent = lock_symbols - 1
+    for _ in range(before):
+        sent += step
+        events.append((sent, sent, False))
+    sent += step
+    events.append((sent + wrong, sent, True))
+    for _ in range(doubts):
+        sent += step
+        events.append((sent + wrong, sent, False))
+    sent += step
+    events.append((sent + 4, sent, True))
+    for _ in range(after):
+        sent += step
+        events.append((sent + 4, sent, False))
+    return events
+
+
+def test_lost_symbol_steady_drops():
+    # The case of a symbol lost or repeated upstream while every other window
+    # is dropped. The kept symbols after the slip carry the two phases that the
+    # symbols before it did not, so a new epoch there never has a whole grid
+    for tap_cap in (0, TAP_CAP):
+        none = mean_mer(205, NO_DROPS, "keep", tap_cap).mean()
+        for name, step, slip_step in (("a lost symbol", 2, 3), ("a repeated symbol", 2, 5),
+                                       ("a lost symbol", 1, 2)):
+            events = real_slip_events(step, slip_step)
+            figures = {rule: np.array([mer for _, mer in run_kept(205, slip_epochs(events, rule),
+                                                                  tap_cap)])
+                       for rule in ("start", "keep")}
+            print(f"{name}, tag steps of {step}, cap {tap_cap}: without drops "
+                  f"{none:.1f} dB, {np.sum(figures['start'] < 15.0)} of "
+                  f"{figures['start'].size} under 15 dB (lowest {figures['start'].min():.1f}) "
+                  f"when the slip starts an epoch, lowest {figures['keep'].min():.1f} dB when "
+                  f"it keeps it")
+            assert np.all(figures["keep"] > none - 0.5), "a kept epoch should bridge the slip"
+            if step == 2:
+                assert np.sum(figures["start"] < 15.0) >= figures["start"].size // 2
+
+
+def test_false_slip():
+    # What a false slip costs, counted over the correctly numbered outputs at
+    # TAP_CAP 0 (the wrongly numbered symbols are lost under any rule). Without
+    # drops a kept epoch loses up to three symbols around the false one, as its
+    # garbage pilots enter their grids. With every other window dropped both
+    # rules lose every later output while the drops last, unless the wrong
+    # class is one that the kept symbols carry (a false slip of 2)
+    for step in (1, 2):
+        for wrong in (1, 2, 3):
+            for doubts in (0, 1):
+                events = false_slip_events(step, wrong, doubts)
+                numbered_wrong = {tag for tag, sent, _ in events if tag % 4 != sent % 4}
+                lost = {}
+                for rule in ("start", "keep"):
+                    results = run_kept(205, slip_epochs(events, rule), 0)
+                    lost[rule] = [tag for tag, mer in results
+                                  if mer < 15.0 and tag not in numbered_wrong]
+                print(f"false slip of {wrong}, {doubts} doubtful after it, tag steps of {step}: "
+                      f"{len(lost['start'])} outputs under 15 dB when a slip starts an epoch, "
+                      f"{len(lost['keep'])} when it keeps it")
+                if step == 1:
+                    assert not lost["start"]
+                    assert len(lost["keep"]) <= 3, "a false slip should cost its neighbours only"
+                else:
+                    assert len(lost["keep"]) <= len(lost["start"]) + 1
 
 
 def test_fading():

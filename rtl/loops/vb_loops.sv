@@ -294,8 +294,9 @@ module vb_loops
 
   // Windows that we dropped ourselves keep the epoch, up to EPOCH_GAP_MAX tags.
   // Over a longer gap the residual drift could pass half a turn of the slope,
-  // and the ramp would carry the held pilots a turn off.
-  assign new_epoch = !have_last_r || slip_found_r || (tag_step > EPOCH_GAP_MAX);
+  // and the ramp would carry the held pilots a turn off. A slip keeps it too,
+  // because the corrected tag counts the lost or repeated symbols as a drop.
+  assign new_epoch = !have_last_r || (tag_step > EPOCH_GAP_MAX);
 
   always_comb begin
     if (!clean_age[TAG_W-1]) begin

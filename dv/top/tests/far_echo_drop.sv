@@ -262,8 +262,8 @@ class far_echo_drop_test extends tap_drop_test;
 endclass
 
 // The same channel on the tap path with symbols 22 and 24 of the run lost
-// upstream. A slip ends the epoch under any drop rule, so received symbol 23
-// is alone in its epoch and has no whole grid.
+// upstream. Both slips keep the epoch, so received symbol 23 shares its epoch
+// with the symbols before it, and no output may be alone in its epoch.
 class far_echo_slip_test extends far_echo_drop_test;
   localparam int SLIP_AT = 22;
   localparam int AFTER_SLIPS = 6;
@@ -319,7 +319,7 @@ class far_echo_slip_test extends far_echo_drop_test;
     check_counters(2, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
-    if (alone == 0) $fatal(1, "%s: no output symbol was alone in its epoch", what);
+    if (alone != 0) $fatal(1, "%s: %0d output symbols alone in their epoch", what, alone);
     check_outputs(0, what);
     env.finish();
   endtask

@@ -287,6 +287,7 @@ module tb_loops;
   int cpe_ramp_checks;
   int frames_checked;
   int slips_seen;
+  int slip_kept_epochs;
   int losses_seen;
   int syncs_plain;
   int syncs_inverse;
@@ -1028,9 +1029,10 @@ module tb_loops;
         gap = !have_last || (tag - last_tag != 1);
         if (gap) gaps_seen++;
 
-        // The first kept symbol of a run, a slip and a gap of more than 8 tags
-        // start an epoch, shorter drops keep it
-        new_epoch = !have_last || lose || (tag - last_tag > 8);
+        // The first kept symbol of a run and a gap of more than 8 tags start an
+        // epoch, while shorter drops and slips keep it
+        new_epoch = !have_last || (tag - last_tag > 8);
+        if (lose && !new_epoch) slip_kept_epochs++;
         if (have_last && !lose && tag - last_tag == 8) longest_kept_gaps++;
         if (have_last && !lose && tag - last_tag > 8) long_gaps++;
         if (gap && !new_epoch && epoch_phases != 4'hF) young_gaps++;
@@ -1530,7 +1532,15 @@ module tb_loops;
     model_sync = 0;
     recent_valid = '0;
     acquire(2 * SYMBOLS_PER_FRAME * 9 - 4, 0, 2);
-    wait_kept(40);
+
+    // A dropped window after each of the first kept symbols, so the new epoch
+    // gathers its phases under drops
+    wait_kept(1);
+    for (int i = 0; i < 6; i++) begin
+      drop_requests = drop_requests + 1;
+      wait_kept(1);
+    end
+    wait_kept(34);
 
     // Third lock loss, then 8K with a 1/16 guard, sync on the inverted word
     quality_low = 1;
@@ -1580,6 +1590,8 @@ module tb_loops;
     if (drop_sums < 1) $fatal(1, "no drop was carried by the common phase");
     $display("loops: %0d drops kept an epoch that had not yet carried all four phases", young_gaps);
     if (young_gaps < 1) $fatal(1, "no drop in an epoch without all four phases");
+    $display("loops: %0d slips kept their epoch", slip_kept_epochs);
+    if (slip_kept_epochs < 3) $fatal(1, "only %0d slips kept their epoch", slip_kept_epochs);
     $display("loops: %0d gaps of 8 tags kept the epoch, %0d longer gaps ended it", longest_kept_gaps,
              long_gaps);
     $display("loops: %0d slopes after a gap taken by the ramp beyond the one-period limit, %0d refused",
