@@ -738,7 +738,7 @@ lock test of ``LOCK_CTRL`` is never counted as a slip, so a silent
 stretch or one without pilots moves neither ``CNT_SLIP`` nor the tag. Nor is
 a mismatch whose phase is not clear, such as one whose best phase energy is
 less than 5/4 of the runner-up, or one whose energy winner holds four times
-the energy of the expected class (loops chapter, "Measurement reduction").
+the energy of the weakest class (loops chapter, "Measurement reduction").
 Such a symbol counts as bad for lock instead. A refused one still leaves the
 run of good symbols towards ``LOCK_SYMBOLS`` as it is (loops chapter,
 "Lock").

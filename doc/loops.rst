@@ -123,16 +123,16 @@ each branch by its signal, and none of these sums can overflow.
 * The pilot phase ``p`` is ``pc`` and is clear when the coherent winner is
   clear. Otherwise ``p`` is ``pe`` and is clear when the energy winner is,
   unless it is refused.
-* An energy winner is refused when ``E[pe] >= 4 * E[y]`` (35-bit compare).
-  In ``TRACK`` ``y`` is the symbol's expected phase ``x`` (see "Symbol
-  numbering") and ``pe`` must differ from it. In acquisition ``y`` is the
-  class with the least energy.
-* On a refused symbol in ``TRACK``, ``p`` is ``x`` and clear when ``x`` has
-  the largest ratio (``pc`` is ``x``, without the coherent compares).
-  Otherwise ``p`` stays ``pe`` and is not clear, so the symbol is no slip.
-  It counts as bad for lock but leaves the good run as it is (see "Lock").
-  In acquisition the phase of
-  a refused symbol is not taken, and ``PHASE`` waits for the next one.
+* An energy winner is refused when ``E[pe] >= 4 * E[w]`` (35-bit compare),
+  where ``w`` is the class with the least energy. The rule is the same in
+  acquisition and in ``TRACK``.
+* On a refused symbol in ``TRACK``, ``p`` is the symbol's expected phase
+  ``x`` (see "Symbol numbering") and clear when ``x`` has the largest ratio
+  (``pc`` is ``x``, without the coherent compares). Otherwise ``p`` stays
+  ``pe`` and is not clear, so the symbol is no slip. If ``p`` differs from
+  ``x`` the symbol counts as bad for lock but leaves the good run as it is
+  (see "Lock"). In acquisition the phase of a refused symbol is not taken,
+  and ``PHASE`` waits for the next one.
 * The integer offset ``v`` is found by scanning ``j`` from ``8 - R`` to
   ``8 + R``, with ``R = min(ACQ_CTRL.CFO_RANGE, 8)``, one index per cycle. An
   index replaces the best only if strictly larger, so ties go to the most
@@ -157,15 +157,17 @@ its pilots sink into the noise, its ratio falls under 2/5, and the largest
 energy belongs to a data class at the peak. That is why such an energy
 winner is refused. At equal gains the boosted pilots give the sent class
 16/9 of a data class's energy, so a gap of four times or more comes from the
-channel and says nothing about the phase. A real slip in such a channel is
-still found by the coherent winner, because the classes outside the notch
-keep a high ratio. The expected class is kept on a refused symbol only when
-its ratio is the largest. Otherwise the symbol is bad for lock, so a slip
-that is never found still ends in a lock loss. Acquisition has no expected
-phase and compares with the weakest class instead, which is the notch when
-the sent class lies in it. A phase that is merely not clear is still taken
-in acquisition, as a signal without pilots must reach ``TRACK`` and lose
-lock there.
+channel and says nothing about the phase. We compare with the weakest class
+rather than the expected one, because after a symbol lost or repeated
+upstream the sent class can lie in the notch while the expected class does
+not. The data class at the peak then holds only 1.5 to 3.5 times the
+expected class's energy and would be taken as a clear slip to a third phase.
+A real slip in such a channel is still found by the coherent winner, because
+the classes outside the notch keep a high ratio. The expected class is kept
+on a refused symbol only when its ratio is the largest. Otherwise the symbol
+is bad for lock, so a slip that is never found still ends in a lock loss. A
+phase that is merely not clear is still taken in acquisition, as a signal
+without pilots must reach ``TRACK`` and lose lock there.
 
 For example, in 2K with QPSK behind an echo of -1.2 to -1.8 dB exactly
 2,048/12 samples late at 10 dB SNR, the decision without the refusal took

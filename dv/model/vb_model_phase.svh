@@ -56,15 +56,14 @@ class vb_phase_model;
   endfunction
 
   // An energy winner is refused at REFUSE_FACTOR times the energy of the
-  // expected class in tracking (unless it is that class), or of the weakest
-  // class in acquisition
+  // weakest class
   static function void decide_expected(longint energy[SP_PHASES], longint coherent_re[SP_PHASES],
                                        longint coherent_im[SP_PHASES], bit tracking, int expected,
                                        output int phase, output bit clear,
                                        output bit coherent_clear);
     bit refused;
     bit keep;
-    longint reference;
+    longint weakest;
     longint strength[SP_PHASES];
     longint energy_sum[SP_PHASES];
     int coherent_winner;
@@ -95,11 +94,9 @@ class vb_phase_model;
         (5 * strength[coherent_winner] >= 2 * energy_sum[coherent_winner]);
 
     search(energy_sum, energy_sum, 1'b0, energy_winner, energy_runner_up);
-    reference = energy_sum[0];
-    foreach (energy_sum[p]) if (energy_sum[p] < reference) reference = energy_sum[p];
-    if (tracking) reference = energy_sum[expected];
-    refused = !coherent_clear && (!tracking || (energy_winner != expected)) &&
-        (energy_sum[energy_winner] >= REFUSE_FACTOR * reference);
+    weakest = energy_sum[0];
+    foreach (energy_sum[p]) if (energy_sum[p] < weakest) weakest = energy_sum[p];
+    refused = !coherent_clear && (energy_sum[energy_winner] >= REFUSE_FACTOR * weakest);
     keep = refused && tracking && (coherent_winner == expected);
     if (coherent_clear || keep) begin
       phase = coherent_winner;

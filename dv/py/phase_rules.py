@@ -11,8 +11,7 @@ COHERENT_RATIO = 2
 COHERENT_FLOOR = 2.5
 # Distance in carriers between the two pilots of one scattered-pilot class that the coherent rule pairs
 PAIR_DISTANCE = 12
-# An energy winner is refused at this many times the energy of the expected class in tracking, or of
-# the weakest class in acquisition
+# An energy winner is refused at this many times the energy of the weakest class
 REFUSE_FACTOR = 4
 
 
@@ -65,6 +64,11 @@ def coherent_rule(energy, correlation):
     return phase, clear, coherent
 
 
+def refused_energy(energy, coherent):
+    """Symbols whose energy winner is refused: no clear coherent winner, and REFUSE_FACTOR times the weakest class."""
+    return ~coherent & (energy.max(axis=-1) >= REFUSE_FACTOR * energy.min(axis=-1))
+
+
 def tracking_rule(energy, correlation, expected):
     """Phase and clear flag of the loops in tracking, against the expected class of each symbol."""
     phase, clear, _ = tracking_decision(energy, correlation, expected)
@@ -74,20 +78,17 @@ def tracking_rule(energy, correlation, expected):
 def tracking_decision(energy, correlation, expected):
     """Phase, clear flag and refusal of the loops in tracking.
 
-    An energy winner other than the expected class with at least REFUSE_FACTOR
-    times its energy is refused, because the pilot boost alone cannot give such
-    a gap. A refused symbol keeps the expected class when that class has the
-    largest ratio Q/E, and is left not clear otherwise. The third value marks
-    the refused symbols that were not kept.
+    An energy winner with at least REFUSE_FACTOR times the energy of the
+    weakest class is refused, as in acquisition, because the pilot boost alone
+    cannot give such a gap. A refused symbol keeps the expected class when that
+    class has the largest ratio Q/E, and is left not clear otherwise. The third
+    value marks the refused symbols that were not kept.
     """
     phase, clear, coherent = coherent_rule(energy, correlation)
     strength = magnitude(correlation)
     ratio = strength / np.maximum(energy, np.finfo(float).tiny)
     winner = np.argmax(ratio, axis=-1)
-    energy_winner = np.argmax(energy, axis=-1)
-    expected_energy = np.take_along_axis(energy, expected[..., None], axis=-1)[..., 0]
-    refused = (~coherent & (energy_winner != expected)
-               & (energy.max(axis=-1) >= REFUSE_FACTOR * expected_energy))
+    refused = refused_energy(energy, coherent)
     keep = refused & (winner == expected)
     phase = np.where(keep, expected, phase)
     clear = np.where(refused, keep, clear)
@@ -118,8 +119,7 @@ def acquisition_rule(energy, correlation):
     clear or not.
     """
     phase, _, coherent = coherent_rule(energy, correlation)
-    refused = ~coherent & (energy.max(axis=-1) >= REFUSE_FACTOR * energy.min(axis=-1))
-    return phase, ~refused
+    return phase, ~refused_energy(energy, coherent)
 
 
 def judge(phase, clear, sent):

@@ -3,13 +3,13 @@
 Behind an echo of about the main path's power exactly N/12 late, the sent class
 can lie in a notch, fall under the coherent floor, and leave the class
 energies, which follow the channel's gain per class, to pick a wrong class. The
-loops refuse an energy winner that holds four times the energy of the
-expected class in tracking, or of the weakest class in acquisition, where the
-phase is then taken from a later symbol. A real slip must still be found on
-the first symbol after it, so we count that too, with the rule of the loops
-before and after the refusal on the same received symbols. Behind such an
-echo near antiphase one symbol in four is refused, and lock must still set
-soon after tracking starts.
+loops refuse an energy winner that holds four times the energy of the weakest
+class. A real slip must still be found on the first symbol after it, so we
+count that too, with the rule of the loops before and after the refusal on the
+same received symbols. Behind such an echo near antiphase one symbol in four is
+refused, and lock must still set soon after tracking starts. A symbol lost or
+repeated upstream whose first symbol has the sent class in the notch must
+never take a third phase.
 """
 
 import sys
@@ -44,6 +44,12 @@ NOTCH_DEGREES = (180.0, 175.0, 170.0)
 NOTCH_SNRS = (10.0, 20.0, 30.0)
 NOTCH_DRAWS = 40
 NOTCH_SYMBOLS = 60
+
+# A symbol lost or repeated upstream, with the sent class within 45 degrees of
+# the notch of an echo of -1.60 to -1.49 dB exactly N/12 late, QPSK at 10 dB SNR
+EVENT_ECHO_DBS = (-1.60, -1.49)
+EVENT_SYMBOLS = 20_000
+EVENT_FIRST_RIGHT = 0.72
 
 
 class Count:
@@ -192,6 +198,40 @@ def lock_figures(symbols):
             f"at worst {locked.max()}, never within {NOTCH_SYMBOLS} in {never}")
 
 
+def expected_refusal_rule(energy, correlation, expected):
+    """The refusal against the expected class instead of the weakest, which the event case must catch."""
+    phase, clear, coherent = phase_rules.coherent_rule(energy, correlation)
+    ratio = phase_rules.magnitude(correlation) / np.maximum(energy, np.finfo(float).tiny)
+    winner = np.argmax(ratio, axis=-1)
+    expected_energy = np.take_along_axis(energy, expected[..., None], axis=-1)[..., 0]
+    refused = (~coherent & (np.argmax(energy, axis=-1) != expected)
+               & (energy.max(axis=-1) >= phase_rules.REFUSE_FACTOR * expected_energy))
+    keep = refused & (winner == expected)
+    return np.where(keep, expected, phase), np.where(refused, keep, clear)
+
+
+def notch_events(rng, source):
+    """Branch sums with the sent class in the notch, and each event's first symbol judged by both refusals."""
+    sent = rng.integers(0, 4, EVENT_SYMBOLS)
+    level = rng.uniform(EVENT_ECHO_DBS[0], EVENT_ECHO_DBS[1], EVENT_SYMBOLS)
+    degrees = 180.0 + 90.0 * sent + rng.uniform(-45.0, 45.0, EVENT_SYMBOLS)
+    channel = echo_channel(source.count, dvbt.FFT_SIZE["2k"], dvbt.FFT_SIZE["2k"] / 12, level, degrees)
+    sigma = np.sqrt(10.0 ** (-SNR_DB / 10.0) / 2.0)
+    carriers = source.symbols(rng, sent) * channel
+    noise = rng.standard_normal(carriers.shape) + 1j * rng.standard_normal(carriers.shape)
+    energy, correlation = phase_rules.measure(carriers + sigma * noise, source.reference)
+    phase, clear = phase_rules.tracking_rule(energy, correlation, sent)
+    false_slips = int(np.sum((phase != sent) & clear))
+    figures = {}
+    for name, step in (("lost", 1), ("repeated", 3)):
+        expected = (sent - step) % 4
+        for rule in (phase_rules.tracking_rule, expected_refusal_rule):
+            phase, clear = rule(energy, correlation, expected)
+            figures[name, rule] = (float(np.mean((phase == sent) & clear)),
+                                   int(np.sum((phase != sent) & (phase != expected) & clear)))
+    return false_slips, figures
+
+
 def counted(sums):
     count = Count()
     count.add(*sums)
@@ -214,6 +254,8 @@ def main():
         print(f"{label}: {count.line()}")
         if strict and count.false_slips[1]:
             failures.append(f"{label}: {count.false_slips[1]} false slips")
+        if strict and count.wrong_step[1]:
+            failures.append(f"{label}: {count.wrong_step[1]} slips by a wrong step")
         if strict and count.acquired_wrong[1]:
             failures.append(f"{label}: {count.acquired_wrong[1]} wrong phases taken in acquisition")
         if not strict and count.acquired_right[1] < count.acquired_right[0]:
@@ -289,6 +331,30 @@ def main():
                 slow_before += int(np.sum((reset == 0) | (reset > LOCK_WITHIN)))
     if not slow_before:
         failures.append("refusals resetting the good run never delay lock, so the lock case misses the fault")
+
+    # The first symbol after a symbol lost or repeated upstream, with the sent
+    # class in the notch
+    false_slips, figures = notch_events(rng, qpsk)
+    label = (f"2k QPSK, sent class in the notch of an echo {EVENT_ECHO_DBS[0]} to {EVENT_ECHO_DBS[1]} dB "
+             f"exactly N/12 late, {SNR_DB:.0f} dB SNR")
+    print(f"{label}: {false_slips} false slips in {EVENT_SYMBOLS} symbols without an event")
+    if false_slips:
+        failures.append(f"{label}: {false_slips} false slips")
+    missed_before = 0
+    for name in ("lost", "repeated"):
+        right, wrong = figures[name, phase_rules.tracking_rule]
+        right_before, wrong_before = figures[name, expected_refusal_rule]
+        print(f"{label}, symbol {name} upstream: first symbol right and clear on {100 * right:.1f}% "
+              f"({100 * right_before:.1f}% with the refusal against the expected class), a third phase "
+              f"taken on {wrong} ({wrong_before})")
+        if wrong:
+            failures.append(f"{label}, symbol {name}: a third phase taken on {wrong} first symbols")
+        if right < EVENT_FIRST_RIGHT:
+            failures.append(f"{label}, symbol {name}: first symbol right on {100 * right:.1f}%, "
+                            f"under {100 * EVENT_FIRST_RIGHT:.0f}%")
+        missed_before += wrong_before
+    if not missed_before:
+        failures.append("the refusal against the expected class takes no third phase, so the event case misses the fault")
 
     print(f"CPU time {time.process_time() - started:.0f} s")
     for failure in failures:

@@ -13,10 +13,9 @@
 // one shared CORDIC. The phase is the class with the largest coherent pilot
 // correlation when that one is clear, and the class with the largest energy
 // otherwise. An energy winner that holds four times the energy of the
-// expected class in tracking, or of the weakest class in acquisition, is
-// refused, because such a gap is the channel's gain per class and not the
-// pilot boost. Done pulses when every result is valid; results hold until
-// the next start.
+// weakest class is refused, because such a gap is the channel's gain per
+// class and not the pilot boost. Done pulses when every result is valid;
+// results hold until the next start.
 module vb_loops_meas
   import vb_pkg::*;
   import vb_loops_pkg::*;
@@ -181,8 +180,6 @@ module vb_loops_meas
   logic [1:0] expected_r;
   logic tracking_r;
   logic [SUM_W-1:0] weakest_energy_r;
-  logic [SUM_W-1:0] reference_energy_r;
-  logic energy_imbalance_r;
   logic energy_refused_r;
 
   // Coherent decision, free running behind the branch sums
@@ -463,12 +460,10 @@ module vb_loops_meas
     energy_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
         (MARGIN_W'(phase_second_r) << 2) + MARGIN_W'(phase_second_r);
 
-    // Energy winner against the expected or the weakest class, ready four
-    // cycles after M_PHASE_BEST
+    // Energy winner against the weakest class, ready three cycles after
+    // M_PHASE_BEST
     weakest_energy_r <= (pair_low_r[1] < pair_low_r[0]) ? pair_low_r[1] : pair_low_r[0];
-    reference_energy_r <= tracking_r ? energy_r[expected_r] : weakest_energy_r;
-    energy_imbalance_r <= MARGIN_W'(phase_top_r) >= (MARGIN_W'(reference_energy_r) << 2);
-    energy_refused_r <= energy_imbalance_r && (!tracking_r || (energy_best_r != expected_r));
+    energy_refused_r <= MARGIN_W'(phase_top_r) >= (MARGIN_W'(weakest_energy_r) << 2);
     scan_sum_r <= scan_sum_nxt;
     scan_pos_r <= scan_idx_r;
     best_val_r <= best_val_nxt;

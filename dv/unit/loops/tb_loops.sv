@@ -235,6 +235,10 @@ module tb_loops;
   int drops_done;
   int skip_requests;
   int skips_done;
+  bit notch_loss;
+  int notch_loss_raw;
+  int notch_losses;
+  bit notch_loss_now;
   int step_requests;
   int steps_done;
   bit timing_shift;
@@ -404,7 +408,7 @@ module tb_loops;
   bit  step_now;
   real step_angle;
 
-  function automatic void set_metrics(int index);
+  function automatic void set_metrics(int index, int raw);
     int  phase = (index + phase_base) % 4;
     int  decoy = (phase + $urandom_range(3, 1)) % 4;
     int  coherent_mode;
@@ -448,6 +452,13 @@ module tb_loops;
     fade_now = !quality_low && !narrow_now && !echo_now &&
         (notch_doubt || (tracking && fade_requests > 0) ||
          (!tracking && fade_acquire > 0 && residual == 0));
+    // The first symbol after one lost or repeated upstream, with the sent class
+    // in the notch and under the coherent floor. The decoy at the channel's
+    // peak holds 1.5 to 3.5 times the expected class's energy and more than
+    // four times the sent class's. It must be refused, so the symbol is bad
+    // and the slip is taken on the next one.
+    notch_loss_now = tracking && (raw == notch_loss_raw) && !quality_low && !narrow_now && !echo_now && !fade_now;
+    if (notch_loss_now) decoy = (phase + 2) % 4;
     fade_doubt = 0;
     if (notch_doubt) begin
       fade_doubt = 1;
@@ -457,6 +468,10 @@ module tb_loops;
     end else if (fade_now) begin
       fade_acquire--;
     end
+    if (notch_loss_now) begin
+      fade_doubt = 1;
+      notch_losses++;
+    end
 
     // Coherent correlation clear on the sent phase (1), on a decoy whose ratio
     // to its class energy beats the rest twice over but stays below 2/5
@@ -465,6 +480,7 @@ module tb_loops;
     // the sent phase (5), or with no class standing out (0). Signs do not line up while an integer offset is left.
     if (narrow_now) coherent_mode = (narrow_requests % 2 == 0) ? 2 : 3;
     else if (fade_now) coherent_mode = fade_doubt ? 5 : 4;
+    else if (notch_loss_now) coherent_mode = 4;
     else if (quality_low || residual != 0) coherent_mode = 0;
     else if (echo_now) coherent_mode = 1;
     else coherent_mode = $urandom_range(1, 0);
@@ -502,7 +518,12 @@ module tb_loops;
       // A dead branch that is left out carries a strong wrong phase, which wins
       // the phase pick if the sums ever take the previous symbol's branches
       for (int p = 0; p < SP_PHASES; p++) begin
-        if (narrow_now && !dead && (p == phase || p == decoy)) begin
+        if (notch_loss_now && !dead) begin
+          if (p == phase) energy[p] = METRIC_W'($urandom_range(300_000, 150_000));
+          else if (p == decoy) energy[p] = METRIC_W'($urandom_range(3_500_000, 3_000_000));
+          else if (p == (phase - skip_amount + 4) % 4) energy[p] = METRIC_W'($urandom_range(1_900_000, 1_000_000));
+          else energy[p] = METRIC_W'($urandom_range(900_000, 600_000));
+        end else if (narrow_now && !dead && (p == phase || p == decoy)) begin
           energy[p] = (p == phase) ? METRIC_W'(1_600_000) :
               METRIC_W'($urandom_range(1_900_000, 1_700_000));
         end else if ((echo_now || fade_now) && !dead && p == phase) begin
@@ -623,7 +644,8 @@ module tb_loops;
         window.cycle_ready = cycle + useful * SAMPLE_SPACING + $urandom_range(600, 20);
         if (skip != 0) begin
           skips_done <= skips_done + 1;
-          slip_raw   <= int'(win_desc.tag);
+          slip_raw   <= int'(win_desc.tag) + (notch_loss ? 1 : 0);
+          if (notch_loss) notch_loss_raw <= int'(win_desc.tag);
         end
         if (drop_requests != drops_done) begin
           drops_done <= drops_done + 1;
@@ -637,7 +659,7 @@ module tb_loops;
         meas_valid <= 1'b1;
         meas_desc  <= window.desc;
         meas_true  <= window.true_index;
-        set_metrics(window.true_index);
+        set_metrics(window.true_index, int'(window.desc.tag));
         meas_busy <= 1;
         ack_wait  <= 0;
       end else if (meas_busy) begin
@@ -1005,6 +1027,7 @@ module tb_loops;
         bit new_epoch;
         int advance;
         bit lose;
+        bit notch_first;
         longint cpe_re, cpe_im, slope_re, slope_im, tps_sum;
         bit clean;
         longint slope_error;
@@ -1014,12 +1037,17 @@ module tb_loops;
         kept++;
 
         // Tag, phase and epoch
-        if (ack_desc.pilot_phase != 2'((meas_true + phase_base) % 4)) begin
+        // The first symbol of a notch loss keeps the old expected phase, and
+        // the slip follows on the next symbol
+        notch_first = (int'(meas_desc.tag) == notch_loss_raw);
+        if (ack_desc.pilot_phase != 2'((meas_true + phase_base + 4 - (notch_first ? skip_amount : 0)) % 4)) begin
           $fatal(1, "pilot phase %0d for true symbol %0d", ack_desc.pilot_phase, meas_true);
         end
         lose = (int'(meas_desc.tag) == slip_raw);
         // An inserted symbol repeats a true index and moves the tag by 3 + 1
         tag_extra = (lose && skip_amount < 0) ? 4 : 0;
+        if (notch_first) tag_extra = -skip_amount;
+        else if (lose && (slip_raw == notch_loss_raw + 1)) tag_extra = (skip_amount + 4) % 4;
         if (lose != slip_seen_now)
           $fatal(1, "slip flag %0b at true symbol %0d", slip_seen_now, meas_true);
         if (have_last && (tag - last_tag != meas_true - last_true + tag_extra)) begin
@@ -1319,6 +1347,8 @@ module tb_loops;
     drops_done = 0;
     skip_requests = 0;
     skips_done = 0;
+    notch_loss = 0;
+    notch_losses = 0;
     step_requests = 0;
     steps_done = 0;
     slope_held = 0;
@@ -1328,6 +1358,7 @@ module tb_loops;
     slope_taken = 0;
     timing_shift = 0;
     slip_raw = -1;
+    notch_loss_raw = -1;
     skip_amount = 1;
     pi_check_at = -1;
     run = 1'b0;
@@ -1439,6 +1470,22 @@ module tb_loops;
     if (slips_seen != 3) $fatal(1, "slip count %0d", slips_seen);
     wait_kept(20);
 
+    // A symbol lost and then one repeated upstream, each with the sent class
+    // in the notch on the first symbol after it
+    notch_loss = 1;
+    skip_requests = 4;
+    wait_kept(4);
+    if (slips_seen != 4) $fatal(1, "slip count %0d after a loss into the notch", slips_seen);
+    wait_kept(20);
+    skip_amount   = -1;
+    skip_requests = 5;
+    wait_kept(4);
+    if (slips_seen != 5) $fatal(1, "slip count %0d after a repeat into the notch", slips_seen);
+    if (notch_losses != 2) $fatal(1, "%0d symbols after a loss into the notch", notch_losses);
+    notch_loss = 0;
+    skip_amount = 1;
+    wait_kept(20);
+
     // Stalls of 7 and 9 windows, the longest gap that keeps the epoch and the
     // shortest that ends it
     drop_requests = drop_requests + 7;
@@ -1502,6 +1549,7 @@ module tb_loops;
     clean_from = 0;
     // The raw window count restarts, so the old slip's raw tag comes round again
     slip_raw = -1;
+    notch_loss_raw = -1;
     rst_n <= 1'b1;
     @(posedge clk);
     @(posedge clk);

@@ -195,10 +195,9 @@ def decide_phase(energy, coherent, tracking=0, expected=0):
     """Loops' phase decision: coherent winner by Q/E when clear, else the energy winner with its margin.
 
     coherent holds (re, im) pairs. An energy winner is refused at four times
-    the energy of the expected class in tracking (unless it is that class),
-    or of the weakest class in acquisition. A refused symbol in tracking keeps
-    the expected class when that class wins the ratios. Returns phase, clear
-    and the coherent clear flag.
+    the energy of the weakest class. A refused symbol in tracking keeps the
+    expected class when that class wins the ratios. Returns phase, clear and
+    the coherent clear flag.
     """
     energy = [e & ((1 << 33) - 1) for e in energy]
     strength = []
@@ -211,10 +210,8 @@ def decide_phase(energy, coherent, tracking=0, expected=0):
     pe, re_ = tournament(lambda a, b: energy[a] > energy[b])
     if coherent_clear:
         return pc, 1, 1
-    if tracking and pe != expected and energy[pe] >= 4 * energy[expected]:
-        return (pc, 1, 0) if pc == expected else (pe, 0, 0)
-    if not tracking and energy[pe] >= 4 * min(energy):
-        return pe, 0, 0
+    if energy[pe] >= 4 * min(energy):
+        return (pc, 1, 0) if tracking and pc == expected else (pe, 0, 0)
     return pe, int(4 * energy[pe] >= 5 * energy[re_]), 0
 
 
@@ -268,6 +265,24 @@ def write_phase_decisions(out):
             coherent[p] = (share // energy[runner] + int(rng.integers(0, 2)) * (kind == 6) + 2 * (kind == 5), 0)
         cases.append((energy, coherent, int(rng.integers(0, 2)),
                       p if kind >= 5 or rng.integers(0, 2) else int(rng.integers(0, 4))))
+
+    # A symbol lost upstream with the sent class p in the notch: its ratio is
+    # under the floor, the expected class x = p - 1 is not the weakest, and a
+    # data class q at the peak holds 1.5 to 3.5 times the energy of x, which
+    # is on or over four times the weakest
+    for _ in range(200):
+        p = int(rng.integers(0, 4))
+        expected = (p - 1) % 4
+        q = (p + int(rng.integers(1, 3))) % 4
+        low = int(rng.integers(1 << 18, 1 << 28))
+        energy = [int(v) for v in rng.integers(2 * low, 3 * low, 4)]
+        energy[p] = low
+        energy[q] = max(4 * low + int(rng.integers(-1, 2)), 5 * max(energy[c] for c in range(4) if c != q) // 4 + 1)
+        energy[expected] = int(energy[q] / rng.uniform(1.5, 3.5))
+        coherent = [(int(v), 0) for v in rng.integers(0, low >> 6, 4)]
+        coherent[p] = (int(low * rng.uniform(0.1, 0.39)), int(rng.integers(-(low >> 4), low >> 4)))
+        cases.append((energy, coherent, 1, expected))
+
     cases.append(([0] * 4, [(0, 0)] * 4, 1, 0))
     top = (1 << 33) - 1
     cases.append(([top] * 4, [(-(1 << 33), top)] * 4, 1, 3))
