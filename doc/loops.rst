@@ -179,6 +179,16 @@ the notch on some symbols, and 99.2% to 100% in flat channels, behind echoes
 near N/24 and in the long channels of the random set), all in
 ``make test-py_phase_tracking``.
 
+The same check puts the sent class within 45 degrees of the notch of an
+echo of -1.60 to -1.49 dB exactly 2,048/12 samples late, in 2K with QPSK at
+10 dB SNR, and judges the first symbol after a symbol lost or repeated
+upstream. With the refusal against the expected class, 5,135 of 20,000 such
+symbols took a third phase, each followed by a second slip. With the
+refusal against the weakest class none does. The first symbol is right and
+clear on 74.3% of them, and on the others it is bad and keeps the old
+expected phase, so the slip is taken on the next symbol. That first symbol
+therefore leaves against the old pilot map, once per event.
+
 The phase is used in ``ICFO`` when ``v`` is 0, in ``PHASE`` after the NCO has
 taken ``v``, and for the slip test in ``TRACK``, so every use comes after the
 integer offset is found to be 0 or removed. A symbol measured with an integer

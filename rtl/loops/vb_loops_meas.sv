@@ -460,7 +460,7 @@ module vb_loops_meas
     energy_clear_r <= (MARGIN_W'(phase_top_r) << 2) >=
         (MARGIN_W'(phase_second_r) << 2) + MARGIN_W'(phase_second_r);
 
-    // Energy winner against the weakest class, ready three cycles after
+    // Energy winner against the weakest class, ready two cycles after
     // M_PHASE_BEST
     weakest_energy_r <= (pair_low_r[1] < pair_low_r[0]) ? pair_low_r[1] : pair_low_r[0];
     energy_refused_r <= MARGIN_W'(phase_top_r) >= (MARGIN_W'(weakest_energy_r) << 2);

@@ -245,7 +245,7 @@ the plan's figure (about 33 macros per branch).
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 11.73 and 14.05 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`), so the bound is not met by any estimator on this draw. The RTL now reads 1.2 and 0.7 dB under the true channel, against about 0 dB when that comparison was made. The same figures were read on the tree before this landing's mends, and the cause was not traced.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
 - `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is not in the repository. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0. On a branch not merged in this landing, a rule that divides each pilot class by the mean of its off-grid references while they lie within 3/2, and by its own reference otherwise, together with a first grid search raised by G/32, gave an 8K lock with the right phase and both paths at their own delays after the 2K detour (13.4 to 17.4 dB), but the rule takes more false slips than the class energies behind an echo near N/12 (design review R8-M1, R8-M2, R8-W5), and when the guard correlator holds the later path the main path stays at its alias with lock set (R8-M3). The coherent phase decision (R10-D2), which the NumPy check finds right behind an echo at N/4, was not run on it.
-- Behind an echo at a multiple of N/12 every pilot class sees its own channel gain, so the class energies follow the channel. The phase is now taken from the coherent pilot correlation wherever it is clear (R10-D2): `phase_echo_n12_2k` and `phase_echo_n12_turn_2k_2b` take no slip and are bit-exact, and `py_phase_echo_n12` finds no false slip behind a -3 to -10 dB echo at N/12 or N/4 in 2K and 8K, static or at 100 Hz, nor over 200,000 flat symbols at 0 and 1 dB (`py_phase_margin`). `phase_echo_n12_8k` (`make long`) passes too, with no slip. A strong echo at N/12 leaves the sent class too weak for the coherent floor at low SNR (R10-W2), and an energy winner with four times the energy of the weakest class is therefore refused: `phase_echo_low_snr_2k` (-1.4 dB exactly 2,048/12 samples late, 10 dB SNR, QPSK) takes no slip in 26 outputs, all at 7.55 dB and more weighted by the channel power, and `py_phase_tracking` finds no false slip in 20,000 2K symbols behind -1.2 to -1.8 dB at 10 dB in one and in two branches (1,342 and 123 in QPSK without the refusal), with a real slip found on its first symbol as often as without it in every channel of that check. A refused symbol in tracking whose expected class does not have the largest ratio counts as bad for lock (46 of those 20,000 symbols in one branch) but leaves the good run as it is, so behind a 0 dB echo at exact antiphase lock still sets after at most 6 tracked symbols in `py_phase_tracking`, against up to 32 or none within 60 when a refusal resets the run. The top-level model takes the phase from the RTL's descriptors, so the loops' decision is checked against an independent model only in the `refmodel` and `loops` unit tests.
+- Behind an echo at a multiple of N/12 every pilot class sees its own channel gain, so the class energies follow the channel. The phase is now taken from the coherent pilot correlation wherever it is clear (R10-D2): `phase_echo_n12_2k` and `phase_echo_n12_turn_2k_2b` take no slip and are bit-exact, and `py_phase_echo_n12` finds no false slip behind a -3 to -10 dB echo at N/12 or N/4 in 2K and 8K, static or at 100 Hz, nor over 200,000 flat symbols at 0 and 1 dB (`py_phase_margin`). `phase_echo_n12_8k` (`make long`) passes too, with no slip. A strong echo at N/12 leaves the sent class too weak for the coherent floor at low SNR (R10-W2), and an energy winner with four times the energy of the weakest class is therefore refused: `phase_echo_low_snr_2k` (-1.4 dB exactly 2,048/12 samples late, 10 dB SNR, QPSK) takes no slip in 26 outputs, all at 7.55 dB and more weighted by the channel power, and `py_phase_tracking` finds no false slip in 20,000 2K symbols behind -1.2 to -1.8 dB at 10 dB in one and in two branches (1,342 and 123 in QPSK without the refusal), with a real slip found on its first symbol as often as without it in every channel of that check. After a symbol lost or repeated upstream with the sent class in the notch of a -1.5 dB echo at N/12 (10 dB SNR, QPSK), the first symbol takes no third phase, but on 25.7% of such symbols it is not clear, keeps the old phase and leaves against the old pilot map before the slip is taken on the next symbol (`py_phase_tracking`). A refused symbol in tracking whose expected class does not have the largest ratio counts as bad for lock (46 of those 20,000 symbols in one branch) but leaves the good run as it is, so behind a 0 dB echo at exact antiphase lock still sets after at most 6 tracked symbols in `py_phase_tracking`, against up to 32 or none within 60 when a refusal resets the run. The top-level model takes the phase from the RTL's descriptors, so the loops' decision is checked against an independent model only in the `refmodel` and `loops` unit tests.
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares every cleared field of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, the kept state with what the table keeps, the data-delay descriptors and the guard correlators' pass and fill state, and reports the fields whose stale value already equalled the cold one. The pilot-store valid bits and the snapshot state are not compared. An alias result in the cycle of a restart is now blocked by the clear (R7-R2, R8-R1), which the `place` unit test checks; no top-level test aims one at a restart. `restart_false_acq_1d_taps_2k` (14.80 and 14.87 dB against 15 dB, cause not found, R8-R3) and `restart_branch_fade_taps_2k_2b` (noise taps of the fading branch pull the window early, then a second window swing that was not traced, R8-R4) fail in `make long` (listed). 8K detection takes a sample as good at 2\|S\|/E of 1/4 (R8-R2); apart from `restart_cut_8k`, which ran before that change, no 8K restart run has a result, and `acq_8k` was not run again with it.
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The review of the trial left open (design review R5-3 to R5-10, R8-W6, R8-W7, R8-A6): a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch or one whose search falls back blocks the trial, an aliased cluster wider than the stated 15 samples (a pre-echo transmitter with two paths 10 samples apart) is not armed and stays at its alias, `TAU_C` after a won trial disagrees with the snapshot, and the occupancy runs never take the trial (its 23,353 cycles in 8K, about 81.8% in one-dimensional mode, are worked out, not measured). The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols. `occupancy_frame_8k` (59.4%, two landings ago) and `occupancy_frame_8k_1d` (76.6%, on the tree before this landing's merges, 2,250 s of CPU) reach their end condition with no drop. Both two-branch frame runs and `occupancy_frame_8k_mode_change` have no result (one was stopped before lock for lack of a slot), and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional lists (R5-11). None of the occupancy runs takes an alias trial (design review R8-W10): the one-dimensional peak with a trial, about 81.8%, is worked out, not measured.
