@@ -324,8 +324,9 @@ enhancement against the true channel.
      - 1.4 dB
 
 On the tap path the grid search then finds both paths of the static channel
-and the output reads as without drops (27.8 dB at 155 and 217 samples). At 100 Hz neither rule is usable,
-because pilots two to eight symbols apart no longer describe the same channel.
+and the output reads as without drops (27.8 dB at 155 and 217 samples). At
+100 Hz neither rule is usable, because pilots two to eight symbols apart no
+longer describe the same channel.
 
 A slip in the middle of such drops keeps the epoch, and its tag step counts
 the lost or repeated symbol as one more missing tag. With every other window
@@ -345,11 +346,11 @@ After a gap that moves the tag from ``n`` to ``n + 9`` or more, the symbols
 after the gap starts a new one. Where the writer of an old symbol is in the
 new epoch, it writes the old-epoch pilot that it replaces in the latest-pilot
 RAM, rotated into its own timing, into the slot of the old symbol (the third
-row of the table above). That pilot can be more than three tags away. For
-example, with the new epoch starting at ``n + 9``, ``n + 11`` is stored
-before ``n`` is output and has the phase of ``n - 1``. It is the writer of
-``n`` at those positions, so it writes the pilot of ``n - 1`` into the slot
-of ``n`` before it takes that pilot's place. A position without a stored
+row of the table above). For example, with the new epoch starting at
+``n + 9``, ``n + 11`` is stored before ``n`` is output and has the phase of
+``n - 1``. It is the writer of ``n`` at those positions, so it writes the
+pilot of ``n - 1`` into the slot of ``n`` before it takes that pilot's
+place. A position without a stored
 writer is read from the latest pilot, which is still the old-epoch pilot. An
 old-epoch symbol therefore keeps a pilot of its own epoch at every position
 where that epoch has one, however many tags are missing.
@@ -461,8 +462,8 @@ symbols long, so that three epochs meet in the store. The 2K sequence has a
 reset in the middle of a store job, a new epoch with a window move, a
 one-dimensional job, and a data job started in the first cycle after a reset,
 which reads back a slot written before it. On a static channel it then misses
-two and then three tags in a row, each time with a new epoch after the gap, and after the 2K slip run it keeps one epoch through gaps
-of one to three tags and a stretch with every other window dropped, with
+two and then three tags in a row, each time with a new epoch after the gap,
+and after the 2K slip run it keeps one epoch through gaps of one to three tags and a stretch with every other window dropped, with
 window moves. In both segments ``gen.py`` also requires every grid value of
 every output symbol to be valid, because every epoch there carries all four
 pilot phases before its first symbol is output. Every row of the two tables above is reached. On
