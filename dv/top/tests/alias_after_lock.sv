@@ -20,7 +20,6 @@ class alias_after_lock_test extends place_test;
 
   int lead;
   vb_ramp_channel ramped;
-  longint lock_falls = 0;
   int fade_begin_sample;
 
   function new(vb_env env, fft_mode_e mode, bit one_dim, int lead);
@@ -114,21 +113,6 @@ class alias_after_lock_test extends place_test;
         channel.delays[0], channel.delays[1], ramped.ramp_begin[1], ramped.ramp_end[1], FADE_FROM,
         FADE_FROM + FADE_SYMBOLS);
   endfunction
-
-  task watch_lock();
-    fork
-      begin
-        wait (env.vif.lock === 1'b1);
-        forever begin
-          @(posedge env.vif.clk);
-          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
-            lock_falls++;
-            wait (env.vif.lock === 1'b1);
-          end
-        end
-      end
-    join_none
-  endtask
 
   // Whether the last output symbol is at least this far into the signal
   function bit out_past(int record);

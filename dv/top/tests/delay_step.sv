@@ -72,7 +72,6 @@ class delay_step_test extends tap_echo_test;
   string test_name;
   int step;
   real sfo_sigma;
-  longint lock_falls = 0;
 
   // SFO from lock on, its value and bound when each output arrived, and the
   // read furthest over its bound
@@ -212,21 +211,6 @@ class delay_step_test extends tap_echo_test;
     int difference = (b - a) & (tx.fft_size - 1);
     return (difference >= tx.fft_size / 2) ? difference - tx.fft_size : difference;
   endfunction
-
-  task watch_lock();
-    fork
-      begin
-        wait (env.vif.lock === 1'b1);
-        forever begin
-          @(posedge env.vif.clk);
-          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
-            lock_falls++;
-            wait (env.vif.lock === 1'b1);
-          end
-        end
-      end
-    join_none
-  endtask
 
   // SFO after every poll from lock on
   task watch_sfo();

@@ -14,8 +14,6 @@ class far_echo_drop_test extends tap_drop_test;
   int copy_index = -1;
   longint cap0_write_cycle = -1;
 
-  int lock_falls = 0;
-
   function new(vb_env env, string test_name, int delay);
     super.new(env, test_name, 1'b1, 1'b0);
     salt = delay;
@@ -41,15 +39,6 @@ class far_echo_drop_test extends tap_drop_test;
     $display("signal: echo at %.1f degrees to the main path", $atan2(cross_im, cross_re)
              * 180.0 / PI);
   endfunction
-
-  task watch_lock();
-    fork
-      forever begin
-        @(posedge env.vif.clk);
-        if (lock_cycle >= 0 && env.vif.rst_n && !env.vif.lock) lock_falls++;
-      end
-    join_none
-  endtask
 
   // Epoch of every stored symbol of branch 0, by tag
   function void stored_epochs(ref int epoch_of[int]);
@@ -232,7 +221,7 @@ class far_echo_drop_test extends tap_drop_test;
 
     // Lock, counters and the cap of the tap jobs
     check_counters(dropped.size(), what, drops);
-    if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
+    if (lock_falls != 0) $fatal(1, "%s: o_lock fell %0d times after lock", what, lock_falls);
     check_tap_jobs(what);
 
     // Most kept symbols follow a drop when about every other window is dropped
@@ -318,7 +307,7 @@ class far_echo_slip_test extends far_echo_drop_test;
 
     check_counters(2, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
-    if (lock_falls != 0) $fatal(1, "%s: o_lock fell for %0d cycles after lock", what, lock_falls);
+    if (lock_falls != 0) $fatal(1, "%s: o_lock fell %0d times after lock", what, lock_falls);
     if (alone == 0) $fatal(1, "%s: no output symbol was alone in its epoch", what);
     check_outputs(0, what);
     env.finish();

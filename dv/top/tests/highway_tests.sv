@@ -46,7 +46,6 @@ class highway_test extends path_test;
   real ici_small;
   real ici_jakes;
   real estimate_noise;
-  longint lock_falls = 0;
 
   // Per output symbol
   real weighted_db[$];
@@ -261,21 +260,6 @@ class highway_test extends path_test;
     power_db.push_back(10.0 * $log10(power));
     ici_seen.push_back(ici);
   endfunction
-
-  task watch_lock();
-    fork
-      begin
-        wait (env.vif.lock === 1'b1);
-        forever begin
-          @(posedge env.vif.clk);
-          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
-            lock_falls++;
-            wait (env.vif.lock === 1'b1);
-          end
-        end
-      end
-    join_none
-  endtask
 
   virtual task body();
     string what = name();

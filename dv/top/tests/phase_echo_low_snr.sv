@@ -36,7 +36,6 @@ class phase_echo_low_snr_test extends path_test;
   real main_gain_re;
   real main_gain_im;
   real weight[];
-  longint lock_falls = 0;
 
   // Acquisition as seen through STATUS, in samples accepted at the input
   localparam int STATE_DETECT = 1;
@@ -207,21 +206,6 @@ class phase_echo_low_snr_test extends path_test;
       decisions_right.push_back(best_right);
     end
   endfunction
-
-  task watch_lock();
-    fork
-      begin
-        wait (env.vif.lock === 1'b1);
-        forever begin
-          @(posedge env.vif.clk);
-          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
-            lock_falls++;
-            wait (env.vif.lock === 1'b1);
-          end
-        end
-      end
-    join_none
-  endtask
 
   // Detection, start of tracking and restarts from STATUS until lock, while
   // start_watch takes the lock edge itself from o_lock

@@ -28,7 +28,6 @@ class status_test extends vb_datapath_test;
   longint lock_fall_cycle = -1;
   longint irq_rise_cycle = -1;
   int irq_rises = 0;
-  int lock_falls = 0;
   bit lock_was_set = 1'b0;
   int restart_item = -1;
   longint cut_sample = -1;

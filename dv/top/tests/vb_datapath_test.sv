@@ -61,6 +61,7 @@ class vb_datapath_test extends vb_test;
   longint first_out_accepted = -1;
   longint lock_cycle = -1;
   longint lock_accepted = -1;
+  longint lock_falls = 0;
   int open_carriers = 0;
   logic [31:0] irq_seen = '0;
   logic [31:0] last_status = '0;
@@ -331,6 +332,22 @@ class vb_datapath_test extends vb_test;
         if (env.vif.lock && lock_cycle < 0) begin
           lock_cycle = longint'(env.vif.cycle);
           lock_accepted = env.ddc.accepted;
+        end
+      end
+    join_none
+  endtask
+
+  // Falls of o_lock after the first lock
+  task watch_lock();
+    fork
+      begin
+        wait (env.vif.lock === 1'b1);
+        forever begin
+          @(posedge env.vif.clk);
+          if (env.vif.rst_n && env.vif.lock !== 1'b1) begin
+            lock_falls++;
+            wait (env.vif.lock === 1'b1);
+          end
         end
       end
     join_none
