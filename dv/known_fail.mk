@@ -187,6 +187,15 @@ KNOWN_FAIL += rand_2k_c_20_1d
 # it passes (fallback_1d_echo_whole_2k, 24.78 dB lowest). Not traced further.
 KNOWN_FAIL += fallback_1d_echo_2k
 
+# fallback_1d_reach_162_2k (2K 1/4, QPSK at 30 dB, one-dimensional, paths of
+# 0.83 and 0.56 that lie 81 samples either side of the unclamped centre) falls
+# back on every search once FALLBACK is set, because the reach rule holds back
+# only taps N/24 or more from the centre, and the own-pilot estimate cannot
+# follow paths 81 samples off. At seed 1 the six outputs after the write read
+# -8.17 to -8.36 dB against a bound of 15.61 dB, with CNT_FALLBACK 6 and lock
+# held, and every output matches the model bit for bit.
+KNOWN_FAIL += fallback_1d_reach_162_2k
+
 # Behind a 0 dB echo at exactly N/12 at 30 dB SNR, phase_echo_notch_lock_30_2k
 # counts no slip, locks 9.8 to 10.8 input symbols after detection against a
 # bound of 17 and matches the model, but reads 17.1 to 22.8 dB weighted

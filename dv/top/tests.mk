@@ -163,6 +163,9 @@ TOP_TESTS += level_tone_drop_2k
 
 # One-dimensional fallback behind an echo beyond N/24 and within it
 TOP_TESTS += fallback_1d_echo_2k fallback_1d_echo_whole_2k fallback_1d_near_2k
+# QPSK paths 81 samples either side of the one-dimensional centre, where no search
+# may fall back, and 20 either side, where all must, held to the MER before the write
+TOP_TESTS += fallback_1d_reach_162_2k fallback_1d_reach_40_2k
 
 # An echo at N/12 in two branches a quarter turn apart
 TOP_TESTS += phase_echo_n12_turn_2k_2b

@@ -192,7 +192,7 @@ class fallback_1d_test extends fallback_test;
   endfunction
 
   virtual function void shape_signal();
-    tx.constellation = CONST_16QAM;
+    tx.constellation = constellation;
     tx.configure();
     if (!whole_samples) return;
     foreach (source.channels[b]) begin
@@ -274,6 +274,244 @@ class fallback_1d_test extends fallback_test;
   endtask
 endclass
 
+// The reach of the own-pilot interpolation in one-dimensional mode. 2K 1/4,
+// QPSK at 30 dB SNR, paths of 0.83 and 0.56 with phases drawn from the seed,
+// the echo 162 or 40 samples late, no carrier or sampling offset, one input
+// sample every 18 cycles and the output always ready. The tap path runs with
+// the decision-directed pass at the firmware settings below, and the run
+// first locks and leaves PRE_OUTPUTS symbols with the fallback off. A
+// snapshot must then hold both paths. We then write LSE_THRESH 0,
+// DD_LSE_THRESH 0 and FALLBACK 1 | 1 << 16, so that every search with taps
+// meets the other conditions of the fallback.
+//
+// The loops put the unclamped centre between the paths. At 162 samples both
+// lie 81 samples from it, further than the own-pilot interpolation on the
+// 12-carrier grid follows a path (N/64 in the frequency-interpolator chapter),
+// so no search may fall back and CNT_FALLBACK must stay 0. At 40 samples they
+// lie 20 from it, so every grid search with taps must fall back, be rebuilt
+// around its centre and count in CNT_FALLBACK.
+//
+// Every output after the write is judged against the sent symbol that its
+// tag gives, not the best match, and must reach the lowest MER of the
+// outputs before the write less ALLOWANCE_DB. An own-pilot estimate carries
+// the noise of one symbol's pilots, about 1.6 dB in the output, and at pilot
+// phases 1 to 3 it holds the last point over up to 9 carriers at a band edge.
+// With a notch of these paths near an edge that costs up to 8.9 dB against
+// the exact channel at 30 dB (a NumPy probe of frequency_interpolate in
+// dv/py/float_model.py over 300 echo phases, not kept), so we allow 10 dB.
+class fallback_1d_reach_test extends fallback_1d_test;
+  localparam real MAIN_AMPLITUDE = 0.83;
+  localparam real ECHO_AMPLITUDE = 0.56;
+  localparam int PRE_OUTPUTS = 4;
+  localparam int ARMED_OUTPUTS = 6;
+  localparam real ALLOWANCE_DB = 10.0;
+  localparam logic [15:0] REACH_THRESH_START = 16'd2728;
+  localparam logic [15:0] REACH_DD_THRESH_START = 16'd1364;
+  localparam logic [15:0] REACH_THRESH_FALL = 16'd55705;
+  localparam logic [31:0] REACH_LSE_THRESH = 32'd546;
+  localparam logic [31:0] REACH_DD_LSE_THRESH = 32'd300;
+  localparam int REACH_MARGIN = 39;
+  localparam int REACH_BACKOFF = 16;
+
+  int write_outputs = -1;
+  bit expect_fell;
+
+  function new(vb_env env, string test_name, int delay, bit expect_fell);
+    super.new(env, 1'b0, 1'b1);
+    this.test_name = test_name;
+    this.expect_fell = expect_fell;
+    salt = 191 + delay;
+    echo_delay = delay;
+    echo_db = 20.0 * $log10(ECHO_AMPLITUDE / MAIN_AMPLITUDE);
+    constellation = CONST_QPSK;
+    dd_enable = 1'b1;
+    tap_cap = 12;
+    iter_cap = 14;
+    search_win = 0;
+    thresh_start = REACH_THRESH_START;
+    rel_min = 20;
+    sweeps = 4;
+    level = 16'd0;
+    dd_level = 16'd0;
+    rate_den = 18;
+    signal_symbols = 40;
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2560.0 * real'(rate_den));
+  endfunction
+
+  virtual function string name();
+    return $sformatf(
+        "%s: 2K 1/4 QPSK one-dimensional tap path, echo %0d samples late", test_name, echo_delay
+    );
+  endfunction
+
+  // Paths of the case with the drawn phases, on whole samples
+  virtual function void shape_signal();
+    real scale = MAIN_AMPLITUDE / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2);
+    channel.gain_re[0] *= scale;
+    channel.gain_im[0] *= scale;
+    scale = ECHO_AMPLITUDE / $sqrt(channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
+    channel.gain_re[1] *= scale;
+    channel.gain_im[1] *= scale;
+    foreach (source.channels[b]) source.channels[b].cfo = 0.0;
+    super.shape_signal();
+  endfunction
+
+  virtual task load_estimator();
+    super.load_estimator();
+    env.write(REG_TAP_THRESH, {REACH_THRESH_FALL, REACH_THRESH_START});
+    env.write(REG_LSE_THRESH, REACH_LSE_THRESH);
+    env.write(REG_DD_TAP_THRESH, {REACH_THRESH_FALL, REACH_DD_THRESH_START});
+    env.write(REG_DD_LSE_THRESH, REACH_DD_LSE_THRESH);
+    env.write(REG_WIN_CTRL, {4'b0, 12'(REACH_BACKOFF), 4'b0, 12'(REACH_MARGIN)});
+  endtask
+
+  // Grid search of every output tag that ran with the fallback armed
+  function void armed_searches(ref bit armed[int], ref int centre[int]);
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) || model.branch(job.path) != 0)
+        continue;
+      armed[int'(job.desc.tag)] = job.lse_thresh == 0 && job.fallback_level == 1;
+      centre[int'(job.desc.tag)] = job.tau_c_1d;
+    end
+  endfunction
+
+  // Armed grid searches that committed taps, and those of them that fell back
+  function void count_armed(output int with_taps, output int fell);
+    with_taps = 0;
+    fell = 0;
+    foreach (vb_model_pkg::vb_probes::jobs[n]) begin
+      vb_model_pkg::vb_unit_job job = vb_model_pkg::vb_probes::jobs[n];
+      if (job.kind != vb_model_pkg::JOB_TAPEST || job.aborted || !job.closed) continue;
+      if (job.tap_op != int'(vb_seq_pkg::TAP_OP_SEARCH_GRID) || job.search_taps == 0) continue;
+      if (job.lse_thresh != 0 || job.fallback_level != 1) continue;
+      with_taps++;
+      if (job.search_fallback) fell++;
+    end
+  endfunction
+
+  function int armed_outputs();
+    bit armed[int];
+    int centre[int];
+    int count = 0;
+    if (write_outputs < 0) return 0;
+    armed_searches(armed, centre);
+    for (int i = write_outputs; i < board.items.size(); i++)
+      if (armed.exists(tag_of(i)) && armed[tag_of(i)]) count++;
+    return count;
+  endfunction
+
+  virtual function bit enough();
+    return armed_outputs() >= ARMED_OUTPUTS;
+  endfunction
+
+  // Both paths in the list of a snapshot taken with the fallback off
+  task check_paths(string what);
+    logic [31:0] info;
+    logic [31:0] value;
+    int delay[$];
+    bit echo_found = 1'b0;
+    wait_snapshot(what);
+    env.read(REG_SNAP_INFO0, info);
+    for (int i = 0; i < int'(info[5:0]); i++) begin
+      env.read(TBL_SNAP_BASE + 16'(8 * i), value);
+      delay.push_back(int'(value[12:0]));
+    end
+    $display("%s: snapshot of tag %0d holds %0d taps, the first at %0d", what, info[31:16],
+             delay.size(), delay.size() != 0 ? delay[0] : -1);
+    if (delay.size() == 0) $fatal(1, "%s: empty snapshot before the write", what);
+    foreach (delay[i]) begin
+      if (wrap_signed(delay[i] - delay[0]) == echo_delay) echo_found = 1'b1;
+      $display("%s: snapshot tap at %0d", what, delay[i]);
+    end
+    if (!echo_found)
+      $fatal(1, "%s: no tap %0d samples after the first tap at %0d", what, echo_delay, delay[0]);
+  endtask
+
+  // MER of every output after the write against the sent symbol of its tag,
+  // and how many fall below the bound
+  function int judge_after_write(string what);
+    bit armed[int];
+    int centre[int];
+    real bound = 1000.0;
+    real lowest = 1000.0;
+    real mer;
+    int base = write_outputs - 1;
+    int record;
+    int below = 0;
+    int counted = 0;
+    armed_searches(armed, centre);
+    for (int i = 0; i < write_outputs; i++) if (out_mer[i] < bound) bound = out_mer[i];
+    bound -= ALLOWANCE_DB;
+    for (int i = write_outputs; i < board.items.size(); i++) begin
+      record = out_record[base] + int'(16'(board.items[i].tag() - board.items[base].tag()));
+      mer = (record < source.truth.size()) ? data_mer(board.items[i], record) : -100.0;
+      if (armed.exists(tag_of(i)) && armed[tag_of(i)]) counted++;
+      $display("%s: tag %0d after the write, sent symbol %0d, %.2f dB, fallback %0s, centre %0d",
+               what, tag_of(i), record, mer,
+               (armed.exists(tag_of(i)) && armed[tag_of(i)]) ? "armed" : "not yet armed",
+               centre.exists(tag_of(i)) ? centre[tag_of(i)] : -1);
+      if (mer < lowest) lowest = mer;
+      if (mer < bound) below++;
+    end
+    $display("%s: %0d outputs after the write, %0d with the fallback armed, lowest %.2f dB, bound %.2f dB, %0d below it",
+             what, board.items.size() - write_outputs, counted, lowest, bound, below);
+    return below;
+  endfunction
+
+  virtual task body();
+    string what = name();
+    logic [31:0] value;
+    int fell;
+    int armed_taps;
+    int armed_fell;
+    int below;
+
+    acquire_with_estimator();
+    run_until_outputs(PRE_OUTPUTS, what);
+    check_paths(what);
+
+    // Every search from here on may fall back
+    env.write(REG_LSE_THRESH, 32'h0);
+    env.write(REG_DD_LSE_THRESH, 32'h0);
+    env.write(REG_FALLBACK, {16'd1, 16'd1});
+    write_outputs = board.items.size();
+    $display("%s: thresholds written at cycle %0d after %0d outputs", what, env.vif.cycle,
+             write_outputs);
+
+    run_to_end(what);
+    below = judge_after_write(what);
+    fell = check_rebuilt(what);
+    check_rebuild_centre(what);
+    count_armed(armed_taps, armed_fell);
+    env.read(REG_CNT_FALLBACK, value);
+    $display(
+        "%s: %0d armed grid searches with taps, %0d of them fell back, %0d searches kept beyond the reach, CNT_FALLBACK %0d, model %0d of %0d output symbols",
+        what, armed_taps, armed_fell, model.fallback_kept, value, model.fallback_symbols,
+        board.items.size());
+    if (value != 32'(model.fallback_symbols))
+      $fatal(1, "%s: CNT_FALLBACK %0d, model %0d", what, value, model.fallback_symbols);
+    if (below != 0) $fatal(1, "%s: %0d outputs after the write below the bound", what, below);
+    if (armed_taps < ARMED_OUTPUTS)
+      $fatal(1, "%s: %0d armed grid searches with taps, too few to judge", what, armed_taps);
+    if (!expect_fell && value != 0)
+      $fatal(1, "%s: CNT_FALLBACK %0d with both paths out of the own-pilot reach", what, value);
+    if (expect_fell && (value == 0 || armed_fell != armed_taps || fell != armed_fell))
+      $fatal(
+          1,
+          "%s: %0d of %0d armed grid searches with taps fell back (%0d rebuilt), CNT_FALLBACK %0d",
+          what,
+          armed_fell,
+          armed_taps,
+          fell,
+          value
+      );
+    check_outputs(0, what);
+    env.finish();
+  endtask
+endclass
+
 function automatic vb_test create_fallback_test(string name, vb_env env);
   fallback_test test;
   case (name)
@@ -292,6 +530,12 @@ function automatic vb_test create_fallback_test(string name, vb_env env);
       test.expect_fallback = 1'b0;
       test.mer_bound = 1'b1;
       test.test_name = name;
+    end
+    "fallback_1d_reach_162_2k", "fallback_1d_reach_40_2k": begin
+      fallback_1d_reach_test reach = new(
+          env, name, (name == "fallback_1d_reach_40_2k") ? 40 : 162, name == "fallback_1d_reach_40_2k"
+      );
+      return reach;
     end
     "fallback_1d_echo_2k", "fallback_1d_near_2k", "fallback_1d_echo_whole_2k": begin
       fallback_1d_test one_dim = new(
