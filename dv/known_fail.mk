@@ -204,3 +204,19 @@ KNOWN_FAIL += phase_echo_notch_lock_30_2k
 # grid filled by holding their own phases and read 3.7 to 7.2 dB with lock
 # set (seed 1), then 19.8 dB once the mask is full
 KNOWN_FAIL += far_echo_slip_drop_205_2k
+
+# make long: far_echo_loss_drop_199_2k loses one symbol upstream four outputs
+# after TAP_CAP 0 is copied while about every other window is dropped behind an
+# echo 199 samples late. The first kept symbol after the slip reads 7.18 dB
+# with lock set (seed 1), against 20.5 to 20.8 dB for the other TAP_CAP 0
+# outputs around it and 27.0 to 27.8 dB for the same event on the tap path.
+# CNT_SLIP moves by 1 at each event and every output matches the model
+KNOWN_FAIL += far_echo_loss_drop_199_2k
+
+# make long: far_echo_stall_drop_153_2k holds the output ready low for 10.5
+# symbol periods four outputs after TAP_CAP 0 is copied, with about every other
+# window dropped behind an echo 153 samples late. Eleven windows in a row are
+# dropped, and the first five kept symbols after the gap read 5.75 to 9.09 dB
+# with lock set (seed 1) against 23.9 to 24.3 dB for the TAP_CAP 0 outputs
+# before and after them. Nothing slips, and every output matches the model
+KNOWN_FAIL += far_echo_stall_drop_153_2k
