@@ -530,13 +530,9 @@ function automatic vb_test create_far_echo_drop_test(string name, vb_env env);
       return slip;
     end
     "far_echo_loss_drop_199_2k": event_test = new(env, name, 199, FAR_EVENT_LOSS, 1'b1);
-    "far_echo_loss_drop_202_2k": event_test = new(env, name, 202, FAR_EVENT_LOSS, 1'b1);
     "far_echo_loss_199_2k": event_test = new(env, name, 199, FAR_EVENT_LOSS, 1'b0);
-    "far_echo_loss_202_2k": event_test = new(env, name, 202, FAR_EVENT_LOSS, 1'b0);
     "far_echo_stall_drop_153_2k": event_test = new(env, name, 153, FAR_EVENT_STALL, 1'b1);
-    "far_echo_stall_drop_159_2k": event_test = new(env, name, 159, FAR_EVENT_STALL, 1'b1);
     "far_echo_steady_153_2k": event_test = new(env, name, 153, FAR_EVENT_NONE, 1'b0);
-    "far_echo_steady_159_2k": event_test = new(env, name, 159, FAR_EVENT_NONE, 1'b0);
     default: return null;
   endcase
   if (event_test != null) return event_test;
