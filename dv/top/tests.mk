@@ -172,6 +172,9 @@ TOP_TESTS += reset_ports reset_ports_2b
 
 # A strong echo at exactly N/12 at 10 dB SNR, where the pilot phase must not slip
 TOP_TESTS += phase_echo_low_snr_2k
+# A -1.5 dB echo there with symbols lost and repeated upstream in turn, judged on
+# one slip per event and a right pilot map at every output
+TOP_TESTS += phase_echo_events_2k
 
 # The same echo as strong as the main path at 10 and 30 dB SNR, which must
 # also lock within a bound on input symbols after detection
@@ -180,3 +183,6 @@ TOP_TESTS += phase_echo_notch_lock_2k phase_echo_notch_lock_30_2k
 # The whole channel 62 or 119 samples later in the middle of a symbol on the
 # tap path, which must not move the sampling loop
 TOP_TESTS += delay_step_62_2k delay_step_119_2k
+# A channel 43 samples later in 2K 1/4 and 36 samples earlier in 2K 1/8, whose
+# outputs after the window followed must read as those before the step
+TOP_TESTS += delay_step_43_2k_g4 delay_step_early_36_2k

@@ -1,12 +1,13 @@
 // A step of the channel's delay on the tap path, which is no sampling offset
 
-// 2K 1/4, 16-QAM at 30 dB SNR, paths of 1 at 0 and -9 dB at 4 samples, no
-// carrier or sampling offset, WIN_CTRL with MARGIN 9 and BACKOFF 163, and
-// the tap path of tap_drop_*: TAP_CAP 8, ITER_CAP 16, SEARCH_WIN 683,
-// TAP_THRESH 2,728 | 55,705 << 16 and LSE_THRESH 546. In the middle of the
-// useful part of record STEP_RECORD the whole channel comes step samples
-// later and stays, which we make by sending the step samples before that
-// point again. The new paths still lie inside the guard of the unmoved
+// 2K 16-QAM at 30 dB SNR, a main path of 1 at 0 and an echo 9 dB under it, no
+// carrier or sampling offset, and the tap path of tap_drop_*: TAP_CAP 8,
+// ITER_CAP 16, SEARCH_WIN 683, TAP_THRESH 2,728 | 55,705 << 16 and LSE_THRESH
+// 546. Guard, echo delay, WIN_CTRL and input rate are those of each case. In
+// the middle of the useful part of record STEP_RECORD the whole channel comes
+// step samples later and stays, which we make by sending the step samples
+// before that point again, or by leaving out as many samples there for a
+// negative step. The new paths still lie inside the guard of the unmoved
 // window, so no symbol after the step carries interference from its
 // neighbour.
 //
@@ -29,7 +30,10 @@
 //
 // The bound is the zero-forcing MER of this channel at the run's SNR, less
 // 4 dB for the estimate and the fixed-point chain, as the one-path runs at
-// 30 dB allow with their 26 dB bound.
+// 30 dB allow with their 26 dB bound. Where the case says so, every output
+// after the window has followed must also read as the outputs before the
+// step did: at least the lowest of the last REFERENCE_OUTPUTS judged outputs
+// before it, less REFERENCE_SIGMAS times their standard deviation.
 //
 // SFO must stay within four standard deviations of the noise that the slope
 // measurements leave in it, from lock to the end. The slope angle is that of
@@ -40,19 +44,17 @@
 // angle of one measurement varies by
 //   var(a) = N0 / B * (1 / sum_U |H_k|^2 + 1 / sum_L |H_k|^2)   rad^2
 // and moves the rate by a * SLOPE_GAIN / 256 in 2^-30, with a in 2π/2^16 and
-// SLOPE_GAIN 4,398 for 2K 1/4. Update k after the acquisition load takes the
-// measured residual with weight w = 2^-floor(log2 k), so the integrator's
-// variance goes as v_k = (1 - w)^2 v_(k-1) + w^2 from v_1 = 1 in units of one
-// measurement's (0.27 after 4 updates, 0.04 after 30). The proportional term
+// SLOPE_GAIN of the loops chapter for 2K and the run's guard. Update k after
+// the acquisition load takes the measured residual with weight
+// w = 2^-floor(log2 k), so the integrator's variance goes as
+// v_k = (1 - w)^2 v_(k-1) + w^2 from v_1 = 1 in units of one measurement's
+// (0.27 after 4 updates, 0.04 after 30). The proportional term
 // adds 1/64 of a measurement, which we count twice, and the vectoring four
 // LSB of angle. Every kept symbol after the first is one update, so at an
 // output with tag t at least t - t_0 updates have been made, t_0 being the
 // first output's tag, and we take the bound of that count.
 class delay_step_test extends tap_echo_test;
   localparam real ECHO_DB = -9.0;
-  localparam int ECHO_SAMPLES = 4;
-  localparam int WIN_MARGIN = 9;
-  localparam int WIN_BACKOFF = 163;
   localparam logic [15:0] STEP_THRESH_START = 16'd2728;
   localparam logic [15:0] STEP_THRESH_FALL = 16'd55705;
   localparam logic [31:0] STEP_LSE_THRESH = 32'd546;
@@ -65,12 +67,17 @@ class delay_step_test extends tap_echo_test;
   localparam int JUDGED_AFTER_MIN = 12;
   localparam real ALLOWANCE_DB = 4.0;
   localparam real PILOT_POWER = 16.0 / 9.0;
-  localparam int SLOPE_GAIN_2K_G4 = 4398;
+  localparam int SLOPE_GAIN_2K[4] = '{5331, 5174, 4886, 4398};
   localparam int CORDIC_LSB = 4;
   localparam real SFO_SIGMAS = 4.0;
+  localparam int REFERENCE_OUTPUTS = 12;
+  localparam real REFERENCE_SIGMAS = 3.0;
 
   string test_name;
   int step;
+  int win_margin = 9;
+  int win_backoff = 163;
+  bit against_before = 1'b0;
   real sfo_sigma;
   longint lock_falls = 0;
 
@@ -84,12 +91,14 @@ class delay_step_test extends tap_echo_test;
   real sfo_excess = -1.0e9;
   bit judged[$];
 
-  function new(vb_env env, string test_name, int step);
+  function new(vb_env env, string test_name, int step, guard_e guard = GUARD_1_4,
+               int echo_samples = 4);
     super.new(env);
     this.test_name = test_name;
     this.step = step;
+    this.guard = guard;
     salt = 181;
-    echo_delay = ECHO_SAMPLES;
+    echo_delay = echo_samples;
     echo_db = ECHO_DB;
     snr_centi = 3000;
     iter_cap = 16;
@@ -97,14 +106,30 @@ class delay_step_test extends tap_echo_test;
     thresh_start = STEP_THRESH_START;
     constellation = CONST_16QAM;
     signal_symbols = STEP_RECORD + RUN_AFTER + 10;
-    cycle_limit = longint'(real'(signal_symbols + 8) * 2560.0 * real'(rate_den) / real'(rate_num));
+    set_cycle_limit();
+  endfunction
+
+  // WIN_CTRL and input rate of a case judged against its outputs before the step
+  function void judge_against_before(int backoff, int margin, int rate_den);
+    win_backoff = backoff;
+    win_margin = margin;
+    this.rate_den = rate_den;
+    against_before = 1'b1;
+    set_cycle_limit();
+  endfunction
+
+  function void set_cycle_limit();
+    cycle_limit = longint'(real'(signal_symbols + 8) * 2048.0 * (1.0 + 1.0 / real'(32 >> guard)) *
+                           real'(rate_den) / real'(rate_num));
   endfunction
 
   virtual function string name();
     return $sformatf(
-        "%s: 2K 1/4 16-QAM tap path, channel %0d samples later from record %0d",
+        "%s: 2K 1/%0d 16-QAM tap path, channel %0d samples %s from record %0d",
         test_name,
-        step,
+        32 >> guard,
+        (step < 0) ? -step : step,
+        (step < 0) ? "earlier" : "later",
         STEP_RECORD
     );
   endfunction
@@ -159,7 +184,7 @@ class delay_step_test extends tap_echo_test;
       if (k < centre) lower += re * re + im * im;
     end
     variance = 10.0 ** (-real'(snr_centi) / 1000.0) / PILOT_POWER * (1.0 / upper + 1.0 / lower);
-    return $sqrt(variance) * 65536.0 / (2.0 * PI) * real'(SLOPE_GAIN_2K_G4) / 256.0;
+    return $sqrt(variance) * 65536.0 / (2.0 * PI) * real'(SLOPE_GAIN_2K[guard]) / 256.0;
   endfunction
 
   // SFO bound after a number of sampling-loop updates
@@ -172,24 +197,32 @@ class delay_step_test extends tap_echo_test;
     end
     return SFO_SIGMAS * sfo_sigma * ($sqrt(
         variance
-    ) + 2.0 / 64.0) + real'(CORDIC_LSB) * real'(SLOPE_GAIN_2K_G4) / 256.0;
+    ) + 2.0 / 64.0) + real'(CORDIC_LSB) * real'(SLOPE_GAIN_2K[guard]) / 256.0;
   endfunction
 
-  // The step samples before the middle of the step record's useful part,
-  // sent again on every branch
+  // The step samples before the middle of the step record's useful part
+  // sent again on every branch, or for an earlier channel left out
   virtual function void shape_input();
-    int cut = source.truth[STEP_RECORD].start_sample + tx.guard_length + tx.fft_size / 2;
-    for (int b = 0; b < env.branches; b++)
-    for (int i = 0; i < step; i++) env.ddc.queued[b].insert(cut + i, env.ddc.queued[b][cut-step+i]);
-    $display("signal: input samples %0d to %0d sent again from sample %0d", cut - step, cut - 1,
-             cut);
+    int offset = tx.guard_length + tx.fft_size / 2;
+    int cut;
+    if ($value$plusargs("step_offset=%d", offset))
+      $display("signal: step %0d samples into its record from the command line", offset);
+    cut = source.truth[STEP_RECORD].start_sample + offset;
+    for (int b = 0; b < env.branches; b++) begin
+      for (int i = 0; i < step; i++) env.ddc.queued[b].insert(cut + i, env.ddc.queued[b][cut-step+i]);
+      for (int i = 0; i < -step; i++) env.ddc.queued[b].delete(cut);
+    end
+    if (step > 0)
+      $display("signal: input samples %0d to %0d sent again from sample %0d", cut - step, cut - 1,
+               cut);
+    else $display("signal: input samples %0d to %0d left out", cut, cut - step - 1);
   endfunction
 
   virtual task load_estimator();
     super.load_estimator();
     env.write(REG_TAP_THRESH, {STEP_THRESH_FALL, STEP_THRESH_START});
     env.write(REG_LSE_THRESH, STEP_LSE_THRESH);
-    env.write(REG_WIN_CTRL, {4'b0, 12'(WIN_BACKOFF), 4'b0, 12'(WIN_MARGIN)});
+    env.write(REG_WIN_CTRL, {4'b0, 12'(win_backoff), 4'b0, 12'(win_margin)});
   endtask
 
   virtual function bit enough();
@@ -265,6 +298,13 @@ class delay_step_test extends tap_echo_test;
     int last = -1;
     real lowest_before = 1000.0;
     real lowest_after = 1000.0;
+    real reference_mean = 0.0;
+    real reference_sigma = 0.0;
+    real reference_lowest = 1000.0;
+    real reference_bound = -1000.0;
+    real after_sum = 0.0;
+    int reference[$];
+    int under_reference = 0;
 
     acquire_with_estimator();
     watch_lock();
@@ -290,6 +330,20 @@ class delay_step_test extends tap_echo_test;
       end
     end
 
+    // Mean and spread of the last judged outputs before the step
+    foreach (board.items[i])
+    if (out_record[i] >= 0 && out_record[i] < STEP_RECORD - INTERP_REACH) reference.push_back(i);
+    while (reference.size() > REFERENCE_OUTPUTS) void'(reference.pop_front());
+    foreach (reference[n]) reference_mean += out_mer[reference[n]] / real'(reference.size());
+    if (reference.size() > 1) begin
+      foreach (reference[n])
+      reference_sigma += (out_mer[reference[n]] - reference_mean) ** 2 / real'(reference.size() - 1);
+      reference_sigma = $sqrt(reference_sigma);
+    end
+    foreach (reference[n])
+    if (out_mer[reference[n]] < reference_lowest) reference_lowest = out_mer[reference[n]];
+    if (against_before) reference_bound = reference_lowest - REFERENCE_SIGMAS * reference_sigma;
+
     // Every output printed before any check
     foreach (board.items[i]) begin
       int record = out_record[i];
@@ -299,6 +353,7 @@ class delay_step_test extends tap_echo_test;
       note = "";
       if (!ahead && !after) note = ", not judged";
       else if (out_mer[i] < mer_min_db) note = ", under the bound";
+      else if (after && out_mer[i] < reference_bound) note = ", under the outputs before the step";
       if (i < sfo_at_output.size())
         note = {
           $sformatf(", SFO %0d (bound %.0f)", sfo_at_output[i], sfo_bound_at_output[i]), note
@@ -312,7 +367,9 @@ class delay_step_test extends tap_echo_test;
       end
       if (after) begin
         judged_after++;
+        after_sum += out_mer[i];
         if (out_mer[i] < mer_min_db) low_after++;
+        if (out_mer[i] < reference_bound) under_reference++;
         if (out_mer[i] < lowest_after) lowest_after = out_mer[i];
       end
     end
@@ -321,6 +378,11 @@ class delay_step_test extends tap_echo_test;
         what, follow_move, follow_record, judged_before, low_before, lowest_before, judged_after,
         low_after, lowest_after, mer_min_db);
     $display(
+        "%s: last %0d outputs before the step at %.2f dB mean, %.2f dB lowest, %.2f dB spread; outputs after the window followed at %.2f dB mean, %0d under %.2f dB%s",
+        what, reference.size(), reference_mean, reference_lowest, reference_sigma,
+        (judged_after > 0) ? after_sum / real'(judged_after) : 0.0, under_reference,
+        reference_lowest - REFERENCE_SIGMAS * reference_sigma, against_before ? "" : " (not judged)");
+    $display(
         "%s: SFO furthest over its bound %0d LSB near record %0d, bound %.0f LSB; %0d lock falls",
         what, sfo_worst, sfo_worst_record, sfo_worst_bound, lock_falls);
 
@@ -328,15 +390,6 @@ class delay_step_test extends tap_echo_test;
     check_counters(0, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     if (lock_falls != 0) $fatal(1, "%s: lock fell %0d times after lock", what, lock_falls);
-    if (sfo_excess > 0.0)
-      $fatal(
-          1,
-          "%s: SFO reached %0d LSB near record %0d, bound %.0f LSB",
-          what,
-          sfo_worst,
-          sfo_worst_record,
-          sfo_worst_bound
-      );
     if (follow_record < 0 || follow_record > STEP_RECORD + FOLLOW_MAX)
       $fatal(
           1,
@@ -358,6 +411,27 @@ class delay_step_test extends tap_echo_test;
     if (low_after != 0)
       $fatal(
           1, "%s: %0d outputs after the window followed the step under the bound", what, low_after
+      );
+    if (against_before && reference.size() < REFERENCE_OUTPUTS)
+      $fatal(1, "%s: %0d outputs before the step to compare with", what, reference.size());
+    if (under_reference != 0)
+      $fatal(
+          1,
+          "%s: %0d outputs after the window followed the step under %.2f dB, the outputs before it read %.2f dB and more with a spread of %.2f dB",
+          what,
+          under_reference,
+          reference_bound,
+          reference_lowest,
+          reference_sigma
+      );
+    if (sfo_excess > 0.0)
+      $fatal(
+          1,
+          "%s: SFO reached %0d LSB near record %0d, bound %.0f LSB",
+          what,
+          sfo_worst,
+          sfo_worst_record,
+          sfo_worst_bound
       );
 
     // Tags step with the sent symbols over every judged output
@@ -388,6 +462,14 @@ function automatic vb_test create_delay_step_test(string name, vb_env env);
   case (name)
     "delay_step_62_2k": test = new(env, name, 62);
     "delay_step_119_2k": test = new(env, name, 119);
+    "delay_step_43_2k_g4": begin
+      test = new(env, name, 43, GUARD_1_4, 17);
+      test.judge_against_before(236, 24, 13);
+    end
+    "delay_step_early_36_2k": begin
+      test = new(env, name, -36, GUARD_1_8, 11);
+      test.judge_against_before(123, 21, 13);
+    end
     default: return null;
   endcase
   return test;

@@ -20,17 +20,23 @@
 // window, step its tags and its sent symbols by one together, and match the
 // model bit for bit.
 class phase_echo_low_snr_test extends path_test;
-  // At 180 degrees the class of carrier 0 sits in the echo's notch, so
-  // whenever it is the sent class its pilots lie 19 dB under the mean channel
-  // power. With the notch between two classes (45 or 135 degrees) no class
-  // falls that deep.
-  localparam real ECHO_DEGREES = 180.0;
   localparam int OUTPUTS = 26;
   localparam int ECHO_WHOLE = 171;
   localparam real ECHO_LEAD = 1.0 / 3.0;
   localparam real ALLOWANCE_DB = 6.0;
 
+  // At 180 degrees the class of carrier 0 sits in the echo's notch, so
+  // whenever it is the sent class its pilots lie 19 dB under the mean channel
+  // power. With the notch between two classes (45 or 135 degrees) no class
+  // falls that deep.
+  real echo_degrees = 180.0;
   real echo_db = -1.4;
+
+  // Slips upstream that CNT_SLIP must count, the outputs the run must reach,
+  // and whether the share of right decisions is judged
+  int slips_expected = 0;
+  int outputs_min = OUTPUTS;
+  bit judge_decisions = 1'b0;
   real echo_gain_re;
   real echo_gain_im;
   real main_gain_re;
@@ -52,6 +58,7 @@ class phase_echo_low_snr_test extends path_test;
   int matched[$];
   real weighted_db[$];
   real decisions_right[$];
+  real decisions_bound[$];
 
   function new(vb_env env);
     super.new(env, MODE_2K, GUARD_1_8, 1);
@@ -74,7 +81,7 @@ class phase_echo_low_snr_test extends path_test;
         test_name(),
         real'(snr_centi) / 100.0,
         echo_db,
-        ECHO_DEGREES
+        echo_degrees
     );
   endfunction
 
@@ -97,7 +104,7 @@ class phase_echo_low_snr_test extends path_test;
     channel.gain_im[0] = main_gain_im;
 
     // Carrier 0 lies 852 carriers below the centre, a whole number of turns of N/12
-    echo_angle = main_angle + ECHO_DEGREES * PI / 180.0;
+    echo_angle = main_angle + echo_degrees * PI / 180.0;
     echo_gain_re = amplitude * scale * $cos(echo_angle);
     echo_gain_im = amplitude * scale * $sin(echo_angle);
 
@@ -152,7 +159,7 @@ class phase_echo_low_snr_test extends path_test;
     foreach (codes[n]) env.ddc.queued[0].push_back(codes[n]);
     $display(
         "signal: echo %.2f dB at %0d - 1/3 samples, %.0f degrees against the main path at carrier 0, %0d ADC clips",
-        echo_db, ECHO_WHOLE, ECHO_DEGREES, channel.clip_count);
+        echo_db, ECHO_WHOLE, echo_degrees, channel.clip_count);
   endfunction
 
   // Channel-weighted MER of an output against sent record s, and the share
@@ -205,7 +212,53 @@ class phase_echo_low_snr_test extends path_test;
       matched.push_back(best);
       weighted_db.push_back(best_mer);
       decisions_right.push_back(best_right);
+      decisions_bound.push_back((best >= 0) ? right_bound(best) : 1.0);
     end
+  endfunction
+
+  // Tags and sent symbols step together: a symbol lost upstream leaves its
+  // record out and the tag steps by two, a symbol sent twice leaves twice and
+  // the tag steps by four, as a slip of three
+  function bit in_step(int i);
+    int records;
+    int tag_step;
+    if (i == 0) return 1'b1;
+    records  = matched[i] - matched[i-1];
+    tag_step = int'(16'(board.items[i].tag() - board.items[i-1].tag()));
+    if (records == 0) return source.truth[matched[i]].copies == 2 && tag_step == 4;
+    if (records < 0 || tag_step != records) return 1'b0;
+    for (int s = matched[i-1] + 1; s < matched[i]; s++) if (source.truth[s].copies != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Gaussian tail Q(x) for x >= 0, by the erfc fit of Abramowitz and Stegun 7.1.26
+  static function real q_tail(real x);
+    real z = x / $sqrt(2.0);
+    real t = 1.0 / (1.0 + 0.3275911 * z);
+    real poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+        t * 1.061405429))));
+    return 0.5 * poly * $exp(-z * z);
+  endfunction
+
+  // Least share of right QPSK decisions on the data carriers of record s. A
+  // carrier of channel power |H|^2 at the SNR less the allowance is right with
+  // (1 - Q(sqrt(SNR |H|^2)))^2, and we allow five standard deviations of the
+  // count under the expected share.
+  function real right_bound(int s);
+    vb_symbol_truth truth = source.truth[s];
+    real snr = 10.0 ** ((real'(snr_centi) / 100.0 - ALLOWANCE_DB) / 10.0);
+    real expected = 0.0;
+    real variance = 0.0;
+    real p;
+    int n = 0;
+    foreach (truth.kind[k]) begin
+      if (truth.kind[k] != CARRIER_DATA) continue;
+      p = (1.0 - q_tail($sqrt(snr * weight[k]))) ** 2;
+      expected += p;
+      variance += p * (1.0 - p);
+      n++;
+    end
+    return (expected - 5.0 * $sqrt(variance)) / real'(n);
   endfunction
 
   task watch_lock();
@@ -246,16 +299,22 @@ class phase_echo_low_snr_test extends path_test;
     return real'(lock_accepted - detect_accepted) / real'(period_samples);
   endfunction
 
+  // Checks of a derived case after the common ones
+  virtual task check_run(string what);
+  endtask
+
   virtual task body();
-    string what = name();
+    string what;
     logic [31:0] ctrl;
     logic [31:0] slips;
     int drops;
     int low = 0;
     int off_step = 0;
+    int wrong = 0;
     real lowest = 1000.0;
 
     build_signal();
+    what = name();
     check_comparison();
     env.reset($urandom_range(1, 12));
     @(posedge env.vif.clk);
@@ -275,21 +334,24 @@ class phase_echo_low_snr_test extends path_test;
     // Every output printed before any check
     match_outputs();
     foreach (board.items[i]) begin
-      bit stepped = i == 0 || (tag_of(i) - tag_of(i - 1) == 1 && matched[i] - matched[i-1] == 1);
+      bit stepped = in_step(i);
+      bit right = decisions_right[i] >= decisions_bound[i];
       string note = "";
       if (!stepped) note = ", out of step";
+      if (!right) note = {note, judge_decisions ? ", too few decisions right" : ""};
       $display(
-          "%s: tag %0d, sent symbol %0d, weighted MER %.2f dB (bound %.1f dB), %.1f%% of decisions right, plain MER %.2f dB%s",
+          "%s: tag %0d, sent symbol %0d, weighted MER %.2f dB (bound %.1f dB), %.1f%% of decisions right (bound %.1f%%), plain MER %.2f dB%s",
           what, tag_of(i), matched[i], weighted_db[i], mer_min_db, 100.0 * decisions_right[i],
-          out_mer[i], note);
+          100.0 * decisions_bound[i], out_mer[i], note);
       if (weighted_db[i] < mer_min_db) low++;
       if (!stepped) off_step++;
+      if (!right) wrong++;
       if (weighted_db[i] < lowest) lowest = weighted_db[i];
     end
     env.read(REG_CNT_SLIP, slips);
     $display(
-        "%s: %0d outputs, %0d slips counted, %0d outputs under the bound (lowest %.2f dB), %0d out of step, %0d lock falls",
-        what, board.items.size(), slips, low, lowest, off_step, lock_falls);
+        "%s: %0d outputs, %0d slips counted (%0d sent), %0d outputs under the bound (lowest %.2f dB), %0d with too few decisions right, %0d out of step, %0d lock falls",
+        what, board.items.size(), slips, slips_expected, low, lowest, wrong, off_step, lock_falls);
 
     if (track_accepted >= 0 && detect_accepted >= 0)
       $display(
@@ -299,7 +361,7 @@ class phase_echo_low_snr_test extends path_test;
           (lock_bound > 0) ? $sformatf("bound %0d", lock_bound) : "not judged", restarts);
 
     check_model(what);
-    check_counters(0, what, drops);
+    check_counters(slips_expected, what, drops);
     if (drops != 0) $fatal(1, "%s: %0d windows dropped", what, drops);
     if (lock_falls != 0) $fatal(1, "%s: lock fell %0d times after lock", what, lock_falls);
     foreach (board.items[i]) begin
@@ -314,7 +376,19 @@ class phase_echo_low_snr_test extends path_test;
             weighted_db[i],
             mer_min_db
         );
-      if (i > 0 && (tag_of(i) - tag_of(i - 1) != 1 || matched[i] - matched[i-1] != 1))
+      if (judge_decisions && decisions_right[i] < decisions_bound[i])
+        $fatal(
+            1,
+            "%s: tag %0d has %.1f%% of its decisions right against sent symbol %0d, bound %.1f%%",
+            what,
+            tag_of(
+                i
+            ),
+            100.0 * decisions_right[i],
+            matched[i],
+            100.0 * decisions_bound[i]
+        );
+      if (!in_step(i))
         $fatal(
             1,
             "%s: tag steps from %0d to %0d while the sent symbol steps from %0d to %0d",
@@ -336,8 +410,9 @@ class phase_echo_low_snr_test extends path_test;
         $fatal(1, "%s: lock %.2f input symbols after detection, bound %0d", what,
                lock_symbols_taken(), lock_bound);
     end
-    if (board.items.size() < OUTPUTS)
-      $fatal(1, "%s: %0d outputs, %0d wanted", what, board.items.size(), OUTPUTS);
+    if (board.items.size() < outputs_min)
+      $fatal(1, "%s: %0d outputs, %0d wanted", what, board.items.size(), outputs_min);
+    check_run(what);
     env.finish();
   endtask
 endclass
@@ -369,9 +444,69 @@ class phase_echo_notch_lock_test extends phase_echo_low_snr_test;
   endfunction
 endclass
 
+// A -1.5 dB echo at N/12 with the class of carrier 0 in its notch, six
+// outputs after the first, then symbols lost and repeated upstream in turn,
+// one every EVENT_SPACING sent symbols. Every event must count exactly one
+// slip, and every output must match the sent symbol its tag names with the
+// weighted MER and the share of right decisions of a right pilot map.
+class phase_echo_events_test extends phase_echo_low_snr_test;
+  // The first output is sent symbol 9 or 10 at seeds 1 to 3
+  localparam int FIRST_EVENT = 18;
+  localparam int EVENTS = 8;
+  localparam int EVENT_SPACING = 6;
+  localparam int OUTPUTS_BEFORE = 6;
+  localparam int OUTPUTS_AFTER = 6;
+
+  function new(vb_env env);
+    super.new(env);
+    salt = 197;
+    echo_db = -1.5;
+    judge_decisions = 1'b1;
+    slips_expected = EVENTS;
+    for (int e = 0; e < EVENTS; e++) begin
+      if (e % 2 == 0) dropped.push_back(FIRST_EVENT + e * EVENT_SPACING);
+      else repeated.push_back(FIRST_EVENT + e * EVENT_SPACING);
+    end
+    signal_symbols = last_event() + OUTPUTS_AFTER + 8;
+    outputs_min = OUTPUTS_BEFORE + (EVENTS - 1) * EVENT_SPACING + OUTPUTS_AFTER;
+    cycle_limit = longint'(real'(signal_symbols + 6) * 2304.0 * real'(rate_den));
+  endfunction
+
+  function int last_event();
+    return FIRST_EVENT + (EVENTS - 1) * EVENT_SPACING;
+  endfunction
+
+  virtual function string test_name();
+    return "phase_echo_events_2k";
+  endfunction
+
+  // Echo phases drawn from seeds 1 to 3 (353, 38 and 24 degrees) keep every
+  // class well clear of the notch, so the phase is fixed at 180 degrees
+  // unless +echo_degrees gives another one
+  virtual function void shape_signal();
+    if ($value$plusargs("echo_degrees=%f", echo_degrees))
+      $display("echo phase %.1f degrees from the command line", echo_degrees);
+    super.shape_signal();
+  endfunction
+
+  virtual function bit enough();
+    foreach (out_record[i]) if (out_record[i] >= last_event() + OUTPUTS_AFTER) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  virtual task check_run(string what);
+    int ahead = 0;
+    foreach (matched[i]) if (matched[i] < FIRST_EVENT) ahead++;
+    $display("%s: %0d outputs before the first event at sent symbol %0d", what, ahead, FIRST_EVENT);
+    if (ahead < OUTPUTS_BEFORE)
+      $fatal(1, "%s: %0d outputs before the first event, %0d wanted", what, ahead, OUTPUTS_BEFORE);
+  endtask
+endclass
+
 function automatic vb_test create_phase_echo_low_snr_test(string name, vb_env env);
   phase_echo_low_snr_test test;
   phase_echo_notch_lock_test notch;
+  phase_echo_events_test events;
   case (name)
     "phase_echo_low_snr_2k": test = new(env);
     "phase_echo_notch_lock_2k": begin
@@ -381,6 +516,10 @@ function automatic vb_test create_phase_echo_low_snr_test(string name, vb_env en
     "phase_echo_notch_lock_30_2k": begin
       notch = new(env, 30);
       test  = notch;
+    end
+    "phase_echo_events_2k": begin
+      events = new(env);
+      test   = events;
     end
     default: return null;
   endcase
