@@ -137,11 +137,11 @@ def test_delay_steps():
     # A step of the channel's delay is no sampling offset, so after it the ramp must read as before
     for number, case in enumerate(STEP_CASES):
         old, new, old_moves, new_moves = step_runs(case, 300, seed=20 + number)
-        print(f"{case[0]}, 30 dB, 300 steps: drift left in the ramp, old rule median "
+        print(f"{case[0]}, 30 dB, 300 steps: drift left in the ramp, added at once median "
               f"{np.median(old):.4f} max {old.max():.4f} samples ({100 * np.mean(old > STEP_DRIFT_MAX):.0f}% "
-              f"over {STEP_DRIFT_MAX}), new rule median {np.median(new):.4f} max {new.max():.4f}; largest "
-              f"move of the old ramp {old_moves.max():.0f}, of the new one after the step {new_moves.max():.0f} units")
-        assert np.mean(old > STEP_DRIFT_MAX) > 0.05, "the old rule should keep a wrong step now and then"
+              f"over {STEP_DRIFT_MAX}), confirmed median {np.median(new):.4f} max {new.max():.4f}; largest "
+              f"move when added at once {old_moves.max():.0f}, confirmed after the step {new_moves.max():.0f} units")
+        assert np.mean(old > STEP_DRIFT_MAX) > 0.05, "a ramp without confirmation should keep a wrong step now and then"
         assert new.max() < STEP_DRIFT_MAX, "a delay step left drift in the ramp"
 
 
@@ -174,9 +174,9 @@ def test_steady_residual():
                                                ("2k", 4, 12.0, LOWEST_SNR_DB, 20)):
         old, new = residual_errors(mode, divisor, ppm, snr_db, trials, seed=30)
         print(f"{mode} 1/{divisor}, {ppm} ppm at {snr_db:.0f} dB over 29 symbols: ramp off the true drift by "
-              f"at most {old.max():.4f} samples with the old rule and {new.max():.4f} with the new one")
+              f"at most {old.max():.4f} samples added at once and {new.max():.4f} confirmed")
         # Both rules carry the scale error of the slope metric, a few percent of the drift
-        assert new.max() <= old.max() + 0.002, "the new rule follows a residual worse than the old one"
+        assert new.max() <= old.max() + 0.002, "the confirmed ramp follows a residual worse than one without confirmation"
 
 
 def slope_noise():
