@@ -330,7 +330,7 @@ usable for the ramp (see "Slopes that the loops refuse" below):
      - ``B + step(pred)``
 
 A slope is pending when it went into ``R``. So the extraction of a symbol
-still gets the symbol's own slope at once, as it did before there was a
+still gets the symbol's own slope at once, as it would without the
 confirmation step, and only the value carried on to later symbols waits. A
 symbol that is not clean spans a load, so its slope counts as usable for the
 next symbol's condition. ``o_ramp`` is ``R`` and changes before the ack, like
@@ -346,7 +346,7 @@ of the agreement and the second about ``f``, so at most one of them passes
 takes the predicted step for both, and after the window has followed the
 step the extraction sees the channel as before. In ``make
 test-py_timing_ramp`` (300 steps at 30 dB for each case), 2K 1/4 with paths
-at 0 and 17 samples (-9 dB) and a step 43 samples later, with a window lead
+at 0 and 17 samples (-9 dB) and a step 43 samples later, with a window margin
 of 24 samples, keeps a median drift of 0.0031 samples and at most 0.0145,
 where a ramp that adds every usable slope at once keeps a median of 0.0069
 and up to 0.147 (41% of the steps over 0.02 samples). With 2K 1/8, paths at

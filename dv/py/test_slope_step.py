@@ -101,9 +101,9 @@ def receive(tx, rng, symbols, snr_db, step=None, residual_ppm=0.0, paths=ECHO, d
 
     offsets = np.arange(tx.count) - tx.centre
     angles, coherent, previous = [], [], None
-    lead = margin(tx) if window_margin is None else window_margin
+    opening = margin(tx) if window_margin is None else window_margin
     for n in (range(symbols) if keep is None else keep):
-        start = n * tx.period + tx.guard - lead
+        start = n * tx.period + tx.guard - opening
         move = 0
         if follow and start >= step[1]:
             move = step[0]

@@ -19,7 +19,7 @@ TURN = 1 << 16
 TRUST_SHIFT = 3
 TRUST_HALF = 1 << (TRUST_SHIFT - 1)
 
-# The two steps of the delay-step cases, with WIN_CTRL.MARGIN as the window lead
+# The two steps of the delay-step cases, with WIN_CTRL.MARGIN as the window margin
 STEP_CASES = (
     ("2K 1/4, paths at 0 and 17, 43 samples later", "2k", 4, ((1.0, 0), (10.0 ** (-9.0 / 20.0), 17)), 43, 24),
     ("2K 1/8, paths at 0 and 11, 36 samples earlier", "2k", 8, ((1.0, 0), (10.0 ** (-6.0 / 20.0), 11)), -36, 21),
@@ -110,7 +110,7 @@ def new_ramp(mode, gain, angles, coherent, periods):
 
 def step_runs(case, trials, seed, snr_db=30.0, symbols=12):
     """Drift in samples that each rule leaves in the ramp from the second symbol after the step on."""
-    label, mode, divisor, paths, delay, lead = case
+    label, mode, divisor, paths, delay, window = case
     rng = np.random.default_rng(seed)
     tx = Transmitter(mode, divisor)
     gain = slope_gain(mode, divisor)
@@ -118,7 +118,7 @@ def step_runs(case, trials, seed, snr_db=30.0, symbols=12):
     for _ in range(trials):
         sample = 4 * tx.period + int(rng.integers(0, tx.period))
         angles, coherent = receive(tx, rng, symbols, snr_db, step=(delay, sample), paths=paths,
-                                   window_margin=lead, follow=True)
+                                   window_margin=window, follow=True)
         periods = np.ones(len(angles), int)
         # Symbol 5 (index 4 of the slopes) holds the step or follows it
         settled = slice(6, None)
