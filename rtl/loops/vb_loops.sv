@@ -123,6 +123,7 @@ module vb_loops
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_HIGH = PRODUCT_W'(1 << SLOPE_RATE_LOG2);
   localparam logic signed [PRODUCT_W-1:0] SLOPE_RATE_LOW = -SLOPE_RATE_HIGH;
   localparam logic [TAG_W-1:0] EPOCH_GAP_MAX = TAG_W'(8);
+  localparam logic [3:0] TRUST_TRAINED = 4'd8;
   localparam int RATE_TURNS_W = PRODUCT_W - SLOPE_RATE_LOG2;
   localparam int TRUST_W = ANGLE_W + TRUST_SHIFT + 1;
   localparam int PREDICT_W = RAMP_W + RAMP_SHIFT;
@@ -266,6 +267,8 @@ module vb_loops
   // Timing ramp: prediction from the trusted slope, and the slope confirmed one symbol late
   logic [TAG_W-1:0] periods_r, periods_nxt;
   logic signed [TRUST_W-1:0] trust_r, trust_nxt;
+  logic [3:0] trust_count_r, trust_count_nxt;
+  logic trust_trained;
   logic signed [ANGLE_W-1:0] slope_held_angle_r, slope_held_angle_nxt;
   logic [PREDICT_W-1:0] predict_r;
   logic [PREDICT_W-1:0] predict_scaled_r;
@@ -308,11 +311,12 @@ module vb_loops
   assign tag_step = tag_c_r - last_tag_r;
   assign gap = !have_last_r || (tag_step != TAG_ONE);
 
-  // Windows that we dropped ourselves keep the epoch, up to EPOCH_GAP_MAX tags.
-  // Over a longer gap the residual drift could pass half a turn of the slope,
-  // and the ramp would carry the held pilots a turn off. A slip keeps it too,
-  // because the corrected tag counts the lost or repeated symbols as a drop.
-  assign new_epoch = !have_last_r || (tag_step > EPOCH_GAP_MAX);
+  // Dropped windows and slips keep the epoch. Until the trusted slope has taken
+  // TRUST_TRAINED updates the ramp predicts no drift, so a gap of more than
+  // EPOCH_GAP_MAX windows could pass half a turn of the slope and carry the held
+  // pilots a turn off. Such a gap starts an epoch.
+  assign trust_trained = (trust_count_r == TRUST_TRAINED);
+  assign new_epoch = !have_last_r || (!trust_trained && (periods_r > EPOCH_GAP_MAX));
 
   always_comb begin
     if (!clean_age[TAG_W-1]) begin
@@ -458,6 +462,7 @@ module vb_loops
     ramp_base = (ramp_pending_r && ramp_usable) ? ramp_acc_r : ramp_alt_r;
     periods_nxt = periods_r;
     trust_nxt = trust_r;
+    trust_count_nxt = trust_count_r;
     slope_held_angle_nxt = slope_held_angle_r;
     meas_ack_nxt = 1'b0;
     meas_keep_nxt = meas_keep_r;
@@ -580,6 +585,7 @@ module vb_loops
               sfo_load_nxt = 1'b1;
               sfo_load_value_nxt = o_sfo + first_sfo;
               trust_nxt = '0;
+              trust_count_nxt = '0;
               clean_from_nxt = wseq_r;
               have_last_nxt = 1'b0;
               good_run_nxt = '0;
@@ -639,6 +645,7 @@ module vb_loops
             if (slope_held_r && slope_usable) begin
               sfo_update_nxt = 1'b1;
               sfo_error_nxt  = slope_held_error_r;
+              trust_count_nxt = trust_trained ? trust_count_r : trust_count_r + 1'b1;
               trust_nxt = trust_r + ((TRUST_W'(slope_held_angle_r) <<< TRUST_SHIFT) - trust_r +
                                      TRUST_W'(1 << (TRUST_SHIFT - 1)) >>> TRUST_SHIFT);
             end
@@ -720,6 +727,7 @@ module vb_loops
       ramp_pending_nxt = 1'b0;
       ramp_before_nxt = 1'b0;
       trust_nxt = '0;
+      trust_count_nxt = '0;
     end
 
     // Stopped receiver
@@ -735,6 +743,7 @@ module vb_loops
       ramp_pending_nxt = 1'b0;
       ramp_before_nxt = 1'b0;
       trust_nxt = '0;
+      trust_count_nxt = '0;
     end
   end
 
@@ -779,6 +788,7 @@ module vb_loops
       ramp_pending_r <= 1'b0;
       ramp_before_r <= 1'b0;
       trust_r <= '0;
+      trust_count_r <= '0;
       meas_ack_r <= 1'b0;
       meas_keep_r <= 1'b0;
       cfo_update_r <= 1'b0;
@@ -829,6 +839,7 @@ module vb_loops
       ramp_pending_r <= ramp_pending_nxt;
       ramp_before_r <= ramp_before_nxt;
       trust_r <= trust_nxt;
+      trust_count_r <= trust_count_nxt;
       meas_ack_r <= meas_ack_nxt;
       meas_keep_r <= meas_keep_nxt;
       cfo_update_r <= cfo_update_nxt;
@@ -1116,7 +1127,7 @@ module vb_loops
   ap_slope_held_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    loops_clear |-> !slope_held_r && !slope_before_r && !ramp_pending_r && !ramp_before_r &&
-                   (trust_r == '0))
+                   (trust_r == '0) && (trust_count_r == '0))
   else $error("vb_loops: slope held across a restart or stop");
 
   ap_gear_left :

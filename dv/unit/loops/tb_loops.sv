@@ -303,8 +303,8 @@ module tb_loops;
   int ramp_gap_refused;
   real drift_rad;
   int last_metric_index;
-  int longest_kept_gaps;
-  int long_gaps;
+  int kept_long_gaps;
+  int ended_long_gaps;
   bit [3:0] epoch_phases;
   int moves_seen;
   int resets_done;
@@ -334,6 +334,7 @@ module tb_loops;
   bit ramp_before;
   // Trusted slope in 2^-3 LSB of angle, and the angle of the slope the sampling loop holds
   longint trust;
+  int trust_updates;
   longint slope_held_angle;
   int last_raw_kept;
   // Ramp around the delay steps: the value before each step, the moves over the
@@ -1088,6 +1089,7 @@ module tb_loops;
         bit ramp_ok;
         int periods;
         int mix_acked;
+        int frame_index;
         tag = int'(ack_desc.tag);
         kept++;
         mix_acked = mix_stage_meas;
@@ -1113,12 +1115,13 @@ module tb_loops;
         gap = !have_last || (tag - last_tag != 1);
         if (gap) gaps_seen++;
 
-        // The first kept symbol of a run and a gap of more than 8 tags start an
-        // epoch, while shorter drops and slips keep it
-        new_epoch = !have_last || (tag - last_tag > 8);
+        // The first kept symbol of a run starts an epoch, and so does a gap of
+        // more than 8 windows before the trusted slope has taken 8 updates
+        periods = have_last ? int'(16'(int'(meas_desc.tag) - last_raw_kept)) : 1;
+        new_epoch = !have_last || (periods > 8 && trust_updates < 8);
         if (lose && !new_epoch) slip_kept_epochs++;
-        if (have_last && !lose && tag - last_tag == 8) longest_kept_gaps++;
-        if (have_last && !lose && tag - last_tag > 8) long_gaps++;
+        if (have_last && periods > 8 && !new_epoch) kept_long_gaps++;
+        if (have_last && periods > 8 && new_epoch) ended_long_gaps++;
         if (gap && !new_epoch && epoch_phases != 4'hF) young_gaps++;
         epoch_phases = (new_epoch ? 4'h0 : epoch_phases) | (4'h1 << ((meas_true + phase_base) % 4));
         if (have_last && ((int'(ack_desc.epoch) - last_epoch) & 15) != (new_epoch ? 1 : 0)) begin
@@ -1132,7 +1135,6 @@ module tb_loops;
         clean = int'(meas_desc.tag) >= clean_from;
         slope_error = longint'(loops_model::cordic_angle(slope_re, slope_im)) * slope_gain;
         usable = slope_usable(slope_error);
-        periods = have_last ? int'(16'(int'(meas_desc.tag) - last_raw_kept)) : 1;
         ramp_ok = ramp_usable(slope_error, (periods > 8) ? 8 : periods);
         if (new_epoch) begin
           cpe_expect = 0;
@@ -1227,6 +1229,7 @@ module tb_loops;
         // The sampling loop takes a held slope once the next kept symbol's is usable too
         if (slope_held && usable) begin
           trust = trust + ((((slope_held_angle <<< 3) - trust) + 4) >>> 3);
+          trust_updates++;
           sfo_integ = loops_model::saturate(
               sfo_integ + loops_model::round_shift(
                   slope_held_error, 8 + gear_shift(sfo_updates + 1) - INTEG_FRAC),
@@ -1249,18 +1252,20 @@ module tb_loops;
         // slope that moved the sampling loop is caught at once
         pi_check_at = cycle + 8;
 
-        // TPS register and frame fields
-        tps_model(meas_true, tps_sum < 0, !gap, advance, lose);
+        // TPS register and frame fields. The first symbol after a loss into the
+        // notch keeps the old numbering, so its bit goes where the tag puts it.
+        frame_index = notch_first ? meas_true - skip_amount : meas_true;
+        tps_model(frame_index, tps_sum < 0, !gap, advance, lose);
         if (ack_desc.frame_sync != model_sync) begin
           $fatal(1, "frame sync %0b, expected %0b at true symbol %0d", ack_desc.frame_sync,
                  model_sync, meas_true);
         end
-        if (model_sync && (ack_desc.sym_in_frame != SYM_IN_FRAME_W'(meas_true % SYMBOLS_PER_FRAME) ||
+        if (model_sync && (ack_desc.sym_in_frame != SYM_IN_FRAME_W'(frame_index % SYMBOLS_PER_FRAME) ||
                            ack_desc.frame_cnt != FRAME_CNT_W'(model_frame_cnt))) begin
           $fatal(1, "frame fields %0d/%0d for true symbol %0d", ack_desc.sym_in_frame,
-                 ack_desc.frame_cnt, meas_true);
+                 ack_desc.frame_cnt, frame_index);
         end
-        if (model_sync && ((ack_desc.frame_cnt ^ FRAME_CNT_W'(meas_true / SYMBOLS_PER_FRAME)) & 1) != 0) begin
+        if (model_sync && ((ack_desc.frame_cnt ^ FRAME_CNT_W'(frame_index / SYMBOLS_PER_FRAME)) & 1) != 0) begin
           $fatal(1, "frame counter parity does not follow the sync polarity");
         end
         if (!model_sync && (ack_desc.sym_in_frame != 0 || ack_desc.frame_cnt != 0)) begin
@@ -1382,6 +1387,7 @@ module tb_loops;
     ramp_pending = 0;
     ramp_before = 0;
     trust = 0;
+    trust_updates = 0;
     if (true_index - start_index > 8) begin
       $fatal(1, "tracking after %0d symbols", true_index - start_index);
     end
@@ -1610,15 +1616,13 @@ module tb_loops;
     skip_amount = 1;
     wait_kept(20);
 
-    // Stalls of 7 and 9 windows, the longest gap that keeps the epoch and the
-    // shortest that ends it
+    // Stalls of 7 and 9 windows with the trusted slope trained, both of which
+    // keep the epoch
     drop_requests = drop_requests + 7;
     wait_kept(6);
     drop_requests = drop_requests + 9;
     wait_kept(6);
-    if (longest_kept_gaps < 1 || long_gaps < 1) begin
-      $fatal(1, "stalls not reached: %0d of 8 tags, %0d longer", longest_kept_gaps, long_gaps);
-    end
+    if (kept_long_gaps < 1) $fatal(1, "no stall of more than 8 windows kept the epoch");
     wait_kept(20);
 
     // A residual drift of about 0.6 and then 1.2 times the rate limit per
@@ -1703,9 +1707,13 @@ module tb_loops;
     recent_valid = '0;
     acquire(2 * SYMBOLS_PER_FRAME * 9 - 4, 0, 2);
 
-    // A dropped window after each of the first kept symbols, so the new epoch
-    // gathers its phases under drops
+    // A stall of 9 windows after the first kept symbol, before the trusted slope
+    // is trained, which starts an epoch. Then a dropped window after each of the
+    // next kept symbols, so the new epoch gathers its phases under drops.
     wait_kept(1);
+    drop_requests = drop_requests + 9;
+    wait_kept(1);
+    if (ended_long_gaps < 1) $fatal(1, "a stall before the trusted slope was trained kept the epoch");
     for (int i = 0; i < 6; i++) begin
       drop_requests = drop_requests + 1;
       wait_kept(1);
@@ -1776,8 +1784,8 @@ module tb_loops;
     if (young_gaps < 1) $fatal(1, "no drop in an epoch without all four phases");
     $display("loops: %0d slips kept their epoch", slip_kept_epochs);
     if (slip_kept_epochs < 3) $fatal(1, "only %0d slips kept their epoch", slip_kept_epochs);
-    $display("loops: %0d gaps of 8 tags kept the epoch, %0d longer gaps ended it", longest_kept_gaps,
-             long_gaps);
+    $display("loops: %0d gaps of more than 8 windows kept the epoch, %0d ended it", kept_long_gaps,
+             ended_long_gaps);
     $display("loops: %0d mixed delay steps moved the ramp by at most %0d, %0d gaps beyond half a turn of the slope kept the drift",
              step_ramp_checks, step_ramp_worst, long_drift_gaps);
     $display("loops: %0d slopes after a gap taken by the ramp beyond the one-period limit, %0d refused",
