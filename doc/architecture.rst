@@ -216,7 +216,8 @@ its epoch holds its nearest pilot. This covers the first three symbols after
 lock in two-dimensional mode. A window that the receiver drops itself does not
 end an epoch, and nor does a slip, because the tags tell how many symbols are
 missing. Only a gap
-of more than 8 tags does, to keep the timing ramp unambiguous across it. The pilots
+of more than 8 windows in the first symbols of tracking does, before the timing
+ramp has learned the drift it must predict across such a gap. The pilots
 from before the gap then fill the pilot phases that the symbols after it lack,
 and the common phase and timing ramp that the extraction removes are carried
 across the gap by the differential angles of the first symbol after it.

@@ -246,9 +246,10 @@ is ``expected`` after the slip correction.
 
 A kept symbol follows a gap when it is the first kept symbol since tracking
 started, or when its tag is not the last kept tag plus one. It starts a new
-epoch when it is the first kept symbol since tracking started or when its tag
-is more than 8 above the last kept tag (see "Timing ramp" for the bound). A
-shorter gap left by windows that the receiver dropped itself keeps the epoch,
+epoch when it is the first kept symbol since tracking started, or when more
+than 8 windows have passed since the last kept symbol while the trusted slope
+of the timing ramp has taken fewer than 8 updates (see "Timing ramp" for the
+bound). Any other gap left by windows that the receiver dropped itself keeps the epoch,
 however young the epoch is, because the tags say exactly how many symbols are
 missing and the pilot store bridges such a gap (see the pilot-store chapter,
 section "Epochs").
@@ -430,9 +431,10 @@ samples, within 0.36), and 2 ppm at 10 dB over 40 tags in 2K 1/4 stayed
 within 0.11 samples. The error grows with ``g`` because the slope metric
 reads the drift a few percent off. Without a trained ``S`` (the first kept
 symbols of tracking) the prediction is 0 and the bound is the old one: a
-residual of 14.5 ppm over 8 tags in 8K 1/4 and 65 ppm in 2K 1/4. The epoch
-rule of "Symbol numbering" still starts an epoch after a step of more than 8
-tags.
+residual of 14.5 ppm over 8 tags in 8K 1/4 and 65 ppm in 2K 1/4. So a gap of
+more than 8 windows starts an epoch until ``S`` has taken 8 updates since it
+was cleared, and keeps it from then on (see "Symbol numbering"). ``make
+test-loops`` runs a stall of 9 windows on either side of that point.
 
 One slope at 10 dB SNR scatters by 547 to 788 LSB of angle in 2K (9.7 to
 15.3 ppm over the guards) and 292 to 492 LSB in 8K (1.0 to 2.1 ppm), in

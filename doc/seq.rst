@@ -755,9 +755,11 @@ all (1,953 in one-dimensional mode). The test fails unless both modes take a
 trial and both values steps are held. A fault planted in a copy that lets
 ``VALUES_GRID`` end while the flag is high made it fail.
 
-The loops model gives every kept symbol an epoch as the loops do, a new one
-at the first kept symbol after a discard, at a slip and after more than 8
-tags, while shorter drops and measurement-only symbols keep it. The independent model decides from the
+The loops model gives every kept symbol an epoch, a new one at the first
+kept symbol after a discard, at a slip and after more than 8 tags, while
+shorter drops and measurement-only symbols keep it. The loops no longer start
+an epoch at a slip, but the sequencer takes epochs as given, so these patterns
+include every one that the loops make. The independent model decides from the
 tags and epochs of the stored symbols whether the grid of each output symbol
 is whole, and predicts the steps, grid mode and centre of the list from it.
 At seed 1, 422 output symbols on the tap path had a whole grid and 20 did

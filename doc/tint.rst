@@ -237,7 +237,8 @@ Epochs
 Pilots of different epochs are never interpolated together, and a position
 without a partner in its epoch takes the nearest pilot of the same epoch. An
 epoch starts with the first kept symbol after lock and after a gap of more
-than 8 tags (see the loops chapter, section "Symbol numbering"). Windows that
+than 8 windows in the first symbols of tracking (see the loops chapter, section
+"Symbol numbering"). Windows that
 the receiver drops itself and symbols lost or repeated upstream (slips) leave
 gaps in the tags of one epoch and do not end it.
 
@@ -498,7 +499,8 @@ At the top level, ``make test-epoch_drop_2k`` and
 while locked and hold the output until two and then three windows are dropped
 in a row (2K 1/32 and 1/16, one flat path at 30 dB SNR). The drops keep the
 epoch, so these tests bridge the gaps within one epoch. At the top level the
-old-epoch rules above now arise only after a gap of more than 8 tags. Every output
+old-epoch rules above now arise only after a gap of more than 8 windows in
+the first symbols of tracking. Every output
 symbol must be bit-exact against the model, reach 26 dB against the sent
 points, and have every grid value valid.
 
