@@ -205,7 +205,7 @@ KNOWN_FAIL += phase_echo_notch_lock_30_2k
 # set (seed 1), then 19.8 dB once the mask is full
 KNOWN_FAIL += far_echo_slip_drop_205_2k
 
-# make long: far_echo_loss_drop_199_2k loses one symbol upstream four outputs
+# far_echo_loss_drop_199_2k loses one symbol upstream four outputs
 # after TAP_CAP 0 is copied while about every other window is dropped behind an
 # echo 199 samples late. The first kept symbol after the slip reads 7.18 dB
 # with lock set (seed 1), against 20.5 to 20.8 dB for the other TAP_CAP 0
