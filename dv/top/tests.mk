@@ -183,6 +183,6 @@ TOP_TESTS += phase_echo_notch_lock_2k phase_echo_notch_lock_30_2k
 # The whole channel 62 or 119 samples later in the middle of a symbol on the
 # tap path, which must not move the sampling loop
 TOP_TESTS += delay_step_62_2k delay_step_119_2k
-# A channel 43 samples later in 2K 1/4 and 36 samples earlier in 2K 1/8, whose
-# outputs after the window followed must read as those before the step
+# A channel 43 samples later in 2K 1/4 and 36 samples earlier in 2K 1/8, late in
+# a record, whose outputs after the window followed must read as those before it
 TOP_TESTS += delay_step_43_2k_g4 delay_step_early_36_2k

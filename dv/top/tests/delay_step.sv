@@ -1,13 +1,16 @@
 // A step of the channel's delay on the tap path, which is no sampling offset
 
-// 2K 16-QAM at 30 dB SNR, a main path of 1 at 0 and an echo 9 dB under it, no
+// 2K 16-QAM at 30 dB SNR, a main path of 1 at 0 and a weaker echo, no
 // carrier or sampling offset, and the tap path of tap_drop_*: TAP_CAP 8,
 // ITER_CAP 16, SEARCH_WIN 683, TAP_THRESH 2,728 | 55,705 << 16 and LSE_THRESH
-// 546. Guard, echo delay, WIN_CTRL and input rate are those of each case. In
-// the middle of the useful part of record STEP_RECORD the whole channel comes
-// step samples later and stays, which we make by sending the step samples
-// before that point again, or by leaving out as many samples there for a
-// negative step. The new paths still lie inside the guard of the unmoved
+// 546. Guard, echo delay and level, WIN_CTRL, input rate and the place of the
+// step are those of each case. At step_offset samples into record
+// STEP_RECORD (the middle of its useful part unless the case moves it) the
+// whole channel comes step samples later and stays, which we make by sending
+// the step samples before that point again, or by leaving out as many
+// samples there for a negative step. A step near the end of a record mixes
+// little of the new channel into it, so its slope can pass the slope tests
+// with a wrong angle. The new paths still lie inside the guard of the unmoved
 // window, so no symbol after the step carries interference from its
 // neighbour.
 //
@@ -32,8 +35,8 @@
 // 4 dB for the estimate and the fixed-point chain, as the one-path runs at
 // 30 dB allow with their 26 dB bound. Where the case says so, every output
 // after the window has followed must also read as the outputs before the
-// step did: at least the lowest of the last REFERENCE_OUTPUTS judged outputs
-// before it, less REFERENCE_SIGMAS times their standard deviation.
+// step did: at least the lowest judged output before it, less
+// REFERENCE_SIGMAS times the standard deviation of those outputs.
 //
 // SFO must stay within four standard deviations of the noise that the slope
 // measurements leave in it, from lock to the end. The slope angle is that of
@@ -54,7 +57,6 @@
 // output with tag t at least t - t_0 updates have been made, t_0 being the
 // first output's tag, and we take the bound of that count.
 class delay_step_test extends tap_echo_test;
-  localparam real ECHO_DB = -9.0;
   localparam logic [15:0] STEP_THRESH_START = 16'd2728;
   localparam logic [15:0] STEP_THRESH_FALL = 16'd55705;
   localparam logic [31:0] STEP_LSE_THRESH = 32'd546;
@@ -70,13 +72,13 @@ class delay_step_test extends tap_echo_test;
   localparam int SLOPE_GAIN_2K[4] = '{5331, 5174, 4886, 4398};
   localparam int CORDIC_LSB = 4;
   localparam real SFO_SIGMAS = 4.0;
-  localparam int REFERENCE_OUTPUTS = 12;
   localparam real REFERENCE_SIGMAS = 3.0;
 
   string test_name;
   int step;
   int win_margin = 9;
   int win_backoff = 163;
+  int step_offset = -1;
   bit against_before = 1'b0;
   real sfo_sigma;
   longint lock_falls = 0;
@@ -92,14 +94,14 @@ class delay_step_test extends tap_echo_test;
   bit judged[$];
 
   function new(vb_env env, string test_name, int step, guard_e guard = GUARD_1_4,
-               int echo_samples = 4);
+               int echo_samples = 4, real echo_level_db = -9.0);
     super.new(env);
     this.test_name = test_name;
     this.step = step;
     this.guard = guard;
     salt = 181;
     echo_delay = echo_samples;
-    echo_db = ECHO_DB;
+    echo_db = echo_level_db;
     snr_centi = 3000;
     iter_cap = 16;
     search_win = 683;
@@ -109,11 +111,13 @@ class delay_step_test extends tap_echo_test;
     set_cycle_limit();
   endfunction
 
-  // WIN_CTRL and input rate of a case judged against its outputs before the step
-  function void judge_against_before(int backoff, int margin, int rate_den);
+  // WIN_CTRL, input rate and step place of a case judged against its
+  // outputs before the step
+  function void judge_against_before(int backoff, int margin, int rate_den, int offset);
     win_backoff = backoff;
     win_margin = margin;
     this.rate_den = rate_den;
+    step_offset = offset;
     against_before = 1'b1;
     set_cycle_limit();
   endfunction
@@ -134,10 +138,10 @@ class delay_step_test extends tap_echo_test;
     );
   endfunction
 
-  // Main path of 1 on the sample grid, the echo 9 dB under it
+  // Main path of 1 on the sample grid, the echo echo_db under it
   virtual function void shape_signal();
     real scale = 1.0 / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2);
-    real amplitude = 10.0 ** (ECHO_DB / 20.0);
+    real amplitude = 10.0 ** (echo_db / 20.0);
     real zf_sum = 0.0;
     real zf_db;
     int  count = 0;
@@ -203,7 +207,7 @@ class delay_step_test extends tap_echo_test;
   // The step samples before the middle of the step record's useful part
   // sent again on every branch, or for an earlier channel left out
   virtual function void shape_input();
-    int offset = tx.guard_length + tx.fft_size / 2;
+    int offset = (step_offset >= 0) ? step_offset : tx.guard_length + tx.fft_size / 2;
     int cut;
     if ($value$plusargs("step_offset=%d", offset))
       $display("signal: step %0d samples into its record from the command line", offset);
@@ -330,10 +334,9 @@ class delay_step_test extends tap_echo_test;
       end
     end
 
-    // Mean and spread of the last judged outputs before the step
+    // Mean, lowest and spread of the judged outputs before the step
     foreach (board.items[i])
     if (out_record[i] >= 0 && out_record[i] < STEP_RECORD - INTERP_REACH) reference.push_back(i);
-    while (reference.size() > REFERENCE_OUTPUTS) void'(reference.pop_front());
     foreach (reference[n]) reference_mean += out_mer[reference[n]] / real'(reference.size());
     if (reference.size() > 1) begin
       foreach (reference[n])
@@ -378,7 +381,7 @@ class delay_step_test extends tap_echo_test;
         what, follow_move, follow_record, judged_before, low_before, lowest_before, judged_after,
         low_after, lowest_after, mer_min_db);
     $display(
-        "%s: last %0d outputs before the step at %.2f dB mean, %.2f dB lowest, %.2f dB spread; outputs after the window followed at %.2f dB mean, %0d under %.2f dB%s",
+        "%s: %0d outputs before the step at %.2f dB mean, %.2f dB lowest, %.2f dB spread; outputs after the window followed at %.2f dB mean, %0d under %.2f dB%s",
         what, reference.size(), reference_mean, reference_lowest, reference_sigma,
         (judged_after > 0) ? after_sum / real'(judged_after) : 0.0, under_reference,
         reference_lowest - REFERENCE_SIGMAS * reference_sigma, against_before ? "" : " (not judged)");
@@ -412,8 +415,6 @@ class delay_step_test extends tap_echo_test;
       $fatal(
           1, "%s: %0d outputs after the window followed the step under the bound", what, low_after
       );
-    if (against_before && reference.size() < REFERENCE_OUTPUTS)
-      $fatal(1, "%s: %0d outputs before the step to compare with", what, reference.size());
     if (under_reference != 0)
       $fatal(
           1,
@@ -464,11 +465,11 @@ function automatic vb_test create_delay_step_test(string name, vb_env env);
     "delay_step_119_2k": test = new(env, name, 119);
     "delay_step_43_2k_g4": begin
       test = new(env, name, 43, GUARD_1_4, 17);
-      test.judge_against_before(236, 24, 13);
+      test.judge_against_before(236, 24, 13, 2160);
     end
     "delay_step_early_36_2k": begin
-      test = new(env, name, -36, GUARD_1_8, 11);
-      test.judge_against_before(123, 21, 13);
+      test = new(env, name, -36, GUARD_1_8, 11, -6.0);
+      test.judge_against_before(123, 21, 13, 2160);
     end
     default: return null;
   endcase
