@@ -720,7 +720,9 @@ Drops and slips
 A window that finds no free sample-buffer half at its start is dropped whole.
 ``CNT_DROP`` counts it and ``IRQ_STATUS.SYM_DROP`` is set. The symbol tag
 jumps by the number of symbols missed, and the kept symbols on both sides stay
-in one epoch unless more than seven windows in a row were dropped. The pilot
+in one epoch. Only in the first symbols of tracking, before the timing ramp has
+learned the drift, do more than seven windows dropped in a row start an epoch
+(loops chapter, "Symbol numbering"). The pilot
 store interpolates only between pilots exactly four
 tags apart and otherwise holds the nearest pilot of the epoch, so the pilots
 before the gap fill the phases that the symbols after it lack. On a static
