@@ -37,10 +37,12 @@ defects and sign-off misses of that verification, and R10-W were found by
 two reviewers who had only the requirements, the plan and the chapters that
 the R10 fixes rewrote. The cases marked R11-D are port-level defects that
 those fixes left (dropped windows behind a far echo, false slips behind a
-strong echo at N/12 at 10 dB SNR, a step of the channel delay, and a slip
-among dropped windows), and R11-W
+strong echo at N/12 at 10 dB SNR, and a step of the channel delay), and R11-W
 were found by a reviewer who had only the requirements, the plan and the
-chapters that the R11 fixes rewrote. Each row gives the failing case, its severity, the fix that
+chapters that the R11 fixes rewrote. The cases marked R12-D are what port-level
+verification found next to the R11 fixes, and R12-W were found by a reviewer
+who had only the requirements, the plan and the chapters that the R12 fixes
+rewrote. Each row gives the failing case, its severity, the fix that
 is now in the design or the specification, and the test or run that covers
 it. A row whose covering test does not exist yet says so, and the case is in
 the known-issues list of the README. A fix that reads "None yet" is open.
@@ -2470,7 +2472,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        own-pilot interpolation (sequencer chapter, "Whole grids", and tap
        estimator chapter). R11-D2 makes such symbols rare.
      - ``seq`` and ``tapest`` unit tests. Since slips keep the epoch
-       (R11-D5) no top-level test has such a symbol.
+       (R12-D1) no top-level test has such a symbol.
    * - R11-D2
      - The case of R11-D1 at ``TAP_CAP`` 0. Every kept symbol was alone in
        its epoch and interpolated from a grid filled by holding its own
@@ -2482,7 +2484,7 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        ``o_ramp`` add the angles of the symbol after the gap, which span it,
        and the loops still skip that symbol as a rate. An epoch starts at the
        first kept symbol of tracking and after a gap of more than 8 tags (a
-       slip did too until R11-D5). A grid is whole when the output symbol's epoch carries all four
+       slip did too until R12-D1). A grid is whole when the output symbol's epoch carries all four
        pilot phases up to it and within 3 tags after it (loops, pilot-store
        and sequencer chapters). This changes the plan's rule that an epoch
        ends at a dropped window.
@@ -2519,20 +2521,6 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        updates taken (loops chapter, "Slopes that the loops refuse").
      - ``delay_step_62_2k``, ``delay_step_119_2k``, ``loops`` unit test,
        ``py_slope_step``.
-   * - R11-D5
-     - The drop case of R11-D1 with paths at 150 to 240 samples, after four
-       outputs either one symbol lost upstream or the output held for 10.5
-       symbol periods. At ``TAP_CAP`` 0, 3 of 10 kept symbols after the loss
-       read 3.6 to 7.1 dB and 1 of 10 after the stall 8.9 to 9.1 dB, with lock
-       set. The slip or the long gap started an epoch, and with a steady tag
-       step of 2 its kept symbols never carried all four pilot phases.
-     - Serious
-     - A slip keeps the epoch, because the corrected tag counts the lost or
-       repeated symbol as a missing tag (loops chapter, "Symbol numbering",
-       which also gives the cost of a false slip). The stall is not mended:
-       a gap of more than 8 tags still starts an epoch (R11-W3).
-     - ``far_echo_slip_drop_205_2k``, ``far_echo_slip_205_2k`` (no output
-       alone in its epoch), ``loops`` unit test, ``py_drop_epoch``.
    * - R11-W1
      - Review of R11-D2 as first built, where a gap still started an epoch
        until it had carried all four phases: a slip under sustained drops left
@@ -2608,3 +2596,172 @@ the known-issues list of the README. A fix that reads "None yet" is open.
      - Minor
      - The sequencer chapter states the new rule.
      - None (text).
+   * - R12-D1
+     - The drop case of R11-D1 with paths at 150 to 240 samples, after four
+       outputs either one symbol lost upstream or the output held for 10.5
+       symbol periods. At ``TAP_CAP`` 0, 3 of 10 kept symbols after the loss
+       read 3.6 to 7.1 dB and 1 of 10 after the stall 8.9 to 9.1 dB, with lock
+       set. The slip or the long gap started an epoch, and with a steady tag
+       step of 2 its kept symbols never carried all four pilot phases.
+     - Serious
+     - A slip keeps the epoch, because the corrected tag counts the lost or
+       repeated symbol as a missing tag. A gap of more than 8 windows keeps
+       it too once the trusted slope of the timing ramp has taken 8 updates,
+       because the ramp then unwraps the slope over the gap around its
+       prediction (R12-D3). Before that, in the first symbols of tracking,
+       such a gap still starts an epoch (loops chapter, "Symbol numbering"
+       and "Timing ramp"). This changes the plan's rule that an epoch ends
+       at a slip.
+     - ``far_echo_loss_drop_199_2k``, ``far_echo_stall_drop_153_2k``
+       (``make long``), ``far_echo_slip_drop_205_2k``, ``far_echo_slip_205_2k``
+       (no output alone in its epoch), ``loops`` unit test (stalls of 9
+       windows before and after the slope is trained), ``py_drop_epoch``.
+   * - R12-D2
+     - 2K 1/8, QPSK, 10 dB SNR, ``TAP_CAP`` 0, an echo of -1.5 dB at exactly
+       2,048/12 samples, then symbols lost and repeated upstream in turn.
+       After a loss the sent class lay in the notch, the coherent winner was
+       not clear, and a data class at the channel's peak with 1.85 times the
+       expected class's energy passed the refusal and was taken as a slip to a
+       third phase. The next symbol slipped again, and 9 to 11 slips were
+       counted for 8 events in 3 of 6 draws, with lock set.
+     - Serious
+     - An energy winner is refused when it holds four times the energy of the
+       weakest class, in tracking as in acquisition (loops chapter,
+       "Measurement reduction"). No slip goes to a third phase any more. The
+       first symbol after an event whose sent class lies in the notch is
+       still not clear on about a quarter of such events, keeps the old
+       phase and leaves against the old pilot map (R12-W3, listed).
+     - ``py_phase_tracking`` (0 slips to a third phase, first symbol right
+       and clear on 74.3%), ``loops`` and ``refmodel`` unit tests.
+       ``phase_echo_events_2k`` counts one slip per event but fails on the
+       wrong-map outputs (listed).
+   * - R12-D3
+     - 2K 1/4, 30 dB SNR, paths at 0 and 17 samples (-9 dB), the tap path,
+       and the whole channel 43 samples later inside a symbol (and 2K 1/8
+       with the channel 36 samples earlier). A symbol that the step mixed
+       passed both slope tests, the ramp took its angle (8,373 units against
+       at most 700 elsewhere) and kept it for the epoch, and every later
+       output read 21.7 to 23.3 dB against 28.0 dB.
+     - Minor
+     - The ramp keeps a slope for good only once the next kept symbol's slope
+       is usable too, and a predicted step from a trusted slope in its place
+       otherwise. The slope after a gap is unwrapped around the trusted slope
+       times the windows of the gap (loops chapter, "Timing ramp").
+     - ``delay_step_43_2k_g4``, ``delay_step_early_36_2k``,
+       ``delay_step_62_2k``, ``delay_step_119_2k``, ``py_timing_ramp``,
+       ``loops`` unit test.
+   * - R12-D4
+     - 2K 1/4, QPSK, 30 dB, one-dimensional with the tap search, paths 81
+       samples either side of the unclamped centre and every search made to
+       fall back. The fallback rule held back a fallback only beyond N/24,
+       the own-pilot interpolation could not hold the paths, and every
+       fallback symbol read -8.3 dB with lock set.
+     - Serious
+     - The reach of the rule is N/64 (32 samples in 2K, 128 in 8K), where the
+       own-pilot interpolation of two paths at 30 dB loses about 3 dB against
+       paths at the centre (frequency-interpolator chapter, "Choosing the
+       centre", and tap estimator chapter).
+     - ``fallback_1d_reach_162_2k``, ``fallback_1d_reach_40_2k``, ``tapest``
+       unit test, ``py_own_pilot_reach``. ``fallback_1d_near_2k`` now keeps
+       the taps of its first search, which lie 33 to 35 samples from the
+       centre of ``BACKOFF``, and reads 14.66 dB on that symbol (listed).
+   * - R12-W1
+     - Review of R12-D1 with R12-D2: a real slip whose first symbol is missed
+       (about a quarter behind the N/12 notch, and all of them in a 2K 1/4
+       channel with paths at 0, 256 and 341 samples at 10 dB when the sent
+       class lands in a weak class) is extracted with the old phase, so its
+       data carriers go into the live epoch as pilots. Without drops the
+       outputs 1 to 3 tags before it read 6.2 to 15.5 dB, and with every other
+       window dropped every later output read 4.4 dB (reviewer's NumPy).
+     - Serious
+     - None yet. Withdrawing the pilots of the symbol before a slip that was
+       not clear was proposed. Listed in the known issues.
+     - None.
+   * - R12-W2
+     - Review of R12-D1: a false slip of 1 or 3 under every other window
+       dropped leaves its garbage as the latest pilot of a class that no kept
+       symbol rewrites, and 11 or 12 of 16 outputs read under 15 dB, down to
+       4.0 dB (reviewer's NumPy). Without drops one output falls to about
+       10 dB. A new epoch at the slip, the earlier rule, lost every later
+       output under such drops as well.
+     - Serious
+     - None yet. Withdrawing the slip symbol's pilots when the next kept
+       symbol reverses the slip was proposed. Listed in the known issues.
+     - ``py_drop_epoch`` gives the false-slip cost of both rules.
+   * - R12-W3
+     - Review of R12-D2: the first symbol after an event into the notch that
+       is not clear leaves against the old pilot map, which breaks the
+       requirements' rule that the phase resynchronizes before any carrier
+       leaves against the wrong map.
+     - Serious
+     - None yet. The symbol leaves three windows after its measurement, so
+       correcting its tag and phase once the next symbol takes the slip was
+       proposed. Listed in the known issues.
+     - ``phase_echo_events_2k`` (listed).
+   * - R12-W4
+     - Review of R12-D2, text: some missed first symbols come out as the
+       expected phase and clear, so they count as good and not bad (3 to 8 of
+       200 behind the notch echo, reviewer's NumPy).
+     - Minor
+     - None yet.
+     - None.
+   * - R12-W5
+     - Review of R12-D1: the epoch bound counted tags, which include the
+       tags a slip adds, while the ramp counts windows.
+     - Minor
+     - The bound counts windows (R12-D1).
+     - ``loops`` unit test.
+   * - R12-W6
+     - Review of R12-D1: across a lost symbol, pilots 4 tags apart are only 3
+       periods apart, so the interpolation weights are off under Doppler (by
+       reasoning about -19.7 dB at 30 Hz in 8K 1/4). A new epoch at the slip
+       was no better.
+     - Minor
+     - None yet.
+     - None.
+   * - R12-W7
+     - Review of R12-D3, text: the ramp update table does not say plainly
+       which value the base takes and when.
+     - Minor
+     - None yet.
+     - None.
+   * - R12-W8
+     - Review of R12-D3: with the 8-tag epoch bound in place, no kept gap
+       ever exceeded 8 periods, so the bridging of longer gaps described in
+       the chapter was never used.
+     - Minor
+     - Gaps of more than 8 windows keep the epoch once the trusted slope is
+       trained (R12-D1).
+     - ``loops`` unit test, ``far_echo_stall_drop_153_2k``.
+   * - R12-W9
+     - Review of R12-D3: under Doppler a slope needs three usable symbols in
+       a row to enter the ramp, and the trusted slope learns only from
+       one-tag slopes, so under steady drops of every other window it never
+       trains (by reasoning, about 0.7% instead of 19% of the drift taken at
+       72 Hz in 8K).
+     - Minor
+     - None yet. Training the trusted slope from every confirmed ramp slope
+       was proposed.
+     - None.
+   * - R12-W10
+     - Review of R12-D4: a tap 32 samples or more from the centre now blocks
+       the fallback, weak picks included (R10-W3 gets worse). The own-pilot
+       interpolation of two paths at ±d reads 22.4 dB at 40 and 9.7 dB at 64
+       samples (reviewer's NumPy, 30 dB).
+     - Minor
+     - None yet. Falling back when the predicted own-pilot error of the
+       committed taps is under the search's excess energy was proposed.
+     - None.
+   * - R12-W11
+     - Review of R12-D4: the reach is fixed while the interpolator's
+       coefficient sets are programmable.
+     - Minor
+     - None yet. The reach assumes the reset coefficient sets.
+     - None.
+   * - R12-W12
+     - Review of R12-D1 and R12-D4, text: the pilot-store and loops chapters
+       name the start of tracking differently, and one sentence overstates
+       the loss of the own-pilot estimate beyond N/64.
+     - Minor
+     - None yet.
+     - None.

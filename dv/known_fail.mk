@@ -187,15 +187,6 @@ KNOWN_FAIL += rand_2k_c_20_1d
 # it passes (fallback_1d_echo_whole_2k, 24.78 dB lowest). Not traced further.
 KNOWN_FAIL += fallback_1d_echo_2k
 
-# fallback_1d_reach_162_2k (2K 1/4, QPSK at 30 dB, one-dimensional, paths of
-# 0.83 and 0.56 that lie 81 samples either side of the unclamped centre) falls
-# back on every search once FALLBACK is set, because the reach rule holds back
-# only taps N/24 or more from the centre, and the own-pilot estimate cannot
-# follow paths 81 samples off. At seed 1 the six outputs after the write read
-# -8.17 to -8.36 dB against a bound of 15.61 dB, with CNT_FALLBACK 6 and lock
-# held, and every output matches the model bit for bit.
-KNOWN_FAIL += fallback_1d_reach_162_2k
-
 # Behind a 0 dB echo at exactly N/12 at 30 dB SNR, phase_echo_notch_lock_30_2k
 # counts no slip, locks 9.8 to 10.8 input symbols after detection against a
 # bound of 17 and matches the model, but reads 17.1 to 22.8 dB weighted
@@ -205,13 +196,6 @@ KNOWN_FAIL += fallback_1d_reach_162_2k
 # of the SNR less 6 dB is not met by that estimator here. The RTL lies up to
 # 4 dB under the noisy probe, which was not traced
 KNOWN_FAIL += phase_echo_notch_lock_30_2k
-# make long: far_echo_loss_drop_199_2k loses one symbol upstream four outputs
-# after TAP_CAP 0 is copied while about every other window is dropped behind an
-# echo 199 samples late. The first kept symbol after the slip reads 7.18 dB
-# with lock set (seed 1), against 20.5 to 20.8 dB for the other TAP_CAP 0
-# outputs around it and 27.0 to 27.8 dB for the same event on the tap path.
-# CNT_SLIP moves by 1 at each event and every output matches the model
-KNOWN_FAIL += far_echo_loss_drop_199_2k
 
 # make long: far_echo_stall_drop_153_2k holds the output ready low for 10.5
 # symbol periods four outputs after TAP_CAP 0 is copied, with about every other
@@ -220,3 +204,21 @@ KNOWN_FAIL += far_echo_loss_drop_199_2k
 # with lock set (seed 1) against 23.9 to 24.3 dB for the TAP_CAP 0 outputs
 # before and after them. Nothing slips, and every output matches the model
 KNOWN_FAIL += far_echo_stall_drop_153_2k
+
+# fallback_1d_near_2k (one-dimensional, a path at 28 to 32 samples and an echo
+# 20 samples later, every search made to fall back): the first search after
+# lock is judged against the centre that BACKOFF gives before any tap list
+# (16), and its taps at 49 to 51 lie 33 to 35 samples from it, beyond the
+# N/64 reach, so it keeps them. Its 8-tap one-sweep estimate of paths between
+# samples reads 14.66 dB against the 15 dB bound (seed 1); the five later
+# searches, judged against a centre of 39, fall back and read 23.78 to 24.89 dB.
+# Every output matches the model
+KNOWN_FAIL += fallback_1d_near_2k
+
+# phase_echo_events_2k (2K 1/8, QPSK at 10 dB, a -1.5 dB echo at exactly N/12
+# at 180 degrees, symbols lost and repeated upstream in turn): one slip is
+# counted per event, but the first symbol after each event has its sent class
+# in the echo's notch, is not clear, keeps the old phase and leaves against the
+# old pilot map (8 outputs with 25 to 29% of their decisions right, seed 1,
+# lock held). The slip follows on the next symbol
+KNOWN_FAIL += phase_echo_events_2k
