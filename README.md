@@ -234,7 +234,7 @@ the plan's figure (about 33 macros per branch).
 
 - The estimate kept by a fallback or an empty grid search, and the symbols after a mid-frame `TAP_CAP` write, are interpolated around the unclamped centre, as the receiver with `TAP_CAP` 0 is. At a 1/4 guard an echo that the list missed and that lies more than N/6 after that centre (a -6 dB echo 400 samples after the only listed path) then appears at its alias, as it does with `TAP_CAP` 0, where the clamped centre held it but lost 9 dB on every single path (design review R9-W1, by reasoning, not tested). The float model of `dv/py/top_float.py` still centres its fallback estimate on the grid centre at a 1/4 guard.
 - A grid tap kept by the decision-directed search carries a zero value until the values job, so its tails inside the span meet no tail bound and can be committed as ghost taps, and the values job, strongest first, estimates it last (design review R9-W3, by reasoning about 1.8 dB at 30 dB with a -40 dB threshold, not tested). One values pass is made. After a grid search that left no estimate, a span at least as wide as the grid span still replaces the whole list. The top-level model does not see list clears, so its kept-estimate and rejected flags could go stale across a clear.
-- Dropped windows and slips keep the epoch, so under drops the pilot store holds the pilot phases that the kept symbols lack from the last symbols that carried them, however long ago. That is exact on a static channel (`far_echo_drop_205_2k` and `_155_2k`: 19.7 to 24.8 dB at `TAP_CAP` 0 and 27.4 to 27.9 dB on the tap path where every such symbol was wrong before). It cannot follow a fading channel across the gap: in the floating-point check `py_drop_epoch` an echo at 155 samples fading at 10 Hz reads 20.9 dB under drops against 27.1 dB without, and at 100 Hz 1.4 dB (3.3 dB when a drop ended the epoch). With a steady tag step of 2 two pilot phases stay held from before the drops, and a step of the channel delay then leaves that half of the grid on the old channel with lock set (1.3 dB at `TAP_CAP` 0 in a reviewer's NumPy check, design review R11-W3). An epoch that starts under drops (at lock, or after a gap of more than 8 tags such as an output held for 10.5 symbol periods) has no whole grid until its kept symbols carry all four phases, and never with a steady tag step of 2. Its symbols on the tap path take the held tap list with values from their own pilots, which has no age limit, so after a drift of the channel by 0.1 samples or a delay step they read wrong with lock set (R11-W2, reviewer's NumPy), and where the paths lie near the centre they read at tap-path quality (19.8 to 20.9 dB in `tap_drop_slow_out_2k` where the own pilots gave 25.7 to 26.3 dB). With `TAP_CAP` 0 such a symbol is interpolated from the third-carrier grid filled by holding (3.5 to 6.7 dB in `py_drop_epoch` for the first symbols of an epoch that starts under drops behind an echo at 205 samples). A slip among the drops no longer starts an epoch (`far_echo_slip_drop_205_2k`: 19.61 to 19.95 dB at `TAP_CAP` 0 after a symbol lost upstream), but a false slip now writes pilots of a wrong class into the live epoch. In `py_drop_epoch` that costs one or two outputs around it without drops, and with every other window dropped it costs every later output while the drops last unless the wrong class is one the kept symbols carry, as a new epoch at the slip did too. Outputs that read wrong with lock set are data corruption, so this blocks release 1.0. No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, no top-level test moves the window between a search and a symbol that takes the held list, and epoch and tag wrap are not exercised.
+- Dropped windows and slips keep the epoch, so under drops the pilot store holds the pilot phases that the kept symbols lack from the last symbols that carried them, however long ago. That is exact on a static channel (`far_echo_drop_205_2k` and `_155_2k`: 19.7 to 24.8 dB at `TAP_CAP` 0 and 27.4 to 27.9 dB on the tap path where every such symbol was wrong before). It cannot follow a fading channel across the gap: in the floating-point check `py_drop_epoch` an echo at 155 samples fading at 10 Hz reads 20.9 dB under drops against 27.1 dB without, and at 100 Hz 1.4 dB (3.3 dB when a drop ended the epoch). With a steady tag step of 2 two pilot phases stay held from before the drops, and a step of the channel delay then leaves that half of the grid on the old channel with lock set (1.3 dB at `TAP_CAP` 0 in a reviewer's NumPy check, design review R11-W3). An output held for 10.5 symbol periods among the drops keeps the epoch once the trusted slope of the timing ramp is trained (`far_echo_stall_drop_153_2k`, `make long`), but an epoch that starts under drops (at lock, or after a gap of more than 8 windows in the first symbols of tracking) has no whole grid until its kept symbols carry all four phases, and never with a steady tag step of 2. Its symbols on the tap path take the held tap list with values from their own pilots, which has no age limit, so after a drift of the channel by 0.1 samples or a delay step they read wrong with lock set (R11-W2, reviewer's NumPy), and where the paths lie near the centre they read at tap-path quality (19.8 to 20.9 dB in `tap_drop_slow_out_2k` where the own pilots gave 25.7 to 26.3 dB). With `TAP_CAP` 0 such a symbol is interpolated from the third-carrier grid filled by holding (3.5 to 6.7 dB in `py_drop_epoch` for the first symbols of an epoch that starts under drops behind an echo at 205 samples). A slip among the drops no longer starts an epoch (`far_echo_slip_drop_205_2k`: 19.61 to 19.95 dB at `TAP_CAP` 0 after a symbol lost upstream, and `far_echo_loss_drop_199_2k`), but a false slip now writes pilots of a wrong class into the live epoch. In `py_drop_epoch` that costs one or two outputs around it without drops, and with every other window dropped it costs every later output while the drops last unless the wrong class is one the kept symbols carry, as a new epoch at the slip did too (design review R12-W2). The same holds for a real slip whose first symbol was not clear and left with the old phase, since its data carriers go into the store as pilots (R12-W1, reviewer's NumPy: every later output at 4.4 dB under such drops). Withdrawing such a symbol's pilots was proposed and not built. Outputs that read wrong with lock set are data corruption, so this blocks release 1.0. No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, no top-level test moves the window between a search and a symbol that takes the held list, and epoch and tag wrap are not exercised.
 - After a channel step earlier than `BACKOFF` the window follows only once a group mean of four rises shows it, and the outputs until then are wrong with lock set (`early_step_2k_g4`: 10.2 to 12.3 dB before the move, `early_step_2k_g8`: 12.9 to 16.3 dB). The move leaves a residual of up to `BACKOFF`, so the window can open at the first useful sample with no margin. With the narrower early band, noise can move the schedule earlier in a static channel (`gisync_echo_long`, one scenario). The long 8K runs at `TAP_CAP` 0 were not run after the change.
 - Two branches after a level step: at the reset `NOISE_CTRL.AVG_SHIFT` of 4 the combined outputs of `branch_step_2k_2b` stay at 14.4 to 15.3 dB for 20 symbols after a 13 dB step, under the 16.12 dB bound, which we take to be the stepped branch's noise average carrying symbols from across the step (not probed), so the test runs with `AVG_SHIFT` 0. The equalizer takes `BRANCH_OK` of the newest measured symbol, about three symbols ahead of the output, so the three outputs before a branch falls out are combined from the other branch alone (13.7 to 14.4 dB against about 27 dB). A signal whose continual pilots vote under three quarters after a fall of more than 12 dB is not followed by the floor (two paths at ±100 Hz vote about 64%), so with one branch it loses lock and with two it stays out of the sums. The leak of a tone branch into the sums with the vote on is bounded by calculation only.
 - When the guard correlator's schedule moves, the back-off centre moves for every symbol in the data delay at once, as list centres do. No top-level test covers this.
@@ -245,21 +245,21 @@ the plan's figure (about 33 macros per branch).
 - `place_pre_echo_2k` and `place_close_2k` (listed) read 11.73 and 14.05 dB against 15 dB at seed 1. The drawn path phases put notches 42 and 45 dB deep into the channel, and the true channel on the same received carriers gives 12.97 and 14.73 dB (`float_place_pre_echo_2k`, `float_place_close_2k`, `dv/py/record_limits.py`), so the bound is not met by any estimator on this draw. The RTL now reads 1.2 and 0.7 dB under the true channel, against about 0 dB when that comparison was made. The same figures were read on the tree before this landing's mends, and the cause was not traced.
 - `rand_2k_b_taps_dd` (`make long`, listed) reads 10.01 dB against 10.83 dB on ideal reception and was not rerun with the rise timing. `rand_2k_e` and `rand_2k_g` (`make long`, listed, 1/16 guard, timed from the correlation peak) miss the ideal-reception bound by 3.88 and 0.66 dB. `rand_2k_b` now passes at 3.56 dB against 3.65 dB, 1.1 dB lower than with the peak timing, because its 501-sample channel reaches past the interpolation span while the centre stays at `BACKOFF`.
 - `tap_far_path_8k` (`make long`, listed) puts a -3 dB echo exactly 2,048 samples (N/4) after the main path at 8K 1/4. The guard correlator takes that lag for a 2K guard, the receiver acquires 2K first, restarts, locks on 8K, and its first 8K outputs are the right symbols at -4.26 and 1.73 dB, with no snapshot tap on a path. A trough test in mode detection (a peak counts only in a block that also falls to noise, after the mean of the previous period is removed) made it lock on 8K at once, but moved symbol starts later under echoes and failed four CI tests that had passed (`rand_2k_a`, `rand_2k_b`, `tap_window_move_2k`, `tap_reject_near_2k`), so it was withdrawn and is not in the repository. With it the run still failed: by reasoning, not probed, an echo at N/4 gives each pilot-phase class its own channel gain over the whole band, up to 15 dB apart against the pilots' 2.5 dB boost, so the pilot phase follows the channel (design review R6-M1, R6-M4). A NumPy model of the N/4 echo confirmed R6-M4 (the sent class has the largest energy on 515 of 1,152 symbols in 8K), and a rule that takes each class energy over the energy of the data carriers with the same k mod 4 gave the right phase there and in this run (first 8K outputs at a best gain of 1.05), but raised false slips in flat channels at 0 and 1 dB SNR past `py_phase_margin`, so it was withdrawn (design review R7-M1, R7-M2). With it the run still failed, because the first search spans -665 to 2,065 and the echo at 2,072 aliases to -659 (R7-M4). Paths 2,040 samples apart pass. This is data corruption with lock set on a channel with an echo at exactly N/4, and it blocks release 1.0. On a branch not merged in this landing, a rule that divides each pilot class by the mean of its off-grid references while they lie within 3/2, and by its own reference otherwise, together with a first grid search raised by G/32, gave an 8K lock with the right phase and both paths at their own delays after the 2K detour (13.4 to 17.4 dB), but the rule takes more false slips than the class energies behind an echo near N/12 (design review R8-M1, R8-M2, R8-W5), and when the guard correlator holds the later path the main path stays at its alias with lock set (R8-M3). The coherent phase decision (R10-D2), which the NumPy check finds right behind an echo at N/4, was not run on it.
-- Behind an echo at a multiple of N/12 every pilot class sees its own channel gain, so the class energies follow the channel. The phase is now taken from the coherent pilot correlation wherever it is clear (R10-D2): `phase_echo_n12_2k` and `phase_echo_n12_turn_2k_2b` take no slip and are bit-exact, and `py_phase_echo_n12` finds no false slip behind a -3 to -10 dB echo at N/12 or N/4 in 2K and 8K, static or at 100 Hz, nor over 200,000 flat symbols at 0 and 1 dB (`py_phase_margin`). `phase_echo_n12_8k` (`make long`) passes too, with no slip. A strong echo at N/12 leaves the sent class too weak for the coherent floor at low SNR (R10-W2), and an energy winner with four times the energy of the weakest class is therefore refused: `phase_echo_low_snr_2k` (-1.4 dB exactly 2,048/12 samples late, 10 dB SNR, QPSK) takes no slip in 26 outputs, all at 7.55 dB and more weighted by the channel power, and `py_phase_tracking` finds no false slip in 20,000 2K symbols behind -1.2 to -1.8 dB at 10 dB in one and in two branches (1,342 and 123 in QPSK without the refusal), with a real slip found on its first symbol as often as without it in every channel of that check. After a symbol lost or repeated upstream with the sent class in the notch of a -1.5 dB echo at N/12 (10 dB SNR, QPSK), the first symbol takes no third phase, but on 25.7% of such symbols it is not clear, keeps the old phase and leaves against the old pilot map before the slip is taken on the next symbol (`py_phase_tracking`). A refused symbol in tracking whose expected class does not have the largest ratio counts as bad for lock (46 of those 20,000 symbols in one branch) but leaves the good run as it is, so behind a 0 dB echo at exact antiphase lock still sets after at most 6 tracked symbols in `py_phase_tracking`, against up to 32 or none within 60 when a refusal resets the run. The top-level model takes the phase from the RTL's descriptors, so the loops' decision is checked against an independent model only in the `refmodel` and `loops` unit tests.
+- Behind an echo at a multiple of N/12 every pilot class sees its own channel gain, so the class energies follow the channel. The phase is now taken from the coherent pilot correlation wherever it is clear (R10-D2): `phase_echo_n12_2k` and `phase_echo_n12_turn_2k_2b` take no slip and are bit-exact, and `py_phase_echo_n12` finds no false slip behind a -3 to -10 dB echo at N/12 or N/4 in 2K and 8K, static or at 100 Hz, nor over 200,000 flat symbols at 0 and 1 dB (`py_phase_margin`). `phase_echo_n12_8k` (`make long`) passes too, with no slip. A strong echo at N/12 leaves the sent class too weak for the coherent floor at low SNR (R10-W2), and an energy winner with four times the energy of the weakest class is therefore refused: `phase_echo_low_snr_2k` (-1.4 dB exactly 2,048/12 samples late, 10 dB SNR, QPSK) takes no slip in 26 outputs, all at 7.55 dB and more weighted by the channel power, and `py_phase_tracking` finds no false slip in 20,000 2K symbols behind -1.2 to -1.8 dB at 10 dB in one and in two branches (1,342 and 123 in QPSK without the refusal), with a real slip found on its first symbol as often as without it in every channel of that check. After a symbol lost or repeated upstream with the sent class in the notch of a -1.5 dB echo at N/12 (10 dB SNR, QPSK), the first symbol takes no third phase, but on 25.7% of such symbols it is not clear, keeps the old phase and leaves against the old pilot map before the slip is taken on the next symbol (`py_phase_tracking`). With the echo at 180 degrees every event does so: `phase_echo_events_2k` (listed) counts one slip per event and 8 outputs against the old map with lock set. This breaks the requirement that the phase resynchronizes before any carrier leaves against the wrong map, and blocks release 1.0 (design review R12-W3). A refused symbol in tracking whose expected class does not have the largest ratio counts as bad for lock (46 of those 20,000 symbols in one branch) but leaves the good run as it is, so behind a 0 dB echo at exact antiphase lock still sets after at most 6 tracked symbols in `py_phase_tracking`, against up to 32 or none within 60 when a refusal resets the run. The top-level model takes the phase from the RTL's descriptors, so the loops' decision is checked against an independent model only in the `refmodel` and `loops` unit tests.
 - The output after a restart that was read as matching no sent symbol (`float_2k_g8_highway_20_1d_taps`, `level_rise_2k`) was the testbench's record search (design review R6-R1, R6-R4). The restart check (`dv/top/vb_restart_check.sv`) compares every cleared field of the loops, mode detection, sequencer, tap estimator and equalizer with its cold value at every start and restart, the kept state with what the table keeps, the data-delay descriptors and the guard correlators' pass and fill state, and reports the fields whose stale value already equalled the cold one. The pilot-store valid bits and the snapshot state are not compared. An alias result in the cycle of a restart is now blocked by the clear (R7-R2, R8-R1), which the `place` unit test checks; no top-level test aims one at a restart. `restart_false_acq_1d_taps_2k` (14.80 and 14.87 dB against 15 dB, cause not found, R8-R3) and `restart_branch_fade_taps_2k_2b` (noise taps of the fading branch pull the window early, then a second window swing that was not traced, R8-R4) fail in `make long` (listed). 8K detection takes a sample as good at 2\|S\|/E of 1/4 (R8-R2); apart from `restart_cut_8k`, which ran before that change, no 8K restart run has a result, and `acq_8k` was not run again with it.
 - `alias_pre_echo_2k` (listed) and `alias_pre_echo_8k` (`make long`, listed) no longer need a trial, because the rise timing's first window already reaches their pre-echoes. Both place the pre-echo at `MARGIN` and meet their MER bound, but fail their own check that a trial moved the list. The review of the trial left open (design review R5-3 to R5-10, R8-W6, R8-W7, R8-A6): a stray or noise tap can arm a trial that then wins by chance and moves the window for several symbols, a wrong win on a real late echo is not undone, a dead branch or one whose search falls back blocks the trial, an aliased cluster wider than the stated 15 samples (a pre-echo transmitter with two paths 10 samples apart) is not armed and stays at its alias, `TAU_C` after a won trial disagrees with the snapshot, and the occupancy runs never take the trial (its 23,353 cycles in 8K, about 81.8% in one-dimensional mode, are worked out, not measured). The top-level model does not follow the list move after a won trial and, with two branches, accepts the arming rule on any set of branches.
 - Occupancy: `occupancy_8k[_1d][_2b]` stop after four output symbols. The frame runs send 174 input symbols. `occupancy_frame_8k` (59.4%, two landings ago) and `occupancy_frame_8k_1d` (76.6%, on the tree before this landing's merges, 2,250 s of CPU) reach their end condition with no drop. Both two-branch frame runs and `occupancy_frame_8k_mode_change` have no result (one was stopped before lock for lack of a slot), and the two-branch figures were measured before the alias trial and the fix that keeps one-dimensional lists (R5-11). None of the occupancy runs takes an alias trial (design review R8-W10): the one-dimensional peak with a trial, about 81.8%, is worked out, not measured.
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
-- A slope whose continual pilots agree to less than 7/8, or which reads more than about 61 ppm (times the tag step for the ramp), moves neither the sampling loop nor the timing ramp (`delay_step_62_2k`, `delay_step_119_2k`). Two equal paths at ±100 Hz agree to less than that in 8K, so there the residual left by the acquisition load stays while the Doppler lasts (design review R11-W6, by reasoning, `o_sfo` not checked by a test), and below about 6 dB SNR the loop also stops taking slopes while lock can hold. A step only partly mixed into a symbol can still pass both tests and move the ramp by up to the drift of 61 ppm over one period (22% of the slopes a step touches in 2K 1/4 in `py_slope_step`). The carrier loop and `o_cpe` still take the common phase of the symbols around a step, and the pilot store interpolates across the step for the symbols next to it (the delay-step tests leave the seven records around the step unjudged).
+- A slope whose continual pilots agree to less than 7/8, or which reads more than about 61 ppm (times the tag step for the ramp), moves neither the sampling loop nor the timing ramp (`delay_step_62_2k`, `delay_step_119_2k`). Two equal paths at ±100 Hz agree to less than that in 8K, so there the residual left by the acquisition load stays while the Doppler lasts (design review R11-W6, by reasoning, `o_sfo` not checked by a test), and below about 6 dB SNR the loop also stops taking slopes while lock can hold. A step only partly mixed into a symbol can still pass both tests, but the ramp keeps a slope only once the next kept symbol's slope is usable too, so the two symbols a step mixes leave a predicted step in the ramp instead (`delay_step_43_2k_g4`, `delay_step_early_36_2k`, `py_timing_ramp`). The trusted slope that the prediction uses learns only from one-tag slopes, so under steady drops of every other window it never trains (design review R12-W9). The carrier loop and `o_cpe` still take the common phase of the symbols around a step, and the pilot store interpolates across the step for the symbols next to it (the delay-step tests leave the seven records around the step unjudged).
 - The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
 - The noise estimate is corrected for the bias of decision errors by a table per constellation over the measured MER. On the tap path at 25 and 30 dB SNR it reads 1.7 to 4.2 dB over the AWGN, because the noise at the decision carries a receiver residual near -26 dB, the sidelobes of a path between samples that fall under `START` (design review R8-H1) (`noise_2k_64qam_30` in CI, `noise_2k_64qam_25` and `noise_2k_qpsk_30` in `make long`, listed). With two branches or a frequency-selective channel the correction is taken from the combined MER and is only approximate (design review R7-N3). The `MER` register is not corrected.
 - Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
 - `lock_level_sweep_2k` (listed) holds lock from 30 dB under full scale and is bit-exact, but reads 14.21 to 14.95 dB against 15 dB on the symbols where its 1.5 dB-per-symbol ramp starts or ends, because time interpolation over four symbols cannot follow the bend. `restart_fade_2k` and `restart_fade_1d_2k` now take the signal away for 20 symbols, because lock must hold through a 10 dB fade (design review R7-L3).
 - Until the alias trial moves the list, symbols leave with lock set at low MER and no status bit marks them: tags 24 to 29 at 5.5 to 12.7 dB in one-dimensional mode (`alias_after_lock_1d_2k`, design review R8-A3) and eight symbols at 4.3 to 12.0 dB in two-dimensional mode (`alias_after_lock_2k`, R7-H2).
 - Highway through long echoes (`highway_echo_1d_2k` and `highway_echo_1d_2k_2b`, `make long`, listed): lock holds and the RTL equals the float model, but the specified one-dimensional tap path misses the per-symbol bound from the realized ICI and noise by up to 5.2 dB in one branch on the merged tree and 9.3 dB in two (design review R7-H4, R7-H5). The cause was traced in the float model on a branch (design review R8-H1): the timing loop leaves every path about 0.15 samples off the sample grid, and the 33-word kernel leaves the 1/D tails of the several taps each path then needs. A 129-word kernel with `START` set from the noise took the run to 2 of 70 symbols under the bound (by 0.04 dB at most), but it fails `py_float_model` and its occupancy and synthesis were not measured, so it is not merged. `highway_echo_1d_8k` and the 8K alias-after-lock runs did not finish.
-- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation only while every tap lies within N/64 of the unclamped centre (R10-D1). One weak tap beyond that reach, a noise pick or a ghost of a wide cluster, keeps a tap estimate that the fallback should have replaced (R10-W3), and a decision-directed search that falls back before it finds the grid's echo beyond the reach again lets `REINTERP_DD` show that echo at its alias (R10-W4); neither is tested. `fallback_1d_echo_2k` (listed) keeps its taps behind a -4 dB echo 254 samples late as specified and is bit-exact, but reads 13.16 to 13.97 dB against 15 dB with the paths between samples, as it does with the fallback off, while `fallback_1d_echo_whole_2k` passes at 24.78 dB with the paths on whole samples; the cause was not traced. A fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
+- The fallback rule is off at reset, because no fixed level keeps the tap path's gains at 10 to 20 dB and removes its losses at 27 to 30 dB. With a level set, a fallback in one-dimensional mode replaces the tap values by the own-pilot interpolation only while every tap lies within N/64 of the unclamped centre (R10-D1). That reach is 32 samples in 2K and 128 in 8K (`py_own_pilot_reach`, `fallback_1d_reach_162_2k`, `fallback_1d_reach_40_2k`). The first search after lock is judged against the centre that `BACKOFF` gives, so in `fallback_1d_near_2k` (listed) it keeps taps 33 to 35 samples from it and that symbol reads 14.66 dB against 15 dB. One weak tap beyond the reach, a noise pick or a ghost of a wide cluster, keeps a tap estimate that the fallback should have replaced (R10-W3, now from 32 samples, R12-W10), and a decision-directed search that falls back before it finds the grid's echo beyond the reach again lets `REINTERP_DD` show that echo at its alias (R10-W4); neither is tested. `fallback_1d_echo_2k` (listed) keeps its taps behind a -4 dB echo 254 samples late as specified and is bit-exact, but reads 13.16 to 13.97 dB against 15 dB with the paths between samples, as it does with the fallback off, while `fallback_1d_echo_whole_2k` passes at 24.78 dB with the paths on whole samples; the cause was not traced. A fallback on one branch stops the alias trial (R7-F5), the levels are absolute energies, and every decision-directed search falls back at the documented `DD_LEVEL` rule (R7-F6, `fallback_none_2k` listed). The level rule was fitted to five recorded runs and not tried on others.
 - `rand_2k_a_30` (`make float-set`, listed) reads 13.08 dB against 13.61 dB on ideal reception, after the window offset moved to 19 and 32 samples in a 64-sample guard. The RTL equals the float model on its own carriers.
 - `rand_2k_e_20`, `rand_2k_e_20_1d` and `rand_2k_g_20` (`make float-set`, listed) miss ideal reception by 0.6 to 1.2 dB through the peak timing of the 1/16 guard, as `rand_2k_e` and `rand_2k_g` do, and `rand_2k_c_20_1d` misses by 1.0 dB in one dimension, cause not traced (the same channel passes in two dimensions). In all four the RTL equals the float model.
 - A wrong mode that reaches the loops is found only by lock loss in tracking, after carriers of the wrong mode have left (design review R6-M3).
