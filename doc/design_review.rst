@@ -2647,9 +2647,9 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        is usable too, and a predicted step from a trusted slope in its place
        otherwise. The slope after a gap is unwrapped around the trusted slope
        times the windows of the gap (loops chapter, "Timing ramp").
-     - ``delay_step_43_2k_g4``, ``delay_step_early_36_2k``,
-       ``delay_step_62_2k``, ``delay_step_119_2k``, ``py_timing_ramp``,
-       ``loops`` unit test.
+     - ``delay_step_43_2k_g4``, ``delay_step_62_2k``, ``delay_step_119_2k``,
+       ``py_timing_ramp``, ``loops`` unit test. ``delay_step_early_36_2k``
+       misses its bound on one output by 0.14 dB (listed).
    * - R12-D4
      - 2K 1/4, QPSK, 30 dB, one-dimensional with the tap search, paths 81
        samples either side of the unclamped centre and every search made to

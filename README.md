@@ -252,7 +252,7 @@ the plan's figure (about 33 macros per branch).
 - On the 32 paths within 128 samples of the occupancy channel the tap estimate reads 4.33 dB against 14.56 dB for the interpolated estimate alone, and the float model of the same search gives 4.31 dB on the same carriers (`float_occupancy_8k`, design review R6-C1). This is the tap model on dense clusters, not the RTL, and no rule yet falls back to interpolation when the tap model does not fit.
 - The snapshot reads the estimator's held list, which is now tagged and emptied at a restart, stop or tap cap of 0. A branch whose grid search commits nothing shows an empty snapshot even if its decision-directed pass writes taps in the same symbol, and a symbol discarded after its grid search leaves its tap counts to the next symbol that leaves if that one runs no search. `SNAP_INFO.EXP` is not compared with the model at the top level. No top-level run rejects a tap pick, so the rule that a rejected delay is never picked again is checked by the `tapest` unit test and `ap_pick_new`.
 - A tap value can still saturate in the gain correction when the interpolator's gain at its distance is below 0.6 and its CIR peak is near full scale. Whether a top-level test reaches a CIR peak above 109,070 was not checked.
-- A slope whose continual pilots agree to less than 7/8, or which reads more than about 61 ppm (times the tag step for the ramp), moves neither the sampling loop nor the timing ramp (`delay_step_62_2k`, `delay_step_119_2k`). Two equal paths at ±100 Hz agree to less than that in 8K, so there the residual left by the acquisition load stays while the Doppler lasts (design review R11-W6, by reasoning, `o_sfo` not checked by a test), and below about 6 dB SNR the loop also stops taking slopes while lock can hold. A step only partly mixed into a symbol can still pass both tests, but the ramp keeps a slope only once the next kept symbol's slope is usable too, so the two symbols a step mixes leave a predicted step in the ramp instead (`delay_step_43_2k_g4`, `delay_step_early_36_2k`, `py_timing_ramp`). The trusted slope that the prediction uses learns only from one-tag slopes, so under steady drops of every other window it never trains (design review R12-W9). The carrier loop and `o_cpe` still take the common phase of the symbols around a step, and the pilot store interpolates across the step for the symbols next to it (the delay-step tests leave the seven records around the step unjudged).
+- A slope whose continual pilots agree to less than 7/8, or which reads more than about 61 ppm (times the tag step for the ramp), moves neither the sampling loop nor the timing ramp (`delay_step_62_2k`, `delay_step_119_2k`). Two equal paths at ±100 Hz agree to less than that in 8K, so there the residual left by the acquisition load stays while the Doppler lasts (design review R11-W6, by reasoning, `o_sfo` not checked by a test), and below about 6 dB SNR the loop also stops taking slopes while lock can hold. A step only partly mixed into a symbol can still pass both tests, but the ramp keeps a slope only once the next kept symbol's slope is usable too, so the two symbols a step mixes leave a predicted step in the ramp instead (`delay_step_43_2k_g4`, `py_timing_ramp`). `delay_step_early_36_2k` (listed) reads 28.51 dB on average after the step, against 26.15 dB before this rule, but one output at 27.80 dB misses its bound of 27.94 dB; the pilot noise of the two mixed symbols stays in the ramp (up to 0.015 samples at 30 dB in `py_timing_ramp`). The trusted slope that the prediction uses learns only from one-tag slopes, so under steady drops of every other window it never trains (design review R12-W9). The carrier loop and `o_cpe` still take the common phase of the symbols around a step, and the pilot store interpolates across the step for the symbols next to it (the delay-step tests leave the seven records around the step unjudged).
 - The placement's drift correction and the sampling loop's integral gears are checked in the `place` and `loops` unit tests. No top-level test reaches half a sample of drift, `place_drift_2k` (`make long`) also passes under the old loop rule, the gears were not measured at 8K or at ±100 ppm at the top level, and the carrier loop has no gears.
 - The noise estimate is corrected for the bias of decision errors by a table per constellation over the measured MER. On the tap path at 25 and 30 dB SNR it reads 1.7 to 4.2 dB over the AWGN, because the noise at the decision carries a receiver residual near -26 dB, the sidelobes of a path between samples that fall under `START` (design review R8-H1) (`noise_2k_64qam_30` in CI, `noise_2k_64qam_25` and `noise_2k_qpsk_30` in `make long`, listed). With two branches or a frequency-selective channel the correction is taken from the combined MER and is only approximate (design review R7-N3). The `MER` register is not corrected.
 - Lock: the continual-pilot vote (`LOCK_VOTE`, reset 7/16) catches a tone on one pilot at any level (design review R7-L2). Its per-pilot ratio is fixed at 1/2 and does not follow `THRESH`, and in 2K a noise-only branch passes the vote on about 3.5·10^-3 of its symbols. In 8K the reset `THRESH` holds two paths at ±f_d only to about 125 Hz by reasoning; `level_doppler_100_8k` and `level_doppler_150_8k` (`make long`) were not run to the end, and `level_no_pilots_8k` ran 51 of 80 symbols without lock and timed out. After a guard change, windows still on the old timing read up to 0.95 of `THRESH`, which can delay lock loss.
