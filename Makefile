@@ -44,7 +44,7 @@ elab:
 # Top-level tests wait for the build without holding a job slot. LONG_FIRST lists the tests
 # that took 5 s of CPU time or more, longest first, from single runs of each.
 TOP_BUILT := $(BUILD)/results/tb_top_build
-LONG_FIRST := py_phase_tracking tps_rate_change_2k far_echo_loss_drop_199_2k far_echo_drop_205_2k far_echo_drop_155_2k far_echo_slip_drop_205_2k noise_2k_64qam_30 noise_2k_64qam_10 noise_2k_16qam_10 fallback_2k fallback_grid_2k fallback_none_2k restart_fade_2k restart_fade_1d_2k no_pilots_levels_2k \
+LONG_FIRST := py_phase_tracking tps_rate_change_2k far_echo_drop_205_2k far_echo_drop_155_2k far_echo_slip_drop_205_2k noise_2k_64qam_30 noise_2k_64qam_10 noise_2k_16qam_10 fallback_2k fallback_grid_2k fallback_none_2k restart_fade_2k restart_fade_1d_2k no_pilots_levels_2k \
   restart_branch_fade_2k_2b restart_cut_taps_2k restart_cut_1d_taps_2k level_fade_frame_2k \
   delay_step_62_2k delay_step_119_2k lock_forced_8k restart_false_acq_2k acq_2k stop_running est_1d_invariant acq_2k_g32 slip_insert slip_drop \
   backpressure_drop input_pacing_2b input_pacing stop_no_signal_2b stop_no_signal \

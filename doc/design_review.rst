@@ -2612,8 +2612,8 @@ the known-issues list of the README. A fix that reads "None yet" is open.
        such a gap still starts an epoch (loops chapter, "Symbol numbering"
        and "Timing ramp"). This changes the plan's rule that an epoch ends
        at a slip.
-     - ``far_echo_loss_drop_199_2k``, ``far_echo_stall_drop_153_2k``
-       (``make long``), ``far_echo_slip_drop_205_2k``, ``far_echo_slip_205_2k``
+     - ``far_echo_loss_drop_199_2k`` and ``far_echo_stall_drop_153_2k``
+       (both ``make long``), ``far_echo_slip_drop_205_2k``, ``far_echo_slip_205_2k``
        (no output alone in its epoch), ``loops`` unit test (stalls of 9
        windows before and after the slope is trained), ``py_drop_epoch``.
    * - R12-D2

@@ -156,9 +156,9 @@ TOP_TESTS += tap_drop_slow_out_2k tap_drop_fast_in_2k tap_drop_fast_in_1d_2k tap
 TOP_TESTS += far_echo_drop_205_2k far_echo_drop_155_2k far_echo_slip_205_2k far_echo_slip_drop_205_2k
 # A symbol lost upstream, or the output stalled for 10.5 symbol periods, among dropped windows
 # behind a far echo, on the tap path and at TAP_CAP 0, each judged on the next ten kept symbols.
-# The stall runs 11.6 million cycles against 9.0 for the lost symbol, so it runs in make long.
-TOP_TESTS += far_echo_loss_drop_199_2k
-TOP_LONG_TESTS += far_echo_stall_drop_153_2k
+# They run 9.0 and 11.6 million cycles, which passes the 900 s limit of a CI test under the
+# coverage build on a loaded machine, so both run in make long.
+TOP_LONG_TESTS += far_echo_loss_drop_199_2k far_echo_stall_drop_153_2k
 # The same two channels at one sample in 12 cycles into an output that is always ready, one
 # with the lost symbol, judged the same way at the same MER bound
 TOP_TESTS += far_echo_loss_199_2k far_echo_steady_153_2k

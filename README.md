@@ -234,7 +234,7 @@ the plan's figure (about 33 macros per branch).
 
 - The estimate kept by a fallback or an empty grid search, and the symbols after a mid-frame `TAP_CAP` write, are interpolated around the unclamped centre, as the receiver with `TAP_CAP` 0 is. At a 1/4 guard an echo that the list missed and that lies more than N/6 after that centre (a -6 dB echo 400 samples after the only listed path) then appears at its alias, as it does with `TAP_CAP` 0, where the clamped centre held it but lost 9 dB on every single path (design review R9-W1, by reasoning, not tested). The float model of `dv/py/top_float.py` still centres its fallback estimate on the grid centre at a 1/4 guard.
 - A grid tap kept by the decision-directed search carries a zero value until the values job, so its tails inside the span meet no tail bound and can be committed as ghost taps, and the values job, strongest first, estimates it last (design review R9-W3, by reasoning about 1.8 dB at 30 dB with a -40 dB threshold, not tested). One values pass is made. After a grid search that left no estimate, a span at least as wide as the grid span still replaces the whole list. The top-level model does not see list clears, so its kept-estimate and rejected flags could go stale across a clear.
-- Dropped windows and slips keep the epoch, so under drops the pilot store holds the pilot phases that the kept symbols lack from the last symbols that carried them, however long ago. That is exact on a static channel (`far_echo_drop_205_2k` and `_155_2k`: 19.7 to 24.8 dB at `TAP_CAP` 0 and 27.4 to 27.9 dB on the tap path where every such symbol was wrong before). It cannot follow a fading channel across the gap: in the floating-point check `py_drop_epoch` an echo at 155 samples fading at 10 Hz reads 20.9 dB under drops against 27.1 dB without, and at 100 Hz 1.4 dB (3.3 dB when a drop ended the epoch). With a steady tag step of 2 two pilot phases stay held from before the drops, and a step of the channel delay then leaves that half of the grid on the old channel with lock set (1.3 dB at `TAP_CAP` 0 in a reviewer's NumPy check, design review R11-W3). An output held for 10.5 symbol periods among the drops keeps the epoch once the trusted slope of the timing ramp is trained (`far_echo_stall_drop_153_2k`, `make long`), but an epoch that starts under drops (at lock, or after a gap of more than 8 windows in the first symbols of tracking) has no whole grid until its kept symbols carry all four phases, and never with a steady tag step of 2. Its symbols on the tap path take the held tap list with values from their own pilots, which has no age limit, so after a drift of the channel by 0.1 samples or a delay step they read wrong with lock set (R11-W2, reviewer's NumPy), and where the paths lie near the centre they read at tap-path quality (19.8 to 20.9 dB in `tap_drop_slow_out_2k` where the own pilots gave 25.7 to 26.3 dB). With `TAP_CAP` 0 such a symbol is interpolated from the third-carrier grid filled by holding (3.5 to 6.7 dB in `py_drop_epoch` for the first symbols of an epoch that starts under drops behind an echo at 205 samples). A slip among the drops no longer starts an epoch (`far_echo_slip_drop_205_2k`: 19.61 to 19.95 dB at `TAP_CAP` 0 after a symbol lost upstream, and `far_echo_loss_drop_199_2k`), but a false slip now writes pilots of a wrong class into the live epoch. In `py_drop_epoch` that costs one or two outputs around it without drops, and with every other window dropped it costs every later output while the drops last unless the wrong class is one the kept symbols carry, as a new epoch at the slip did too (design review R12-W2). The same holds for a real slip whose first symbol was not clear and left with the old phase, since its data carriers go into the store as pilots (R12-W1, reviewer's NumPy: every later output at 4.4 dB under such drops). Withdrawing such a symbol's pilots was proposed and not built. Outputs that read wrong with lock set are data corruption, so this blocks release 1.0. No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, no top-level test moves the window between a search and a symbol that takes the held list, and epoch and tag wrap are not exercised.
+- Dropped windows and slips keep the epoch, so under drops the pilot store holds the pilot phases that the kept symbols lack from the last symbols that carried them, however long ago. That is exact on a static channel (`far_echo_drop_205_2k` and `_155_2k`: 19.7 to 24.8 dB at `TAP_CAP` 0 and 27.4 to 27.9 dB on the tap path where every such symbol was wrong before). It cannot follow a fading channel across the gap: in the floating-point check `py_drop_epoch` an echo at 155 samples fading at 10 Hz reads 20.9 dB under drops against 27.1 dB without, and at 100 Hz 1.4 dB (3.3 dB when a drop ended the epoch). With a steady tag step of 2 two pilot phases stay held from before the drops, and a step of the channel delay then leaves that half of the grid on the old channel with lock set (1.3 dB at `TAP_CAP` 0 in a reviewer's NumPy check, design review R11-W3). An output held for 10.5 symbol periods among the drops keeps the epoch once the trusted slope of the timing ramp is trained (`far_echo_stall_drop_153_2k`, `make long`), but an epoch that starts under drops (at lock, or after a gap of more than 8 windows in the first symbols of tracking) has no whole grid until its kept symbols carry all four phases, and never with a steady tag step of 2. Its symbols on the tap path take the held tap list with values from their own pilots, which has no age limit, so after a drift of the channel by 0.1 samples or a delay step they read wrong with lock set (R11-W2, reviewer's NumPy), and where the paths lie near the centre they read at tap-path quality (19.8 to 20.9 dB in `tap_drop_slow_out_2k` where the own pilots gave 25.7 to 26.3 dB). With `TAP_CAP` 0 such a symbol is interpolated from the third-carrier grid filled by holding (3.5 to 6.7 dB in `py_drop_epoch` for the first symbols of an epoch that starts under drops behind an echo at 205 samples). A slip among the drops no longer starts an epoch (`far_echo_slip_drop_205_2k`: 19.61 to 19.95 dB at `TAP_CAP` 0 after a symbol lost upstream, and `far_echo_loss_drop_199_2k` in `make long`, whose 9.0 million cycles pass the 900 s limit of a CI test under the coverage build on a loaded machine), but a false slip now writes pilots of a wrong class into the live epoch. In `py_drop_epoch` that costs one or two outputs around it without drops, and with every other window dropped it costs every later output while the drops last unless the wrong class is one the kept symbols carry, as a new epoch at the slip did too (design review R12-W2). The same holds for a real slip whose first symbol was not clear and left with the old phase, since its data carriers go into the store as pilots (R12-W1, reviewer's NumPy: every later output at 4.4 dB under such drops). Withdrawing such a symbol's pilots was proposed and not built. Outputs that read wrong with lock set are data corruption, so this blocks release 1.0. No drop test runs in one-dimensional mode with `TAP_CAP` 0 or at 8K at the top level, no top-level test moves the window between a search and a symbol that takes the held list, and epoch and tag wrap are not exercised.
 - After a channel step earlier than `BACKOFF` the window follows only once a group mean of four rises shows it, and the outputs until then are wrong with lock set (`early_step_2k_g4`: 10.2 to 12.3 dB before the move, `early_step_2k_g8`: 12.9 to 16.3 dB). The move leaves a residual of up to `BACKOFF`, so the window can open at the first useful sample with no margin. With the narrower early band, noise can move the schedule earlier in a static channel (`gisync_echo_long`, one scenario). The long 8K runs at `TAP_CAP` 0 were not run after the change.
 - Two branches after a level step: at the reset `NOISE_CTRL.AVG_SHIFT` of 4 the combined outputs of `branch_step_2k_2b` stay at 14.4 to 15.3 dB for 20 symbols after a 13 dB step, under the 16.12 dB bound, which we take to be the stepped branch's noise average carrying symbols from across the step (not probed), so the test runs with `AVG_SHIFT` 0. The equalizer takes `BRANCH_OK` of the newest measured symbol, about three symbols ahead of the output, so the three outputs before a branch falls out are combined from the other branch alone (13.7 to 14.4 dB against about 27 dB). A signal whose continual pilots vote under three quarters after a fall of more than 12 dB is not followed by the floor (two paths at ±100 Hz vote about 64%), so with one branch it loses lock and with two it stays out of the sums. The leak of a tone branch into the sums with the vote on is bounded by calculation only.
 - When the guard correlator's schedule moves, the back-off centre moves for every symbol in the data delay at once, as list centres do. No top-level test covers this.
