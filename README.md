@@ -186,8 +186,8 @@ at `-O1` and share one compiler cache per build folder.
 | Noise estimate within 1 dB of the true noise, 10 to 30 dB, QPSK, 16-QAM and 64-QAM | With the decision-error correction, one flat 2K path: on the tap path within 0.16 dB of the AWGN at 10 and 15 dB and 0.59 dB at 20 dB (64-QAM), and 0.08 to 0.54 dB for 16-QAM at 10 and 20 dB and QPSK at 10 dB. At 25 and 30 dB it reads 1.71 to 4.17 dB over the AWGN (listed) while following the noise at the decision within 0.22 dB, which carries a receiver residual near -26 dB from the sidelobes of a path between samples under `START` (design review R8-H1). With the interpolated estimate, all 15 runs are within 0.84 dB of the noise at the decision. Six tap-path runs were not made | `make test-noise_2k_<c>_<snr>[_interp]`, `make long` |
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
-| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Setup met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit d2f8237, the RTL of this landing) has 877,613 cells and 73 macros and took about 90 minutes under load. Worst setup slack +122.0 ps, 0 failing (`vb_loops` measurement reduction); `i_rst_n` to `o_s_axis_tready` +144.9 ps. With the reset wires, the pin register to the unit registers across 1,208 µm (13 repeaters) has +831.9 ps and the worst unit register to its flops +587.8 ps (`vb_eq`, to `o_m_axis_tlast`). Fast-corner hold before clock-tree synthesis misses by 17.3 ps (registers driving macro pins) and by 0.4 ps from `i_rst_n` into the pin register (known issues). Units synthesized alone with the unit settle times of this landing, before placement: `vb_tapest_pilot_ls` +27.9 ps, `vb_loops` +11.6 ps (the descriptor's mode bit into `o_win_desc`, with the timing ramp's prediction and confirmation, 61,926 cells), `vb_fft` +30.7 ps; with the settle times before the two register-driven ports were listed, `vb_tapest` +55.6 ps and `vb_seq` +24.9 ps. Earlier landings: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_pilot` +118.4 ps, `vb_dd` +108.2 ps, `vb_eq` +67.1 ps, `vb_tint` +58.5 ps, `vb_regs` +16.8 ps. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
-| Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out. `vb_seq` of this landing's RTL with this landing's SDC (commit of this README): routed, 0 DRC, setup +1.2 ps slow and +173.2 ps fast, hold +45.1 ps slow and +13.4 ps fast, 9,207 cells, 1,073.8 µm², 50% utilization, 1,442 s. Two earlier runs of this landing missed setup: by 7.5 ps on the window descriptor's mode bit into `o_fft_mode`, before that bit was given the settle time of a register output, and by 3.2 ps on the transform-memory select, before `fft_tm_req` moved from 50% to 51% of the period (`vb_fft` alone then meets setup by +30.7 ps). `vb_dd` (RTL unchanged since, SDC of commit 13a35f3): routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization; it was not laid out again with this landing's SDC. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
+| 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Setup met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit db8274c, the RTL of this landing) has 881,914 cells and 73 macros and took 92 minutes under load. Worst setup slack +136.6 ps, 0 failing (the equalizer's denominator); `i_rst_n` to `o_s_axis_tready` +144.9 ps. With the reset wires, the pin register to the unit registers across 1,209 µm (13 repeaters) has +831.9 ps and the worst unit register to its flops +581.0 ps (`vb_regs`, to `o_pready`). Fast-corner hold before clock-tree synthesis misses by 17.3 ps (registers driving macro pins) and by 0.4 ps from `i_rst_n` into the pin register (known issues). Units synthesized alone with the unit settle times of this landing, before placement: `vb_tapest_pilot_ls` +27.9 ps, `vb_loops` +18.7 ps (this landing's RTL, the descriptor's mode bit into `o_win_desc`, 61,448 cells, fast-corner hold before the clock tree -0.7 ps on an input path), `vb_fft` +30.7 ps; `vb_tapest` +55.6 ps (this landing's RTL, 138,898 cells); with the settle times before the two register-driven ports were listed, `vb_seq` +24.9 ps. Earlier landings: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_pilot` +118.4 ps, `vb_dd` +108.2 ps, `vb_eq` +67.1 ps, `vb_tint` +58.5 ps, `vb_regs` +16.8 ps. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
+| Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out. Their RTL and the SDC are unchanged since they were laid out, because this landing changes only `vb_loops` and the reach constants of `vb_tapest`. `vb_seq` (RTL and SDC of commit 071eeb1): routed, 0 DRC, setup +1.2 ps slow and +173.2 ps fast, hold +45.1 ps slow and +13.4 ps fast, 9,207 cells, 1,073.8 µm², 50% utilization, 1,442 s. Two earlier runs of this landing missed setup: by 7.5 ps on the window descriptor's mode bit into `o_fft_mode`, before that bit was given the settle time of a register output, and by 3.2 ps on the transform-memory select, before `fft_tm_req` moved from 50% to 51% of the period (`vb_fft` alone then meets setup by +30.7 ps). `vb_dd` (RTL unchanged since, SDC of commit 13a35f3): routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization; it was not laid out again with this landing's SDC. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
 | Synthesized netlist from unknown state, one top-level test | Passed on the full one-branch netlist of an earlier landing's RTL (commit 82b3fe1, with the pipelined reset); not run on this landing's netlist or on the routed `vb_seq`: every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 65 s to compile, 204 s to run | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
