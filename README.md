@@ -170,7 +170,7 @@ at `-O1` and share one compiler cache per build folder.
 | Each carrier leaves exactly once per symbol, in order, at 64 points | Proved without a bound (smtbmc k-induction) on the equalizer's final passes at 64 points with 49 active and 41 data carriers, and at 32 points with 25 and 21: every data carrier once, in carrier order, `tlast` on the last, done after all, the job's tag, tags of back-to-back symbols stepping by one plus the dropped windows, no decision in a final pass, under free backpressure that fills the output FIFO. The sequencer's part (one final pass per symbol of the data delay, on the oldest, with its descriptor held) is proved of `vb_seq` (abc pdr, unbounded). Four proofs in 4 min 3 s on a loaded machine; each property also runs as SVA in the `out_order` unit test and in `vb_eq` and `vb_seq` | `make formal`, `make test-out_order` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
 | Unit and top-level tests | 159 of 170 pass. 11 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `tap_deep_fade_2k`, `alias_pre_echo_2k`, `tap_iter_cap_2k`, `lock_level_sweep_2k`, `noise_2k_64qam_30`, `fallback_none_2k` and `fallback_1d_echo_2k` | `make test` |
-| Planted faults | 61 rows over every unit (M22 and M42 left when their lines were rewritten). M53 to M58 were drawn with line ranges on the alias trial's arming, pending and move lines in the sequencer, loops and tap vector, and M59 to M63 on the restart clears of loops, mode detection, sequencer, tap estimator and equalizer. `make mutants` on the merged tree kills 59 rows, the new ones by `alias_after_lock_1d_2k`, `alias_late_echo_1d_2k`, `seq`, `place`, `restart_cut_2k` and `restart_cut_taps_2k`. 2 (M15, M27) are proved equivalent and waived. The row of M63 follows its line, which the tap estimator's new copies moved. No row was drawn on this landing's new rules (the coherent phase decision, the one-dimensional reach, the reset pipeline and the registered request paths). Nine rows drawn on a branch over the continual-pilot vote, the lock floor, the fallback and the noise correction gave eight kills and one survivor that is equivalent by hand, and were not added to the table because both waivers are used (design review R8-C1), so those four rules still have no row | `make mutants` |
+| Planted faults | 61 rows over every unit (M22 and M42 left when their lines were rewritten). M53 to M58 were drawn with line ranges on the alias trial's arming, pending and move lines in the sequencer, loops and tap vector, and M59 to M63 on the restart clears of loops, mode detection, sequencer, tap estimator and equalizer. `make mutants` on the merged tree kills 59 rows, the new ones by `alias_after_lock_1d_2k`, `alias_late_echo_1d_2k`, `seq`, `place`, `restart_cut_2k` and `restart_cut_taps_2k`. 2 (M15, M27) are proved equivalent and waived. The row of M63 follows its line, which the tap estimator's new copies moved. No row was drawn on the rules of the last three landings (the coherent phase decision, the one-dimensional reach, the reset pipeline, the registered request paths, the epoch rules under drops and slips, the energy refusal and the timing ramp's confirmation and prediction). Nine rows drawn on a branch over the continual-pilot vote, the lock floor, the fallback and the noise correction gave eight kills and one survivor that is equivalent by hand, and were not added to the table because both waivers are used (design review R8-C1), so those four rules still have no row | `make mutants` |
 | Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.9% of lines and 98.1% of branches over the 151 testbench runs that pass, every unit at 93.8% of lines and 96.2% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. In this landing 13 more were made on the tree before its merges: `rand_2k_c` to `rand_2k_h` at 20 dB, interpolated in both modes, and `rand_2k_c_20_taps_dd`. All 42 are bit-exact, and the worst MSE and MER differences are 0.00 dB for the interpolated estimate in both modes and 2K and 8K, 0.03 and 0.01 dB for the two-dimensional tap path with the pass, and 0.00 and 0.03 dB for the one-dimensional tap path with the pass. Four miss ideal reception with the RTL equal to the float model (known issues). The other 214 runs, among them every 8K one-dimensional and 8K tap-path run, were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
