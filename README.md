@@ -188,7 +188,7 @@ at `-O1` and share one compiler cache per build folder.
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Setup met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit db8274c, the RTL of this landing) has 881,914 cells and 73 macros and took 92 minutes under load. Worst setup slack +136.6 ps, 0 failing (the equalizer's denominator); `i_rst_n` to `o_s_axis_tready` +144.9 ps. With the reset wires, the pin register to the unit registers across 1,209 µm (13 repeaters) has +831.9 ps and the worst unit register to its flops +581.0 ps (`vb_regs`, to `o_pready`). Fast-corner hold before clock-tree synthesis misses by 17.3 ps (registers driving macro pins) and by 0.4 ps from `i_rst_n` into the pin register (known issues). Units synthesized alone with the unit settle times of this landing, before placement: `vb_tapest_pilot_ls` +27.9 ps, `vb_loops` +18.7 ps (this landing's RTL, the descriptor's mode bit into `o_win_desc`, 61,448 cells, fast-corner hold before the clock tree -0.7 ps on an input path), `vb_fft` +30.7 ps; `vb_tapest` +55.6 ps (this landing's RTL, 138,898 cells); with the settle times before the two register-driven ports were listed, `vb_seq` +24.9 ps. Earlier landings: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_pilot` +118.4 ps, `vb_dd` +108.2 ps, `vb_eq` +67.1 ps, `vb_tint` +58.5 ps, `vb_regs` +16.8 ps. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
 | Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out. Their RTL and the SDC are unchanged since they were laid out, because this landing changes only `vb_loops` and the reach constants of `vb_tapest`. `vb_seq` (RTL and SDC of commit 071eeb1): routed, 0 DRC, setup +1.2 ps slow and +173.2 ps fast, hold +45.1 ps slow and +13.4 ps fast, 9,207 cells, 1,073.8 µm², 50% utilization, 1,442 s. Two earlier runs of this landing missed setup: by 7.5 ps on the window descriptor's mode bit into `o_fft_mode`, before that bit was given the settle time of a register output, and by 3.2 ps on the transform-memory select, before `fft_tm_req` moved from 50% to 51% of the period (`vb_fft` alone then meets setup by +30.7 ps). `vb_dd` (RTL unchanged since, SDC of commit 13a35f3): routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization; it was not laid out again with this landing's SDC. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
-| Synthesized netlist from unknown state, one top-level test | Passed on the full one-branch netlist of an earlier landing's RTL (commit 82b3fe1, with the pipelined reset); not run on this landing's netlist or on the routed `vb_seq`: every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 65 s to compile, 204 s to run | `make netlist` |
+| Synthesized netlist from unknown state, one top-level test | Passed on the full one-branch netlist of this landing's RTL (commit db8274c): every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 716 s to compile and 1,790 s to run while CI shared the machine. Not run on the routed `vb_seq` | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
 this landing's work (874,967 cells). The twelve `vb_rotate` instances take
