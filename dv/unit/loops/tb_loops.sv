@@ -914,6 +914,31 @@ module tb_loops;
     return ((value + (longint'(1) << 27)) & 'hFFF_FFFF) - (longint'(1) << 27);
   endfunction
 
+  // Class energies over the branches included in the sum cycle (state 5 of
+  // the measurement reduction), checked in the next cycle, where the phase
+  // decision first reads them
+  longint energy_expected[SP_PHASES];
+  logic [NB-1:0] energy_included;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_meas.state_r == 4'd6) begin
+      for (int p = 0; p < SP_PHASES; p++) begin
+        if (longint'(dut.u_meas.energy_r[p]) != energy_expected[p]) begin
+          $fatal(1, "class %0d energy sum %0d, expected %0d over branches %b", p,
+                 dut.u_meas.energy_r[p], energy_expected[p], energy_included);
+        end
+      end
+    end
+    if (rst_n && dut.u_meas.state_r == 4'd5) begin
+      energy_included = dut.u_meas.include_r;
+      for (int p = 0; p < SP_PHASES; p++) begin
+        energy_expected[p] = 0;
+        for (int b = 0; b < NB; b++) begin
+          if (dut.u_meas.include_r[b]) energy_expected[p] += longint'(phase_energy[b][p]);
+        end
+      end
+    end
+  end
+
   // TPS model with shift register, sync and frame register
   function automatic void tps_model(int index, bit bit_value, bit bit_valid, int advance, bit lose);
     int position = index % SYMBOLS_PER_FRAME;
