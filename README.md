@@ -187,7 +187,7 @@ at `-O1` and share one compiler cache per build folder.
 | Fallback to the interpolated estimate where the tap model does not fit | Off at reset (`FALLBACK` 0). With both levels set from the SNR by the rule in the tap estimator chapter, the float model on recorded carriers reads 23.89, 12.84 and 16.23 dB for `float_2k_g8_echo_30_taps_dd`, `rand_2k_a_taps_dd` and `rand_2k_c_taps_dd` (21.88, 10.58 and 14.97 dB without), and `float_tap_echo_2k` and `float_2k_g8_echo_20_taps` keep 19.26 and 14.87 dB. `fallback_2k` and `fallback_grid_2k` fall back and match the model and `CNT_FALLBACK`; in `fallback_none_2k` the decision-directed searches fall back at the rule's level (listed) | `make test-fallback_2k`, `make test-fallback_grid_2k`, `python3 dv/py/top_float.py --fallback` |
 | A path 1,024 samples from the interpolation centre at 8K 1/4 | Paths 2,040 samples apart, each 1,020 from the centre: both found, tap power within 0.02 dB of the channel, 24.91 dB lowest, bit-exact. With the paths exactly 2,048 apart the receiver first acquires 2K (known issues) | `make long` (`tap_far_path_2040_8k`, `tap_far_path_8k`) |
 | 533 MHz on ASAP7 (1,876 ps, slow corner, before placement) | Setup met with the sign-off constraints given under Using it. The full one-branch build of this landing's RTL (commit db8274c, the RTL of this landing) has 881,914 cells and 73 macros and took 92 minutes under load. Worst setup slack +136.6 ps, 0 failing (the equalizer's denominator); `i_rst_n` to `o_s_axis_tready` +144.9 ps. With the reset wires, the pin register to the unit registers across 1,209 µm (13 repeaters) has +831.9 ps and the worst unit register to its flops +581.0 ps (`vb_regs`, to `o_pready`). Fast-corner hold before clock-tree synthesis misses by 17.3 ps (registers driving macro pins) and by 0.4 ps from `i_rst_n` into the pin register (known issues). Units synthesized alone with the unit settle times of this landing, before placement: `vb_tapest_pilot_ls` +27.9 ps, `vb_loops` +18.7 ps (this landing's RTL, the descriptor's mode bit into `o_win_desc`, 61,448 cells, fast-corner hold before the clock tree -0.7 ps on an input path), `vb_fft` +30.7 ps; `vb_tapest` +55.6 ps (this landing's RTL, 138,898 cells); with the settle times before the two register-driven ports were listed, `vb_seq` +24.9 ps. Earlier landings: `vb_gisync` +325.1 ps, `vb_fint` +129.8 ps, `vb_ingress` +124.0 ps, `vb_pilot` +118.4 ps, `vb_dd` +108.2 ps, `vb_eq` +67.1 ps, `vb_tint` +58.5 ps, `vb_regs` +16.8 ps. The per-unit cells and area of earlier builds are in the synthesis section of `doc/architecture.rst` | `make synth`, `make synth BLOCK=vb_<unit>` |
-| Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out. Their RTL and the SDC are unchanged since they were laid out, because this landing changes only `vb_loops` and the reach constants of `vb_tapest`. `vb_seq` (RTL and SDC of commit 071eeb1): routed, 0 DRC, setup +1.2 ps slow and +173.2 ps fast, hold +45.1 ps slow and +13.4 ps fast, 9,207 cells, 1,073.8 µm², 50% utilization, 1,442 s. Two earlier runs of this landing missed setup: by 7.5 ps on the window descriptor's mode bit into `o_fft_mode`, before that bit was given the settle time of a register output, and by 3.2 ps on the transform-memory select, before `fft_tm_req` moved from 50% to 51% of the period (`vb_fft` alone then meets setup by +30.7 ps). `vb_dd` (RTL unchanged since, SDC of commit 13a35f3): routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization; it was not laid out again with this landing's SDC. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint`, `vb_regs` and `vb_loops` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
+| Layout (every net routed, no DRC, setup and hold at both corners) | Met for the two units laid out. Their RTL and the SDC are unchanged since they were laid out, because this landing changes only `vb_loops` and the reach constants of `vb_tapest`. `vb_seq` (RTL and SDC of commit 071eeb1): routed, 0 DRC, setup +1.2 ps slow and +173.2 ps fast, hold +45.1 ps slow and +13.4 ps fast, 9,207 cells, 1,073.8 µm², 50% utilization, 1,442 s. Two earlier runs of this landing missed setup: by 7.5 ps on the window descriptor's mode bit into `o_fft_mode`, before that bit was given the settle time of a register output, and by 3.2 ps on the transform-memory select, before `fft_tm_req` moved from 50% to 51% of the period (`vb_fft` alone then meets setup by +30.7 ps). `vb_dd` (RTL unchanged since, SDC of commit 13a35f3): routed, 0 DRC, setup +16.1 ps slow and +136.7 ps fast, hold +37.9 ps slow and +12.0 ps fast, 14,603 cells, 1,959.1 µm², 43% utilization; it was not laid out again with this landing's SDC. `vb_loops`, one of the two units whose RTL this landing changed, was laid out once on commit db8274c: placement and the clock tree finished, but global routing stopped on congestion (GRT-0116) after 81 minutes at the flow's 25% layer adjustment, so it has no routed figures. `vb_ingress`, `vb_gisync`, `vb_fft`, `vb_tint` and `vb_regs` were not laid out, and five units are over 60,000 cells alone (known issues) | `make pnr BLOCK=vb_seq`, `make pnr BLOCK=vb_dd` |
 | Synthesized netlist from unknown state, one top-level test | Passed on the full one-branch netlist of this landing's RTL (commit db8274c): every control output known after reset, and all 358 register and table accesses over 1,447 cycles match the register table, including the refusal of a TPS entry of 8,191. 716 s to compile and 1,790 s to run while CI shared the machine. Not run on the routed `vb_seq` | `make netlist` |
 
 Units of the one-branch build, from `make synth` of the tree at the start of
@@ -270,7 +270,7 @@ the plan's figure (about 33 macros per branch).
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
 - CI time: `.ci/run` (coverage, formal and planted faults included) took about 27 minutes on this 8-core machine in an earlier landing, within the half-hour aim, and well over an hour in this landing while a full synthesis, unit syntheses and layouts shared the machine (not timed alone). On 2 cores it would take well over an hour.
 - `make synth BLOCK=vb_pilot` meets setup by +118.4 ps with the coherent correlation (126,856 cells), after the walker select was taken from a copy of `i_ext_data` made at the job start and the position tables were given an early settle time (they leave flops in `vb_regs`). Its fast-corner hold before the clock tree misses by 1.3 ps on one port path (`i_set` into `o_tm_req`).
-- Timing: setup of the full build before placement and the two unit layouts meet the sign-off constraints, but the block as a whole is not signed off. Fast-corner hold before clock-tree synthesis misses on the full build by 17.3 ps on 1,009 endpoints, all registers that drive a macro pin directly (a fast-corner flop's clock-to-output is under the macros' 50 ps hold time plus the 15 ps uncertainty), and by 0.4 ps from `i_rst_n` into the pin register of `vb_reset_pipe`. Hold repair after the clock tree fixes such paths in the routed `vb_seq` and `vb_dd`, but no unit with macros was laid out. `make synth BLOCK=vb_regs` misses fast-corner hold by 37.8 ps before the clock tree on receiver-side ports and registers driving macro pins, and its layout stopped in global routing on congestion (GRT-0116). The reset estimate assumes each unit register sits in the middle of its unit and counts only named cells of a unit's area. The wires between units and the skew between the clock trees of two units are timed by no run. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing and ran for over three hours without finishing in the one after.
+- Timing: setup of the full build before placement and the two unit layouts meet the sign-off constraints, but the block as a whole is not signed off. Fast-corner hold before clock-tree synthesis misses on the full build by 17.3 ps on 1,009 endpoints, all registers that drive a macro pin directly (a fast-corner flop's clock-to-output is under the macros' 50 ps hold time plus the 15 ps uncertainty), and by 0.4 ps from `i_rst_n` into the pin register of `vb_reset_pipe`. Hold repair after the clock tree fixes such paths in the routed `vb_seq` and `vb_dd`, but no unit with macros was laid out. `make synth BLOCK=vb_regs` misses fast-corner hold by 37.8 ps before the clock tree on receiver-side ports and registers driving macro pins, and its layout stopped in global routing on congestion (GRT-0116), as did that of `vb_loops` (61,448 cells) in this landing. The reset estimate assumes each unit register sits in the middle of its unit and counts only named cells of a unit's area. The wires between units and the skew between the clock trees of two units are timed by no run. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing and ran for over three hours without finishing in the one after.
 - The synthesis of the 082a251 tree shows where the cells go: eight rotators are 80% of `vb_tapest_pilot_ls` (150,575 cells), 23 multipliers 44% of `vb_tapest` (134,809), three FIFOs in flops 29% of `vb_eq` (90,628), and in `vb_pilot` (107,208) 14 multipliers, two walkers with 177-way position-table multiplexers and a FIFO in flops (`doc/architecture.rst`). Only `vb_regs` was corrected. The position tables, kernel and gains (4,803 bits) stay in flops, because several readers index them in the same cycle. Two adders of the tap estimator's update could be shared (about 5,000 cells) and the equalizer's FIFOs could be macros (design review R8-S3, R8-S4); neither was done. The macro total of 73 in the one-branch build with the new register files is from unit figures, not a full build.
 - The twelve `vb_rotate` instances took a fifth of the cells, about 60,000 of them for quarter-sine tables built as logic. Each rotator now reads two octant tables of 1,025 entries with one index instead of the 2,049-entry quarter wave twice, with the same values (`make test-tint`, `test-fint`, `test-pilot_ls` pass unchanged). The cells saved were not measured, because the full build of this landing predates the change.
 - Memories exceed the plan: 37 macros per branch against about 33 (pilot store 8 against 6, previous-symbol store 3 against 1 to 2), 20 two-port guard-line macros the plan does not list, and the one-dimensional tap-value job's pilot RAM. The reasons are in the architecture's memory section.
