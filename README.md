@@ -169,9 +169,9 @@ at `-O1` and share one compiler cache per build folder.
 | FFT bank addressing never conflicts, at 64 and 128 points | Proved (abc pdr, unbounded) | `make formal` |
 | Each carrier leaves exactly once per symbol, in order, at 64 points | Proved without a bound (smtbmc k-induction) on the equalizer's final passes at 64 points with 49 active and 41 data carriers, and at 32 points with 25 and 21: every data carrier once, in carrier order, `tlast` on the last, done after all, the job's tag, tags of back-to-back symbols stepping by one plus the dropped windows, no decision in a final pass, under free backpressure that fills the output FIFO. The sequencer's part (one final pass per symbol of the data delay, on the oldest, with its descriptor held) is proved of `vb_seq` (abc pdr, unbounded). Four proofs in 4 min 3 s on a loaded machine; each property also runs as SVA in the `out_order` unit test and in `vb_eq` and `vb_seq` | `make formal`, `make test-out_order` |
 | Lint and elaboration of both builds | Clean | `make lint`, `make elab` |
-| Unit and top-level tests | 159 of 170 pass. 11 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `tap_deep_fade_2k`, `alias_pre_echo_2k`, `tap_iter_cap_2k`, `lock_level_sweep_2k`, `noise_2k_64qam_30`, `fallback_none_2k` and `fallback_1d_echo_2k` | `make test` |
+| Unit and top-level tests | 176 of 191 pass. 15 fail and are listed in `dv/known_fail.mk`: `py_float_dense`, `step_2k`, `place_close_2k`, `place_pre_echo_2k`, `tap_deep_fade_2k`, `alias_pre_echo_2k`, `tap_iter_cap_2k`, `lock_level_sweep_2k`, `noise_2k_64qam_30`, `fallback_none_2k`, `fallback_1d_echo_2k`, `fallback_1d_near_2k`, `phase_echo_events_2k`, `phase_echo_notch_lock_30_2k` and `delay_step_early_36_2k`. `fallback_1d_near_2k` passed before this landing's reach rule (known issues) | `make test` |
 | Planted faults | 61 rows over every unit (M22 and M42 left when their lines were rewritten). M53 to M58 were drawn with line ranges on the alias trial's arming, pending and move lines in the sequencer, loops and tap vector, and M59 to M63 on the restart clears of loops, mode detection, sequencer, tap estimator and equalizer. `make mutants` on the merged tree kills 59 rows, the new ones by `alias_after_lock_1d_2k`, `alias_late_echo_1d_2k`, `seq`, `place`, `restart_cut_2k` and `restart_cut_taps_2k`. 2 (M15, M27) are proved equivalent and waived. The row of M63 follows its line, which the tap estimator's new copies moved. No row was drawn on the rules of the last three landings (the coherent phase decision, the one-dimensional reach, the reset pipeline, the registered request paths, the epoch rules under drops and slips, the energy refusal and the timing ramp's confirmation and prediction). Nine rows drawn on a branch over the continual-pilot vote, the lock floor, the fallback and the noise correction gave eight kills and one survivor that is equivalent by hand, and were not added to the table because both waivers are used (design review R8-C1), so those four rules still have no row | `make mutants` |
-| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.9% of lines and 98.1% of branches over the 151 testbench runs that pass, every unit at 93.8% of lines and 96.2% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
+| Line and branch coverage of 90%, every exclusion with a reason, the test plan's cover points | Met: 98.7% of lines and 98.2% of branches over the 163 testbench runs that pass, every unit at 93.8% of lines and 96.4% of branches or above, five generated tables excluded with their reason. All 53 cover points of `dv/top/vb_cover.sv` are hit in CI, 8K output by `lock_forced_8k` and TPS rates 3/4 and 5/6 by `tps_rate_change_2k` | `make coverage-report` after `make test COVERAGE=1` |
 | Channel MSE and MER within 0.5 dB of the float model, random channels, 10 to 30 dB SNR | Interpolation path, both estimation modes: within 0.01 dB in 44 runs. Tap path and decision-directed pass, two-dimensional: within 0.05 dB in 10 runs, 2K and 8K. Four of them were measured again after the tap values went to half scale (`float_2k_g8_echo_10_taps_dd`, `_echo_20_taps`, `_echo_30_taps_dd`, `_preecho_20_taps`), within 0.01 dB; the others predate that change. On the 32 paths of the occupancy channel (`float_occupancy_8k`) the RTL reads 4.33 dB and 14.09 dB MSE against 4.31 dB and 14.07 dB. One-dimensional tap path with the decision-directed pass (`float_2k_g8_highway_20_1d_taps_dd`): 11.94 dB against the float model's 11.70 dB, bit-exact. Without the pass (`float_2k_g8_highway_20_1d_taps`) it holds lock since the lock ratio and reads 2.61 dB as the float model does. Over the random channel set, 29 of the 256 runs of `make float-set` were made: every configuration (two- and one-dimensional, interpolated and tap path with the pass) on `rand_2k_a` at 10 to 30 dB and `rand_2k_b` at 10 and 15 dB, and `rand_8k_a` interpolated at 10 dB. In this landing 13 more were made on the tree before its merges: `rand_2k_c` to `rand_2k_h` at 20 dB, interpolated in both modes, and `rand_2k_c_20_taps_dd`. All 42 are bit-exact, and the worst MSE and MER differences are 0.00 dB for the interpolated estimate in both modes and 2K and 8K, 0.03 and 0.01 dB for the two-dimensional tap path with the pass, and 0.00 and 0.03 dB for the one-dimensional tap path with the pass. Four miss ideal reception with the RTL equal to the float model (known issues). The other 214 runs, among them every 8K one-dimensional and 8K tap-path run, were not made. Figures per run in `doc/float.rst` | `make test` (CI set), `make long`, `make float-set` |
 | First valid carrier within 16 symbols from cold in 8K, ±8 carriers, ±100 ppm | Met: lock after 14.05 and first carrier after 14.07 input symbols, output symbols at 22.50 dB lowest against the 15 dB bound, bit-exact against the model. Measured again, with the same figures, on the lock ratio on its own branch, not on the merged tree | `make long` (`acq_8k`), seed 1 |
 | No dropped symbol, occupancy under 85% at 8K, 1/32, 10 Msps, 32 taps, one decision-directed pass | Met over the first output symbols: no drop, `OCC_PEAK` 264,950 cycles (58.8% of the symbol period) in two-dimensional mode and 344,872 cycles (76.6%) in one-dimensional mode at 12 sweeps in one branch; 233,368 cycles (51.8%) and 349,797 cycles (77.7%) in two branches, measured before the alias trial and the fix that keeps one-dimensional lists were merged. These runs stop after four output symbols. Over a whole frame after frame sync in one branch: two-dimensional mode, no drop, 94 symbols out, 267,384 cycles (59.4%), bit-exact, measured two landings ago; one-dimensional mode, no drop and no slip, tags 5 to 98 (frame sync from tag 31), 344,763 cycles (76.6%), lock after 14.05 input symbols, on the tree before this landing's merges (`occupancy_frame_8k_1d` passes; outputs 4.9 to 5.8 dB on the 32 dense paths, R6-C1). None of these runs takes an alias trial (0 taken in `occupancy_frame_8k_1d`). `occupancy_frame_8k_mode_change` and both two-branch frame runs have no result (known issues) | `make long` (`occupancy_8k`, `occupancy_8k_1d`, `occupancy_8k_2b`, `occupancy_8k_1d_2b`, `occupancy_frame_8k`), seed 1 |
@@ -268,7 +268,7 @@ the plan's figure (about 33 macros per branch).
 - The continual-pilot and TPS positions in `dv/tests/cases/dvbt_positions.txt` were taken from public implementations that agree and checked by counts and the grid rule, not read from the standard itself.
 - The output-order proofs run one branch and the final pass only. Two-branch combining and the first pass's decision stream to `vb_dd` are not proved, the tag steps from `vb_loops` are an assumption of the harness, and the descriptor content of the data-delay slots is left to the `seq` unit test.
 - `lock_forced_8k` (CI) feeds 8K input at one sample per 10 cycles, faster than 10 Msps, to keep its run time near two minutes.
-- CI time: `.ci/run` (coverage, formal and planted faults included) took about 27 minutes on this 8-core machine in an earlier landing, within the half-hour aim, and well over an hour in this landing while a full synthesis, unit syntheses and layouts shared the machine (not timed alone). On 2 cores it would take well over an hour.
+- CI time: `.ci/run` (coverage, formal and planted faults included) took about 27 minutes on this 8-core machine in an earlier landing, within the half-hour aim, and 62 minutes in this landing's final run with 191 tests, with little else on the machine, over that aim. Two tests of this landing (`far_echo_loss_drop_199_2k`, `far_echo_stall_drop_153_2k`) run in `make long` because the first passed the 900 s limit of a CI test under the coverage build on a loaded machine. On 2 cores it would take well over an hour.
 - `make synth BLOCK=vb_pilot` meets setup by +118.4 ps with the coherent correlation (126,856 cells), after the walker select was taken from a copy of `i_ext_data` made at the job start and the position tables were given an early settle time (they leave flops in `vb_regs`). Its fast-corner hold before the clock tree misses by 1.3 ps on one port path (`i_set` into `o_tm_req`).
 - Timing: setup of the full build before placement and the two unit layouts meet the sign-off constraints, but the block as a whole is not signed off. Fast-corner hold before clock-tree synthesis misses on the full build by 17.3 ps on 1,009 endpoints, all registers that drive a macro pin directly (a fast-corner flop's clock-to-output is under the macros' 50 ps hold time plus the 15 ps uncertainty), and by 0.4 ps from `i_rst_n` into the pin register of `vb_reset_pipe`. Hold repair after the clock tree fixes such paths in the routed `vb_seq` and `vb_dd`, but no unit with macros was laid out. `make synth BLOCK=vb_regs` misses fast-corner hold by 37.8 ps before the clock tree on receiver-side ports and registers driving macro pins, and its layout stopped in global routing on congestion (GRT-0116), as did that of `vb_loops` (61,448 cells) in this landing. The reset estimate assumes each unit register sits in the middle of its unit and counts only named cells of a unit's area. The wires between units and the skew between the clock trees of two units are timed by no run. Every port is timed from an ideal external clock, so hold repair adds buffers on port paths. `vb_fint`, `vb_eq`, `vb_pilot`, `vb_tapest` and `vb_tapest_pilot_ls` are each over 60,000 cells and do not fit this machine's memory whole; they would have to be split along their sub-units. The two-branch build was not synthesized: `make synth BLOCK=vb_top_2b` was killed for memory twice in an earlier landing and ran for over three hours without finishing in the one after.
 - The synthesis of the 082a251 tree shows where the cells go: eight rotators are 80% of `vb_tapest_pilot_ls` (150,575 cells), 23 multipliers 44% of `vb_tapest` (134,809), three FIFOs in flops 29% of `vb_eq` (90,628), and in `vb_pilot` (107,208) 14 multipliers, two walkers with 177-way position-table multiplexers and a FIFO in flops (`doc/architecture.rst`). Only `vb_regs` was corrected. The position tables, kernel and gains (4,803 bits) stay in flops, because several readers index them in the same cycle. Two adders of the tap estimator's update could be shared (about 5,000 cells) and the equalizer's FIFOs could be macros (design review R8-S3, R8-S4); neither was done. The macro total of 73 in the one-branch build with the new register files is from unit figures, not a full build.
