@@ -139,16 +139,11 @@ class delay_step_test extends tap_echo_test;
 
   // Main path of 1 on the sample grid, the echo echo_db under it
   virtual function void shape_signal();
-    real scale = 1.0 / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2);
-    real amplitude = 10.0 ** (echo_db / 20.0);
     real zf_sum = 0.0;
     real zf_db;
     int  count = 0;
-    channel.gain_re[0] *= scale;
-    channel.gain_im[0] *= scale;
-    scale = amplitude / $sqrt(channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
-    channel.gain_re[1] *= scale;
-    channel.gain_im[1] *= scale;
+    set_path_magnitude(0, 1.0);
+    set_path_magnitude(1, 10.0 ** (echo_db / 20.0));
     channel.cfo = 0.0;
     channel.ppm = 0.0;
     channel.start_time = 0.0;

@@ -346,12 +346,8 @@ class fallback_1d_reach_test extends fallback_1d_test;
 
   // Paths of the case with the drawn phases, on whole samples
   virtual function void shape_signal();
-    real scale = MAIN_AMPLITUDE / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2);
-    channel.gain_re[0] *= scale;
-    channel.gain_im[0] *= scale;
-    scale = ECHO_AMPLITUDE / $sqrt(channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
-    channel.gain_re[1] *= scale;
-    channel.gain_im[1] *= scale;
+    set_path_magnitude(0, MAIN_AMPLITUDE);
+    set_path_magnitude(1, ECHO_AMPLITUDE);
     foreach (source.channels[b]) source.channels[b].cfo = 0.0;
     super.shape_signal();
   endfunction

@@ -54,12 +54,8 @@ class tap_drop_test extends tap_echo_test;
   endfunction
 
   virtual function void shape_signal();
-    real scale = MAIN_AMPLITUDE / $sqrt(channel.gain_re[0] ** 2 + channel.gain_im[0] ** 2);
-    channel.gain_re[0] *= scale;
-    channel.gain_im[0] *= scale;
-    scale = ECHO_AMPLITUDE / $sqrt(channel.gain_re[1] ** 2 + channel.gain_im[1] ** 2);
-    channel.gain_re[1] *= scale;
-    channel.gain_im[1] *= scale;
+    set_path_magnitude(0, MAIN_AMPLITUDE);
+    set_path_magnitude(1, ECHO_AMPLITUDE);
     tx.constellation = CONST_16QAM;
     tx.configure();
   endfunction

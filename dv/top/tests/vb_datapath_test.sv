@@ -337,6 +337,13 @@ class vb_datapath_test extends vb_test;
     join_none
   endtask
 
+  // Path p at the given magnitude, with its drawn phase
+  function void set_path_magnitude(int p, real magnitude);
+    real scale = magnitude / $sqrt(channel.gain_re[p] ** 2 + channel.gain_im[p] ** 2);
+    channel.gain_re[p] *= scale;
+    channel.gain_im[p] *= scale;
+  endfunction
+
   // Falls of o_lock after the first lock
   task watch_lock();
     fork
